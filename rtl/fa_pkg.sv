@@ -1,0 +1,393 @@
+// Futtsu-ACL shared definitions
+
+package fa_pkg;
+
+  // Table geometry
+  localparam int unsigned NumBanks        = 8;
+  localparam int unsigned NumBuckets      = 256;
+  localparam int unsigned BucketIdxW      = 8;
+  localparam int unsigned SlotsPerBucket  = 4;
+  localparam int unsigned SlotW           = 320;
+  localparam int unsigned BucketW         = SlotW * SlotsPerBucket;
+  localparam int unsigned NumSlotsProbed  = NumBanks * SlotsPerBucket;
+  localparam int unsigned BankIdxW        = 3;
+  localparam int unsigned SlotIdxW        = 2;
+  localparam int unsigned SlotAddrW       = BankIdxW + BucketIdxW + SlotIdxW;
+  localparam int unsigned NumPartitions   = 4;
+  localparam int unsigned PartIdxW        = 2;
+  localparam int unsigned GatherBits      = 16;
+  localparam int unsigned PosW            = 9;
+  localparam int unsigned NumTcamEntries  = 128;
+  localparam int unsigned TcamIdxW        = 7;
+  localparam int unsigned NumRanges       = 16;
+  localparam int unsigned RangeIdxW       = 4;
+
+  // Rules, actions, counters and policers
+  localparam int unsigned NumRules        = 8192;
+  localparam int unsigned RuleW           = 13;
+  localparam int unsigned NumActions      = 2048;
+  localparam int unsigned ActionIdxW      = 11;
+  localparam int unsigned ActionW         = 31;
+  localparam int unsigned ActionWordW     = ActionW + 1;
+  localparam int unsigned NumPolicers     = 1024;
+  localparam int unsigned PolicerIdxW     = 10;
+  localparam int unsigned NumMirrorSessions = 8;
+
+  // Key fields
+  localparam int unsigned AddrW           = 128;
+  localparam int unsigned LaneW           = 128;
+  localparam int unsigned PortW           = 16;
+  localparam int unsigned ProtoW          = 8;
+  localparam int unsigned DscpW           = 6;
+  localparam int unsigned TcpFlagsW       = 8;
+  localparam int unsigned VlanW           = 12;
+  localparam int unsigned InPortW         = 6;
+  localparam int unsigned FragW           = 2;
+  localparam int unsigned FrameLenW       = 14;
+  localparam int unsigned CommonW         = 90;
+  localparam int unsigned GatherSpaceW    = 2 * LaneW + CommonW;
+
+  // Pipeline and queues
+  localparam int unsigned Latency         = 20;
+  localparam int unsigned ResultFifoDepth = 24;
+  localparam int unsigned GuardWait       = 63;
+  localparam int unsigned CmdQueueDepth   = 16;
+  localparam int unsigned CplQueueDepth   = 16;
+  localparam int unsigned CmdArgs         = 15;
+  localparam int unsigned OpSettleCycles  = 8;
+  localparam int unsigned RangeLimitDefault = 8;
+
+  // Host port
+  localparam int unsigned ApbAddrW        = 12;
+  localparam int unsigned ApbDataW        = 32;
+
+  typedef enum logic {
+    PROFILE_IPV4 = 1'b0,
+    PROFILE_IPV6 = 1'b1
+  } fa_profile_e;
+
+  // Parsed header from the parser
+  typedef struct packed {
+    fa_profile_e          profile;
+    logic [AddrW-1:0]     src_addr;
+    logic [AddrW-1:0]     dst_addr;
+    logic [PortW-1:0]     sport;
+    logic [PortW-1:0]     dport;
+    logic [ProtoW-1:0]    proto;
+    logic [DscpW-1:0]     dscp;
+    logic [TcpFlagsW-1:0] tcp_flags;
+    logic [VlanW-1:0]     vlan;
+    logic [InPortW-1:0]   in_port;
+    logic [FragW-1:0]     frag;
+    logic [FrameLenW-1:0] frame_len;
+  } fa_key_t;
+
+  // Common lane of the lookup key, sport in bits 15:0
+  typedef struct packed {
+    logic [NumRanges-1:0] range_hit;
+    logic [FragW-1:0]     frag;
+    logic [InPortW-1:0]   in_port;
+    logic [VlanW-1:0]     vlan;
+    logic [TcpFlagsW-1:0] tcp_flags;
+    logic [DscpW-1:0]     dscp;
+    logic [ProtoW-1:0]    proto;
+    logic [PortW-1:0]     dport;
+    logic [PortW-1:0]     sport;
+  } fa_common_t;
+
+  // Lookup key after the key builder; {common, lane1, lane0} is the gather space
+  typedef struct packed {
+    fa_profile_e          profile;
+    logic [FrameLenW-1:0] frame_len;
+    fa_common_t           common;
+    logic [LaneW-1:0]     lane1;
+    logic [LaneW-1:0]     lane0;
+  } fa_lkey_t;
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY   = 2'd0,
+    SLOT_PENDING = 2'd1,
+    SLOT_VALID   = 2'd2,
+    SLOT_BAD     = 2'd3
+  } fa_slot_state_e;
+
+  typedef enum logic [1:0] {
+    KIND_IPV4        = 2'd0,
+    KIND_IPV6_FIRST  = 2'd1,
+    KIND_IPV6_SECOND = 2'd2,
+    KIND_BAD         = 2'd3
+  } fa_slot_kind_e;
+
+  // One rule slot, 320 bits, read and written as three 128-bit words
+  typedef struct packed {
+    logic                  parity;
+    logic [10:0]           rsvd_hi;
+    logic [BucketIdxW-1:0] alt_bucket;
+    fa_slot_kind_e         kind;
+    fa_slot_state_e        state;
+    logic [ActionIdxW-1:0] action;
+    logic [RuleW-1:0]      rule;
+    logic [NumRanges-1:0]  range_req;
+    logic [5:0]            rsvd_mid;
+    logic                  vlan_any;
+    logic [VlanW-1:0]      vlan;
+    logic [FragW-1:0]      frag_mask;
+    logic [FragW-1:0]      frag;
+    logic [InPortW-1:0]    in_port_mask;
+    logic [InPortW-1:0]    in_port;
+    logic [TcpFlagsW-1:0]  tcp_flags_mask;
+    logic [TcpFlagsW-1:0]  tcp_flags;
+    logic [DscpW-1:0]      dscp_mask;
+    logic [DscpW-1:0]      dscp;
+    logic                  proto_any;
+    logic [ProtoW-1:0]     proto;
+    logic [4:0]            dport_len;
+    logic [PortW-1:0]      dport;
+    logic [4:0]            sport_len;
+    logic [PortW-1:0]      sport;
+    logic [5:0]            addr_len_b;
+    logic [7:0]            addr_len_a;
+    logic [LaneW-1:0]      addr;
+  } fa_slot_t;
+
+  typedef fa_slot_t [SlotsPerBucket-1:0] fa_bucket_t;
+
+  // Overflow TCAM entry, 464 stored bits, read and written as four 128-bit words
+  typedef struct packed {
+    logic [CommonW-1:0]    common_mask;
+    fa_slot_kind_e         kind;
+    fa_slot_state_e        state;
+    logic [ActionIdxW-1:0] action;
+    logic [RuleW-1:0]      rule;
+    logic [CommonW-1:0]    common_value;
+    logic [LaneW-1:0]      lane_mask;
+    logic [LaneW-1:0]      lane_value;
+  } fa_tcam_entry_t;
+
+  localparam int unsigned TcamEntryW = $bits(fa_tcam_entry_t);
+
+  // Action word, bit 0 is permit
+  typedef struct packed {
+    logic [PolicerIdxW-1:0] policer_idx;
+    logic                   policer_en;
+    logic [DscpW-1:0]       dscp;
+    logic                   dscp_en;
+    logic                   cpu_copy;
+    logic [2:0]             mirror_session;
+    logic                   mirror_en;
+    logic [InPortW-1:0]     redirect_port;
+    logic                   redirect_en;
+    logic                   permit;
+  } fa_action_t;
+
+  // Stored action word with even parity in bit 31
+  typedef struct packed {
+    logic       parity;
+    fa_action_t action;
+  } fa_action_word_t;
+
+  typedef enum logic [1:0] {
+    COLOR_NONE   = 2'd0,
+    COLOR_GREEN  = 2'd1,
+    COLOR_YELLOW = 2'd2,
+    COLOR_RED    = 2'd3
+  } fa_color_e;
+
+  typedef struct packed {
+    logic               permit;
+    logic               redirect_en;
+    logic [InPortW-1:0] redirect_port;
+    logic               mirror_en;
+    logic [2:0]         mirror_session;
+    logic               cpu_copy;
+    logic               dscp_en;
+    logic [DscpW-1:0]   dscp;
+    fa_color_e          color;
+    logic               hit;
+    logic [RuleW-1:0]   rule;
+    logic               error;
+  } fa_result_t;
+
+  // Range checker configuration
+  typedef enum logic [1:0] {
+    RANGE_OFF       = 2'd0,
+    RANGE_SPORT     = 2'd1,
+    RANGE_DPORT     = 2'd2,
+    RANGE_FRAME_LEN = 2'd3
+  } fa_range_field_e;
+
+  typedef struct packed {
+    logic [PortW-1:0] high;
+    logic [PortW-1:0] low;
+    fa_range_field_e  field;
+  } fa_range_cfg_t;
+
+  // Partition configuration
+  typedef struct packed {
+    logic [GatherBits-1:0][PosW-1:0] pos;
+    fa_profile_e                     profile;
+    logic                            enable;
+  } fa_part_cfg_t;
+
+  // Lookup candidate from a slot, a slot pair or the TCAM
+  typedef struct packed {
+    logic                  valid;
+    logic [RuleW-1:0]      rule;
+    logic [ActionIdxW-1:0] action;
+  } fa_cand_t;
+
+  // Parity reports to the status registers
+  typedef enum logic [1:0] {
+    PAR_SRC_SLOT    = 2'd0,
+    PAR_SRC_ACTION  = 2'd1,
+    PAR_SRC_COUNTER = 2'd2,
+    PAR_SRC_SCRUB   = 2'd3
+  } fa_par_src_e;
+
+  typedef struct packed {
+    logic                 valid;
+    logic                 more;
+    fa_par_src_e          source;
+    logic [SlotAddrW-1:0] addr;
+  } fa_par_event_t;
+
+  // Host commands
+  typedef enum logic [7:0] {
+    OPC_NOP              = 8'h00,
+    OPC_INSERT           = 8'h01,
+    OPC_DELETE           = 8'h02,
+    OPC_MODIFY_ACTION    = 8'h03,
+    OPC_READ_CLEAR_CNT   = 8'h04,
+    OPC_READ_CNT         = 8'h05,
+    OPC_READ_POLICER     = 8'h06,
+    OPC_WRITE_POLICER    = 8'h07,
+    OPC_SETUP_PARTITION  = 8'h08,
+    OPC_WRITE_ACTION     = 8'h09,
+    OPC_WRITE_DEFAULT    = 8'h0A,
+    OPC_WRITE_DSCP_COLOR = 8'h0B,
+    OPC_RAW_SLOT_READ    = 8'h0C,
+    OPC_RAW_SLOT_WRITE   = 8'h0D,
+    OPC_RAW_TCAM_READ    = 8'h0E,
+    OPC_RAW_TCAM_WRITE   = 8'h0F,
+    OPC_RAW_RANGE_READ   = 8'h10,
+    OPC_RAW_RANGE_WRITE  = 8'h11,
+    OPC_RAW_DIR_READ     = 8'h12,
+    OPC_RAW_DIR_WRITE    = 8'h13,
+    OPC_RAW_CNT_WRITE    = 8'h14,
+    OPC_READ_ACTION      = 8'h15
+  } fa_opcode_e;
+
+  typedef enum logic [3:0] {
+    STATUS_DONE          = 4'd0,
+    STATUS_RULE_EXISTS   = 4'd1,
+    STATUS_RULE_NOT_FOUND = 4'd2,
+    STATUS_TABLE_FULL    = 4'd3,
+    STATUS_NO_RANGE      = 4'd4,
+    STATUS_PART_NOT_EMPTY = 4'd5,
+    STATUS_BAD_ARG       = 4'd6,
+    STATUS_PARITY        = 4'd7
+  } fa_status_e;
+
+  typedef struct packed {
+    logic [CmdArgs-1:0][ApbDataW-1:0] args;
+    logic [7:0]                       tag;
+    fa_opcode_e                       opcode;
+  } fa_cmd_t;
+
+  typedef struct packed {
+    logic          sat_packets;
+    logic          sat_bytes;
+    logic          parity;
+  } fa_cpl_flags_t;
+
+  typedef struct packed {
+    logic [127:0]  data;
+    fa_cpl_flags_t flags;
+    fa_status_e    status;
+    logic [7:0]    tag;
+    fa_opcode_e    opcode;
+  } fa_cpl_t;
+
+  // Rule directory entry, private to the update engine
+  typedef enum logic [1:0] {
+    DIR_FREE       = 2'd0,
+    DIR_INSTALLING = 2'd1,
+    DIR_VALID      = 2'd2,
+    DIR_DELETING   = 2'd3
+  } fa_dir_state_e;
+
+  typedef struct packed {
+    logic [RangeIdxW:0]   len_range;
+    logic [RangeIdxW:0]   dport_range;
+    logic [RangeIdxW:0]   sport_range;
+    logic [SlotAddrW:0]   head;
+    logic [2:0]           location;
+    fa_profile_e          profile;
+    fa_dir_state_e        state;
+  } fa_dir_entry_t;
+
+  localparam int unsigned DirEntryW = $bits(fa_dir_entry_t);
+
+  // Pipeline operations from the update engine, the init walker and the scrubber
+  typedef enum logic [3:0] {
+    OP_NONE          = 4'd0,
+    OP_BANK_READ     = 4'd1,
+    OP_BANK_WRITE    = 4'd2,
+    OP_TCAM_READ     = 4'd3,
+    OP_TCAM_WRITE    = 4'd4,
+    OP_RANGE_WRITE   = 4'd5,
+    OP_PART_WRITE    = 4'd6,
+    OP_ACTION_READ   = 4'd7,
+    OP_ACTION_WRITE  = 4'd8,
+    OP_DEFAULT_WRITE = 4'd9,
+    OP_INIT          = 4'd10,
+    OP_SCRUB         = 4'd11,
+    OP_COUNTER       = 4'd12,
+    OP_POLICER       = 4'd13,
+    OP_DSCP_MAP      = 4'd14
+  } fa_op_kind_e;
+
+  typedef struct packed {
+    fa_op_kind_e                              kind;
+    logic [NumBanks-1:0]                      bank_mask;
+    logic [NumBanks-1:0][BucketIdxW-1:0]      bucket;
+    logic [ActionIdxW-1:0]                    index;
+    logic [7:0]                               word_mask;
+  } fa_op_t;
+
+  // What occupies a pipeline stage
+  typedef enum logic [1:0] {
+    SLOT_IS_BUBBLE = 2'd0,
+    SLOT_IS_KEY    = 2'd1,
+    SLOT_IS_OP     = 2'd2
+  } fa_stage_kind_e;
+
+  typedef struct packed {
+    fa_stage_kind_e kind;
+    fa_op_t         op;
+    fa_lkey_t       key;
+  } fa_pipe_t;
+
+  // Parity helpers
+  function automatic logic slot_parity_ok(fa_slot_t slot);
+    return ~^slot;
+  endfunction
+
+  function automatic logic action_parity_ok(fa_action_word_t word);
+    return ~^word;
+  endfunction
+
+  // Bucket hash functions over the 16 gathered bits
+  function automatic logic [7:0] gf_xtime(logic [7:0] value);
+    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1D : 8'h00);
+  endfunction
+
+  function automatic logic [BucketIdxW-1:0] hash_h0(logic [GatherBits-1:0] gathered);
+    return gathered[7:0] ^ gathered[15:8];
+  endfunction
+
+  function automatic logic [BucketIdxW-1:0] hash_h1(logic [GatherBits-1:0] gathered);
+    return gf_xtime(gathered[7:0]) ^ gathered[15:8];
+  endfunction
+
+endpackage
