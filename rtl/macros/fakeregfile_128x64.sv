@@ -1,0 +1,36 @@
+// Simulation model of the fakeregfile_128x64 macro
+
+module fakeregfile_128x64 (
+  input  logic        rclk,
+  input  logic        wclk,
+  output logic [63:0] rdata_out,
+  input  logic        wen_in,
+  input  logic        ren_in,
+  input  logic [ 6:0] raddr_in,
+  input  logic [ 6:0] waddr_in,
+  input  logic [63:0] wdata_in,
+  input  logic [63:0] wmask_in
+);
+
+  `include "fa_assert.svh"
+
+  logic [63:0] mem[128];
+
+  // Write the masked bits
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // Read on the read clock
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+  `FA_ASSERT(WriteAddrKnownA, wen_in |-> !$isunknown(waddr_in), wclk, 1'b1)
+  `FA_ASSERT(ReadAddrKnownA, ren_in |-> !$isunknown(raddr_in), rclk, 1'b1)
+
+endmodule
