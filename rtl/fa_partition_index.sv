@@ -1,0 +1,67 @@
+// Partition index, gather and bucket hash
+
+module fa_partition_index
+  import fa_pkg::*;
+(
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic                            key_valid_i,
+  input  fa_profile_e                     profile_i,
+  input  logic         [GatherSpaceW-1:0] gather_space_i,
+  input  logic                            write_i,
+  input  logic         [    PartIdxW-1:0] index_i,
+  input  fa_part_cfg_t                    cfg_i,
+  output fa_part_cfg_t                    cfg_o         [NumPartitions],
+  output logic         [    NumBanks-1:0] probe_o,
+  output logic         [  BucketIdxW-1:0] bucket_o      [     NumBanks]
+);
+
+  `include "fa_assert.svh"
+
+  // Positions above the gather space read as zero
+  localparam int unsigned PaddedW = 1 << PosW;
+
+  fa_part_cfg_t cfg_q[NumPartitions];
+  logic [PaddedW-1:0] gather_space;
+
+  // Write one partition at the end of S2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < NumPartitions; p++) begin
+        cfg_q[p] <= '0;
+      end
+    end else if (write_i) begin
+      cfg_q[index_i] <= cfg_i;
+    end
+  end
+
+  assign gather_space = PaddedW'(gather_space_i);
+
+  for (genvar p = 0; p < NumPartitions; p++) begin : g_partition
+    logic [GatherBits-1:0] gathered;
+    logic probed;
+
+    // Gather the selected key bits
+    for (genvar j = 0; j < GatherBits; j++) begin : g_bit
+      assign gathered[j] = gather_space[cfg_q[p].pos[j]];
+    end
+
+    assign probed = key_valid_i && cfg_q[p].enable && (cfg_q[p].profile == profile_i);
+
+    // Hash into the partition's two banks
+    assign probe_o[2*p] = probed;
+    assign probe_o[2*p+1] = probed;
+    assign bucket_o[2*p] = hash_h0(gathered);
+    assign bucket_o[2*p+1] = hash_h1(gathered);
+
+    `FA_ASSERT(ProbeBucketKnownA, probed |-> !$isunknown({bucket_o[2*p], bucket_o[2*p+1]}), clk_i,
+               rst_ni)
+  end
+
+  assign cfg_o = cfg_q;
+
+  `FA_ASSERT(ProbeOnlyKeysA, (probe_o != '0) |-> key_valid_i, clk_i, rst_ni)
+  `FA_ASSERT(NoProbeDuringWriteA, write_i |-> (probe_o == '0), clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(ProbeKnownA, probe_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,143 @@
+// Compare of one rule slot against the key
+
+module fa_slot_compare
+  import fa_pkg::*;
+#(
+  parameter bit OddSlot = 1'b0
+) (
+  input  logic                        clk_i,
+  input  logic                        rst_ni,
+  input  fa_slot_t                    slot_i,
+  input  logic       [     LaneW-1:0] lane_i,
+  input  fa_common_t                  common_i,
+  input  logic                        ipv6_key_i,
+  input  logic                        probed_i,
+  output logic                        match_o,
+  output logic                        parity_bad_o,
+  output logic       [     RuleW-1:0] rule_o,
+  output logic       [ActionIdxW-1:0] action_o
+);
+
+  `include "fa_assert.svh"
+
+  localparam int unsigned V4AddrW = 32;
+  localparam int unsigned ParityGroupW = 32;
+  localparam int unsigned ParityGroups = SlotW / ParityGroupW;
+
+  // Build prefix masks, where a length above the width covers the whole field
+  function automatic logic [LaneW-1:0] lane_mask(logic [7:0] len);
+    logic [LaneW-1:0] mask;
+    for (int unsigned i = 0; i < LaneW; i++) begin
+      mask[i] = 32'(len) >= (LaneW - i);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [V4AddrW-1:0] v4_mask(logic [7:0] len);
+    logic [V4AddrW-1:0] mask;
+    for (int unsigned i = 0; i < V4AddrW; i++) begin
+      mask[i] = 32'(len) >= (V4AddrW - i);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [PortW-1:0] port_mask(logic [4:0] len);
+    logic [PortW-1:0] mask;
+    for (int unsigned i = 0; i < PortW; i++) begin
+      mask[i] = 32'(len) >= (PortW - i);
+    end
+    return mask;
+  endfunction
+
+  fa_slot_kind_e wanted_kind;
+  logic [LaneW-1:0] addr_diff;
+  logic v4_addr_ok;
+  logic v6_addr_ok;
+  logic gate_d;
+  logic addr_ok_d;
+  logic port_ok_d;
+  logic field_ok_d;
+  logic [ParityGroups-1:0] parity_d;
+
+  logic gate_q;
+  logic addr_ok_q;
+  logic port_ok_q;
+  logic field_ok_q;
+  logic [ParityGroups-1:0] parity_q;
+  logic [RuleW-1:0] rule_q;
+  logic [ActionIdxW-1:0] action_q;
+
+  // Check state and kind against the key
+  always_comb begin
+    if (!ipv6_key_i) begin
+      wanted_kind = KIND_IPV4;
+    end else if (OddSlot) begin
+      wanted_kind = KIND_IPV6_SECOND;
+    end else begin
+      wanted_kind = KIND_IPV6_FIRST;
+    end
+  end
+
+  assign gate_d = probed_i && (slot_i.state == SLOT_VALID) && (slot_i.kind == wanted_kind);
+
+  // Compare the address prefixes
+  assign addr_diff = lane_i ^ slot_i.addr;
+  assign v4_addr_ok = ((addr_diff[2*V4AddrW-1:V4AddrW] & v4_mask(
+    slot_i.addr_len_a
+  )) == '0) && ((addr_diff[V4AddrW-1:0] & v4_mask(
+    8'(slot_i.addr_len_b)
+  )) == '0);
+  assign v6_addr_ok = (addr_diff & lane_mask(slot_i.addr_len_a)) == '0;
+  assign addr_ok_d = (slot_i.kind == KIND_IPV4) ? v4_addr_ok : v6_addr_ok;
+
+  // Compare the port prefixes
+  assign port_ok_d = (((common_i.sport ^ slot_i.sport) & port_mask(
+    slot_i.sport_len
+  )) == '0) && (((common_i.dport ^ slot_i.dport) & port_mask(
+    slot_i.dport_len
+  )) == '0);
+
+  // Compare the small fields and the range bits
+  assign field_ok_d = (slot_i.proto_any || (common_i.proto == slot_i.proto))
+      && (slot_i.vlan_any || (common_i.vlan == slot_i.vlan))
+      && (((common_i.dscp ^ slot_i.dscp) & slot_i.dscp_mask) == '0)
+      && (((common_i.tcp_flags ^ slot_i.tcp_flags) & slot_i.tcp_flags_mask) == '0)
+      && (((common_i.in_port ^ slot_i.in_port) & slot_i.in_port_mask) == '0)
+      && (((common_i.frag ^ slot_i.frag) & slot_i.frag_mask) == '0)
+      && ((common_i.range_hit & slot_i.range_req) == slot_i.range_req);
+
+  // Fold the parity in groups
+  for (genvar g = 0; g < ParityGroups; g++) begin : g_parity
+    assign parity_d[g] = ^slot_i[g*ParityGroupW+:ParityGroupW];
+  end
+
+  // Register the partial results at the end of S3
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_q <= 1'b0;
+    end else begin
+      gate_q <= gate_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    addr_ok_q <= addr_ok_d;
+    port_ok_q <= port_ok_d;
+    field_ok_q <= field_ok_d;
+    parity_q <= parity_d;
+    rule_q <= slot_i.rule;
+    action_q <= slot_i.action;
+  end
+
+  // Finish the match in S4
+  assign match_o = gate_q && addr_ok_q && port_ok_q && field_ok_q;
+  assign parity_bad_o = ^parity_q;
+  assign rule_o = rule_q;
+  assign action_o = action_q;
+
+  `FA_ASSERT(ProbedSlotKnownA, probed_i |-> !$isunknown(slot_i), clk_i, rst_ni)
+  `FA_ASSERT(PartialsKnownA, gate_q |-> !$isunknown({addr_ok_q, port_ok_q, field_ok_q, parity_q,
+                                                     rule_q}), clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(GateKnownA, gate_q, clk_i, rst_ni)
+
+endmodule
