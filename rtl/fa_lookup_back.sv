@@ -1,0 +1,207 @@
+// Lookup back end
+
+`include "fa_assert.svh"
+
+module fa_lookup_back
+  import fa_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  fa_pipe_t                      s3_pipe_i,
+    input  fa_cand_t                      slot_cand_i      [NumSlotsProbed],
+    input  logic                          slot_err_i       [NumSlotsProbed],
+    // Only the TCAM pair and the action words use the sideband data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic            [BucketW-1:0] op_wdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                          result_valid_o,
+    input  logic                          result_ready_i,
+    output fa_result_t                    result_o,
+    output logic                          result_pop_o,
+    output logic                          tcam_rd_valid_o,
+    output logic            [  LaneW-1:0] tcam_rdata_o,
+    output logic                          action_rd_valid_o,
+    output fa_action_word_t               action_rdata_o,
+    output fa_par_event_t                 par_event_o
+);
+
+  localparam int unsigned TcamPairWords = 8;
+  localparam int unsigned TcamDataW = TcamPairWords * LaneW;
+  localparam int unsigned NumTcamCands = 2;
+  localparam int unsigned ResultStage = 7;
+  localparam int unsigned FirstStage = 3;
+
+  // The result register and the FIFO write take two of the cycles after S7
+  localparam int unsigned DelayDepth = Latency - ResultStage - 2;
+  localparam int unsigned KeyToPush = Latency - 1 - FirstStage;
+
+  // Item state carried past S3
+  typedef struct packed {
+    fa_stage_kind_e        kind;
+    fa_op_kind_e           op_kind;
+    logic [ActionIdxW-1:0] index;
+    fa_profile_e           profile;
+  } item_t;
+
+  typedef logic [NumBanks-1:0][BucketIdxW-1:0] buckets_t;
+
+  item_t    s3_item;
+  item_t    s4_item_q;
+  item_t    s5_item_q;
+  item_t    s6_item_q;
+  buckets_t s4_bucket_q;
+  buckets_t s5_bucket_q;
+
+  assign s3_item = '{
+          kind: s3_pipe_i.kind,
+          op_kind: s3_pipe_i.op.kind,
+          index: s3_pipe_i.op.index,
+          profile: s3_pipe_i.key.profile
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_item_q <= '0;
+      s5_item_q <= '0;
+      s6_item_q <= '0;
+    end else begin
+      s4_item_q <= s3_item;
+      s5_item_q <= s4_item_q;
+      s6_item_q <= s5_item_q;
+    end
+  end
+
+  // Buckets are needed only to name a failing slot in S5
+  always_ff @(posedge clk_i) begin
+    s4_bucket_q <= s3_pipe_i.op.bucket;
+    s5_bucket_q <= s4_bucket_q;
+  end
+
+  // Overflow TCAM
+  fa_cand_t tcam_cand[NumTcamCands];
+
+  fa_tcam u_tcam (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .s3_pipe_i (s3_pipe_i),
+      .wdata_i   (op_wdata_i[TcamDataW-1:0]),
+      .cand_o    (tcam_cand),
+      .rd_valid_o(tcam_rd_valid_o),
+      .rdata_o   (tcam_rdata_o)
+  );
+
+  // Priority merge
+  logic                     s5_lookup;
+  logic                     s5_scrub;
+  fa_cand_t                 winner;
+  logic                     err_valid;
+  logic                     err_more;
+  logic     [SlotAddrW-1:0] err_addr;
+
+  assign s5_lookup = s5_item_q.kind == SLOT_IS_KEY;
+  assign s5_scrub  = s5_item_q.kind == SLOT_IS_OP && s5_item_q.op_kind == OP_SCRUB;
+
+  fa_merge #(
+      .NumTcamCands(NumTcamCands)
+  ) u_merge (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .s5_lookup_i(s5_lookup),
+      .s5_scrub_i (s5_scrub),
+      .s5_bucket_i(s5_bucket_q),
+      .slot_cand_i(slot_cand_i),
+      .slot_err_i (slot_err_i),
+      .tcam_cand_i(tcam_cand),
+      .winner_o   (winner),
+      .err_valid_o(err_valid),
+      .err_more_o (err_more),
+      .err_addr_o (err_addr)
+  );
+
+  // Action table, default and fail-safe actions
+  logic       s8_valid;
+  fa_result_t s8_result;
+
+  fa_action_table u_action_table (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .s6_kind_i     (s6_item_q.kind),
+      .s6_op_kind_i  (s6_item_q.op_kind),
+      .s6_index_i    (s6_item_q.index),
+      .s6_profile_i  (s6_item_q.profile),
+      .winner_i      (winner),
+      .err_valid_i   (err_valid),
+      .err_more_i    (err_more),
+      .err_addr_i    (err_addr),
+      .wdata_i       (op_wdata_i[ActionWordW-1:0]),
+      .result_valid_o(s8_valid),
+      .result_o      (s8_result),
+      .par_event_o   (par_event_o),
+      .rd_valid_o    (action_rd_valid_o),
+      .rdata_o       (action_rdata_o)
+  );
+
+  // Delay line in place of the policer stages
+  logic       delay_valid_q [DelayDepth];
+  fa_result_t delay_result_q[DelayDepth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < DelayDepth; i++) begin
+        delay_valid_q[i] <= 1'b0;
+      end
+    end else begin
+      delay_valid_q[0] <= s8_valid;
+      for (int i = 1; i < DelayDepth; i++) begin
+        delay_valid_q[i] <= delay_valid_q[i-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    delay_result_q[0] <= s8_result;
+    for (int i = 1; i < DelayDepth; i++) begin
+      delay_result_q[i] <= delay_result_q[i-1];
+    end
+  end
+
+  // Result FIFO
+  fa_result_fifo u_result_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (delay_valid_q[DelayDepth-1]),
+      .push_data_i(delay_result_q[DelayDepth-1]),
+      .valid_o    (result_valid_o),
+      .ready_i    (result_ready_i),
+      .data_o     (result_o)
+  );
+
+  assign result_pop_o = result_valid_o && result_ready_i;
+
+  // Invariants
+  logic s3_lookup;
+  logic s6_reports;
+
+  assign s3_lookup = s3_pipe_i.kind == SLOT_IS_KEY;
+  assign s6_reports = s6_item_q.kind == SLOT_IS_KEY ||
+      (s6_item_q.kind == SLOT_IS_OP && s6_item_q.op_kind == OP_SCRUB);
+
+`ifndef SYNTHESIS
+  logic [KeyToPush-1:0] lookup_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_history_q <= '0;
+    end else begin
+      lookup_history_q <= {lookup_history_q[KeyToPush-2:0], s3_lookup};
+    end
+  end
+
+  `FA_ASSERT(FixedLatency, delay_valid_q[DelayDepth-1] == lookup_history_q[KeyToPush-1], clk_i,
+             rst_ni)
+`endif
+  `FA_ASSERT(ParityFromOneItem, par_event_o.valid |-> $past(s6_reports, 2), clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(S3KindKnown, s3_pipe_i.kind, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(ParityKnown, par_event_o.valid, clk_i, rst_ni)
+
+endmodule
