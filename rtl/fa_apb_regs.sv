@@ -1,0 +1,534 @@
+// Host register file
+
+`include "fa_assert.svh"
+
+module fa_apb_regs
+  import fa_pkg::*;
+#(
+    localparam int unsigned StrbW       = ApbDataW / 8,
+    localparam int unsigned BankOccW    = $clog2(NumBuckets * SlotsPerBucket + 1),
+    localparam int unsigned TcamOccW    = $clog2(NumTcamEntries + 1),
+    localparam int unsigned RangeLimitW = 5,
+    localparam int unsigned CmdCountW   = $clog2(CmdQueueDepth + 1),
+    localparam int unsigned CplCountW   = $clog2(CplQueueDepth + 1),
+    localparam int unsigned PassW       = 16
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            ext_rst_ni,
+    input  logic                            apb_psel_i,
+    input  logic                            apb_penable_i,
+    input  logic                            apb_pwrite_i,
+    input  logic          [   ApbAddrW-1:0] apb_paddr_i,
+    input  logic          [   ApbDataW-1:0] apb_pwdata_i,
+    input  logic          [      StrbW-1:0] apb_pstrb_i,
+    output logic                            apb_pready_o,
+    output logic          [   ApbDataW-1:0] apb_prdata_o,
+    output logic                            apb_pslverr_o,
+    output logic                            irq_o,
+    output logic                            ctrl_enable_o,
+    output logic                            scrub_run_o,
+    output logic          [RangeLimitW-1:0] range_limit_o,
+    output logic                            cmd_push_o,
+    output fa_cmd_t                         cmd_push_cmd_o,
+    input  logic                            cmdq_full_i,
+    input  logic          [  CmdCountW-1:0] cmdq_count_i,
+    input  logic                            cpl_posted_i,
+    output logic                            cpl_pop_o,
+    input  logic                            cpl_head_valid_i,
+    input  fa_cpl_t                         cpl_head_i,
+    input  logic          [  CplCountW-1:0] cplq_count_i,
+    input  logic          [ BucketIdxW-1:0] scrub_bucket_i,
+    input  logic          [      PassW-1:0] scrub_passes_i,
+    input  logic                            init_busy_i,
+    input  logic                            engine_busy_i,
+    input  logic          [   BankOccW-1:0] bank_occ_i      [     NumBanks],
+    input  logic          [   TcamOccW-1:0] tcam_occ_i,
+    input  fa_part_cfg_t                    part_cfg_i      [NumPartitions],
+    input  fa_par_event_t                   par_event_i,
+    input  logic                            guard_taken_i
+);
+
+  localparam int unsigned WordW = ApbAddrW - 2;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4641_0100;
+  localparam int unsigned RangeLimitMin = 1;
+  localparam int unsigned RangeLimitMax = 16;
+  localparam int unsigned CplDataWords = 4;
+
+  // Word offsets of the register map
+  localparam logic [WordW-1:0] WordId = WordW'(12'h000 >> 2);
+  localparam logic [WordW-1:0] WordCtrl = WordW'(12'h004 >> 2);
+  localparam logic [WordW-1:0] WordStatus = WordW'(12'h008 >> 2);
+  localparam logic [WordW-1:0] WordRangeLimit = WordW'(12'h00C >> 2);
+  localparam logic [WordW-1:0] WordIrqStatus = WordW'(12'h010 >> 2);
+  localparam logic [WordW-1:0] WordIrqEnable = WordW'(12'h014 >> 2);
+  localparam logic [WordW-1:0] WordParStatus = WordW'(12'h018 >> 2);
+  localparam logic [WordW-1:0] WordParAddr = WordW'(12'h01C >> 2);
+  localparam logic [WordW-1:0] WordParCount = WordW'(12'h020 >> 2);
+  localparam logic [WordW-1:0] WordCmdCount = WordW'(12'h024 >> 2);
+  localparam logic [WordW-1:0] WordGuardCount = WordW'(12'h028 >> 2);
+  localparam logic [WordW-1:0] WordOvfCount = WordW'(12'h02C >> 2);
+  localparam logic [WordW-1:0] WordScrubStatus = WordW'(12'h030 >> 2);
+  localparam logic [WordW-1:0] WordTcamOcc = WordW'(12'h034 >> 2);
+  localparam logic [WordW-1:0] WordBankOcc = WordW'(12'h040 >> 2);
+  localparam logic [WordW-1:0] WordPartCfg = WordW'(12'h060 >> 2);
+  localparam logic [WordW-1:0] WordPartPos = WordW'(12'h080 >> 2);
+  localparam logic [WordW-1:0] WordCmd = WordW'(12'h100 >> 2);
+  localparam logic [WordW-1:0] WordArg = WordW'(12'h104 >> 2);
+  localparam logic [WordW-1:0] WordCplHead = WordW'(12'h140 >> 2);
+  localparam logic [WordW-1:0] WordCplData = WordW'(12'h144 >> 2);
+  localparam logic [WordW-1:0] WordCplPop = WordW'(12'h154 >> 2);
+  localparam int unsigned PartPosWords = GatherBits / 2;
+  localparam int unsigned PosPairW = $clog2(PartPosWords);
+  localparam int unsigned ArgIdxW = $clog2(CmdArgs + 1);
+  localparam int unsigned CplDataIdxW = $clog2(CplDataWords);
+
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_CTRL,
+    REG_STATUS,
+    REG_RANGE_LIMIT,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_PAR_STATUS,
+    REG_PAR_ADDR,
+    REG_PAR_COUNT,
+    REG_CMD_COUNT,
+    REG_GUARD_COUNT,
+    REG_OVF_COUNT,
+    REG_SCRUB_STATUS,
+    REG_TCAM_OCC,
+    REG_BANK_OCC,
+    REG_PART_CFG,
+    REG_PART_POS,
+    REG_CMD,
+    REG_ARG,
+    REG_CPL_HEAD,
+    REG_CPL_DATA,
+    REG_CPL_POP
+  } reg_e;
+
+  typedef struct packed {
+    logic counter_sat;
+    logic init_done;
+    logic cmd_overflow;
+    logic parity;
+    logic cpl;
+  } irq_t;
+
+  localparam int unsigned IrqW = $bits(irq_t);
+
+  typedef struct packed {
+    fa_par_src_e source;
+    logic        more;
+    logic        valid;
+  } par_status_t;
+
+  typedef struct packed {
+    logic [10:0]          rsvd_hi;
+    logic [CplCountW-1:0] cplq_count;
+    logic [2:0]           rsvd_mid;
+    logic [CmdCountW-1:0] cmdq_count;
+    logic [4:0]           rsvd_lo;
+    logic                 cmdq_full;
+    logic                 engine_busy;
+    logic                 init_busy;
+  } status_word_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] rsvd;
+    logic       parity;
+    logic       sat_bytes;
+    logic       sat_packets;
+    fa_status_e status;
+    logic [7:0] tag;
+    fa_opcode_e opcode;
+  } cpl_head_word_t;
+
+  typedef struct packed {
+    logic [6:0]      rsvd_hi;
+    logic [PosW-1:0] pos_odd;
+    logic [6:0]      rsvd_lo;
+    logic [PosW-1:0] pos_even;
+  } part_pos_word_t;
+
+  typedef struct packed {
+    logic [PassW-1:0]      passes;
+    logic [7:0]            rsvd;
+    logic [BucketIdxW-1:0] bucket;
+  } scrub_word_t;
+
+  logic enable_q;
+  logic scrub_enable_q;
+  logic [RangeLimitW-1:0] range_limit_q;
+  irq_t irq_enable_q;
+  logic parity_irq_q;
+  logic overflow_irq_q;
+  logic init_done_irq_q;
+  logic irq_q;
+  logic init_busy_q;
+  fa_par_event_t par_event_q;
+  logic guard_taken_q;
+  logic cpl_posted_q;
+  par_status_t par_status_q;
+  par_status_t par_status_d;
+  logic [SlotAddrW-1:0] par_addr_q;
+  logic [SlotAddrW-1:0] par_addr_d;
+  logic [ApbDataW-1:0] par_count_q;
+  logic [ApbDataW-1:0] cmd_count_q;
+  logic [ApbDataW-1:0] guard_count_q;
+  logic [ApbDataW-1:0] ovf_count_q;
+  logic [CmdArgs-1:0][ApbDataW-1:0] arg_q;
+
+  logic [WordW-1:0] word;
+  logic unused_byte_offset;
+  reg_e sel;
+  logic access;
+  logic write_access;
+  logic slverr;
+  logic commit;
+  logic [ApbDataW-1:0] lane_mask;
+  logic range_limit_bad;
+  logic [BankIdxW-1:0] bank_index;
+  logic [PartIdxW-1:0] part_index;
+  logic [PosPairW-1:0] pos_pair;
+  logic [ArgIdxW-1:0] arg_slot;
+  logic [CmdArgs:0][ApbDataW-1:0] arg_view;
+  logic [CplDataIdxW-1:0] cpl_data_index;
+  irq_t irq_status;
+  irq_t irq_write;
+  irq_t irq_clear;
+  logic unused_irq_clear;
+  logic par_clear;
+  logic push_refused;
+  logic init_done;
+  status_word_t status_word;
+  cpl_head_word_t cpl_head_word;
+  part_pos_word_t part_pos_word;
+  scrub_word_t scrub_word;
+  logic [ApbDataW-1:0] rdata;
+  logic [ApbDataW-1:0] rdata_q;
+
+  // Hold transfers while either reset is asserted
+  assign apb_pready_o = ext_rst_ni & rst_ni;
+  assign access = apb_psel_i & apb_penable_i & apb_pready_o;
+  assign write_access = access & apb_pwrite_i;
+
+  // Decode the word address
+  assign word = apb_paddr_i[ApbAddrW-1:2];
+  assign unused_byte_offset = ^apb_paddr_i[1:0];
+
+  always_comb begin
+    case (word) inside
+      WordId: sel = REG_ID;
+      WordCtrl: sel = REG_CTRL;
+      WordStatus: sel = REG_STATUS;
+      WordRangeLimit: sel = REG_RANGE_LIMIT;
+      WordIrqStatus: sel = REG_IRQ_STATUS;
+      WordIrqEnable: sel = REG_IRQ_ENABLE;
+      WordParStatus: sel = REG_PAR_STATUS;
+      WordParAddr: sel = REG_PAR_ADDR;
+      WordParCount: sel = REG_PAR_COUNT;
+      WordCmdCount: sel = REG_CMD_COUNT;
+      WordGuardCount: sel = REG_GUARD_COUNT;
+      WordOvfCount: sel = REG_OVF_COUNT;
+      WordScrubStatus: sel = REG_SCRUB_STATUS;
+      WordTcamOcc: sel = REG_TCAM_OCC;
+      [WordBankOcc : WordBankOcc + WordW'(NumBanks - 1)]: sel = REG_BANK_OCC;
+      [WordPartCfg : WordPartCfg + WordW'(NumPartitions - 1)]: sel = REG_PART_CFG;
+      [WordPartPos : WordPartPos + WordW'(NumPartitions * PartPosWords - 1)]: sel = REG_PART_POS;
+      WordCmd: sel = REG_CMD;
+      [WordArg : WordArg + WordW'(CmdArgs - 1)]: sel = REG_ARG;
+      WordCplHead: sel = REG_CPL_HEAD;
+      [WordCplData : WordCplData + WordW'(CplDataWords - 1)]: sel = REG_CPL_DATA;
+      WordCplPop: sel = REG_CPL_POP;
+      default: sel = REG_NONE;
+    endcase
+  end
+
+  // Index the register arrays
+  assign bank_index = word[BankIdxW-1:0];
+  assign part_index = (sel == REG_PART_POS) ? word[PosPairW+:PartIdxW] : word[PartIdxW-1:0];
+  assign pos_pair = word[PosPairW-1:0];
+  assign arg_slot = word[ArgIdxW-1:0];
+  assign cpl_data_index = word[CplDataIdxW-1:0] - 1'b1;
+
+  // Offset the arguments by one word, because ARG0 sits one word above CMD
+  assign arg_view = {arg_q, ApbDataW'(0)};
+
+  // Expand the byte strobes
+  always_comb begin
+    for (int lane = 0; lane < StrbW; lane++) begin
+      lane_mask[8*lane+:8] = {8{apb_pstrb_i[lane]}};
+    end
+  end
+
+  // Refuse a prefix product limit outside 1 to 16
+  assign range_limit_bad = apb_pstrb_i[0] &&
+                           ((apb_pwdata_i[RangeLimitW-1:0] < RangeLimitW'(RangeLimitMin)) ||
+                            (apb_pwdata_i[RangeLimitW-1:0] > RangeLimitW'(RangeLimitMax)));
+
+  // Check the access
+  always_comb begin
+    case (sel)
+      REG_NONE: slverr = 1'b1;
+      REG_RANGE_LIMIT: slverr = apb_pwrite_i & range_limit_bad;
+      REG_CMD: slverr = apb_pwrite_i & cmdq_full_i;
+      REG_CPL_POP: slverr = apb_pwrite_i & ~cpl_head_valid_i;
+      REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PAR_STATUS, REG_ARG: slverr = 1'b0;
+      default: slverr = apb_pwrite_i;
+    endcase
+  end
+
+  assign apb_pslverr_o = access & slverr;
+  assign commit = write_access & ~slverr;
+
+  // Write the control registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      scrub_enable_q <= 1'b0;
+      range_limit_q <= RangeLimitW'(RangeLimitDefault);
+      irq_enable_q <= '0;
+      arg_q <= '0;
+    end else if (commit) begin
+      if (sel == REG_CTRL && apb_pstrb_i[0]) begin
+        enable_q <= apb_pwdata_i[0];
+        scrub_enable_q <= apb_pwdata_i[1];
+      end
+      if (sel == REG_RANGE_LIMIT && apb_pstrb_i[0]) begin
+        range_limit_q <= apb_pwdata_i[RangeLimitW-1:0];
+      end
+      if (sel == REG_IRQ_ENABLE && apb_pstrb_i[0]) begin
+        irq_enable_q <= irq_t'(apb_pwdata_i[IrqW-1:0]);
+      end
+      for (int i = 0; i < CmdArgs; i++) begin
+        if (sel == REG_ARG && arg_slot == ArgIdxW'(i + 1)) begin
+          arg_q[i] <= (arg_q[i] & ~lane_mask) | (apb_pwdata_i & lane_mask);
+        end
+      end
+    end
+  end
+
+  // Push commands and pop completions
+  assign push_refused = write_access & (sel == REG_CMD) & cmdq_full_i;
+  assign cmd_push_o = commit & (sel == REG_CMD);
+  assign cmd_push_cmd_o = '{
+          args: arg_q,
+          tag: apb_pwdata_i[15:8],
+          opcode: fa_opcode_e'(apb_pwdata_i[7:0])
+      };
+  assign cpl_pop_o = commit & (sel == REG_CPL_POP);
+
+  // Collect interrupt events
+  assign init_done = init_busy_q & ~init_busy_i;
+  assign irq_write = irq_t'(apb_pwdata_i[IrqW-1:0] & lane_mask[IrqW-1:0]);
+  assign irq_clear = (commit && sel == REG_IRQ_STATUS) ? irq_write : '0;
+
+  // Ignore clears of the CPL level and COUNTER_SAT
+  assign unused_irq_clear = irq_clear.cpl | irq_clear.counter_sat;
+
+  // Tie COUNTER_SAT low, because no unit reports counter saturation to this block.
+  assign irq_status = '{
+          counter_sat: 1'b0,
+          init_done: init_done_irq_q,
+          cmd_overflow: overflow_irq_q,
+          parity: parity_irq_q,
+          cpl: cpl_head_valid_i
+      };
+
+  // Let an event win over a clear in the same cycle, to avoid losing it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parity_irq_q <= 1'b0;
+      overflow_irq_q <= 1'b0;
+      init_done_irq_q <= 1'b0;
+      init_busy_q <= 1'b0;
+      irq_q <= 1'b0;
+    end else begin
+      parity_irq_q <= (parity_irq_q & ~irq_clear.parity) | par_event_q.valid;
+      overflow_irq_q <= (overflow_irq_q & ~irq_clear.cmd_overflow) | push_refused;
+      init_done_irq_q <= (init_done_irq_q & ~irq_clear.init_done) | init_done;
+      init_busy_q <= init_busy_i;
+      irq_q <= |(irq_status & irq_enable_q);
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Keep the scrubber off the pipeline until the tables are initialized
+  assign scrub_run_o = scrub_enable_q & ~init_busy_q;
+
+  // Record parity events
+  assign par_clear = commit & (sel == REG_PAR_STATUS) & apb_pstrb_i[0] & apb_pwdata_i[0];
+
+  always_comb begin
+    par_status_d = par_status_q;
+    par_addr_d   = par_addr_q;
+    if (par_clear) begin
+      par_status_d.valid = 1'b0;
+      par_status_d.more  = 1'b0;
+    end
+    if (par_event_q.valid) begin
+      if (!par_status_d.valid) begin
+        par_status_d.valid = 1'b1;
+        par_status_d.more = par_event_q.more;
+        par_status_d.source = par_event_q.source;
+        par_addr_d = par_event_q.addr;
+      end else begin
+        par_status_d.more = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_status_q <= '{source: PAR_SRC_SLOT, more: 1'b0, valid: 1'b0};
+      par_addr_q   <= '0;
+    end else begin
+      par_status_q <= par_status_d;
+      par_addr_q   <= par_addr_d;
+    end
+  end
+
+  // Register the events of the other units, so that the counters start from flops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_event_q   <= '0;
+      guard_taken_q <= 1'b0;
+      cpl_posted_q  <= 1'b0;
+    end else begin
+      par_event_q   <= par_event_i;
+      guard_taken_q <= guard_taken_i;
+      cpl_posted_q  <= cpl_posted_i;
+    end
+  end
+
+  // Count events
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      par_count_q   <= '0;
+      cmd_count_q   <= '0;
+      guard_count_q <= '0;
+      ovf_count_q   <= '0;
+    end else begin
+      if (par_event_q.valid && par_count_q != '1) begin
+        par_count_q <= par_count_q + 1'b1;
+      end
+      if (cpl_posted_q) begin
+        cmd_count_q <= cmd_count_q + 1'b1;
+      end
+      if (guard_taken_q) begin
+        guard_count_q <= guard_count_q + 1'b1;
+      end
+      if (push_refused) begin
+        ovf_count_q <= ovf_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Build the read words
+  always_comb begin
+    status_word = '0;
+    status_word.init_busy = init_busy_i;
+    status_word.engine_busy = engine_busy_i;
+    status_word.cmdq_full = cmdq_full_i;
+    status_word.cmdq_count = cmdq_count_i;
+    status_word.cplq_count = cplq_count_i;
+
+    cpl_head_word = '0;
+    if (cpl_head_valid_i) begin
+      cpl_head_word.valid = 1'b1;
+      cpl_head_word.parity = cpl_head_i.flags.parity;
+      cpl_head_word.sat_bytes = cpl_head_i.flags.sat_bytes;
+      cpl_head_word.sat_packets = cpl_head_i.flags.sat_packets;
+      cpl_head_word.status = cpl_head_i.status;
+      cpl_head_word.tag = cpl_head_i.tag;
+      cpl_head_word.opcode = cpl_head_i.opcode;
+    end
+
+    part_pos_word = '0;
+    part_pos_word.pos_even = part_cfg_i[part_index].pos[{pos_pair, 1'b0}];
+    part_pos_word.pos_odd = part_cfg_i[part_index].pos[{pos_pair, 1'b1}];
+
+    scrub_word = '0;
+    scrub_word.passes = scrub_passes_i;
+    scrub_word.bucket = scrub_bucket_i;
+  end
+
+  // Register the read data in every cycle to keep the address decode off the output path. The
+  // address is stable from the setup phase on, so the access phase needs no wait state, and a read
+  // held across the reset release returns the reset values.
+  always_ff @(posedge clk_i) begin
+    rdata_q <= rdata;
+  end
+
+  // Select the read data
+  always_comb begin
+    rdata = '0;
+    case (sel)
+      REG_ID: rdata = IdValue;
+      REG_CTRL: rdata = ApbDataW'({scrub_enable_q, enable_q});
+      REG_STATUS: rdata = status_word;
+      REG_RANGE_LIMIT: rdata = ApbDataW'(range_limit_q);
+      REG_IRQ_STATUS: rdata = ApbDataW'(irq_status);
+      REG_IRQ_ENABLE: rdata = ApbDataW'(irq_enable_q);
+      REG_PAR_STATUS: rdata = ApbDataW'(par_status_q);
+      REG_PAR_ADDR: rdata = ApbDataW'(par_addr_q);
+      REG_PAR_COUNT: rdata = par_count_q;
+      REG_CMD_COUNT: rdata = cmd_count_q;
+      REG_GUARD_COUNT: rdata = guard_count_q;
+      REG_OVF_COUNT: rdata = ovf_count_q;
+      REG_SCRUB_STATUS: rdata = scrub_word;
+      REG_TCAM_OCC: rdata = ApbDataW'(tcam_occ_i);
+      REG_BANK_OCC: rdata = ApbDataW'(bank_occ_i[bank_index]);
+      REG_PART_CFG:
+      rdata = ApbDataW'({part_cfg_i[part_index].profile, part_cfg_i[part_index].enable});
+      REG_PART_POS: rdata = part_pos_word;
+      REG_ARG: rdata = arg_view[arg_slot];
+      REG_CPL_HEAD: rdata = cpl_head_word;
+      REG_CPL_DATA:
+      if (cpl_head_valid_i) begin
+        rdata = cpl_head_i.data[cpl_data_index*ApbDataW+:ApbDataW];
+      end
+      default: rdata = '0;
+    endcase
+  end
+
+  assign apb_prdata_o  = rst_ni ? rdata_q : '0;
+  assign ctrl_enable_o = enable_q;
+  assign range_limit_o = range_limit_q;
+
+  // Check the APB protocol
+  `FA_ASSERT(ApbEnableOnlyWhenSelected, apb_penable_i |-> apb_psel_i, clk_i, ext_rst_ni)
+  `FA_ASSERT(ApbSetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i,
+             clk_i, ext_rst_ni)
+  `FA_ASSERT(ApbAccessAfterSetup, apb_psel_i && apb_penable_i |-> $past(apb_psel_i), clk_i,
+             ext_rst_ni)
+  `FA_ASSERT(ApbAddressStable, apb_psel_i && !access |=> $stable(apb_paddr_i), clk_i, ext_rst_ni)
+  `FA_ASSERT(ApbDirectionStable, apb_psel_i && !access |=> $stable(apb_pwrite_i), clk_i, ext_rst_ni)
+  `FA_ASSERT(ApbDataStable, apb_psel_i && !access |=> $stable(apb_pwdata_i) && $stable(apb_pstrb_i),
+             clk_i, ext_rst_ni)
+  `FA_ASSERT(ApbHoldWhileWaiting,
+             apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_psel_i && apb_penable_i, clk_i,
+             ext_rst_ni)
+  `FA_ASSERT(ApbIdleAfterAccess, access |=> !apb_penable_i, clk_i, ext_rst_ni)
+  `FA_ASSERT(SlverrOnlyInAccess, apb_pslverr_o |-> access, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(ApbControlKnown, {apb_psel_i, apb_penable_i}, clk_i, ext_rst_ni)
+  `FA_ASSERT(ApbReadDataKnown, access && !apb_pwrite_i |-> !$isunknown(apb_prdata_o), clk_i, rst_ni)
+
+  // Check queues and status
+  `FA_ASSERT(NoPushWhenFull, cmd_push_o |-> !cmdq_full_i, clk_i, rst_ni)
+  `FA_ASSERT(NoPopWhenEmpty, cpl_pop_o |-> cpl_head_valid_i, clk_i, rst_ni)
+  `FA_ASSERT(
+      RangeLimitLegal,
+      range_limit_q >= RangeLimitW'(RangeLimitMin) && range_limit_q <= RangeLimitW'(RangeLimitMax),
+      clk_i, rst_ni)
+  `FA_ASSERT(ParMoreNeedsValid, par_status_q.more |-> par_status_q.valid, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(EventsKnown, {par_event_i.valid, guard_taken_i, cpl_posted_i, init_busy_i},
+                   clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
+
+endmodule
