@@ -1,0 +1,653 @@
+// Update engine
+
+`include "fa_assert.svh"
+
+module fa_update_engine
+  import fa_pkg::*;
+#(
+    localparam int unsigned WordW       = 128,
+    localparam int unsigned OccW        = $clog2(NumBuckets * SlotsPerBucket + 1),
+    localparam int unsigned TcamOccW    = $clog2(NumTcamEntries + 1),
+    localparam int unsigned RangeLimitW = $clog2(NumRanges + 1)
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // Command and completion queues
+    input  logic                              cmd_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Argument bits outside a command's defined fields are ignored by definition.
+    input  fa_cmd_t                           cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                              cmd_ready_o,
+    output logic                              cpl_valid_o,
+    output fa_cpl_t                           cpl_o,
+    input  logic                              cpl_ready_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only insert placement reads the range limit.
+    input  logic            [RangeLimitW-1:0] range_limit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Pipeline operations
+    output logic                              op_valid_o,
+    output fa_op_t                            op_o,
+    input  logic                              op_ready_i,
+    output logic            [    BucketW-1:0] op_wdata_o,
+    // Read returns
+    input  logic                              bank_rd_valid_i,
+    input  logic            [    BucketW-1:0] bank_rdata_i     [     NumBanks],
+    input  logic                              tcam_rd_valid_i,
+    input  logic            [      WordW-1:0] tcam_rdata_i,
+    input  logic                              action_rd_valid_i,
+    input  fa_action_word_t                   action_rdata_i,
+    input  fa_range_cfg_t                     range_cfg_i      [    NumRanges],
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only insert placement reads the partition set-up.
+    input  fa_part_cfg_t                      part_cfg_i       [NumPartitions],
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Status
+    output logic                              init_busy_o,
+    output logic                              engine_busy_o,
+    output logic            [       OccW-1:0] bank_occ_o       [     NumBanks],
+    output logic            [   TcamOccW-1:0] tcam_occ_o
+);
+
+  localparam int unsigned SettleW = $clog2(OpSettleCycles + 1);
+  localparam int unsigned LowW = $bits(fa_part_cfg_t);
+  localparam int unsigned RefCountW = RuleW;
+  localparam int unsigned TcamWords = 4;
+  localparam logic [SettleW-1:0] SettleLoad = SettleW'(OpSettleCycles);
+  localparam logic [PosW-1:0] LastPos = PosW'(GatherSpaceW - 1);
+  localparam logic [1:0] LastSlotWord = 2'd2;
+  localparam logic [1:0] TcamStateWord = 2'd2;
+  localparam int unsigned HighHalfLsb = 16;
+  localparam int unsigned FieldW = $bits(fa_range_field_e);
+  localparam int unsigned DefaultSelW = 2;
+
+  // Held command fields
+  typedef struct packed {
+    logic [BankIdxW-1:0]   bank;
+    logic [BucketIdxW-1:0] bucket;
+    logic [SlotIdxW-1:0]   slot;
+  } slot_addr_t;
+
+  typedef struct packed {
+    logic       slot_flip;
+    logic       action_flip;
+    logic [1:0] word;
+    slot_addr_t addr;
+  } held_arg_t;
+
+  typedef struct packed {
+    logic [WordW-1:0] data;
+    held_arg_t        arg0;
+    logic [7:0]       tag;
+    fa_opcode_e       opcode;
+  } held_cmd_t;
+
+  localparam int unsigned WordLsb = 16;
+  localparam int unsigned SlotFlipBit = 24;
+  localparam int unsigned ActionFlipBit = 16;
+  localparam int unsigned PartEnableBit = 8;
+  localparam int unsigned PartProfileBit = 9;
+
+  typedef enum logic [2:0] {
+    GROUP_TABLE,
+    GROUP_PLACE,
+    GROUP_COUNTER,
+    GROUP_POLICER,
+    GROUP_UNKNOWN
+  } cmd_group_e;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_PREP,
+    ST_ISSUE,
+    ST_WAIT_READ,
+    ST_PATCH,
+    ST_EXTRACT,
+    ST_DIR_CAPTURE,
+    ST_DONE
+  } state_e;
+
+  typedef enum logic [2:0] {
+    IMG_HOLD,
+    IMG_LOW,
+    IMG_BANK,
+    IMG_SLOT,
+    IMG_TCAM
+  } image_load_e;
+
+  function automatic cmd_group_e command_group(fa_opcode_e opcode);
+    case (opcode)
+      OPC_NOP, OPC_SETUP_PARTITION, OPC_WRITE_ACTION, OPC_WRITE_DEFAULT, OPC_READ_ACTION,
+      OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE, OPC_RAW_TCAM_READ, OPC_RAW_TCAM_WRITE,
+      OPC_RAW_RANGE_READ, OPC_RAW_RANGE_WRITE, OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE:
+      return GROUP_TABLE;
+      OPC_INSERT, OPC_DELETE, OPC_MODIFY_ACTION: return GROUP_PLACE;
+      OPC_READ_CLEAR_CNT, OPC_READ_CNT, OPC_RAW_CNT_WRITE: return GROUP_COUNTER;
+      OPC_READ_POLICER, OPC_WRITE_POLICER, OPC_WRITE_DSCP_COLOR: return GROUP_POLICER;
+      default: return GROUP_UNKNOWN;
+    endcase
+  endfunction
+
+  // These read one field of a whole struct, so the other bits are unused by design.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic part_pos_out_of_range(fa_part_cfg_t cfg);
+    logic bad = 1'b0;
+    for (int j = 0; j < GatherBits; j++) begin
+      bad |= cfg.pos[j] > LastPos;
+    end
+    return bad;
+  endfunction
+
+  function automatic logic tcam_entry_used(fa_tcam_entry_t entry);
+    return entry.state != SLOT_EMPTY;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic op_has_wdata(fa_op_kind_e kind);
+    return kind inside {OP_BANK_WRITE, OP_TCAM_WRITE, OP_RANGE_WRITE, OP_PART_WRITE,
+                        OP_ACTION_WRITE, OP_DEFAULT_WRITE};
+  endfunction
+
+  function automatic logic op_is_read(fa_op_kind_e kind);
+    return kind inside {OP_BANK_READ, OP_TCAM_READ, OP_ACTION_READ};
+  endfunction
+
+  function automatic logic [ActionIdxW-1:0] op_index_mask(fa_op_kind_e kind);
+    case (kind)
+      OP_ACTION_READ, OP_ACTION_WRITE: return '1;
+      OP_TCAM_READ, OP_TCAM_WRITE:     return ActionIdxW'((1 << TcamIdxW) - 1);
+      OP_RANGE_WRITE:                  return ActionIdxW'((1 << RangeIdxW) - 1);
+      OP_PART_WRITE:                   return ActionIdxW'((1 << PartIdxW) - 1);
+      OP_DEFAULT_WRITE:                return ActionIdxW'((1 << DefaultSelW) - 1);
+      default:                         return '0;
+    endcase
+  endfunction
+
+  state_e                              state_q;
+  state_e                              state_d;
+  held_cmd_t                           cmd_q;
+  cmd_group_e                          group;
+  fa_op_kind_e                         op_kind_q;
+  fa_op_kind_e                         op_kind_d;
+  fa_status_e                          status_q;
+  fa_status_e                          status_d;
+  logic                                parity_bad_q;
+  logic                                parity_bad_d;
+  logic                                data_en_q;
+  logic                                data_en_d;
+  logic          [        SettleW-1:0] settle_q;
+  logic                                settle_wdata_q;
+  logic          [        BucketW-1:0] image_q;
+  logic          [        BucketW-1:0] image_d;
+  image_load_e                         image_load;
+  logic          [           LowW-1:0] image_low;
+  logic                                occ_inc_q;
+  logic                                occ_inc_d;
+  logic                                occ_dec_q;
+  logic                                occ_dec_d;
+  logic          [           OccW-1:0] bank_occ_q      [ NumBanks];
+  logic          [ NumTcamEntries-1:0] tcam_used_q;
+  logic          [       TcamOccW-1:0] tcam_occ_q;
+  logic          [      RefCountW-1:0] ref_count_q     [NumRanges];
+  logic                                pop;
+  logic                                op_accept;
+  logic                                engine_op_valid;
+  fa_op_t                              engine_op;
+  logic                                walk_op_valid;
+  fa_op_t                              walk_op;
+  logic                                walk_dir_we;
+  logic          [          RuleW-1:0] walk_dir_addr;
+  logic                                dir_req;
+  logic                                dir_we;
+  logic          [          RuleW-1:0] dir_addr;
+  logic          [      DirEntryW-1:0] dir_wdata;
+  logic          [      DirEntryW-1:0] dir_rdata;
+  fa_bucket_t                          image_bucket;
+  fa_bucket_t                          patched_bucket;
+  fa_slot_t                            sel_slot;
+  fa_slot_t                            new_slot;
+  logic          [          SlotW-1:0] patched_bits;
+  logic                                slot_odd;
+  logic          [          WordW-1:0] sel_word;
+  fa_part_cfg_t                        cmd_part_cfg;
+  fa_part_cfg_t                        held_part_cfg;
+  logic                                part_pos_bad;
+  logic                                part_occupied;
+  logic          [       ApbDataW-1:0] arg1;
+  logic          [       ApbDataW-1:0] arg2;
+  logic          [       ApbDataW-1:0] range_word1;
+  fa_action_t                          cmd_action;
+  fa_range_cfg_t                       cmd_range_cfg;
+  logic          [      RefCountW-1:0] cmd_ref_count;
+  logic          [TcamWords*WordW-1:0] tcam_words;
+  logic                                tcam_word_state;
+  logic                                tcam_new_used;
+  logic          [      RangeIdxW-1:0] range_idx;
+  logic          [       PartIdxW-1:0] part_idx;
+
+  // Walk the tables after reset
+  fa_init_walker u_init_walker (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .op_valid_o(walk_op_valid),
+      .op_o      (walk_op),
+      .op_ready_i(op_ready_i && init_busy_o),
+      .dir_we_o  (walk_dir_we),
+      .dir_addr_o(walk_dir_addr),
+      .busy_o    (init_busy_o)
+  );
+
+  // Keep the rule directory
+  assign dir_req = init_busy_o ? walk_dir_we : (state_q == ST_PREP) &&
+      (cmd_q.opcode inside {OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE});
+  assign dir_we = init_busy_o || (cmd_q.opcode == OPC_RAW_DIR_WRITE);
+  assign dir_addr = init_busy_o ? walk_dir_addr : cmd_q.arg0.addr;
+  assign dir_wdata = init_busy_o ? '0 : DirEntryW'({arg2, arg1});
+
+  fa_ram_sp #(
+      .Depth(NumRules),
+      .Width(DirEntryW)
+  ) u_directory (
+      .clk_i  (clk_i),
+      .req_i  (dir_req),
+      .we_i   (dir_we),
+      .addr_i (dir_addr),
+      .wdata_i(dir_wdata),
+      .rdata_o(dir_rdata)
+  );
+
+  // Decode the arguments
+  assign group = command_group(cmd_q.opcode);
+  assign range_idx = cmd_q.arg0.addr[RangeIdxW-1:0];
+  assign part_idx = cmd_q.arg0.addr[PartIdxW-1:0];
+
+  always_comb begin
+    cmd_part_cfg.enable  = cmd_i.args[0][PartEnableBit];
+    cmd_part_cfg.profile = fa_profile_e'(cmd_i.args[0][PartProfileBit]);
+    for (int k = 0; k < GatherBits / 2; k++) begin
+      cmd_part_cfg.pos[2*k]   = cmd_i.args[1+k][PosW-1:0];
+      cmd_part_cfg.pos[2*k+1] = cmd_i.args[1+k][HighHalfLsb+:PosW];
+    end
+  end
+
+  assign held_part_cfg = fa_part_cfg_t'(image_q[LowW-1:0]);
+
+  assign part_pos_bad = part_pos_out_of_range(held_part_cfg);
+
+  assign part_occupied = (bank_occ_q[{part_idx, 1'b0}] != '0) ||
+      (bank_occ_q[{part_idx, 1'b1}] != '0);
+
+  assign arg1 = cmd_q.data[0+:ApbDataW];
+  assign arg2 = cmd_q.data[ApbDataW+:ApbDataW];
+  assign cmd_action = fa_action_t'(arg1[ActionW-1:0]);
+  assign cmd_range_cfg = '{
+          high: arg2[HighHalfLsb+:PortW],
+          low: arg2[PortW-1:0],
+          field: fa_range_field_e'(arg1[FieldW-1:0])
+      };
+  assign cmd_ref_count = arg1[HighHalfLsb+:RefCountW];
+  assign range_word1 = ApbDataW'({
+    ref_count_q[range_idx], {(HighHalfLsb - FieldW) {1'b0}}, range_cfg_i[range_idx].field
+  });
+
+  // Patch the addressed slot and set its parity
+  assign image_bucket = fa_bucket_t'(image_q);
+  assign sel_slot = image_bucket[cmd_q.arg0.addr.slot];
+
+  // Word 3 of a slot is refused before the bank read, so the default arms below serve word 2.
+  always_comb begin
+    patched_bits = sel_slot;
+    if (state_q == ST_PATCH) begin
+      case (cmd_q.arg0.word)
+        2'd0: patched_bits[WordW-1:0] = cmd_q.data;
+        2'd1: patched_bits[2*WordW-1:WordW] = cmd_q.data;
+        default: patched_bits[SlotW-2:2*WordW] = cmd_q.data[SlotW-2-2*WordW:0];
+      endcase
+    end
+    slot_odd = ^patched_bits[SlotW-2:0];
+    new_slot = fa_slot_t'(patched_bits);
+    new_slot.parity = slot_odd ^ cmd_q.arg0.slot_flip;
+  end
+
+  always_comb begin
+    case (cmd_q.arg0.word)
+      2'd0: sel_word = sel_slot[WordW-1:0];
+      2'd1: sel_word = sel_slot[2*WordW-1:WordW];
+      default: sel_word = WordW'(sel_slot[SlotW-1:2*WordW]);
+    endcase
+  end
+
+  // Decode the state of a TCAM word 2 write
+  assign tcam_words = {TcamWords{cmd_q.data}};
+  assign tcam_word_state = cmd_q.arg0.word == TcamStateWord;
+  assign tcam_new_used = tcam_entry_used(fa_tcam_entry_t'(tcam_words[TcamEntryW-1:0]));
+
+  // Sequence one command at a time
+  assign pop = cmd_valid_i && cmd_ready_o;
+  assign cmd_ready_o = (state_q == ST_IDLE) && !init_busy_o && (settle_q == '0) && cpl_ready_i;
+
+  always_comb begin
+    state_d      = state_q;
+    op_kind_d    = op_kind_q;
+    status_d     = status_q;
+    parity_bad_d = parity_bad_q;
+    data_en_d    = data_en_q;
+    occ_inc_d    = occ_inc_q;
+    occ_dec_d    = occ_dec_q;
+    image_load   = IMG_HOLD;
+    image_low    = '0;
+
+    unique case (state_q)
+      ST_IDLE: begin
+        if (pop) begin
+          state_d      = ST_PREP;
+          status_d     = STATUS_DONE;
+          parity_bad_d = 1'b0;
+          data_en_d    = 1'b0;
+          // Latch the partition set-up now, as only ARG0 to ARG4 are held.
+          image_load   = IMG_LOW;
+          image_low    = cmd_part_cfg;
+        end
+      end
+
+      ST_PREP: begin
+        state_d = ST_DONE;
+        if (group != GROUP_TABLE) begin
+          status_d = STATUS_BAD_ARG;
+        end else begin
+          case (cmd_q.opcode)
+            OPC_SETUP_PARTITION: begin
+              if (part_pos_bad) begin
+                status_d = STATUS_BAD_ARG;
+              end else if (part_occupied) begin
+                status_d = STATUS_PART_NOT_EMPTY;
+              end else begin
+                op_kind_d = OP_PART_WRITE;
+                state_d   = ST_ISSUE;
+              end
+            end
+            OPC_WRITE_ACTION: begin
+              image_load = IMG_LOW;
+              image_low  = LowW'({^cmd_action ^ cmd_q.arg0.action_flip, cmd_action});
+              op_kind_d  = OP_ACTION_WRITE;
+              state_d    = ST_ISSUE;
+            end
+            OPC_WRITE_DEFAULT: begin
+              image_load = IMG_LOW;
+              image_low  = LowW'(cmd_action);
+              op_kind_d  = OP_DEFAULT_WRITE;
+              state_d    = ST_ISSUE;
+            end
+            OPC_READ_ACTION: begin
+              op_kind_d = OP_ACTION_READ;
+              state_d   = ST_ISSUE;
+            end
+            OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE: begin
+              if (cmd_q.arg0.word > LastSlotWord) begin
+                status_d = STATUS_BAD_ARG;
+              end else begin
+                op_kind_d = OP_BANK_READ;
+                state_d   = ST_ISSUE;
+              end
+            end
+            OPC_RAW_TCAM_READ: begin
+              op_kind_d = OP_TCAM_READ;
+              state_d   = ST_ISSUE;
+            end
+            OPC_RAW_TCAM_WRITE: begin
+              image_load = IMG_TCAM;
+              op_kind_d  = OP_TCAM_WRITE;
+              state_d    = ST_ISSUE;
+            end
+            OPC_RAW_RANGE_READ: begin
+              image_load = IMG_LOW;
+              image_low = LowW'({
+                range_word1, range_cfg_i[range_idx].high, range_cfg_i[range_idx].low
+              });
+              data_en_d = 1'b1;
+            end
+            OPC_RAW_RANGE_WRITE: begin
+              image_load = IMG_LOW;
+              image_low  = LowW'(cmd_range_cfg);
+              op_kind_d  = OP_RANGE_WRITE;
+              state_d    = ST_ISSUE;
+            end
+            OPC_RAW_DIR_READ: begin
+              state_d = ST_DIR_CAPTURE;
+            end
+            default: ;
+          endcase
+        end
+      end
+
+      ST_ISSUE: begin
+        if (op_accept) begin
+          op_kind_d = OP_NONE;
+          state_d   = op_is_read(op_kind_q) ? ST_WAIT_READ : ST_DONE;
+        end
+      end
+
+      ST_WAIT_READ: begin
+        if (cmd_q.opcode == OPC_READ_ACTION && action_rd_valid_i) begin
+          image_load   = IMG_LOW;
+          image_low    = LowW'(action_rdata_i);
+          parity_bad_d = !action_parity_ok(action_rdata_i);
+          data_en_d    = 1'b1;
+          state_d      = ST_DONE;
+        end else if (cmd_q.opcode == OPC_RAW_TCAM_READ && tcam_rd_valid_i) begin
+          image_load = IMG_LOW;
+          image_low  = LowW'(tcam_rdata_i);
+          data_en_d  = 1'b1;
+          state_d    = ST_DONE;
+        end else if (bank_rd_valid_i && cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
+          image_load = IMG_BANK;
+          state_d    = (cmd_q.opcode == OPC_RAW_SLOT_WRITE) ? ST_PATCH : ST_EXTRACT;
+        end
+      end
+
+      ST_PATCH: begin
+        image_load = IMG_SLOT;
+        occ_inc_d  = (sel_slot.state == SLOT_EMPTY) && (new_slot.state != SLOT_EMPTY);
+        occ_dec_d  = (sel_slot.state != SLOT_EMPTY) && (new_slot.state == SLOT_EMPTY);
+        op_kind_d  = OP_BANK_WRITE;
+        state_d    = ST_ISSUE;
+      end
+
+      ST_EXTRACT: begin
+        image_load   = IMG_LOW;
+        image_low    = LowW'(sel_word);
+        parity_bad_d = slot_odd ^ sel_slot.parity;
+        data_en_d    = 1'b1;
+        state_d      = ST_DONE;
+      end
+
+      ST_DIR_CAPTURE: begin
+        image_load = IMG_LOW;
+        image_low  = LowW'(dir_rdata);
+        data_en_d  = 1'b1;
+        state_d    = ST_DONE;
+      end
+
+      ST_DONE: begin
+        if (cpl_ready_i) begin
+          state_d = ST_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      op_kind_q    <= OP_NONE;
+      status_q     <= STATUS_DONE;
+      parity_bad_q <= 1'b0;
+      data_en_q    <= 1'b0;
+      occ_inc_q    <= 1'b0;
+      occ_dec_q    <= 1'b0;
+    end else begin
+      state_q      <= state_d;
+      op_kind_q    <= op_kind_d;
+      status_q     <= status_d;
+      parity_bad_q <= parity_bad_d;
+      data_en_q    <= data_en_d;
+      occ_inc_q    <= occ_inc_d;
+      occ_dec_q    <= occ_dec_d;
+    end
+  end
+
+  // Hold the command fields
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      cmd_q.opcode           <= cmd_i.opcode;
+      cmd_q.tag              <= cmd_i.tag;
+      cmd_q.arg0.slot_flip   <= cmd_i.args[0][SlotFlipBit];
+      cmd_q.arg0.action_flip <= cmd_i.args[0][ActionFlipBit];
+      cmd_q.arg0.word        <= cmd_i.args[0][WordLsb+:2];
+      cmd_q.arg0.addr        <= cmd_i.args[0][SlotAddrW-1:0];
+      cmd_q.data             <= cmd_i.args[4:1];
+    end
+  end
+
+  // Load the image register
+  always_comb begin
+    patched_bucket = image_bucket;
+    patched_bucket[cmd_q.arg0.addr.slot] = new_slot;
+
+    image_d = image_q;
+    case (image_load)
+      IMG_LOW:  image_d[LowW-1:0] = image_low;
+      IMG_BANK: image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_SLOT: image_d = patched_bucket;
+      IMG_TCAM: image_d[TcamWords*WordW-1:0] = tcam_words;
+      default:  ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    image_q <= image_d;
+  end
+
+  assign op_wdata_o = image_q;
+
+  // Build the engine op
+  assign engine_op_valid = (state_q == ST_ISSUE) && (settle_q == '0);
+
+  always_comb begin
+    engine_op = '0;
+    if (engine_op_valid) begin
+      engine_op.kind  = op_kind_q;
+      engine_op.index = cmd_q.arg0.addr[ActionIdxW-1:0] & op_index_mask(op_kind_q);
+      if (op_kind_q inside {OP_BANK_READ, OP_BANK_WRITE}) begin
+        engine_op.bank_mask[cmd_q.arg0.addr.bank] = 1'b1;
+        engine_op.bucket = {NumBanks{cmd_q.arg0.addr.bucket}};
+      end
+      if (op_kind_q inside {OP_TCAM_READ, OP_TCAM_WRITE}) begin
+        engine_op.word_mask[3'(cmd_q.arg0.word)] = 1'b1;
+      end
+    end
+  end
+
+  assign op_valid_o = init_busy_o ? walk_op_valid : engine_op_valid;
+  assign op_o       = init_busy_o ? walk_op : engine_op;
+  assign op_accept  = engine_op_valid && op_ready_i;
+
+  // Hold off the next op while one settles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q       <= '0;
+      settle_wdata_q <= 1'b0;
+    end else if (op_accept) begin
+      settle_q       <= SettleLoad;
+      settle_wdata_q <= op_has_wdata(op_kind_q);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  // Count bank occupancy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_occ_q <= '{default: '0};
+    end else if (op_accept && op_kind_q == OP_BANK_WRITE && (occ_inc_q || occ_dec_q)) begin
+      bank_occ_q[cmd_q.arg0.addr.bank] <= occ_inc_q ?
+          bank_occ_q[cmd_q.arg0.addr.bank] + 1'b1 : bank_occ_q[cmd_q.arg0.addr.bank] - 1'b1;
+    end
+  end
+
+  // Count TCAM occupancy
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tcam_used_q <= '0;
+      tcam_occ_q  <= '0;
+    end else if (op_accept && op_kind_q == OP_TCAM_WRITE && tcam_word_state) begin
+      tcam_used_q[cmd_q.arg0.addr[TcamIdxW-1:0]] <= tcam_new_used;
+      if (tcam_new_used && !tcam_used_q[cmd_q.arg0.addr[TcamIdxW-1:0]]) begin
+        tcam_occ_q <= tcam_occ_q + 1'b1;
+      end else if (!tcam_new_used && tcam_used_q[cmd_q.arg0.addr[TcamIdxW-1:0]]) begin
+        tcam_occ_q <= tcam_occ_q - 1'b1;
+      end
+    end
+  end
+
+  // Keep range checker reference counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_count_q <= '{default: '0};
+    end else if (op_accept && op_kind_q == OP_RANGE_WRITE) begin
+      ref_count_q[range_idx] <= cmd_ref_count;
+    end
+  end
+
+  // Drive status and completion
+  assign engine_busy_o = state_q != ST_IDLE;
+  assign bank_occ_o = bank_occ_q;
+  assign tcam_occ_o = tcam_occ_q;
+
+  assign cpl_valid_o = state_q == ST_DONE;
+  always_comb begin
+    cpl_o              = '0;
+    cpl_o.opcode       = cmd_q.opcode;
+    cpl_o.tag          = cmd_q.tag;
+    cpl_o.status       = status_q;
+    cpl_o.flags.parity = parity_bad_q;
+    cpl_o.data         = data_en_q ? image_q[WordW-1:0] : '0;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [1:0] open_cmds_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_cmds_q <= '0;
+    end else begin
+      open_cmds_q <= open_cmds_q + 2'(pop) - 2'(cpl_valid_o && cpl_ready_i);
+    end
+  end
+`endif
+
+  `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
+                     (op_wdata_o), clk_i, rst_ni)
+  `FA_ASSERT(WdataSettled, settle_q != '0 && settle_wdata_q |-> $stable(op_wdata_o), clk_i, rst_ni)
+  `FA_ASSERT(OneOpAtATime, engine_op_valid |-> settle_q == '0, clk_i, rst_ni)
+  `FA_ASSERT(InitOpsOnly, init_busy_o && op_valid_o |-> op_o.kind == OP_INIT, clk_i, rst_ni)
+  `FA_ASSERT(NoInitOpAfterWalk, !init_busy_o && op_valid_o |-> op_o.kind != OP_INIT, clk_i, rst_ni)
+  `FA_ASSERT(NoPopDuringInit, init_busy_o |-> !cmd_ready_o, clk_i, rst_ni)
+  `FA_ASSERT(OneCmdOpen, open_cmds_q <= 2'd1, clk_i, rst_ni)
+  `FA_ASSERT(CplForOpenCmd, cpl_valid_o |-> open_cmds_q == 2'd1, clk_i, rst_ni)
+  `FA_ASSERT(CplAfterLastOp, cpl_valid_o |-> !op_valid_o, clk_i, rst_ni)
+  `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
+  `FA_ASSERT(ReadReturnsInWindow, state_q == ST_WAIT_READ |-> settle_q != '0, clk_i, rst_ni)
+  `FA_ASSERT(TcamOccBound, tcam_occ_q <= TcamOccW'(NumTcamEntries), clk_i, rst_ni)
+  `FA_ASSERT(BusyMeansCmd, engine_busy_o == (open_cmds_q != '0), clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_o, clk_i, rst_ni)
+  `FA_ASSERT(OpKnownWhenValid, op_valid_o |-> !$isunknown(op_o), clk_i, rst_ni)
+  `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
+  `FA_COVER(SlotWriteDone, cpl_valid_o && cpl_o.opcode == OPC_RAW_SLOT_WRITE, clk_i, rst_ni)
+  `FA_COVER(CplBackpressure, cpl_valid_o && !cpl_ready_i, clk_i, rst_ni)
+
+endmodule
