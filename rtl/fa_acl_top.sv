@@ -1,0 +1,201 @@
+// Futtsu-ACL top level
+
+`include "fa_assert.svh"
+
+module fa_acl_top
+  import fa_pkg::*;
+#(
+    localparam int unsigned StrbW       = ApbDataW / 8,
+    localparam int unsigned ProtW       = 3,
+    localparam int unsigned BankOccW    = $clog2(NumBuckets * SlotsPerBucket + 1),
+    localparam int unsigned TcamOccW    = $clog2(NumTcamEntries + 1),
+    localparam int unsigned RangeLimitW = $clog2(NumRanges + 1)
+) (
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      key_valid_i,
+    output logic                      key_ready_o,
+    input  fa_key_t                   key_i,
+    output logic                      result_valid_o,
+    input  logic                      result_ready_i,
+    output fa_result_t                result_o,
+    input  logic                      apb_psel_i,
+    input  logic                      apb_penable_i,
+    input  logic                      apb_pwrite_i,
+    input  logic       [ApbAddrW-1:0] apb_paddr_i,
+    input  logic       [ApbDataW-1:0] apb_pwdata_i,
+    input  logic       [   StrbW-1:0] apb_pstrb_i,
+    input  logic       [   ProtW-1:0] apb_pprot_i,
+    output logic                      apb_pready_o,
+    output logic       [ApbDataW-1:0] apb_prdata_o,
+    output logic                      apb_pslverr_o,
+    output logic                      irq_o
+);
+
+  // Reset synchronizer
+  logic rst_n;
+
+  fa_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  // Host interface
+  logic                            cmd_valid;
+  fa_cmd_t                         cmd;
+  logic                            cmd_ready;
+  logic                            cpl_valid;
+  fa_cpl_t                         cpl;
+  logic                            cpl_ready;
+  logic          [RangeLimitW-1:0] range_limit;
+  logic                            ctrl_enable;
+  logic                            scrub_valid;
+  logic          [ BucketIdxW-1:0] scrub_bucket;
+  logic                            scrub_ready;
+  logic                            init_busy;
+  logic                            engine_busy;
+  logic          [   BankOccW-1:0] bank_occ     [     NumBanks];
+  logic          [   TcamOccW-1:0] tcam_occ;
+  fa_part_cfg_t                    part_cfg     [NumPartitions];
+  fa_par_event_t                   par_event;
+  logic                            guard_taken;
+
+  fa_host_if u_host_if (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .ext_rst_ni    (rst_ni),
+      .apb_psel_i    (apb_psel_i),
+      .apb_penable_i (apb_penable_i),
+      .apb_pwrite_i  (apb_pwrite_i),
+      .apb_paddr_i   (apb_paddr_i),
+      .apb_pwdata_i  (apb_pwdata_i),
+      .apb_pstrb_i   (apb_pstrb_i),
+      .apb_pprot_i   (apb_pprot_i),
+      .apb_pready_o  (apb_pready_o),
+      .apb_prdata_o  (apb_prdata_o),
+      .apb_pslverr_o (apb_pslverr_o),
+      .irq_o         (irq_o),
+      .cmd_valid_o   (cmd_valid),
+      .cmd_o         (cmd),
+      .cmd_ready_i   (cmd_ready),
+      .cpl_valid_i   (cpl_valid),
+      .cpl_i         (cpl),
+      .cpl_ready_o   (cpl_ready),
+      .range_limit_o (range_limit),
+      .ctrl_enable_o (ctrl_enable),
+      .scrub_valid_o (scrub_valid),
+      .scrub_bucket_o(scrub_bucket),
+      .scrub_ready_i (scrub_ready),
+      .init_busy_i   (init_busy),
+      .engine_busy_i (engine_busy),
+      .bank_occ_i    (bank_occ),
+      .tcam_occ_i    (tcam_occ),
+      .part_cfg_i    (part_cfg),
+      .par_event_i   (par_event),
+      .guard_taken_i (guard_taken)
+  );
+
+  // Update engine
+  logic                          op_valid;
+  fa_op_t                        op;
+  logic                          op_ready;
+  logic            [BucketW-1:0] op_wdata;
+  logic                          bank_rd_valid;
+  logic            [BucketW-1:0] bank_rdata      [ NumBanks];
+  logic                          tcam_rd_valid;
+  logic            [  LaneW-1:0] tcam_rdata;
+  logic                          action_rd_valid;
+  fa_action_word_t               action_rdata;
+  fa_range_cfg_t                 range_cfg       [NumRanges];
+
+  fa_update_engine u_update_engine (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_i            (cmd),
+      .cmd_ready_o      (cmd_ready),
+      .cpl_valid_o      (cpl_valid),
+      .cpl_o            (cpl),
+      .cpl_ready_i      (cpl_ready),
+      .range_limit_i    (range_limit),
+      .op_valid_o       (op_valid),
+      .op_o             (op),
+      .op_ready_i       (op_ready),
+      .op_wdata_o       (op_wdata),
+      .bank_rd_valid_i  (bank_rd_valid),
+      .bank_rdata_i     (bank_rdata),
+      .tcam_rd_valid_i  (tcam_rd_valid),
+      .tcam_rdata_i     (tcam_rdata),
+      .action_rd_valid_i(action_rd_valid),
+      .action_rdata_i   (action_rdata),
+      .range_cfg_i      (range_cfg),
+      .part_cfg_i       (part_cfg),
+      .init_busy_o      (init_busy),
+      .engine_busy_o    (engine_busy),
+      .bank_occ_o       (bank_occ),
+      .tcam_occ_o       (tcam_occ)
+  );
+
+  // Lookup front end
+  logic     lookup_enable;
+  logic     result_pop;
+  fa_pipe_t s3_pipe;
+  fa_cand_t slot_cand     [NumSlotsProbed];
+  logic     slot_err      [NumSlotsProbed];
+
+  assign lookup_enable = ctrl_enable && !init_busy;
+
+  fa_lookup_front u_lookup_front (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .enable_i       (lookup_enable),
+      .key_valid_i    (key_valid_i),
+      .key_ready_o    (key_ready_o),
+      .key_i          (key_i),
+      .result_pop_i   (result_pop),
+      .op_valid_i     (op_valid),
+      .op_i           (op),
+      .op_ready_o     (op_ready),
+      .op_wdata_i     (op_wdata),
+      .scrub_valid_i  (scrub_valid),
+      .scrub_bucket_i (scrub_bucket),
+      .scrub_ready_o  (scrub_ready),
+      .guard_taken_o  (guard_taken),
+      .range_cfg_o    (range_cfg),
+      .part_cfg_o     (part_cfg),
+      .bank_rd_valid_o(bank_rd_valid),
+      .bank_rdata_o   (bank_rdata),
+      .s3_pipe_o      (s3_pipe),
+      .slot_cand_o    (slot_cand),
+      .slot_err_o     (slot_err)
+  );
+
+  // Lookup back end
+  fa_lookup_back u_lookup_back (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .s3_pipe_i        (s3_pipe),
+      .slot_cand_i      (slot_cand),
+      .slot_err_i       (slot_err),
+      .op_wdata_i       (op_wdata),
+      .result_valid_o   (result_valid_o),
+      .result_ready_i   (result_ready_i),
+      .result_o         (result_o),
+      .result_pop_o     (result_pop),
+      .tcam_rd_valid_o  (tcam_rd_valid),
+      .tcam_rdata_o     (tcam_rdata),
+      .action_rd_valid_o(action_rd_valid),
+      .action_rdata_o   (action_rdata),
+      .par_event_o      (par_event)
+  );
+
+  // Port invariants
+  `FA_ASSERT(NoKeyDuringInit, init_busy |-> !(key_valid_i && key_ready_o), clk_i, rst_n)
+  `FA_ASSERT(ResultHeld, result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o),
+             clk_i, rst_n)
+  `FA_ASSERT_KNOWN(KeyReadyKnown, key_ready_o, clk_i, rst_n)
+  `FA_ASSERT_KNOWN(ResultValidKnown, result_valid_o, clk_i, rst_n)
+  `FA_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_n)
+
+endmodule
