@@ -1,0 +1,1164 @@
+Futtsu-ACL interface specification
+==================================
+
+Futtsu-ACL (top module ``fa_acl_top``) classifies one parsed packet header per
+clock cycle against an access control list of up to 8,192 rules. It returns one
+result per key, in key order, 20 cycles after the key was accepted when results
+are taken at once. Rules are held in eight single-port SRAM banks of 256 buckets
+by four slots and in a 128-entry overflow TCAM. The rule number (0 to 8,191) is
+the priority. A result carries the action of the matching rule with the lowest
+number, which equals a linear search over the installed rules wherever the rules
+are placed. A key that matches no rule takes the default action of its profile
+(IPv4 or IPv6). Each hit adds one packet and the frame length in bytes to the
+counter pair of its rule, and an action can name one of 1,024 two-rate
+three-color policers that colors the result.
+
+You program the block through an APB4 completer. Commands are pushed into a
+16-deep command queue and answered by completions in a 16-deep completion queue.
+The update engine executes one command at a time. It turns each command into
+operations that travel down the lookup pipeline between keys, and each operation
+writes its structure at the stage where lookups read that structure. A result is
+therefore computed on the tables as they stood before or after each operation,
+and the engine orders its operations so that the table is a correct rule list
+after each of them.
+
+The block has one clock domain (``clk_i``, 575 MHz) and one active-low
+asynchronous reset. Structs, enums and widths named here are defined in the
+package ``fa_pkg``. The C register header ``fa_acl_regs.h`` carries the offsets,
+fields, opcodes and status codes for software. Bit numbering follows the packed
+structs, whose first field is the most significant.
+
+Ports
+-----
+
+=================== ===== ================= =====================================================
+Port                Dir   Width             Description
+=================== ===== ================= =====================================================
+``clk_i``           in    1                 Clock, 575 MHz
+``rst_ni``          in    1                 Reset, active low, asynchronous assertion
+``key_valid_i``     in    1                 Key valid
+``key_ready_o``     out   1                 Key ready, driven from a register
+``key_i``           in    345               Parsed header (``fa_key_t``)
+``result_valid_o``  out   1                 Result valid
+``result_ready_i``  in    1                 Result ready
+``result_o``        out   37                Result (``fa_result_t``)
+``apb_psel_i``      in    1                 APB4 select
+``apb_penable_i``   in    1                 APB4 enable
+``apb_pwrite_i``    in    1                 APB4 write
+``apb_paddr_i``     in    12                APB4 byte address
+``apb_pwdata_i``    in    32                APB4 write data
+``apb_pstrb_i``     in    4                 APB4 write byte strobes
+``apb_pprot_i``     in    3                 APB4 protection, ignored
+``apb_pready_o``    out   1                 APB4 ready
+``apb_prdata_o``    out   32                APB4 read data
+``apb_pslverr_o``   out   1                 APB4 error
+``irq_o``           out   1                 Interrupt, level, active high
+=================== ===== ================= =====================================================
+
+The key and result ports use valid/ready handshakes. A key is accepted in a
+cycle in which ``key_valid_i`` and ``key_ready_o`` are both high, and a result
+is taken in a cycle in which ``result_valid_o`` and ``result_ready_i`` are both
+high. ``result_o`` holds its value while ``result_valid_o`` is high and the
+result has not been taken. There is no combinational path from
+``key_valid_i`` or ``result_ready_i`` to ``key_ready_o``.
+
+Key format
+~~~~~~~~~~
+
+================ ========== ==============================================================
+Field            Bits       Description
+================ ========== ==============================================================
+``profile``      344        0 IPv4, 1 IPv6
+``src_addr``     343:216    Source address (IPv4 in bits 31:0 of the field)
+``dst_addr``     215:88     Destination address (IPv4 in bits 31:0 of the field)
+``sport``        87:72      L4 source port
+``dport``        71:56      L4 destination port
+``proto``        55:48      IP protocol or IPv6 next header
+``dscp``         47:42      DSCP
+``tcp_flags``    41:34      TCP flags
+``vlan``         33:22      VLAN ID
+``in_port``      21:16      Ingress port
+``frag``         15:14      Fragment bits
+``frame_len``    13:0       Frame length in bytes
+================ ========== ==============================================================
+
+Address bits 127:32 of an IPv4 key are ignored. The parser must fill all fields,
+because all of them take part in matching.
+
+Result format
+~~~~~~~~~~~~~
+
+=================== ========== ===========================================================
+Field               Bits       Description
+=================== ========== ===========================================================
+``permit``          36         1 permit, 0 deny
+``redirect_en``     35         Redirect to ``redirect_port``
+``redirect_port``   34:29      Redirect port
+``mirror_en``       28         Mirror to ``mirror_session``
+``mirror_session``  27:25      Mirror session
+``cpu_copy``        24         Copy to the CPU
+``dscp_en``         23         Remark DSCP to ``dscp``
+``dscp``            22:17      New DSCP
+``color``           16:15      Policer color: 0 none, 1 green, 2 yellow, 3 red
+``hit``             14         A rule matched and no error was found
+``rule``            13:1       Number of the matching rule, 0 unless ``hit`` is 1
+``error``           0          A parity error was found, the fail-safe action was taken
+=================== ========== ===========================================================
+
+Fields ``permit`` to ``dscp`` are copied from the action that the result carries
+(see `Result forming`_).
+
+Lookup
+------
+
+Key lanes
+~~~~~~~~~
+
+The key builder turns the header into two 128-bit address lanes and one 90-bit
+common lane.
+
+=========== =============================================== =====================
+Profile     Lane 0                                          Lane 1
+=========== =============================================== =====================
+IPv4 (0)    ``{64'b0, src_addr[31:0], dst_addr[31:0]}``     0
+IPv6 (1)    ``src_addr``                                    ``dst_addr``
+=========== =============================================== =====================
+
+The common lane (``fa_common_t``) is laid out as follows. The frame length is
+not part of it and reaches the rules only through range checkers.
+
+================ ========== ====================
+Field            Bits       Gather positions
+================ ========== ====================
+``range_hit``    89:74      330 to 345
+``frag``         73:72      328 to 329
+``in_port``      71:66      322 to 327
+``vlan``         65:54      310 to 321
+``tcp_flags``    53:46      302 to 309
+``dscp``         45:40      296 to 301
+``proto``        39:32      288 to 295
+``dport``        31:16      272 to 287
+``sport``        15:0       256 to 271
+================ ========== ====================
+
+The gather space is the 346-bit vector ``{common, lane1, lane0}``. Position
+*p* from 0 to 127 is ``lane0[p]``, 128 to 255 is ``lane1[p-128]`` and 256 to 345
+is ``common[p-256]``. For an IPv4 key the destination address sits at positions
+0 to 31 and the source address at 32 to 63. For an IPv6 key the source address
+sits at positions 0 to 127 and the destination address at 128 to 255.
+
+Range checkers
+~~~~~~~~~~~~~~
+
+Sixteen range checkers drive ``common.range_hit``. Checker *i* is configured by
+``fa_range_cfg_t``:
+
+=========== ========== ================================================================
+Field       Bits       Description
+=========== ========== ================================================================
+``high``    33:18      Upper bound, inclusive
+``low``     17:2       Lower bound, inclusive
+``field``   1:0        0 off, 1 ``sport``, 2 ``dport``, 3 ``frame_len``
+=========== ========== ================================================================
+
+``range_hit[i]`` is 1 when ``field`` is not 0 and ``low <= value <= high``,
+where the value is ``sport``, ``dport`` or ``frame_len`` zero-extended to 16
+bits. A checker whose ``low`` is above its ``high`` never hits. Each checker
+also carries a 13-bit reference count, which the lookup ignores and the update
+engine uses for sharing (see `Rule insertion`_). After reset all checkers are
+off with bounds and count 0.
+
+Partitions and hashing
+~~~~~~~~~~~~~~~~~~~~~~
+
+The rule banks are grouped into four partitions. Partition *p* (0 to 3) owns
+banks 2\ *p* and 2\ *p*\ +1 and holds an enable bit, a profile and 16 gather
+positions of 9 bits each. Only a partition that is enabled and has the key's
+profile is probed. The banks of the other partitions are idle in that cycle,
+and none of their slots can match.
+
+For a probed partition the 16 gathered bits are ``gathered[j] =
+gather_space[pos[j]]`` for *j* from 0 to 15, with ``gathered[0]`` as the least
+significant bit. Two fixed hash functions map them to 8-bit bucket indices::
+
+   h0(g) = g[7:0] ^ g[15:8]
+   h1(g) = xtime(g[7:0]) ^ g[15:8]
+   xtime(b) = {b[6:0], 1'b0} ^ (b[7] ? 8'h1D : 8'h00)
+
+Bank 2\ *p* reads bucket h0(g) and bank 2\ *p*\ +1 reads bucket h1(g). A few
+values for checking a model:
+
+=========== ======= =======
+g           h0(g)   h1(g)
+=========== ======= =======
+``0x1234``  0x26    0x7A
+``0x00FF``  0xFF    0xE3
+``0x8001``  0x81    0x82
+``0xABCD``  0x66    0x2C
+=========== ======= =======
+
+The 16 positions are the mask vector of effective bits described in "DBS: A
+Bit-level Heuristic Packet Classification Algorithm for High Speed Network"
+(section 3.2, Preparation phase). Software chooses them for a rule set, for
+example by the sequential forward selection of the same section, minimizing the
+largest block of rules that share one gathered value. A rule can be placed in a
+partition only when at most two of the partition's positions are wildcards of
+the rule (see `Rule insertion`_), which follows the grouping of rules by
+field-length combination in "Improving Packet Classification by Projected Tuple
+Pruning" (section 3). Changing a partition's positions is a table rebuild, so
+the set up partition command is refused while the partition holds any slot.
+Positions above 345 are refused. After reset all partitions are disabled with
+profile 0 and all positions 0.
+
+Slot format
+~~~~~~~~~~~
+
+A slot (``fa_slot_t``, 320 bits) holds one IPv4 rule or one half of an IPv6
+rule.
+
+==================== ========== ===========================================================
+Field                Bits       Description
+==================== ========== ===========================================================
+``parity``           319        Even parity over all 320 bits
+``rsvd_hi``          318:308    Reserved, stored as written
+``alt_bucket``       307:300    The rule's bucket in the other bank of the partition
+``kind``             299:298    0 IPv4, 1 IPv6 first half, 2 IPv6 second half, 3 invalid
+``state``            297:296    0 empty, 1 pending, 2 valid, 3 invalid
+``action``           295:285    Action index
+``rule``             284:272    Rule number
+``range_req``        271:256    Range checkers that must hit
+``rsvd_mid``         255:250    Reserved, stored as written
+``vlan_any``         249        Any VLAN
+``vlan``             248:237    VLAN ID
+``frag_mask``        236:235    Fragment bit mask
+``frag``             234:233    Fragment bits
+``in_port_mask``     232:227    Ingress port mask
+``in_port``          226:221    Ingress port
+``tcp_flags_mask``   220:213    TCP flag mask
+``tcp_flags``        212:205    TCP flags
+``dscp_mask``        204:199    DSCP mask
+``dscp``             198:193    DSCP
+``proto_any``        192        Any protocol
+``proto``            191:184    Protocol
+``dport_len``        183:179    Destination port prefix length
+``dport``            178:163    Destination port
+``sport_len``        162:158    Source port prefix length
+``sport``            157:142    Source port
+``addr_len_b``       141:136    Second address prefix length (IPv4 only)
+``addr_len_a``       135:128    First address prefix length
+``addr``             127:0      Address lane value
+==================== ========== ===========================================================
+
+A slot is read and written by raw commands as three 128-bit words. Word *w* is
+bits 128\ *w*\ +127 to 128\ *w*. Word 2 is bits 319:256 zero-extended, so it
+contains the state, kind, rule, action and parity. The parity of a slot is good
+when the XOR of all 320 bits is 0. Slot addresses are 13 bits,
+``{bank[12:10], bucket[9:2], slot[1:0]}``.
+
+Slot match
+~~~~~~~~~~
+
+All 32 slots of the eight probed buckets are compared with each key. Slot *s*
+compares against a lane *L*, which is lane 0 for even slots. For odd slots it
+is lane 1 when the key is IPv6 and lane 0 when the key is IPv4. A slot matches
+on its own when all conditions below hold:
+
+* ``state`` is 2 (valid).
+* For an IPv4 key, ``kind`` is 0 in any slot. For an IPv6 key, ``kind`` is 1 in
+  an even slot and 2 in an odd slot. No other combination matches.
+* Address, kind 0: ``L[63:32]`` equals ``addr[63:32]`` on the top
+  ``addr_len_a`` bits, and ``L[31:0]`` equals ``addr[31:0]`` on the top
+  ``addr_len_b`` bits. A length above 32 acts as 32.
+* Address, kinds 1 and 2: ``L`` equals ``addr`` on the top ``addr_len_a`` bits.
+  A length above 128 acts as 128, and ``addr_len_b`` is ignored.
+* Ports: the top ``sport_len`` bits of the key's ``sport`` equal those of the
+  slot, and likewise for ``dport``. A length above 16 acts as 16, and 0
+  matches any port.
+* Protocol: ``proto_any`` is 1 or ``proto`` is equal. VLAN: ``vlan_any`` is 1
+  or ``vlan`` is equal.
+* DSCP, TCP flags, ingress port and fragment bits: ``((K.f ^ slot.f) &
+  slot.f_mask) == 0``.
+* Ranges: ``(K.range_hit & range_req) == range_req``.
+
+The top *n* bits of a *w*-bit field are bits *w*-1 down to *w*-*n*, and a length
+of 0 compares nothing. An IPv4 rule matches when its slot matches. An IPv6 rule
+sits in slots 0 and 1 or in slots 2 and 3 of one bucket. It matches when both
+slots match on their own and carry the same rule number, and it is a candidate
+at the position of its even slot. A pair whose second half is not valid, or
+whose halves carry different rule numbers, does not match and reports no error.
+
+The insert command fills an IPv4 rule into one slot with ``addr = {64'b0, src,
+dst}``, ``addr_len_a`` the source prefix length and ``addr_len_b`` the
+destination prefix length. An IPv6 rule is split as follows. The first half
+carries the source address and length, the ports, the protocol and
+``range_req``. The second half carries the destination address and length,
+DSCP, TCP flags, VLAN, ingress port and fragment bits. A field that a half does
+not carry is left as any (length 0, any bit set, mask 0, ``range_req`` 0). Both
+halves carry the rule number, action index, state, kind and alternate bucket.
+
+TCAM entry format
+~~~~~~~~~~~~~~~~~
+
+The overflow TCAM holds 128 entries (``fa_tcam_entry_t``, 464 bits) with a
+value and a mask bit for each lane and common bit. It has no parity.
+
+==================== ========== =====================================================
+Field                Bits       Description
+==================== ========== =====================================================
+``common_mask``      463:374    Mask over the common lane, 1 compares the bit
+``kind``             373:372    As for slots
+``state``            371:370    As for slots
+``action``           369:359    Action index
+``rule``             358:346    Rule number
+``common_value``     345:256    Common lane value
+``lane_mask``        255:128    Mask over the address lane
+``lane_value``       127:0      Address lane value
+==================== ========== =====================================================
+
+Raw word *w* (0 to 3) is bits 128\ *w*\ +127 to 128\ *w* of the entry
+zero-extended to 512 bits, so word 3 holds bits 463:384. Note that ``state``
+sits in word 2.
+
+Entry *e* matches key *K* when ``state`` is 2 and ``((L ^ lane_value) &
+lane_mask) == 0`` and ``((K.common ^ common_value) & common_mask) == 0``. The
+kind and lane rules follow the slots, with even and odd entries in place of even
+and odd slots. An IPv4 key compares kind 0 entries against lane 0. An IPv6 key
+compares an even entry of kind 1 against lane 0 and an odd entry of kind 2
+against lane 1, and the pair (2\ *i*, 2\ *i*\ +1) matches when both entries
+match and carry the same rule number. A pair is a candidate at its even entry.
+
+Merge and priority
+~~~~~~~~~~~~~~~~~~
+
+The winner is the candidate with the lowest rule number among the 32 slot
+candidates and the TCAM. Equal rule numbers can only come from raw writes or
+from two copies of one rule. They are broken in this order: slot candidates
+before TCAM candidates, then the lowest slot index (bank × 4 + slot), then the
+lowest TCAM entry.
+
+Action word
+~~~~~~~~~~~
+
+The action table holds 2,048 words. Each stored word is ``{parity[31],
+action[30:0]}`` with even parity, so the XOR of all 32 bits is 0 when the word
+is good. The action (``fa_action_t``) is laid out as follows.
+
+=================== ========== ====================================================
+Field               Bits       Description
+=================== ========== ====================================================
+``policer_idx``     30:21      Policer index
+``policer_en``      20         Meter the frame with ``policer_idx``
+``dscp``            19:14      New DSCP
+``dscp_en``         13         Remark DSCP
+``cpu_copy``        12         Copy to the CPU
+``mirror_session``  11:9       Mirror session
+``mirror_en``       8          Mirror
+``redirect_port``   7:2        Redirect port
+``redirect_en``     1          Redirect
+``permit``          0          1 permit, 0 deny
+=================== ========== ====================================================
+
+Each profile also has a default action and a fail-safe action, held in registers
+without parity and written with the write default command. After reset both are
+all zero (deny, nothing else) for both profiles, and all action table words are
+zero with good parity.
+
+Result forming
+~~~~~~~~~~~~~~
+
+=========================== ======================================== ======= ============== =======
+Case                        Action carried                           ``hit`` ``rule``       ``error``
+=========================== ======================================== ======= ============== =======
+Hit, no error               Action table word at the winner's index  1       winner's rule  0
+Miss, no error              Default action of the key's profile      0       0              0
+Error                       Fail-safe action of the key's profile    0       0              1
+=========================== ======================================== ======= ============== =======
+
+A lookup has an error when any slot that matches (see `Parity and errors`_) has
+bad parity, or when the winner's action word has bad parity. An error is
+reported even when the winner is a clean slot or a TCAM entry. ``color`` is 0
+(none) when the carried action has ``policer_en`` = 0. Otherwise it is the color
+that policer ``policer_idx`` gives the frame, whichever action is carried
+(rule, default or fail-safe). A result with ``hit`` = 1 adds to the counters of
+its rule, and no other result touches a counter.
+
+Host interface
+--------------
+
+APB transfers
+~~~~~~~~~~~~~
+
+The APB4 completer has zero wait states once the block is out of reset
+(``apb_pready_o`` high). While ``rst_ni`` is low, and until the internal reset
+is released, ``apb_pready_o`` is low (see `Reset and initialization`_).
+Registers are 32 bits wide at byte offsets, and ``apb_paddr_i[1:0]`` is ignored.
+Reads have no side effects.
+
+* An unmapped address gives PSLVERR and read data 0, and a write to it has no
+  effect.
+* A write to a read-only register gives PSLVERR and has no effect.
+* A read of a write-only register returns 0 without error.
+* Read-write registers honour the byte strobes. Writes to CMD and CPL_POP act
+  whatever the strobes are.
+* Reserved bits read as 0 and ignore writes.
+* ``apb_pprot_i`` is ignored.
+
+Register map
+~~~~~~~~~~~~
+
+================ ============================ ====== ============ ==========================================================
+Offset           Name                         Access Reset        Description
+================ ============================ ====== ============ ==========================================================
+0x000            ID                           RO     0x46410100   Block identifier
+0x004            CTRL                         RW     0x00000000   Enable and scrubber control
+0x008            STATUS                       RO     0x00000001   Engine and queue status
+0x00C            RANGE_LIMIT                  RW     0x00000008   Limit on the source by destination port prefix product
+0x010            IRQ_STATUS                   RW1C   0x00000000   Interrupt events
+0x014            IRQ_ENABLE                   RW     0x00000000   Interrupt enables, same bits as IRQ_STATUS
+0x018            PAR_STATUS                   RW1C   0x00000000   Recorded parity error
+0x01C            PAR_ADDR                     RO     0x00000000   Address of the recorded parity error
+0x020            PAR_COUNT                    RO     0x00000000   Parity events, saturating at 0xFFFFFFFF
+0x024            CMD_COUNT                    RO     0x00000000   Completions posted, wrapping
+0x028            GUARD_COUNT                  RO     0x00000000   Guard slots taken, wrapping
+0x02C            OVF_COUNT                    RO     0x00000000   Pushes refused on a full queue, wrapping
+0x030            SCRUB_STATUS                 RO     0x00000000   Scrubber position and passes
+0x034            TCAM_OCC                     RO     0x00000000   TCAM entries whose state is not empty
+0x040 + 4b       BANK_OCC[b], b = 0 to 7      RO     0x00000000   Slots of bank b whose state is not empty
+0x060 + 4p       PART_CFG[p], p = 0 to 3      RO     0x00000000   Partition enable and profile
+0x080 + 0x20p+4k PART_POS[p][k], k = 0 to 7   RO     0x00000000   Gather positions 2k and 2k+1 of partition p
+0x100            CMD                          WO     ..           Pushes a command
+0x104 + 4i       ARG[i], i = 0 to 14          RW     0x00000000   Command argument words
+0x140            CPL_HEAD                     RO     0x00000000   Head of the completion queue
+0x144 + 4i       CPL_DATA[i], i = 0 to 3      RO     0x00000000   Data of the head completion
+0x154            CPL_POP                      WO     ..           Pops the head completion
+================ ============================ ====== ============ ==========================================================
+
+All other offsets are unmapped. The reset value of STATUS shows INIT_BUSY, which
+stays 1 until the initialization ends.
+
+Register fields
+~~~~~~~~~~~~~~~
+
+============== ======= ============= ====== =================================================================
+Register       Bits    Field         Reset  Description
+============== ======= ============= ====== =================================================================
+CTRL           0       ENABLE        0      Keys may be accepted
+CTRL           1       SCRUB_EN      0      The scrubber may use idle pipeline slots
+STATUS         0       INIT_BUSY     1      The initialization walk is running
+STATUS         1       ENGINE_BUSY   0      A command has been taken from the queue and not yet completed
+STATUS         2       CMDQ_FULL     0      The command queue holds 16 commands
+STATUS         12:8    CMDQ_COUNT    0      Commands waiting in the queue, 0 to 16
+STATUS         20:16   CPLQ_COUNT    0      Completions waiting in the queue, 0 to 16
+RANGE_LIMIT    4:0     LIMIT         8      Prefix product limit, 1 to 16
+IRQ_STATUS     0       CPL           0      The completion queue is not empty (level, not clearable)
+IRQ_STATUS     1       PARITY        0      A parity event was recorded
+IRQ_STATUS     2       CMD_OVERFLOW  0      A push was refused on a full command queue
+IRQ_STATUS     3       INIT_DONE     0      The initialization walk ended
+IRQ_STATUS     4       COUNTER_SAT   0      A hit set a counter saturation flag
+IRQ_ENABLE     4:0     ENABLE        0      Enables, one per IRQ_STATUS bit
+PAR_STATUS     0       VALID         0      An error is recorded, write 1 to clear VALID and MORE
+PAR_STATUS     1       MORE          0      Further errors were seen while VALID was 1
+PAR_STATUS     3:2     SOURCE        0      0 slot, 1 action, 2 counter, 3 scrub
+PAR_ADDR       12:0    ADDR          0      Slot address, action index or rule number, by SOURCE
+SCRUB_STATUS   7:0     NEXT_BUCKET   0      Bucket the scrubber reads next
+SCRUB_STATUS   31:16   PASSES        0      Completed passes over all 256 buckets, wrapping
+TCAM_OCC       7:0     COUNT         0      0 to 128
+BANK_OCC       10:0    COUNT         0      0 to 1,024
+PART_CFG       0       ENABLE        0      Partition enabled
+PART_CFG       1       PROFILE       0      0 IPv4, 1 IPv6
+PART_POS       8:0     POS_EVEN      0      Gather position 2k
+PART_POS       24:16   POS_ODD       0      Gather position 2k+1
+CMD            7:0     OPCODE        ..     Command opcode
+CMD            15:8    TAG           ..     Tag returned in the completion
+CPL_HEAD       7:0     OPCODE        0      Opcode of the command
+CPL_HEAD       15:8    TAG           0      Tag of the command
+CPL_HEAD       19:16   STATUS        0      Status code
+CPL_HEAD       20      SAT_PACKETS   0      Packet count saturated (counter reads)
+CPL_HEAD       21      SAT_BYTES     0      Byte count saturated (counter reads)
+CPL_HEAD       22      PARITY        0      Parity flag of the data read
+CPL_HEAD       31      VALID         0      A completion is present
+============== ======= ============= ====== =================================================================
+
+``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, driven from a register, so it
+follows a change of either register one cycle later. Writing 1 to an IRQ_STATUS
+bit from 1 to 4 clears it, and writing 1 to bit 0 has no effect. When an event
+sets a bit in the cycle in which software clears it, the bit stays set. A write
+of RANGE_LIMIT with byte 0 enabled and ``pwdata[4:0]`` outside 1 to 16 gets
+PSLVERR and leaves the register unchanged. Bits 31:5 of the write are ignored.
+PART_CFG and PART_POS show the configuration written by the set up partition
+command. The occupancy registers count the slots and entries whose state is not
+0, and they follow all writes of the engine, raw writes included. They are up to
+date when the completion of the writing command is posted.
+
+Command queue
+~~~~~~~~~~~~~
+
+To issue a command, write its argument words to ARG0 to ARG14 and then write the
+opcode and a tag of your choice to CMD. The write to CMD pushes the command
+together with a copy of all 15 ARG registers, so you can write the next
+command's arguments at once. Unused argument bits are ignored. A write to CMD
+while the queue holds 16 commands gets PSLVERR. The command is dropped,
+OVF_COUNT is incremented and IRQ_STATUS.CMD_OVERFLOW is set. Commands may be
+pushed during initialization, and they wait until it ends.
+
+The engine takes commands in order and runs one at a time. Each command ends in
+one completion, ``{opcode, tag, status, flags, data[127:0]}``, posted in command
+order. The engine starts a command only when the completion queue has room, so
+no completion is lost. CPL_HEAD and CPL_DATA show the oldest completion and read
+0 when the queue is empty. A write to CPL_POP removes it. A write to CPL_POP
+while the queue is empty gets PSLVERR. CMD_COUNT is incremented for each
+completion posted.
+
+A write command's completion is posted only after its last operation has entered
+the pipeline, so a key accepted after software has seen the completion is looked
+up on the new state everywhere. Read commands post their completion when their
+data has returned.
+
+============ ================= =====================================================================
+Status       Name              Meaning
+============ ================= =====================================================================
+0            DONE              The command was carried out
+1            RULE_EXISTS       Insert of a rule number that is installed
+2            RULE_NOT_FOUND    The rule number is not installed
+3            TABLE_FULL        No partition and no TCAM space could take the rule
+4            NO_RANGE          A range checker was needed and none was free or shareable
+5            PART_NOT_EMPTY    Set up of a partition whose banks hold a slot that is not empty
+6            BAD_ARG           An argument is out of range, or the opcode is unknown
+7            PARITY            The command met a slot with bad parity
+============ ================= =====================================================================
+
+Status values 8 to 15 are not used. The completion flags are 0 and the data is
+0 except where the command tables below say otherwise.
+
+Commands
+~~~~~~~~
+
+======= ===================== ===============================================================
+Opcode  Name                  Purpose
+======= ===================== ===============================================================
+0x00    NOP                   Completes with DONE
+0x01    INSERT                Installs a rule
+0x02    DELETE                Removes a rule
+0x03    MODIFY_ACTION         Changes the action index of an installed rule
+0x04    READ_CLEAR_CNT        Reads and clears a rule's counter pair
+0x05    READ_CNT              Reads a rule's counter pair
+0x06    READ_POLICER          Reads a policer's token counts
+0x07    WRITE_POLICER         Configures a policer and fills its buckets
+0x08    SETUP_PARTITION       Configures a partition
+0x09    WRITE_ACTION          Writes an action table word
+0x0A    WRITE_DEFAULT         Writes a default or fail-safe action
+0x0B    WRITE_DSCP_COLOR      Writes one entry of the DSCP to pre-color map
+0x0C    RAW_SLOT_READ         Reads one word of a slot
+0x0D    RAW_SLOT_WRITE        Writes one word of a slot
+0x0E    RAW_TCAM_READ         Reads one word of a TCAM entry
+0x0F    RAW_TCAM_WRITE        Writes one word of a TCAM entry
+0x10    RAW_RANGE_READ        Reads a range checker
+0x11    RAW_RANGE_WRITE       Writes a range checker
+0x12    RAW_DIR_READ          Reads a rule directory entry
+0x13    RAW_DIR_WRITE         Writes a rule directory entry
+0x14    RAW_CNT_WRITE         Writes a counter pair and its flags
+0x15    READ_ACTION           Reads an action table word
+======= ===================== ===============================================================
+
+Any other opcode completes with BAD_ARG and changes nothing. When a command has
+a bad argument, it completes with BAD_ARG and changes nothing, before any other
+check.
+
+Argument words
+~~~~~~~~~~~~~~
+
+Address and data values longer than 32 bits are spread over consecutive words
+with the least significant word first.
+
+================= ======== ======== ==================================================================
+Command           Word     Bits     Field
+================= ======== ======== ==================================================================
+INSERT            ARG0     12:0     Rule number
+INSERT            ARG0     26:16    Action index
+INSERT            ARG0     31       Profile, 0 IPv4, 1 IPv6
+INSERT            ARG1-4   31:0     Source address, ARG1 = bits 31:0 (IPv4 uses ARG1 only)
+INSERT            ARG5-8   31:0     Destination address, ARG5 = bits 31:0 (IPv4 uses ARG5 only)
+INSERT            ARG9     7:0      Source prefix length
+INSERT            ARG9     15:8     Destination prefix length
+INSERT            ARG9     23:16    Protocol
+INSERT            ARG9     24       Any protocol
+INSERT            ARG10    15:0     Source port low
+INSERT            ARG10    31:16    Source port high
+INSERT            ARG11    15:0     Destination port low
+INSERT            ARG11    31:16    Destination port high
+INSERT            ARG12    5:0      DSCP
+INSERT            ARG12    13:8     DSCP mask
+INSERT            ARG12    23:16    TCP flags
+INSERT            ARG12    31:24    TCP flag mask
+INSERT            ARG13    11:0     VLAN ID
+INSERT            ARG13    12       Any VLAN
+INSERT            ARG13    15:14    Fragment bits
+INSERT            ARG13    21:16    Ingress port
+INSERT            ARG13    27:22    Ingress port mask
+INSERT            ARG13    29:28    Fragment mask
+INSERT            ARG14    13:0     Frame length low
+INSERT            ARG14    29:16    Frame length high
+DELETE            ARG0     12:0     Rule number
+MODIFY_ACTION     ARG0     12:0     Rule number
+MODIFY_ACTION     ARG0     26:16    New action index
+READ_CLEAR_CNT    ARG0     12:0     Rule number
+READ_CNT          ARG0     12:0     Rule number
+READ_POLICER      ARG0     9:0      Policer index
+WRITE_POLICER     ARG0     9:0      Policer index
+WRITE_POLICER     ARG0     16       Color-aware
+WRITE_POLICER     ARG1     31:0     CIR
+WRITE_POLICER     ARG2     31:0     PIR
+WRITE_POLICER     ARG3     23:0     CBS
+WRITE_POLICER     ARG4     23:0     PBS
+SETUP_PARTITION   ARG0     1:0      Partition
+SETUP_PARTITION   ARG0     8        Enable
+SETUP_PARTITION   ARG0     9        Profile
+SETUP_PARTITION   ARG1-8   8:0      ARG(1+k): gather position 2k
+SETUP_PARTITION   ARG1-8   24:16    ARG(1+k): gather position 2k+1
+WRITE_ACTION      ARG0     10:0     Action index
+WRITE_ACTION      ARG0     16       Parity flip
+WRITE_ACTION      ARG1     30:0     Action
+WRITE_DEFAULT     ARG0     0        Profile
+WRITE_DEFAULT     ARG0     1        0 default action, 1 fail-safe action
+WRITE_DEFAULT     ARG1     30:0     Action
+WRITE_DSCP_COLOR  ARG0     5:0      DSCP value
+WRITE_DSCP_COLOR  ARG0     9:8      Pre-color: 1 green, 2 yellow, 3 red, 0 taken as green
+RAW_SLOT_READ     ARG0     12:0     Slot address
+RAW_SLOT_READ     ARG0     17:16    Word, 0 to 2
+RAW_SLOT_WRITE    ARG0     12:0     Slot address
+RAW_SLOT_WRITE    ARG0     17:16    Word, 0 to 2
+RAW_SLOT_WRITE    ARG0     24       Parity flip
+RAW_SLOT_WRITE    ARG1-4   31:0     Word data, ARG1 = bits 31:0
+RAW_TCAM_READ     ARG0     6:0      Entry
+RAW_TCAM_READ     ARG0     17:16    Word, 0 to 3
+RAW_TCAM_WRITE    ARG0     6:0      Entry
+RAW_TCAM_WRITE    ARG0     17:16    Word, 0 to 3
+RAW_TCAM_WRITE    ARG1-4   31:0     Word data, ARG1 = bits 31:0
+RAW_RANGE_READ    ARG0     3:0      Checker
+RAW_RANGE_WRITE   ARG0     3:0      Checker
+RAW_RANGE_WRITE   ARG1     1:0      Field
+RAW_RANGE_WRITE   ARG1     28:16    Reference count
+RAW_RANGE_WRITE   ARG2     15:0     Low bound
+RAW_RANGE_WRITE   ARG2     31:16    High bound
+RAW_DIR_READ      ARG0     12:0     Rule number
+RAW_DIR_WRITE     ARG0     12:0     Rule number
+RAW_DIR_WRITE     ARG1     31:0     Entry bits 31:0
+RAW_DIR_WRITE     ARG2     2:0      Entry bits 34:32
+RAW_CNT_WRITE     ARG0     12:0     Rule number
+RAW_CNT_WRITE     ARG0     16       Parity flip
+RAW_CNT_WRITE     ARG0     17       Packet saturation flag
+RAW_CNT_WRITE     ARG0     18       Byte saturation flag
+RAW_CNT_WRITE     ARG1-2   31:0     Packet count, ARG1 = bits 31:0
+RAW_CNT_WRITE     ARG3-4   31:0     Byte count, ARG3 = bits 31:0
+READ_ACTION       ARG0     10:0     Action index
+================= ======== ======== ==================================================================
+
+Statuses and completion data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================= =========================================================== ==================================================================================
+Command           Statuses                                                    Completion data and flags
+================= =========================================================== ==================================================================================
+NOP               DONE
+INSERT            DONE, RULE_EXISTS, TABLE_FULL, NO_RANGE, BAD_ARG, PARITY    With PARITY, data0[12:0] is the lowest failing slot address met
+DELETE            DONE, RULE_NOT_FOUND
+MODIFY_ACTION     DONE, RULE_NOT_FOUND, PARITY                                With PARITY, data0[12:0] is the lowest failing slot address met
+READ_CLEAR_CNT    DONE                                                        data0/1 packets bits 31:0/63:32, data2/3 bytes bits 31:0/63:32, flags SAT_PACKETS, SAT_BYTES, PARITY
+READ_CNT          DONE                                                        As READ_CLEAR_CNT
+READ_POLICER      DONE                                                        data0 Tc[31:0], data1[15:0] Tc[47:32], data2 Tp[31:0], data3[15:0] Tp[47:32]
+WRITE_POLICER     DONE, BAD_ARG
+SETUP_PARTITION   DONE, PART_NOT_EMPTY, BAD_ARG
+WRITE_ACTION      DONE
+WRITE_DEFAULT     DONE
+WRITE_DSCP_COLOR  DONE
+RAW_SLOT_READ     DONE, BAD_ARG                                               The word, data0 = bits 31:0, and flag PARITY when the slot's parity is bad
+RAW_SLOT_WRITE    DONE, BAD_ARG
+RAW_TCAM_READ     DONE                                                        The word, data0 = bits 31:0
+RAW_TCAM_WRITE    DONE
+RAW_RANGE_READ    DONE                                                        data0 = {high, low}, data1[1:0] field, data1[28:16] reference count
+RAW_RANGE_WRITE   DONE
+RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[2:0] = entry bits 34:32
+RAW_DIR_WRITE     DONE
+RAW_CNT_WRITE     DONE
+READ_ACTION       DONE                                                        data0 = the stored word with parity in bit 31, and flag PARITY when it is bad
+================= =========================================================== ==================================================================================
+
+The commands behave as follows. Insert, delete and modify action are described
+further in `Rule insertion`_, counters in `Counters`_ and policers in
+`Policers`_.
+
+* INSERT gets BAD_ARG when a prefix length is above 32 for IPv4 or above 128 for
+  IPv6, or when the low bound of the source port, destination port or frame
+  length range is above its high bound. It gets RULE_EXISTS when the rule number
+  is installed, and then NO_RANGE, TABLE_FULL or PARITY from placement. Address
+  bits below a prefix and value bits outside a mask are ignored.
+* DELETE clears all copies of the rule, including a copy with bad parity, and
+  releases its directory entry and range checkers. The counter pair is left as
+  it is.
+* MODIFY_ACTION rewrites the action index in all copies of the rule.
+* SETUP_PARTITION gets BAD_ARG when any position is above 345, and
+  PART_NOT_EMPTY when either bank of the partition holds a slot whose state is
+  not 0. The new configuration takes effect for keys behind the operation.
+* WRITE_ACTION stores ``{parity, action}`` with the parity computed for even
+  parity and inverted when the flip bit is 1.
+* RAW_SLOT_READ and RAW_SLOT_WRITE get BAD_ARG for word 3. For word 2, data bits
+  63:0 carry slot bits 319:256 and the rest reads as 0 and is ignored when
+  written.
+* RAW_SLOT_WRITE reads the whole bucket and writes it back. The other three
+  slots are written back bit for bit with their stored parity. The written slot
+  keeps its other two words, its parity is recomputed over its new 320 bits and
+  inverted when the flip bit is 1. Bit 319 of the data is ignored.
+* RAW_TCAM_WRITE ignores data bits above entry bit 463. The TCAM has no parity.
+* The raw commands bypass the rule directory. They change the structures
+  directly and keep the occupancy registers up to date, and it is up to you to
+  keep the directory, copies and reference counts consistent.
+
+Pipeline and flow control
+-------------------------
+
+Stages
+~~~~~~
+
+In each cycle the slot arbiter places one item into stage S1: the key accepted
+in the previous cycle, otherwise a waiting engine operation (initialization
+steps included), otherwise a scrub read when CTRL.SCRUB_EN is 1, otherwise a
+bubble. The pipeline never stalls. Cycle c0 is the key handshake, stage S1
+occupies cycle c1, S2 occupies c2 and so on.
+
+======= ======= ================================================================ ====================================
+Stage   Cycle   Work                                                             Writes that land at the end of it
+======= ======= ================================================================ ====================================
+S1      c1      Select the item, build the key lanes, range checkers             Range checker
+S2      c2      Gather and hash, bank addresses                                  Partition, bank bucket, bank init
+S3      c3      Bank data out, slot compare part 1, TCAM compare                 TCAM entry
+S4      c4      Slot compare part 2, IPv6 pairing, slot errors, TCAM minimum     ..
+S5      c5      Merge level 1, TCAM minimum                                      ..
+S6      c6      Merge level 2, winner, action table address                      Action word, action init
+S7      c7      Action data and parity, default or fail-safe select              Default and fail-safe action
+S8-S19  c8-c19  Policer and delay line, counters off the result path             Policer, DSCP map, counter pair
+Out     c20     ``result_valid_o`` for the key accepted in c0                    ..
+======= ======= ================================================================ ====================================
+
+The engine's reads return at fixed stages: bank data in S3, TCAM data one
+cycle after S3 and action words in S7. The engine keeps an operation's write
+data stable for eight cycles after the operation enters S1, and it issues its
+next operation only after that, so a command's operations are at least eight
+cycles apart.
+
+Latency
+~~~~~~~
+
+The latency L is 20 cycles. A key accepted in cycle *t* gives
+``result_valid_o`` in cycle *t* + 20 when all earlier results have been taken by
+then. Otherwise the result waits in the 24-entry result FIFO behind the earlier
+ones. Results are never reordered or dropped. The key is registered at the
+handshake and always occupies S1 in the next cycle, so no operation can come
+between a key's acceptance and its lookup.
+
+Credits
+~~~~~~~
+
+A key takes one of 24 credits at its handshake, and the credit returns when
+its result is taken. Let N(*t*) be the number of keys accepted before cycle *t*
+whose results had not been taken before cycle *t*. ``key_ready_o`` is high in
+cycle *t* when all of these hold:
+
+* the initialization has ended,
+* CTRL.ENABLE is 1,
+* N(*t*) is below 24,
+* cycle *t* is not the cycle before a guard slot.
+
+With ``result_ready_i`` held high N(*t*) stays at or below 20, so a key is
+accepted in each cycle apart from the cycles before guard slots. A write to
+CTRL.ENABLE reaches ``key_ready_o`` no later than the second cycle after the
+access phase of the write. Keys accepted before that are looked up and give
+their results as usual.
+
+Guard slot
+~~~~~~~~~~
+
+Engine operations take S1 only in cycles that no key occupies. An operation that
+waits behind keys is guaranteed a slot by the guard. An operation counts the
+consecutive cycles in which it waits behind a key in S1. When a key is accepted
+in the 62nd of them, ``key_ready_o`` is low in the next cycle. The accepted key
+takes S1 in the 63rd cycle, no key is accepted in the cycle with ``key_ready_o``
+low, and the operation takes S1 in the cycle after. The operation therefore
+waits at most 63 cycles. ``key_ready_o`` drops one cycle before the guard slot,
+because a key accepted in that cycle would otherwise need S1 in the guard slot
+and reach the output one cycle late. Each accepted key therefore keeps latency
+L. At most one key cycle in 64 is lost to the guard, and only while an operation
+waits. GUARD_COUNT counts the guard slots. Scrub reads do not take guard slots.
+
+Ordering
+~~~~~~~~
+
+Operations, scrub reads and keys pass S1 in one sequence, and each write lands
+at the stage where lookups read that structure. A key that entered S1 before an
+operation sees the old state in all structures, and a key that entered S1 after
+it sees the new state. The update engine orders the operations of each command
+so that, for each key, the table after each operation gives the same result as
+the table before the command or the table after it. Each result therefore equals
+a linear search over the rule list before or after any command, and not a mix of
+the two.
+
+To check results while commands run, note that a key accepted in cycle *a*
+occupies S1 in cycle *a* + 1, and that each operation of a command enters S1
+after the access phase of its CMD write and before its completion can be read.
+A result is correct when it equals the linear search over the rule list after
+some command from the last one completed before the key's acceptance to the
+first one not yet completed when the result is taken.
+
+Parity and errors
+-----------------
+
+Lookup errors
+~~~~~~~~~~~~~
+
+Slots carry even parity over 320 bits and action words over 32 bits. The TCAM,
+the default and fail-safe actions and the configuration registers carry none.
+A lookup checks the parity of each slot that matches on its own stored bits
+(for an IPv6 pair, a pair that matches as a whole, in either half). A failing
+slot is an error even when another candidate wins. A slot that does not match,
+for example because an upset changed its state, is found only by the scrubber.
+The winner's action word is checked when it is read. Either error gives the
+fail-safe action, ``error`` = 1, ``hit`` = 0, ``rule`` = 0 and no counter hit.
+
+Each lookup with an error makes one parity event:
+
+* When a slot failed, the source is slot (0) and the address is the lowest
+  failing slot address. For an IPv6 pair it is the failing half, or the even
+  half when both fail.
+* When only the action word failed, the source is action (1) and the address is
+  the action index.
+* MORE is 1 when the lookup had more than one failing slot, or a failing slot
+  and a failing action word.
+
+Scrubber
+~~~~~~~~
+
+When CTRL.SCRUB_EN is 1 and the initialization has ended, the scrubber uses
+idle S1 slots. Each scrub read takes bucket SCRUB_STATUS.NEXT_BUCKET in all
+eight banks, whatever the partition configuration, and checks the parity of all
+32 slots in any state. The bucket number then advances, and after bucket 255
+it returns to 0 and PASSES is incremented. A scrub read with failing slots
+makes one parity event with source scrub (3), the lowest failing slot address,
+and MORE set when several slots failed. With no keys and no commands a pass
+takes 256 cycles, and a slot that stays bad is reported again in each pass.
+
+Recording
+~~~~~~~~~
+
+Parity events come from lookups and scrubs (at most one per cycle) and from the
+counter unit (source counter, address the rule number, see `Counters`_). Each
+event increments PAR_COUNT, which stops at 0xFFFFFFFF, and sets
+IRQ_STATUS.PARITY. When PAR_STATUS.VALID is 0, the event sets VALID and records
+its SOURCE, ADDR and MORE. When VALID is 1, the event only sets MORE. When a
+counter event and a lookup or scrub event arrive in one cycle, the lookup or
+scrub event is taken first and the counter event second. Writing 1 to PAR_STATUS
+bit 0 clears VALID and MORE. SOURCE and PAR_ADDR keep their values until the
+next event is recorded.
+
+Errors met by the engine
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine checks the parity of each slot that it reads in order to change it.
+It does not write fresh parity over a failing slot, because that would hide the
+upset from lookups and the scrubber. A bucket write always carries the slots it
+does not change back bit for bit with their stored parity. A failing slot is not
+relocated and counts as occupied and immovable. Modify action skips a failing
+copy, updates the other copies and completes with PARITY. An insert that meets a
+failing copy while turning its copies valid clears all copies of the insert,
+releases the directory entry and range checkers, and completes with PARITY.
+Delete clears failing copies like any other. An error met by the engine appears
+only in the completion (data0[12:0] holds the lowest failing slot address). It
+is not recorded in PAR_STATUS, since the lookups and the scrubber report the
+slot themselves.
+
+Counters
+--------
+
+The block keeps 8,192 counter pairs indexed by rule number. Each pair holds a
+64-bit packet count, a 64-bit byte count and three sticky flags (SAT_PACKETS,
+SAT_BYTES and PARITY), and each stored word carries parity. After the
+initialization all pairs are zero with their flags clear.
+
+A result with ``hit`` = 1 and ``error`` = 0 adds 1 to the packet count and
+``frame_len`` to the byte count of its rule. A count does not pass
+2\ :sup:`64`-1. When an add leaves a count at 2\ :sup:`64`-1, the count stays
+there and its saturation flag is set. When a hit sets a saturation flag that was
+clear, IRQ_STATUS.COUNTER_SAT is set. For example, a pair at 2\ :sup:`64`-2
+packets and 2\ :sup:`64`-2 bytes hit by a 9,000-byte frame ends at
+2\ :sup:`64`-1 in both counts with both flags set.
+
+Counter operations (hits, reads, read-and-clear, clears and raw writes) form
+one stream in S1 order, so nothing is lost or counted twice:
+
+* READ_CLEAR_CNT returns the pair including the hits of all keys that entered S1
+  before the command's operation, then sets both counts to 0 and clears all
+  three flags. Hits behind it count from zero.
+* READ_CNT returns the pair and flags and changes nothing.
+* The completion flags of both reads are the pair's sticky flags as they stood
+  before any clear, with PARITY also set when the word read has bad parity.
+* RAW_CNT_WRITE sets both counts and both saturation flags, clears the parity
+  flag, and stores the pair with its parity inverted when the flip bit is 1.
+  Hits behind it add to the written values.
+* Insert clears the rule's pair and flags before any copy of the rule turns
+  valid. Delete leaves the pair readable.
+
+When a hit or a read finds a counter word with bad parity, the pair's PARITY
+flag is set and a parity event with source counter and the rule number is
+recorded. The word is written back with good parity, and counting goes on from
+the value read.
+
+Policers
+--------
+
+Meter state
+~~~~~~~~~~~
+
+The block has 1,024 two-rate three-color meters following RFC 2698, selected by
+the action's ``policer_idx`` when ``policer_en`` is 1. All arithmetic is exact
+integer arithmetic on the widths below, with no rounding.
+
+============== ======== =============================================================
+Value          Width    Unit
+============== ======== =============================================================
+CIR, PIR       32       Bytes per cycle, unsigned with 24 fractional bits
+CBS, PBS       24       Bytes
+Tc, Tp         48       Bytes with 24 fractional bits
+T, last        64       Cycles
+color_aware    1        0 color-blind, 1 color-aware
+============== ======== =============================================================
+
+A rate of *R* bytes per second is programmed as ``round(R * 2^24 / 575e6)``.
+After the initialization all policer fields are 0 and the meter is
+color-blind. A policer that was never written colors all frames red, except
+frames of length 0, which are green.
+
+The block counts cycles in a 64-bit T that does not wrap in service. The time of
+an item is T in the cycle it occupies S1, plus a fixed offset, so two keys
+accepted *d* cycles apart have times exactly *d* apart. Only differences of
+times are visible.
+
+Metering
+~~~~~~~~
+
+For a frame of a key with time T on policer *i* (B is the frame length with 24
+fractional bits)::
+
+   d  = min(T - last, 2^32 - 1)
+   Tc = min(CBS << 24, Tc + CIR * d)
+   Tp = min(PBS << 24, Tp + PIR * d)
+   B  = frame_len << 24
+   color-blind:
+     if Tp < B:       RED
+     else if Tc < B:  YELLOW, Tp = Tp - B
+     else:            GREEN,  Tp = Tp - B, Tc = Tc - B
+   color-aware, P = pre-color from the DSCP map:
+     if P == RED or Tp < B:         RED
+     else if P == YELLOW or Tc < B: YELLOW, Tp = Tp - B
+     else:                          GREEN,  Tp = Tp - B, Tc = Tc - B
+   last = T
+
+The sums are formed without overflow before the minimum, so Tc and Tp always
+fit 48 bits. In color-aware mode the pre-color is the DSCP map entry at the
+key's ``dscp`` field (the value received, not a remarked one). The map holds
+64 two-bit entries, written by WRITE_DSCP_COLOR, and 0 is taken as green.
+After reset all entries are 0. Keys on one policer are metered in S1 order, each
+on the state left by the one before, so two keys on one policer back to back
+have *d* = 1 between them.
+
+Configuration and reads
+~~~~~~~~~~~~~~~~~~~~~~~
+
+WRITE_POLICER completes with BAD_ARG, and changes nothing, when any of these
+holds: PIR < CIR, CBS = 0, PBS = 0, CBS·2\ :sup:`24` > CIR·(2\ :sup:`32`-1),
+PBS·2\ :sup:`24` > PIR·(2\ :sup:`32`-1). The last two ensure that a bucket
+fills from empty within the elapsed clamp, so a policer idle for any time comes
+back with full buckets. A CIR of 0 is refused by the same rule. Otherwise the
+command stores the configuration, fills both buckets (Tc = CBS << 24, Tp = PBS
+<< 24) and sets ``last`` to the operation's time.
+
+READ_POLICER returns Tc and Tp refreshed to the time of its operation with the
+formulas above, without charging a frame, and leaves the meter as later keys
+see it unchanged. The operation's time lies between the push and the
+completion. When no key uses the policer while the command runs, a model must
+accept for each bucket any value between the state refreshed to the time of the
+push and the state refreshed to the time of the completion. Keys that use the
+policer and enter S1 before the operation are charged first.
+
+Rule insertion
+--------------
+
+The update engine places rules without software help. This section gives the
+placement at the level software sees. Lookups depend only on the set of
+installed rules, so a model does not need to know which slot a rule takes.
+Whether an insert that needs relocation succeeds depends on the relocation
+search, which this specification does not fix. A model that does not reproduce
+the engine's search takes DONE or TABLE_FULL from the completion and keeps its
+rule list accordingly. BAD_ARG, RULE_EXISTS and RULE_NOT_FOUND can always be
+predicted, and NO_RANGE can be predicted from the checkers in use, which
+RAW_RANGE_READ shows.
+
+Range expansion
+~~~~~~~~~~~~~~~
+
+An insert first gets BAD_ARG or RULE_EXISTS as described under `Commands`_.
+Each port range is then expanded into its minimal set of prefixes. For example
+0 to 65535 is one prefix, 1024 to 65535 is 6 prefixes and 1 to 65534 is 30.
+When the product of the source and destination prefix counts is above
+RANGE_LIMIT, the range with more prefixes moves to a range checker (the source
+range on a tie), and the other one also moves when the product is still above
+the limit. A frame length range other than 0 to 16383 always uses a checker.
+A range on a checker is stored as port length 0 with its ``range_req`` bit set.
+
+Range checkers are shared. A range with the same field, low and high as a
+checker whose reference count is above 0 uses that checker and increments its
+count. Otherwise the lowest-numbered checker with count 0 is written with the
+range and count 1. When no checker is available the insert completes with
+NO_RANGE. When a count returns to 0 on release, the checker is written off
+with bounds 0.
+
+Partitions and copies
+~~~~~~~~~~~~~~~~~~~~~
+
+A partition can take the rule when it is enabled, has the rule's profile and
+for each source and destination prefix combination at most two of its 16
+gather positions are wildcards of the rule. A position is a wildcard when the
+rule matches both values of that key bit (beyond a prefix length, outside a
+mask, an any bit, or a range bit the rule does not require). Positions in lane
+bits that an IPv4 key always holds at 0 count as exact 0. A combination with
+*w* wildcards needs 2\ :sup:`w` copies, one for each value of those bits, so
+that each key that matches the rule probes a bucket holding one of them.
+
+Eligible partitions are tried in order of fewest copies, then least occupancy
+(the sum of the two banks' BANK_OCC), then lowest index. Each copy goes into the
+less loaded of its two buckets (h0 in bank 2\ *p*, h1 in bank 2\ *p*\ +1, bank
+2\ *p* on a tie) in the lowest free slot, or the lowest free slot pair 0-1 or
+2-3 for an IPv6 rule. When both buckets are full the engine relocates resident
+rules along a path of at most four moves that never visits a bucket twice. A
+moved rule's new copy is written before, or in the same bucket write as, its old
+slot is cleared. Copies are written in the pending state, which does not match.
+When a copy cannot be placed, the pending copies are cleared and the next
+partition is tried.
+
+When no partition takes the rule and the rule has more than one port prefix
+combination, its port range with more prefixes moves to a range checker and the
+partitions are tried again. When no checker can be had for this, the retry is
+skipped. After that the rule goes to the TCAM, as one entry (IPv4) or one even
+and odd pair (IPv6) for each remaining prefix combination, at the lowest free
+entries. When the TCAM has too few free entries the insert completes with
+TABLE_FULL.
+
+Completing an insert
+~~~~~~~~~~~~~~~~~~~~
+
+When all copies are placed, the engine clears the rule's counter pair, then
+turns the copies valid one at a time. The two halves of an IPv6 rule are always
+written, and turned valid, in one bucket write or one TCAM pair write. The
+insert then completes with DONE.
+
+A failed insert (NO_RANGE, TABLE_FULL or PARITY) leaves the rule list as it was.
+No copy of the rule remains, its directory entry is free and its range checkers
+are released. Relocations done on the way stay, because they change no result,
+so BANK_OCC can move between the two banks of a partition.
+
+Delete clears all copies and then releases the directory entry and the range
+checkers. Modify action rewrites the action index in all slot and TCAM copies.
+During both, each copy gives either the old or the new answer for a key.
+
+Rule directory
+~~~~~~~~~~~~~~
+
+The engine keeps one directory entry (``fa_dir_entry_t``, 35 bits) per rule
+number, which the raw directory commands read and write.
+
+=================== ========== =========================================================
+Field               Bits       Description
+=================== ========== =========================================================
+``len_range``       34:30      ``{valid, checker[3:0]}`` of the frame length range
+``dport_range``     29:25      ``{valid, checker[3:0]}`` of the destination port range
+``sport_range``     24:20      ``{valid, checker[3:0]}`` of the source port range
+``head``            19:6       ``{is_tcam, address[12:0]}`` of the first copy
+``location``        5:3        0 to 3 partition, 4 TCAM
+``profile``         2          0 IPv4, 1 IPv6
+``state``           1:0        0 free, 1 installing, 2 valid, 3 deleting
+=================== ========== =========================================================
+
+For a TCAM copy the entry number is in the low 7 bits of the address. A rule
+number is installed when its state is not free. After the initialization all
+entries are 0.
+
+Reset and initialization
+------------------------
+
+``rst_ni`` is asserted asynchronously. Inside, it is synchronized to ``clk_i``
+and released on the second rising edge of ``clk_i`` that samples ``rst_ni``
+high. All logic is reset by the synchronized reset. While the block is in reset
+``key_ready_o``, ``result_valid_o``, ``irq_o``, ``apb_pready_o`` and
+``apb_pslverr_o`` are low and ``apb_prdata_o`` is 0.
+
+``apb_pready_o`` stays low while ``rst_ni`` is low and until the internal reset
+is released, so no APB transfer completes against logic in reset. It goes high
+on the second rising edge of ``clk_i`` that samples ``rst_ni`` high. An access
+phase that begins before that edge is held with ``apb_pready_o`` low until then
+and completes normally. From the release on, transfers complete with zero wait
+states, and the first one sees the reset values in the register map.
+
+After the release the initialization walk writes all tables to their empty
+state: 256 all-zero buckets in each bank, 2,048 all-zero action words, 8,192
+free directory entries, 8,192 zero counter pairs and 1,024 zero policers. The
+range checkers, partitions, TCAM, default and fail-safe actions and the DSCP map
+are reset directly. The walk takes about 8,200 cycles. STATUS.INIT_BUSY is 1
+until it ends, and then IRQ_STATUS.INIT_DONE is set. Until then ``key_ready_o``
+stays low, the scrubber does not run and the engine starts no command. Register
+accesses and command pushes work during the walk, and pushed commands wait.
+
+A reset in mid-traffic loses all keys in flight (their results do not appear),
+all queued commands and completions, and the command being executed. All tables,
+counters and policers are initialized again and all registers return to their
+reset values, so software must program the block again from the start.
+
+Requests that meet
+------------------
+
+The table gives the outcome wherever two requests can meet on one address or
+resource.
+
+=============================================================== ==========================================================================================================
+Case                                                            Outcome
+=============================================================== ==========================================================================================================
+A key and an engine operation want S1 in one cycle              The key goes first. The operation waits at most 63 cycles (see `Guard slot`_).
+A key and an operation on the same structure                    S1 order decides. A key ahead of the operation sees the old state, a key behind it the new one.
+A command push in the same cycle as the engine's pop            The push is accepted, and the pop takes place one cycle later. Only the timing of CMDQ_COUNT shows it.
+A command push while the queue holds 16                         PSLVERR, the command is dropped, OVF_COUNT and CMD_OVERFLOW are set, even if the engine pops in that cycle.
+A CPL_POP in the cycle a completion is posted                   The pop acts on the queue as it was at the start of the cycle. On an empty queue it gets PSLVERR and the new completion stays.
+A read-and-clear in the same cycle as a hit on the rule         S1 order decides. A hit of a key that entered S1 before the operation is in the value returned, a later one counts from zero.
+Two keys on one policer back to back                            The second is metered on the state left by the first, with *d* = 1.
+A policer write or read while keys use the policer              S1 order decides. Keys behind a write see full buckets.
+A parity error in a lookup and in a scrub in the same cycle     Cannot share a cycle, because each S1 slot holds one item. The first reported is recorded and the second sets MORE.
+A counter parity event in the same cycle as a lookup event      The lookup event is recorded first and the counter event sets MORE. PAR_COUNT grows by 2.
+A PAR_STATUS clear in the cycle of a new event                  The clear acts first, and the event is recorded as the new first error.
+An IRQ_STATUS clear in the cycle that sets the bit              The bit stays set.
+CTRL.ENABLE cleared while keys flow                             ``key_ready_o`` drops within two cycles. Keys already accepted are looked up and give their results.
+CTRL.SCRUB_EN cleared while scrubbing                           Scrub reads already in the pipeline finish and can still report. The walk stops at NEXT_BUCKET and resumes there.
+RANGE_LIMIT written while an insert runs                        The engine takes RANGE_LIMIT when it starts a command. The running insert keeps the old value.
+ARG registers written while commands are queued                 No effect on queued commands, which hold their own copies.
+A raw slot write to a bucket holding live rules                 The bucket is read and written back with the other three slots unchanged. Keys ahead see the old bucket and keys behind it the new one. No other write can come between, because only the engine writes banks and it runs one command at a time.
+An IPv6 rule whose second half is not yet valid                 The pair does not match and reports no error. The engine turns both halves valid in one bucket write. With raw writes, write word 2 (state) of each half last.
+A copy moved during relocation                                  Both copies can be valid for a while. They carry the same rule and action, so the result does not change.
+A hit on a rule being deleted                                   It is counted while any copy is valid. The pair stays readable after the delete.
+Delete of a rule whose copy is being relocated                  Cannot happen. The engine runs one command at a time, and relocation belongs to an insert.
+A scrub read and a bank write on the same bucket                S1 order decides.
+A reset during an APB transfer                                  The transfer is abandoned. ``apb_pready_o`` is low until the internal reset is released.
+=============================================================== ==========================================================================================================
+
+References
+----------
+
+* "DBS: A Bit-level Heuristic Packet Classification Algorithm for High Speed
+  Network", section 3.2 (Preparation phase). Mask vector of effective bits and
+  sequential forward selection.
+* "Improving Packet Classification by Projected Tuple Pruning", section 3.
+  Grouping of rules by field-length combination.
+* RFC 2698, "A Two Rate Three Color Marker".
