@@ -1107,9 +1107,9 @@ states, and the first one sees the reset values in the register map.
 
 After the release the initialization walk writes all tables to their empty
 state: 256 all-zero buckets in each bank, 2,048 all-zero action words, 8,192
-free directory entries, 8,192 zero counter pairs and 1,024 zero policers. The
-range checkers, partitions, TCAM, default and fail-safe actions and the DSCP map
-are reset directly. The walk takes about 8,200 cycles. STATUS.INIT_BUSY is 1
+free directory entries, 128 all-zero TCAM entries, 8,192 zero counter pairs and
+1,024 zero policers. The range checkers, partitions, default and fail-safe
+actions and the DSCP map are reset directly. The walk takes about 8,200 cycles. STATUS.INIT_BUSY is 1
 until it ends, and then IRQ_STATUS.INIT_DONE is set. Until then ``key_ready_o``
 stays low, the scrubber does not run and the engine starts no command. Register
 accesses and command pushes work during the walk, and pushed commands wait.
@@ -1130,7 +1130,7 @@ Case                                                            Outcome
 =============================================================== ==========================================================================================================
 A key and an engine operation want S1 in one cycle              The key goes first. The operation waits at most 63 cycles (see `Guard slot`_).
 A key and an operation on the same structure                    S1 order decides. A key ahead of the operation sees the old state, a key behind it the new one.
-A command push in the same cycle as the engine's pop            The push is accepted, and the pop takes place one cycle later. Only the timing of CMDQ_COUNT shows it.
+A command push in the same cycle as the engine's pop            Both take place. The engine takes the head at once, and only the refill of the head from the queue memory waits one cycle, which software cannot see.
 A command push while the queue holds 16                         PSLVERR, the command is dropped, OVF_COUNT and CMD_OVERFLOW are set, even if the engine pops in that cycle.
 A CPL_POP in the cycle a completion is posted                   The pop acts on the queue as it was at the start of the cycle. On an empty queue it gets PSLVERR and the new completion stays.
 A read-and-clear in the same cycle as a hit on the rule         S1 order decides. A hit of a key that entered S1 before the operation is in the value returned, a later one counts from zero.

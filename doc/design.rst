@@ -1,0 +1,361 @@
+Futtsu-ACL design guide
+=======================
+
+Futtsu-ACL is one in-order lookup pipeline in a single clock domain. The
+pipeline does not stall. In every cycle the slot arbiter at its head places
+one item into stage S1: a key, an operation of the update engine, a
+scrub read or a bubble. Every structure that a lookup reads is written only by
+an operation that travels down the same pipeline and writes at the stage where
+lookups read that structure. A key ahead of an operation therefore sees the old
+state everywhere and a key behind it sees the new state everywhere, which is
+the ordering rule of the Futtsu-ACL interface specification (section
+"Ordering"). When you add a structure
+that lookups read, you keep this rule by writing it from an operation at its
+read stage and from nowhere else.
+
+This guide describes the RTL as it stands. What is seen at the ports and
+registers is fixed by the interface specification, and this guide does not
+repeat it. Several units are not built yet (see `What is not built`_).
+
+Units
+-----
+
+All modules use the package ``fa_pkg`` (``rtl/fa_pkg.sv``) for widths, structs
+and enums, and the assertion macros of ``rtl/fa_assert.svh``. The file list is
+``rtl/fa_acl.f``.
+
+======================== ===================== ==================================================== ===========================
+Module                   Instantiated in       Function                                             File
+======================== ===================== ==================================================== ===========================
+``fa_acl_top``           None                  Connects the units below                             ``rtl/fa_acl_top.sv``
+``fa_rst_sync``          ``fa_acl_top``        Two-flop reset synchronizer                          ``rtl/fa_rst_sync.sv``
+``fa_host_if``           ``fa_acl_top``        APB4 completer, queues and scrubber                  ``rtl/fa_host_if.sv``
+``fa_apb_regs``          ``fa_host_if``        Register map, interrupt, parity recording            ``rtl/fa_apb_regs.sv``
+``fa_cmd_queue``         ``fa_host_if``        16-deep command queue on a single-port RAM           ``rtl/fa_cmd_queue.sv``
+``fa_cpl_queue``         ``fa_host_if``        16-deep completion queue in flops                    ``rtl/fa_cpl_queue.sv``
+``fa_scrubber``          ``fa_host_if``        Bucket counter for scrub reads                       ``rtl/fa_scrubber.sv``
+``fa_update_engine``     ``fa_acl_top``        Command sequencer, rule directory, occupancy         ``rtl/fa_update_engine.sv``
+``fa_init_walker``       ``fa_update_engine``  Clears the tables after reset                        ``rtl/fa_init_walker.sv``
+``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S4                                      ``rtl/fa_lookup_front.sv``
+``fa_slot_arbiter``      ``fa_lookup_front``   Key handshake, credits, guard, S1 selection          ``rtl/fa_slot_arbiter.sv``
+``fa_range_check``       ``fa_lookup_front``   16 range checkers                                    ``rtl/fa_range_check.sv``
+``fa_key_builder``       ``fa_lookup_front``   Address lanes and common lane                        ``rtl/fa_key_builder.sv``
+``fa_partition_index``   ``fa_lookup_front``   Partition set-up, gather and bucket hash             ``rtl/fa_partition_index.sv``
+``fa_rule_bank``         ``fa_lookup_front``   One bank of 256 buckets, eight instances             ``rtl/fa_rule_bank.sv``
+``fa_slot_compare``      ``fa_lookup_front``   Match and parity of one slot, 32 instances           ``rtl/fa_slot_compare.sv``
+``fa_lookup_back``       ``fa_acl_top``        Stages S3 to S19 and the result port                 ``rtl/fa_lookup_back.sv``
+``fa_tcam``              ``fa_lookup_back``    128-entry overflow TCAM and its minimum tree         ``rtl/fa_tcam.sv``
+``fa_merge``             ``fa_lookup_back``    Lowest rule number over slots and TCAM               ``rtl/fa_merge.sv``
+``fa_action_table``      ``fa_lookup_back``    Action RAM, default and fail-safe actions, result    ``rtl/fa_action_table.sv``
+``fa_result_fifo``       ``fa_lookup_back``    24-entry result FIFO                                 ``rtl/fa_result_fifo.sv``
+``fa_ram_sp``            several               Single-port RAM wrapper                              ``rtl/fa_ram_sp.sv``
+``fa_ram_1r1w``          Not used yet          One-read one-write RAM wrapper                       ``rtl/fa_ram_1r1w.sv``
+======================== ===================== ==================================================== ===========================
+
+Pipeline
+--------
+
+A key accepted in cycle c0 is registered in the slot arbiter and occupies S1 in
+c1, S2 in c2 and so on. Through S3 every stage carries one ``fa_pipe_t`` (item
+kind, operation and lookup key). From S3 on, ``fa_lookup_back`` carries only a
+small item record (kind, operation kind, operation index and profile) next to
+the data that each unit produces.
+
+Stages
+~~~~~~
+
+======= ================================ =====================================================================
+Stage   Units                            Work
+======= ================================ =====================================================================
+S1      ``fa_slot_arbiter``              Selects the item for S1
+S1      ``fa_range_check``               Compares the selected field of each checker with its bounds
+S1      ``fa_key_builder``               Places the addresses in lanes 0 and 1 and fills the common lane
+S2      ``fa_partition_index``           Gathers 16 bits per partition and hashes them to two bucket indices
+S2      ``fa_rule_bank``                 Drives the macro address for a probe, a read, a write or an init step
+S3      ``fa_slot_compare``              Gates on state and kind, compares address, ports and small fields,
+                                         folds parity in 32-bit groups, and registers these partial results
+S3      ``fa_tcam``                      Compares all 128 entries and pairs IPv6 entries on the even entry
+S4      ``fa_slot_compare``              Combines the partial results and the parity groups
+S4      ``fa_lookup_front``              Pairs IPv6 halves, flags errors on matching slots, registers candidates
+S4      ``fa_tcam``                      Takes the minimum of each group of eight entries
+S5      ``fa_merge``                     Reduces the 32 slot candidates to four, finds the lowest failing slot
+S5      ``fa_tcam``                      Reduces the 16 group minima to two candidates
+S6      ``fa_merge``                     Picks the winner of four slot and two TCAM candidates
+S6      ``fa_action_table``              Addresses the action RAM with the winner's action index
+S7      ``fa_action_table``              Checks the action word, picks the action, forms result and parity event
+S8-S19  ``fa_lookup_back``               Result register and an 11-stage delay line, pushed into the FIFO
+c20     ``fa_result_fifo``               ``result_valid_o`` for the key accepted in c0
+======= ================================ =====================================================================
+
+The slot compare works on the macro outputs in S3 and registers only a few
+partial results per slot, so no bucket is held in flops. The slot parity is
+folded into ten 32-bit groups in S3, and only the ten group bits are registered
+and combined in S4.
+
+Equal rule numbers are resolved by position. Each reduction keeps its left
+input on a tie, and the final pick in S6 places the four slot groups ahead of
+the two TCAM candidates, which gives the tie order of the interface
+specification ("Merge and priority").
+
+Operations and where they write
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each operation kind (``fa_op_kind_e``) acts at one stage. Reads return their
+data to the update engine at a fixed stage.
+
+==================== ====================== ======== ========================= =================================
+Operation            Source                 Stage    Unit                      Data used
+==================== ====================== ======== ========================= =================================
+``OP_RANGE_WRITE``   RAW_RANGE_WRITE        S1       ``fa_range_check``        ``fa_range_cfg_t`` (34 bits)
+``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (146 bits)
+``OP_BANK_WRITE``    RAW_SLOT_WRITE         S2       ``fa_rule_bank``          Whole bucket (1,280 bits)
+``OP_BANK_READ``     RAW_SLOT_READ, WRITE   S2       ``fa_rule_bank``          Data returns in S3
+``OP_SCRUB``         Scrubber               S2       All eight banks           Parity report formed in S7
+``OP_TCAM_WRITE``    RAW_TCAM_WRITE         S3       ``fa_tcam``               Two entry images (1,024 bits)
+``OP_TCAM_READ``     RAW_TCAM_READ          S3       ``fa_tcam``               Data returns in S4
+``OP_ACTION_WRITE``  WRITE_ACTION           S6       ``fa_action_table``       Action word with parity
+``OP_ACTION_READ``   READ_ACTION            S6       ``fa_action_table``       Data returns in S7
+``OP_DEFAULT_WRITE`` WRITE_DEFAULT          S7       ``fa_action_table``       ``fa_action_t`` (31 bits)
+``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
+                                            S6       action table
+==================== ====================== ======== ========================= =================================
+
+A write lands at the end of the stage given. ``OP_COUNTER``, ``OP_POLICER`` and
+``OP_DSCP_MAP`` are defined in ``fa_pkg`` but nothing issues or decodes them
+yet. The rule directory, the range checker reference counts and the occupancy
+counts are not read by lookups, so the engine reads and writes them directly,
+outside the pipeline.
+
+Sharing stage S1
+~~~~~~~~~~~~~~~~
+
+``fa_slot_arbiter`` gives S1 to the key accepted in the previous cycle, or else
+to a waiting operation, or else to a scrub read, or else to a bubble. During
+the initialization the operation port carries the steps of the init walker, and
+no key or scrub read competes with them. A scrub read is the bucket of
+``fa_scrubber`` in all eight banks, built by the arbiter as an ``OP_SCRUB``
+operation.
+
+Keys are admitted by credits. The arbiter starts with 24 credits (the FIFO
+depth), takes one at each key handshake and returns one at each result pop.
+``key_ready_o`` is a register loaded from the next credit count, the enable
+(CTRL.ENABLE and the end of the initialization) and the guard. Because the FIFO
+is as deep as the credit count, it cannot overflow, and the result side needs
+no path back to the key side other than through that register.
+
+The guard bounds the wait of an operation behind keys. A counter counts the
+consecutive cycles in which an operation is waiting. When a key is accepted in
+the cycle in which this count reaches 62, the guard drops ``key_ready_o`` for
+one cycle. The accepted key still takes the next S1, and the operation takes
+the one after it. The guard closes the key port only when a key is accepted in
+that cycle, because only such a key can keep the operation out of the next S1.
+Scrub reads do not take guard slots. GUARD_COUNT counts the guard cycles.
+
+Memories
+--------
+
+``fa_ram_sp`` and ``fa_ram_1r1w`` hold arrays of 4,096 bits or less in flops
+and map larger ones onto ASAP7 macros. ``fa_ram_sp`` picks the macro by depth
+(``fakeram7_64x256`` up to 64 words, ``fakeram7_256x256`` up to 256 words,
+``fakeram7_2048x39`` above) and tiles it in rows and columns.
+``fa_ram_1r1w`` tiles ``fakeregfile_128x64``. The simulation models of the
+macros are listed in ``rtl/fa_macros_sim.f``.
+
+==================== ============= =================== ==========================================
+Array                Words x bits  Wrapper             Macros
+==================== ============= =================== ==========================================
+Rule bank (each)     256 x 1,280   ``fa_ram_sp``       5 ``fakeram7_256x256`` side by side
+Action table         2,048 x 32    ``fa_ram_sp``       1 ``fakeram7_2048x39``
+Rule directory       8,192 x 35    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
+Command queue        16 x 496      ``fa_ram_sp``       2 ``fakeram7_64x256`` side by side
+Completion queue     16 x 151      None (flops)        None
+Result FIFO          24 x 37       None (flops)        None
+Overflow TCAM        128 x 464     None (flops)        None
+==================== ============= =================== ==========================================
+
+The range checkers, partition set-up, default and fail-safe actions and the
+occupancy counters of the engine are flops. Only the state field of the TCAM
+entries is reset, and the init walker clears the rest.
+
+Operation interface
+-------------------
+
+The update engine presents one operation at a time on a valid/ready port
+(``op_valid_o``, ``op_o``, ``op_ready_i``). The operation is accepted in the
+cycle in which the arbiter places it in S1. ``fa_op_t`` holds the following
+fields.
+
+=============== ====== ============================================================================
+Field           Bits   Use
+=============== ====== ============================================================================
+``kind``        4      Operation kind
+``bank_mask``   8      Banks that a bank read or write selects
+``bucket``      8 x 8  Bucket index for each bank
+``index``       11     Action index, TCAM entry, checker, partition, default select or init step
+``word_mask``   8      TCAM words to write or read, bits 3:0 for the entry and 7:4 for the next one
+=============== ====== ============================================================================
+
+Write data does not travel with the operation. The engine drives it on one
+sideband bus (``op_wdata_o``, 1,280 bits), and each unit takes its bits from
+that bus at its write stage. After an operation is accepted, the engine loads a
+settle counter with ``OpSettleCycles`` (8) and takes no new operation or
+command until the counter has run out. After a write the bus is left unchanged
+in that time, so it is stable at least from S1 to S9 of the write. The next
+operation of a command enters S1 nine cycles after the previous one at the
+earliest. The init walker writes zeros, which each unit substitutes for the
+bus.
+
+Read data returns on dedicated ports, each with a valid flag: the addressed
+bucket of all eight banks in S3 (``bank_rd_valid``), one 128-bit TCAM word one
+cycle after S3 (``tcam_rd_valid``) and the action word in S7
+(``action_rd_valid``). Each return falls inside the settle window, and the
+engine waits for it in one state without a timeout.
+
+Host interface
+--------------
+
+``fa_apb_regs`` decodes the word address and answers every transfer with zero
+wait states once the block is out of reset. The read data is registered in
+every cycle from the decode of the address, which is stable from the setup
+phase on, so the decode stays off the output path. PREADY is the AND of
+``rst_ni`` and the synchronized reset. It drops as soon as ``rst_ni`` is
+asserted and rises with the release of the synchronizer, and while it is low no
+access commits. The read data is forced to 0 during reset. Events from the
+other units (parity events, guard slots, posted completions) are registered
+once before they reach the counters and interrupt bits.
+
+Command queue
+~~~~~~~~~~~~~
+
+A write to CMD pushes the opcode, the tag and a copy of the 15 ARG registers
+(496 bits) into ``fa_cmd_queue``. The queue keeps its entries in a single-port
+RAM and presents the oldest one to the engine from a head register. The head
+register is refilled by a RAM read when it is empty. A push always takes the
+RAM port, and a refill that meets a push waits for the next cycle without
+one. The count behind CMDQ_COUNT and CMDQ_FULL includes the head
+register and a refill in flight, so a push is refused (PSLVERR) only when 16
+commands are held in total. The RAM needs no initialization, because its
+pointers are reset.
+
+Completion queue
+~~~~~~~~~~~~~~~~
+
+``fa_cpl_queue`` holds 16 completions (``fa_cpl_t``) in flops, and its head is
+shown in CPL_HEAD and CPL_DATA. Its ready output is high while it has room, and
+the engine pops a command only when that output is high. A command therefore
+always finds room for its completion. A write to CPL_POP advances the read
+pointer. The level bit IRQ_STATUS.CPL is the not-empty flag of the queue.
+
+Scrubber
+~~~~~~~~
+
+``fa_scrubber`` holds the next bucket and the pass count shown in SCRUB_STATUS.
+Its request is CTRL.SCRUB_EN gated by the end of the initialization, and it
+advances by one bucket each time the arbiter grants a scrub read. The scrub
+read uses the parity checkers of the lookup path. S4 flags each slot with bad
+parity, in any state, and the merge and the action table report the lowest
+failing slot with source scrub.
+
+Update engine
+-------------
+
+``fa_update_engine`` runs one command at a time through a small sequencer. A
+1,280-bit image register holds the data of the command in flight. It serves as
+the held bucket of a read-modify-write, as the sideband write data and, in its
+low 128 bits, as the completion data.
+
+========================= ==========================================================================
+State                     Work
+========================= ==========================================================================
+``ST_IDLE``               Pops a command once the initialization has ended, the settle counter is
+                          0 and the completion queue has room
+``ST_PREP``               Checks arguments, picks the operation kind or serves a direct read
+``ST_ISSUE``              Presents the operation, goes on when the arbiter accepts it
+``ST_WAIT_READ``          Loads the returning read data into the image register
+``ST_PATCH``              Writes the new word into the held slot, recomputes its parity and issues
+                          the bucket write
+``ST_EXTRACT``            Selects the requested slot word and checks the slot's parity
+``ST_DIR_CAPTURE``        Captures a directory read
+``ST_DONE``               Presents the completion until the queue takes it
+========================= ==========================================================================
+
+At the pop the engine keeps the opcode, the tag, the ARG0 fields that it uses
+and the 128 bits of ARG1 to ARG4. The partition set-up needs ARG1 to ARG8, so
+it is loaded into the image register at the pop instead.
+
+A raw slot write is a bank read followed by a bank write of the whole bucket.
+The three other slots go back bit for bit as they were read, parity included,
+and the written slot gets parity over its new 320 bits, inverted when the flip
+bit is set. No other command can write the bank in between, because the engine
+runs one command at a time.
+
+The engine keeps the occupancy of each bank and of the TCAM. A bank count moves
+when a bank write changes its slot from empty to not empty or back, and a TCAM
+bit per entry follows every write of word 2, which holds the state. These
+counts feed BANK_OCC, TCAM_OCC and the PART_NOT_EMPTY check of SETUP_PARTITION.
+The engine also holds the 13-bit reference count of each range checker, which
+RAW_RANGE_WRITE sets and RAW_RANGE_READ returns next to the checker
+configuration read directly from ``fa_range_check``.
+
+Init walker
+~~~~~~~~~~~
+
+After the reset release ``fa_init_walker`` runs two walks side by side. The
+first issues 2,048 ``OP_INIT`` operations through the arbiter, one per cycle.
+Step *i* clears action word *i*, bucket *i* of all eight banks when *i* is
+below 256, and TCAM entry *i* when *i* is below 128. The second walk writes a
+free entry into each of the 8,192 directory words, one per cycle, directly into
+the directory RAM. The walker is busy until both walks have ended, so the
+directory walk sets the length of the initialization. While the walker is busy,
+its operations take the place of engine operations on the operation port, and
+the engine pops no command.
+
+What is not built
+-----------------
+
+The following parts of the interface specification have no RTL yet.
+
+* Insert placement: range expansion, checker allocation and sharing,
+  partition choice and replication, two-choice placement with relocation, TCAM
+  spill, and the copy links. INSERT, DELETE and MODIFY_ACTION complete with
+  BAD_ARG.
+* The counter unit. Hits are not counted. READ_CLEAR_CNT, READ_CNT and
+  RAW_CNT_WRITE complete with BAD_ARG, IRQ_STATUS.COUNTER_SAT is tied to 0, and
+  there are no counter parity events.
+* The policer unit and the DSCP to pre-color map. READ_POLICER, WRITE_POLICER
+  and WRITE_DSCP_COLOR complete with BAD_ARG, and every result has color 0
+  (none).
+* The initialization of the counters and policers.
+
+Extending the block
+-------------------
+
+The update engine groups the opcodes (``command_group``). ``ST_PREP`` answers
+every group other than the table group with BAD_ARG, and the new sequencers for
+placement, counters and policers start there. ``range_limit_i`` and
+``part_cfg_i`` are already connected for the placement. INSERT needs ARG0 to
+ARG14, so you must widen the held command fields or load the extra words into
+the image register at the pop, as the partition set-up does. A bucket write
+must always be built from an image that holds the bucket as last written, with
+the untouched slots and their stored parity carried back.
+
+The policer belongs in place of the delay line in ``fa_lookup_back``. The
+latency is fixed by ``Latency`` in ``fa_pkg``, and the assertion
+``FixedLatency`` checks the cycle of every FIFO push, so the policer and the
+remaining delay must add up to the stages between S7 and the push. The policer
+needs ``policer_en`` and ``policer_idx``, which ``fa_action_table`` selects
+with the action but does not pass on yet, and the frame length and DSCP of the
+key. These two fields are not carried past S3 yet, so the item record of
+``fa_lookup_back`` must carry them.
+
+The counter unit takes the hits of the results leaving S7 and the
+``OP_COUNTER`` operations in the same stream, in S1 order, and should use
+``fa_ram_1r1w``. It must drive COUNTER_SAT and a second parity event into
+``fa_apb_regs``, which today takes one event per cycle. The index field of
+``fa_op_t`` is 11 bits wide, so an operation on a 13-bit rule number needs a
+wider field, and the step counter of the init walker must be extended to reach
+all counters and policers.
+
+Writes that land after S9 cannot rely on the sideband bus, because the settle
+window ends there. You can capture the data into the pipeline by S9 or raise
+``OpSettleCycles``, which slows every command.
