@@ -1,0 +1,68 @@
+# Synthesis of one top for ASAP7
+
+# Settings come from the environment
+foreach name {SYNTH_TOP SYNTH_FILELIST SYNTH_SDC SYNTH_LIBS SYNTH_OUT} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts stderr "synth.tcl: $name is not set"
+    exit 3
+  }
+}
+set top      $::env(SYNTH_TOP)
+set filelist $::env(SYNTH_FILELIST)
+set out      $::env(SYNTH_OUT)
+set threads  [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 4}]
+set dont_use [expr {[info exists ::env(SYNTH_DONT_USE)] ? $::env(SYNTH_DONT_USE) : ""}]
+file mkdir $out
+
+# Read the libraries, cells first and macros last
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+if {$dont_use ne ""} {
+  set_dont_use $dont_use
+}
+
+# Read the file list, whose paths count from its own folder
+set list_dir [file dirname [file normalize $filelist]]
+set sources {}
+set includes {}
+set handle [open $filelist r]
+foreach line [split [read $handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  if {[string match "+incdir+*" $line]} {
+    foreach dir [lrange [split $line "+"] 2 end] {
+      if {$dir ne ""} {
+        lappend includes [file join $list_dir $dir]
+      }
+    }
+  } else {
+    lappend sources [file join $list_dir $line]
+  }
+}
+close $handle
+
+set read_options [list -top $top -ignore_assertions]
+foreach dir $includes {
+  lappend read_options -include $dir
+}
+read_rtl {*}$read_options {*}$sources
+
+# Build for the constraints
+set_thread_count $threads
+set_reset_inputs rst_ni
+set_design_rules -same_polarity
+read_sdc $::env(SYNTH_SDC)
+synthesize
+
+# Write the netlist and reports
+write_netlist $out/$top.v
+report_results > $out/results.rpt
+report_cell_usage -flat > $out/cells.rpt
+report_design_area > $out/area.rpt
+report_memories > $out/memories.rpt
+report_worst_slack -max -digits 1 > $out/setup.rpt
+report_worst_slack -min -digits 1 > $out/hold.rpt
+report_checks -path_delay max -path_count 5 -group_path_count 5 > $out/paths.rpt
