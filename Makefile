@@ -1,0 +1,127 @@
+# Futtsu-ACL build
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+include $(ROOT)/tools/tools.mk
+include $(ROOT)/syn/asap7.mk
+
+TOP  ?= fa_acl_top
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+
+RTL_DIR       := $(ROOT)/rtl
+DESIGN_LIST   := $(RTL_DIR)/fa_acl.f
+MACRO_LIST    := $(RTL_DIR)/fa_macros_sim.f
+LINT_WAIVERS  := $(RTL_DIR)/lint/waivers.vlt
+SLANG_WAIVERS := $(RTL_DIR)/lint/slang.f
+SDC           := $(ROOT)/syn/fa_acl.sdc
+
+BUILD_DIR  := $(ROOT)/build
+LINT_DIR   := $(BUILD_DIR)/lint
+ELAB_DIR   := $(BUILD_DIR)/elab
+SYNTH_DIR  := $(BUILD_DIR)/synth
+MUTANT_DIR := $(BUILD_DIR)/mutants
+
+# List the entries of a file list as paths
+list_entries = $(addprefix $(dir $(1)),$(shell sed -e 's://.*$$::' -e '/^[[:space:]]*$$/d' -e '/^[[:space:]]*[-+]/d' $(1)))
+DESIGN_FILES := $(call list_entries,$(DESIGN_LIST))
+MACRO_MODELS := $(call list_entries,$(MACRO_LIST))
+
+STEP_TIMEOUT ?= 900
+
+.PHONY: help lint lint-verilator lint-slang elab test mutants synth clean lists check-tools check-synth-tools
+
+help:
+	@echo "Targets:"
+	@echo "  lint        Verilator -Wall and slang on the shipped file lists (TOP=$(TOP))"
+	@echo "  elab        synthesis elaboration check: no latch, loop, undriven or multiply driven net"
+	@echo "  test        unit and top-level tests"
+	@echo "  mutants     mutant table in dv/mutants/mutants.tsv"
+	@echo "  synth       full-size synthesis and the TCAM alone, report in build/synth/report.txt"
+	@echo "  synth-UNIT  synthesis of one unit on its own"
+	@echo "  check-tools the programs that CI needs"
+	@echo "  clean       remove build/"
+	@echo "Tools and their versions are listed in tools/README.rst."
+
+check-tools:
+	@for program in $(TOOLS_CI); do \
+	  if command -v $$program > /dev/null 2>&1; then \
+	    echo "tools: found $$program"; \
+	  else \
+	    echo "tools: FAIL: $$program is not installed"; exit 1; \
+	  fi; \
+	done
+
+check-synth-tools:
+	@for program in $(TOOLS_SYNTH); do \
+	  command -v $$program > /dev/null 2>&1 || { echo "tools: FAIL: $$program is not installed"; exit 1; }; \
+	done
+
+# Check that the file lists name every design file and that every entry exists
+lists:
+	@echo "lists: checking $(notdir $(DESIGN_LIST)) and $(notdir $(MACRO_LIST))"
+	@status=0; \
+	for file in $(DESIGN_FILES) $(MACRO_MODELS); do \
+	  [ -f $$file ] || { echo "lists: FAIL: $$file is listed but missing"; status=1; }; \
+	done; \
+	for file in $(RTL_DIR)/fa_*.sv; do \
+	  case " $(DESIGN_FILES) " in *" $$file "*) ;; *) echo "lists: FAIL: $$file is not in $(notdir $(DESIGN_LIST))"; status=1;; esac; \
+	done; \
+	for file in $(wildcard $(RTL_DIR)/macros/*.sv); do \
+	  case " $(MACRO_MODELS) " in *" $$file "*) ;; *) echo "lists: FAIL: $$file is not in $(notdir $(MACRO_LIST))"; status=1;; esac; \
+	done; \
+	[ "$(notdir $(firstword $(DESIGN_FILES)))" = fa_pkg.sv ] || { echo "lists: FAIL: fa_pkg.sv must come first"; status=1; }; \
+	exit $$status
+
+lint: lint-verilator lint-slang
+
+lint-verilator: lists
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: Verilator -Wall on $(TOP)"
+	@$(LINT_VERILATOR_CMD) > $(LINT_DIR)/verilator.log 2>&1; status=$$?; \
+	  cat $(LINT_DIR)/verilator.log; \
+	  if [ $$status -ne 0 ]; then echo "lint: FAIL: Verilator exited with $$status"; exit 1; fi; \
+	  if grep -q '^%Warning' $(LINT_DIR)/verilator.log; then echo "lint: FAIL: Verilator warnings"; exit 1; fi; \
+	  echo "lint: Verilator pass"
+
+lint-slang: lists
+	@mkdir -p $(LINT_DIR)
+	@echo "lint: slang on $(TOP)"
+	@$(LINT_SLANG_CMD) > $(LINT_DIR)/slang.log 2>&1; status=$$?; \
+	  cat $(LINT_DIR)/slang.log; \
+	  if [ $$status -ne 0 ]; then echo "lint: FAIL: slang exited with $$status"; exit 1; fi; \
+	  if ! grep -q '^Build succeeded: 0 errors, 0 warnings' $(LINT_DIR)/slang.log; then echo "lint: FAIL: slang reported problems"; exit 1; fi; \
+	  echo "lint: slang pass"
+
+elab: lists
+	@mkdir -p $(ELAB_DIR)
+	@rm -f $(ELAB_DIR)/record.json $(ELAB_DIR)/elab.log
+	@echo "elab: reading $(TOP) as synthesis does, macros as black boxes"
+	@timeout $(STEP_TIMEOUT) $(ELAB_CMD) > $(ELAB_DIR)/elab.log 2>&1; status=$$?; \
+	  cat $(ELAB_DIR)/elab.log; \
+	  echo "elab: exit code $$status"; \
+	  $(ELAB_CHECK_CMD) --exit-code $$status $(foreach code,$(ELAB_ALLOWED_CODES),--allow $(code))
+
+test:
+	@echo "test: unit and top-level tests"
+	$(MAKE) -C $(ROOT)/dv test
+
+mutants:
+	@echo "mutants: running the mutant table"
+	MUTANT_OUT=$(MUTANT_DIR) bash $(ROOT)/dv/mutants/run.sh $(ROOT)/dv/mutants/mutants.tsv
+
+synth: synth-fa_acl_top synth-fa_tcam
+	@$(SYNTH_SUMMARY_CMD) --top-dir $(SYNTH_DIR)/fa_acl_top --tcam-dir $(SYNTH_DIR)/fa_tcam \
+	  --ratio $(AREA_RATIO_LIMIT) --output $(SYNTH_DIR)/report.txt
+
+synth-%: SYNTH_RUN_DIR = $(SYNTH_DIR)/$*
+synth-%: lists check-synth-tools
+	@mkdir -p $(SYNTH_RUN_DIR)
+	@rm -f $(SYNTH_RUN_DIR)/record.json
+	@echo "synth: $* at the slow corner"
+	@SYNTH_TOP=$* SYNTH_FILELIST=$(DESIGN_LIST) SYNTH_SDC=$(SDC) SYNTH_OUT=$(SYNTH_RUN_DIR) \
+	  SYNTH_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_DONT_USE="$(ASAP7_DONT_USE)" \
+	  SYNTH_THREADS=$(JOBS) timeout $(STEP_TIMEOUT) $(SYNTH_CMD) > $(SYNTH_RUN_DIR)/synth.log 2>&1; status=$$?; \
+	  $(SYNTH_CHECK_CMD) --exit-code $$status --warnings report
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,272 @@
+#!/usr/bin/env bash
+# Mutant run
+set -euo pipefail
+
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
+table=${1:-$root/dv/mutants/mutants.tsv}
+waivers=${MUTANT_WAIVERS:-$root/dv/mutants/waived.tsv}
+dv_dir=${MUTANT_DV_DIR:-$root/dv}
+out=${MUTANT_OUT:-$root/build/mutants}
+cores=$(nproc 2>/dev/null || echo 2)
+jobs=${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}
+threads=${MUTANT_THREADS:-2}
+build_timeout=${MUTANT_BUILD_TIMEOUT:-900}
+run_timeout=${MUTANT_RUN_TIMEOUT:-600}
+max_waived=2
+start=$(date +%s)
+
+log() {
+  printf '[mutants %5ss] %s\n' "$(( $(date +%s) - start ))" "$*"
+}
+
+die() {
+  log "FAIL: $*"
+  exit 1
+}
+
+for program in make python3 timeout cp; do
+  command -v "$program" > /dev/null || die "$program is not installed"
+done
+[ -f "$table" ] || die "no mutant table at $table"
+[ -f "$dv_dir/Makefile" ] || die "no testbench makefile in $dv_dir"
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+dv_dir=$(cd "$dv_dir" && pwd)
+
+# Keep compiler caches in the build folder, since HOME may be empty
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+export CCACHE_NOHASHDIR=1
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+fi
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# Run only a table that version control holds as committed
+if git -C "$root" rev-parse --is-inside-work-tree > /dev/null 2>&1; then
+  if git -C "$root" ls-files --error-unmatch "$table" > /dev/null 2>&1; then
+    if ! git -C "$root" diff --quiet HEAD -- "$table"; then
+      die "$table has changes that are not committed; commit the table before a run"
+    fi
+  elif ! git -C "$root" check-ignore -q "$table"; then
+    die "$table is not committed; commit the table before a run"
+  else
+    log "note: $table is a scratch table in an ignored folder"
+  fi
+fi
+
+# Read and check the table
+rows="$out/rows.tsv"
+python3 - "$table" "$waivers" "$root" "$max_waived" > "$rows" << 'EOF' || die "the table or the waivers cannot be read"
+import os
+import sys
+
+table, waivers, root, max_waived = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
+header = ["id", "file", "line", "old", "new", "class", "test"]
+seen = set()
+rows = []
+with open(table) as handle:
+    lines = handle.read().split("\n")
+if lines and lines[-1] == "":
+    lines.pop()
+body = [line for line in lines if not line.startswith("#")]
+if not body or body[0].split("\t") != header:
+    sys.exit(f"{table}: the column line must read " + " ".join(header))
+for number, line in enumerate(lines, 1):
+    if line.startswith("#") or line.split("\t") == header:
+        continue
+    fields = line.split("\t")
+    if len(fields) != 7:
+        sys.exit(f"{table}:{number}: {len(fields)} columns, 7 wanted")
+    ident, name, line_number, old, new, kind, test = fields
+    if ident in seen:
+        sys.exit(f"{table}:{number}: id {ident} is used twice")
+    seen.add(ident)
+    if not line_number.isdigit() or kind not in ("control", "data") or not old or not new or not test:
+        sys.exit(f"{table}:{number}: row cannot be read")
+    if old == new:
+        sys.exit(f"{table}:{number}: old and new text are the same")
+    rows.append(ident)
+
+# Waived survivors, each with a reason
+waived = {}
+if os.path.exists(waivers):
+    with open(waivers) as handle:
+        for number, line in enumerate(handle.read().splitlines(), 1):
+            if not line or line.startswith("#") or line.startswith("id\t"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                sys.exit(f"{waivers}:{number}: a waiver needs an id and a reason")
+            if fields[0] not in seen:
+                sys.exit(f"{waivers}:{number}: {fields[0]} is not in the table")
+            waived[fields[0]] = fields[1]
+if len(waived) > max_waived:
+    sys.exit(f"{waivers}: {len(waived)} waivers, at most {max_waived} allowed")
+for line in lines:
+    fields = line.split("\t")
+    if len(fields) == 7 and fields[0] in rows:
+        print("\t".join(fields + ["waived" if fields[0] in waived else "open"]))
+EOF
+total=$(wc -l < "$rows")
+[ "$total" -gt 0 ] || die "the table has no rows"
+log "$total mutants, $jobs at a time with $threads build threads each"
+
+# Apply one row to a copy of the design
+apply_row() {
+  local file=$1 line=$2 old=$3 new=$4
+  python3 - "$file" "$line" "$old" "$new" << 'EOF'
+import sys
+
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+with open(path) as handle:
+    lines = handle.read().split("\n")
+
+
+def code(text):
+    return text.split("//", 1)[0].strip()
+
+
+place = number - 1
+if not (0 <= place < len(lines) and code(lines[place]) == old):
+    matches = [index for index, text in enumerate(lines) if code(text) == old]
+    if len(matches) != 1:
+        print(f"line {number} no longer reads: {old}")
+        sys.exit(3)
+    place = matches[0]
+    print(f"line moved from {number} to {place + 1}")
+text = lines[place]
+indent = text[:len(text) - len(text.lstrip())]
+comment = text.split("//", 1)[1] if "//" in text else None
+lines[place] = indent + new + (" //" + comment if comment is not None else "")
+with open(path, "w") as handle:
+    handle.write("\n".join(lines))
+print(f"applied at line {place + 1}: {new}")
+EOF
+}
+
+# Build and run one test on one copy; the result goes to the folder's status file
+run_case() {
+  local ident=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir="$out/$ident" status
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$dir/rtl"
+
+  if [ "$file" != "-" ]; then
+    set +e
+    apply_row "$dir/$file" "$line" "$old" "$new" > "$dir/apply.log" 2>&1
+    status=$?
+    set -e
+    if [ "$status" -ne 0 ]; then
+      echo "gone" > "$dir/status"
+      return
+    fi
+    if cmp -s "$root/$file" "$dir/$file"; then
+      echo "gone" > "$dir/status"
+      return
+    fi
+  fi
+
+  set +e
+  timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
+    TEST="$test" RTL_DIR="$dir/rtl" WORK_DIR="$dir/work" JOBS="$threads" > "$dir/build.log" 2>&1
+  status=$?
+  set -e
+  if [ "$status" -ne 0 ]; then
+    echo "nobuild" > "$dir/status"
+    return
+  fi
+
+  set +e
+  timeout "$run_timeout" make --no-print-directory -C "$dv_dir" mutant-run \
+    TEST="$test" RTL_DIR="$dir/rtl" WORK_DIR="$dir/work" > "$dir/run.log" 2>&1
+  status=$?
+  set -e
+  case $status in
+    0) echo "survived" > "$dir/status" ;;
+    124 | 137) echo "timeout" > "$dir/status" ;;
+    *) echo "killed" > "$dir/status" ;;
+  esac
+}
+
+report_case() {
+  local ident=$1 where=$2 test=$3
+  log "$ident: $(cat "$out/$ident/status"), $test, $where"
+}
+
+# Check each named test on the unchanged design first
+cut -f7 "$rows" | sort -u > "$out/tests.txt"
+running=0
+while read -r test; do
+  run_case "base-$test" - 0 - - "$test" &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+done < "$out/tests.txt"
+wait || true
+base_failed=0
+while read -r test; do
+  result=$(cat "$out/base-$test/status" 2>/dev/null || echo missing)
+  if [ "$result" = survived ]; then
+    log "baseline $test passes on the unchanged design"
+  else
+    log "baseline $test: $result on the unchanged design, see $out/base-$test"
+    base_failed=1
+  fi
+done < "$out/tests.txt"
+if [ "$base_failed" -ne 0 ]; then
+  die "a named test does not pass on the unchanged design, so its mutants cannot be judged"
+fi
+
+# Run the mutants
+running=0
+while IFS=$'\t' read -r ident file line old new kind test waived; do
+  (
+    run_case "$ident" "$file" "$line" "$old" "$new" "$test"
+    report_case "$ident" "$file:$line $kind" "$test"
+  ) &
+  running=$((running + 1))
+  if [ "$running" -ge "$jobs" ]; then
+    wait -n || true
+    running=$((running - 1))
+  fi
+done < "$rows"
+wait || true
+
+# Sum up
+killed=0
+survived=0
+waived_count=0
+nobuild=0
+gone=0
+timeouts=0
+failed=0
+while IFS=$'\t' read -r ident file line old new kind test waived; do
+  result=$(cat "$out/$ident/status" 2>/dev/null || echo missing)
+  case $result in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      if [ "$waived" = waived ]; then
+        waived_count=$((waived_count + 1))
+        log "$ident survived, waived"
+      else
+        survived=$((survived + 1))
+        failed=1
+        log "SURVIVOR $ident $file:$line by $test: $old -> $new"
+      fi
+      ;;
+    nobuild) nobuild=$((nobuild + 1)); failed=1; log "NO BUILD $ident, see $out/$ident/build.log" ;;
+    gone) gone=$((gone + 1)); failed=1; log "LINE GONE $ident $file:$line" ;;
+    timeout) timeouts=$((timeouts + 1)); failed=1; log "TIME-OUT $ident, not a kill" ;;
+    *) failed=1; log "NO RESULT $ident" ;;
+  esac
+done < "$rows"
+
+log "$killed killed, $survived survived, $waived_count waived, $nobuild no build, $gone line gone, $timeouts timed out, of $total"
+if [ "$failed" -ne 0 ]; then
+  die "every mutant must be killed, waived with a reason, or taken out of the table because it does not build or its line is gone"
+fi
+log "pass"

@@ -1,0 +1,38 @@
+// Futtsu-ACL design files
++incdir+.
+fa_pkg.sv
+
+// Wrappers
+fa_rst_sync.sv
+fa_ram_sp.sv
+fa_ram_1r1w.sv
+
+// Lookup front
+fa_slot_arbiter.sv
+fa_key_builder.sv
+fa_range_check.sv
+fa_partition_index.sv
+fa_rule_bank.sv
+fa_slot_compare.sv
+fa_lookup_front.sv
+
+// Lookup back
+fa_tcam.sv
+fa_merge.sv
+fa_action_table.sv
+fa_result_fifo.sv
+fa_lookup_back.sv
+
+// Host interface
+fa_apb_regs.sv
+fa_cmd_queue.sv
+fa_cpl_queue.sv
+fa_scrubber.sv
+fa_host_if.sv
+
+// Update engine
+fa_init_walker.sv
+fa_update_engine.sv
+
+// Top level
+fa_acl_top.sv
