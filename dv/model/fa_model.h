@@ -1,0 +1,599 @@
+// Futtsu-ACL reference model
+
+#pragma once
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+namespace fa {
+
+// Geometry
+constexpr unsigned kNumBanks = 8;
+constexpr unsigned kNumBuckets = 256;
+constexpr unsigned kSlotsPerBucket = 4;
+constexpr unsigned kNumPartitions = 4;
+constexpr unsigned kGatherBits = 16;
+constexpr unsigned kGatherSpaceW = 346;
+constexpr unsigned kNumTcamEntries = 128;
+constexpr unsigned kNumRanges = 16;
+constexpr unsigned kNumRules = 8192;
+constexpr unsigned kNumActions = 2048;
+constexpr unsigned kNumPolicers = 1024;
+constexpr unsigned kCmdArgs = 15;
+constexpr unsigned kRangeLimitDefault = 8;
+
+// Widths
+constexpr unsigned kKeyW = 345;
+constexpr unsigned kResultW = 37;
+constexpr unsigned kActionW = 31;
+constexpr unsigned kSlotW = 320;
+constexpr unsigned kTcamEntryW = 464;
+constexpr unsigned kCommonW = 90;
+constexpr unsigned kDirEntryW = 35;
+
+// Encodings
+enum Profile : unsigned { kIpv4 = 0, kIpv6 = 1 };
+enum SlotState : unsigned { kEmpty = 0, kPending = 1, kValid = 2, kBadState = 3 };
+enum SlotKind : unsigned { kKindIpv4 = 0, kKindIpv6First = 1, kKindIpv6Second = 2, kKindBad = 3 };
+enum Color : unsigned { kColorNone = 0, kGreen = 1, kYellow = 2, kRed = 3 };
+enum RangeField : unsigned { kRangeOff = 0, kRangeSport = 1, kRangeDport = 2, kRangeFrameLen = 3 };
+enum ParitySource : unsigned { kParSlot = 0, kParAction = 1, kParCounter = 2, kParScrub = 3 };
+
+enum Opcode : unsigned {
+  kOpNop = 0x00,
+  kOpInsert = 0x01,
+  kOpDelete = 0x02,
+  kOpModifyAction = 0x03,
+  kOpReadClearCnt = 0x04,
+  kOpReadCnt = 0x05,
+  kOpReadPolicer = 0x06,
+  kOpWritePolicer = 0x07,
+  kOpSetupPartition = 0x08,
+  kOpWriteAction = 0x09,
+  kOpWriteDefault = 0x0A,
+  kOpWriteDscpColor = 0x0B,
+  kOpRawSlotRead = 0x0C,
+  kOpRawSlotWrite = 0x0D,
+  kOpRawTcamRead = 0x0E,
+  kOpRawTcamWrite = 0x0F,
+  kOpRawRangeRead = 0x10,
+  kOpRawRangeWrite = 0x11,
+  kOpRawDirRead = 0x12,
+  kOpRawDirWrite = 0x13,
+  kOpRawCntWrite = 0x14,
+  kOpReadAction = 0x15
+};
+
+enum Status : unsigned {
+  kDone = 0,
+  kRuleExists = 1,
+  kRuleNotFound = 2,
+  kTableFull = 3,
+  kNoRange = 4,
+  kPartNotEmpty = 5,
+  kBadArg = 6,
+  kParity = 7
+};
+
+// 128-bit value
+struct Word128 {
+  uint64_t lo = 0;
+  uint64_t hi = 0;
+
+  bool bit(unsigned i) const;
+  void set_bit(unsigned i, bool value);
+  static Word128 top_mask(unsigned width, unsigned len);
+  Word128 operator&(const Word128& other) const { return {lo & other.lo, hi & other.hi}; }
+  Word128 operator|(const Word128& other) const { return {lo | other.lo, hi | other.hi}; }
+  Word128 operator^(const Word128& other) const { return {lo ^ other.lo, hi ^ other.hi}; }
+  Word128 operator~() const { return {~lo, ~hi}; }
+  bool operator==(const Word128& other) const { return lo == other.lo && hi == other.hi; }
+  bool operator!=(const Word128& other) const { return !(*this == other); }
+  bool zero() const { return lo == 0 && hi == 0; }
+  uint32_t word32(unsigned i) const;
+  static Word128 from_words32(const uint32_t* words);
+};
+
+// Wide bit vector, word[0] bit 0 is the LSB
+template <unsigned N>
+struct Bits {
+  static constexpr unsigned kWords = (N + 31) / 32;
+  std::array<uint32_t, kWords> word{};
+
+  bool bit(unsigned i) const { return i < N && ((word[i / 32] >> (i % 32)) & 1u); }
+
+  void set_bit(unsigned i, bool value) { put(i, 1, value); }
+
+  uint64_t get(unsigned lsb, unsigned width) const {
+    width = std::min(width, 64u);
+    uint64_t value = 0;
+    for (unsigned done = 0; done < width;) {
+      unsigned pos = lsb + done;
+      unsigned index = pos / 32;
+      if (pos >= N || index >= kWords) break;
+      unsigned offset = pos % 32;
+      unsigned chunk = std::min(32 - offset, width - done);
+      uint64_t bits = (word[index] >> offset) & (chunk == 32 ? 0xFFFFFFFFu : (1u << chunk) - 1);
+      value |= bits << done;
+      done += chunk;
+    }
+    return width >= 64 ? value : value & ((uint64_t{1} << width) - 1);
+  }
+
+  void put(unsigned lsb, unsigned width, uint64_t value) {
+    width = std::min(width, 64u);
+    for (unsigned done = 0; done < width;) {
+      unsigned pos = lsb + done;
+      unsigned index = pos / 32;
+      if (pos >= N || index >= kWords) break;
+      unsigned offset = pos % 32;
+      unsigned chunk = std::min(32 - offset, width - done);
+      uint32_t mask = (chunk == 32 ? 0xFFFFFFFFu : (1u << chunk) - 1) << offset;
+      uint32_t bits = static_cast<uint32_t>(value >> done) << offset;
+      word[index] = (word[index] & ~mask) | (bits & mask);
+      done += chunk;
+    }
+    if (N % 32 != 0) word[kWords - 1] &= (1u << (N % 32)) - 1;
+  }
+
+  Word128 get128(unsigned lsb) const { return {get(lsb, 64), get(lsb + 64, 64)}; }
+
+  void put128(unsigned lsb, const Word128& value) {
+    put(lsb, 64, value.lo);
+    put(lsb + 64, 64, value.hi);
+  }
+
+  bool parity() const {
+    uint32_t folded = 0;
+    for (uint32_t w : word) folded ^= w;
+    folded ^= folded >> 16;
+    folded ^= folded >> 8;
+    folded ^= folded >> 4;
+    folded ^= folded >> 2;
+    folded ^= folded >> 1;
+    return folded & 1u;
+  }
+
+  bool operator==(const Bits& other) const { return word == other.word; }
+  bool operator!=(const Bits& other) const { return word != other.word; }
+};
+
+using KeyBits = Bits<kKeyW>;
+using SlotBits = Bits<kSlotW>;
+using TcamBits = Bits<kTcamEntryW>;
+using CommonBits = Bits<kCommonW>;
+using GatherBits = Bits<kGatherSpaceW>;
+
+// Parsed header, fa_key_t
+struct Key {
+  unsigned profile = kIpv4;
+  Word128 src;
+  Word128 dst;
+  uint16_t sport = 0;
+  uint16_t dport = 0;
+  uint8_t proto = 0;
+  uint8_t dscp = 0;
+  uint8_t tcp_flags = 0;
+  uint16_t vlan = 0;
+  uint8_t in_port = 0;
+  uint8_t frag = 0;
+  uint16_t frame_len = 0;
+};
+
+KeyBits pack_key(const Key& key);
+Key unpack_key(const KeyBits& bits);
+std::string to_string(const Key& key);
+
+// Lookup result, fa_result_t
+struct Result {
+  bool permit = false;
+  bool redirect_en = false;
+  unsigned redirect_port = 0;
+  bool mirror_en = false;
+  unsigned mirror_session = 0;
+  bool cpu_copy = false;
+  bool dscp_en = false;
+  unsigned dscp = 0;
+  unsigned color = kColorNone;
+  bool hit = false;
+  unsigned rule = 0;
+  bool error = false;
+
+  bool operator==(const Result& other) const;
+  bool operator!=(const Result& other) const { return !(*this == other); }
+};
+
+uint64_t pack_result(const Result& result);
+Result unpack_result(uint64_t bits);
+Result unpack_result_words(const uint32_t* words);
+std::string to_string(const Result& result);
+
+// Action, fa_action_t
+struct Action {
+  unsigned policer_idx = 0;
+  bool policer_en = false;
+  unsigned dscp = 0;
+  bool dscp_en = false;
+  bool cpu_copy = false;
+  unsigned mirror_session = 0;
+  bool mirror_en = false;
+  unsigned redirect_port = 0;
+  bool redirect_en = false;
+  bool permit = false;
+
+  uint32_t pack() const;
+  static Action unpack(uint32_t bits);
+  bool operator==(const Action& other) const { return pack() == other.pack(); }
+};
+
+uint32_t action_word(const Action& action, bool parity_flip = false);
+bool action_word_parity_ok(uint32_t word);
+
+// Rule slot, fa_slot_t
+struct Slot {
+  bool parity = false;
+  unsigned rsvd_hi = 0;
+  unsigned alt_bucket = 0;
+  unsigned kind = kKindIpv4;
+  unsigned state = kEmpty;
+  unsigned action = 0;
+  unsigned rule = 0;
+  unsigned range_req = 0;
+  unsigned rsvd_mid = 0;
+  bool vlan_any = true;
+  unsigned vlan = 0;
+  unsigned frag_mask = 0;
+  unsigned frag = 0;
+  unsigned in_port_mask = 0;
+  unsigned in_port = 0;
+  unsigned tcp_flags_mask = 0;
+  unsigned tcp_flags = 0;
+  unsigned dscp_mask = 0;
+  unsigned dscp = 0;
+  bool proto_any = true;
+  unsigned proto = 0;
+  unsigned dport_len = 0;
+  unsigned dport = 0;
+  unsigned sport_len = 0;
+  unsigned sport = 0;
+  unsigned addr_len_b = 0;
+  unsigned addr_len_a = 0;
+  Word128 addr;
+
+  SlotBits pack() const;
+  static Slot unpack(const SlotBits& bits);
+};
+
+SlotBits with_good_parity(SlotBits bits);
+bool slot_parity_ok(const SlotBits& bits);
+Word128 slot_raw_word(const SlotBits& bits, unsigned word);
+void set_slot_raw_word(SlotBits& bits, unsigned word, const Word128& value);
+
+// Overflow TCAM entry, fa_tcam_entry_t
+struct TcamEntry {
+  CommonBits common_mask;
+  unsigned kind = kKindIpv4;
+  unsigned state = kEmpty;
+  unsigned action = 0;
+  unsigned rule = 0;
+  CommonBits common_value;
+  Word128 lane_mask;
+  Word128 lane_value;
+
+  TcamBits pack() const;
+  static TcamEntry unpack(const TcamBits& bits);
+};
+
+Word128 tcam_raw_word(const TcamBits& bits, unsigned word);
+void set_tcam_raw_word(TcamBits& bits, unsigned word, const Word128& value);
+
+// Range checker and partition configuration
+struct RangeCfg {
+  unsigned field = kRangeOff;
+  uint16_t low = 0;
+  uint16_t high = 0;
+  unsigned ref_count = 0;
+
+  bool hit(const Key& key) const;
+};
+
+struct PartCfg {
+  bool enable = false;
+  unsigned profile = kIpv4;
+  std::array<uint16_t, kGatherBits> pos{};
+};
+
+// Lookup key after the key builder, fa_lkey_t
+struct LookupKey {
+  unsigned profile = kIpv4;
+  Word128 lane0;
+  Word128 lane1;
+  CommonBits common;
+  GatherBits gather_space;
+};
+
+LookupKey build_lookup_key(const Key& key, const std::array<RangeCfg, kNumRanges>& ranges);
+unsigned gather(const GatherBits& space, const std::array<uint16_t, kGatherBits>& pos);
+unsigned gf_xtime(unsigned value);
+unsigned hash_h0(unsigned gathered);
+unsigned hash_h1(unsigned gathered);
+unsigned slot_address(unsigned bank, unsigned bucket, unsigned slot);
+
+// Rule as the host states it
+struct Rule {
+  unsigned number = 0;
+  unsigned action = 0;
+  unsigned profile = kIpv4;
+  Word128 src;
+  Word128 dst;
+  unsigned src_len = 0;
+  unsigned dst_len = 0;
+  uint16_t sport_low = 0;
+  uint16_t sport_high = 0xFFFF;
+  uint16_t dport_low = 0;
+  uint16_t dport_high = 0xFFFF;
+  uint8_t proto = 0;
+  bool proto_any = true;
+  uint8_t dscp = 0;
+  uint8_t dscp_mask = 0;
+  uint8_t tcp_flags = 0;
+  uint8_t tcp_flags_mask = 0;
+  uint16_t vlan = 0;
+  bool vlan_any = true;
+  uint8_t in_port = 0;
+  uint8_t in_port_mask = 0;
+  uint8_t frag = 0;
+  uint8_t frag_mask = 0;
+  uint16_t frame_len_low = 0;
+  uint16_t frame_len_high = 16383;
+};
+
+bool rule_matches(const Rule& rule, const Key& key);
+std::string to_string(const Rule& rule);
+
+// Actions a rule list resolves to
+struct ActionSet {
+  std::vector<Action> table = std::vector<Action>(kNumActions);
+  std::array<Action, 2> default_action{};
+  std::array<Action, 2> fail_safe{};
+};
+
+// Rule-level reference, color left at NONE
+Result linear_search(const std::vector<Rule>& rules, const Key& key, const ActionSet& actions);
+Result result_from_action(const Action& action);
+
+// Port range to prefixes
+struct Prefix16 {
+  uint16_t value = 0;
+  unsigned len = 0;
+};
+
+std::vector<Prefix16> expand_range(uint16_t low, uint16_t high);
+
+// Host command and completion
+struct Command {
+  unsigned opcode = kOpNop;
+  unsigned tag = 0;
+  std::array<uint32_t, kCmdArgs> args{};
+};
+
+struct Completion {
+  unsigned opcode = 0;
+  unsigned tag = 0;
+  unsigned status = kDone;
+  bool sat_packets = false;
+  bool sat_bytes = false;
+  bool parity = false;
+  std::array<uint32_t, 4> data{};
+
+  // The engine's own placement decides the data here, and for INSERT also DONE against TABLE_FULL
+  bool placement_dependent = false;
+};
+
+std::string to_string(const Completion& completion);
+const char* opcode_name(unsigned opcode);
+const char* status_name(unsigned status);
+
+// Command builders
+Command cmd_nop(unsigned tag = 0);
+Command cmd_insert(const Rule& rule, unsigned tag = 0);
+Command cmd_delete(unsigned rule, unsigned tag = 0);
+Command cmd_modify_action(unsigned rule, unsigned action, unsigned tag = 0);
+Command cmd_read_counter(unsigned rule, bool clear, unsigned tag = 0);
+Command cmd_read_policer(unsigned policer, unsigned tag = 0);
+Command cmd_write_policer(unsigned policer, bool color_aware, uint32_t cir, uint32_t pir, uint32_t cbs,
+                          uint32_t pbs, unsigned tag = 0);
+Command cmd_setup_partition(unsigned partition, const PartCfg& cfg, unsigned tag = 0);
+Command cmd_write_action(unsigned index, const Action& action, bool parity_flip = false, unsigned tag = 0);
+Command cmd_write_default(unsigned profile, bool fail_safe, const Action& action, unsigned tag = 0);
+Command cmd_write_dscp_color(unsigned dscp, unsigned color, unsigned tag = 0);
+Command cmd_raw_slot_read(unsigned address, unsigned word, unsigned tag = 0);
+Command cmd_raw_slot_write(unsigned address, unsigned word, const Word128& data, bool parity_flip = false,
+                           unsigned tag = 0);
+Command cmd_raw_tcam_read(unsigned entry, unsigned word, unsigned tag = 0);
+Command cmd_raw_tcam_write(unsigned entry, unsigned word, const Word128& data, unsigned tag = 0);
+Command cmd_raw_range_read(unsigned checker, unsigned tag = 0);
+Command cmd_raw_range_write(unsigned checker, const RangeCfg& cfg, unsigned tag = 0);
+Command cmd_raw_dir_read(unsigned rule, unsigned tag = 0);
+Command cmd_raw_dir_write(unsigned rule, uint64_t entry, unsigned tag = 0);
+Command cmd_raw_cnt_write(unsigned rule, uint64_t packets, uint64_t bytes, bool sat_packets, bool sat_bytes,
+                          bool parity_flip = false, unsigned tag = 0);
+Command cmd_read_action(unsigned index, unsigned tag = 0);
+
+// Parity report of one lookup or scrub
+struct ParityEvent {
+  bool valid = false;
+  bool more = false;
+  unsigned source = kParSlot;
+  unsigned addr = 0;
+
+  bool operator==(const ParityEvent& other) const;
+};
+
+// Counters and policers
+struct CounterPair {
+  uint64_t packets = 0;
+  uint64_t bytes = 0;
+  bool sat_packets = false;
+  bool sat_bytes = false;
+  bool parity_flag = false;
+  bool stored_parity_bad = false;
+};
+
+struct Policer {
+  uint32_t cir = 0;
+  uint32_t pir = 0;
+  uint32_t cbs = 0;
+  uint32_t pbs = 0;
+  bool color_aware = false;
+  uint64_t tc = 0;
+  uint64_t tp = 0;
+  uint64_t last = 0;
+
+  void refresh(uint64_t time);
+  unsigned meter(unsigned frame_len, uint64_t time, unsigned pre_color);
+};
+
+// What one lookup gives. lookup() leaves color at NONE, process() meters and counts.
+struct Outcome {
+  Result result;
+  ParityEvent parity;
+  bool policer_en = false;
+  unsigned policer_idx = 0;
+  ParityEvent counter_parity;
+  bool counter_sat = false;
+};
+
+// Options for builds of the design that lack the placement engine, counters or policers.
+// With engine_commands off, INSERT, DELETE, MODIFY_ACTION and the counter, policer and
+// DSCP map commands complete with BAD_ARG.
+struct ModelOptions {
+  bool engine_commands = true;
+  bool meter_colors = true;
+  bool count_hits = true;
+};
+
+class Model {
+ public:
+  explicit Model(const ModelOptions& options = ModelOptions());
+
+  // Commands and lookups, time in cycles of the item's S1 slot
+  void reset();
+  Completion execute(const Command& command, uint64_t time = 0);
+  Outcome lookup(const Key& key) const;
+  Outcome process(const Key& key, uint64_t time);
+  ParityEvent scrub(unsigned bucket) const;
+
+  // Undo an insert that the design refused with TABLE_FULL
+  void drop_insert(unsigned rule);
+
+  // Registers
+  void set_range_limit(unsigned limit) { range_limit_ = limit; }
+  unsigned range_limit() const { return range_limit_; }
+  void record_parity(const ParityEvent& event);
+  void clear_parity_status();
+  uint32_t par_status() const;
+  uint32_t par_addr() const { return par_addr_; }
+  uint32_t par_count() const { return par_count_; }
+  unsigned bank_occupancy(unsigned bank) const;
+  unsigned tcam_occupancy() const;
+  uint32_t part_cfg_register(unsigned partition) const;
+  uint32_t part_pos_register(unsigned partition, unsigned k) const;
+
+  // State
+  const SlotBits& slot(unsigned bank, unsigned bucket, unsigned slot) const;
+  const SlotBits& slot_at(unsigned address) const { return banks_[address & 0x1FFF]; }
+  const TcamBits& tcam(unsigned entry) const { return tcam_[entry]; }
+  const RangeCfg& range(unsigned checker) const { return ranges_[checker]; }
+  const std::array<RangeCfg, kNumRanges>& ranges() const { return ranges_; }
+  const PartCfg& partition(unsigned p) const { return parts_[p]; }
+  uint32_t action_word_at(unsigned index) const { return actions_[index]; }
+  const Action& default_action(unsigned profile) const { return default_[profile & 1]; }
+  const Action& fail_safe_action(unsigned profile) const { return fail_safe_[profile & 1]; }
+  const CounterPair& counter(unsigned rule) const { return counters_[rule]; }
+  const Policer& policer(unsigned index) const { return policers_[index]; }
+  const std::map<unsigned, Rule>& installed_rules() const { return installed_; }
+
+ private:
+  struct Candidate {
+    bool valid = false;
+    unsigned rule = 0;
+    unsigned action = 0;
+  };
+
+  Completion do_insert(const Command& command);
+  Completion do_delete(const Command& command);
+  Completion do_modify_action(const Command& command);
+  Completion do_read_counter(const Command& command, bool clear);
+  Completion do_write_policer(const Command& command, uint64_t time);
+  Completion do_setup_partition(const Command& command);
+  Completion do_raw_slot_write(const Command& command);
+  void release_ranges(unsigned rule);
+  bool allocate_range(unsigned field, uint16_t low, uint16_t high, std::vector<unsigned>& taken);
+  bool count_hit(unsigned rule, unsigned frame_len);
+  ParityEvent check_counter_parity(unsigned rule);
+  void store_slot(unsigned address, const SlotBits& bits);
+  void store_tcam(unsigned entry, const TcamBits& bits);
+  bool slot_matches(unsigned address, unsigned slot_index, const LookupKey& lkey) const;
+  bool tcam_matches(unsigned entry, const LookupKey& lkey, const Word128& lane) const;
+
+  ModelOptions options_;
+  std::vector<SlotBits> banks_;
+  std::vector<Slot> slot_fields_;
+  std::vector<uint8_t> slot_ok_;
+  std::array<TcamBits, kNumTcamEntries> tcam_{};
+  std::array<TcamEntry, kNumTcamEntries> tcam_fields_{};
+  std::array<RangeCfg, kNumRanges> ranges_{};
+  std::array<PartCfg, kNumPartitions> parts_{};
+  std::vector<uint32_t> actions_;
+  std::array<Action, 2> default_{};
+  std::array<Action, 2> fail_safe_{};
+  std::array<unsigned, 64> dscp_color_{};
+  std::vector<uint64_t> directory_;
+  std::vector<CounterPair> counters_;
+  std::vector<Policer> policers_;
+  std::map<unsigned, Rule> installed_;
+  std::map<unsigned, std::vector<unsigned>> installed_ranges_;
+  std::map<unsigned, CounterPair> counter_before_insert_;
+  unsigned range_limit_ = kRangeLimitDefault;
+  bool par_valid_ = false;
+  bool par_more_ = false;
+  unsigned par_source_ = 0;
+  uint32_t par_addr_ = 0;
+  uint32_t par_count_ = 0;
+};
+
+// Sequential forward selection of one mask vector, after "DBS: A Bit-level Heuristic Packet
+// Classification Algorithm for High Speed Network", section 3.2 (Preparation phase)
+std::array<uint16_t, kGatherBits> select_positions(const std::vector<Rule>& rules,
+                                                     unsigned range_limit = kRangeLimitDefault);
+
+// Partition plan for a rule list
+std::array<PartCfg, kNumPartitions> plan_partitions(const std::vector<Rule>& rules,
+                                                    unsigned range_limit = kRangeLimitDefault);
+
+// Software placement
+struct Placement {
+  std::vector<Command> commands;
+  std::vector<unsigned> unplaced;
+  unsigned rules_placed = 0;
+  unsigned slots_used = 0;
+  unsigned slot_rules = 0;
+  unsigned tcam_entries = 0;
+  unsigned tcam_rules = 0;
+  unsigned ranges_used = 0;
+  unsigned no_partition = 0;
+  unsigned buckets_full = 0;
+  unsigned copies = 0;
+  unsigned first_refused = 0;
+  unsigned slots_at_first_refusal = 0;
+};
+
+Placement place_rules(const std::vector<Rule>& rules, const std::array<PartCfg, kNumPartitions>& parts,
+                      const ActionSet& actions, unsigned range_limit = kRangeLimitDefault);
+
+}  // namespace fa

@@ -1,0 +1,773 @@
+// Mask vector selection and software placement
+
+#include <algorithm>
+
+#include "fa_model.h"
+
+namespace fa {
+
+namespace {
+
+constexpr unsigned kCommonBase = 256;
+constexpr unsigned kRangeHitBase = kCommonBase + 74;
+constexpr unsigned kMaxWildcards = 2;
+constexpr unsigned kMaxMoves = 4;
+constexpr unsigned kMinSplitting = 10;
+constexpr unsigned kBankSlots = kNumBuckets * kSlotsPerBucket;
+
+// Rule image over the gather space, one bit of care per position
+struct Ternary {
+  GatherBits value;
+  GatherBits care;
+};
+
+struct Combination {
+  Prefix16 sport;
+  Prefix16 dport;
+};
+
+// How a rule's ranges are carried
+struct RangePlan {
+  bool sport_checker = false;
+  bool dport_checker = false;
+  bool length_checker = false;
+  unsigned range_req = 0;
+  std::vector<Combination> combinations;
+};
+
+void put_care(Ternary& image, unsigned lsb, unsigned width, uint64_t value, uint64_t care) {
+  image.value.put(lsb, width, value & care);
+  image.care.put(lsb, width, care);
+}
+
+uint64_t top_care(unsigned width, unsigned len) {
+  if (len > width) len = width;
+  if (len == 0) return 0;
+  uint64_t all = width >= 64 ? ~uint64_t{0} : (uint64_t{1} << width) - 1;
+  return all & ~((uint64_t{1} << (width - len)) - 1);
+}
+
+void put_address(Ternary& image, unsigned lsb, const Word128& address, unsigned len) {
+  Word128 mask = Word128::top_mask(128, len);
+  image.value.put128(lsb, address & mask);
+  image.care.put128(lsb, mask);
+}
+
+std::vector<Combination> combine(const std::vector<Prefix16>& sports, const std::vector<Prefix16>& dports) {
+  std::vector<Combination> combinations;
+  for (const Prefix16& sport : sports)
+    for (const Prefix16& dport : dports) combinations.push_back({sport, dport});
+  return combinations;
+}
+
+// Decide checkers by the prefix product limit, as the engine does
+RangePlan plan_ranges(const Rule& rule, unsigned range_limit) {
+  RangePlan plan;
+  std::vector<Prefix16> sports = expand_range(rule.sport_low, rule.sport_high);
+  std::vector<Prefix16> dports = expand_range(rule.dport_low, rule.dport_high);
+  size_t sport_count = sports.size();
+  size_t dport_count = dports.size();
+  if (sport_count * dport_count > range_limit) {
+    if (sport_count >= dport_count) {
+      plan.sport_checker = true;
+      sport_count = 1;
+    } else {
+      plan.dport_checker = true;
+      dport_count = 1;
+    }
+    if (sport_count * dport_count > range_limit) {
+      plan.sport_checker = true;
+      plan.dport_checker = true;
+    }
+  }
+  plan.length_checker = !(rule.frame_len_low == 0 && rule.frame_len_high == 16383);
+  if (plan.sport_checker) sports = {Prefix16{0, 0}};
+  if (plan.dport_checker) dports = {Prefix16{0, 0}};
+  plan.combinations = combine(sports, dports);
+  return plan;
+}
+
+Ternary rule_image(const Rule& rule, const Combination& combination, unsigned range_req) {
+  Ternary image;
+
+  // Fill the address lanes
+  if (rule.profile == kIpv4) {
+    image.care.put128(0, ~Word128());
+    image.care.put128(128, ~Word128());
+    put_care(image, 32, 32, rule.src.lo, top_care(32, rule.src_len));
+    put_care(image, 0, 32, rule.dst.lo, top_care(32, rule.dst_len));
+  } else {
+    put_address(image, 0, rule.src, rule.src_len);
+    put_address(image, 128, rule.dst, rule.dst_len);
+  }
+
+  // Fill the common lane
+  put_care(image, kCommonBase + 0, 16, combination.sport.value, top_care(16, combination.sport.len));
+  put_care(image, kCommonBase + 16, 16, combination.dport.value, top_care(16, combination.dport.len));
+  put_care(image, kCommonBase + 32, 8, rule.proto, rule.proto_any ? 0 : 0xFF);
+  put_care(image, kCommonBase + 40, 6, rule.dscp, rule.dscp_mask & 0x3F);
+  put_care(image, kCommonBase + 46, 8, rule.tcp_flags, rule.tcp_flags_mask);
+  put_care(image, kCommonBase + 54, 12, rule.vlan, rule.vlan_any ? 0 : 0xFFF);
+  put_care(image, kCommonBase + 66, 6, rule.in_port, rule.in_port_mask & 0x3F);
+  put_care(image, kCommonBase + 72, 2, rule.frag, rule.frag_mask & 3);
+  put_care(image, kRangeHitBase, 16, range_req, range_req);
+  return image;
+}
+
+unsigned wildcard_count(const Ternary& image, const std::array<uint16_t, kGatherBits>& pos) {
+  unsigned count = 0;
+  for (uint16_t p : pos)
+    if (!image.care.bit(p)) ++count;
+  return count;
+}
+
+// Gathered values of every copy a combination needs
+std::vector<unsigned> copy_values(const Ternary& image, const std::array<uint16_t, kGatherBits>& pos) {
+  unsigned base = 0;
+  std::vector<unsigned> wild;
+  for (unsigned j = 0; j < kGatherBits; ++j) {
+    if (!image.care.bit(pos[j]))
+      wild.push_back(j);
+    else if (image.value.bit(pos[j]))
+      base |= 1u << j;
+  }
+  std::vector<unsigned> values;
+  for (unsigned pick = 0; pick < (1u << wild.size()); ++pick) {
+    unsigned value = base;
+    for (unsigned k = 0; k < wild.size(); ++k)
+      if ((pick >> k) & 1) value |= 1u << wild[k];
+    values.push_back(value);
+  }
+  return values;
+}
+
+// Slot images of one combination, one for IPv4 and two halves for IPv6
+std::vector<Slot> slot_images(const Rule& rule, const Combination& combination, unsigned range_req) {
+  Slot first;
+  first.state = kValid;
+  first.rule = rule.number;
+  first.action = rule.action;
+  first.sport = combination.sport.value;
+  first.sport_len = combination.sport.len;
+  first.dport = combination.dport.value;
+  first.dport_len = combination.dport.len;
+  first.proto = rule.proto;
+  first.proto_any = rule.proto_any;
+  first.range_req = range_req;
+
+  Slot carrier = rule.profile == kIpv4 ? first : Slot();
+  carrier.state = kValid;
+  carrier.rule = rule.number;
+  carrier.action = rule.action;
+  carrier.dscp = rule.dscp;
+  carrier.dscp_mask = rule.dscp_mask;
+  carrier.tcp_flags = rule.tcp_flags;
+  carrier.tcp_flags_mask = rule.tcp_flags_mask;
+  carrier.vlan = rule.vlan;
+  carrier.vlan_any = rule.vlan_any;
+  carrier.in_port = rule.in_port;
+  carrier.in_port_mask = rule.in_port_mask;
+  carrier.frag = rule.frag;
+  carrier.frag_mask = rule.frag_mask;
+
+  if (rule.profile == kIpv4) {
+    carrier.kind = kKindIpv4;
+    carrier.addr.lo = (rule.src.lo & 0xFFFFFFFFu) << 32 | (rule.dst.lo & 0xFFFFFFFFu);
+    carrier.addr_len_a = rule.src_len;
+    carrier.addr_len_b = rule.dst_len;
+    return {carrier};
+  }
+
+  first.kind = kKindIpv6First;
+  first.addr = rule.src;
+  first.addr_len_a = rule.src_len;
+  carrier.kind = kKindIpv6Second;
+  carrier.addr = rule.dst;
+  carrier.addr_len_a = rule.dst_len;
+  return {first, carrier};
+}
+
+// One rule image during the selection
+struct SelectionItem {
+  const Ternary* image;
+  std::array<uint32_t, 4> cells;
+  unsigned cell_count;
+  unsigned wildcards;
+  bool excluded;
+};
+
+// Sequential forward selection as in "DBS: A Bit-level Heuristic Packet Classification Algorithm
+// for High Speed Network", section 3.2, with the largest block as weight. A rule that would get a
+// third wildcard among the chosen bits cannot use the partition, so it leaves the blocks and counts
+// against the weight once the excluded rules pass the budget. Without that term the search buys
+// small blocks by dropping rules.
+std::array<uint16_t, kGatherBits> select_for_images(const std::vector<Ternary>& images, size_t exclusion_budget) {
+  std::array<uint16_t, kGatherBits> chosen{};
+  std::vector<bool> taken(kGatherSpaceW, false);
+  std::vector<SelectionItem> items;
+  for (const Ternary& image : images) items.push_back({&image, {0, 0, 0, 0}, 1, 0, false});
+  unsigned excluded_total = 0;
+
+  // Only positions with some exact bit can split a block. A position that every rule holds at
+  // one value is allowed only as padding once ten splitting positions are chosen, so that no
+  // partition takes rules with one copy each and then cannot spread them over its buckets.
+  std::vector<unsigned> candidates;
+  std::vector<bool> constant(kGatherSpaceW, false);
+  for (unsigned p = 0; p < kRangeHitBase; ++p) {
+    bool seen[2] = {false, false};
+    bool wild = false;
+    for (const Ternary& image : images) {
+      if (image.care.bit(p))
+        seen[image.value.bit(p)] = true;
+      else
+        wild = true;
+    }
+    if (!seen[0] && !seen[1]) continue;
+    candidates.push_back(p);
+    constant[p] = !wild && !(seen[0] && seen[1]);
+  }
+  std::vector<uint32_t> counts;
+  for (unsigned step = 0; step < kGatherBits; ++step) {
+    unsigned best = kGatherSpaceW;
+    uint64_t best_cost = ~uint64_t{0};
+    uint64_t best_spread = ~uint64_t{0};
+
+    // Try every free position
+    for (unsigned position : candidates) {
+      if (taken[position] || (constant[position] && step < kMinSplitting)) continue;
+      counts.assign(size_t{1} << (step + 1), 0);
+      unsigned excluded_new = 0;
+      for (const SelectionItem& item : items) {
+        if (item.excluded) continue;
+        if (item.image->care.bit(position)) {
+          unsigned bit = item.image->value.bit(position);
+          for (unsigned c = 0; c < item.cell_count; ++c) ++counts[item.cells[c] << 1 | bit];
+        } else if (item.wildcards >= kMaxWildcards) {
+          ++excluded_new;
+        } else {
+          for (unsigned c = 0; c < item.cell_count; ++c) {
+            ++counts[item.cells[c] << 1];
+            ++counts[item.cells[c] << 1 | 1];
+          }
+        }
+      }
+      uint64_t largest = 0;
+      uint64_t spread = 0;
+      for (uint32_t count : counts) {
+        largest = std::max<uint64_t>(largest, count);
+        spread += uint64_t{count} * count;
+      }
+      size_t excluded = excluded_total + excluded_new;
+      uint64_t cost = largest + (excluded > exclusion_budget ? excluded - exclusion_budget : 0);
+      if (cost < best_cost || (cost == best_cost && spread < best_spread)) {
+        best = position;
+        best_cost = cost;
+        best_spread = spread;
+      }
+    }
+
+    // Fall back to an unused position when nothing splits
+    if (best == kGatherSpaceW) {
+      for (unsigned p = 0; p < kGatherSpaceW; ++p)
+        if (!taken[p]) {
+          best = p;
+          break;
+        }
+    }
+    chosen[step] = static_cast<uint16_t>(best);
+    taken[best] = true;
+
+    // Split every item's cells on the chosen position
+    for (SelectionItem& item : items) {
+      if (item.excluded) continue;
+      if (item.image->care.bit(best)) {
+        unsigned bit = item.image->value.bit(best);
+        for (unsigned c = 0; c < item.cell_count; ++c) item.cells[c] = item.cells[c] << 1 | bit;
+      } else if (item.wildcards >= kMaxWildcards) {
+        item.excluded = true;
+        ++excluded_total;
+      } else {
+        unsigned count = item.cell_count;
+        for (unsigned c = 0; c < count; ++c) {
+          item.cells[count + c] = item.cells[c] << 1 | 1;
+          item.cells[c] = item.cells[c] << 1;
+        }
+        item.cell_count = 2 * count;
+        ++item.wildcards;
+      }
+    }
+  }
+  return chosen;
+}
+
+std::vector<Ternary> planning_images(const Rule& rule, unsigned range_limit) {
+  RangePlan plan = plan_ranges(rule, range_limit);
+  std::vector<Ternary> images;
+  for (const Combination& combination : plan.combinations) images.push_back(rule_image(rule, combination, 0));
+  return images;
+}
+
+bool eligible(const std::vector<Ternary>& images, const std::array<uint16_t, kGatherBits>& pos, unsigned& copies) {
+  copies = 0;
+  for (const Ternary& image : images) {
+    unsigned wild = wildcard_count(image, pos);
+    if (wild > kMaxWildcards) return false;
+    copies += 1u << wild;
+  }
+  return true;
+}
+
+}  // namespace
+
+// Sequential forward selection
+
+std::array<uint16_t, kGatherBits> select_positions(const std::vector<Rule>& rules, unsigned range_limit) {
+  std::vector<Ternary> images;
+  for (const Rule& rule : rules)
+    for (Ternary& image : planning_images(rule, range_limit)) images.push_back(image);
+  return select_for_images(images, images.size() / 50);
+}
+
+std::array<PartCfg, kNumPartitions> plan_partitions(const std::vector<Rule>& rules, unsigned range_limit) {
+  std::array<PartCfg, kNumPartitions> parts{};
+
+  // Share partitions by slot demand
+  std::vector<const Rule*> by_profile[2];
+  unsigned demand[2] = {0, 0};
+  for (const Rule& rule : rules) {
+    unsigned profile = rule.profile & 1;
+    by_profile[profile].push_back(&rule);
+    demand[profile] += static_cast<unsigned>(planning_images(rule, range_limit).size()) * (profile == kIpv6 ? 2 : 1);
+  }
+  if (demand[0] + demand[1] == 0) return parts;
+  unsigned ipv6_parts = 0;
+  if (demand[1] > 0) {
+    ipv6_parts = (kNumPartitions * demand[1] + (demand[0] + demand[1]) / 2) / (demand[0] + demand[1]);
+    ipv6_parts = std::max(1u, ipv6_parts);
+    if (demand[0] > 0) ipv6_parts = std::min(kNumPartitions - 1, ipv6_parts);
+  }
+  unsigned counts[2] = {kNumPartitions - ipv6_parts, ipv6_parts};
+
+  unsigned next = 0;
+  for (unsigned profile = 0; profile < 2; ++profile) {
+    if (counts[profile] == 0) continue;
+
+    // Expand each rule once
+    struct Entry {
+      std::vector<Ternary> images;
+    };
+    std::vector<Entry> entries;
+    for (const Rule* rule : by_profile[profile]) entries.push_back({planning_images(*rule, range_limit)});
+    std::vector<size_t> remaining(entries.size());
+    for (size_t i = 0; i < entries.size(); ++i) remaining[i] = i;
+
+    unsigned capacity = (profile == kIpv4 ? 2 * kBankSlots : kBankSlots) * 9 / 10;
+    for (unsigned i = 0; i < counts[profile]; ++i) {
+      std::vector<Ternary> images;
+      bool few_left = remaining.size() * 10 < entries.size() / counts[profile];
+      const std::vector<size_t>* source = &remaining;
+      std::vector<size_t> everyone;
+      if (few_left) {
+        everyone.resize(entries.size());
+        for (size_t k = 0; k < entries.size(); ++k) everyone[k] = k;
+        source = &everyone;
+      }
+      for (size_t index : *source)
+        for (const Ternary& image : entries[index].images) images.push_back(image);
+
+      PartCfg& cfg = parts[next++];
+      cfg.enable = true;
+      cfg.profile = profile;
+      bool last = i + 1 == counts[profile];
+      cfg.pos = select_for_images(images, last ? images.size() / 50 : images.size() / 4);
+
+      // Hand this partition the rules it can hold
+      unsigned used = 0;
+      std::vector<size_t> left;
+      for (size_t index : remaining) {
+        unsigned copies = 0;
+        if (eligible(entries[index].images, cfg.pos, copies) && used + copies <= capacity)
+          used += copies;
+        else
+          left.push_back(index);
+      }
+      remaining.swap(left);
+    }
+  }
+  return parts;
+}
+
+// Software placement
+
+namespace {
+
+class Placer {
+ public:
+  Placer(const std::array<PartCfg, kNumPartitions>& parts, unsigned range_limit)
+      : parts_(parts), range_limit_(range_limit), slots_(kNumBanks * kBankSlots), used_(slots_.size(), false),
+        pinned_(slots_.size(), false) {}
+
+  bool place(const Rule& rule);
+  void emit(Placement& placement, const std::vector<Rule>& rules, const ActionSet& actions) const;
+
+  unsigned slots_used = 0;
+  unsigned slot_rules = 0;
+  unsigned tcam_entries = 0;
+  unsigned tcam_rules = 0;
+  unsigned no_partition = 0;
+  unsigned buckets_full = 0;
+  unsigned copies = 0;
+  unsigned moves = 0;
+
+ private:
+  int take_range(unsigned field, uint16_t low, uint16_t high);
+  void give_back_range(int index);
+  bool place_in_partition(const Rule& rule, const RangePlan& plan, unsigned p);
+  bool place_copy(const std::vector<Slot>& images, unsigned p, unsigned gathered, std::vector<unsigned>& written);
+  bool relocate(unsigned bank, unsigned bucket, bool pair);
+  bool place_in_tcam(const Rule& rule, const RangePlan& plan);
+  unsigned bucket_load(unsigned bank, unsigned bucket) const;
+  int free_position(unsigned bank, unsigned bucket, bool pair) const;
+  unsigned partition_load(unsigned p) const;
+
+  std::array<PartCfg, kNumPartitions> parts_;
+  unsigned range_limit_;
+  std::vector<Slot> slots_;
+  std::vector<bool> used_;
+  std::vector<bool> pinned_;
+  std::array<RangeCfg, kNumRanges> ranges_{};
+  std::array<TcamEntry, kNumTcamEntries> tcam_{};
+  std::array<bool, kNumTcamEntries> tcam_used_{};
+};
+
+int Placer::take_range(unsigned field, uint16_t low, uint16_t high) {
+  for (unsigned i = 0; i < kNumRanges; ++i)
+    if (ranges_[i].ref_count > 0 && ranges_[i].field == field && ranges_[i].low == low && ranges_[i].high == high) {
+      ++ranges_[i].ref_count;
+      return static_cast<int>(i);
+    }
+  for (unsigned i = 0; i < kNumRanges; ++i)
+    if (ranges_[i].ref_count == 0) {
+      ranges_[i] = {field, low, high, 1};
+      return static_cast<int>(i);
+    }
+  return -1;
+}
+
+void Placer::give_back_range(int index) {
+  if (index < 0) return;
+  RangeCfg& cfg = ranges_[index];
+  if (--cfg.ref_count == 0) cfg = RangeCfg();
+}
+
+unsigned Placer::bucket_load(unsigned bank, unsigned bucket) const {
+  unsigned load = 0;
+  for (unsigned s = 0; s < kSlotsPerBucket; ++s)
+    if (used_[slot_address(bank, bucket, s)]) ++load;
+  return load;
+}
+
+int Placer::free_position(unsigned bank, unsigned bucket, bool pair) const {
+  unsigned base = slot_address(bank, bucket, 0);
+  if (pair) {
+    for (unsigned s = 0; s < kSlotsPerBucket; s += 2)
+      if (!used_[base + s] && !used_[base + s + 1]) return static_cast<int>(s);
+    return -1;
+  }
+  for (unsigned s = 0; s < kSlotsPerBucket; ++s)
+    if (!used_[base + s]) return static_cast<int>(s);
+  return -1;
+}
+
+unsigned Placer::partition_load(unsigned p) const {
+  unsigned load = 0;
+  for (unsigned i = 0; i < 2 * kBankSlots; ++i)
+    if (used_[2 * p * kBankSlots + i]) ++load;
+  return load;
+}
+
+bool Placer::place_copy(const std::vector<Slot>& images, unsigned p, unsigned gathered,
+                        std::vector<unsigned>& written) {
+  bool pair = images.size() == 2;
+  unsigned buckets[2] = {hash_h0(gathered), hash_h1(gathered)};
+  int choice = -1;
+  int position = -1;
+  for (unsigned half = 0; half < 2; ++half) {
+    int free = free_position(2 * p + half, buckets[half], pair);
+    if (free < 0) continue;
+    if (choice < 0 || bucket_load(2 * p + half, buckets[half]) < bucket_load(2 * p, buckets[0])) {
+      choice = static_cast<int>(half);
+      position = free;
+    }
+  }
+
+  // Make room by moving IPv4 residents to their other bucket
+  if (choice < 0) {
+    for (unsigned half = 0; half < 2 && choice < 0; ++half) {
+      if (!relocate(2 * p + half, buckets[half], pair)) continue;
+      choice = static_cast<int>(half);
+      position = free_position(2 * p + half, buckets[half], pair);
+    }
+  }
+  if (choice < 0) return false;
+
+  for (unsigned k = 0; k < images.size(); ++k) {
+    unsigned address = slot_address(2 * p + choice, buckets[choice], position + k);
+    slots_[address] = images[k];
+    slots_[address].alt_bucket = buckets[1 - choice];
+    used_[address] = true;
+    pinned_[address] = true;
+    written.push_back(address);
+  }
+  return true;
+}
+
+// Search breadth first for a chain of at most four moves that never visits a bucket twice
+bool Placer::relocate(unsigned bank, unsigned bucket, bool pair) {
+  struct Node {
+    unsigned bank;
+    unsigned bucket;
+    int parent;
+    unsigned moved_slot;
+    unsigned depth;
+  };
+  std::vector<Node> nodes = {{bank, bucket, -1, 0, 0}};
+  std::vector<bool> visited(kNumBanks * kNumBuckets, false);
+  visited[bank * kNumBuckets + bucket] = true;
+
+  for (size_t head = 0; head < nodes.size(); ++head) {
+    const Node node = nodes[head];
+    if (node.depth >= kMaxMoves) continue;
+    unsigned other_bank = node.bank ^ 1;
+    for (unsigned s = 0; s < kSlotsPerBucket; ++s) {
+      unsigned address = slot_address(node.bank, node.bucket, s);
+      const Slot& resident = slots_[address];
+      if (!used_[address] || pinned_[address] || resident.kind != kKindIpv4) continue;
+
+      // An IPv6 copy needs the partner slot of the first move already free
+      if (pair && head == 0 && used_[address ^ 1]) continue;
+
+      unsigned target = resident.alt_bucket;
+      if (visited[other_bank * kNumBuckets + target]) continue;
+      visited[other_bank * kNumBuckets + target] = true;
+      nodes.push_back({other_bank, target, static_cast<int>(head), s, node.depth + 1});
+      if (free_position(other_bank, target, false) < 0) continue;
+
+      // Move from the far end, so each slot is filled before its old place is reused
+      for (int index = static_cast<int>(nodes.size()) - 1; nodes[index].parent >= 0; index = nodes[index].parent) {
+        const Node& to = nodes[index];
+        const Node& from = nodes[to.parent];
+        unsigned source = slot_address(from.bank, from.bucket, to.moved_slot);
+        unsigned destination = slot_address(to.bank, to.bucket, free_position(to.bank, to.bucket, false));
+        slots_[destination] = slots_[source];
+        slots_[destination].alt_bucket = from.bucket;
+        used_[destination] = true;
+        used_[source] = false;
+        ++moves;
+      }
+      return true;
+    }
+  }
+  return false;
+}
+
+bool Placer::place_in_partition(const Rule& rule, const RangePlan& plan, unsigned p) {
+  std::vector<unsigned> written;
+  for (const Combination& combination : plan.combinations) {
+    Ternary image = rule_image(rule, combination, plan.range_req);
+    std::vector<Slot> images = slot_images(rule, combination, plan.range_req);
+    for (unsigned gathered : copy_values(image, parts_[p].pos)) {
+      if (place_copy(images, p, gathered, written)) continue;
+      for (unsigned address : written) used_[address] = pinned_[address] = false;
+      return false;
+    }
+  }
+  for (unsigned address : written) pinned_[address] = false;
+  slots_used += static_cast<unsigned>(written.size());
+  copies += static_cast<unsigned>(written.size()) / (rule.profile == kIpv6 ? 2 : 1);
+  ++slot_rules;
+  return true;
+}
+
+bool Placer::place_in_tcam(const Rule& rule, const RangePlan& plan) {
+  bool pair = rule.profile == kIpv6;
+  unsigned step = pair ? 2 : 1;
+  std::vector<unsigned> entries;
+  for (unsigned e = 0; e < kNumTcamEntries && entries.size() < plan.combinations.size(); e += step)
+    if (!tcam_used_[e] && (!pair || !tcam_used_[e + 1])) entries.push_back(e);
+  if (entries.size() < plan.combinations.size()) return false;
+
+  for (size_t i = 0; i < plan.combinations.size(); ++i) {
+    Ternary image = rule_image(rule, plan.combinations[i], plan.range_req);
+    TcamEntry first;
+    first.state = kValid;
+    first.rule = rule.number;
+    first.action = rule.action;
+    first.kind = pair ? kKindIpv6First : kKindIpv4;
+    first.lane_value = image.value.get128(0);
+    first.lane_mask = image.care.get128(0);
+    for (unsigned b = 0; b < kCommonW; ++b) {
+      first.common_value.set_bit(b, image.value.bit(kCommonBase + b));
+      first.common_mask.set_bit(b, image.care.bit(kCommonBase + b));
+    }
+    unsigned e = entries[i];
+    tcam_[e] = first;
+    tcam_used_[e] = true;
+    if (pair) {
+      TcamEntry second;
+      second.state = kValid;
+      second.rule = rule.number;
+      second.action = rule.action;
+      second.kind = kKindIpv6Second;
+      second.lane_value = image.value.get128(128);
+      second.lane_mask = image.care.get128(128);
+      tcam_[e + 1] = second;
+      tcam_used_[e + 1] = true;
+    }
+  }
+  tcam_entries += static_cast<unsigned>(plan.combinations.size() * step);
+  ++tcam_rules;
+  return true;
+}
+
+bool Placer::place(const Rule& rule) {
+  RangePlan plan = plan_ranges(rule, range_limit_);
+  std::vector<int> checkers;
+
+  // Take checkers, keeping the prefixes of a port range when none is left
+  if (plan.sport_checker) {
+    int index = take_range(kRangeSport, rule.sport_low, rule.sport_high);
+    if (index >= 0) {
+      checkers.push_back(index);
+      plan.range_req |= 1u << index;
+    } else {
+      plan.sport_checker = false;
+    }
+  }
+  if (plan.dport_checker) {
+    int index = take_range(kRangeDport, rule.dport_low, rule.dport_high);
+    if (index >= 0) {
+      checkers.push_back(index);
+      plan.range_req |= 1u << index;
+    } else {
+      plan.dport_checker = false;
+    }
+  }
+  if (plan.length_checker) {
+    int index = take_range(kRangeFrameLen, rule.frame_len_low, rule.frame_len_high);
+    if (index < 0) {
+      for (int taken : checkers) give_back_range(taken);
+      return false;
+    }
+    checkers.push_back(index);
+    plan.range_req |= 1u << index;
+  }
+  std::vector<Prefix16> sports = plan.sport_checker ? std::vector<Prefix16>{Prefix16{0, 0}}
+                                                    : expand_range(rule.sport_low, rule.sport_high);
+  std::vector<Prefix16> dports = plan.dport_checker ? std::vector<Prefix16>{Prefix16{0, 0}}
+                                                    : expand_range(rule.dport_low, rule.dport_high);
+  plan.combinations = combine(sports, dports);
+
+  for (unsigned attempt = 0; attempt < 2; ++attempt) {
+    // Order eligible partitions by copies, load and index
+    std::vector<std::array<unsigned, 3>> order;
+    for (unsigned p = 0; p < kNumPartitions; ++p) {
+      if (!parts_[p].enable || parts_[p].profile != rule.profile) continue;
+      std::vector<Ternary> images;
+      for (const Combination& combination : plan.combinations)
+        images.push_back(rule_image(rule, combination, plan.range_req));
+      unsigned copies = 0;
+      if (eligible(images, parts_[p].pos, copies)) order.push_back({copies, partition_load(p), p});
+    }
+    std::sort(order.begin(), order.end());
+    for (const auto& candidate : order)
+      if (place_in_partition(rule, plan, candidate[2])) return true;
+    if (attempt == 0) ++(order.empty() ? no_partition : buckets_full);
+
+    // Move the larger port range to a checker and try again
+    if (attempt > 0 || plan.combinations.size() <= 1) break;
+    bool sport_larger = sports.size() >= dports.size();
+    int index = sport_larger ? take_range(kRangeSport, rule.sport_low, rule.sport_high)
+                             : take_range(kRangeDport, rule.dport_low, rule.dport_high);
+    if (index < 0) break;
+    checkers.push_back(index);
+    plan.range_req |= 1u << index;
+    (sport_larger ? sports : dports) = {Prefix16{0, 0}};
+    plan.combinations = combine(sports, dports);
+  }
+
+  if (place_in_tcam(rule, plan)) return true;
+  for (int taken : checkers) give_back_range(taken);
+  return false;
+}
+
+void Placer::emit(Placement& placement, const std::vector<Rule>& rules, const ActionSet& actions) const {
+  std::vector<Command>& out = placement.commands;
+  for (unsigned p = 0; p < kNumPartitions; ++p) out.push_back(cmd_setup_partition(p, parts_[p]));
+
+  for (unsigned i = 0; i < kNumRanges; ++i) {
+    if (ranges_[i].ref_count == 0) continue;
+    out.push_back(cmd_raw_range_write(i, ranges_[i]));
+    ++placement.ranges_used;
+  }
+
+  // Load every action a rule names, then defaults
+  std::vector<bool> named(kNumActions, false);
+  for (const Rule& rule : rules) named[rule.action % kNumActions] = true;
+  for (unsigned i = 0; i < kNumActions; ++i)
+    if (named[i]) out.push_back(cmd_write_action(i, actions.table[i]));
+  for (unsigned profile = 0; profile < 2; ++profile) {
+    out.push_back(cmd_write_default(profile, false, actions.default_action[profile]));
+    out.push_back(cmd_write_default(profile, true, actions.fail_safe[profile]));
+  }
+
+  // Write word 2 last so that a slot turns valid only when complete
+  for (unsigned address = 0; address < slots_.size(); ++address) {
+    if (!used_[address]) continue;
+    SlotBits bits = with_good_parity(slots_[address].pack());
+    for (unsigned word = 0; word < 3; ++word)
+      out.push_back(cmd_raw_slot_write(address, word, slot_raw_word(bits, word)));
+  }
+
+  // Write the odd entry of a pair first, and word 2 last in each entry
+  static const unsigned kTcamWordOrder[] = {0, 1, 3, 2};
+  for (unsigned base = 0; base < kNumTcamEntries; base += 2) {
+    for (unsigned e : {base + 1, base}) {
+      if (!tcam_used_[e]) continue;
+      TcamBits bits = tcam_[e].pack();
+      for (unsigned word : kTcamWordOrder) out.push_back(cmd_raw_tcam_write(e, word, tcam_raw_word(bits, word)));
+    }
+  }
+}
+
+}  // namespace
+
+Placement place_rules(const std::vector<Rule>& rules, const std::array<PartCfg, kNumPartitions>& parts,
+                      const ActionSet& actions, unsigned range_limit) {
+  Placement placement;
+  Placer placer(parts, range_limit);
+  std::vector<Rule> placed;
+  for (const Rule& rule : rules) {
+    if (placer.place(rule)) {
+      placed.push_back(rule);
+      continue;
+    }
+    if (placement.unplaced.empty()) {
+      placement.first_refused = static_cast<unsigned>(placed.size());
+      placement.slots_at_first_refusal = placer.slots_used;
+    }
+    placement.unplaced.push_back(rule.number);
+  }
+  placer.emit(placement, placed, actions);
+  placement.rules_placed = static_cast<unsigned>(placed.size());
+  placement.slots_used = placer.slots_used;
+  placement.slot_rules = placer.slot_rules;
+  placement.tcam_entries = placer.tcam_entries;
+  placement.tcam_rules = placer.tcam_rules;
+  placement.no_partition = placer.no_partition;
+  placement.buckets_full = placer.buckets_full;
+  placement.copies = placer.copies;
+  return placement;
+}
+
+}  // namespace fa
