@@ -1,0 +1,133 @@
+# Top-level testbench
+
+SHELL := /bin/bash
+
+DV_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+ROOT := $(abspath $(DV_DIR)/..)
+
+include $(ROOT)/tools/tools.mk
+
+VERILATOR ?= verilator
+VERILATOR_COVERAGE ?= verilator_coverage
+SIM_VERILATE ?= $(VERILATOR)
+CXX ?= g++
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+
+BUILD := $(ROOT)/build/harness
+COV_BUILD := $(ROOT)/build/harness-cov
+SIM_BUILD := $(ROOT)/build/harness-sim
+LOGS := $(BUILD)/logs
+
+# Design sources
+RTL_DIR ?= $(ROOT)/rtl
+RTL_ARGS := -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f
+RTL_DEPS := $(RTL_DIR)/fa_acl.f $(RTL_DIR)/fa_macros_sim.f \
+  $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh $(RTL_DIR)/macros/*.sv)
+
+# Harness, tests, model and generator; files with their own main are left out
+MODEL_CPPS := $(wildcard $(ROOT)/dv/model/*.cpp $(ROOT)/dv/gen/*.cpp)
+MODEL_SRCS := $(filter-out $(shell grep -l "int main" $(MODEL_CPPS) /dev/null),$(MODEL_CPPS))
+TB_SRCS := $(wildcard $(ROOT)/dv/harness/*.cpp $(ROOT)/dv/tests/*.cpp) $(MODEL_SRCS)
+TB_HDRS := $(wildcard $(ROOT)/dv/harness/*.h $(ROOT)/dv/tests/*.h) \
+           $(wildcard $(ROOT)/dv/model/*.h $(ROOT)/dv/gen/*.h)
+TB_INCS := -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/gen
+
+# Random initial values are drawn at run time from the test seed
+VERILATE_FLAGS := --cc --exe --build -j $(JOBS) --top-module fa_acl_top \
+  --assert --x-assign unique --x-initial unique \
+  -CFLAGS "-std=c++17 -O1 $(TB_INCS)" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+  -o fa_tb
+
+# Test list, name:seed
+TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
+  t_ranges:106 t_backpressure_cmds:107 t_parity_slot:108 t_parity_two:109 \
+  t_parity_action:110 t_latency:111 t_throughput:112 t_guard:113 t_reset:114 \
+  t_apb:115 t_random:116 t_scrub:117
+
+SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
+
+.PHONY: build test coverage sim clean mutant-build mutant-run
+
+build: $(BUILD)/fa_tb
+
+$(BUILD)/fa_tb: $(RTL_DEPS) $(TB_SRCS) $(TB_HDRS)
+	@echo "Building the testbench in $(BUILD)"
+	@mkdir -p $(BUILD)
+	$(VERILATOR) $(VERILATE_FLAGS) --Mdir $(BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
+	cp $(BUILD)/obj/fa_tb $@
+
+$(BUILD)/model_selftest: $(SELFTEST_SRC) $(MODEL_SRCS) $(TB_HDRS)
+	@mkdir -p $(BUILD)
+	$(CXX) -std=c++17 -O2 -Wall $(TB_INCS) -o $@ $(SELFTEST_SRC) $(MODEL_SRCS)
+
+# Run one list of tests with one binary, counting a missing binary as failures
+define run_tests
+	pass=0; fail=0; mkdir -p $(3); \
+	if [ -n "$(SELFTEST_SRC)" ] && $(MAKE) --no-print-directory $(BUILD)/model_selftest; then \
+	  if timeout $(TEST_TIMEOUT) $(BUILD)/model_selftest > $(3)/model_selftest.log 2>&1; then \
+	    pass=$$((pass + 1)); echo "PASS model_selftest"; \
+	  else fail=$$((fail + 1)); tail -n 20 $(3)/model_selftest.log; echo "FAIL model_selftest"; fi; \
+	else fail=$$((fail + 1)); echo "FAIL model_selftest (not built)"; fi; \
+	for entry in $(TESTS); do \
+	  name=$${entry%%:*}; seed=$${entry##*:}; log=$(3)/$$name.log; \
+	  echo "Running $$name with seed $$seed"; \
+	  if [ ! -x $(1) ]; then fail=$$((fail + 1)); echo "FAIL $$name (testbench not built)"; continue; fi; \
+	  if timeout $(TEST_TIMEOUT) $(1) --test $$name --seed $$seed $(2) > $$log 2>&1 \
+	     && grep -q "^PASS $$name" $$log; then \
+	    pass=$$((pass + 1)); tail -n 1 $$log; \
+	  else \
+	    fail=$$((fail + 1)); grep -E "^(ERROR|%Error)" $$log | head -n 10; \
+	    grep -E "^FAIL" $$log || echo "FAIL $$name (no verdict, see $$log)"; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+endef
+
+test:
+	@$(MAKE) --no-print-directory build || { echo "Testbench build failed"; rm -f $(BUILD)/fa_tb; }
+	@$(call run_tests,$(BUILD)/fa_tb,,$(LOGS))
+
+coverage:
+	@mkdir -p $(COV_BUILD)
+	@rm -f $(COV_BUILD)/fa_tb
+	@$(VERILATOR) $(VERILATE_FLAGS) --coverage-line --coverage-user --Mdir $(COV_BUILD)/obj \
+	  $(RTL_ARGS) $(TB_SRCS) && cp $(COV_BUILD)/obj/fa_tb $(COV_BUILD)/fa_tb \
+	  || echo "Coverage build failed"
+	@rm -f $(COV_BUILD)/logs/*.dat
+	@$(call run_tests,$(COV_BUILD)/fa_tb,--coverage-file $(COV_BUILD)/logs/$$name.dat,$(COV_BUILD)/logs); \
+	status=$$?; \
+	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_BUILD)/logs/*.dat && \
+	$(VERILATOR_COVERAGE) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat && \
+	awk -F'[:,]' '/^DA:/ {lines++; if ($$3 > 0) hit++} \
+	  /^BRDA:/ {branches++; if ($$5 != "-" && $$5 > 0) taken++} \
+	  END { if (lines == 0 || branches == 0) { print "No line or branch coverage data"; exit 1 } \
+	        printf "Lines %d of %d (%.1f%%)\n", hit, lines, 100 * hit / lines; \
+	        printf "Branches %d of %d (%.1f%%)\n", taken, branches, 100 * taken / branches }' \
+	  $(COV_BUILD)/merged.info || status=1; \
+	echo "Cover points:"; \
+	grep v_user $(COV_BUILD)/merged.dat | tr '\001\002' '|=' | \
+	  sed -E "s/.*\|h=([^']*)' ([0-9]+)$$/  \1 \2/"; \
+	exit $$status
+
+sim:
+	@mkdir -p $(SIM_BUILD)
+	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(SIM_BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
+	$(SIM_BUILD)/obj/fa_tb --test t_smoke --seed 101
+
+# Build and run one test on a mutated copy of the design
+mutant-build:
+	@test -n "$(WORK_DIR)" || { echo "WORK_DIR must be set"; exit 2; }
+	@$(MAKE) --no-print-directory $(WORK_DIR)/fa_tb BUILD=$(WORK_DIR)
+
+mutant-run:
+	@seed=""; for entry in $(TESTS); do [ "$${entry%%:*}" = "$(TEST)" ] && seed=$${entry##*:}; done; \
+	[ -n "$$seed" ] || { echo "unknown test $(TEST)"; exit 2; }; \
+	$(WORK_DIR)/fa_tb --test $(TEST) --seed $$seed > $(WORK_DIR)/$(TEST).log 2>&1; status=$$?; \
+	tail -n 3 $(WORK_DIR)/$(TEST).log; \
+	[ $$status -eq 0 ] && grep -q "^PASS $(TEST)" $(WORK_DIR)/$(TEST).log
+
+clean:
+	rm -rf $(BUILD) $(COV_BUILD) $(SIM_BUILD)

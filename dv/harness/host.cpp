@@ -1,0 +1,104 @@
+// Register map and command helper
+
+#include "host.h"
+
+#include "env.h"
+
+namespace tb {
+
+bool Host::push(fa::Command command, bool expectFull) {
+  command.tag = unsigned(sequence_ & 0xff);
+
+  // Write changed arguments
+  for (unsigned i = 0; i < fa::kCmdArgs; ++i) {
+    if (argsKnown_ && args_[i] == command.args[i]) continue;
+    env_.apb.write(uint16_t(reg::kArg + 4 * i), command.args[i]);
+    args_[i] = command.args[i];
+  }
+  argsKnown_ = true;
+
+  // Push through CMD
+  uint32_t cmdWord = (command.opcode & 0xff) | ((command.tag & 0xff) << 8);
+  ApbResponse response = env_.apb.transfer(true, reg::kCmd, cmdWord);
+  if (response.error) {
+    env_.check(expectFull, "push of %s tag %u refused with PSLVERR",
+               fa::opcode_name(command.opcode), command.tag);
+    return false;
+  }
+  env_.check(!expectFull, "push of %s tag %u on a full queue was taken",
+             fa::opcode_name(command.opcode), command.tag);
+  env_.reference.onPush(command, response.cycle);
+  ++sequence_;
+  return true;
+}
+
+uint32_t Host::readStatus() {
+  ApbResponse response = env_.apb.transfer(false, reg::kStatus, 0);
+  env_.check(!response.error, "STATUS read got PSLVERR");
+  env_.reference.onCompletedCount(env_.reference.popped() + reg::cplqCount(response.data),
+                                  response.cycle);
+  return response.data;
+}
+
+fa::Completion Host::popHead() {
+  fa::Completion seen;
+  uint32_t head = env_.apb.read(reg::kCplHead);
+  env_.check(head >> 31, "CPL_HEAD not valid with CPLQ_COUNT above zero (0x%08x)", head);
+  seen.opcode = head & 0xff;
+  seen.tag = (head >> 8) & 0xff;
+  seen.status = (head >> 16) & 0xf;
+  seen.sat_packets = (head >> 20) & 1;
+  seen.sat_bytes = (head >> 21) & 1;
+  seen.parity = (head >> 22) & 1;
+  for (unsigned i = 0; i < 4; ++i) seen.data[i] = env_.apb.read(uint16_t(reg::kCplData + 4 * i));
+  env_.apb.write(reg::kCplPop, 1);
+
+  fa::Completion expected;
+  if (!env_.reference.onCompletion(seen, &expected)) {
+    ++mismatches_;
+    env_.fail("completion: expected %s, seen %s", fa::to_string(expected).c_str(),
+              fa::to_string(seen).c_str());
+  }
+  history_.push_back(seen);
+  if (history_.size() > 256) history_.pop_front();
+  return seen;
+}
+
+unsigned Host::popUntilTaken(unsigned attempts) {
+  for (unsigned refused = 0; refused < attempts; ++refused) {
+    ApbResponse response = env_.apb.transfer(true, reg::kCplPop, 1);
+    if (response.error) continue;
+
+    env_.reference.dropCompletion();
+    return refused;
+  }
+  env_.abort("CPL_POP refused %u times after a push", attempts);
+}
+
+unsigned Host::poll() {
+  uint32_t status = readStatus();
+  unsigned count = reg::cplqCount(status);
+  for (unsigned i = 0; i < count; ++i) popHead();
+  env_.reference.prune(env_.results.oldestCompletedBefore(), env_.results.oldestAccept());
+  return count;
+}
+
+fa::Completion Host::run(const fa::Command& command) {
+  push(command);
+  drain();
+  return history_.back();
+}
+
+void Host::drain(uint64_t cycleLimit) {
+  uint64_t start = env_.cycle();
+  while (env_.reference.popped() < env_.reference.pushed()) {
+    if (env_.cycle() - start > cycleLimit) {
+      env_.abort("%llu commands still outstanding after %llu cycles",
+                 (unsigned long long)(env_.reference.pushed() - env_.reference.popped()),
+                 (unsigned long long)cycleLimit);
+    }
+    if (poll() == 0) env_.tick(4);
+  }
+}
+
+}  // namespace tb

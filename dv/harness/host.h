@@ -1,0 +1,95 @@
+// Register map and command helper
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+
+#include "fa_model.h"
+
+namespace tb {
+
+class Env;
+
+namespace reg {
+constexpr uint16_t kId = 0x000;
+constexpr uint16_t kCtrl = 0x004;
+constexpr uint16_t kStatus = 0x008;
+constexpr uint16_t kRangeLimit = 0x00C;
+constexpr uint16_t kIrqStatus = 0x010;
+constexpr uint16_t kIrqEnable = 0x014;
+constexpr uint16_t kParStatus = 0x018;
+constexpr uint16_t kParAddr = 0x01C;
+constexpr uint16_t kParCount = 0x020;
+constexpr uint16_t kCmdCount = 0x024;
+constexpr uint16_t kGuardCount = 0x028;
+constexpr uint16_t kOvfCount = 0x02C;
+constexpr uint16_t kScrubStatus = 0x030;
+constexpr uint16_t kTcamOcc = 0x034;
+constexpr uint16_t kBankOcc = 0x040;
+constexpr uint16_t kPartCfg = 0x060;
+constexpr uint16_t kPartPos = 0x080;
+constexpr uint16_t kCmd = 0x100;
+constexpr uint16_t kArg = 0x104;
+constexpr uint16_t kCplHead = 0x140;
+constexpr uint16_t kCplData = 0x144;
+constexpr uint16_t kCplPop = 0x154;
+
+constexpr uint32_t kIdValue = 0x46410100;
+constexpr uint32_t kCtrlEnable = 1u << 0;
+constexpr uint32_t kCtrlScrubEn = 1u << 1;
+constexpr uint32_t kStatusInitBusy = 1u << 0;
+constexpr uint32_t kStatusEngineBusy = 1u << 1;
+constexpr uint32_t kStatusCmdqFull = 1u << 2;
+constexpr uint32_t kIrqCpl = 1u << 0;
+constexpr uint32_t kIrqParity = 1u << 1;
+constexpr uint32_t kIrqCmdOverflow = 1u << 2;
+constexpr uint32_t kIrqInitDone = 1u << 3;
+constexpr uint32_t kParValid = 1u << 0;
+constexpr uint32_t kParMore = 1u << 1;
+
+inline unsigned cmdqCount(uint32_t status) { return (status >> 8) & 0x1f; }
+inline unsigned cplqCount(uint32_t status) { return (status >> 16) & 0x1f; }
+}  // namespace reg
+
+class Host {
+ public:
+  explicit Host(Env& env) : env_(env) {}
+
+  // ARG registers hold their values, so only changed ones are written
+  void forgetArgs() { argsKnown_ = false; }
+  // After a reset every ARG register reads 0
+  void assumeArgsReset() {
+    args_.fill(0);
+    argsKnown_ = true;
+  }
+
+  // Push one command; false when the queue refused it with PSLVERR
+  bool push(fa::Command command, bool expectFull = false);
+  // Read STATUS and pop every completion present, comparing each with the model
+  unsigned poll();
+  // Push, wait for the completion and return it
+  fa::Completion run(const fa::Command& command);
+  // Wait until every pushed command has completed
+  void drain(uint64_t cycleLimit = 200000);
+
+  uint32_t readStatus();
+  // Write CPL_POP until one is accepted and return the number refused
+  unsigned popUntilTaken(unsigned attempts);
+  const std::deque<fa::Completion>& history() const { return history_; }
+  void clearHistory() { history_.clear(); }
+  uint64_t mismatches() const { return mismatches_; }
+
+ private:
+  fa::Completion popHead();
+
+  Env& env_;
+  std::array<uint32_t, fa::kCmdArgs> args_{};
+  bool argsKnown_ = false;
+  uint64_t sequence_ = 0;
+  uint64_t mismatches_ = 0;
+  std::deque<fa::Completion> history_;
+};
+
+}  // namespace tb

@@ -1,0 +1,139 @@
+// Model states for the before-or-after window
+
+#include "reference.h"
+
+#include <algorithm>
+
+#include "env.h"
+
+namespace tb {
+
+Reference::Reference(Env& env) : env_(env) { reset(); }
+
+fa::ModelOptions Reference::options() {
+  // The update engine's placement commands, counters and policers are not in the
+  // design yet, and the model answers them the way the design does for now
+  fa::ModelOptions options;
+  options.engine_commands = false;
+  options.meter_colors = false;
+  options.count_hits = false;
+  return options;
+}
+
+void Reference::reset() {
+  current_ = std::make_unique<fa::Model>(options());
+  snapshots_.clear();
+  expected_.clear();
+  observations_.clear();
+  base_ = 0;
+  pushed_ = 0;
+  completedSeen_ = 0;
+  popped_ = 0;
+}
+
+const fa::Model& Reference::state(uint64_t k) const {
+  if (k == pushed_) return *current_;
+  return *snapshots_.at(k - base_);
+}
+
+void Reference::setSnapshots(bool enabled) { snapshotsEnabled_ = enabled; }
+
+void Reference::onPush(const fa::Command& command, uint64_t cycle) {
+  if (snapshotsEnabled_) {
+    snapshots_.push_back(std::make_shared<const fa::Model>(*current_));
+  } else {
+    snapshots_.clear();
+    base_ = pushed_ + 1;
+  }
+  expected_.push_back(current_->execute(command, cycle));
+  ++pushed_;
+}
+
+void Reference::onCompletedCount(uint64_t count, uint64_t cycle) {
+  if (count < completedSeen_ || count > pushed_) {
+    env_.fail("completion count %llu seen after %llu, with %llu pushed", (unsigned long long)count,
+              (unsigned long long)completedSeen_, (unsigned long long)pushed_);
+    return;
+  }
+  completedSeen_ = count;
+  observations_.push_back({cycle, count});
+}
+
+bool Reference::onCompletion(const fa::Completion& seen, fa::Completion* expected) {
+  if (expected_.empty()) {
+    env_.fail("completion %s with no command outstanding", fa::to_string(seen).c_str());
+    return false;
+  }
+  *expected = expected_.front();
+  expected_.pop_front();
+  ++popped_;
+  if (popped_ > completedSeen_) completedSeen_ = popped_;
+
+  bool same = seen.opcode == expected->opcode && seen.tag == expected->tag &&
+              seen.status == expected->status;
+  if (!expected->placement_dependent) {
+    same = same && seen.sat_packets == expected->sat_packets &&
+           seen.sat_bytes == expected->sat_bytes && seen.parity == expected->parity &&
+           seen.data == expected->data;
+  }
+  return same;
+}
+
+void Reference::dropCompletion() {
+  if (expected_.empty()) {
+    env_.fail("completion popped with no command outstanding");
+    return;
+  }
+  expected_.pop_front();
+  ++popped_;
+  if (popped_ > completedSeen_) completedSeen_ = popped_;
+}
+
+void Reference::onAccept(KeyRecord& record) const {
+  record.completedBefore = completedSeen_;
+  record.pushedBefore = pushed_;
+}
+
+void Reference::window(const KeyRecord& record, uint64_t* lo, uint64_t* hi) const {
+  *lo = record.completedBefore;
+  *hi = record.pushedBefore;
+
+  // A count read at or after the key's lookup cycle bounds the commands it can see
+  uint64_t lookupCycle = record.acceptCycle + 1;
+  auto later = std::lower_bound(
+      observations_.begin(), observations_.end(), lookupCycle,
+      [](const Observation& observation, uint64_t cycle) { return observation.cycle < cycle; });
+  if (later != observations_.end()) *hi = std::min(*hi, later->count + 1);
+  if (*hi < *lo) *hi = *lo;
+}
+
+bool Reference::matches(const KeyRecord& record, const fa::Result& seen,
+                        fa::Result* expected) const {
+  uint64_t lo = 0;
+  uint64_t hi = 0;
+  window(record, &lo, &hi);
+  if (!hasState(lo) || !hasState(hi)) {
+    env_.abort("model state %llu..%llu for key %llu is not kept (base %llu, pushed %llu)",
+               (unsigned long long)lo, (unsigned long long)hi, (unsigned long long)record.id,
+               (unsigned long long)base_, (unsigned long long)pushed_);
+  }
+  for (uint64_t k = lo; k <= hi; ++k) {
+    fa::Result result = state(k).lookup(record.key).result;
+    if (k == lo) *expected = result;
+    if (result == seen) return true;
+  }
+  return false;
+}
+
+void Reference::prune(uint64_t oldestNeeded, uint64_t oldestAccept) {
+  oldestNeeded = std::min(oldestNeeded, completedSeen_);
+  while (base_ < oldestNeeded && !snapshots_.empty()) {
+    snapshots_.pop_front();
+    ++base_;
+  }
+  while (observations_.size() > 1 && observations_[1].cycle <= oldestAccept) {
+    observations_.pop_front();
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,68 @@
+// Model states for the before-or-after window
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <memory>
+
+#include "fa_model.h"
+#include "key_driver.h"
+
+namespace tb {
+
+class Env;
+
+class Reference {
+ public:
+  explicit Reference(Env& env);
+
+  static fa::ModelOptions options();
+  void reset();
+
+  // State after every pushed command
+  fa::Model& current() { return *current_; }
+  // State after the first k commands
+  const fa::Model& state(uint64_t k) const;
+  bool hasState(uint64_t k) const { return k >= base_ && k <= pushed_; }
+
+  uint64_t pushed() const { return pushed_; }
+  uint64_t completedSeen() const { return completedSeen_; }
+  uint64_t popped() const { return popped_; }
+
+  // Copies cost time, so a loader with no keys in flight can turn them off
+  void setSnapshots(bool enabled);
+
+  void onPush(const fa::Command& command, uint64_t cycle);
+  void onCompletedCount(uint64_t count, uint64_t cycle);
+  // Returns false when the completion differs from the model's
+  bool onCompletion(const fa::Completion& seen, fa::Completion* expected);
+  // A completion popped without being read
+  void dropCompletion();
+
+  // Window of one key, from acceptance and the completion counts seen
+  void onAccept(KeyRecord& record) const;
+  void window(const KeyRecord& record, uint64_t* lo, uint64_t* hi) const;
+  bool matches(const KeyRecord& record, const fa::Result& seen, fa::Result* expected) const;
+
+  void prune(uint64_t oldestNeeded, uint64_t oldestAccept);
+
+ private:
+  struct Observation {
+    uint64_t cycle;
+    uint64_t count;
+  };
+
+  Env& env_;
+  std::unique_ptr<fa::Model> current_;
+  std::deque<std::shared_ptr<const fa::Model>> snapshots_;
+  uint64_t base_ = 0;
+  uint64_t pushed_ = 0;
+  uint64_t completedSeen_ = 0;
+  uint64_t popped_ = 0;
+  bool snapshotsEnabled_ = true;
+  std::deque<fa::Completion> expected_;
+  std::deque<Observation> observations_;
+};
+
+}  // namespace tb

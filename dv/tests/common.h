@@ -1,0 +1,115 @@
+// Helpers shared by the top-level tests
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "env.h"
+#include "fa_model.h"
+#include "fa_rulegen.h"
+#include "test_registry.h"
+
+namespace tb {
+
+using Positions = std::array<uint16_t, fa::kGatherBits>;
+
+// Gather positions of the address lane and the source port
+constexpr uint16_t kPosLane0 = 0;
+constexpr uint16_t kPosSport = 256;
+
+Positions positionsFrom(uint16_t first);
+fa::Word128 ipv4(uint32_t address);
+fa::Word128 word128(uint64_t high, uint64_t low);
+
+// Commands that must complete with DONE
+void runDone(Env& env, const fa::Command& command);
+void setupPartition(Env& env, unsigned partition, unsigned profile, const Positions& positions);
+void writeAction(Env& env, unsigned index, const fa::Action& action, bool flipParity = false);
+void writeDefault(Env& env, unsigned profile, bool failSafe, const fa::Action& action);
+void writeRange(Env& env, unsigned checker, unsigned field, uint16_t low, uint16_t high);
+
+// Slot images
+fa::Slot ipv4Slot(unsigned rule, unsigned action, uint32_t src, unsigned srcLen, uint32_t dst,
+                  unsigned dstLen);
+fa::Slot ipv6Half(unsigned rule, unsigned action, bool second, const fa::Word128& address,
+                  unsigned length);
+
+// Raw slot write, word 2 (state) last; returns the slot address
+unsigned writeSlot(Env& env, unsigned bank, unsigned bucket, unsigned slot, const fa::Slot& image,
+                   bool flipParity = false);
+void pushSlot(Env& env, unsigned address, const fa::Slot& image, bool flipParity = false);
+void writeTcam(Env& env, unsigned entry, const fa::TcamEntry& image);
+
+// Bucket that a key probes in bank 2p + half, from the model's configuration
+unsigned probedBucket(const fa::Model& model, unsigned partition, unsigned half,
+                      const fa::Key& key);
+
+// Slot addresses holding a valid copy of a rule
+std::vector<unsigned> slotsOfRule(const fa::Model& model, unsigned rule);
+
+fa::Action action(bool permit, unsigned redirect = 0, unsigned dscp = 0);
+
+// Send keys and wait for every result
+void sendKeys(Env& env, const std::vector<fa::Key>& keys, const KeyTraffic& traffic,
+              const ReadyPattern& ready = ReadyPattern());
+void waitResults(Env& env, uint64_t cycleLimit = 200000);
+
+// Random keys near the rules of a model state
+fa::Key randomKey(Rng& rng, unsigned profile);
+fa::Key keyForRule(Rng& rng, const fa::Rule& rule);
+fa::Key perturb(Rng& rng, fa::Key key);
+
+// Load a list of commands with occasional polling, then drain
+void loadCommands(Env& env, const std::vector<fa::Command>& commands);
+
+// Parity registers against a model event
+void checkParityStatus(Env& env, const fa::ParityEvent& expected, const char* what);
+
+}  // namespace tb
+
+namespace tb {
+
+// Load a rule set by the model's software placement; no keys may be in flight.
+// A large set may not fit, and then the rules left out are dropped from the list.
+fa::Placement installRules(Env& env, const std::vector<fa::Rule>& rules,
+                           const std::array<fa::PartCfg, fa::kNumPartitions>& parts,
+                           const fa::ActionSet& actions);
+fa::Placement installFitting(Env& env, std::vector<fa::Rule>& rules,
+                             const std::array<fa::PartCfg, fa::kNumPartitions>& parts,
+                             const fa::ActionSet& actions);
+
+// The placed tables must give the linear search's result for every key
+void crossCheck(Env& env, const std::vector<fa::Rule>& rules, const fa::ActionSet& actions,
+                const std::vector<fa::Key>& keys);
+
+fa::PartCfg partition(unsigned profile, const Positions& positions);
+
+// Keys for each rule: hits and near misses
+std::vector<fa::Key> keysAround(Rng& rng, const std::vector<fa::Rule>& rules, unsigned hits,
+                                unsigned misses);
+
+// Start the key stream in the background with a fixed budget
+void startKeys(Env& env, std::vector<fa::Key> keys, const KeyTraffic& traffic);
+
+}  // namespace tb
+
+namespace tb {
+
+// A command the design builds, drawn at random; write actions target the given indices
+fa::Command randomCommand(Env& env, const std::vector<unsigned>& actionIndices);
+
+// Keep a random command stream going while keys remain to be sent
+void commandStream(Env& env, const std::vector<unsigned>& actionIndices, unsigned depth = 6);
+
+// Rule set from the model's generator, partitioned by sequential forward selection
+struct GeneratedSet {
+  fa::RuleSet set;
+  std::array<fa::PartCfg, fa::kNumPartitions> parts{};
+};
+GeneratedSet generateSet(Env& env, fa::RuleStyle style, unsigned count, uint64_t seed);
+
+std::vector<unsigned> actionsOf(const std::vector<fa::Rule>& rules);
+
+}  // namespace tb
