@@ -70,6 +70,13 @@ define run_tests
 	    pass=$$((pass + 1)); echo "PASS model_selftest"; \
 	  else fail=$$((fail + 1)); tail -n 20 $(3)/model_selftest.log; echo "FAIL model_selftest"; fi; \
 	else fail=$$((fail + 1)); echo "FAIL model_selftest (not built)"; fi; \
+	if [ -n "$(4)" ]; then \
+	  echo "Running t_smoke with seed 101 on the second simulator"; \
+	  if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory sim > $(3)/sim_t_smoke.log 2>&1 \
+	     && grep -q "^PASS t_smoke" $(3)/sim_t_smoke.log; then \
+	    pass=$$((pass + 1)); echo "PASS t_smoke on the second simulator"; \
+	  else fail=$$((fail + 1)); tail -n 20 $(3)/sim_t_smoke.log; echo "FAIL t_smoke on the second simulator"; fi; \
+	fi; \
 	for entry in $(TESTS); do \
 	  name=$${entry%%:*}; seed=$${entry##*:}; log=$(3)/$$name.log; \
 	  echo "Running $$name with seed $$seed"; \
@@ -88,7 +95,7 @@ endef
 
 test:
 	@$(MAKE) --no-print-directory build || { echo "Testbench build failed"; rm -f $(BUILD)/fa_tb; }
-	@$(call run_tests,$(BUILD)/fa_tb,,$(LOGS))
+	@$(call run_tests,$(BUILD)/fa_tb,,$(LOGS),sim)
 
 coverage:
 	@mkdir -p $(COV_BUILD)
@@ -113,6 +120,7 @@ coverage:
 	exit $$status
 
 sim:
+	@rm -rf $(SIM_BUILD)
 	@mkdir -p $(SIM_BUILD)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(SIM_BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
 	$(SIM_BUILD)/obj/fa_tb --test t_smoke --seed 101
