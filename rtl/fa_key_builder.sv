@@ -1,16 +1,16 @@
 // Lookup key builder
 
+`include "fa_assert.svh"
+
 module fa_key_builder
   import fa_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  fa_key_t                  key_i,
-  input  logic     [NumRanges-1:0] range_hit_i,
-  output fa_lkey_t                 lkey_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  fa_key_t                  key_i,
+    input  logic     [NumRanges-1:0] range_hit_i,
+    output fa_lkey_t                 lkey_o
 );
-
-  `include "fa_assert.svh"
 
   localparam int unsigned V4AddrW = 32;
 

@@ -1,22 +1,22 @@
 // Partition index, gather and bucket hash
 
+`include "fa_assert.svh"
+
 module fa_partition_index
   import fa_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  logic                            key_valid_i,
-  input  fa_profile_e                     profile_i,
-  input  logic         [GatherSpaceW-1:0] gather_space_i,
-  input  logic                            write_i,
-  input  logic         [    PartIdxW-1:0] index_i,
-  input  fa_part_cfg_t                    cfg_i,
-  output fa_part_cfg_t                    cfg_o         [NumPartitions],
-  output logic         [    NumBanks-1:0] probe_o,
-  output logic         [  BucketIdxW-1:0] bucket_o      [     NumBanks]
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            key_valid_i,
+    input  fa_profile_e                     profile_i,
+    input  logic         [GatherSpaceW-1:0] gather_space_i,
+    input  logic                            write_i,
+    input  logic         [    PartIdxW-1:0] index_i,
+    input  fa_part_cfg_t                    cfg_i,
+    output fa_part_cfg_t                    cfg_o         [NumPartitions],
+    output logic         [    NumBanks-1:0] probe_o,
+    output logic         [  BucketIdxW-1:0] bucket_o      [     NumBanks]
 );
-
-  `include "fa_assert.svh"
 
   // Positions above the gather space read as zero
   localparam int unsigned PaddedW = 1 << PosW;

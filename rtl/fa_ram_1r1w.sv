@@ -1,20 +1,20 @@
 // Two-port RAM wrapper, one read and one write port
 
-module fa_ram_1r1w #(
-  parameter  int unsigned Depth = 128,
-  parameter  int unsigned Width = 64,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
-) (
-  input  logic             clk_i,
-  input  logic             re_i,
-  input  logic [AddrW-1:0] raddr_i,
-  output logic [Width-1:0] rdata_o,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] waddr_i,
-  input  logic [Width-1:0] wdata_i
-);
+`include "fa_assert.svh"
 
-  `include "fa_assert.svh"
+module fa_ram_1r1w #(
+    parameter  int unsigned Depth = 128,
+    parameter  int unsigned Width = 64,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i
+);
 
   localparam int unsigned FlopBitsMax = 4096;
   localparam bit UseFlops = (Depth * Width) <= FlopBitsMax;
@@ -31,6 +31,14 @@ module fa_ram_1r1w #(
       if (re_i) begin
         rdata_q <= mem_q[raddr_i];
       end
+`ifndef SYNTHESIS
+      // Drop the data after a cycle without a read and after a read of the
+      // word being written, as the macro model does. Synthesis keeps plain
+      // enable flops.
+      if (!re_i || (we_i && (raddr_i == waddr_i))) begin
+        rdata_q <= 'x;
+      end
+`endif
     end
 
     assign rdata_o = rdata_q;
@@ -70,15 +78,15 @@ module fa_ram_1r1w #(
 
       for (genvar c = 0; c < NumCols; c++) begin : g_col
         fakeregfile_128x64 u_macro (
-          .rclk     (clk_i),
-          .wclk     (clk_i),
-          .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth]),
-          .wen_in   (row_we),
-          .ren_in   (row_re),
-          .raddr_in (full_raddr[MacroAddrW-1:0]),
-          .waddr_in (full_waddr[MacroAddrW-1:0]),
-          .wdata_in (wide_wdata[c*MacroWidth+:MacroWidth]),
-          .wmask_in ({MacroWidth{1'b1}})
+            .rclk     (clk_i),
+            .wclk     (clk_i),
+            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth]),
+            .wen_in   (row_we),
+            .ren_in   (row_re),
+            .raddr_in (full_raddr[MacroAddrW-1:0]),
+            .waddr_in (full_waddr[MacroAddrW-1:0]),
+            .wdata_in (wide_wdata[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}})
         );
       end
     end

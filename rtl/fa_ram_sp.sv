@@ -1,19 +1,19 @@
 // Single-port RAM wrapper
 
-module fa_ram_sp #(
-  parameter  int unsigned Depth = 256,
-  parameter  int unsigned Width = 32,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
-) (
-  input  logic             clk_i,
-  input  logic             req_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
-);
+`include "fa_assert.svh"
 
-  `include "fa_assert.svh"
+module fa_ram_sp #(
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
+);
 
   localparam int unsigned FlopBitsMax = 4096;
   localparam bit UseFlops = (Depth * Width) <= FlopBitsMax;
@@ -22,14 +22,24 @@ module fa_ram_sp #(
 
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
+    logic read;
+
+    assign read = req_i && !we_i;
 
     always_ff @(posedge clk_i) begin
       if (req_i && we_i) begin
         mem_q[addr_i] <= wdata_i;
       end
-      if (req_i && !we_i) begin
+      if (read) begin
         rdata_q <= mem_q[addr_i];
       end
+`ifndef SYNTHESIS
+      // Drop the data after a cycle without a read, as the macro models do.
+      // Synthesis keeps plain enable flops.
+      if (!read) begin
+        rdata_q <= 'x;
+      end
+`endif
     end
 
     assign rdata_o = rdata_q;
@@ -67,30 +77,30 @@ module fa_ram_sp #(
       for (genvar c = 0; c < NumCols; c++) begin : g_col
         if (MacroDepth == 64) begin : g_64x256
           fakeram7_64x256 u_macro (
-            .clk    (clk_i),
-            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth]),
-            .we_in  (we_i),
-            .ce_in  (row_ce),
-            .addr_in(macro_addr),
-            .wd_in  (wide_wdata[c*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth]),
+              .we_in  (we_i),
+              .ce_in  (row_ce),
+              .addr_in(macro_addr),
+              .wd_in  (wide_wdata[c*MacroWidth+:MacroWidth])
           );
         end else if (MacroDepth == 256) begin : g_256x256
           fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth]),
-            .we_in  (we_i),
-            .ce_in  (row_ce),
-            .addr_in(macro_addr),
-            .wd_in  (wide_wdata[c*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth]),
+              .we_in  (we_i),
+              .ce_in  (row_ce),
+              .addr_in(macro_addr),
+              .wd_in  (wide_wdata[c*MacroWidth+:MacroWidth])
           );
         end else begin : g_2048x39
           fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth]),
-            .we_in  (we_i),
-            .ce_in  (row_ce),
-            .addr_in(macro_addr),
-            .wd_in  (wide_wdata[c*MacroWidth+:MacroWidth])
+              .clk    (clk_i),
+              .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth]),
+              .we_in  (we_i),
+              .ce_in  (row_ce),
+              .addr_in(macro_addr),
+              .wd_in  (wide_wdata[c*MacroWidth+:MacroWidth])
           );
         end
       end

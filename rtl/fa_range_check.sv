@@ -1,23 +1,23 @@
 // Port and length range checkers
 
+`include "fa_assert.svh"
+
 module fa_range_check
   import fa_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          write_i,
-  input  logic          [RangeIdxW-1:0] index_i,
-  input  fa_range_cfg_t                 cfg_i,
-  input  logic          [    PortW-1:0] sport_i,
-  input  logic          [    PortW-1:0] dport_i,
-  input  logic          [FrameLenW-1:0] frame_len_i,
-  output logic          [NumRanges-1:0] range_hit_o,
-  output fa_range_cfg_t                 cfg_o      [NumRanges]
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          write_i,
+    input  logic          [RangeIdxW-1:0] index_i,
+    input  fa_range_cfg_t                 cfg_i,
+    input  logic          [    PortW-1:0] sport_i,
+    input  logic          [    PortW-1:0] dport_i,
+    input  logic          [FrameLenW-1:0] frame_len_i,
+    output logic          [NumRanges-1:0] range_hit_o,
+    output fa_range_cfg_t                 cfg_o      [NumRanges]
 );
 
-  `include "fa_assert.svh"
-
-fa_range_cfg_t cfg_q[NumRanges];
+  fa_range_cfg_t cfg_q[NumRanges];
 
   // Write one checker at the end of S1
   always_ff @(posedge clk_i or negedge rst_ni) begin

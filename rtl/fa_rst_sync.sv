@@ -1,12 +1,12 @@
 // Reset synchronizer
 
-module fa_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
-);
+`include "fa_assert.svh"
 
-  `include "fa_assert.svh"
+module fa_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
 
   logic [1:0] sync_q;
 

@@ -1,23 +1,23 @@
 // Rule bank, 256 buckets of four slots
 
+`include "fa_assert.svh"
+
 module fa_rule_bank
   import fa_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic                         probe_i,
-  input  logic        [BucketIdxW-1:0] probe_bucket_i,
-  input  logic                         op_valid_i,
-  input  fa_op_kind_e                  op_kind_i,
-  input  logic                         op_selected_i,
-  input  logic        [BucketIdxW-1:0] op_bucket_i,
-  input  logic        [ActionIdxW-1:0] op_index_i,
-  input  logic        [   BucketW-1:0] op_wdata_i,
-  output logic        [   BucketW-1:0] rdata_o,
-  output logic                         probed_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         probe_i,
+    input  logic        [BucketIdxW-1:0] probe_bucket_i,
+    input  logic                         op_valid_i,
+    input  fa_op_kind_e                  op_kind_i,
+    input  logic                         op_selected_i,
+    input  logic        [BucketIdxW-1:0] op_bucket_i,
+    input  logic        [ActionIdxW-1:0] op_index_i,
+    input  logic        [   BucketW-1:0] op_wdata_i,
+    output logic        [   BucketW-1:0] rdata_o,
+    output logic                         probed_o
 );
-
-  `include "fa_assert.svh"
 
   logic op_read;
   logic op_write;
@@ -48,15 +48,15 @@ module fa_rule_bank
   end
 
   fa_ram_sp #(
-    .Depth(NumBuckets),
-    .Width(BucketW)
+      .Depth(NumBuckets),
+      .Width(BucketW)
   ) u_ram (
-    .clk_i  (clk_i),
-    .req_i  (req),
-    .we_i   (we),
-    .addr_i (addr),
-    .wdata_i(op_wdata_i),
-    .rdata_o(rdata_o)
+      .clk_i  (clk_i),
+      .req_i  (req),
+      .we_i   (we),
+      .addr_i (addr),
+      .wdata_i(op_wdata_i),
+      .rdata_o(rdata_o)
   );
 
   // Flag the data of a key probe in S3

@@ -1,28 +1,28 @@
 // Slot arbiter at the head of the lookup pipeline
 
+`include "fa_assert.svh"
+
 module fa_slot_arbiter
   import fa_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  logic                            enable_i,
-  input  logic                            key_valid_i,
-  output logic                            key_ready_o,
-  input  fa_key_t                         key_i,
-  input  logic                            result_pop_i,
-  input  logic                            op_valid_i,
-  input  fa_op_t                          op_i,
-  output logic                            op_ready_o,
-  input  logic                            scrub_valid_i,
-  input  logic           [BucketIdxW-1:0] scrub_bucket_i,
-  output logic                            scrub_ready_o,
-  output logic                            guard_taken_o,
-  output fa_stage_kind_e                  s1_kind_o,
-  output fa_op_t                          s1_op_o,
-  output fa_key_t                         s1_key_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            enable_i,
+    input  logic                            key_valid_i,
+    output logic                            key_ready_o,
+    input  fa_key_t                         key_i,
+    input  logic                            result_pop_i,
+    input  logic                            op_valid_i,
+    input  fa_op_t                          op_i,
+    output logic                            op_ready_o,
+    input  logic                            scrub_valid_i,
+    input  logic           [BucketIdxW-1:0] scrub_bucket_i,
+    output logic                            scrub_ready_o,
+    output logic                            guard_taken_o,
+    output fa_stage_kind_e                  s1_kind_o,
+    output fa_op_t                          s1_op_o,
+    output fa_key_t                         s1_key_o
 );
-
-  `include "fa_assert.svh"
 
   localparam int unsigned CreditW = $clog2(ResultFifoDepth + 1);
   localparam int unsigned WaitW = $clog2(GuardWait + 1);

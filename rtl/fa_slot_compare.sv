@@ -1,24 +1,24 @@
 // Compare of one rule slot against the key
 
+`include "fa_assert.svh"
+
 module fa_slot_compare
   import fa_pkg::*;
 #(
-  parameter bit OddSlot = 1'b0
+    parameter bit OddSlot = 1'b0
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  fa_slot_t                    slot_i,
-  input  logic       [     LaneW-1:0] lane_i,
-  input  fa_common_t                  common_i,
-  input  logic                        ipv6_key_i,
-  input  logic                        probed_i,
-  output logic                        match_o,
-  output logic                        parity_bad_o,
-  output logic       [     RuleW-1:0] rule_o,
-  output logic       [ActionIdxW-1:0] action_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  fa_slot_t                    slot_i,
+    input  logic       [     LaneW-1:0] lane_i,
+    input  fa_common_t                  common_i,
+    input  logic                        ipv6_key_i,
+    input  logic                        probed_i,
+    output logic                        match_o,
+    output logic                        parity_bad_o,
+    output logic       [     RuleW-1:0] rule_o,
+    output logic       [ActionIdxW-1:0] action_o
 );
-
-  `include "fa_assert.svh"
 
   localparam int unsigned V4AddrW = 32;
   localparam int unsigned ParityGroupW = 32;
@@ -51,6 +51,10 @@ module fa_slot_compare
 
   fa_slot_kind_e wanted_kind;
   logic [LaneW-1:0] addr_diff;
+  logic [V4AddrW-1:0] v4_high_mask;
+  logic [V4AddrW-1:0] v4_low_mask;
+  logic [PortW-1:0] sport_mask;
+  logic [PortW-1:0] dport_mask;
   logic v4_addr_ok;
   logic v6_addr_ok;
   logic gate_d;
@@ -82,20 +86,18 @@ module fa_slot_compare
 
   // Compare the address prefixes
   assign addr_diff = lane_i ^ slot_i.addr;
-  assign v4_addr_ok = ((addr_diff[2*V4AddrW-1:V4AddrW] & v4_mask(
-    slot_i.addr_len_a
-  )) == '0) && ((addr_diff[V4AddrW-1:0] & v4_mask(
-    8'(slot_i.addr_len_b)
-  )) == '0);
+  assign v4_high_mask = v4_mask(slot_i.addr_len_a);
+  assign v4_low_mask = v4_mask(8'(slot_i.addr_len_b));
+  assign v4_addr_ok = ((addr_diff[2*V4AddrW-1:V4AddrW] & v4_high_mask) == '0)
+      && ((addr_diff[V4AddrW-1:0] & v4_low_mask) == '0);
   assign v6_addr_ok = (addr_diff & lane_mask(slot_i.addr_len_a)) == '0;
   assign addr_ok_d = (slot_i.kind == KIND_IPV4) ? v4_addr_ok : v6_addr_ok;
 
   // Compare the port prefixes
-  assign port_ok_d = (((common_i.sport ^ slot_i.sport) & port_mask(
-    slot_i.sport_len
-  )) == '0) && (((common_i.dport ^ slot_i.dport) & port_mask(
-    slot_i.dport_len
-  )) == '0);
+  assign sport_mask = port_mask(slot_i.sport_len);
+  assign dport_mask = port_mask(slot_i.dport_len);
+  assign port_ok_d = (((common_i.sport ^ slot_i.sport) & sport_mask) == '0)
+      && (((common_i.dport ^ slot_i.dport) & dport_mask) == '0);
 
   // Compare the small fields and the range bits
   assign field_ok_d = (slot_i.proto_any || (common_i.proto == slot_i.proto))

@@ -1,15 +1,15 @@
 // Simulation model of the fakeram7_256x256 macro
 
-module fakeram7_256x256 (
-  input  logic         clk,
-  output logic [255:0] rd_out,
-  input  logic         we_in,
-  input  logic         ce_in,
-  input  logic [  7:0] addr_in,
-  input  logic [255:0] wd_in
-);
+`include "fa_assert.svh"
 
-  `include "fa_assert.svh"
+module fakeram7_256x256 (
+    input  logic         clk,
+    output logic [255:0] rd_out,
+    input  logic         we_in,
+    input  logic         ce_in,
+    input  logic [  7:0] addr_in,
+    input  logic [255:0] wd_in
+);
 
   logic [255:0] mem[256];
 
@@ -18,8 +18,13 @@ module fakeram7_256x256 (
     if (ce_in && we_in) begin
       mem[addr_in] <= wd_in;
     end
+
+    // Drive unknown data after a cycle without a read, so a consumer that
+    // samples rd_out in the wrong cycle fails in simulation.
     if (ce_in && !we_in) begin
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

@@ -1,18 +1,18 @@
 // Simulation model of the fakeregfile_128x64 macro
 
-module fakeregfile_128x64 (
-  input  logic        rclk,
-  input  logic        wclk,
-  output logic [63:0] rdata_out,
-  input  logic        wen_in,
-  input  logic        ren_in,
-  input  logic [ 6:0] raddr_in,
-  input  logic [ 6:0] waddr_in,
-  input  logic [63:0] wdata_in,
-  input  logic [63:0] wmask_in
-);
+`include "fa_assert.svh"
 
-  `include "fa_assert.svh"
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
 
   logic [63:0] mem[128];
 
@@ -23,10 +23,14 @@ module fakeregfile_128x64 (
     end
   end
 
-  // Read on the read clock
+  // Drive unknown data after a cycle without a read, so a late use of
+  // rdata_out fails in simulation. A read of the word being written in the
+  // same cycle is unknown too, because the macro does not define it.
   always_ff @(posedge rclk) begin
-    if (ren_in) begin
+    if (ren_in && !(wen_in && (raddr_in == waddr_in))) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
