@@ -62,11 +62,14 @@ module fa_init_walker
   assign busy_o     = !(op_done_q && dir_done_q);
 
   // Assertions
+  // The step checks sample rst_ni in their antecedent. The disable condition reads the
+  // current reset, so an attempt could otherwise start on the release edge, where the
+  // counters were still held in reset and do not step.
   `FA_ASSERT(InitOpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o), clk_i, rst_ni)
-  `FA_ASSERT(InitOpInOrder, op_accept && !op_done_q |=> op_done_q || op_o.index == $past
+  `FA_ASSERT(InitOpInOrder, rst_ni && op_accept && !op_done_q |=> op_done_q || op_o.index == $past
                             (op_o.index) + 1'b1, clk_i, rst_ni)
-  `FA_ASSERT(InitDirStep, dir_we_o |=> dir_done_q || dir_addr_o == $past(dir_addr_o) + 1'b1, clk_i,
-             rst_ni)
+  `FA_ASSERT(InitDirStep, rst_ni && dir_we_o |=> dir_done_q || dir_addr_o == $past(dir_addr_o)
+                          + 1'b1, clk_i, rst_ni)
   `FA_ASSERT(InitDoneSticky, !busy_o |=> !busy_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(InitBusyKnown, busy_o, clk_i, rst_ni)
   `FA_COVER(InitEnds, $fell(busy_o), clk_i, rst_ni)

@@ -77,10 +77,8 @@ module fa_update_engine
   } held_arg_t;
 
   typedef struct packed {
-    logic [WordW-1:0] data;
-    held_arg_t        arg0;
-    logic [7:0]       tag;
-    fa_opcode_e       opcode;
+    held_arg_t  arg0;
+    fa_opcode_e opcode;
   } held_cmd_t;
 
   localparam int unsigned WordLsb = 16;
@@ -97,12 +95,13 @@ module fa_update_engine
     GROUP_UNKNOWN
   } cmd_group_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_PREP,
     ST_ISSUE,
     ST_WAIT_READ,
     ST_PATCH,
+    ST_PARITY,
     ST_EXTRACT,
     ST_DIR_CAPTURE,
     ST_DONE
@@ -113,6 +112,7 @@ module fa_update_engine
     IMG_LOW,
     IMG_BANK,
     IMG_SLOT,
+    IMG_PARITY,
     IMG_TCAM
   } image_load_e;
 
@@ -167,6 +167,8 @@ module fa_update_engine
   state_e                              state_q;
   state_e                              state_d;
   held_cmd_t                           cmd_q;
+  logic          [                7:0] cmd_tag_q;
+  logic          [          WordW-1:0] cmd_data_q;
   cmd_group_e                          group;
   fa_op_kind_e                         op_kind_q;
   fa_op_kind_e                         op_kind_d;
@@ -205,10 +207,12 @@ module fa_update_engine
   logic          [      DirEntryW-1:0] dir_rdata;
   fa_bucket_t                          image_bucket;
   fa_bucket_t                          patched_bucket;
+  fa_bucket_t                          parity_bucket;
   fa_slot_t                            sel_slot;
   fa_slot_t                            new_slot;
   logic          [          SlotW-1:0] patched_bits;
   logic                                slot_odd;
+  logic          [ SlotsPerBucket-1:0] odd_by_slot;
   logic          [          WordW-1:0] sel_word;
   fa_part_cfg_t                        cmd_part_cfg;
   fa_part_cfg_t                        held_part_cfg;
@@ -278,8 +282,8 @@ module fa_update_engine
   assign part_occupied = (bank_occ_q[{part_idx, 1'b0}] != '0) ||
       (bank_occ_q[{part_idx, 1'b1}] != '0);
 
-  assign arg1 = cmd_q.data[0+:ApbDataW];
-  assign arg2 = cmd_q.data[ApbDataW+:ApbDataW];
+  assign arg1 = cmd_data_q[0+:ApbDataW];
+  assign arg2 = cmd_data_q[ApbDataW+:ApbDataW];
   assign cmd_action = fa_action_t'(arg1[ActionW-1:0]);
   assign cmd_range_cfg = '{
           high: arg2[HighHalfLsb+:PortW],
@@ -291,23 +295,31 @@ module fa_update_engine
     ref_count_q[range_idx], {(HighHalfLsb - FieldW) {1'b0}}, range_cfg_i[range_idx].field
   });
 
-  // Patch the addressed slot and set its parity
+  // Select the addressed slot
   assign image_bucket = fa_bucket_t'(image_q);
   assign sel_slot = image_bucket[cmd_q.arg0.addr.slot];
 
-  // Word 3 of a slot is refused before the bank read, so the default arms below serve word 2.
+  // Fold each slot before the select to keep the slot index off the XOR tree
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      odd_by_slot[s] = ^image_bucket[s][SlotW-2:0];
+    end
+  end
+
+  assign slot_odd = odd_by_slot[cmd_q.arg0.addr.slot];
+
+  // Patch the addressed word
+  // The parity bit is set one cycle later in ST_PARITY, from the registered image, so the
+  // XOR tree and the 1,280-bit bucket load never share a cycle. Word 3 of a slot is refused
+  // before the bank read, so the default arm serves word 2.
   always_comb begin
     patched_bits = sel_slot;
-    if (state_q == ST_PATCH) begin
-      case (cmd_q.arg0.word)
-        2'd0: patched_bits[WordW-1:0] = cmd_q.data;
-        2'd1: patched_bits[2*WordW-1:WordW] = cmd_q.data;
-        default: patched_bits[SlotW-2:2*WordW] = cmd_q.data[SlotW-2-2*WordW:0];
-      endcase
-    end
-    slot_odd = ^patched_bits[SlotW-2:0];
+    case (cmd_q.arg0.word)
+      2'd0: patched_bits[WordW-1:0] = cmd_data_q;
+      2'd1: patched_bits[2*WordW-1:WordW] = cmd_data_q;
+      default: patched_bits[SlotW-2:2*WordW] = cmd_data_q[SlotW-2-2*WordW:0];
+    endcase
     new_slot = fa_slot_t'(patched_bits);
-    new_slot.parity = slot_odd ^ cmd_q.arg0.slot_flip;
   end
 
   always_comb begin
@@ -319,7 +331,7 @@ module fa_update_engine
   end
 
   // Decode the state of a TCAM word 2 write
-  assign tcam_words = {TcamWords{cmd_q.data}};
+  assign tcam_words = {TcamWords{cmd_data_q}};
   assign tcam_word_state = cmd_q.arg0.word == TcamStateWord;
   assign tcam_new_used = tcam_entry_used(fa_tcam_entry_t'(tcam_words[TcamEntryW-1:0]));
 
@@ -450,6 +462,11 @@ module fa_update_engine
         image_load = IMG_SLOT;
         occ_inc_d  = (sel_slot.state == SLOT_EMPTY) && (new_slot.state != SLOT_EMPTY);
         occ_dec_d  = (sel_slot.state != SLOT_EMPTY) && (new_slot.state == SLOT_EMPTY);
+        state_d    = ST_PARITY;
+      end
+
+      ST_PARITY: begin
+        image_load = IMG_PARITY;
         op_kind_d  = OP_BANK_WRITE;
         state_d    = ST_ISSUE;
       end
@@ -498,15 +515,24 @@ module fa_update_engine
   end
 
   // Hold the command fields
-  always_ff @(posedge clk_i) begin
-    if (pop) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q.opcode <= OPC_NOP;
+      cmd_q.arg0   <= '0;
+    end else if (pop) begin
       cmd_q.opcode           <= cmd_i.opcode;
-      cmd_q.tag              <= cmd_i.tag;
       cmd_q.arg0.slot_flip   <= cmd_i.args[0][SlotFlipBit];
       cmd_q.arg0.action_flip <= cmd_i.args[0][ActionFlipBit];
       cmd_q.arg0.word        <= cmd_i.args[0][WordLsb+:2];
       cmd_q.arg0.addr        <= cmd_i.args[0][SlotAddrW-1:0];
-      cmd_q.data             <= cmd_i.args[4:1];
+    end
+  end
+
+  // Hold the command data
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      cmd_tag_q  <= cmd_i.tag;
+      cmd_data_q <= cmd_i.args[4:1];
     end
   end
 
@@ -515,13 +541,17 @@ module fa_update_engine
     patched_bucket = image_bucket;
     patched_bucket[cmd_q.arg0.addr.slot] = new_slot;
 
+    parity_bucket = image_bucket;
+    parity_bucket[cmd_q.arg0.addr.slot].parity = slot_odd ^ cmd_q.arg0.slot_flip;
+
     image_d = image_q;
     case (image_load)
-      IMG_LOW:  image_d[LowW-1:0] = image_low;
-      IMG_BANK: image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
-      IMG_SLOT: image_d = patched_bucket;
-      IMG_TCAM: image_d[TcamWords*WordW-1:0] = tcam_words;
-      default:  ;
+      IMG_LOW:    image_d[LowW-1:0] = image_low;
+      IMG_BANK:   image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_SLOT:   image_d = patched_bucket;
+      IMG_PARITY: image_d = parity_bucket;
+      IMG_TCAM:   image_d[TcamWords*WordW-1:0] = tcam_words;
+      default:    ;
     endcase
   end
 
@@ -609,7 +639,7 @@ module fa_update_engine
   always_comb begin
     cpl_o              = '0;
     cpl_o.opcode       = cmd_q.opcode;
-    cpl_o.tag          = cmd_q.tag;
+    cpl_o.tag          = cmd_tag_q;
     cpl_o.status       = status_q;
     cpl_o.flags.parity = parity_bad_q;
     cpl_o.data         = data_en_q ? image_q[WordW-1:0] : '0;
@@ -639,6 +669,8 @@ module fa_update_engine
   `FA_ASSERT(CplForOpenCmd, cpl_valid_o |-> open_cmds_q == 2'd1, clk_i, rst_ni)
   `FA_ASSERT(CplAfterLastOp, cpl_valid_o |-> !op_valid_o, clk_i, rst_ni)
   `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
+  `FA_ASSERT(PatchedParity, state_q == ST_PARITY |=> ^sel_slot == cmd_q.arg0.slot_flip, clk_i,
+             rst_ni)
   `FA_ASSERT(ReadReturnsInWindow, state_q == ST_WAIT_READ |-> settle_q != '0, clk_i, rst_ni)
   `FA_ASSERT(TcamOccBound, tcam_occ_q <= TcamOccW'(NumTcamEntries), clk_i, rst_ni)
   `FA_ASSERT(BusyMeansCmd, engine_busy_o == (open_cmds_q != '0), clk_i, rst_ni)
