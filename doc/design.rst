@@ -272,8 +272,9 @@ State                     Work
 ``ST_PREP``               Checks arguments, picks the operation kind or serves a direct read
 ``ST_ISSUE``              Presents the operation, goes on when the arbiter accepts it
 ``ST_WAIT_READ``          Loads the returning read data into the image register
-``ST_PATCH``              Writes the new word into the held slot, recomputes its parity and issues
-                          the bucket write
+``ST_PATCH``              Writes the new word into the held slot
+``ST_PARITY``             Sets the slot's parity bit from the registered image and issues the
+                          bucket write
 ``ST_EXTRACT``            Selects the requested slot word and checks the slot's parity
 ``ST_DIR_CAPTURE``        Captures a directory read
 ``ST_DONE``               Presents the completion until the queue takes it
