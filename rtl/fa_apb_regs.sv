@@ -81,7 +81,9 @@ module fa_apb_regs
   localparam int unsigned PartPosWords = GatherBits / 2;
   localparam int unsigned PosPairW = $clog2(PartPosWords);
   localparam int unsigned ArgIdxW = $clog2(CmdArgs + 1);
-  localparam int unsigned CplDataIdxW = $clog2(CplDataWords);
+  localparam int unsigned ScalarIdxW = 4;
+  localparam int unsigned CplIdxW = 3;
+  localparam int unsigned ArgGroupBit = $clog2(WordCmd);
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -160,6 +162,19 @@ module fa_apb_regs
     logic [BucketIdxW-1:0] bucket;
   } scrub_word_t;
 
+  typedef struct packed {
+    logic               pending;
+    logic               error;
+    logic               push;
+    logic               pop;
+    logic               write_ctrl;
+    logic               write_range_limit;
+    logic               write_irq_status;
+    logic               write_irq_enable;
+    logic               clear_parity;
+    logic [CmdArgs-1:0] write_arg;
+  } decode_t;
+
   logic enable_q;
   logic scrub_enable_q;
   logic [RangeLimitW-1:0] range_limit_q;
@@ -182,21 +197,29 @@ module fa_apb_regs
   logic [ApbDataW-1:0] ovf_count_q;
   logic [CmdArgs-1:0][ApbDataW-1:0] arg_q;
 
+  decode_t decode_q;
+  decode_t decode_d;
+  logic [ApbDataW-1:0] ovf_count_next_q;
+
   logic [WordW-1:0] word;
   logic unused_byte_offset;
   reg_e sel;
-  logic access;
-  logic write_access;
   logic slverr;
-  logic commit;
+  logic access;
   logic [ApbDataW-1:0] lane_mask;
   logic range_limit_bad;
-  logic [BankIdxW-1:0] bank_index;
+  logic [ArgIdxW-1:0] arg_slot;
+  logic hit_scalar;
+  logic hit_bank_occ;
+  logic hit_part_cfg;
+  logic hit_part_pos;
+  logic hit_arg;
+  logic hit_cpl;
+  logic [2**ScalarIdxW-1:0][ApbDataW-1:0] scalar_view;
+  logic [CmdArgs:0][ApbDataW-1:0] arg_view;
+  logic [2**CplIdxW-1:0][ApbDataW-1:0] cpl_view;
   logic [PartIdxW-1:0] part_index;
   logic [PosPairW-1:0] pos_pair;
-  logic [ArgIdxW-1:0] arg_slot;
-  logic [CmdArgs:0][ApbDataW-1:0] arg_view;
-  logic [CplDataIdxW-1:0] cpl_data_index;
   irq_t irq_status;
   irq_t irq_write;
   irq_t irq_clear;
@@ -214,7 +237,6 @@ module fa_apb_regs
   // Hold transfers while either reset is asserted
   assign apb_pready_o = ext_rst_ni & rst_ni;
   assign access = apb_psel_i & apb_penable_i & apb_pready_o;
-  assign write_access = access & apb_pwrite_i;
 
   // Decode the word address
   assign word = apb_paddr_i[ApbAddrW-1:2];
@@ -248,15 +270,7 @@ module fa_apb_regs
     endcase
   end
 
-  // Index the register arrays
-  assign bank_index = word[BankIdxW-1:0];
-  assign part_index = (sel == REG_PART_POS) ? word[PosPairW+:PartIdxW] : word[PartIdxW-1:0];
-  assign pos_pair = word[PosPairW-1:0];
   assign arg_slot = word[ArgIdxW-1:0];
-  assign cpl_data_index = word[CplDataIdxW-1:0] - 1'b1;
-
-  // Offset the arguments by one word, because ARG0 sits one word above CMD
-  assign arg_view = {arg_q, ApbDataW'(0)};
 
   // Expand the byte strobes
   always_comb begin
@@ -275,15 +289,43 @@ module fa_apb_regs
     case (sel)
       REG_NONE: slverr = 1'b1;
       REG_RANGE_LIMIT: slverr = apb_pwrite_i & range_limit_bad;
-      REG_CMD: slverr = apb_pwrite_i & cmdq_full_i;
-      REG_CPL_POP: slverr = apb_pwrite_i & ~cpl_head_valid_i;
-      REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PAR_STATUS, REG_ARG: slverr = 1'b0;
+      REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_PAR_STATUS, REG_ARG, REG_CMD, REG_CPL_POP:
+      slverr = 1'b0;
       default: slverr = apb_pwrite_i;
     endcase
   end
 
-  assign apb_pslverr_o = access & slverr;
-  assign commit = write_access & ~slverr;
+  // Decode the transfer ahead of its access phase
+  always_comb begin
+    decode_d = '0;
+    decode_d.pending = apb_psel_i & ~(apb_penable_i & apb_pready_o);
+    decode_d.error = slverr;
+    if (apb_pwrite_i) begin
+      decode_d.push = sel == REG_CMD;
+      decode_d.pop = sel == REG_CPL_POP;
+      decode_d.write_ctrl = (sel == REG_CTRL) & apb_pstrb_i[0];
+      decode_d.write_range_limit = (sel == REG_RANGE_LIMIT) & apb_pstrb_i[0] & ~range_limit_bad;
+      decode_d.write_irq_status = sel == REG_IRQ_STATUS;
+      decode_d.write_irq_enable = (sel == REG_IRQ_ENABLE) & apb_pstrb_i[0];
+      decode_d.clear_parity = (sel == REG_PAR_STATUS) & apb_pstrb_i[0] & apb_pwdata_i[0];
+      for (int i = 0; i < CmdArgs; i++) begin
+        decode_d.write_arg[i] = (sel == REG_ARG) & (arg_slot == ArgIdxW'(i + 1));
+      end
+    end
+  end
+
+  // Capture the decode in every cycle, reset included and without a reset of its own. An access
+  // phase held across the reset release completes in the first cycle after it, and its decode
+  // comes from the last cycle of the reset. Outside a transfer the value is unused.
+  always_ff @(posedge clk_i) begin
+    decode_q <= decode_d;
+  end
+
+  // Judge a full command queue and an empty completion queue on their state at the start of the
+  // access phase. Both come straight from queue flops.
+  assign apb_pslverr_o = apb_pready_o & decode_q.pending &
+                         (decode_q.error | (decode_q.push & cmdq_full_i) |
+                          (decode_q.pop & ~cpl_head_valid_i));
 
   // Write the control registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,19 +335,19 @@ module fa_apb_regs
       range_limit_q <= RangeLimitW'(RangeLimitDefault);
       irq_enable_q <= '0;
       arg_q <= '0;
-    end else if (commit) begin
-      if (sel == REG_CTRL && apb_pstrb_i[0]) begin
+    end else if (access) begin
+      if (decode_q.write_ctrl) begin
         enable_q <= apb_pwdata_i[0];
         scrub_enable_q <= apb_pwdata_i[1];
       end
-      if (sel == REG_RANGE_LIMIT && apb_pstrb_i[0]) begin
+      if (decode_q.write_range_limit) begin
         range_limit_q <= apb_pwdata_i[RangeLimitW-1:0];
       end
-      if (sel == REG_IRQ_ENABLE && apb_pstrb_i[0]) begin
+      if (decode_q.write_irq_enable) begin
         irq_enable_q <= irq_t'(apb_pwdata_i[IrqW-1:0]);
       end
       for (int i = 0; i < CmdArgs; i++) begin
-        if (sel == REG_ARG && arg_slot == ArgIdxW'(i + 1)) begin
+        if (decode_q.write_arg[i]) begin
           arg_q[i] <= (arg_q[i] & ~lane_mask) | (apb_pwdata_i & lane_mask);
         end
       end
@@ -313,19 +355,19 @@ module fa_apb_regs
   end
 
   // Push commands and pop completions
-  assign push_refused = write_access & (sel == REG_CMD) & cmdq_full_i;
-  assign cmd_push_o = commit & (sel == REG_CMD);
+  assign push_refused = access & decode_q.push & cmdq_full_i;
+  assign cmd_push_o = access & decode_q.push & ~cmdq_full_i;
   assign cmd_push_cmd_o = '{
           args: arg_q,
           tag: apb_pwdata_i[15:8],
           opcode: fa_opcode_e'(apb_pwdata_i[7:0])
       };
-  assign cpl_pop_o = commit & (sel == REG_CPL_POP);
+  assign cpl_pop_o = access & decode_q.pop & cpl_head_valid_i;
 
   // Collect interrupt events
   assign init_done = init_busy_q & ~init_busy_i;
   assign irq_write = irq_t'(apb_pwdata_i[IrqW-1:0] & lane_mask[IrqW-1:0]);
-  assign irq_clear = (commit && sel == REG_IRQ_STATUS) ? irq_write : '0;
+  assign irq_clear = (access && decode_q.write_irq_status) ? irq_write : '0;
 
   // Ignore clears of the CPL level and COUNTER_SAT
   assign unused_irq_clear = irq_clear.cpl | irq_clear.counter_sat;
@@ -362,7 +404,7 @@ module fa_apb_regs
   assign scrub_run_o = scrub_enable_q & ~init_busy_q;
 
   // Record parity events
-  assign par_clear = commit & (sel == REG_PAR_STATUS) & apb_pstrb_i[0] & apb_pwdata_i[0];
+  assign par_clear = access & decode_q.clear_parity;
 
   always_comb begin
     par_status_d = par_status_q;
@@ -406,6 +448,17 @@ module fa_apb_regs
     end
   end
 
+  // Keep the next overflow count in a register, so that a refused push only selects it and the
+  // APB inputs stay off the carry chain. Refused pushes are never in adjacent cycles, because every
+  // access phase follows a setup phase, so the register is always up to date.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ovf_count_next_q <= ApbDataW'(1);
+    end else begin
+      ovf_count_next_q <= ovf_count_q + 1'b1;
+    end
+  end
+
   // Count events
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -424,7 +477,7 @@ module fa_apb_regs
         guard_count_q <= guard_count_q + 1'b1;
       end
       if (push_refused) begin
-        ovf_count_q <= ovf_count_q + 1'b1;
+        ovf_count_q <= ovf_count_next_q;
       end
     end
   end
@@ -458,43 +511,78 @@ module fa_apb_regs
     scrub_word.bucket = scrub_bucket_i;
   end
 
+  // Match the read groups
+  assign hit_scalar = word[WordW-1:ScalarIdxW] == '0;
+  assign hit_bank_occ = word[WordW-1:BankIdxW] == WordBankOcc[WordW-1:BankIdxW];
+  assign hit_part_cfg = word[WordW-1:PartIdxW] == WordPartCfg[WordW-1:PartIdxW];
+  assign hit_part_pos = word[WordW-1:PosPairW+PartIdxW] == WordPartPos[WordW-1:PosPairW+PartIdxW];
+  assign hit_arg = word[WordW-1:ArgIdxW] == WordCmd[WordW-1:ArgIdxW];
+  assign hit_cpl = word[WordW-1:CplIdxW] == WordCplHead[WordW-1:CplIdxW];
+
+  assign part_index = word[PosPairW+:PartIdxW];
+  assign pos_pair = word[PosPairW-1:0];
+
+  // Offset the arguments by one word, because ARG0 sits one word above CMD
+  assign arg_view = {arg_q, ApbDataW'(0)};
+
+  // Line up the single registers by word
+  always_comb begin
+    scalar_view = '0;
+    scalar_view[WordId] = IdValue;
+    scalar_view[WordCtrl] = ApbDataW'({scrub_enable_q, enable_q});
+    scalar_view[WordStatus] = status_word;
+    scalar_view[WordRangeLimit] = ApbDataW'(range_limit_q);
+    scalar_view[WordIrqStatus] = ApbDataW'(irq_status);
+    scalar_view[WordIrqEnable] = ApbDataW'(irq_enable_q);
+    scalar_view[WordParStatus] = ApbDataW'(par_status_q);
+    scalar_view[WordParAddr] = ApbDataW'(par_addr_q);
+    scalar_view[WordParCount] = par_count_q;
+    scalar_view[WordCmdCount] = cmd_count_q;
+    scalar_view[WordGuardCount] = guard_count_q;
+    scalar_view[WordOvfCount] = ovf_count_q;
+    scalar_view[WordScrubStatus] = scrub_word;
+    scalar_view[WordTcamOcc] = ApbDataW'(tcam_occ_i);
+  end
+
+  // Line up the completion words, which read 0 on an empty queue
+  always_comb begin
+    cpl_view = '0;
+    cpl_view[0] = cpl_head_word;
+    if (cpl_head_valid_i) begin
+      for (int i = 0; i < CplDataWords; i++) begin
+        cpl_view[i+1] = cpl_head_i.data[i*ApbDataW+:ApbDataW];
+      end
+    end
+  end
+
+  // Select the read data from the groups in parallel, so that the address meets only shallow
+  // multiplexers on its way to the read data register. The single registers and the ARG words
+  // share one 16-way multiplexer.
+  always_comb begin
+    rdata = '0;
+    if (hit_scalar | hit_arg) begin
+      rdata = rdata | (word[ArgGroupBit] ? arg_view[arg_slot] : scalar_view[word[ScalarIdxW-1:0]]);
+    end
+    if (hit_bank_occ) begin
+      rdata = rdata | ApbDataW'(bank_occ_i[word[BankIdxW-1:0]]);
+    end
+    if (hit_part_cfg) begin
+      rdata = rdata | ApbDataW'({part_cfg_i[word[PartIdxW-1:0]].profile,
+                                 part_cfg_i[word[PartIdxW-1:0]].enable});
+    end
+    if (hit_part_pos) begin
+      rdata = rdata | part_pos_word;
+    end
+    if (hit_cpl) begin
+      rdata = rdata | cpl_view[word[CplIdxW-1:0]];
+    end
+  end
+
   // Register the read data in every cycle to keep the address decode off the output path. The
   // address is stable from the setup phase on, so the access phase needs no wait state, and a read
   // held across the reset release returns the reset values.
   always_ff @(posedge clk_i) begin
     rdata_q <= rdata;
-  end
-
-  // Select the read data
-  always_comb begin
-    rdata = '0;
-    case (sel)
-      REG_ID: rdata = IdValue;
-      REG_CTRL: rdata = ApbDataW'({scrub_enable_q, enable_q});
-      REG_STATUS: rdata = status_word;
-      REG_RANGE_LIMIT: rdata = ApbDataW'(range_limit_q);
-      REG_IRQ_STATUS: rdata = ApbDataW'(irq_status);
-      REG_IRQ_ENABLE: rdata = ApbDataW'(irq_enable_q);
-      REG_PAR_STATUS: rdata = ApbDataW'(par_status_q);
-      REG_PAR_ADDR: rdata = ApbDataW'(par_addr_q);
-      REG_PAR_COUNT: rdata = par_count_q;
-      REG_CMD_COUNT: rdata = cmd_count_q;
-      REG_GUARD_COUNT: rdata = guard_count_q;
-      REG_OVF_COUNT: rdata = ovf_count_q;
-      REG_SCRUB_STATUS: rdata = scrub_word;
-      REG_TCAM_OCC: rdata = ApbDataW'(tcam_occ_i);
-      REG_BANK_OCC: rdata = ApbDataW'(bank_occ_i[bank_index]);
-      REG_PART_CFG:
-      rdata = ApbDataW'({part_cfg_i[part_index].profile, part_cfg_i[part_index].enable});
-      REG_PART_POS: rdata = part_pos_word;
-      REG_ARG: rdata = arg_view[arg_slot];
-      REG_CPL_HEAD: rdata = cpl_head_word;
-      REG_CPL_DATA:
-      if (cpl_head_valid_i) begin
-        rdata = cpl_head_i.data[cpl_data_index*ApbDataW+:ApbDataW];
-      end
-      default: rdata = '0;
-    endcase
   end
 
   assign apb_prdata_o  = rst_ni ? rdata_q : '0;
@@ -516,12 +604,15 @@ module fa_apb_regs
              ext_rst_ni)
   `FA_ASSERT(ApbIdleAfterAccess, access |=> !apb_penable_i, clk_i, ext_rst_ni)
   `FA_ASSERT(SlverrOnlyInAccess, apb_pslverr_o |-> access, clk_i, rst_ni)
+  `FA_ASSERT(DecodeBeforeAccess, access |-> decode_q.pending, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ApbControlKnown, {apb_psel_i, apb_penable_i}, clk_i, ext_rst_ni)
   `FA_ASSERT(ApbReadDataKnown, access && !apb_pwrite_i |-> !$isunknown(apb_prdata_o), clk_i, rst_ni)
 
   // Check queues and status
   `FA_ASSERT(NoPushWhenFull, cmd_push_o |-> !cmdq_full_i, clk_i, rst_ni)
   `FA_ASSERT(NoPopWhenEmpty, cpl_pop_o |-> cpl_head_valid_i, clk_i, rst_ni)
+  `FA_ASSERT(OverflowNextReady, push_refused |-> ovf_count_next_q == ovf_count_q + 1'b1, clk_i,
+             rst_ni)
   `FA_ASSERT(
       RangeLimitLegal,
       range_limit_q >= RangeLimitW'(RangeLimitMin) && range_limit_q <= RangeLimitW'(RangeLimitMax),

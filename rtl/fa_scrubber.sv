@@ -18,6 +18,7 @@ module fa_scrubber
 
   logic [BucketIdxW-1:0] bucket_q;
   logic [PassW-1:0] passes_q;
+  logic [PassW-1:0] passes_next_q;
   logic step;
   logic wrap;
 
@@ -33,8 +34,18 @@ module fa_scrubber
     end else if (step) begin
       bucket_q <= bucket_q + 1'b1;
       if (wrap) begin
-        passes_q <= passes_q + 1'b1;
+        passes_q <= passes_next_q;
       end
+    end
+  end
+
+  // Keep the next pass count in a register, so that the grant only selects it and stays off the
+  // carry chain. Passes end at least 256 steps apart, so the register is always up to date.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passes_next_q <= PassW'(1);
+    end else begin
+      passes_next_q <= passes_q + 1'b1;
     end
   end
 
@@ -44,6 +55,8 @@ module fa_scrubber
   // Check the walk
   `FA_ASSERT(BucketMovesOnlyOnStep, !step |=> $stable(bucket_q), clk_i, rst_ni)
   `FA_ASSERT(PassCountsOnlyAtWrap, !(step && wrap) |=> $stable(passes_q), clk_i, rst_ni)
+  `FA_ASSERT(PassNextReady, step && wrap |-> passes_next_q == PassW'(passes_q + 1'b1), clk_i,
+             rst_ni)
   `FA_ASSERT(BucketStepsByOne, step |=> bucket_q == BucketIdxW'($past(bucket_q) + 1'b1), clk_i,
              rst_ni)
   `FA_ASSERT_KNOWN(ScrubValidKnown, scrub_valid_o, clk_i, rst_ni)
