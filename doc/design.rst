@@ -214,10 +214,14 @@ engine waits for it in one state without a timeout.
 Host interface
 --------------
 
-``fa_apb_regs`` decodes the word address and answers every transfer with zero
-wait states once the block is out of reset. The read data is registered in
-every cycle from the decode of the address, which is stable from the setup
-phase on, so the decode stays off the output path. PREADY is the AND of
+``fa_apb_regs`` answers every transfer with zero wait states once the block is
+out of reset. The address, direction and write data are stable from the setup
+phase on, so the transfer is decoded in the setup cycle into a register (select,
+legality, push and pop) and the read data is captured in the same cycle. The
+access cycle then works from flops only, and ``apb_prdata_o`` and
+``apb_pslverr_o`` have no combinational path from the APB inputs. The decode
+register captures in every cycle without a reset, because an access held across
+the reset release completes in the first cycle after it. PREADY is the AND of
 ``rst_ni`` and the synchronized reset. It drops as soon as ``rst_ni`` is
 asserted and rises with the release of the synchronizer, and while it is low no
 access commits. The read data is forced to 0 during reset. Events from the
