@@ -177,17 +177,25 @@ module fa_action_table
     end
   end
 
+  logic          result_valid_q;
+  fa_result_t    result_q;
+  fa_par_event_t par_event_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      result_valid_o <= 1'b0;
-      result_o       <= '0;
-      par_event_o    <= '0;
+      result_valid_q <= 1'b0;
+      result_q       <= '0;
+      par_event_q    <= '0;
     end else begin
-      result_valid_o <= s7_lookup;
-      result_o       <= result_d;
-      par_event_o    <= par_event_d;
+      result_valid_q <= s7_lookup;
+      result_q       <= result_d;
+      par_event_q    <= par_event_d;
     end
   end
+
+  assign result_valid_o = result_valid_q;
+  assign result_o = result_q;
+  assign par_event_o = par_event_q;
 
   // Return read data to the engine in S7
   assign rd_valid_o = s7_is_op && s7_op_kind_q == OP_ACTION_READ;
@@ -198,7 +206,7 @@ module fa_action_table
   `FA_ASSERT(ErrorOnlyOnItem, s7_err_valid_q |-> s7_lookup || s7_scrub, clk_i, rst_ni)
   `FA_ASSERT(WordKnownOnHit, hit |-> !$isunknown(ram_rdata), clk_i, rst_ni)
   `FA_ASSERT(WordKnownOnRead, rd_valid_o |-> !$isunknown(ram_rdata), clk_i, rst_ni)
-  `FA_ASSERT(ErrorNotHit, result_valid_o && result_o.error |-> !result_o.hit, clk_i, rst_ni)
-  `FA_ASSERT_KNOWN(ResultValidKnown, result_valid_o, clk_i, rst_ni)
+  `FA_ASSERT(ErrorNotHit, result_valid_q && result_q.error |-> !result_q.hit, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(ResultValidKnown, result_valid_q, clk_i, rst_ni)
 
 endmodule

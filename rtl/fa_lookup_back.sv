@@ -27,7 +27,7 @@ module fa_lookup_back
 
   localparam int unsigned TcamPairWords = 8;
   localparam int unsigned TcamDataW = TcamPairWords * LaneW;
-  localparam int unsigned NumTcamCands = 2;
+  localparam int unsigned NumTcamCands = 4;
   localparam int unsigned ResultStage = 7;
   localparam int unsigned FirstStage = 3;
 

@@ -5,7 +5,7 @@
 module fa_merge
   import fa_pkg::*;
 #(
-    parameter  int unsigned NumTcamCands = 2,
+    parameter  int unsigned NumTcamCands = 4,
     localparam int unsigned GroupSize    = 8,
     localparam int unsigned NumGroups    = NumSlotsProbed / GroupSize
 ) (
@@ -25,23 +25,31 @@ module fa_merge
 
   localparam int unsigned SlotNumW = BankIdxW + SlotIdxW;
 
-  function automatic fa_cand_t pick_lower(fa_cand_t left, fa_cand_t right);
-    if (right.valid && (!left.valid || right.rule < left.rule)) begin
-      return right;
-    end
-    return left;
+  // Lower index wins a tie, so (bank, slot) order is kept
+  function automatic logic keeps_lead(logic earlier_valid, logic [RuleW-1:0] earlier_rule,
+                                      logic later_valid, logic [RuleW-1:0] later_rule);
+    return !(later_valid && (!earlier_valid || later_rule < earlier_rule));
   endfunction
 
-  // Lower index wins a tie, so (bank, slot) order is kept
-  function automatic fa_cand_t min_of_group(fa_cand_t [GroupSize-1:0] group);
-    fa_cand_t [GroupSize-1:0] level;
-    level = group;
-    for (int step = 1; step < GroupSize; step *= 2) begin
-      for (int i = 0; i + step < GroupSize; i += 2 * step) begin
-        level[i] = pick_lower(level[i], level[i+step]);
+  // Compare every pair at once and select the candidate ahead of all others.
+  // This costs one comparator delay, where a tree of eight costs three.
+  function automatic fa_cand_t min_of_eight(fa_cand_t [7:0] group);
+    logic     [7:0][7:0] ahead;
+    fa_cand_t            lowest;
+    ahead  = '1;
+    lowest = '0;
+    for (int i = 0; i < 8; i++) begin
+      for (int j = i + 1; j < 8; j++) begin
+        ahead[i][j] = keeps_lead(group[i].valid, group[i].rule, group[j].valid, group[j].rule);
+        ahead[j][i] = !ahead[i][j];
       end
     end
-    return level[0];
+    for (int i = 0; i < 8; i++) begin
+      if (&ahead[i]) begin
+        lowest |= group[i];
+      end
+    end
+    return lowest;
   endfunction
 
   // Reduce the slot candidates to one per group in S5
@@ -55,7 +63,7 @@ module fa_merge
       slot_cand[s].valid = slot_cand_i[s].valid && s5_lookup_i;
     end
     for (int g = 0; g < NumGroups; g++) begin
-      group_d[g] = min_of_group(slot_cand[g*GroupSize+:GroupSize]);
+      group_d[g] = min_of_eight(slot_cand[g*GroupSize+:GroupSize]);
     end
   end
 
@@ -73,6 +81,9 @@ module fa_merge
   logic                      err_more_d;
   logic [      SlotNumW-1:0] err_slot_d;
   logic [     SlotAddrW-1:0] err_addr_d;
+  logic                      err_valid_q;
+  logic                      err_more_q;
+  logic [     SlotAddrW-1:0] err_addr_q;
 
   always_comb begin
     for (int s = 0; s < NumSlotsProbed; s++) begin
@@ -103,15 +114,19 @@ module fa_merge
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_o <= 1'b0;
-      err_more_o  <= 1'b0;
-      err_addr_o  <= '0;
+      err_valid_q <= 1'b0;
+      err_more_q  <= 1'b0;
+      err_addr_q  <= '0;
     end else begin
-      err_valid_o <= err_any_d;
-      err_more_o  <= err_more_d;
-      err_addr_o  <= err_addr_d;
+      err_valid_q <= err_any_d;
+      err_more_q  <= err_more_d;
+      err_addr_q  <= err_addr_d;
     end
   end
+
+  assign err_valid_o = err_valid_q;
+  assign err_more_o  = err_more_q;
+  assign err_addr_o  = err_addr_q;
 
   // Final pick in S6, slots ahead of the TCAM on equal rule numbers
   fa_cand_t [NumGroups+NumTcamCands-1:0] final_cand;
@@ -123,12 +138,7 @@ module fa_merge
     for (int t = 0; t < NumTcamCands; t++) begin
       final_cand[NumGroups+t] = tcam_cand_i[t];
     end
-    for (int step = 1; step < NumGroups + NumTcamCands; step *= 2) begin
-      for (int i = 0; i + step < NumGroups + NumTcamCands; i += 2 * step) begin
-        final_cand[i] = pick_lower(final_cand[i], final_cand[i+step]);
-      end
-    end
-    winner_o = final_cand[0];
+    winner_o = min_of_eight(final_cand);
   end
 
   // Winner is never above a valid candidate
@@ -146,7 +156,7 @@ module fa_merge
   end
 
   `FA_ASSERT(ItemIsOneKind, !(s5_lookup_i && s5_scrub_i), clk_i, rst_ni)
-  `FA_ASSERT(MoreNeedsError, err_more_o |-> err_valid_o, clk_i, rst_ni)
+  `FA_ASSERT(MoreNeedsError, err_more_q |-> err_valid_q, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(WinnerKnown, winner_o.valid, clk_i, rst_ni)
 
 endmodule

@@ -8,9 +8,10 @@ module fa_tcam
     localparam int unsigned WordsPerEntry = 4,
     localparam int unsigned RawEntryW     = WordsPerEntry * LaneW,
     localparam int unsigned PairDataW     = 2 * RawEntryW,
-    localparam int unsigned GroupSize     = 8,
+    localparam int unsigned GroupSize     = 4,
     localparam int unsigned NumGroups     = NumTcamEntries / GroupSize,
-    localparam int unsigned NumCands      = NumGroups / GroupSize
+    localparam int unsigned GroupsPerCand = 8,
+    localparam int unsigned NumCands      = NumGroups / GroupsPerCand
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -27,34 +28,36 @@ module fa_tcam
   localparam int unsigned StateLo = ActionIdxW + RuleW + CommonW + 2 * LaneW;
   localparam int unsigned StateHi = StateLo + 1;
 
-  function automatic fa_cand_t pick_lower(fa_cand_t left, fa_cand_t right);
-    if (right.valid && (!left.valid || right.rule < left.rule)) begin
-      return right;
-    end
-    return left;
-  endfunction
-
   // Lower index wins a tie, so groups keep entry order
-  function automatic fa_cand_t min_of_group(fa_cand_t [GroupSize-1:0] group);
-    fa_cand_t [GroupSize-1:0] level;
-    level = group;
-    for (int step = 1; step < GroupSize; step *= 2) begin
-      for (int i = 0; i + step < GroupSize; i += 2 * step) begin
-        level[i] = pick_lower(level[i], level[i+step]);
-      end
-    end
-    return level[0];
+  function automatic logic keeps_lead(logic earlier_valid, logic [RuleW-1:0] earlier_rule,
+                                      logic later_valid, logic [RuleW-1:0] later_rule);
+    return !(later_valid && (!earlier_valid || later_rule < earlier_rule));
   endfunction
 
-  function automatic logic [TcamEntryW-1:0] word_bits(logic [WordsPerEntry-1:0] words);
-    logic [TcamEntryW-1:0] bits;
-    bits = '0;
-    for (int w = 0; w < WordsPerEntry; w++) begin
-      if (words[w]) begin
-        bits |= TcamEntryW'({LaneW{1'b1}}) << (w * LaneW);
+  // Compare every pair at once and select the candidate ahead of all others.
+  // This costs one comparator delay, where a tree of eight costs three.
+  function automatic fa_cand_t min_of_eight(fa_cand_t [7:0] group);
+    logic     [7:0][7:0] ahead;
+    fa_cand_t            lowest;
+    ahead  = '1;
+    lowest = '0;
+    for (int i = 0; i < 8; i++) begin
+      for (int j = i + 1; j < 8; j++) begin
+        ahead[i][j] = keeps_lead(group[i].valid, group[i].rule, group[j].valid, group[j].rule);
+        ahead[j][i] = !ahead[i][j];
       end
     end
-    return bits;
+    for (int i = 0; i < 8; i++) begin
+      if (&ahead[i]) begin
+        lowest |= group[i];
+      end
+    end
+    return lowest;
+  endfunction
+
+  // Pad with invalid candidates, which never lead
+  function automatic fa_cand_t min_of_four(fa_cand_t [3:0] group);
+    return min_of_eight({{4{fa_cand_t'('0)}}, group});
   endfunction
 
   // Entry storage, only the state is reset
@@ -70,13 +73,17 @@ module fa_tcam
   end
 
   // Decode writes and init clears
-  logic                  is_op;
-  logic                  is_write;
-  logic                  is_init;
-  logic [  TcamIdxW-1:0] first_idx;
-  logic [  TcamIdxW-1:0] second_idx;
-  logic [TcamEntryW-1:0] even_data;
-  logic [TcamEntryW-1:0] odd_data;
+  logic                      is_op;
+  logic                      is_write;
+  logic                      is_init;
+  logic [      TcamIdxW-1:0] first_idx;
+  logic [    TcamEntryW-1:0] even_data;
+  logic [    TcamEntryW-1:0] odd_data;
+  logic [    TcamEntryW-1:0] pair_next    [             2];
+  logic [ WordsPerEntry-1:0] first_words;
+  logic [ WordsPerEntry-1:0] second_words;
+  logic [NumTcamEntries-1:0] first_sel;
+  logic [ WordsPerEntry-1:0] word_we      [NumTcamEntries];
 
   assign is_op = s3_pipe_i.kind == SLOT_IS_OP;
   assign is_write = is_op && s3_pipe_i.op.kind == OP_TCAM_WRITE;
@@ -84,48 +91,48 @@ module fa_tcam
   assign is_init = is_op && s3_pipe_i.op.kind == OP_INIT &&
       s3_pipe_i.op.index < ActionIdxW'(NumTcamEntries);
   assign first_idx = s3_pipe_i.op.index[TcamIdxW-1:0];
-  assign second_idx = first_idx + 1'b1;
 
   // An even entry is the first of the pair when the index is even, and odd ones the reverse
   assign even_data = first_idx[0] ? wdata_i[RawEntryW+:TcamEntryW] : wdata_i[TcamEntryW-1:0];
   assign odd_data = first_idx[0] ? wdata_i[TcamEntryW-1:0] : wdata_i[RawEntryW+:TcamEntryW];
+  assign pair_next[0] = is_init ? '0 : even_data;
+  assign pair_next[1] = is_init ? '0 : odd_data;
 
-  logic [WordsPerEntry-1:0] word_we   [NumTcamEntries];
-  logic [   TcamEntryW-1:0] bit_we    [NumTcamEntries];
-  logic [   TcamEntryW-1:0] entry_next[NumTcamEntries];
+  // Mask the words by the operation first, so that each entry needs one gate after its decode
+  assign first_words = is_init ? '1 : is_write ? s3_pipe_i.op.word_mask[WordsPerEntry-1:0] : '0;
+  assign second_words = is_write ? s3_pipe_i.op.word_mask[2*WordsPerEntry-1:WordsPerEntry] : '0;
 
+  // Decode the index once and take the entry after it as the second of the pair
   always_comb begin
     for (int e = 0; e < NumTcamEntries; e++) begin
-      word_we[e] = '0;
-      if (is_write && first_idx == TcamIdxW'(e)) begin
-        word_we[e] = s3_pipe_i.op.word_mask[WordsPerEntry-1:0];
-      end
-      if (is_write && second_idx == TcamIdxW'(e)) begin
-        word_we[e] = s3_pipe_i.op.word_mask[2*WordsPerEntry-1:WordsPerEntry];
-      end
-      if (is_init && first_idx == TcamIdxW'(e)) begin
-        word_we[e] = '1;
-      end
-
-      bit_we[e] = word_bits(word_we[e]);
-
-      if (is_init) begin
-        entry_next[e] = '0;
-      end else if (e % 2 == 0) begin
-        entry_next[e] = even_data;
-      end else begin
-        entry_next[e] = odd_data;
-      end
-      entry_next[e] = (entry[e] & ~bit_we[e]) | (entry_next[e] & bit_we[e]);
+      first_sel[e] = first_idx == TcamIdxW'(e);
+    end
+    for (int e = 0; e < NumTcamEntries; e++) begin
+      word_we[e] = (first_words & {WordsPerEntry{first_sel[e]}}) |
+          (second_words & {WordsPerEntry{first_sel[(e+NumTcamEntries-1)%NumTcamEntries]}});
     end
   end
 
-  // Write at the end of S3
+  // Write each word under its own enable at the end of S3.
+  // Word 2 holds the end of low_q, the state and the start of high_q.
+  if (StateLo < 2 * LaneW || StateHi >= 3 * LaneW) begin : g_state_outside_word2
+    $error("fa_tcam: the state field must lie in word 2");
+  end
+
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < NumTcamEntries; e++) begin
-      if (|word_we[e]) begin
-        low_q[e]  <= entry_next[e][StateLo-1:0];
-        high_q[e] <= entry_next[e][TcamEntryW-1:StateHi+1];
+      if (word_we[e][0]) begin
+        low_q[e][LaneW-1:0] <= pair_next[e%2][LaneW-1:0];
+      end
+      if (word_we[e][1]) begin
+        low_q[e][2*LaneW-1:LaneW] <= pair_next[e%2][2*LaneW-1:LaneW];
+      end
+      if (word_we[e][2]) begin
+        low_q[e][StateLo-1:2*LaneW] <= pair_next[e%2][StateLo-1:2*LaneW];
+        high_q[e][3*LaneW-1:StateHi+1] <= pair_next[e%2][3*LaneW-1:StateHi+1];
+      end
+      if (word_we[e][3]) begin
+        high_q[e][TcamEntryW-1:3*LaneW] <= pair_next[e%2][TcamEntryW-1:3*LaneW];
       end
     end
   end
@@ -137,8 +144,8 @@ module fa_tcam
       end
     end else begin
       for (int e = 0; e < NumTcamEntries; e++) begin
-        if (|word_we[e]) begin
-          state_q[e] <= fa_slot_state_e'(entry_next[e][StateHi:StateLo]);
+        if (word_we[e][2]) begin
+          state_q[e] <= fa_slot_state_e'(pair_next[e%2][StateHi:StateLo]);
         end
       end
     end
@@ -191,7 +198,7 @@ module fa_tcam
     end
   end
 
-  // Reduce to one candidate per group in S4
+  // Reduce to one candidate per group of four in S4
   fa_cand_t [NumTcamEntries-1:0] entry_cand;
   fa_cand_t                      group_d    [NumGroups];
   fa_cand_t                      group_q    [NumGroups];
@@ -201,7 +208,7 @@ module fa_tcam
       entry_cand[e] = '{valid: hit_q[e], rule: entry[e].rule, action: entry[e].action};
     end
     for (int g = 0; g < NumGroups; g++) begin
-      group_d[g] = min_of_group(entry_cand[g*GroupSize+:GroupSize]);
+      group_d[g] = min_of_four(entry_cand[g*GroupSize+:GroupSize]);
     end
   end
 
@@ -215,7 +222,7 @@ module fa_tcam
     end
   end
 
-  // Reduce the groups in S5
+  // Reduce eight groups to one candidate in S5
   fa_cand_t [NumGroups-1:0] group_packed;
   fa_cand_t                 cand_d       [NumCands];
   fa_cand_t                 cand_q       [NumCands];
@@ -225,7 +232,7 @@ module fa_tcam
       group_packed[g] = group_q[g];
     end
     for (int c = 0; c < NumCands; c++) begin
-      cand_d[c] = min_of_group(group_packed[c*GroupSize+:GroupSize]);
+      cand_d[c] = min_of_eight(group_packed[c*GroupsPerCand+:GroupsPerCand]);
     end
   end
 
@@ -246,6 +253,8 @@ module fa_tcam
   logic [    RawEntryW-1:0] read_entry;
   logic [        LaneW-1:0] read_word;
   logic [WordsPerEntry-1:0] read_mask;
+  logic                     rd_valid_q;
+  logic [        LaneW-1:0] rdata_q;
 
   assign is_read = is_op && s3_pipe_i.op.kind == OP_TCAM_READ;
   assign read_entry = RawEntryW'(entry[first_idx]);
@@ -260,24 +269,27 @@ module fa_tcam
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_o <= 1'b0;
+      rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_o <= is_read;
+      rd_valid_q <= is_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (is_read) begin
-      rdata_o <= read_word;
+      rdata_q <= read_word;
     end
   end
+
+  assign rd_valid_o = rd_valid_q;
+  assign rdata_o = rdata_q;
 
   // Invariants
   `FA_ASSERT(PairOnlyAtEven, is_key && is_ipv6 |-> (hit_d & {(NumTcamEntries / 2) {2'b10}}) == '0,
              clk_i, rst_ni)
   `FA_ASSERT(WriteHasWords, is_write |-> s3_pipe_i.op.word_mask != '0, clk_i, rst_ni)
   `FA_ASSERT(ReadOneWord, is_read |-> $onehot(read_mask), clk_i, rst_ni)
-  `FA_ASSERT(ReadDataFollows, rd_valid_o |-> !$isunknown(rdata_o), clk_i, rst_ni)
+  `FA_ASSERT(ReadDataFollows, rd_valid_q |-> !$isunknown(rdata_q), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(HitKnown, hit_q, clk_i, rst_ni)
 
 endmodule
