@@ -14,6 +14,12 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup $setup_margin [get_clocks clk]
 set_clock_uncertainty -hold $hold_margin [get_clocks clk]
 
+# Time the ports against a virtual copy of the clock, which has no insertion
+# delay, so the budgets outside the block are not stretched by the clock tree
+create_clock -name port_clk -period $clock_period
+set_clock_uncertainty -setup $setup_margin [get_clocks port_clk]
+set_clock_uncertainty -hold $hold_margin [get_clocks port_clk]
+
 # Collect the data ports of whichever top is read
 set reset_ports [get_ports rst_ni]
 set data_inputs {}
@@ -25,14 +31,14 @@ foreach port [all_inputs] {
 }
 
 # Constrain inputs
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_input_delay -max $input_max -clock clk $reset_ports
-set_input_delay -min $input_min -clock clk $reset_ports
+set_input_delay -max $input_max -clock port_clk $data_inputs
+set_input_delay -min $input_min -clock port_clk $data_inputs
+set_input_delay -max $input_max -clock port_clk $reset_ports
+set_input_delay -min $input_min -clock port_clk $reset_ports
 
 # Constrain outputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_output_delay -max $output_max -clock port_clk [all_outputs]
+set_output_delay -min $output_min -clock port_clk [all_outputs]
 
 # Model the ports' surroundings
 set_load 2.0 [all_outputs]
