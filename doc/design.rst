@@ -77,10 +77,10 @@ S3      ``fa_slot_compare``              Gates on state and kind, compares addre
 S3      ``fa_tcam``                      Compares all 128 entries and pairs IPv6 entries on the even entry
 S4      ``fa_slot_compare``              Combines the partial results and the parity groups
 S4      ``fa_lookup_front``              Pairs IPv6 halves, flags errors on matching slots, registers candidates
-S4      ``fa_tcam``                      Takes the minimum of each group of eight entries
+S4      ``fa_tcam``                      Takes the minimum of each group of four entries
 S5      ``fa_merge``                     Reduces the 32 slot candidates to four, finds the lowest failing slot
-S5      ``fa_tcam``                      Reduces the 16 group minima to two candidates
-S6      ``fa_merge``                     Picks the winner of four slot and two TCAM candidates
+S5      ``fa_tcam``                      Reduces the 32 group minima to four candidates
+S6      ``fa_merge``                     Picks the winner of four slot and four TCAM candidates
 S6      ``fa_action_table``              Addresses the action RAM with the winner's action index
 S7      ``fa_action_table``              Checks the action word, picks the action, forms result and parity event
 S8-S19  ``fa_lookup_back``               Result register and an 11-stage delay line, pushed into the FIFO
@@ -92,10 +92,12 @@ partial results per slot, so no bucket is held in flops. The slot parity is
 folded into ten 32-bit groups in S3, and only the ten group bits are registered
 and combined in S4.
 
-Equal rule numbers are resolved by position. Each reduction keeps its left
-input on a tie, and the final pick in S6 places the four slot groups ahead of
-the two TCAM candidates, which gives the tie order of the interface
-specification ("Merge and priority").
+Each reduction compares every pair of its inputs at once and selects the one
+candidate that is ahead of all others, so a stage costs one comparator delay
+and a one-hot select rather than a chain of comparator levels. Equal rule
+numbers are resolved by position: the lower input wins a tie, and the final
+pick in S6 places the four slot groups ahead of the four TCAM candidates, which
+gives the tie order of the interface specification ("Merge and priority").
 
 Operations and where they write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
