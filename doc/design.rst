@@ -44,12 +44,13 @@ Module                   Instantiated in       Function                         
 ``fa_rule_bank``         ``fa_lookup_front``   One bank of 256 buckets, eight instances             ``rtl/fa_rule_bank.sv``
 ``fa_slot_compare``      ``fa_lookup_front``   Match and parity of one slot, 32 instances           ``rtl/fa_slot_compare.sv``
 ``fa_lookup_back``       ``fa_acl_top``        Stages S3 to S19 and the result port                 ``rtl/fa_lookup_back.sv``
+``fa_counter``           ``fa_lookup_back``    8,192 packet and byte counter pairs                  ``rtl/fa_counter.sv``
 ``fa_tcam``              ``fa_lookup_back``    128-entry overflow TCAM and its minimum tree         ``rtl/fa_tcam.sv``
 ``fa_merge``             ``fa_lookup_back``    Lowest rule number over slots and TCAM               ``rtl/fa_merge.sv``
 ``fa_action_table``      ``fa_lookup_back``    Action RAM, default and fail-safe actions, result    ``rtl/fa_action_table.sv``
 ``fa_result_fifo``       ``fa_lookup_back``    24-entry result FIFO                                 ``rtl/fa_result_fifo.sv``
 ``fa_ram_sp``            several               Single-port RAM wrapper                              ``rtl/fa_ram_sp.sv``
-``fa_ram_1r1w``          Not used yet          One-read one-write RAM wrapper                       ``rtl/fa_ram_1r1w.sv``
+``fa_ram_1r1w``          ``fa_counter``        One-read one-write RAM wrapper                       ``rtl/fa_ram_1r1w.sv``
 ======================== ===================== ==================================================== ===========================
 
 Pipeline
@@ -58,8 +59,8 @@ Pipeline
 A key accepted in cycle c0 is registered in the slot arbiter and occupies S1 in
 c1, S2 in c2 and so on. Through S3 every stage carries one ``fa_pipe_t`` (item
 kind, operation and lookup key). From S3 on, ``fa_lookup_back`` carries only a
-small item record (kind, operation kind, operation index and profile) next to
-the data that each unit produces.
+small item record (kind, operation kind, operation index, counter operation,
+frame length and profile) next to the data that each unit produces.
 
 Stages
 ~~~~~~
@@ -84,6 +85,8 @@ S6      ``fa_merge``                     Picks the winner of four slot and four 
 S6      ``fa_action_table``              Addresses the action RAM with the winner's action index
 S7      ``fa_action_table``              Checks the action word, picks the action, forms result and parity event
 S8-S19  ``fa_lookup_back``               Result register and an 11-stage delay line, pushed into the FIFO
+S8-S14  ``fa_counter``                   Counts the hit of the result in S8, off the result path (see
+                                         `Counter unit`_)
 c20     ``fa_result_fifo``               ``result_valid_o`` for the key accepted in c0
 ======= ================================ =====================================================================
 
@@ -118,15 +121,18 @@ Operation            Source                 Stage    Unit                      D
 ``OP_ACTION_WRITE``  WRITE_ACTION           S6       ``fa_action_table``       Action word with parity
 ``OP_ACTION_READ``   READ_ACTION            S6       ``fa_action_table``       Data returns in S7
 ``OP_DEFAULT_WRITE`` WRITE_DEFAULT          S7       ``fa_action_table``       ``fa_action_t`` (31 bits)
+``OP_COUNTER``       READ_CNT,              S8-S13   ``fa_counter``            ``fa_cnt_pair_t`` (131 bits),
+                     READ_CLEAR_CNT,                                           taken in S9, data returns in S12
+                     RAW_CNT_WRITE
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
-                                            S6       action table
+                                            S6, S8   action table, counters
 ==================== ====================== ======== ========================= =================================
 
-A write lands at the end of the stage given. ``OP_COUNTER``, ``OP_POLICER`` and
-``OP_DSCP_MAP`` are defined in ``fa_pkg`` but nothing issues or decodes them
-yet. The rule directory, the range checker reference counts and the occupancy
-counts are not read by lookups, so the engine reads and writes them directly,
-outside the pipeline.
+A write lands at the end of the stage given, except that a counter pair is
+written back in S13. ``OP_POLICER`` and ``OP_DSCP_MAP`` are defined in
+``fa_pkg`` but nothing issues or decodes them yet. The rule directory, the
+range checker reference counts and the occupancy counts are not read by
+lookups, so the engine reads and writes them directly, outside the pipeline.
 
 Sharing stage S1
 ~~~~~~~~~~~~~~~~
@@ -169,6 +175,7 @@ Array                Words x bits  Wrapper             Macros
 Rule bank (each)     256 x 1,280   ``fa_ram_sp``       5 ``fakeram7_256x256`` side by side
 Action table         2,048 x 32    ``fa_ram_sp``       1 ``fakeram7_2048x39``
 Rule directory       8,192 x 35    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
+Counter pairs        8,192 x 132   ``fa_ram_1r1w`` x 8 8 x 3 ``fakeregfile_128x64`` per bank
 Command queue        16 x 496      ``fa_ram_sp``       2 ``fakeram7_64x256`` side by side
 Completion queue     16 x 151      None (flops)        None
 Result FIFO          24 x 37       None (flops)        None
@@ -193,8 +200,10 @@ Field           Bits   Use
 ``kind``        4      Operation kind
 ``bank_mask``   8      Banks that a bank read or write selects
 ``bucket``      8 x 8  Bucket index for each bank
-``index``       11     Action index, TCAM entry, checker, partition, default select or init step
-``word_mask``   8      TCAM words to write or read, bits 3:0 for the entry and 7:4 for the next one
+``index``       13     Rule number, action index, TCAM entry, checker, partition, default select
+                       or init step
+``word_mask``   8      TCAM words to write or read, bits 3:0 for the entry and 7:4 for the next
+                       one, or the counter operation (``fa_cnt_op_e``) of ``OP_COUNTER``
 =============== ====== ============================================================================
 
 Write data does not travel with the operation. The engine drives it on one
@@ -205,13 +214,18 @@ command until the counter has run out. After a write the bus is left unchanged
 in that time, so it is stable at least from S1 to S9 of the write. The next
 operation of a command enters S1 nine cycles after the previous one at the
 earliest. The init walker writes zeros, which each unit substitutes for the
-bus.
+bus. The counter unit takes the pair of a raw counter write from the bus in S9,
+the last cycle of the window, and carries it in its own pipeline from there, so
+``OpSettleCycles`` stays at 8.
 
 Read data returns on dedicated ports, each with a valid flag: the addressed
 bucket of all eight banks in S3 (``bank_rd_valid``), one 128-bit TCAM word one
-cycle after S3 (``tcam_rd_valid``) and the action word in S7
-(``action_rd_valid``). Each return falls inside the settle window, and the
-engine waits for it in one state without a timeout.
+cycle after S3 (``tcam_rd_valid``), the action word in S7
+(``action_rd_valid``) and the counter pair with its flags in S12
+(``cnt_rd_valid``). The engine waits for each in one state without a timeout.
+All returns but the counter's fall inside the settle window. The counter's
+comes three cycles after it, which costs a counter read those cycles and
+nothing else, because the engine issues nothing while it waits.
 
 Host interface
 --------------
@@ -227,8 +241,17 @@ the reset release completes in the first cycle after it. PREADY is the AND of
 ``rst_ni`` and the synchronized reset. It drops as soon as ``rst_ni`` is
 asserted and rises with the release of the synchronizer, and while it is low no
 access commits. The read data is forced to 0 during reset. Events from the
-other units (parity events, guard slots, posted completions) are registered
-once before they reach the counters and interrupt bits.
+other units (parity events, counter saturation, guard slots, posted
+completions) are registered once before they reach the event counts and
+interrupt bits.
+
+Two parity events can arrive in one cycle, one from a lookup or a scrub read
+(``par_event_i``) and one from the counter unit (``cnt_par_event_i``). The
+recording logic applies the lookup or scrub event to PAR_STATUS first and the
+counter event to the result, so the counter event only sets MORE when the
+other one was recorded. PAR_COUNT adds both, with one adder whose carry out
+saturates the count. ``counter_sat_i`` sets IRQ_STATUS.COUNTER_SAT, which
+software clears like the other event bits.
 
 Command queue
 ~~~~~~~~~~~~~
@@ -262,6 +285,129 @@ read uses the parity checkers of the lookup path. S4 flags each slot with bad
 parity, in any state, and the merge and the action table report the lowest
 failing slot with source scrub.
 
+Counter unit
+------------
+
+``fa_counter`` holds the 8,192 counter pairs in one RAM word per rule number,
+read and written back by a pipeline that takes one request per cycle.
+``fa_lookup_back`` makes the request in S8 from the item there: the hit of a
+result with ``hit`` = 1, an ``OP_COUNTER`` operation or an ``OP_INIT`` step,
+which clears the pair at its index. Hits and operations therefore meet the
+counters in S1 order, and the result latency does not change.
+
+A stored word is ``{parity, fa_cnt_pair_t}`` (132 bits) with even parity.
+
+================= ====== ============================================
+Field             Bits   Content
+================= ====== ============================================
+``parity``        131    Parity bit, the XOR of all 132 bits is 0
+``sat_packets``   130    Sticky packet saturation flag
+``sat_bytes``     129    Sticky byte saturation flag
+``parity`` flag   128    Sticky parity error flag
+``bytes``         127:64 Byte count
+``packets``       63:0   Packet count
+================= ====== ============================================
+
+Operations
+~~~~~~~~~~
+
+================== ============ ========================================= ===============
+Operation          Reads word   Writes back                               Returns
+================== ============ ========================================= ===============
+``CNT_HIT``        Yes          Counts plus 1 and ``frame_len``,          ..
+                                saturated, flags updated
+``CNT_READ``       Yes          The pair, with the parity flag set when   Pair and flags
+                                the word was bad
+``CNT_READ_CLEAR`` Yes          Zero pair, flags clear                    Pair and flags
+``CNT_CLEAR``      No           Zero pair, flags clear                    ..
+``CNT_WRITE``      No           Counts and saturation flags from the      ..
+                                bus, parity flag clear, parity bit
+                                inverted when the flip bit is set
+================== ============ ========================================= ===============
+
+Every operation writes its pair back, so a word found with bad parity is
+rewritten with good parity by the operation that found it, which also reports
+it.
+
+Stages
+~~~~~~
+
+Stage C\ *n* of the counter is S(8 + *n*) of the lookup pipeline.
+
+====== ======= ====================================================================
+Stage  Cycle   Work
+====== ======= ====================================================================
+C0     S8      Request, RAM read for the operations that read the word
+C1     S9      RAM data and its parity, forwarding from C4 to C6, raw write data
+C2     S10     Forwarding from C3 and C4, low 32-bit adds
+C3     S11     Forwarding of the high halves and flags from C4, high adds, saturation
+C4     S12     Read return, ``sat_o`` and the parity event, the pair to store
+C5     S13     RAM write from the bank write register
+C6     S14     Copy of C5 for forwarding only
+====== ======= ====================================================================
+
+Each 64-bit add is split at bit 32. C2 adds the low halves (1 to the packet
+count, the frame length to the byte count) and registers the sums and carries.
+C3 adds each carry to its high half. A count saturates in C3 when the high add
+carries out or the whole sum is 2\ :sup:`64`-1, and it is then replaced by
+2\ :sup:`64`-1. A hit sets the saturation flag of a count that saturates, and
+``sat_o`` pulses when that flag was clear.
+
+Forwarding
+~~~~~~~~~~
+
+The word is read in C0 and written in C5, so the five operations in C1 to C5
+at the time of the read may have changed it since. The RAM returns undefined
+data when the read meets the write of the same word. An operation that reads
+the word compares its rule number with every stage ahead and takes the value
+of the nearest operation of the same rule, in three places:
+
+* C1 takes the pair left by C4, C5 or C6, whichever is nearest, in place of the
+  RAM data.
+* C2 takes the whole pair left by C4 and, with priority, the low sums of C3.
+  The rule comparisons for C2 are made a cycle earlier in C1.
+* C3 takes the high halves and flags left by C4 when the operation directly
+  ahead has the same rule. Its low half came from C3 in the cycle before.
+
+The low sums taken from C3 are those before saturation, because the operation
+ahead finds its saturation in the same cycle. When it saturates, C4 keeps a
+flag per count, and the operation behind it uses 2\ :sup:`64`-1 as its input
+count in C3. A carry out of the low half travels with its own operation, so
+the operation behind sees the high half of its predecessor with the carry
+already added. A read-and-clear or a clear ahead forwards a zero pair. A raw
+write ahead with the flip bit set forwards its pair with a bad parity mark, so
+the operation behind reports the parity error as if it had read the stored
+word.
+
+RAM banks
+~~~~~~~~~
+
+The RAM is eight ``fa_ram_1r1w`` banks of 1,024 words, 24 macros each, chosen
+by the top three bits of the rule number. Each bank has its own write address
+and data register, loaded only for writes to that bank. One register for all
+192 macros would drive each write data bit into 64 macro pins, and synthesis
+timed that load alone at about 0.6 ns over the 1.74 ns cycle. The read data of the bank read in C0 is
+selected in C1.
+
+Checks
+~~~~~~
+
+The unit asserts that a read returns the pair last written for its rule, that
+a hit adds exactly one packet below the top and never lowers the byte count,
+that saturation flags stay set and are only newly set at 2\ :sup:`64`-1, that
+a read meeting a write of its word never uses the RAM data, and that a clear
+writes a zero word. The first checks compare against a shadow copy of every
+pair written, kept in simulation only. The cover points count forwarding from
+each stage, a carry in flight and a saturation in flight.
+
+``dv/unit/counter/tb_counter.sv`` is the unit testbench (``make -C dv
+unit-counter``, also run by ``make -C dv test``). It clears all pairs, runs
+the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at every
+distance from 0 to 5, carries across bit 32, saturation in flight and parity
+flips, and then 200,000 random cycles of all five operations on four rules,
+back to back. A plain 64-bit saturating reference in the testbench checks every
+read, saturation pulse and parity event in its cycle.
+
 Update engine
 -------------
 
@@ -275,9 +421,11 @@ State                     Work
 ========================= ==========================================================================
 ``ST_IDLE``               Pops a command once the initialization has ended, the settle counter is
                           0 and the completion queue has room
-``ST_PREP``               Checks arguments, picks the operation kind or serves a direct read
+``ST_PREP``               Checks arguments, picks the operation kind or serves a direct read,
+                          and loads the pair of a raw counter write into the image register
 ``ST_ISSUE``              Presents the operation, goes on when the arbiter accepts it
-``ST_WAIT_READ``          Loads the returning read data into the image register
+``ST_WAIT_READ``          Loads the returning read data into the image register, the counter
+                          flags into the completion flags
 ``ST_PATCH``              Writes the new word into the held slot
 ``ST_PARITY``             Sets the slot's parity bit from the registered image and issues the
                           bucket write
@@ -296,6 +444,14 @@ and the written slot gets parity over its new 320 bits, inverted when the flip
 bit is set. No other command can write the bank in between, because the engine
 runs one command at a time.
 
+The counter commands issue one ``OP_COUNTER`` operation each, with the rule
+number in ``index`` and the counter operation in ``word_mask``. RAW_CNT_WRITE
+places ``fa_cnt_pair_t`` in the low 131 bits of the image register: the packet
+count from ARG1 and ARG2, the byte count from ARG3 and ARG4, and ARG0 bits 17,
+18 and 16 as the two saturation flags and the parity flip. READ_CNT and
+READ_CLEAR_CNT wait for the pair and complete with it in the data words and
+its flags in the completion flags.
+
 The engine keeps the occupancy of each bank and of the TCAM. A bank count moves
 when a bank write changes its slot from empty to not empty or back, and a TCAM
 bit per entry follows every write of word 2, which holds the state. These
@@ -308,12 +464,14 @@ Init walker
 ~~~~~~~~~~~
 
 After the reset release ``fa_init_walker`` runs two walks side by side. The
-first issues 2,048 ``OP_INIT`` operations through the arbiter, one per cycle.
-Step *i* clears action word *i*, bucket *i* of all eight banks when *i* is
-below 256, and TCAM entry *i* when *i* is below 128. The second walk writes a
+first issues 8,192 ``OP_INIT`` operations through the arbiter, one per cycle.
+Step *i* clears counter pair *i*, action word *i* when *i* is below 2,048,
+bucket *i* of all eight banks when *i* is below 256, and TCAM entry *i* when
+*i* is below 128. The second walk writes a
 free entry into each of the 8,192 directory words, one per cycle, directly into
-the directory RAM. The walker is busy until both walks have ended, so the
-directory walk sets the length of the initialization. While the walker is busy,
+the directory RAM. The walker is busy until both walks have ended, which takes
+8,192 cycles. The last counter clears are still in the pipeline then, and every
+key and operation that follows them sees the cleared pairs. While the walker is busy,
 its operations take the place of engine operations on the operation port, and
 the engine pops no command.
 
@@ -326,20 +484,19 @@ The following parts of the interface specification have no RTL yet.
   partition choice and replication, two-choice placement with relocation, TCAM
   spill, and the copy links. INSERT, DELETE and MODIFY_ACTION complete with
   BAD_ARG.
-* The counter unit. Hits are not counted. READ_CLEAR_CNT, READ_CNT and
-  RAW_CNT_WRITE complete with BAD_ARG, IRQ_STATUS.COUNTER_SAT is tied to 0, and
-  there are no counter parity events.
+* The counter clear of an insert, which belongs to the insert sequencer.
+  ``CNT_CLEAR`` is ready for it.
 * The policer unit and the DSCP to pre-color map. READ_POLICER, WRITE_POLICER
   and WRITE_DSCP_COLOR complete with BAD_ARG, and every result has color 0
   (none).
-* The initialization of the counters and policers.
+* The initialization of the policers.
 
 Extending the block
 -------------------
 
 The update engine groups the opcodes (``command_group``). ``ST_PREP`` answers
-every group other than the table group with BAD_ARG, and the new sequencers for
-placement, counters and policers start there. ``range_limit_i`` and
+the placement and policer groups with BAD_ARG, and their sequencers start
+there. ``range_limit_i`` and
 ``part_cfg_i`` are already connected for the placement. INSERT needs ARG0 to
 ARG14, so you must widen the held command fields or load the extra words into
 the image register at the pop, as the partition set-up does. A bucket write
@@ -352,16 +509,11 @@ latency is fixed by ``Latency`` in ``fa_pkg``, and the assertion
 remaining delay must add up to the stages between S7 and the push. The policer
 needs ``policer_en`` and ``policer_idx``, which ``fa_action_table`` selects
 with the action but does not pass on yet, and the frame length and DSCP of the
-key. These two fields are not carried past S3 yet, so the item record of
-``fa_lookup_back`` must carry them.
+key. The item record of ``fa_lookup_back`` carries the frame length to S8 for
+the counters, and it must carry the DSCP as well.
 
-The counter unit takes the hits of the results leaving S7 and the
-``OP_COUNTER`` operations in the same stream, in S1 order, and should use
-``fa_ram_1r1w``. It must drive COUNTER_SAT and a second parity event into
-``fa_apb_regs``, which today takes one event per cycle. The index field of
-``fa_op_t`` is 11 bits wide, so an operation on a 13-bit rule number needs a
-wider field, and the step counter of the init walker must be extended to reach
-all counters and policers.
+The init walker already issues an ``OP_INIT`` for every index up to 8,191, so
+the policer unit clears policer *i* at step *i* when *i* is below 1,024.
 
 Writes that land after S9 cannot rely on the sideband bus, because the settle
 window ends there. You can capture the data into the pipeline by S9 or raise

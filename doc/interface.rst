@@ -905,10 +905,12 @@ one stream in S1 order, so nothing is lost or counted twice:
 * Insert clears the rule's pair and flags before any copy of the rule turns
   valid. Delete leaves the pair readable.
 
-When a hit or a read finds a counter word with bad parity, the pair's PARITY
-flag is set and a parity event with source counter and the rule number is
-recorded. The word is written back with good parity, and counting goes on from
-the value read.
+When a hit, a READ_CNT or a READ_CLEAR_CNT finds a counter word with bad
+parity, the pair's PARITY flag is set and a parity event with source counter
+and the rule number is recorded. The word is written back with good parity, and
+counting goes on from the value read. A read-and-clear returns the PARITY flag
+set and leaves the pair with all flags clear. Clears and raw writes replace the
+word without reading it and record no event.
 
 Policers
 --------

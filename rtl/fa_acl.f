@@ -21,6 +21,7 @@ fa_tcam.sv
 fa_merge.sv
 fa_action_table.sv
 fa_result_fifo.sv
+fa_counter.sv
 fa_lookup_back.sv
 
 // Host interface

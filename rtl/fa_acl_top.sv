@@ -55,45 +55,49 @@ module fa_acl_top
   logic                            scrub_ready;
   logic                            init_busy;
   logic                            engine_busy;
-  logic          [   BankOccW-1:0] bank_occ     [     NumBanks];
+  logic          [   BankOccW-1:0] bank_occ      [     NumBanks];
   logic          [   TcamOccW-1:0] tcam_occ;
-  fa_part_cfg_t                    part_cfg     [NumPartitions];
+  fa_part_cfg_t                    part_cfg      [NumPartitions];
   fa_par_event_t                   par_event;
+  fa_par_event_t                   cnt_par_event;
+  logic                            counter_sat;
   logic                            guard_taken;
 
   fa_host_if u_host_if (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .ext_rst_ni    (rst_ni),
-      .apb_psel_i    (apb_psel_i),
-      .apb_penable_i (apb_penable_i),
-      .apb_pwrite_i  (apb_pwrite_i),
-      .apb_paddr_i   (apb_paddr_i),
-      .apb_pwdata_i  (apb_pwdata_i),
-      .apb_pstrb_i   (apb_pstrb_i),
-      .apb_pprot_i   (apb_pprot_i),
-      .apb_pready_o  (apb_pready_o),
-      .apb_prdata_o  (apb_prdata_o),
-      .apb_pslverr_o (apb_pslverr_o),
-      .irq_o         (irq_o),
-      .cmd_valid_o   (cmd_valid),
-      .cmd_o         (cmd),
-      .cmd_ready_i   (cmd_ready),
-      .cpl_valid_i   (cpl_valid),
-      .cpl_i         (cpl),
-      .cpl_ready_o   (cpl_ready),
-      .range_limit_o (range_limit),
-      .ctrl_enable_o (ctrl_enable),
-      .scrub_valid_o (scrub_valid),
-      .scrub_bucket_o(scrub_bucket),
-      .scrub_ready_i (scrub_ready),
-      .init_busy_i   (init_busy),
-      .engine_busy_i (engine_busy),
-      .bank_occ_i    (bank_occ),
-      .tcam_occ_i    (tcam_occ),
-      .part_cfg_i    (part_cfg),
-      .par_event_i   (par_event),
-      .guard_taken_i (guard_taken)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .ext_rst_ni     (rst_ni),
+      .apb_psel_i     (apb_psel_i),
+      .apb_penable_i  (apb_penable_i),
+      .apb_pwrite_i   (apb_pwrite_i),
+      .apb_paddr_i    (apb_paddr_i),
+      .apb_pwdata_i   (apb_pwdata_i),
+      .apb_pstrb_i    (apb_pstrb_i),
+      .apb_pprot_i    (apb_pprot_i),
+      .apb_pready_o   (apb_pready_o),
+      .apb_prdata_o   (apb_prdata_o),
+      .apb_pslverr_o  (apb_pslverr_o),
+      .irq_o          (irq_o),
+      .cmd_valid_o    (cmd_valid),
+      .cmd_o          (cmd),
+      .cmd_ready_i    (cmd_ready),
+      .cpl_valid_i    (cpl_valid),
+      .cpl_i          (cpl),
+      .cpl_ready_o    (cpl_ready),
+      .range_limit_o  (range_limit),
+      .ctrl_enable_o  (ctrl_enable),
+      .scrub_valid_o  (scrub_valid),
+      .scrub_bucket_o (scrub_bucket),
+      .scrub_ready_i  (scrub_ready),
+      .init_busy_i    (init_busy),
+      .engine_busy_i  (engine_busy),
+      .bank_occ_i     (bank_occ),
+      .tcam_occ_i     (tcam_occ),
+      .part_cfg_i     (part_cfg),
+      .par_event_i    (par_event),
+      .cnt_par_event_i(cnt_par_event),
+      .counter_sat_i  (counter_sat),
+      .guard_taken_i  (guard_taken)
   );
 
   // Update engine
@@ -108,6 +112,8 @@ module fa_acl_top
   logic                          action_rd_valid;
   fa_action_word_t               action_rdata;
   fa_range_cfg_t                 range_cfg       [NumRanges];
+  logic                          cnt_rd_valid;
+  fa_cnt_pair_t                  cnt_rdata;
 
   fa_update_engine u_update_engine (
       .clk_i            (clk_i),
@@ -129,6 +135,8 @@ module fa_acl_top
       .tcam_rdata_i     (tcam_rdata),
       .action_rd_valid_i(action_rd_valid),
       .action_rdata_i   (action_rdata),
+      .cnt_rd_valid_i   (cnt_rd_valid),
+      .cnt_rdata_i      (cnt_rdata),
       .range_cfg_i      (range_cfg),
       .part_cfg_i       (part_cfg),
       .init_busy_o      (init_busy),
@@ -187,7 +195,11 @@ module fa_acl_top
       .tcam_rdata_o     (tcam_rdata),
       .action_rd_valid_o(action_rd_valid),
       .action_rdata_o   (action_rdata),
-      .par_event_o      (par_event)
+      .par_event_o      (par_event),
+      .cnt_rd_valid_o   (cnt_rd_valid),
+      .cnt_rdata_o      (cnt_rdata),
+      .cnt_sat_o        (counter_sat),
+      .cnt_par_event_o  (cnt_par_event)
   );
 
   // Port invariants

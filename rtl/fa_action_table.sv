@@ -9,7 +9,7 @@ module fa_action_table
     input  logic                              rst_ni,
     input  fa_stage_kind_e                    s6_kind_i,
     input  fa_op_kind_e                       s6_op_kind_i,
-    input  logic            [ ActionIdxW-1:0] s6_index_i,
+    input  logic            [      RuleW-1:0] s6_index_i,
     input  fa_profile_e                       s6_profile_i,
     input  fa_cand_t                          winner_i,
     input  logic                              err_valid_i,
@@ -37,10 +37,11 @@ module fa_action_table
 
   assign s6_is_op = s6_kind_i == SLOT_IS_OP;
   assign s6_lookup = s6_kind_i == SLOT_IS_KEY;
-  assign ram_we = s6_is_op && (s6_op_kind_i == OP_ACTION_WRITE || s6_op_kind_i == OP_INIT);
+  assign ram_we = s6_is_op && (s6_op_kind_i == OP_ACTION_WRITE ||
+                               (s6_op_kind_i == OP_INIT && s6_index_i < RuleW'(NumActions)));
   assign ram_req = ram_we || (s6_lookup && winner_i.valid) ||
       (s6_is_op && s6_op_kind_i == OP_ACTION_READ);
-  assign ram_addr = s6_lookup ? winner_i.action : s6_index_i;
+  assign ram_addr = s6_lookup ? winner_i.action : s6_index_i[ActionIdxW-1:0];
   assign ram_wdata = s6_op_kind_i == OP_INIT ? '0 : wdata_i;
 
   fa_ram_sp #(

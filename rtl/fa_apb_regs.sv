@@ -46,6 +46,8 @@ module fa_apb_regs
     input  logic          [   TcamOccW-1:0] tcam_occ_i,
     input  fa_part_cfg_t                    part_cfg_i      [NumPartitions],
     input  fa_par_event_t                   par_event_i,
+    input  fa_par_event_t                   cnt_par_event_i,
+    input  logic                            counter_sat_i,
     input  logic                            guard_taken_i
 );
 
@@ -182,6 +184,14 @@ module fa_apb_regs
   logic parity_irq_q;
   logic overflow_irq_q;
   logic init_done_irq_q;
+  logic counter_sat_irq_q;
+  fa_par_event_t cnt_par_event_q;
+  logic counter_sat_q;
+  par_status_t par_status_mid;
+  logic [SlotAddrW-1:0] par_addr_mid;
+  logic [1:0] par_events;
+  logic par_count_carry;
+  logic [ApbDataW-1:0] par_count_sum;
   logic irq_q;
   logic init_busy_q;
   fa_par_event_t par_event_q;
@@ -369,12 +379,11 @@ module fa_apb_regs
   assign irq_write = irq_t'(apb_pwdata_i[IrqW-1:0] & lane_mask[IrqW-1:0]);
   assign irq_clear = (access && decode_q.write_irq_status) ? irq_write : '0;
 
-  // Ignore clears of the CPL level and COUNTER_SAT
-  assign unused_irq_clear = irq_clear.cpl | irq_clear.counter_sat;
+  // Ignore clears of the CPL level
+  assign unused_irq_clear = irq_clear.cpl;
 
-  // Tie COUNTER_SAT low, because no unit reports counter saturation to this block.
   assign irq_status = '{
-          counter_sat: 1'b0,
+          counter_sat: counter_sat_irq_q,
           init_done: init_done_irq_q,
           cmd_overflow: overflow_irq_q,
           parity: parity_irq_q,
@@ -387,12 +396,15 @@ module fa_apb_regs
       parity_irq_q <= 1'b0;
       overflow_irq_q <= 1'b0;
       init_done_irq_q <= 1'b0;
+      counter_sat_irq_q <= 1'b0;
       init_busy_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
-      parity_irq_q <= (parity_irq_q & ~irq_clear.parity) | par_event_q.valid;
+      parity_irq_q <= (parity_irq_q & ~irq_clear.parity) | par_event_q.valid |
+                      cnt_par_event_q.valid;
       overflow_irq_q <= (overflow_irq_q & ~irq_clear.cmd_overflow) | push_refused;
       init_done_irq_q <= (init_done_irq_q & ~irq_clear.init_done) | init_done;
+      counter_sat_irq_q <= (counter_sat_irq_q & ~irq_clear.counter_sat) | counter_sat_q;
       init_busy_q <= init_busy_i;
       irq_q <= |(irq_status & irq_enable_q);
     end
@@ -406,19 +418,33 @@ module fa_apb_regs
   // Record parity events
   assign par_clear = access & decode_q.clear_parity;
 
+  // Take a lookup or scrub event ahead of a counter event of the same cycle
   always_comb begin
-    par_status_d = par_status_q;
-    par_addr_d   = par_addr_q;
+    par_status_mid = par_status_q;
+    par_addr_mid   = par_addr_q;
     if (par_clear) begin
-      par_status_d.valid = 1'b0;
-      par_status_d.more  = 1'b0;
+      par_status_mid.valid = 1'b0;
+      par_status_mid.more  = 1'b0;
     end
     if (par_event_q.valid) begin
-      if (!par_status_d.valid) begin
+      if (!par_status_mid.valid) begin
+        par_status_mid.valid = 1'b1;
+        par_status_mid.more = par_event_q.more;
+        par_status_mid.source = par_event_q.source;
+        par_addr_mid = par_event_q.addr;
+      end else begin
+        par_status_mid.more = 1'b1;
+      end
+    end
+
+    par_status_d = par_status_mid;
+    par_addr_d   = par_addr_mid;
+    if (cnt_par_event_q.valid) begin
+      if (!par_status_mid.valid) begin
         par_status_d.valid = 1'b1;
-        par_status_d.more = par_event_q.more;
-        par_status_d.source = par_event_q.source;
-        par_addr_d = par_event_q.addr;
+        par_status_d.more = cnt_par_event_q.more;
+        par_status_d.source = cnt_par_event_q.source;
+        par_addr_d = cnt_par_event_q.addr;
       end else begin
         par_status_d.more = 1'b1;
       end
@@ -438,13 +464,17 @@ module fa_apb_regs
   // Register the events of the other units, so that the counters start from flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      par_event_q   <= '0;
-      guard_taken_q <= 1'b0;
-      cpl_posted_q  <= 1'b0;
+      par_event_q     <= '0;
+      cnt_par_event_q <= '0;
+      counter_sat_q   <= 1'b0;
+      guard_taken_q   <= 1'b0;
+      cpl_posted_q    <= 1'b0;
     end else begin
-      par_event_q   <= par_event_i;
-      guard_taken_q <= guard_taken_i;
-      cpl_posted_q  <= cpl_posted_i;
+      par_event_q     <= par_event_i;
+      cnt_par_event_q <= cnt_par_event_i;
+      counter_sat_q   <= counter_sat_i;
+      guard_taken_q   <= guard_taken_i;
+      cpl_posted_q    <= cpl_posted_i;
     end
   end
 
@@ -459,7 +489,10 @@ module fa_apb_regs
     end
   end
 
-  // Count events
+  // Count events, two parity events in one cycle included
+  assign par_events = 2'(par_event_q.valid) + 2'(cnt_par_event_q.valid);
+  assign {par_count_carry, par_count_sum} = {1'b0, par_count_q} + (ApbDataW + 1)'(par_events);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       par_count_q   <= '0;
@@ -467,8 +500,8 @@ module fa_apb_regs
       guard_count_q <= '0;
       ovf_count_q   <= '0;
     end else begin
-      if (par_event_q.valid && par_count_q != '1) begin
-        par_count_q <= par_count_q + 1'b1;
+      if (par_events != '0) begin
+        par_count_q <= par_count_carry ? '1 : par_count_sum;
       end
       if (cpl_posted_q) begin
         cmd_count_q <= cmd_count_q + 1'b1;
@@ -618,8 +651,11 @@ module fa_apb_regs
       range_limit_q >= RangeLimitW'(RangeLimitMin) && range_limit_q <= RangeLimitW'(RangeLimitMax),
       clk_i, rst_ni)
   `FA_ASSERT(ParMoreNeedsValid, par_status_q.more |-> par_status_q.valid, clk_i, rst_ni)
-  `FA_ASSERT_KNOWN(EventsKnown, {par_event_i.valid, guard_taken_i, cpl_posted_i, init_busy_i},
-                   clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(EventsKnown, {par_event_i.valid, cnt_par_event_i.valid, counter_sat_i,
+                                 guard_taken_i, cpl_posted_i, init_busy_i}, clk_i, rst_ni)
+  `FA_ASSERT(CounterEventSource,
+             cnt_par_event_i.valid |-> cnt_par_event_i.source == PAR_SRC_COUNTER, clk_i, rst_ni)
+  `FA_ASSERT(ParCountSaturates, par_count_q == '1 |=> par_count_q == '1, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
 
 endmodule

@@ -37,10 +37,12 @@ module fa_host_if
     input  logic                            scrub_ready_i,
     input  logic                            init_busy_i,
     input  logic                            engine_busy_i,
-    input  logic          [   BankOccW-1:0] bank_occ_i    [     NumBanks],
+    input  logic          [   BankOccW-1:0] bank_occ_i     [     NumBanks],
     input  logic          [   TcamOccW-1:0] tcam_occ_i,
-    input  fa_part_cfg_t                    part_cfg_i    [NumPartitions],
+    input  fa_part_cfg_t                    part_cfg_i     [NumPartitions],
     input  fa_par_event_t                   par_event_i,
+    input  fa_par_event_t                   cnt_par_event_i,
+    input  logic                            counter_sat_i,
     input  logic                            guard_taken_i
 );
 
@@ -98,6 +100,8 @@ module fa_host_if
       .tcam_occ_i      (tcam_occ_i),
       .part_cfg_i      (part_cfg_i),
       .par_event_i     (par_event_i),
+      .cnt_par_event_i (cnt_par_event_i),
+      .counter_sat_i   (counter_sat_i),
       .guard_taken_i   (guard_taken_i)
   );
 

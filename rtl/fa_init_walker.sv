@@ -15,16 +15,16 @@ module fa_init_walker
     output logic               busy_o
 );
 
-  localparam logic [ActionIdxW-1:0] LastOpIndex = ActionIdxW'(NumActions - 1);
+  localparam logic [RuleW-1:0] LastOpIndex = RuleW'(NumRules - 1);
   localparam logic [RuleW-1:0] LastDirAddr = RuleW'(NumRules - 1);
 
-  logic [ActionIdxW-1:0] op_index_q;
-  logic                  op_done_q;
-  logic [     RuleW-1:0] dir_addr_q;
-  logic                  dir_done_q;
-  logic                  op_accept;
+  logic [RuleW-1:0] op_index_q;
+  logic             op_done_q;
+  logic [RuleW-1:0] dir_addr_q;
+  logic             dir_done_q;
+  logic             op_accept;
 
-  // Init ops, one per action index
+  // Init ops, one per rule number, each table taking the indices it has
   assign op_accept = op_valid_o && op_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

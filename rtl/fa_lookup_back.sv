@@ -10,7 +10,7 @@ module fa_lookup_back
     input  fa_pipe_t                      s3_pipe_i,
     input  fa_cand_t                      slot_cand_i      [NumSlotsProbed],
     input  logic                          slot_err_i       [NumSlotsProbed],
-    // Only the TCAM pair and the action words use the sideband data
+    // Only the TCAM pair, the action words and the counter pair use the sideband data
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [BucketW-1:0] op_wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,7 +22,11 @@ module fa_lookup_back
     output logic            [  LaneW-1:0] tcam_rdata_o,
     output logic                          action_rd_valid_o,
     output fa_action_word_t               action_rdata_o,
-    output fa_par_event_t                 par_event_o
+    output fa_par_event_t                 par_event_o,
+    output logic                          cnt_rd_valid_o,
+    output fa_cnt_pair_t                  cnt_rdata_o,
+    output logic                          cnt_sat_o,
+    output fa_par_event_t                 cnt_par_event_o
 );
 
   localparam int unsigned TcamPairWords = 8;
@@ -35,12 +39,16 @@ module fa_lookup_back
   localparam int unsigned DelayDepth = Latency - ResultStage - 2;
   localparam int unsigned KeyToPush = Latency - 1 - FirstStage;
 
+  localparam int unsigned CntOpW = $bits(fa_cnt_op_e);
+
   // Item state carried past S3
   typedef struct packed {
-    fa_stage_kind_e        kind;
-    fa_op_kind_e           op_kind;
-    logic [ActionIdxW-1:0] index;
-    fa_profile_e           profile;
+    fa_stage_kind_e       kind;
+    fa_op_kind_e          op_kind;
+    logic [RuleW-1:0]     index;
+    fa_cnt_op_e           cnt_op;
+    logic [FrameLenW-1:0] frame_len;
+    fa_profile_e          profile;
   } item_t;
 
   typedef logic [NumBanks-1:0][BucketIdxW-1:0] buckets_t;
@@ -49,6 +57,8 @@ module fa_lookup_back
   item_t    s4_item_q;
   item_t    s5_item_q;
   item_t    s6_item_q;
+  item_t    s7_item_q;
+  item_t    s8_item_q;
   buckets_t s4_bucket_q;
   buckets_t s5_bucket_q;
 
@@ -56,6 +66,8 @@ module fa_lookup_back
           kind: s3_pipe_i.kind,
           op_kind: s3_pipe_i.op.kind,
           index: s3_pipe_i.op.index,
+          cnt_op: fa_cnt_op_e'(s3_pipe_i.op.word_mask[CntOpW-1:0]),
+          frame_len: s3_pipe_i.key.frame_len,
           profile: s3_pipe_i.key.profile
       };
 
@@ -64,10 +76,14 @@ module fa_lookup_back
       s4_item_q <= '0;
       s5_item_q <= '0;
       s6_item_q <= '0;
+      s7_item_q <= '0;
+      s8_item_q <= '0;
     end else begin
       s4_item_q <= s3_item;
       s5_item_q <= s4_item_q;
       s6_item_q <= s5_item_q;
+      s7_item_q <= s6_item_q;
+      s8_item_q <= s7_item_q;
     end
   end
 
@@ -141,6 +157,44 @@ module fa_lookup_back
       .rdata_o       (action_rdata_o)
   );
 
+  // Counters, fed in S8 by the hits and the counter operations in pipeline order
+  logic        s8_op;
+  logic        cnt_req_valid;
+  fa_cnt_req_t cnt_req;
+
+  logic        unused_s8_profile;
+
+  assign s8_op = s8_item_q.kind == SLOT_IS_OP;
+  assign unused_s8_profile = s8_item_q.profile;
+
+  always_comb begin
+    cnt_req_valid = 1'b0;
+    cnt_req = '{op: s8_item_q.cnt_op, rule: s8_item_q.index, frame_len: s8_item_q.frame_len};
+    if (s8_valid) begin
+      cnt_req_valid = s8_result.hit;
+      cnt_req.op    = CNT_HIT;
+      cnt_req.rule  = s8_result.rule;
+    end else if (s8_op && s8_item_q.op_kind == OP_COUNTER) begin
+      cnt_req_valid = 1'b1;
+    end else if (s8_op && s8_item_q.op_kind == OP_INIT) begin
+      cnt_req_valid = 1'b1;
+      cnt_req.op    = CNT_CLEAR;
+    end
+  end
+
+  // The raw write data is taken from the sideband bus in S9, the last cycle of the settle window
+  fa_counter u_counter (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(cnt_req_valid),
+      .req_i      (cnt_req),
+      .wdata_i    (fa_cnt_pair_t'(op_wdata_i[$bits(fa_cnt_pair_t)-1:0])),
+      .rd_valid_o (cnt_rd_valid_o),
+      .rdata_o    (cnt_rdata_o),
+      .sat_o      (cnt_sat_o),
+      .par_event_o(cnt_par_event_o)
+  );
+
   // Delay line in place of the policer stages
   logic       delay_valid_q [DelayDepth];
   fa_result_t delay_result_q[DelayDepth];
@@ -201,6 +255,11 @@ module fa_lookup_back
              rst_ni)
 `endif
   `FA_ASSERT(ParityFromOneItem, par_event_o.valid |-> $past(s6_reports, 2), clk_i, rst_ni)
+  `FA_ASSERT(ResultAndItemAligned, s8_valid == (s8_item_q.kind == SLOT_IS_KEY), clk_i, rst_ni)
+  `FA_ASSERT(HitCounted, s8_valid && s8_result.hit |-> cnt_req_valid && cnt_req.op == CNT_HIT,
+             clk_i, rst_ni)
+  `FA_ASSERT(CounterOpCounted, s8_op && s8_item_q.op_kind == OP_COUNTER |-> cnt_req_valid, clk_i,
+             rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnown, s3_pipe_i.kind, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ParityKnown, par_event_o.valid, clk_i, rst_ni)
 

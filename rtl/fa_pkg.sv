@@ -3,63 +3,64 @@
 package fa_pkg;
 
   // Table geometry
-  localparam int unsigned NumBanks        = 8;
-  localparam int unsigned NumBuckets      = 256;
-  localparam int unsigned BucketIdxW      = 8;
-  localparam int unsigned SlotsPerBucket  = 4;
-  localparam int unsigned SlotW           = 320;
-  localparam int unsigned BucketW         = SlotW * SlotsPerBucket;
-  localparam int unsigned NumSlotsProbed  = NumBanks * SlotsPerBucket;
-  localparam int unsigned BankIdxW        = 3;
-  localparam int unsigned SlotIdxW        = 2;
-  localparam int unsigned SlotAddrW       = BankIdxW + BucketIdxW + SlotIdxW;
-  localparam int unsigned NumPartitions   = 4;
-  localparam int unsigned PartIdxW        = 2;
-  localparam int unsigned GatherBits      = 16;
-  localparam int unsigned PosW            = 9;
-  localparam int unsigned NumTcamEntries  = 128;
-  localparam int unsigned TcamIdxW        = 7;
-  localparam int unsigned NumRanges       = 16;
-  localparam int unsigned RangeIdxW       = 4;
+  localparam int unsigned NumBanks = 8;
+  localparam int unsigned NumBuckets = 256;
+  localparam int unsigned BucketIdxW = 8;
+  localparam int unsigned SlotsPerBucket = 4;
+  localparam int unsigned SlotW = 320;
+  localparam int unsigned BucketW = SlotW * SlotsPerBucket;
+  localparam int unsigned NumSlotsProbed = NumBanks * SlotsPerBucket;
+  localparam int unsigned BankIdxW = 3;
+  localparam int unsigned SlotIdxW = 2;
+  localparam int unsigned SlotAddrW = BankIdxW + BucketIdxW + SlotIdxW;
+  localparam int unsigned NumPartitions = 4;
+  localparam int unsigned PartIdxW = 2;
+  localparam int unsigned GatherBits = 16;
+  localparam int unsigned PosW = 9;
+  localparam int unsigned NumTcamEntries = 128;
+  localparam int unsigned TcamIdxW = 7;
+  localparam int unsigned NumRanges = 16;
+  localparam int unsigned RangeIdxW = 4;
 
   // Rules, actions, counters and policers
-  localparam int unsigned NumRules        = 8192;
-  localparam int unsigned RuleW           = 13;
-  localparam int unsigned NumActions      = 2048;
-  localparam int unsigned ActionIdxW      = 11;
-  localparam int unsigned ActionW         = 31;
-  localparam int unsigned ActionWordW     = ActionW + 1;
-  localparam int unsigned NumPolicers     = 1024;
-  localparam int unsigned PolicerIdxW     = 10;
+  localparam int unsigned NumRules = 8192;
+  localparam int unsigned RuleW = 13;
+  localparam int unsigned NumActions = 2048;
+  localparam int unsigned ActionIdxW = 11;
+  localparam int unsigned ActionW = 31;
+  localparam int unsigned ActionWordW = ActionW + 1;
+  localparam int unsigned NumPolicers = 1024;
+  localparam int unsigned PolicerIdxW = 10;
   localparam int unsigned NumMirrorSessions = 8;
+  localparam int unsigned CounterW = 64;
 
   // Key fields
-  localparam int unsigned AddrW           = 128;
-  localparam int unsigned LaneW           = 128;
-  localparam int unsigned PortW           = 16;
-  localparam int unsigned ProtoW          = 8;
-  localparam int unsigned DscpW           = 6;
-  localparam int unsigned TcpFlagsW       = 8;
-  localparam int unsigned VlanW           = 12;
-  localparam int unsigned InPortW         = 6;
-  localparam int unsigned FragW           = 2;
-  localparam int unsigned FrameLenW       = 14;
-  localparam int unsigned CommonW         = 90;
-  localparam int unsigned GatherSpaceW    = 2 * LaneW + CommonW;
+  localparam int unsigned AddrW = 128;
+  localparam int unsigned LaneW = 128;
+  localparam int unsigned PortW = 16;
+  localparam int unsigned ProtoW = 8;
+  localparam int unsigned DscpW = 6;
+  localparam int unsigned TcpFlagsW = 8;
+  localparam int unsigned VlanW = 12;
+  localparam int unsigned InPortW = 6;
+  localparam int unsigned FragW = 2;
+  localparam int unsigned FrameLenW = 14;
+  localparam int unsigned CommonW = 90;
+  localparam int unsigned GatherSpaceW = 2 * LaneW + CommonW;
 
   // Pipeline and queues
-  localparam int unsigned Latency         = 20;
+  localparam int unsigned Latency = 20;
   localparam int unsigned ResultFifoDepth = 24;
-  localparam int unsigned GuardWait       = 63;
-  localparam int unsigned CmdQueueDepth   = 16;
-  localparam int unsigned CplQueueDepth   = 16;
-  localparam int unsigned CmdArgs         = 15;
-  localparam int unsigned OpSettleCycles  = 8;
+  localparam int unsigned GuardWait = 63;
+  localparam int unsigned CmdQueueDepth = 16;
+  localparam int unsigned CplQueueDepth = 16;
+  localparam int unsigned CmdArgs = 15;
+  localparam int unsigned OpSettleCycles = 8;
   localparam int unsigned RangeLimitDefault = 8;
 
   // Host port
-  localparam int unsigned ApbAddrW        = 12;
-  localparam int unsigned ApbDataW        = 32;
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
 
   typedef enum logic {
     PROFILE_IPV4 = 1'b0,
@@ -278,14 +279,14 @@ package fa_pkg;
   } fa_opcode_e;
 
   typedef enum logic [3:0] {
-    STATUS_DONE          = 4'd0,
-    STATUS_RULE_EXISTS   = 4'd1,
+    STATUS_DONE           = 4'd0,
+    STATUS_RULE_EXISTS    = 4'd1,
     STATUS_RULE_NOT_FOUND = 4'd2,
-    STATUS_TABLE_FULL    = 4'd3,
-    STATUS_NO_RANGE      = 4'd4,
+    STATUS_TABLE_FULL     = 4'd3,
+    STATUS_NO_RANGE       = 4'd4,
     STATUS_PART_NOT_EMPTY = 4'd5,
-    STATUS_BAD_ARG       = 4'd6,
-    STATUS_PARITY        = 4'd7
+    STATUS_BAD_ARG        = 4'd6,
+    STATUS_PARITY         = 4'd7
   } fa_status_e;
 
   typedef struct packed {
@@ -295,9 +296,9 @@ package fa_pkg;
   } fa_cmd_t;
 
   typedef struct packed {
-    logic          sat_packets;
-    logic          sat_bytes;
-    logic          parity;
+    logic sat_packets;
+    logic sat_bytes;
+    logic parity;
   } fa_cpl_flags_t;
 
   typedef struct packed {
@@ -317,13 +318,13 @@ package fa_pkg;
   } fa_dir_state_e;
 
   typedef struct packed {
-    logic [RangeIdxW:0]   len_range;
-    logic [RangeIdxW:0]   dport_range;
-    logic [RangeIdxW:0]   sport_range;
-    logic [SlotAddrW:0]   head;
-    logic [2:0]           location;
-    fa_profile_e          profile;
-    fa_dir_state_e        state;
+    logic [RangeIdxW:0] len_range;
+    logic [RangeIdxW:0] dport_range;
+    logic [RangeIdxW:0] sport_range;
+    logic [SlotAddrW:0] head;
+    logic [2:0]         location;
+    fa_profile_e        profile;
+    fa_dir_state_e      state;
   } fa_dir_entry_t;
 
   localparam int unsigned DirEntryW = $bits(fa_dir_entry_t);
@@ -348,12 +349,36 @@ package fa_pkg;
   } fa_op_kind_e;
 
   typedef struct packed {
-    fa_op_kind_e                              kind;
-    logic [NumBanks-1:0]                      bank_mask;
-    logic [NumBanks-1:0][BucketIdxW-1:0]      bucket;
-    logic [ActionIdxW-1:0]                    index;
-    logic [7:0]                               word_mask;
+    fa_op_kind_e                         kind;
+    logic [NumBanks-1:0]                 bank_mask;
+    logic [NumBanks-1:0][BucketIdxW-1:0] bucket;
+    logic [RuleW-1:0]                    index;
+    logic [7:0]                          word_mask;
   } fa_op_t;
+
+  // Counter operations, carried in word_mask of an OP_COUNTER operation
+  typedef enum logic [2:0] {
+    CNT_HIT        = 3'd0,
+    CNT_READ       = 3'd1,
+    CNT_READ_CLEAR = 3'd2,
+    CNT_CLEAR      = 3'd3,
+    CNT_WRITE      = 3'd4
+  } fa_cnt_op_e;
+
+  typedef struct packed {
+    fa_cnt_op_e           op;
+    logic [RuleW-1:0]     rule;
+    logic [FrameLenW-1:0] frame_len;
+  } fa_cnt_req_t;
+
+  // Counter pair with its sticky flags. In raw write data the parity field is the parity flip.
+  typedef struct packed {
+    logic                sat_packets;
+    logic                sat_bytes;
+    logic                parity;
+    logic [CounterW-1:0] bytes;
+    logic [CounterW-1:0] packets;
+  } fa_cnt_pair_t;
 
   // What occupies a pipeline stage
   typedef enum logic [1:0] {

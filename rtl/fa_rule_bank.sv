@@ -13,7 +13,7 @@ module fa_rule_bank
     input  fa_op_kind_e                  op_kind_i,
     input  logic                         op_selected_i,
     input  logic        [BucketIdxW-1:0] op_bucket_i,
-    input  logic        [ActionIdxW-1:0] op_index_i,
+    input  logic        [     RuleW-1:0] op_index_i,
     input  logic        [   BucketW-1:0] op_wdata_i,
     output logic        [   BucketW-1:0] rdata_o,
     output logic                         probed_o
@@ -31,8 +31,7 @@ module fa_rule_bank
   assign op_read = op_valid_i
       && (((op_kind_i == OP_BANK_READ) && op_selected_i) || (op_kind_i == OP_SCRUB));
   assign op_write = op_valid_i && (op_kind_i == OP_BANK_WRITE) && op_selected_i;
-  assign op_init = op_valid_i && (op_kind_i == OP_INIT)
-      && (op_index_i[ActionIdxW-1:BucketIdxW] == '0);
+  assign op_init = op_valid_i && (op_kind_i == OP_INIT) && (op_index_i[RuleW-1:BucketIdxW] == '0);
 
   assign req = probe_i || op_read || op_write || op_init;
   assign we = op_write || op_init;

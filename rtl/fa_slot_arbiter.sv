@@ -100,7 +100,7 @@ module fa_slot_arbiter
     scrub_op = '0;
     scrub_op.kind = OP_SCRUB;
     scrub_op.bank_mask = '1;
-    scrub_op.index = ActionIdxW'(scrub_bucket_i);
+    scrub_op.index = RuleW'(scrub_bucket_i);
     for (int unsigned b = 0; b < NumBanks; b++) begin
       scrub_op.bucket[b] = scrub_bucket_i;
     end

@@ -89,7 +89,7 @@ module fa_tcam
   assign is_write = is_op && s3_pipe_i.op.kind == OP_TCAM_WRITE;
   // The init walk also clears the entry at its index, so every entry reads zero after init
   assign is_init = is_op && s3_pipe_i.op.kind == OP_INIT &&
-      s3_pipe_i.op.index < ActionIdxW'(NumTcamEntries);
+      s3_pipe_i.op.index < RuleW'(NumTcamEntries);
   assign first_idx = s3_pipe_i.op.index[TcamIdxW-1:0];
 
   // An even entry is the first of the pair when the index is even, and odd ones the reverse

@@ -38,6 +38,8 @@ module fa_update_engine
     input  logic            [      WordW-1:0] tcam_rdata_i,
     input  logic                              action_rd_valid_i,
     input  fa_action_word_t                   action_rdata_i,
+    input  logic                              cnt_rd_valid_i,
+    input  fa_cnt_pair_t                      cnt_rdata_i,
     input  fa_range_cfg_t                     range_cfg_i      [    NumRanges],
     /* verilator lint_off UNUSEDSIGNAL */
     // Only insert placement reads the partition set-up.
@@ -70,6 +72,8 @@ module fa_update_engine
   } slot_addr_t;
 
   typedef struct packed {
+    logic       cnt_sat_bytes;
+    logic       cnt_sat_packets;
     logic       slot_flip;
     logic       action_flip;
     logic [1:0] word;
@@ -84,6 +88,8 @@ module fa_update_engine
   localparam int unsigned WordLsb = 16;
   localparam int unsigned SlotFlipBit = 24;
   localparam int unsigned ActionFlipBit = 16;
+  localparam int unsigned CntSatPacketsBit = 17;
+  localparam int unsigned CntSatBytesBit = 18;
   localparam int unsigned PartEnableBit = 8;
   localparam int unsigned PartProfileBit = 9;
 
@@ -146,20 +152,30 @@ module fa_update_engine
 
   function automatic logic op_has_wdata(fa_op_kind_e kind);
     return kind inside {OP_BANK_WRITE, OP_TCAM_WRITE, OP_RANGE_WRITE, OP_PART_WRITE,
-                        OP_ACTION_WRITE, OP_DEFAULT_WRITE};
+                        OP_ACTION_WRITE, OP_DEFAULT_WRITE, OP_COUNTER};
+  endfunction
+
+  function automatic fa_cnt_op_e counter_op(fa_opcode_e opcode);
+    case (opcode)
+      OPC_READ_CNT:       return CNT_READ;
+      OPC_READ_CLEAR_CNT: return CNT_READ_CLEAR;
+      OPC_RAW_CNT_WRITE:  return CNT_WRITE;
+      default:            return CNT_CLEAR;
+    endcase
   endfunction
 
   function automatic logic op_is_read(fa_op_kind_e kind);
     return kind inside {OP_BANK_READ, OP_TCAM_READ, OP_ACTION_READ};
   endfunction
 
-  function automatic logic [ActionIdxW-1:0] op_index_mask(fa_op_kind_e kind);
+  function automatic logic [RuleW-1:0] op_index_mask(fa_op_kind_e kind);
     case (kind)
-      OP_ACTION_READ, OP_ACTION_WRITE: return '1;
-      OP_TCAM_READ, OP_TCAM_WRITE:     return ActionIdxW'((1 << TcamIdxW) - 1);
-      OP_RANGE_WRITE:                  return ActionIdxW'((1 << RangeIdxW) - 1);
-      OP_PART_WRITE:                   return ActionIdxW'((1 << PartIdxW) - 1);
-      OP_DEFAULT_WRITE:                return ActionIdxW'((1 << DefaultSelW) - 1);
+      OP_COUNTER:                      return '1;
+      OP_ACTION_READ, OP_ACTION_WRITE: return RuleW'((1 << ActionIdxW) - 1);
+      OP_TCAM_READ, OP_TCAM_WRITE:     return RuleW'((1 << TcamIdxW) - 1);
+      OP_RANGE_WRITE:                  return RuleW'((1 << RangeIdxW) - 1);
+      OP_PART_WRITE:                   return RuleW'((1 << PartIdxW) - 1);
+      OP_DEFAULT_WRITE:                return RuleW'((1 << DefaultSelW) - 1);
       default:                         return '0;
     endcase
   endfunction
@@ -176,6 +192,13 @@ module fa_update_engine
   fa_status_e                          status_d;
   logic                                parity_bad_q;
   logic                                parity_bad_d;
+  logic                                sat_packets_q;
+  logic                                sat_packets_d;
+  logic                                sat_bytes_q;
+  logic                                sat_bytes_d;
+  fa_cnt_pair_t                        cmd_cnt_pair;
+  logic                                op_waits_read;
+  logic                                counter_read;
   logic                                data_en_q;
   logic                                data_en_d;
   logic          [        SettleW-1:0] settle_q;
@@ -330,6 +353,20 @@ module fa_update_engine
     endcase
   end
 
+  // Build the pair of a raw counter write, packets in ARG1 and ARG2, bytes in ARG3 and ARG4
+  // ARG0 bit 16 is the parity flip of both the action write and the raw counter write.
+  assign cmd_cnt_pair = '{
+          sat_packets: cmd_q.arg0.cnt_sat_packets,
+          sat_bytes: cmd_q.arg0.cnt_sat_bytes,
+          parity: cmd_q.arg0.action_flip,
+          bytes: cmd_data_q[CounterW+:CounterW],
+          packets: cmd_data_q[CounterW-1:0]
+      };
+
+  // Decide whether the op returns data
+  assign counter_read = (op_kind_q == OP_COUNTER) && (cmd_q.opcode != OPC_RAW_CNT_WRITE);
+  assign op_waits_read = op_is_read(op_kind_q) || counter_read;
+
   // Decode the state of a TCAM word 2 write
   assign tcam_words = {TcamWords{cmd_data_q}};
   assign tcam_word_state = cmd_q.arg0.word == TcamStateWord;
@@ -340,32 +377,43 @@ module fa_update_engine
   assign cmd_ready_o = (state_q == ST_IDLE) && !init_busy_o && (settle_q == '0) && cpl_ready_i;
 
   always_comb begin
-    state_d      = state_q;
-    op_kind_d    = op_kind_q;
-    status_d     = status_q;
-    parity_bad_d = parity_bad_q;
-    data_en_d    = data_en_q;
-    occ_inc_d    = occ_inc_q;
-    occ_dec_d    = occ_dec_q;
-    image_load   = IMG_HOLD;
-    image_low    = '0;
+    state_d       = state_q;
+    op_kind_d     = op_kind_q;
+    status_d      = status_q;
+    parity_bad_d  = parity_bad_q;
+    sat_packets_d = sat_packets_q;
+    sat_bytes_d   = sat_bytes_q;
+    data_en_d     = data_en_q;
+    occ_inc_d     = occ_inc_q;
+    occ_dec_d     = occ_dec_q;
+    image_load    = IMG_HOLD;
+    image_low     = '0;
 
     unique case (state_q)
       ST_IDLE: begin
         if (pop) begin
-          state_d      = ST_PREP;
-          status_d     = STATUS_DONE;
-          parity_bad_d = 1'b0;
-          data_en_d    = 1'b0;
+          state_d       = ST_PREP;
+          status_d      = STATUS_DONE;
+          parity_bad_d  = 1'b0;
+          sat_packets_d = 1'b0;
+          sat_bytes_d   = 1'b0;
+          data_en_d     = 1'b0;
           // Latch the partition set-up now, as only ARG0 to ARG4 are held.
-          image_load   = IMG_LOW;
-          image_low    = cmd_part_cfg;
+          image_load    = IMG_LOW;
+          image_low     = cmd_part_cfg;
         end
       end
 
       ST_PREP: begin
         state_d = ST_DONE;
-        if (group != GROUP_TABLE) begin
+        if (group == GROUP_COUNTER) begin
+          if (cmd_q.opcode == OPC_RAW_CNT_WRITE) begin
+            image_load = IMG_LOW;
+            image_low  = LowW'(cmd_cnt_pair);
+          end
+          op_kind_d = OP_COUNTER;
+          state_d   = ST_ISSUE;
+        end else if (group != GROUP_TABLE) begin
           status_d = STATUS_BAD_ARG;
         end else begin
           case (cmd_q.opcode)
@@ -436,7 +484,7 @@ module fa_update_engine
       ST_ISSUE: begin
         if (op_accept) begin
           op_kind_d = OP_NONE;
-          state_d   = op_is_read(op_kind_q) ? ST_WAIT_READ : ST_DONE;
+          state_d   = op_waits_read ? ST_WAIT_READ : ST_DONE;
         end
       end
 
@@ -452,6 +500,14 @@ module fa_update_engine
           image_low  = LowW'(tcam_rdata_i);
           data_en_d  = 1'b1;
           state_d    = ST_DONE;
+        end else if (cnt_rd_valid_i && cmd_q.opcode inside {OPC_READ_CNT, OPC_READ_CLEAR_CNT}) begin
+          image_load    = IMG_LOW;
+          image_low     = LowW'(cnt_rdata_i);
+          parity_bad_d  = cnt_rdata_i.parity;
+          sat_packets_d = cnt_rdata_i.sat_packets;
+          sat_bytes_d   = cnt_rdata_i.sat_bytes;
+          data_en_d     = 1'b1;
+          state_d       = ST_DONE;
         end else if (bank_rd_valid_i && cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
           image_load = IMG_BANK;
           state_d    = (cmd_q.opcode == OPC_RAW_SLOT_WRITE) ? ST_PATCH : ST_EXTRACT;
@@ -496,21 +552,25 @@ module fa_update_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ST_IDLE;
-      op_kind_q    <= OP_NONE;
-      status_q     <= STATUS_DONE;
-      parity_bad_q <= 1'b0;
-      data_en_q    <= 1'b0;
-      occ_inc_q    <= 1'b0;
-      occ_dec_q    <= 1'b0;
+      state_q       <= ST_IDLE;
+      op_kind_q     <= OP_NONE;
+      status_q      <= STATUS_DONE;
+      parity_bad_q  <= 1'b0;
+      sat_packets_q <= 1'b0;
+      sat_bytes_q   <= 1'b0;
+      data_en_q     <= 1'b0;
+      occ_inc_q     <= 1'b0;
+      occ_dec_q     <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      op_kind_q    <= op_kind_d;
-      status_q     <= status_d;
-      parity_bad_q <= parity_bad_d;
-      data_en_q    <= data_en_d;
-      occ_inc_q    <= occ_inc_d;
-      occ_dec_q    <= occ_dec_d;
+      state_q       <= state_d;
+      op_kind_q     <= op_kind_d;
+      status_q      <= status_d;
+      parity_bad_q  <= parity_bad_d;
+      sat_packets_q <= sat_packets_d;
+      sat_bytes_q   <= sat_bytes_d;
+      data_en_q     <= data_en_d;
+      occ_inc_q     <= occ_inc_d;
+      occ_dec_q     <= occ_dec_d;
     end
   end
 
@@ -520,11 +580,13 @@ module fa_update_engine
       cmd_q.opcode <= OPC_NOP;
       cmd_q.arg0   <= '0;
     end else if (pop) begin
-      cmd_q.opcode           <= cmd_i.opcode;
-      cmd_q.arg0.slot_flip   <= cmd_i.args[0][SlotFlipBit];
-      cmd_q.arg0.action_flip <= cmd_i.args[0][ActionFlipBit];
-      cmd_q.arg0.word        <= cmd_i.args[0][WordLsb+:2];
-      cmd_q.arg0.addr        <= cmd_i.args[0][SlotAddrW-1:0];
+      cmd_q.opcode               <= cmd_i.opcode;
+      cmd_q.arg0.cnt_sat_bytes   <= cmd_i.args[0][CntSatBytesBit];
+      cmd_q.arg0.cnt_sat_packets <= cmd_i.args[0][CntSatPacketsBit];
+      cmd_q.arg0.slot_flip       <= cmd_i.args[0][SlotFlipBit];
+      cmd_q.arg0.action_flip     <= cmd_i.args[0][ActionFlipBit];
+      cmd_q.arg0.word            <= cmd_i.args[0][WordLsb+:2];
+      cmd_q.arg0.addr            <= cmd_i.args[0][SlotAddrW-1:0];
     end
   end
 
@@ -568,13 +630,16 @@ module fa_update_engine
     engine_op = '0;
     if (engine_op_valid) begin
       engine_op.kind  = op_kind_q;
-      engine_op.index = cmd_q.arg0.addr[ActionIdxW-1:0] & op_index_mask(op_kind_q);
+      engine_op.index = RuleW'(cmd_q.arg0.addr) & op_index_mask(op_kind_q);
       if (op_kind_q inside {OP_BANK_READ, OP_BANK_WRITE}) begin
         engine_op.bank_mask[cmd_q.arg0.addr.bank] = 1'b1;
         engine_op.bucket = {NumBanks{cmd_q.arg0.addr.bucket}};
       end
       if (op_kind_q inside {OP_TCAM_READ, OP_TCAM_WRITE}) begin
         engine_op.word_mask[3'(cmd_q.arg0.word)] = 1'b1;
+      end
+      if (op_kind_q == OP_COUNTER) begin
+        engine_op.word_mask = 8'(counter_op(cmd_q.opcode));
       end
     end
   end
@@ -637,12 +702,14 @@ module fa_update_engine
 
   assign cpl_valid_o = state_q == ST_DONE;
   always_comb begin
-    cpl_o              = '0;
-    cpl_o.opcode       = cmd_q.opcode;
-    cpl_o.tag          = cmd_tag_q;
-    cpl_o.status       = status_q;
-    cpl_o.flags.parity = parity_bad_q;
-    cpl_o.data         = data_en_q ? image_q[WordW-1:0] : '0;
+    cpl_o                   = '0;
+    cpl_o.opcode            = cmd_q.opcode;
+    cpl_o.tag               = cmd_tag_q;
+    cpl_o.status            = status_q;
+    cpl_o.flags.parity      = parity_bad_q;
+    cpl_o.flags.sat_packets = sat_packets_q;
+    cpl_o.flags.sat_bytes   = sat_bytes_q;
+    cpl_o.data              = data_en_q ? image_q[WordW-1:0] : '0;
   end
 
   // Assertions
@@ -671,7 +738,11 @@ module fa_update_engine
   `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
   `FA_ASSERT(PatchedParity, state_q == ST_PARITY |=> ^sel_slot == cmd_q.arg0.slot_flip, clk_i,
              rst_ni)
-  `FA_ASSERT(ReadReturnsInWindow, state_q == ST_WAIT_READ |-> settle_q != '0, clk_i, rst_ni)
+  // Counter reads return in S12, after the settle window
+  `FA_ASSERT(ReadReturnsInWindow,
+             state_q == ST_WAIT_READ && group != GROUP_COUNTER |-> settle_q != '0, clk_i, rst_ni)
+  `FA_ASSERT(CounterReadOnlyWhenAsked,
+             cnt_rd_valid_i |-> state_q == ST_WAIT_READ && group == GROUP_COUNTER, clk_i, rst_ni)
   `FA_ASSERT(TcamOccBound, tcam_occ_q <= TcamOccW'(NumTcamEntries), clk_i, rst_ni)
   `FA_ASSERT(BusyMeansCmd, engine_busy_o == (open_cmds_q != '0), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
