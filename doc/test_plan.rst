@@ -11,9 +11,9 @@ ends the test as a failure.
 Running the tests
 -----------------
 
-From ``dv/`` you run the whole suite with ``make test``. It builds the
-testbench, runs the reference model's self-test and then every test below on
-its own seed. Each test prints its progress and ends with a ``PASS`` or
+From ``dv/`` you run the whole suite with ``make test``. It runs the counter
+unit's own testbench, builds the top-level testbench, runs the reference
+model's self-test and then every test below on its own seed. Each test prints its progress and ends with a ``PASS`` or
 ``FAIL`` line, and the run ends with the line ``N passed, M failed``. The make
 target exits non-zero when any test fails, cannot be built, crashes or times out
 (600 s per test). Logs are written to ``build/harness/logs``.
@@ -65,6 +65,22 @@ commands pushed before the handshake. This is the before-or-after rule of the
 specification, narrowed by the completion counts that the harness observes.
 Every completion is compared with the model's completion (opcode, tag, status,
 flags and data).
+
+Counters are checked in the same way. The model counts each hit when its result
+is taken and runs a counter command at its push, so its value for a counter
+command is exact only while no key is in flight. A test therefore takes all
+results before it pushes READ_CNT, READ_CLEAR_CNT or RAW_CNT_WRITE and sends no
+key until the completion is seen, and the harness fails the test when this rule
+is broken. A counter command pushed while keys flow is marked unordered. Its
+opcode, tag and status are still compared, and the test checks its counts
+itself by conservation. Hits on one rule are counted in key order, so the
+packet count *k* returned by a read covers the next *k* hits on the rule, and
+its byte count must equal the sum of their frame lengths. Over a run, the
+read-and-clears and a last read-and-clear taken after all results must return
+every hit exactly once. That last read-and-clear also brings the model's copy of
+the pair back to zero. After an unordered RAW_CNT_WRITE the run starts at an
+unknown hit after the previous read, and the reads that follow must fit the
+written values plus one run of hits.
 
 The harness also checks, in every test:
 
@@ -165,14 +181,34 @@ Tests
      - DR-13, register map
    * - t_random
      - 116
-     - ACL, firewall and IP-chain sets from the generator, partitioned by sequential forward selection and placed by software, give the linear search result for random and targeted keys.
-     - Three styles, hits and near misses, random gaps, random ready, command stream
+     - ACL, firewall and IP-chain sets from the generator, partitioned by sequential forward selection and placed by software, give the linear search result for random and targeted keys. After the keys the counters of about 40 rules are read back.
+     - Three styles, hits and near misses, random gaps, random ready, command stream, counter read-back
      - Verification requirements
    * - t_scrub
      - 117
      - The scrubber finds a flipped slot that no key hits, and a bad empty slot, with source scrub.
      - Scrub event, bad empty slot, MORE, SCRUB_EN cleared
      - Scrubber
+   * - t_counters
+     - 118
+     - Hits on 62 rules over the whole number range, two of them in the TCAM, are counted in packets and frame bytes under random gaps and backpressure. Misses and error results count nothing, and READ_CNT after READ_CLEAR_CNT returns zero. All read-and-clears together return every hit once, and a reset with keys in flight leaves every pair at zero.
+     - Unhit rules, rules 1 and 8191, IPv4 and IPv6 TCAM hits, default result, action and slot errors, frame lengths 0 and 16383, random ready, long stalls, back-to-back commands on one pair, unused argument bits, reset
+     - Counter unit
+   * - t_counter_race
+     - 119
+     - Read-and-clears, reads and raw writes of one rule run while a full-rate key stream hits it and two rules whose numbers differ from it in bit 0 and bit 12. Each read returns the next run of hits, or the written values plus a run of hits after a raw write, and no hit is lost or counted twice.
+     - Reads and writes sharing cycles with hits, full rate, gaps with random ready, neighbouring rule numbers
+     - Counter forwarding, requirements corner case
+   * - t_counter_saturation
+     - 120
+     - Preset counts carry across bits 31, 32 and 63 and saturate at 2\ :sup:`64`-1 with their flags and COUNTER_SAT. A 9,000-byte hit on a pair at 2\ :sup:`64`-2 is moved across a read-and-clear from before the push to after the completion. The read either returns 2\ :sup:`64`-1 with both flags and COUNTER_SAT is set, or it returns 2\ :sup:`64`-2 with no flags and the hit counts from zero.
+     - Carries, each count saturating alone, saturated pair hit again, flags preset on small counts, zero-length hit at 2\ :sup:`64`-1, hit before, in and after the read
+     - DR-8, requirements corner case
+   * - t_counter_parity
+     - 121
+     - A counter word written with flipped parity is found by the next read or hit. The completion carries PARITY until a clear, PAR_STATUS records source counter with the rule number, and counting goes on from the stored value. A counter event close to a lookup event makes two events.
+     - Read first, hit first, parity with saturation flags, second event sets MORE, rewrite repairs, counter and lookup events 0 to 23 keys apart
+     - DR-11 (counter side)
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -189,8 +225,8 @@ Not covered yet
 ---------------
 
 The tests use only the commands that the RTL builds in this landing. Insert,
-delete, modify action, the counter and policer commands and the DSCP color map
-are not issued, and the model is run with those units switched off, so results
-carry no policer color and no counter is compared. Design review findings DR-2
-to DR-5 and DR-8 need those units, and DR-12 is checked by synthesis, so none of
-them is covered by these tests.
+delete, modify action, the policer commands and the DSCP color map are not
+issued, and the model is run with those units switched off, so results carry no
+policer color. Rules are loaded by raw writes, so the clearing of a counter pair
+by INSERT is not tested. Design review findings DR-2 to DR-5 need those units,
+and DR-12 is checked by synthesis, so none of them is covered by these tests.

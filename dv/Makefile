@@ -44,11 +44,12 @@ VERILATE_FLAGS := --cc --exe --build -j $(JOBS) --top-module fa_acl_top \
 TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ranges:106 t_backpressure_cmds:107 t_parity_slot:108 t_parity_two:109 \
   t_parity_action:110 t_latency:111 t_throughput:112 t_guard:113 t_reset:114 \
-  t_apb:115 t_random:116 t_scrub:117
+  t_apb:115 t_random:116 t_scrub:117 t_counters:118 t_counter_race:119 \
+  t_counter_saturation:120 t_counter_parity:121
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 
-.PHONY: build test coverage sim clean mutant-build mutant-run
+.PHONY: build test coverage sim clean mutant-build mutant-run unit-counter
 
 build: $(BUILD)/fa_tb
 
@@ -94,6 +95,7 @@ define run_tests
 endef
 
 test:
+	@$(MAKE) --no-print-directory unit-counter
 	@$(MAKE) --no-print-directory build || { echo "Testbench build failed"; rm -f $(BUILD)/fa_tb; }
 	@$(call run_tests,$(BUILD)/fa_tb,,$(LOGS),sim)
 
@@ -124,6 +126,26 @@ sim:
 	@mkdir -p $(SIM_BUILD)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(SIM_BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
 	$(SIM_BUILD)/obj/fa_tb --test t_smoke --seed 101
+
+# Counter unit testbench
+UNIT_COUNTER_BUILD := $(BUILD)/unit-counter
+UNIT_COUNTER_SEED ?= 201
+UNIT_COUNTER_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
+  $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_counter.sv \
+  $(ROOT)/dv/unit/counter/tb_counter.sv
+
+unit-counter:
+	@echo "Running unit_counter with seed $(UNIT_COUNTER_SEED)"
+	@mkdir -p $(UNIT_COUNTER_BUILD)
+	@if $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
+	     --top-module tb_counter -I$(RTL_DIR) --Mdir $(UNIT_COUNTER_BUILD)/obj -o tb_counter \
+	     $(UNIT_COUNTER_SRCS) > $(UNIT_COUNTER_BUILD)/build.log 2>&1; then \
+	  timeout $(TEST_TIMEOUT) $(UNIT_COUNTER_BUILD)/obj/tb_counter +seed=$(UNIT_COUNTER_SEED) \
+	    > $(UNIT_COUNTER_BUILD)/unit_counter.log 2>&1; \
+	  grep -E "^(ERROR|%Error)" $(UNIT_COUNTER_BUILD)/unit_counter.log | head -n 10; \
+	  grep -q "^PASS unit_counter" $(UNIT_COUNTER_BUILD)/unit_counter.log && echo "PASS unit_counter" \
+	    || { echo "FAIL unit_counter (see $(UNIT_COUNTER_BUILD)/unit_counter.log)"; exit 1; }; \
+	else tail -n 20 $(UNIT_COUNTER_BUILD)/build.log; echo "FAIL unit_counter (not built)"; exit 1; fi
 
 # Build and run one test on a mutated copy of the design
 mutant-build:

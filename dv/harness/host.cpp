@@ -6,16 +6,35 @@
 
 namespace tb {
 
-bool Host::push(fa::Command command, bool expectFull) {
-  command.tag = unsigned(sequence_ & 0xff);
-
-  // Write changed arguments
+void Host::writeArgs(const fa::Command& command) {
   for (unsigned i = 0; i < fa::kCmdArgs; ++i) {
     if (argsKnown_ && args_[i] == command.args[i]) continue;
     env_.apb.write(uint16_t(reg::kArg + 4 * i), command.args[i]);
     args_[i] = command.args[i];
   }
   argsKnown_ = true;
+}
+
+bool Host::push(fa::Command command, bool expectFull) {
+  return pushCommand(command, expectFull, false);
+}
+
+uint64_t Host::pushUnordered(const fa::Command& command) {
+  uint64_t number = env_.reference.pushed();
+  pushCommand(command, false, true);
+  return number;
+}
+
+bool Host::unorderedDone(uint64_t number, fa::Completion* completion) const {
+  auto found = unordered_.find(number);
+  if (found == unordered_.end() || !found->second) return false;
+  *completion = *found->second;
+  return true;
+}
+
+bool Host::pushCommand(fa::Command command, bool expectFull, bool unordered) {
+  command.tag = unsigned(sequence_ & 0xff);
+  writeArgs(command);
 
   // Push through CMD
   uint32_t cmdWord = (command.opcode & 0xff) | ((command.tag & 0xff) << 8);
@@ -27,7 +46,9 @@ bool Host::push(fa::Command command, bool expectFull) {
   }
   env_.check(!expectFull, "push of %s tag %u on a full queue was taken",
              fa::opcode_name(command.opcode), command.tag);
-  env_.reference.onPush(command, response.cycle);
+  if (unordered) unordered_[env_.reference.pushed()].reset();
+  env_.reference.onPush(command, response.cycle, unordered);
+  lastPushCycle_ = response.cycle;
   ++sequence_;
   return true;
 }
@@ -52,6 +73,10 @@ fa::Completion Host::popHead() {
   seen.parity = (head >> 22) & 1;
   for (unsigned i = 0; i < 4; ++i) seen.data[i] = env_.apb.read(uint16_t(reg::kCplData + 4 * i));
   env_.apb.write(reg::kCplPop, 1);
+
+  uint64_t number = env_.reference.popped();
+  auto unordered = unordered_.find(number);
+  if (unordered != unordered_.end()) unordered->second = seen;
 
   fa::Completion expected;
   if (!env_.reference.onCompletion(seen, &expected)) {

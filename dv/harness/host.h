@@ -5,6 +5,8 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <map>
+#include <optional>
 
 #include "fa_model.h"
 
@@ -46,6 +48,7 @@ constexpr uint32_t kIrqCpl = 1u << 0;
 constexpr uint32_t kIrqParity = 1u << 1;
 constexpr uint32_t kIrqCmdOverflow = 1u << 2;
 constexpr uint32_t kIrqInitDone = 1u << 3;
+constexpr uint32_t kIrqCounterSat = 1u << 4;
 constexpr uint32_t kParValid = 1u << 0;
 constexpr uint32_t kParMore = 1u << 1;
 
@@ -65,8 +68,16 @@ class Host {
     argsKnown_ = true;
   }
 
+  // Write the ARG registers of a command without pushing it
+  void writeArgs(const fa::Command& command);
   // Push one command; false when the queue refused it with PSLVERR
   bool push(fa::Command command, bool expectFull = false);
+  // Push a counter command while keys flow. The model does not compare its counts and
+  // flags, and the returned number fetches the completion once it is popped.
+  uint64_t pushUnordered(const fa::Command& command);
+  bool unorderedDone(uint64_t number, fa::Completion* completion) const;
+  // Cycle of the access phase of the last push
+  uint64_t lastPushCycle() const { return lastPushCycle_; }
   // Read STATUS and pop every completion present, comparing each with the model
   unsigned poll();
   // Push, wait for the completion and return it
@@ -78,11 +89,15 @@ class Host {
   // Write CPL_POP until one is accepted and return the number refused
   unsigned popUntilTaken(unsigned attempts);
   const std::deque<fa::Completion>& history() const { return history_; }
-  void clearHistory() { history_.clear(); }
+  void clearHistory() {
+    history_.clear();
+    unordered_.clear();
+  }
   uint64_t mismatches() const { return mismatches_; }
 
  private:
   fa::Completion popHead();
+  bool pushCommand(fa::Command command, bool expectFull, bool unordered);
 
   Env& env_;
   std::array<uint32_t, fa::kCmdArgs> args_{};
@@ -90,6 +105,9 @@ class Host {
   uint64_t sequence_ = 0;
   uint64_t mismatches_ = 0;
   std::deque<fa::Completion> history_;
+  uint64_t lastPushCycle_ = 0;
+  // Completions of unordered pushes, by push number, empty until popped
+  std::map<uint64_t, std::optional<fa::Completion>> unordered_;
 };
 
 }  // namespace tb

@@ -10,13 +10,22 @@ namespace tb {
 
 Reference::Reference(Env& env) : env_(env) { reset(); }
 
+namespace {
+
+bool counterCommand(unsigned opcode) {
+  return opcode == fa::kOpReadClearCnt || opcode == fa::kOpReadCnt || opcode == fa::kOpRawCntWrite;
+}
+
+}  // namespace
+
 fa::ModelOptions Reference::options() {
-  // The update engine's placement commands, counters and policers are not in the
-  // design yet, and the model answers them the way the design does for now
+  // The update engine's placement commands and policers are not in the design yet,
+  // and the model answers them the way the design does for now
   fa::ModelOptions options;
   options.engine_commands = false;
+  options.counter_commands = true;
   options.meter_colors = false;
-  options.count_hits = false;
+  options.count_hits = true;
   return options;
 }
 
@@ -26,6 +35,7 @@ void Reference::reset() {
   expected_.clear();
   observations_.clear();
   base_ = 0;
+  orderedCounterEnd_ = 0;
   pushed_ = 0;
   completedSeen_ = 0;
   popped_ = 0;
@@ -38,14 +48,24 @@ const fa::Model& Reference::state(uint64_t k) const {
 
 void Reference::setSnapshots(bool enabled) { snapshotsEnabled_ = enabled; }
 
-void Reference::onPush(const fa::Command& command, uint64_t cycle) {
+void Reference::onPush(const fa::Command& command, uint64_t cycle, bool unordered) {
+  // Hits are counted when their results are taken, so a compared counter command needs a
+  // quiet key side from its push to its completion
+  bool ordered = counterCommand(command.opcode & 0xff) && !unordered;
+  if (ordered) {
+    env_.check(env_.results.outstanding() == 0 && !env_.keys.busy() && env_.keys.budget() == 0,
+               "testbench: %s pushed with keys in flight, its counts are not exact",
+               fa::opcode_name(command.opcode));
+    orderedCounterEnd_ = pushed_ + 1;
+  }
+
   if (snapshotsEnabled_) {
     snapshots_.push_back(std::make_shared<const fa::Model>(*current_));
   } else {
     snapshots_.clear();
     base_ = pushed_ + 1;
   }
-  expected_.push_back(current_->execute(command, cycle));
+  expected_.push_back({current_->execute(command, cycle), !unordered});
   ++pushed_;
 }
 
@@ -64,14 +84,15 @@ bool Reference::onCompletion(const fa::Completion& seen, fa::Completion* expecte
     env_.fail("completion %s with no command outstanding", fa::to_string(seen).c_str());
     return false;
   }
-  *expected = expected_.front();
+  *expected = expected_.front().completion;
+  bool countsChecked = expected_.front().countsChecked;
   expected_.pop_front();
   ++popped_;
   if (popped_ > completedSeen_) completedSeen_ = popped_;
 
   bool same = seen.opcode == expected->opcode && seen.tag == expected->tag &&
               seen.status == expected->status;
-  if (!expected->placement_dependent) {
+  if (!expected->placement_dependent && countsChecked) {
     same = same && seen.sat_packets == expected->sat_packets &&
            seen.sat_bytes == expected->sat_bytes && seen.parity == expected->parity &&
            seen.data == expected->data;
@@ -92,6 +113,13 @@ void Reference::dropCompletion() {
 void Reference::onAccept(KeyRecord& record) const {
   record.completedBefore = completedSeen_;
   record.pushedBefore = pushed_;
+  env_.check(orderedCounterEnd_ <= completedSeen_,
+             "testbench: key %llu accepted while a compared counter command runs",
+             (unsigned long long)record.id);
+}
+
+void Reference::onResult(const KeyRecord& record, const fa::Result& result) {
+  current_->count_result(result, record.key.frame_len);
 }
 
 void Reference::window(const KeyRecord& record, uint64_t* lo, uint64_t* hi) const {

@@ -33,7 +33,9 @@ class Reference {
   // Copies cost time, so a loader with no keys in flight can turn them off
   void setSnapshots(bool enabled);
 
-  void onPush(const fa::Command& command, uint64_t cycle);
+  // A counter command pushed with keys flowing is unordered against the hits, so its
+  // counts and flags are left to the test
+  void onPush(const fa::Command& command, uint64_t cycle, bool unordered = false);
   void onCompletedCount(uint64_t count, uint64_t cycle);
   // Returns false when the completion differs from the model's
   bool onCompletion(const fa::Completion& seen, fa::Completion* expected);
@@ -44,6 +46,8 @@ class Reference {
   void onAccept(KeyRecord& record) const;
   void window(const KeyRecord& record, uint64_t* lo, uint64_t* hi) const;
   bool matches(const KeyRecord& record, const fa::Result& seen, fa::Result* expected) const;
+  // Count a taken result in the current state
+  void onResult(const KeyRecord& record, const fa::Result& result);
 
   void prune(uint64_t oldestNeeded, uint64_t oldestAccept);
 
@@ -51,6 +55,11 @@ class Reference {
   struct Observation {
     uint64_t cycle;
     uint64_t count;
+  };
+
+  struct Expected {
+    fa::Completion completion;
+    bool countsChecked;
   };
 
   Env& env_;
@@ -61,7 +70,9 @@ class Reference {
   uint64_t completedSeen_ = 0;
   uint64_t popped_ = 0;
   bool snapshotsEnabled_ = true;
-  std::deque<fa::Completion> expected_;
+  std::deque<Expected> expected_;
+  // Index of the last counter command compared with the model, plus one
+  uint64_t orderedCounterEnd_ = 0;
   std::deque<Observation> observations_;
 };
 

@@ -22,6 +22,7 @@ void ResultMonitor::clearStats() {
   overtaken_ = 0;
   hits_ = 0;
   errors_ = 0;
+  hitBytes_ = 0;
 }
 
 uint64_t ResultMonitor::oldestCompletedBefore() const {
@@ -86,7 +87,10 @@ void ResultMonitor::sample(uint64_t cycle) {
   lastTake_ = cycle;
   anyTake_ = true;
   ++checked_;
-  if (seen.hit) ++hits_;
+  if (seen.hit) {
+    ++hits_;
+    hitBytes_ += record.key.frame_len & 0x3fff;
+  }
   if (seen.error) ++errors_;
 
   // Check the latency
@@ -112,12 +116,23 @@ void ResultMonitor::sample(uint64_t cycle) {
   env_.reference.window(record, &lo, &hi);
   if (env_.reference.completedSeen() > hi) ++overtaken_;
   fa::Result expected;
-  if (!env_.reference.matches(record, seen, &expected)) {
+  bool same = env_.reference.matches(record, seen, &expected);
+  if (!same) {
     ++mismatches_;
     env_.fail("key %llu [%s] accepted in cycle %llu: expected %s (states %llu..%llu), seen %s",
               (unsigned long long)record.id, keyText(record.key).c_str(),
               (unsigned long long)record.acceptCycle, resultText(expected).c_str(),
               (unsigned long long)lo, (unsigned long long)hi, resultText(seen).c_str());
+  }
+
+  // Count the hit as the model expects it
+  const fa::Result& counted = same ? seen : expected;
+  env_.reference.onResult(record, counted);
+  if (counted.hit && !counted.error) {
+    auto watched = watched_.find(counted.rule);
+    if (watched != watched_.end()) {
+      watched->second.push_back({record.acceptCycle, record.key.frame_len & 0x3fffu});
+    }
   }
 }
 

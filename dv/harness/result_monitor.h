@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <map>
+#include <vector>
 
 #include "fields.h"
 #include "key_driver.h"
@@ -26,6 +27,12 @@ struct ReadyPattern {
   unsigned lowMax = 400;
   unsigned highMin = 20;
   unsigned highMax = 200;
+};
+
+// One hit on a watched rule, in the order the rule counts them
+struct HitRecord {
+  uint64_t acceptCycle = 0;
+  unsigned frameLen = 0;
 };
 
 class ResultMonitor {
@@ -53,9 +60,15 @@ class ResultMonitor {
   // Require the fixed latency for every result that qualifies
   void setStrictLatency(bool strict) { strictLatency_ = strict; }
   uint64_t hitCount() const { return hits_; }
+  // Frame bytes of the hit results, as the counters add them
+  uint64_t hitBytes() const { return hitBytes_; }
   uint64_t errorCount() const { return errors_; }
   // Results that left after more commands had completed than their lookup could see
   uint64_t overtaken() const { return overtaken_; }
+
+  // Keep the hits of one rule from now on
+  void watchRule(unsigned rule) { watched_[rule].clear(); }
+  const std::vector<HitRecord>& hitsOn(unsigned rule) const { return watched_.at(rule); }
 
  private:
   Env& env_;
@@ -76,7 +89,9 @@ class ResultMonitor {
   uint64_t overtaken_ = 0;
   uint64_t hits_ = 0;
   uint64_t errors_ = 0;
+  uint64_t hitBytes_ = 0;
   std::map<uint64_t, uint64_t> latency_;
+  std::map<unsigned, std::vector<HitRecord>> watched_;
 };
 
 }  // namespace tb

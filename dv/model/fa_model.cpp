@@ -12,18 +12,19 @@ constexpr uint64_t kCountMax = ~uint64_t{0};
 constexpr unsigned kDirFree = 0;
 constexpr unsigned kDirValid = 2;
 
-bool unbuilt_in_rtl(unsigned opcode) {
+bool unbuilt_in_rtl(unsigned opcode, const ModelOptions& options) {
   switch (opcode) {
     case kOpInsert:
     case kOpDelete:
     case kOpModifyAction:
-    case kOpReadClearCnt:
-    case kOpReadCnt:
     case kOpReadPolicer:
     case kOpWritePolicer:
     case kOpWriteDscpColor:
+      return !options.engine_commands;
+    case kOpReadClearCnt:
+    case kOpReadCnt:
     case kOpRawCntWrite:
-      return true;
+      return !options.counter_commands;
     default:
       return false;
   }
@@ -315,6 +316,16 @@ Outcome Model::process(const Key& key, uint64_t time) {
     record_parity(outcome.counter_parity);
     outcome.counter_sat = count_hit(outcome.result.rule, key.frame_len & 0x3FFF);
   }
+  return outcome;
+}
+
+Outcome Model::count_result(const Result& result, unsigned frame_len) {
+  Outcome outcome;
+  outcome.result = result;
+  if (!result.hit || result.error || !options_.count_hits) return outcome;
+  outcome.counter_parity = check_counter_parity(result.rule & 0x1FFF);
+  record_parity(outcome.counter_parity);
+  outcome.counter_sat = count_hit(result.rule & 0x1FFF, frame_len & 0x3FFF);
   return outcome;
 }
 
@@ -618,7 +629,7 @@ Completion Model::do_raw_slot_write(const Command& command) {
 Completion Model::execute(const Command& command, uint64_t time) {
   Completion completion;
   unsigned opcode = command.opcode & 0xFF;
-  if (!options_.engine_commands && unbuilt_in_rtl(opcode)) {
+  if (unbuilt_in_rtl(opcode, options_)) {
     completion.status = kBadArg;
   } else {
     switch (opcode) {

@@ -469,10 +469,12 @@ struct Outcome {
 };
 
 // Options for builds of the design that lack the placement engine, counters or policers.
-// With engine_commands off, INSERT, DELETE, MODIFY_ACTION and the counter, policer and
-// DSCP map commands complete with BAD_ARG.
+// With engine_commands off, INSERT, DELETE, MODIFY_ACTION and the policer and DSCP map
+// commands complete with BAD_ARG. With counter_commands off, so do READ_CLEAR_CNT, READ_CNT
+// and RAW_CNT_WRITE.
 struct ModelOptions {
   bool engine_commands = true;
+  bool counter_commands = true;
   bool meter_colors = true;
   bool count_hits = true;
 };
@@ -486,6 +488,8 @@ class Model {
   Completion execute(const Command& command, uint64_t time = 0);
   Outcome lookup(const Key& key) const;
   Outcome process(const Key& key, uint64_t time);
+  // Count a result whose lookup was checked elsewhere
+  Outcome count_result(const Result& result, unsigned frame_len);
   ParityEvent scrub(unsigned bucket) const;
 
   // Undo an insert that the design refused with TABLE_FULL

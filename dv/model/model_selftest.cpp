@@ -502,6 +502,16 @@ void test_counters() {
   model.process(key, 4);
   read = run(model, cmd_read_counter(77, false));
   check(read.data[0] == 6, "error result adds no hit");
+
+  // Results counted outside a lookup
+  Result taken;
+  taken.hit = true;
+  taken.rule = 77;
+  model.count_result(taken, 100);
+  taken.error = true;
+  model.count_result(taken, 100);
+  read = run(model, cmd_read_counter(77, false));
+  check(read.data[0] == 7 && read.data[2] == 9600, "a taken hit counts and an error result does not");
 }
 
 // Engine commands at rule level
@@ -572,9 +582,14 @@ void test_engine_commands() {
 
   ModelOptions partial_design;
   partial_design.engine_commands = false;
+  partial_design.counter_commands = false;
   Model now(partial_design);
   check(run(now, cmd_insert(rule)).status == kBadArg && run(now, cmd_read_counter(1, true)).status == kBadArg,
         "unbuilt commands refused when asked");
+  partial_design.counter_commands = true;
+  Model counting(partial_design);
+  check(run(counting, cmd_insert(rule)).status == kBadArg && run(counting, cmd_read_counter(1, true)).status == kDone,
+        "counter commands run without the engine");
 }
 
 // Placed table against the rule list

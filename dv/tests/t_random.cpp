@@ -55,6 +55,19 @@ TB_TEST(t_random, 116) {
     env.progress("%s: %llu results, %llu hits", fa::style_name(plan.style),
                  (unsigned long long)(env.results.checked() - checkedBefore),
                  (unsigned long long)(env.results.hitCount() - hitsBefore));
+
+    // Read back the counters of targeted rules and of every 97th rule
+    std::vector<unsigned> readBack;
+    for (unsigned i = 0; i < 24; ++i) readBack.push_back(sample[i].number);
+    for (size_t i = 0; i < rules.size(); i += 97) readBack.push_back(rules[i].number);
+    uint64_t packets = 0;
+    for (unsigned number : readBack) {
+      fa::Completion completion = env.host.run(fa::cmd_read_counter(number, false));
+      packets += completion.data[0] | uint64_t(completion.data[1]) << 32;
+    }
+    env.progress("%s: %zu counters read, %llu packets", fa::style_name(plan.style),
+                 readBack.size(), (unsigned long long)packets);
+    env.check(packets > 0, "no hit counted on %zu rules read back", readBack.size());
   }
 }
 
