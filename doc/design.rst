@@ -45,12 +45,15 @@ Module                   Instantiated in       Function                         
 ``fa_slot_compare``      ``fa_lookup_front``   Match and parity of one slot, 32 instances           ``rtl/fa_slot_compare.sv``
 ``fa_lookup_back``       ``fa_acl_top``        Stages S3 to S19 and the result port                 ``rtl/fa_lookup_back.sv``
 ``fa_counter``           ``fa_lookup_back``    8,192 packet and byte counter pairs                  ``rtl/fa_counter.sv``
+``fa_policer``           ``fa_lookup_back``    1,024 two-rate three-color meters, DSCP map          ``rtl/fa_policer.sv``
+``fa_policer_refill``    ``fa_policer``        Refill of one bucket, two instances                  ``rtl/fa_policer_refill.sv``
+``fa_policer_loop``      ``fa_policer``        Precompute and loop stage of the meter               ``rtl/fa_policer_loop.sv``
 ``fa_tcam``              ``fa_lookup_back``    128-entry overflow TCAM and its minimum tree         ``rtl/fa_tcam.sv``
 ``fa_merge``             ``fa_lookup_back``    Lowest rule number over slots and TCAM               ``rtl/fa_merge.sv``
 ``fa_action_table``      ``fa_lookup_back``    Action RAM, default and fail-safe actions, result    ``rtl/fa_action_table.sv``
 ``fa_result_fifo``       ``fa_lookup_back``    24-entry result FIFO                                 ``rtl/fa_result_fifo.sv``
 ``fa_ram_sp``            several               Single-port RAM wrapper                              ``rtl/fa_ram_sp.sv``
-``fa_ram_1r1w``          ``fa_counter``        One-read one-write RAM wrapper                       ``rtl/fa_ram_1r1w.sv``
+``fa_ram_1r1w``          several               One-read one-write RAM wrapper                       ``rtl/fa_ram_1r1w.sv``
 ======================== ===================== ==================================================== ===========================
 
 Pipeline
@@ -59,8 +62,9 @@ Pipeline
 A key accepted in cycle c0 is registered in the slot arbiter and occupies S1 in
 c1, S2 in c2 and so on. Through S3 every stage carries one ``fa_pipe_t`` (item
 kind, operation and lookup key). From S3 on, ``fa_lookup_back`` carries only a
-small item record (kind, operation kind, operation index, counter operation,
-frame length and profile) next to the data that each unit produces.
+small item record (kind, operation kind, operation index, the low three bits of
+``word_mask``, frame length, DSCP and profile) next to the data that each unit
+produces.
 
 Stages
 ~~~~~~
@@ -85,6 +89,9 @@ S6      ``fa_merge``                     Picks the winner of four slot and four 
 S6      ``fa_action_table``              Addresses the action RAM with the winner's action index
 S7      ``fa_action_table``              Checks the action word, picks the action, forms result and parity event
 S8-S19  ``fa_lookup_back``               Result register and an 11-stage delay line, pushed into the FIFO
+                                         with the color of the policer
+S8-S19  ``fa_policer``                   Meters the key in S8 and shows its color in S19 (see
+                                         `Policer unit`_)
 S8-S14  ``fa_counter``                   Counts the hit of the result in S8, off the result path (see
                                          `Counter unit`_)
 c20     ``fa_result_fifo``               ``result_valid_o`` for the key accepted in c0
@@ -124,13 +131,19 @@ Operation            Source                 Stage    Unit                      D
 ``OP_COUNTER``       READ_CNT,              S8-S13   ``fa_counter``            ``fa_cnt_pair_t`` (131 bits),
                      READ_CLEAR_CNT,                                           taken in S9, data returns in S12
                      RAW_CNT_WRITE
+``OP_POLICER``       READ_POLICER,          S8-S19   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
+                     WRITE_POLICER                                             taken in S9, data returns in S19
+``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S8       ``fa_policer``            Pre-color in ``word_mask``
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
-                                            S6, S8   action table, counters
+                                            S6, S8   action table, counters,
+                                                     policers
 ==================== ====================== ======== ========================= =================================
 
 A write lands at the end of the stage given, except that a counter pair is
-written back in S13. ``OP_POLICER`` and ``OP_DSCP_MAP`` are defined in
-``fa_pkg`` but nothing issues or decodes them yet. The rule directory, the
+written back in S13 and a policer's configuration in S9, its last update time
+in S11 and its token counts in S19. ``word_mask`` carries the policer
+operation (``fa_pol_op_e``) of ``OP_POLICER`` and the pre-color of
+``OP_DSCP_MAP``, whose ``index`` is the DSCP value. The rule directory, the
 range checker reference counts and the occupancy counts are not read by
 lookups, so the engine reads and writes them directly, outside the pipeline.
 
@@ -176,15 +189,18 @@ Rule bank (each)     256 x 1,280   ``fa_ram_sp``       5 ``fakeram7_256x256`` si
 Action table         2,048 x 32    ``fa_ram_sp``       1 ``fakeram7_2048x39``
 Rule directory       8,192 x 35    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
 Counter pairs        8,192 x 132   ``fa_ram_1r1w`` x 8 8 x 3 ``fakeregfile_128x64`` per bank
+Policer setup        1,024 x 113   ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x64``
+Policer last update  1,024 x 64    ``fa_ram_1r1w``     8 ``fakeregfile_128x64``
+Policer tokens       1,024 x 96    ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x64``
 Command queue        16 x 496      ``fa_ram_sp``       2 ``fakeram7_64x256`` side by side
 Completion queue     16 x 151      None (flops)        None
 Result FIFO          24 x 37       None (flops)        None
 Overflow TCAM        128 x 464     None (flops)        None
 ==================== ============= =================== ==========================================
 
-The range checkers, partition set-up, default and fail-safe actions and the
-occupancy counters of the engine are flops. Only the state field of the TCAM
-entries is reset, and the init walker clears the rest.
+The range checkers, partition set-up, default and fail-safe actions, the DSCP
+to pre-color map and the occupancy counters of the engine are flops. Only the
+state field of the TCAM entries is reset, and the init walker clears the rest.
 
 Operation interface
 -------------------
@@ -216,16 +232,19 @@ operation of a command enters S1 nine cycles after the previous one at the
 earliest. The init walker writes zeros, which each unit substitutes for the
 bus. The counter unit takes the pair of a raw counter write from the bus in S9,
 the last cycle of the window, and carries it in its own pipeline from there, so
-``OpSettleCycles`` stays at 8.
+``OpSettleCycles`` stays at 8. The policer writes the configuration of a
+policer write into its RAM in S9 from the bus and keeps a copy for its own
+pipeline.
 
 Read data returns on dedicated ports, each with a valid flag: the addressed
 bucket of all eight banks in S3 (``bank_rd_valid``), one 128-bit TCAM word one
 cycle after S3 (``tcam_rd_valid``), the action word in S7
-(``action_rd_valid``) and the counter pair with its flags in S12
-(``cnt_rd_valid``). The engine waits for each in one state without a timeout.
-All returns but the counter's fall inside the settle window. The counter's
-comes three cycles after it, which costs a counter read those cycles and
-nothing else, because the engine issues nothing while it waits.
+(``action_rd_valid``), the counter pair with its flags in S12
+(``cnt_rd_valid``) and the two token counts of a policer in S19
+(``pol_rd_valid``). The engine waits for each in one state without a timeout.
+All returns but the counter's and the policer's fall inside the settle window.
+Those come after it, which costs a read those cycles and nothing else, because
+the engine issues nothing while it waits.
 
 Host interface
 --------------
@@ -408,6 +427,149 @@ flips, and then 200,000 random cycles of all five operations on four rules,
 back to back. A plain 64-bit saturating reference in the testbench checks every
 read, saturation pulse and parity event in its cycle.
 
+Policer unit
+------------
+
+``fa_policer`` keeps the 1,024 meters in three RAMs and takes one request per
+cycle. ``fa_lookup_back`` makes the request in S8 from the item there: the
+meter of a key whose carried action (rule, default or fail-safe) has
+``policer_en`` = 1, an ``OP_POLICER`` read or write, an ``OP_DSCP_MAP`` write,
+or an ``OP_INIT`` step below 1,024, which clears the policer. The color of a
+key leaves the unit in S19, in the cycle in which the key's result is pushed
+into the FIFO, and is placed into the result there. Every other result is
+pushed with the color 0 (none) that the policer shows for a cycle without a
+meter, so the latency stays at 20.
+
+================= =================================== ========= =========================================
+RAM               Word                                Read      Written
+================= =================================== ========= =========================================
+Setup             ``fa_pol_cfg_t`` (113 bits)         S9        S9, by writes (from the bus) and clears
+Last update       64-bit time                         S9        S11, by meters, writes and clears
+Tokens            ``fa_pol_tokens_t`` (Tc, Tp)        S16       S19, by meters, writes and clears
+================= =================================== ========= =========================================
+
+A policer read writes nothing, so it leaves the meter exactly as later keys
+would have found it. The setup is read and written in the same stage, so it
+needs no forwarding. The DSCP map is 64 two-bit flops, read by meters and
+written by ``OP_DSCP_MAP`` in S8. Its entry goes with the request, and the
+color-aware bit decides in the loop stage whether it is used.
+
+Time
+~~~~
+
+A free-running 64-bit counter is counted in two 32-bit halves. The high half
+steps when the low half wraps, from a carry registered one cycle early, so no
+carry chain is longer than 32 bits. Every request samples it in S10, so the
+time of an item is its S1 cycle plus nine, and an operation *d* slots
+behind another on the same policer has an elapsed time of exactly *d*. The
+counter is reset to 0 and does not wrap in service.
+
+Stages
+~~~~~~
+
+Stage P\ *n* of the policer is S(8 + *n*) of the lookup pipeline.
+
+====== ======= =========================================================================
+Stage  Cycle   Work
+====== ======= =========================================================================
+P0     S8      Request, DSCP map read or write, RAM address registers
+P1     S9      Setup RAM read or write, last update read
+P2     S10     Time sampled, time minus last update in four 16-bit pieces, setup taken
+               from the RAM or from the copy of a write
+P3     S11     New last update written, pieces joined, elapsed time clamped at
+               2\ :sup:`32`-1
+P4     S12     16 by 4 partial products of each rate and the elapsed time
+P5     S13     Partial products joined into four 16 by 16 products per rate, three times
+               each rate in two halves
+P6     S14     The three terms at bit 16 reduced to a sum and a carry word
+P7     S15     17-bit adds of the low half and of the high half for both carries in,
+               nearest operation ahead on the same policer found
+P8     S16     High half picked, or the forwarded multiple of the rate taken, token read
+P9     S17     Base tokens selected, refill minus burst, refill minus length, burst
+               minus length
+P10    S18     Loop stage: the adds on the tokens and a select, color
+P11    S19     Color, read data, token write from registers
+====== ======= =========================================================================
+
+The elapsed time fits 32 bits when the high half of the difference, after its
+own inner borrow, equals the borrow out of the low half, so the clamp needs
+compares and one 16-bit decrement. The refill of each bucket is the rate times
+the elapsed time, saturated at 2\ :sup:`48`. The multiply spans P4 to P8, and
+its widest add is the 32-bit join of the partial products in P5. Any refill of
+2\ :sup:`48` or more fills any bucket, since a burst is below 2\ :sup:`48`. A
+write and a clear use a saturated refill, so their buckets come out full at the
+new burst, which is zero for a clear. ``fa_policer_refill`` computes the refill
+of one rate.
+
+Forwarding
+~~~~~~~~~~
+
+Tokens are read in P8 and written in P11, so the three operations in P9 to P11
+at the time of the read may have changed them since, and the one in P11 writes
+the word in the same cycle. In P7 each request compares its index with the
+three stages ahead and takes the nearest one that writes the policer (a meter,
+a write or a clear). That operation is *d* = 1 to 3 slots ahead, so its last
+update was exactly *d* cycles earlier and the refill is *d* times the rate. The
+unit takes the rate itself, the rate shifted by one bit, or three times the
+rate, computed in P5 and P6, and no product goes through the multiply. The base
+tokens come in P9 from the copies of P11 and P12 for *d* = 2 and 3, and in P10
+from the loop register for *d* = 1.
+
+The last update is written in P3, two stages after its read, so it is stale
+only for requests whose operation ahead is at distance 1 or 2. Those are always
+forwarded and do not use it.
+
+Loop stage
+~~~~~~~~~~
+
+P10 closes the same-policer loop for back-to-back keys, in
+``fa_policer_loop``. It holds three adds on the token count of each bucket,
+side by side (tokens plus refill, tokens plus refill minus burst, tokens plus
+refill minus length), and a select driven by their signs, the pre-color and the
+color-aware bit. Everything that does not depend on the token count is computed
+in P9. Burst and frame length are whole bytes, so the precomputed differences
+subtract only above the 24 fractional bits, with 26-bit subtracts.
+
+The adds are built twice, once on the loop register (*d* = 1) and once on the
+base tokens, and the forward select picks among the results, so it does not
+sit in front of the carry chains. The loop register is kept twice, one copy for
+the clamp compare and one for the sums, and the read port, the RAM write and
+the forwarding copies have registers of their own, so no loop register drives
+more than two adders.
+
+Checks
+~~~~~~
+
+The unit asserts that the tokens entering the loop are the last ones written
+for the policer, that a forwarded operation's elapsed time equals its
+distance, that no bucket exceeds its burst, that only meters are colored, that
+a red frame charges nothing, that a read is not colored, that each refill
+equals the exact product below 2\ :sup:`48` and saturates above it, and that the
+time carry matches the low half. The first two compare against shadow copies
+kept in simulation only. The cover points count forwarding from each distance,
+a clamped elapsed time and a saturated refill.
+
+``dv/unit/policer/tb_policer.sv`` is the unit testbench (``make -C dv
+unit-policer``, also run by ``make -C dv test``). It clears all 1,024 meters
+and runs the following, in both modes where the mode matters:
+
+* two 1,500-byte frames back to back after 10,000 idle cycles with CBS = PBS =
+  1,500, which must give green and then red,
+* a second, third and fourth frame on one policer at each distance from 1 to 6,
+  interleaved with a second policer, with reads between them,
+* idle times beyond the full-fill time and elapsed times of 2\ :sup:`32`-3 to
+  2\ :sup:`32`\ +1 and above, on a slow rate whose bucket does not fill within
+  the clamp, so that the clamp shows in the token counts,
+* a refill that saturates the product, and the time across the wrap of its
+  low half,
+* 200,000 cycles of random meters, reads, writes, clears and DSCP map writes on
+  four policers, back to back, with random setups and time jumps.
+
+A reference in the testbench computes each color and read with 128-bit
+integers from the formulas of the interface specification. It skips long idle
+times by forcing the time registers while the pipeline is empty, and it
+checks the time counter against its own count in every cycle.
+
 Update engine
 -------------
 
@@ -422,7 +584,8 @@ State                     Work
 ``ST_IDLE``               Pops a command once the initialization has ended, the settle counter is
                           0 and the completion queue has room
 ``ST_PREP``               Checks arguments, picks the operation kind or serves a direct read,
-                          and loads the pair of a raw counter write into the image register
+                          and loads the pair of a raw counter write or the setup of a policer
+                          write into the image register
 ``ST_ISSUE``              Presents the operation, goes on when the arbiter accepts it
 ``ST_WAIT_READ``          Loads the returning read data into the image register, the counter
                           flags into the completion flags
@@ -452,6 +615,18 @@ count from ARG1 and ARG2, the byte count from ARG3 and ARG4, and ARG0 bits 17,
 READ_CLEAR_CNT wait for the pair and complete with it in the data words and
 its flags in the completion flags.
 
+The policer commands issue one operation each. READ_POLICER sends
+``OP_POLICER`` with ``POL_READ`` and completes with ``{16'b0, Tp, 16'b0, Tc}``
+in the 128 data bits. WRITE_POLICER first checks its arguments and completes
+with BAD_ARG, without an operation, when PIR < CIR, CBS = 0, PBS = 0, or a
+bucket cannot fill within the elapsed clamp. Because CBS is below
+2\ :sup:`24`, CBS·2\ :sup:`24` > CIR·(2\ :sup:`32`-1) holds exactly when CBS
+≥ CIR·2\ :sup:`8`, so each bucket needs one 40-bit compare. Otherwise it places
+``fa_pol_cfg_t`` (ARG1 to ARG4 and the color-aware bit ARG0[16]) in the low 113
+bits of the image register and sends ``OP_POLICER`` with ``POL_WRITE``.
+WRITE_DSCP_COLOR sends ``OP_DSCP_MAP`` with the DSCP value in ``index`` and the
+pre-color in ``word_mask``.
+
 The engine keeps the occupancy of each bank and of the TCAM. A bank count moves
 when a bank write changes its slot from empty to not empty or back, and a TCAM
 bit per entry follows every write of word 2, which holds the state. These
@@ -466,8 +641,10 @@ Init walker
 After the reset release ``fa_init_walker`` runs two walks side by side. The
 first issues 8,192 ``OP_INIT`` operations through the arbiter, one per cycle.
 Step *i* clears counter pair *i*, action word *i* when *i* is below 2,048,
-bucket *i* of all eight banks when *i* is below 256, and TCAM entry *i* when
-*i* is below 128. The second walk writes a
+policer *i* when *i* is below 1,024, bucket *i* of all eight banks when *i* is
+below 256, and TCAM entry *i* when *i* is below 128. A policer clear writes a
+zero setup and zero tokens, and the step's time as last update, which no
+request can tell from zero because both rates are zero. The second walk writes a
 free entry into each of the 8,192 directory words, one per cycle, directly into
 the directory RAM. The walker is busy until both walks have ended, which takes
 8,192 cycles. The last counter clears are still in the pipeline then, and every
@@ -486,34 +663,24 @@ The following parts of the interface specification have no RTL yet.
   BAD_ARG.
 * The counter clear of an insert, which belongs to the insert sequencer.
   ``CNT_CLEAR`` is ready for it.
-* The policer unit and the DSCP to pre-color map. READ_POLICER, WRITE_POLICER
-  and WRITE_DSCP_COLOR complete with BAD_ARG, and every result has color 0
-  (none).
-* The initialization of the policers.
 
 Extending the block
 -------------------
 
 The update engine groups the opcodes (``command_group``). ``ST_PREP`` answers
-the placement and policer groups with BAD_ARG, and their sequencers start
-there. ``range_limit_i`` and
-``part_cfg_i`` are already connected for the placement. INSERT needs ARG0 to
-ARG14, so you must widen the held command fields or load the extra words into
-the image register at the pop, as the partition set-up does. A bucket write
-must always be built from an image that holds the bucket as last written, with
-the untouched slots and their stored parity carried back.
+the placement group with BAD_ARG, and its sequencer starts there.
+``range_limit_i`` and ``part_cfg_i`` are already connected for the placement.
+INSERT needs ARG0 to ARG14, so you must widen the held command fields or load
+the extra words into the image register at the pop, as the partition set-up
+does. A bucket write must always be built from an image that holds the bucket
+as last written, with the untouched slots and their stored parity carried
+back.
 
-The policer belongs in place of the delay line in ``fa_lookup_back``. The
-latency is fixed by ``Latency`` in ``fa_pkg``, and the assertion
-``FixedLatency`` checks the cycle of every FIFO push, so the policer and the
-remaining delay must add up to the stages between S7 and the push. The policer
-needs ``policer_en`` and ``policer_idx``, which ``fa_action_table`` selects
-with the action but does not pass on yet, and the frame length and DSCP of the
-key. The item record of ``fa_lookup_back`` carries the frame length to S8 for
-the counters, and it must carry the DSCP as well.
-
-The init walker already issues an ``OP_INIT`` for every index up to 8,191, so
-the policer unit clears policer *i* at step *i* when *i* is below 1,024.
+The latency is fixed by ``Latency`` in ``fa_pkg``, and the assertion
+``FixedLatency`` checks the cycle of every FIFO push. The policer's depth is
+``PolicerLatency`` (11), and its color must meet the result at the push, which
+the assertion ``ColorAtPush`` checks. A unit that lengthens the policer must
+therefore lengthen the pipeline as a whole.
 
 Writes that land after S9 cannot rely on the sideband bus, because the settle
 window ends there. You can capture the data into the pipeline by S9 or raise

@@ -1138,6 +1138,7 @@ A CPL_POP in the cycle a completion is posted                   The pop acts on 
 A read-and-clear in the same cycle as a hit on the rule         S1 order decides. A hit of a key that entered S1 before the operation is in the value returned, a later one counts from zero.
 Two keys on one policer back to back                            The second is metered on the state left by the first, with *d* = 1.
 A policer write or read while keys use the policer              S1 order decides. Keys behind a write see full buckets.
+A DSCP map write while color-aware keys use the entry           S1 order decides. A key behind the write takes the new pre-color.
 A parity error in a lookup and in a scrub in the same cycle     Cannot share a cycle, because each S1 slot holds one item. The first reported is recorded and the second sets MORE.
 A counter parity event in the same cycle as a lookup event      The lookup event is recorded first and the counter event sets MORE. PAR_COUNT grows by 2.
 A PAR_STATUS clear in the cycle of a new event                  The clear acts first, and the event is recorded as the new first error.

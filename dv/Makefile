@@ -48,7 +48,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 
-.PHONY: build test coverage sim clean mutant-build mutant-run
+.PHONY: build test coverage sim clean mutant-build mutant-run unit-policer
 
 build: $(BUILD)/fa_tb
 
@@ -94,6 +94,7 @@ define run_tests
 endef
 
 test:
+	@$(MAKE) --no-print-directory unit-policer
 	@$(MAKE) --no-print-directory build || { echo "Testbench build failed"; rm -f $(BUILD)/fa_tb; }
 	@$(call run_tests,$(BUILD)/fa_tb,,$(LOGS),sim)
 
@@ -124,6 +125,29 @@ sim:
 	@mkdir -p $(SIM_BUILD)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(SIM_BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
 	$(SIM_BUILD)/obj/fa_tb --test t_smoke --seed 101
+
+# Policer unit testbench
+UNIT_POLICER_BUILD := $(BUILD)/unit-policer
+UNIT_POLICER_SEED ?= 202
+UNIT_POLICER_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
+  $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_policer_refill.sv \
+  $(RTL_DIR)/fa_policer_loop.sv $(RTL_DIR)/fa_policer.sv $(ROOT)/dv/unit/policer/tb_policer.sv
+
+# The testbench forces the policer's time register to skip long idle times, which Verilator
+# reports as a second driver of it
+unit-policer:
+	@echo "Running unit_policer with seed $(UNIT_POLICER_SEED)"
+	@mkdir -p $(UNIT_POLICER_BUILD)
+	@if $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
+	     -Wno-MULTIDRIVEN \
+	     --top-module tb_policer -I$(RTL_DIR) --Mdir $(UNIT_POLICER_BUILD)/obj -o tb_policer \
+	     $(UNIT_POLICER_SRCS) > $(UNIT_POLICER_BUILD)/build.log 2>&1; then \
+	  timeout $(TEST_TIMEOUT) $(UNIT_POLICER_BUILD)/obj/tb_policer +seed=$(UNIT_POLICER_SEED) \
+	    > $(UNIT_POLICER_BUILD)/unit_policer.log 2>&1; \
+	  grep -E "^(ERROR|%Error)" $(UNIT_POLICER_BUILD)/unit_policer.log | head -n 10; \
+	  grep -q "^PASS unit_policer" $(UNIT_POLICER_BUILD)/unit_policer.log && echo "PASS unit_policer" \
+	    || { echo "FAIL unit_policer (see $(UNIT_POLICER_BUILD)/unit_policer.log)"; exit 1; }; \
+	else tail -n 20 $(UNIT_POLICER_BUILD)/build.log; echo "FAIL unit_policer (not built)"; exit 1; fi
 
 # Build and run one test on a mutated copy of the design
 mutant-build:

@@ -22,6 +22,9 @@ fa_merge.sv
 fa_action_table.sv
 fa_result_fifo.sv
 fa_counter.sv
+fa_policer_refill.sv
+fa_policer_loop.sv
+fa_policer.sv
 fa_lookup_back.sv
 
 // Host interface

@@ -114,6 +114,8 @@ module fa_acl_top
   fa_range_cfg_t                 range_cfg       [NumRanges];
   logic                          cnt_rd_valid;
   fa_cnt_pair_t                  cnt_rdata;
+  logic                          pol_rd_valid;
+  fa_pol_tokens_t                pol_rdata;
 
   fa_update_engine u_update_engine (
       .clk_i            (clk_i),
@@ -137,6 +139,8 @@ module fa_acl_top
       .action_rdata_i   (action_rdata),
       .cnt_rd_valid_i   (cnt_rd_valid),
       .cnt_rdata_i      (cnt_rdata),
+      .pol_rd_valid_i   (pol_rd_valid),
+      .pol_rdata_i      (pol_rdata),
       .range_cfg_i      (range_cfg),
       .part_cfg_i       (part_cfg),
       .init_busy_o      (init_busy),
@@ -199,7 +203,9 @@ module fa_acl_top
       .cnt_rd_valid_o   (cnt_rd_valid),
       .cnt_rdata_o      (cnt_rdata),
       .cnt_sat_o        (counter_sat),
-      .cnt_par_event_o  (cnt_par_event)
+      .cnt_par_event_o  (cnt_par_event),
+      .pol_rd_valid_o   (pol_rd_valid),
+      .pol_rdata_o      (pol_rdata)
   );
 
   // Port invariants

@@ -18,6 +18,8 @@ module fa_action_table
     input  logic            [ActionWordW-1:0] wdata_i,
     output logic                              result_valid_o,
     output fa_result_t                        result_o,
+    output logic                              policer_en_o,
+    output logic            [PolicerIdxW-1:0] policer_idx_o,
     output fa_par_event_t                     par_event_o,
     output logic                              rd_valid_o,
     output fa_action_word_t                   rdata_o
@@ -118,11 +120,7 @@ module fa_action_table
   logic       action_err;
   logic       error;
   fa_result_t result_d;
-
-  // The result has no policer fields, so the policer enable and index are not read here
-  /* verilator lint_off UNUSEDSIGNAL */
   fa_action_t action;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign s7_lookup = s7_kind_q == SLOT_IS_KEY;
   assign s7_scrub = s7_is_op && s7_op_kind_q == OP_SCRUB;
@@ -178,24 +176,33 @@ module fa_action_table
     end
   end
 
-  logic          result_valid_q;
-  fa_result_t    result_q;
-  fa_par_event_t par_event_q;
+  logic                            result_valid_q;
+  fa_result_t                      result_q;
+  logic                            policer_en_q;
+  logic          [PolicerIdxW-1:0] policer_idx_q;
+  fa_par_event_t                   par_event_q;
 
+  // The policer meters the carried action, so its fields leave with the result
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
       result_q       <= '0;
+      policer_en_q   <= 1'b0;
+      policer_idx_q  <= '0;
       par_event_q    <= '0;
     end else begin
       result_valid_q <= s7_lookup;
       result_q       <= result_d;
+      policer_en_q   <= s7_lookup && action.policer_en;
+      policer_idx_q  <= action.policer_idx;
       par_event_q    <= par_event_d;
     end
   end
 
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
+  assign policer_en_o = policer_en_q;
+  assign policer_idx_o = policer_idx_q;
   assign par_event_o = par_event_q;
 
   // Return read data to the engine in S7
@@ -208,6 +215,7 @@ module fa_action_table
   `FA_ASSERT(WordKnownOnHit, hit |-> !$isunknown(ram_rdata), clk_i, rst_ni)
   `FA_ASSERT(WordKnownOnRead, rd_valid_o |-> !$isunknown(ram_rdata), clk_i, rst_ni)
   `FA_ASSERT(ErrorNotHit, result_valid_q && result_q.error |-> !result_q.hit, clk_i, rst_ni)
+  `FA_ASSERT(PolicerOnlyOnResult, policer_en_q |-> result_valid_q, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ResultValidKnown, result_valid_q, clk_i, rst_ni)
 
 endmodule

@@ -10,7 +10,7 @@ module fa_lookup_back
     input  fa_pipe_t                      s3_pipe_i,
     input  fa_cand_t                      slot_cand_i      [NumSlotsProbed],
     input  logic                          slot_err_i       [NumSlotsProbed],
-    // Only the TCAM pair, the action words and the counter pair use the sideband data
+    // The TCAM pair, action words, counter pair and policer setup use the sideband data
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [BucketW-1:0] op_wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -26,7 +26,9 @@ module fa_lookup_back
     output logic                          cnt_rd_valid_o,
     output fa_cnt_pair_t                  cnt_rdata_o,
     output logic                          cnt_sat_o,
-    output fa_par_event_t                 cnt_par_event_o
+    output fa_par_event_t                 cnt_par_event_o,
+    output logic                          pol_rd_valid_o,
+    output fa_pol_tokens_t                pol_rdata_o
 );
 
   localparam int unsigned TcamPairWords = 8;
@@ -39,15 +41,19 @@ module fa_lookup_back
   localparam int unsigned DelayDepth = Latency - ResultStage - 2;
   localparam int unsigned KeyToPush = Latency - 1 - FirstStage;
 
-  localparam int unsigned CntOpW = $bits(fa_cnt_op_e);
+  localparam int unsigned SubOpW = 3;
+
+  // The policer shows the color of a key in the cycle its result is pushed into the FIFO
+  localparam int unsigned ColorStage = PolicerLatency - 1;
 
   // Item state carried past S3
   typedef struct packed {
     fa_stage_kind_e       kind;
     fa_op_kind_e          op_kind;
     logic [RuleW-1:0]     index;
-    fa_cnt_op_e           cnt_op;
+    logic [SubOpW-1:0]    sub_op;
     logic [FrameLenW-1:0] frame_len;
+    logic [DscpW-1:0]     dscp;
     fa_profile_e          profile;
   } item_t;
 
@@ -66,8 +72,9 @@ module fa_lookup_back
           kind: s3_pipe_i.kind,
           op_kind: s3_pipe_i.op.kind,
           index: s3_pipe_i.op.index,
-          cnt_op: fa_cnt_op_e'(s3_pipe_i.op.word_mask[CntOpW-1:0]),
+          sub_op: s3_pipe_i.op.word_mask[SubOpW-1:0],
           frame_len: s3_pipe_i.key.frame_len,
+          dscp: s3_pipe_i.key.common.dscp,
           profile: s3_pipe_i.key.profile
       };
 
@@ -135,8 +142,10 @@ module fa_lookup_back
   );
 
   // Action table, default and fail-safe actions
-  logic       s8_valid;
-  fa_result_t s8_result;
+  logic                         s8_valid;
+  fa_result_t                   s8_result;
+  logic                         s8_policer_en;
+  logic       [PolicerIdxW-1:0] s8_policer_idx;
 
   fa_action_table u_action_table (
       .clk_i         (clk_i),
@@ -152,6 +161,8 @@ module fa_lookup_back
       .wdata_i       (op_wdata_i[ActionWordW-1:0]),
       .result_valid_o(s8_valid),
       .result_o      (s8_result),
+      .policer_en_o  (s8_policer_en),
+      .policer_idx_o (s8_policer_idx),
       .par_event_o   (par_event_o),
       .rd_valid_o    (action_rd_valid_o),
       .rdata_o       (action_rdata_o)
@@ -169,7 +180,11 @@ module fa_lookup_back
 
   always_comb begin
     cnt_req_valid = 1'b0;
-    cnt_req = '{op: s8_item_q.cnt_op, rule: s8_item_q.index, frame_len: s8_item_q.frame_len};
+    cnt_req = '{
+        op: fa_cnt_op_e'(s8_item_q.sub_op),
+        rule: s8_item_q.index,
+        frame_len: s8_item_q.frame_len
+    };
     if (s8_valid) begin
       cnt_req_valid = s8_result.hit;
       cnt_req.op    = CNT_HIT;
@@ -195,7 +210,55 @@ module fa_lookup_back
       .par_event_o(cnt_par_event_o)
   );
 
-  // Delay line in place of the policer stages
+  // Policer, fed in S8 by the keys whose action meters and by the policer operations
+  logic        pol_req_valid;
+  fa_pol_req_t pol_req;
+  fa_pol_op_e  s8_pol_op;
+  logic        s8_init_policer;
+  fa_color_e   pol_color;
+
+  assign s8_pol_op = fa_pol_op_e'(s8_item_q.sub_op);
+  assign s8_init_policer = s8_item_q.index < RuleW'(NumPolicers);
+
+  always_comb begin
+    pol_req_valid = 1'b0;
+    pol_req = '{
+        op: POL_METER,
+        index: s8_policer_idx,
+        frame_len: s8_item_q.frame_len,
+        dscp: s8_item_q.dscp,
+        color: fa_color_e'(s8_item_q.sub_op[1:0])
+    };
+    if (s8_valid) begin
+      pol_req_valid = s8_policer_en;
+    end else if (s8_op && s8_item_q.op_kind == OP_POLICER) begin
+      pol_req_valid = 1'b1;
+      pol_req.op    = s8_pol_op;
+      pol_req.index = s8_item_q.index[PolicerIdxW-1:0];
+    end else if (s8_op && s8_item_q.op_kind == OP_DSCP_MAP) begin
+      pol_req_valid = 1'b1;
+      pol_req.op    = POL_MAP;
+      pol_req.dscp  = s8_item_q.index[DscpW-1:0];
+    end else if (s8_op && s8_item_q.op_kind == OP_INIT && s8_init_policer) begin
+      pol_req_valid = 1'b1;
+      pol_req.op    = POL_CLEAR;
+      pol_req.index = s8_item_q.index[PolicerIdxW-1:0];
+    end
+  end
+
+  // The configuration of a policer write is taken from the sideband bus in S9
+  fa_policer u_policer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(pol_req_valid),
+      .req_i      (pol_req),
+      .wdata_i    (fa_pol_cfg_t'(op_wdata_i[$bits(fa_pol_cfg_t)-1:0])),
+      .color_o    (pol_color),
+      .rd_valid_o (pol_rd_valid_o),
+      .rdata_o    (pol_rdata_o)
+  );
+
+  // Delay line for the rest of the fixed latency
   logic       delay_valid_q [DelayDepth];
   fa_result_t delay_result_q[DelayDepth];
 
@@ -220,11 +283,18 @@ module fa_lookup_back
   end
 
   // Result FIFO
+  fa_result_t push_result;
+
+  always_comb begin
+    push_result       = delay_result_q[ColorStage];
+    push_result.color = pol_color;
+  end
+
   fa_result_fifo u_result_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (delay_valid_q[DelayDepth-1]),
-      .push_data_i(delay_result_q[DelayDepth-1]),
+      .push_i     (delay_valid_q[ColorStage]),
+      .push_data_i(push_result),
       .valid_o    (result_valid_o),
       .ready_i    (result_ready_i),
       .data_o     (result_o)
@@ -260,6 +330,14 @@ module fa_lookup_back
              clk_i, rst_ni)
   `FA_ASSERT(CounterOpCounted, s8_op && s8_item_q.op_kind == OP_COUNTER |-> cnt_req_valid, clk_i,
              rst_ni)
+  `FA_ASSERT(MeterRequested,
+             s8_valid && s8_policer_en |-> pol_req_valid && pol_req.op == POL_METER, clk_i, rst_ni)
+  `FA_ASSERT(PolicerOpKnownKind,
+             s8_op && s8_item_q.op_kind == OP_POLICER |-> s8_pol_op inside {POL_READ, POL_WRITE},
+             clk_i, rst_ni)
+  `FA_ASSERT(ColorOnlyOnResult, pol_color != COLOR_NONE |-> delay_valid_q[ColorStage], clk_i,
+             rst_ni)
+  `FA_ASSERT(ColorAtPush, ColorStage == DelayDepth - 1, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnown, s3_pipe_i.kind, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ParityKnown, par_event_o.valid, clk_i, rst_ni)
 

@@ -56,6 +56,7 @@ package fa_pkg;
   localparam int unsigned CplQueueDepth = 16;
   localparam int unsigned CmdArgs = 15;
   localparam int unsigned OpSettleCycles = 8;
+  localparam int unsigned PolicerLatency = 11;
   localparam int unsigned RangeLimitDefault = 8;
 
   // Host port
@@ -379,6 +380,43 @@ package fa_pkg;
     logic [CounterW-1:0] bytes;
     logic [CounterW-1:0] packets;
   } fa_cnt_pair_t;
+
+  // Policer configuration, also the write data of a policer write
+  localparam int unsigned RateW = 32;
+  localparam int unsigned BurstW = 24;
+  localparam int unsigned TokenW = 48;
+  localparam int unsigned TimeW = 64;
+  localparam int unsigned TokenFracW = 24;
+
+  typedef struct packed {
+    logic              aware;
+    logic [BurstW-1:0] pbs;
+    logic [BurstW-1:0] cbs;
+    logic [RateW-1:0]  pir;
+    logic [RateW-1:0]  cir;
+  } fa_pol_cfg_t;
+
+  typedef struct packed {
+    logic [TokenW-1:0] tp;
+    logic [TokenW-1:0] tc;
+  } fa_pol_tokens_t;
+
+  // Policer operations, carried in word_mask of an OP_POLICER operation
+  typedef enum logic [2:0] {
+    POL_METER = 3'd0,
+    POL_READ  = 3'd1,
+    POL_WRITE = 3'd2,
+    POL_CLEAR = 3'd3,
+    POL_MAP   = 3'd4
+  } fa_pol_op_e;
+
+  typedef struct packed {
+    fa_pol_op_e             op;
+    logic [PolicerIdxW-1:0] index;
+    logic [FrameLenW-1:0]   frame_len;
+    logic [DscpW-1:0]       dscp;
+    fa_color_e              color;
+  } fa_pol_req_t;
 
   // What occupies a pipeline stage
   typedef enum logic [1:0] {

@@ -40,6 +40,8 @@ module fa_update_engine
     input  fa_action_word_t                   action_rdata_i,
     input  logic                              cnt_rd_valid_i,
     input  fa_cnt_pair_t                      cnt_rdata_i,
+    input  logic                              pol_rd_valid_i,
+    input  fa_pol_tokens_t                    pol_rdata_i,
     input  fa_range_cfg_t                     range_cfg_i      [    NumRanges],
     /* verilator lint_off UNUSEDSIGNAL */
     // Only insert placement reads the partition set-up.
@@ -152,7 +154,7 @@ module fa_update_engine
 
   function automatic logic op_has_wdata(fa_op_kind_e kind);
     return kind inside {OP_BANK_WRITE, OP_TCAM_WRITE, OP_RANGE_WRITE, OP_PART_WRITE,
-                        OP_ACTION_WRITE, OP_DEFAULT_WRITE, OP_COUNTER};
+                        OP_ACTION_WRITE, OP_DEFAULT_WRITE, OP_COUNTER, OP_POLICER};
   endfunction
 
   function automatic fa_cnt_op_e counter_op(fa_opcode_e opcode);
@@ -176,6 +178,8 @@ module fa_update_engine
       OP_RANGE_WRITE:                  return RuleW'((1 << RangeIdxW) - 1);
       OP_PART_WRITE:                   return RuleW'((1 << PartIdxW) - 1);
       OP_DEFAULT_WRITE:                return RuleW'((1 << DefaultSelW) - 1);
+      OP_POLICER:                      return RuleW'((1 << PolicerIdxW) - 1);
+      OP_DSCP_MAP:                     return RuleW'((1 << DscpW) - 1);
       default:                         return '0;
     endcase
   endfunction
@@ -199,6 +203,7 @@ module fa_update_engine
   fa_cnt_pair_t                        cmd_cnt_pair;
   logic                                op_waits_read;
   logic                                counter_read;
+  logic                                policer_read;
   logic                                data_en_q;
   logic                                data_en_d;
   logic          [        SettleW-1:0] settle_q;
@@ -252,6 +257,9 @@ module fa_update_engine
   logic                                tcam_new_used;
   logic          [      RangeIdxW-1:0] range_idx;
   logic          [       PartIdxW-1:0] part_idx;
+  fa_pol_cfg_t                         cmd_pol_cfg;
+  logic                                pol_cfg_bad_q;
+  fa_color_e                           cmd_precolor;
 
   // Walk the tables after reset
   fa_init_walker u_init_walker (
@@ -318,6 +326,41 @@ module fa_update_engine
     ref_count_q[range_idx], {(HighHalfLsb - FieldW) {1'b0}}, range_cfg_i[range_idx].field
   });
 
+  // Check a policer configuration at the pop, so the compares have a cycle of their own
+  // CBS * 2^24 > CIR * (2^32 - 1) holds exactly when CBS >= CIR * 2^8, because CBS is below
+  // 2^24, so each bucket needs only a compare with the rate shifted by 8 bits.
+  localparam int unsigned BurstLsb = 2 * ApbDataW;
+  localparam int unsigned PeakBurstLsb = 3 * ApbDataW;
+  localparam int unsigned RateShift = 8;
+  localparam int unsigned PrecolorLsb = 8;
+
+  function automatic logic policer_cfg_bad(logic [RateW-1:0] cir, logic [RateW-1:0] pir,
+                                           logic [BurstW-1:0] cbs, logic [BurstW-1:0] pbs);
+    return pir < cir || cbs == '0 || pbs == '0 ||
+        (RateW + RateShift)'(cbs) >= {cir, RateShift'(0)} ||
+        (RateW + RateShift)'(pbs) >= {pir, RateShift'(0)};
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pol_cfg_bad_q <= 1'b0;
+    end else if (pop) begin
+      pol_cfg_bad_q <= policer_cfg_bad(cmd_i.args[1], cmd_i.args[2], cmd_i.args[3][BurstW-1:0],
+                                       cmd_i.args[4][BurstW-1:0]);
+    end
+  end
+
+  // ARG0 bit 16 is also the color-aware bit of a policer write
+  assign cmd_pol_cfg = '{
+          aware: cmd_q.arg0.action_flip,
+          pbs: cmd_data_q[PeakBurstLsb+:BurstW],
+          cbs: cmd_data_q[BurstLsb+:BurstW],
+          pir: arg2,
+          cir: arg1
+      };
+
+  assign cmd_precolor = fa_color_e'(cmd_q.arg0.addr[PrecolorLsb+:2]);
+
   // Select the addressed slot
   assign image_bucket = fa_bucket_t'(image_q);
   assign sel_slot = image_bucket[cmd_q.arg0.addr.slot];
@@ -365,7 +408,8 @@ module fa_update_engine
 
   // Decide whether the op returns data
   assign counter_read = (op_kind_q == OP_COUNTER) && (cmd_q.opcode != OPC_RAW_CNT_WRITE);
-  assign op_waits_read = op_is_read(op_kind_q) || counter_read;
+  assign policer_read = (op_kind_q == OP_POLICER) && (cmd_q.opcode == OPC_READ_POLICER);
+  assign op_waits_read = op_is_read(op_kind_q) || counter_read || policer_read;
 
   // Decode the state of a TCAM word 2 write
   assign tcam_words = {TcamWords{cmd_data_q}};
@@ -413,6 +457,27 @@ module fa_update_engine
           end
           op_kind_d = OP_COUNTER;
           state_d   = ST_ISSUE;
+        end else if (group == GROUP_POLICER) begin
+          case (cmd_q.opcode)
+            OPC_WRITE_POLICER: begin
+              if (pol_cfg_bad_q) begin
+                status_d = STATUS_BAD_ARG;
+              end else begin
+                image_load = IMG_LOW;
+                image_low  = LowW'(cmd_pol_cfg);
+                op_kind_d  = OP_POLICER;
+                state_d    = ST_ISSUE;
+              end
+            end
+            OPC_WRITE_DSCP_COLOR: begin
+              op_kind_d = OP_DSCP_MAP;
+              state_d   = ST_ISSUE;
+            end
+            default: begin
+              op_kind_d = OP_POLICER;
+              state_d   = ST_ISSUE;
+            end
+          endcase
         end else if (group != GROUP_TABLE) begin
           status_d = STATUS_BAD_ARG;
         end else begin
@@ -508,6 +573,12 @@ module fa_update_engine
           sat_bytes_d   = cnt_rdata_i.sat_bytes;
           data_en_d     = 1'b1;
           state_d       = ST_DONE;
+        end else if (pol_rd_valid_i && cmd_q.opcode == OPC_READ_POLICER) begin
+          // Tc in data0 and data1, Tp in data2 and data3, each high half zero-extended
+          image_load = IMG_LOW;
+          image_low  = LowW'({16'b0, pol_rdata_i.tp, 16'b0, pol_rdata_i.tc});
+          data_en_d  = 1'b1;
+          state_d    = ST_DONE;
         end else if (bank_rd_valid_i && cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
           image_load = IMG_BANK;
           state_d    = (cmd_q.opcode == OPC_RAW_SLOT_WRITE) ? ST_PATCH : ST_EXTRACT;
@@ -641,6 +712,12 @@ module fa_update_engine
       if (op_kind_q == OP_COUNTER) begin
         engine_op.word_mask = 8'(counter_op(cmd_q.opcode));
       end
+      if (op_kind_q == OP_POLICER) begin
+        engine_op.word_mask = 8'(cmd_q.opcode == OPC_READ_POLICER ? POL_READ : POL_WRITE);
+      end
+      if (op_kind_q == OP_DSCP_MAP) begin
+        engine_op.word_mask = 8'(cmd_precolor);
+      end
     end
   end
 
@@ -713,6 +790,12 @@ module fa_update_engine
   end
 
   // Assertions
+  logic late_read;
+  logic policer_write;
+
+  assign late_read = group inside {GROUP_COUNTER, GROUP_POLICER};
+  assign policer_write = op_kind_q == OP_POLICER && cmd_q.opcode == OPC_WRITE_POLICER;
+
 `ifndef SYNTHESIS
   logic [1:0] open_cmds_q;
 
@@ -738,11 +821,15 @@ module fa_update_engine
   `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
   `FA_ASSERT(PatchedParity, state_q == ST_PARITY |=> ^sel_slot == cmd_q.arg0.slot_flip, clk_i,
              rst_ni)
-  // Counter reads return in S12, after the settle window
-  `FA_ASSERT(ReadReturnsInWindow,
-             state_q == ST_WAIT_READ && group != GROUP_COUNTER |-> settle_q != '0, clk_i, rst_ni)
+  // Counter reads return in S12 and policer reads in S19, after the settle window
+  `FA_ASSERT(ReadReturnsInWindow, state_q == ST_WAIT_READ && !late_read |-> settle_q != '0, clk_i,
+             rst_ni)
   `FA_ASSERT(CounterReadOnlyWhenAsked,
              cnt_rd_valid_i |-> state_q == ST_WAIT_READ && group == GROUP_COUNTER, clk_i, rst_ni)
+  `FA_ASSERT(PolicerReadOnlyWhenAsked,
+             pol_rd_valid_i |-> state_q == ST_WAIT_READ && cmd_q.opcode == OPC_READ_POLICER, clk_i,
+             rst_ni)
+  `FA_ASSERT(PolicerWriteChecked, op_accept && policer_write |-> !pol_cfg_bad_q, clk_i, rst_ni)
   `FA_ASSERT(TcamOccBound, tcam_occ_q <= TcamOccW'(NumTcamEntries), clk_i, rst_ni)
   `FA_ASSERT(BusyMeansCmd, engine_busy_o == (open_cmds_q != '0), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
