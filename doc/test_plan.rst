@@ -12,7 +12,7 @@ Running the tests
 -----------------
 
 From ``dv/`` you run the whole suite with ``make test``. It runs the counter
-unit's own testbench, builds the top-level testbench, runs the reference
+and policer units' own testbenches, builds the top-level testbench, runs the reference
 model's self-test and then every test below on its own seed. Each test prints its progress and ends with a ``PASS`` or
 ``FAIL`` line, and the run ends with the line ``N passed, M failed``. The make
 target exits non-zero when any test fails, cannot be built, crashes or times out
@@ -81,6 +81,23 @@ every hit exactly once. That last read-and-clear also brings the model's copy of
 the pair back to zero. After an unordered RAW_CNT_WRITE the run starts at an
 unknown hit after the previous read, and the reads that follow must fit the
 written values plus one run of hits.
+
+Policer colors are compared exactly. The harness keeps its own copy of the
+1,024 policers and the DSCP map and meters each key on it, in acceptance order,
+with the model's RFC 2698 arithmetic when the key's result is taken. The time of
+a key is its handshake cycle. The specification adds a fixed offset, which
+cancels because only differences of times are visible. The policer that a key
+meets comes from the model state chosen by the window above, and a
+WRITE_POLICER or WRITE_DSCP_COLOR counts as seen by the key when its index is
+below that state. Once a key has seen such a command, every later key sees it
+too, because keys and operations share one S1 order. The harness cannot tell
+which side of a policer write a key took when both sides give the same color,
+so a test that meters keys on a policer takes every result before it writes
+that policer. A write fills both buckets, so the exact time of the write does not
+change any color. A reset starts the copy again with every policer at zero.
+
+The token counts of READ_POLICER are not compared by the harness, because the
+time of the operation is not visible. ``t_policer_read`` checks them itself.
 
 The harness also checks, in every test:
 
@@ -209,6 +226,26 @@ Tests
      - A counter word written with flipped parity is found by the next read or hit. The completion carries PARITY until a clear, PAR_STATUS records source counter with the rule number, and counting goes on from the stored value. A counter event close to a lookup event makes two events.
      - Read first, hit first, parity with saturation flags, second event sets MORE, rewrite repairs, counter and lookup events 0 to 23 keys apart
      - DR-11 (counter side)
+   * - t_policer
+     - 122
+     - Eight policers programmed in both modes with rates from 1/256 of a byte to the largest value per cycle, and bursts from 1 byte to 2\ :sup:`24`-1, color 12,000 keys at full rate, in gaps and at 40 % load, under random ready and long stalls. Misses are metered by a policer never written, which colors every frame red except those of length 0. WRITE_POLICER with PIR below CIR, CBS or PBS of 0, CIR of 0 and a burst that cannot fill within the elapsed clamp completes with BAD_ARG and leaves the policer as it was. After a reset every policer reads and meters as cleared.
+     - Every color and none, both modes, rates at the clamp boundary accepted and refused, modes swapped between rounds, random DSCP map, reset
+     - Policer unit, policer commands
+   * - t_policer_burst
+     - 123
+     - After 10,000 idle cycles two back-to-back 1,500-byte frames on a policer with CBS = PBS = 1,500 give green then red, and with PBS = 3,000 green then yellow, in both modes. A 1,500-byte frame followed 1 to 8 cycles later by a 1,000-byte frame gives the color that the test computes from the refill of those cycles. Streams with keys 1 to 8 cycles apart on one policer are checked against the model.
+     - Burst after idle, distances 1 to 8, all three colors on near keys, both modes
+     - DR-2
+   * - t_policer_read
+     - 124
+     - READ_POLICER returns zero for a policer never written and exactly CBS and PBS for full buckets, also after a long idle time. After keys drained part of the buckets, each read lies between the harness's state refreshed to the push and to the completion, and no read is below the one before. Keys after the reads are metered as if no read had happened.
+     - Unwritten policer, full buckets, partly drained buckets in both modes, repeated reads with idle gaps
+     - READ_POLICER
+   * - t_dscp_color
+     - 125
+     - With ample tokens a color-aware policer gives the pre-color of the key's DSCP entry (green, yellow, red, and green for 0 or an unwritten entry), and a color-blind policer gives green. With few tokens a green pre-color falls to yellow and red and a yellow one to red. Rewritten entries apply to the keys behind them, also while keys flow.
+     - Each pre-color, entry 0, unwritten entry, blind policer, map writes under traffic
+     - DSCP map, color-aware metering
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -224,9 +261,16 @@ the command stream, and the number of waiting keys at 57 % load.
 Not covered yet
 ---------------
 
-The tests use only the commands that the RTL builds in this landing. Insert,
-delete, modify action, the policer commands and the DSCP color map are not
-issued, and the model is run with those units switched off, so results carry no
-policer color. Rules are loaded by raw writes, so the clearing of a counter pair
-by INSERT is not tested. Design review findings DR-2 to DR-5 need those units,
-and DR-12 is checked by synthesis, so none of them is covered by these tests.
+Insert, delete and modify action are not built in the RTL yet and are not
+issued, and the model answers them with BAD_ARG as the design does. Rules are
+loaded by raw writes, so the clearing of a counter pair by INSERT is not tested.
+Design review findings DR-4 and DR-12 need the update engine or synthesis, and
+DR-3 is a timing finding checked by synthesis, so the top-level tests do not
+cover them.
+
+DR-5 needs a policer left idle for longer than its full-fill time at the lowest
+rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the
+top level, where the time counter cannot be preset. The policer unit
+testbench (``dv/unit/policer``, run by ``make unit-policer``) covers it. It
+presets the policer's time register to skip idle times past the full-fill time
+and around the elapsed clamp of 2\ :sup:`32`-1 cycles.

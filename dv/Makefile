@@ -45,7 +45,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ranges:106 t_backpressure_cmds:107 t_parity_slot:108 t_parity_two:109 \
   t_parity_action:110 t_latency:111 t_throughput:112 t_guard:113 t_reset:114 \
   t_apb:115 t_random:116 t_scrub:117 t_counters:118 t_counter_race:119 \
-  t_counter_saturation:120 t_counter_parity:121
+  t_counter_saturation:120 t_counter_parity:121 t_policer:122 t_policer_burst:123 \
+  t_policer_read:124 t_dscp_color:125
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 

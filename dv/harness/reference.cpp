@@ -16,15 +16,20 @@ bool counterCommand(unsigned opcode) {
   return opcode == fa::kOpReadClearCnt || opcode == fa::kOpReadCnt || opcode == fa::kOpRawCntWrite;
 }
 
+bool meterCommand(unsigned opcode) {
+  return opcode == fa::kOpWritePolicer || opcode == fa::kOpWriteDscpColor;
+}
+
 }  // namespace
 
 fa::ModelOptions Reference::options() {
-  // The update engine's placement commands and policers are not in the design yet,
-  // and the model answers them the way the design does for now
+  // The update engine's placement commands are not in the design yet, and the model
+  // answers them the way the design does for now
   fa::ModelOptions options;
   options.engine_commands = false;
   options.counter_commands = true;
-  options.meter_colors = false;
+  options.policer_commands = true;
+  options.meter_colors = true;
   options.count_hits = true;
   return options;
 }
@@ -39,6 +44,10 @@ void Reference::reset() {
   pushed_ = 0;
   completedSeen_ = 0;
   popped_ = 0;
+  meters_.policers.assign(fa::kNumPolicers, fa::Policer());
+  meters_.dscpColor.fill(0);
+  policerCommands_.clear();
+  metersApplied_ = 0;
 }
 
 const fa::Model& Reference::state(uint64_t k) const {
@@ -65,7 +74,14 @@ void Reference::onPush(const fa::Command& command, uint64_t cycle, bool unordere
     snapshots_.clear();
     base_ = pushed_ + 1;
   }
-  expected_.push_back({current_->execute(command, cycle), !unordered});
+  // Keys meter on the harness's own policers, which the model's copy never sees, so the
+  // token counts of READ_POLICER are left to the test
+  fa::Completion completion = current_->execute(command, cycle);
+  unsigned opcode = command.opcode & 0xff;
+  if (meterCommand(opcode) && completion.status == fa::kDone) {
+    policerCommands_.push_back({pushed_, command});
+  }
+  expected_.push_back({completion, !unordered && opcode != fa::kOpReadPolicer});
   ++pushed_;
 }
 
@@ -135,8 +151,42 @@ void Reference::window(const KeyRecord& record, uint64_t* lo, uint64_t* hi) cons
   if (*hi < *lo) *hi = *lo;
 }
 
-bool Reference::matches(const KeyRecord& record, const fa::Result& seen,
-                        fa::Result* expected) const {
+void Reference::applyTo(Meters& meters, const fa::Command& command, uint64_t time) const {
+  if ((command.opcode & 0xff) == fa::kOpWriteDscpColor) {
+    meters.dscpColor[command.args[0] & 0x3f] = (command.args[0] >> 8) & 3;
+    return;
+  }
+
+  // A write fills both buckets, so any time up to the next key's gives the same colors
+  fa::Policer& policer = meters.policers[command.args[0] & 0x3ff];
+  policer.cir = command.args[1];
+  policer.pir = command.args[2];
+  policer.cbs = command.args[3] & 0xffffff;
+  policer.pbs = command.args[4] & 0xffffff;
+  policer.color_aware = (command.args[0] >> 16) & 1;
+  policer.tc = uint64_t{policer.cbs} << 24;
+  policer.tp = uint64_t{policer.pbs} << 24;
+  policer.last = time;
+}
+
+void Reference::applyPolicerCommands(uint64_t k, uint64_t time) {
+  while (!policerCommands_.empty() && policerCommands_.front().index < k) {
+    applyTo(meters_, policerCommands_.front().command, time);
+    policerCommands_.pop_front();
+  }
+  metersApplied_ = std::max(metersApplied_, k);
+}
+
+unsigned Reference::meterKey(Meters& meters, const fa::Outcome& outcome, const fa::Key& key,
+                             uint64_t time) const {
+  if (!outcome.policer_en) return fa::kColorNone;
+  unsigned preColor = meters.dscpColor[key.dscp & 0x3f];
+  if (preColor == fa::kColorNone) preColor = fa::kGreen;
+  return meters.policers[outcome.policer_idx & 0x3ff].meter(key.frame_len & 0x3fff, time,
+                                                            preColor);
+}
+
+bool Reference::matches(const KeyRecord& record, const fa::Result& seen, fa::Result* expected) {
   uint64_t lo = 0;
   uint64_t hi = 0;
   window(record, &lo, &hi);
@@ -145,12 +195,44 @@ bool Reference::matches(const KeyRecord& record, const fa::Result& seen,
                (unsigned long long)lo, (unsigned long long)hi, (unsigned long long)record.id,
                (unsigned long long)base_, (unsigned long long)pushed_);
   }
-  for (uint64_t k = lo; k <= hi; ++k) {
-    fa::Result result = state(k).lookup(record.key).result;
-    if (k == lo) *expected = result;
-    if (result == seen) return true;
+
+  // Try each state on a copy of the policer, never going back past a write that an
+  // earlier key already saw
+  uint64_t time = record.acceptCycle;
+  uint64_t chosen = lo;
+  bool same = false;
+  for (uint64_t k = lo; k <= hi && !same; ++k) {
+    fa::Outcome outcome = state(k).lookup(record.key);
+    if (outcome.policer_en) {
+      unsigned index = outcome.policer_idx & 0x3ff;
+      Meters trial;
+      trial.policers.assign(1, meters_.policers[index]);
+      trial.dscpColor = meters_.dscpColor;
+      uint64_t seenBy = std::max(k, metersApplied_);
+      for (const PolicerCommand& pending : policerCommands_) {
+        if (pending.index >= seenBy) break;
+        bool dscp = (pending.command.opcode & 0xff) == fa::kOpWriteDscpColor;
+        if (!dscp && (pending.command.args[0] & 0x3ff) != index) continue;
+        fa::Command local = pending.command;
+        if (!dscp) local.args[0] &= ~0x3ffu;
+        applyTo(trial, local, time);
+      }
+      fa::Outcome single = outcome;
+      single.policer_idx = 0;
+      outcome.result.color = meterKey(trial, single, record.key, time);
+    }
+    if (k == lo) *expected = outcome.result;
+    if (outcome.result == seen) {
+      same = true;
+      chosen = k;
+    }
   }
-  return false;
+
+  // Meter the key for real on the chosen state
+  applyPolicerCommands(std::max(chosen, metersApplied_), time);
+  fa::Outcome outcome = state(chosen).lookup(record.key);
+  meterKey(meters_, outcome, record.key, time);
+  return same;
 }
 
 void Reference::prune(uint64_t oldestNeeded, uint64_t oldestAccept) {

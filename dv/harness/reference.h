@@ -2,9 +2,11 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <memory>
+#include <vector>
 
 #include "fa_model.h"
 #include "key_driver.h"
@@ -45,17 +47,39 @@ class Reference {
   // Window of one key, from acceptance and the completion counts seen
   void onAccept(KeyRecord& record) const;
   void window(const KeyRecord& record, uint64_t* lo, uint64_t* hi) const;
-  bool matches(const KeyRecord& record, const fa::Result& seen, fa::Result* expected) const;
+  // Picks the first state in the window that gives the seen result, color included, and
+  // meters the key on that choice
+  bool matches(const KeyRecord& record, const fa::Result& seen, fa::Result* expected);
   // Count a taken result in the current state
   void onResult(const KeyRecord& record, const fa::Result& result);
 
   void prune(uint64_t oldestNeeded, uint64_t oldestAccept);
+
+  // Policers as metered by the checked keys, with the policer commands before command
+  // index k applied. Time is the key's handshake cycle.
+  void applyPolicerCommands(uint64_t k, uint64_t time);
+  const fa::Policer& meter(unsigned index) const { return meters_.policers[index]; }
+  uint64_t policerCommandsApplied() const { return metersApplied_; }
 
  private:
   struct Observation {
     uint64_t cycle;
     uint64_t count;
   };
+
+  struct Meters {
+    std::vector<fa::Policer> policers;
+    std::array<unsigned, 64> dscpColor{};
+  };
+
+  struct PolicerCommand {
+    uint64_t index;
+    fa::Command command;
+  };
+
+  void applyTo(Meters& meters, const fa::Command& command, uint64_t time) const;
+  unsigned meterKey(Meters& meters, const fa::Outcome& outcome, const fa::Key& key,
+                    uint64_t time) const;
 
   struct Expected {
     fa::Completion completion;
@@ -74,6 +98,9 @@ class Reference {
   // Index of the last counter command compared with the model, plus one
   uint64_t orderedCounterEnd_ = 0;
   std::deque<Observation> observations_;
+  Meters meters_;
+  std::deque<PolicerCommand> policerCommands_;
+  uint64_t metersApplied_ = 0;
 };
 
 }  // namespace tb

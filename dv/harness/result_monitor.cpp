@@ -23,6 +23,7 @@ void ResultMonitor::clearStats() {
   hits_ = 0;
   errors_ = 0;
   hitBytes_ = 0;
+  for (uint64_t& count : colors_) count = 0;
 }
 
 uint64_t ResultMonitor::oldestCompletedBefore() const {
@@ -92,6 +93,8 @@ void ResultMonitor::sample(uint64_t cycle) {
     hitBytes_ += record.key.frame_len & 0x3fff;
   }
   if (seen.error) ++errors_;
+  ++colors_[seen.color & 3];
+  if (keep_) taken_.push_back({record.acceptCycle, record.key, seen});
 
   // Check the latency
   uint64_t latency = headFirstValid_ - record.acceptCycle;

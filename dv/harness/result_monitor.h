@@ -35,6 +35,13 @@ struct HitRecord {
   unsigned frameLen = 0;
 };
 
+// One taken result, kept for a test that checks it itself
+struct TakenResult {
+  uint64_t acceptCycle = 0;
+  fa::Key key;
+  fa::Result result;
+};
+
 class ResultMonitor {
  public:
   explicit ResultMonitor(Env& env) : env_(env) {}
@@ -66,6 +73,14 @@ class ResultMonitor {
   // Results that left after more commands had completed than their lookup could see
   uint64_t overtaken() const { return overtaken_; }
 
+  // Results seen, by color, and the taken results kept on request
+  uint64_t colorCount(unsigned color) const { return colors_[color & 3]; }
+  void keepResults(bool keep) {
+    keep_ = keep;
+    taken_.clear();
+  }
+  const std::vector<TakenResult>& taken() const { return taken_; }
+
   // Keep the hits of one rule from now on
   void watchRule(unsigned rule) { watched_[rule].clear(); }
   const std::vector<HitRecord>& hitsOn(unsigned rule) const { return watched_.at(rule); }
@@ -92,6 +107,9 @@ class ResultMonitor {
   uint64_t hitBytes_ = 0;
   std::map<uint64_t, uint64_t> latency_;
   std::map<unsigned, std::vector<HitRecord>> watched_;
+  uint64_t colors_[4] = {};
+  bool keep_ = false;
+  std::vector<TakenResult> taken_;
 };
 
 }  // namespace tb

@@ -17,10 +17,11 @@ bool unbuilt_in_rtl(unsigned opcode, const ModelOptions& options) {
     case kOpInsert:
     case kOpDelete:
     case kOpModifyAction:
+      return !options.engine_commands;
     case kOpReadPolicer:
     case kOpWritePolicer:
     case kOpWriteDscpColor:
-      return !options.engine_commands;
+      return !options.policer_commands;
     case kOpReadClearCnt:
     case kOpReadCnt:
     case kOpRawCntWrite:

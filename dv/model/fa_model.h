@@ -469,12 +469,13 @@ struct Outcome {
 };
 
 // Options for builds of the design that lack the placement engine, counters or policers.
-// With engine_commands off, INSERT, DELETE, MODIFY_ACTION and the policer and DSCP map
-// commands complete with BAD_ARG. With counter_commands off, so do READ_CLEAR_CNT, READ_CNT
-// and RAW_CNT_WRITE.
+// With engine_commands off, INSERT, DELETE and MODIFY_ACTION complete with BAD_ARG. With
+// counter_commands off, so do READ_CLEAR_CNT, READ_CNT and RAW_CNT_WRITE, and with
+// policer_commands off, the policer and DSCP map commands.
 struct ModelOptions {
   bool engine_commands = true;
   bool counter_commands = true;
+  bool policer_commands = true;
   bool meter_colors = true;
   bool count_hits = true;
 };
