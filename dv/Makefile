@@ -45,11 +45,12 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ranges:106 t_backpressure_cmds:107 t_parity_slot:108 t_parity_two:109 \
   t_parity_action:110 t_latency:111 t_throughput:112 t_guard:113 t_reset:114 \
   t_apb:115 t_random:116 t_scrub:117 t_counters:118 t_counter_race:119 \
-  t_counter_saturation:120 t_counter_parity:121
+  t_counter_saturation:120 t_counter_parity:121 t_policer:122 t_policer_burst:123 \
+  t_policer_read:124 t_dscp_color:125
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 
-.PHONY: build test coverage sim clean mutant-build mutant-run unit-counter
+.PHONY: build test coverage sim clean mutant-build mutant-run unit-counter unit-policer
 
 build: $(BUILD)/fa_tb
 
@@ -72,6 +73,10 @@ define run_tests
 	  else fail=$$((fail + 1)); tail -n 20 $(3)/model_selftest.log; echo "FAIL model_selftest"; fi; \
 	else fail=$$((fail + 1)); echo "FAIL model_selftest (not built)"; fi; \
 	if [ -n "$(4)" ]; then \
+	  for unit in counter policer; do \
+	    if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory unit-$$unit; then \
+	      pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	  done; \
 	  echo "Running t_smoke with seed 101 on the second simulator"; \
 	  if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory sim > $(3)/sim_t_smoke.log 2>&1 \
 	     && grep -q "^PASS t_smoke" $(3)/sim_t_smoke.log; then \
@@ -95,7 +100,6 @@ define run_tests
 endef
 
 test:
-	@$(MAKE) --no-print-directory unit-counter
 	@$(MAKE) --no-print-directory build || { echo "Testbench build failed"; rm -f $(BUILD)/fa_tb; }
 	@$(call run_tests,$(BUILD)/fa_tb,,$(LOGS),sim)
 
@@ -146,6 +150,29 @@ unit-counter:
 	  grep -q "^PASS unit_counter" $(UNIT_COUNTER_BUILD)/unit_counter.log && echo "PASS unit_counter" \
 	    || { echo "FAIL unit_counter (see $(UNIT_COUNTER_BUILD)/unit_counter.log)"; exit 1; }; \
 	else tail -n 20 $(UNIT_COUNTER_BUILD)/build.log; echo "FAIL unit_counter (not built)"; exit 1; fi
+
+# Policer unit testbench
+UNIT_POLICER_BUILD := $(BUILD)/unit-policer
+UNIT_POLICER_SEED ?= 202
+UNIT_POLICER_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
+  $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_policer_refill.sv \
+  $(RTL_DIR)/fa_policer_loop.sv $(RTL_DIR)/fa_policer.sv $(ROOT)/dv/unit/policer/tb_policer.sv
+
+# The testbench forces the policer's time register to skip long idle times, which Verilator
+# reports as a second driver of it
+unit-policer:
+	@echo "Running unit_policer with seed $(UNIT_POLICER_SEED)"
+	@mkdir -p $(UNIT_POLICER_BUILD)
+	@if $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
+	     -Wno-MULTIDRIVEN \
+	     --top-module tb_policer -I$(RTL_DIR) --Mdir $(UNIT_POLICER_BUILD)/obj -o tb_policer \
+	     $(UNIT_POLICER_SRCS) > $(UNIT_POLICER_BUILD)/build.log 2>&1; then \
+	  timeout $(TEST_TIMEOUT) $(UNIT_POLICER_BUILD)/obj/tb_policer +seed=$(UNIT_POLICER_SEED) \
+	    > $(UNIT_POLICER_BUILD)/unit_policer.log 2>&1; \
+	  grep -E "^(ERROR|%Error)" $(UNIT_POLICER_BUILD)/unit_policer.log | head -n 10; \
+	  grep -q "^PASS unit_policer" $(UNIT_POLICER_BUILD)/unit_policer.log && echo "PASS unit_policer" \
+	    || { echo "FAIL unit_policer (see $(UNIT_POLICER_BUILD)/unit_policer.log)"; exit 1; }; \
+	else tail -n 20 $(UNIT_POLICER_BUILD)/build.log; echo "FAIL unit_policer (not built)"; exit 1; fi
 
 # Build and run one test on a mutated copy of the design
 mutant-build:
