@@ -735,6 +735,9 @@ module fa_update_engine
       settle_wdata_q <= op_has_wdata(op_kind_q);
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 1'b1;
+      if (settle_q == SettleW'(1)) begin
+        settle_wdata_q <= 1'b0;
+      end
     end
   end
 
@@ -811,6 +814,7 @@ module fa_update_engine
   `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
                      (op_wdata_o), clk_i, rst_ni)
   `FA_ASSERT(WdataSettled, settle_q != '0 && settle_wdata_q |-> $stable(op_wdata_o), clk_i, rst_ni)
+  `FA_ASSERT(WdataFlagOnlyWhileSettling, settle_q == '0 |-> !settle_wdata_q, clk_i, rst_ni)
   `FA_ASSERT(OneOpAtATime, engine_op_valid |-> settle_q == '0, clk_i, rst_ni)
   `FA_ASSERT(InitOpsOnly, init_busy_o && op_valid_o |-> op_o.kind == OP_INIT, clk_i, rst_ni)
   `FA_ASSERT(NoInitOpAfterWalk, !init_busy_o && op_valid_o |-> op_o.kind != OP_INIT, clk_i, rst_ni)
