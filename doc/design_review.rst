@@ -35,16 +35,16 @@ specification. A row whose test needs a unit that is not built yet says so.
      - Every policer operation takes its time at one stage. An operation *d*
        slots behind another on the same policer is refilled by *d* times the
        rate from precomputed multiples.
-     - Not yet written, needs the policer unit (unit testbench and top-level
-       test with keys 1 to the window length apart, both modes)
+     - unit_policer, t_policer_burst
    * - DR-3
      - The same-index policer loop (forward, refill add, clamp, compare and
        subtract, select) needs about 3.0 ns against a 1.74 ns clock.
      - Serious
      - Everything that does not depend on the forwarded token count is computed
        a stage earlier, leaving one add and a select in the loop stage.
-     - ``make synth`` policer loop path at the slow corner, not yet run, needs
-       the policer unit
+     - ``make synth`` (the loop path has positive slack in the layout estimate
+       and negative slack with an ideal clock before repair, listed as a known
+       issue)
    * - DR-4
      - A relocation path that visits a bucket twice writes that bucket from a
        stale image, so one rule loses its only copy and another gains a copy
@@ -62,8 +62,8 @@ specification. A row whose test needs a unit that is not built yet says so.
      - Serious
      - 64-bit timestamps, the elapsed time clamped before the multiply at the
        full-fill time, and no walker.
-     - Not yet written, needs the policer unit (idle beyond the full-fill time
-       at the lowest rate, and the clamp boundary)
+     - unit_policer (the timestamp is preset to skip the idle time, which is
+       too long for a top-level test)
    * - DR-6
      - A modify action, or turning a pending copy valid, rewrites a slot hit by
        an upset with fresh parity, so the upset rule matches silently and the
@@ -88,8 +88,7 @@ specification. A row whose test needs a unit that is not built yet says so.
      - Minor
      - The completion head carries both saturation flags and the parity flag.
        A raw counter write presets a counter and its flags.
-     - Not yet written, needs the counter unit (counter at 2\ :sup:`64`-2 hit
-       by a 9,000-byte frame during a read-and-clear)
+     - t_counter_saturation, unit_counter
    * - DR-9
      - A key matches clean rule 10 and corrupted rule 50, and the parity status
        names rule 10's slot. Several errors in one cycle leave no sign of the
@@ -109,8 +108,7 @@ specification. A row whose test needs a unit that is not built yet says so.
        cannot be tested.
      - Minor
      - Parity-flip bits on action writes and raw counter writes.
-     - t_parity_action for action words. The counter side is not yet written
-       and needs the counter unit
+     - t_parity_action for action words, t_counter_parity for counter words
    * - DR-12
      - The copy links need 8,320 words, one word over four macros.
      - Minor

@@ -11,12 +11,14 @@ ends the test as a failure.
 Running the tests
 -----------------
 
-From ``dv/`` you run the whole suite with ``make test``. It runs the counter
-and policer units' own testbenches, builds the top-level testbench, runs the reference
-model's self-test and then every test below on its own seed. Each test prints its progress and ends with a ``PASS`` or
-``FAIL`` line, and the run ends with the line ``N passed, M failed``. The make
-target exits non-zero when any test fails, cannot be built, crashes or times out
-(600 s per test). Logs are written to ``build/harness/logs``.
+From ``dv/`` you run the whole suite with ``make test``. It builds the
+top-level testbench, runs the reference model's self-test, the counter and
+policer units' own testbenches, ``t_smoke`` built with the second simulator
+(``make sim``), and then every test below on its own seed. Each test prints its
+progress and ends with a ``PASS`` or ``FAIL`` line, and the run ends with the
+line ``N passed, M failed``, which counts every one of these. The make target
+exits non-zero when any test fails, cannot be built, crashes or times out (600 s
+per test). Logs are written to ``build/harness/logs``.
 
 To run one test, or to repeat a failure with another seed, call the binary
 directly::
@@ -24,10 +26,10 @@ directly::
    build/harness/fa_tb --test t_parity_two --seed 109
 
 ``make coverage`` builds a second copy with line and user coverage, runs the
-same list and prints the line and branch figures of the merged data.
-``make sim`` builds the testbench with the simulator's Verilator-compatible front
-end (see ``tools/README.rst``) and runs ``t_smoke``. Neither target runs in CI
-yet.
+same list and prints the line and branch figures of the merged data. It does
+not run in CI yet. ``make sim`` builds the testbench with the second
+simulator's Verilator-compatible front end (see ``tools/README.rst``) and runs
+``t_smoke``.
 
 Stimulus
 --------
