@@ -12,8 +12,8 @@ any command.
 
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
 generator and Verilator harness (`dv/`). The behaviour at the ports and
-registers is specified in `doc/interface.rst`. The C register header is
-`include/fa_acl_regs.h`.
+registers is specified in `doc/interface.rst`, and the microarchitecture is
+described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 
 ## Block diagram
 
@@ -30,7 +30,8 @@ registers is specified in `doc/interface.rst`. The C register header is
                                S4  fa_slot_compare x32, parity          TCAM minimum tree
                                S5-S6 fa_merge (lowest rule number)
                                S6-S7 fa_action_table (2,048 x 32 SRAM), default, fail-safe
-                               S8-S19 delay for the policer stages
+                               S8-S19 fa_policer (1,024 RFC 2698 meters)
+                                      fa_counter (8,192 packet and byte pairs), off the result path
                                fa_result_fifo (24 entries) --> result_o, 20 cycles after the key
 ```
 
@@ -45,13 +46,20 @@ registers is specified in `doc/interface.rst`. The C register header is
   bits, and 16 programmable port or frame-length range checkers.
 - Four partitions, each gathering 16 key bits by its own mask vector and hashing
   them into two banks.
-- Default and fail-safe actions per profile. Parity on every slot and action
-  word, with the failing address reported and the fail-safe action taken.
+- Default and fail-safe actions per profile. Parity on every slot, action and
+  counter word, with the failing address reported and the fail-safe action taken.
+- 8,192 saturating 64-bit packet and byte counter pairs, updated by every hit
+  in pipeline order with read-and-clear in the same stream, so no hit is lost or
+  counted twice.
+- 1,024 two-rate three-color policers (RFC 2698, color-blind and color-aware
+  with a DSCP-to-color map) that refill lazily from a 64-bit timestamp.
 - APB4 host port with zero wait states, a 16-deep command queue and a 16-deep
   completion queue, a bank scrubber and one level interrupt.
 - Host commands built so far: set up partition, write and read action, write
-  default and fail-safe action, raw read and write of slot words, TCAM words,
-  range checkers and directory entries (with parity flip for fault injection).
+  default and fail-safe action, read counter, read-and-clear counter, read and
+  write policer, write DSCP-to-color map, and raw read and write of slot words,
+  TCAM words, range checkers, directory entries and counter pairs (with parity
+  flip for fault injection).
 
 ## Measured results
 
@@ -61,9 +69,9 @@ registers is specified in `doc/interface.rst`. The C register header is
 | Keys per cycle at full load with commands | only guard slots lost, at most 1 in 64 | 1 in 75 lost, every one a guard slot | `make test` (t_throughput) |
 | Key wait cycles at 57% load with commands | 0 | 0 | `make test` (t_throughput) |
 | Latency | fixed, at most 24 | 20 for every result | `make test` (t_latency) |
-| Standard-cell area without macros | at most 4 x TCAM area | 51,043 um2, 1.35 x the TCAM's 37,890 um2 | `make synth` |
-| Setup slack at the slow corner | no negative slack | +73 ps by the layout estimate, -107 ps with an ideal clock before repair | `make synth` |
-| Line and branch coverage | 90% | 97.9% of lines, 97.3% of branches | `make -C dv coverage` |
+| Standard-cell area without macros | at most 4 x TCAM area | 55,175 um2, 1.43 x the TCAM's 38,530 um2 | `make synth` |
+| Setup slack at the slow corner | no negative slack | +58 ps by the layout estimate, -136 ps with an ideal clock before repair | `make synth` |
+| Line and branch coverage | 90% | 98.4% of lines, 98.0% of branches (top-level tests) | `make -C dv coverage` |
 | Fill before the first refused insert | 75% of 8,192 slots | not measured, insert is not built | none |
 
 ## Using the repository
@@ -98,11 +106,17 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 ## Known issues
 
 - Not built yet: insert placement, delete and modify action in the update
-  engine, the counter unit, the policer unit and the DSCP-to-color map. The
-  commands INSERT, DELETE, MODIFY_ACTION, READ_CLEAR_CNT, READ_CNT,
-  RAW_CNT_WRITE, READ_POLICER, WRITE_POLICER and WRITE_DSCP_COLOR complete with
-  BAD_ARG, results carry the color NONE, hits are not counted and
-  IRQ_STATUS.COUNTER_SAT never sets.
-- The fill target cannot be measured until insert exists.
-- Place and route, the equivalence check, formal proofs and the coverage
-  target in CI are not run yet.
+  engine (rule directory links, relocation, range expansion in hardware). The
+  commands INSERT, DELETE and MODIFY_ACTION complete with BAD_ARG, so rules are
+  loaded by raw slot, TCAM and range writes computed in software.
+- The fill target cannot be measured until insert exists. The software
+  placement of the reference model reaches 59% to 68% of the slots in use at
+  its first refused ACL rule, so the hardware placement will need more than
+  that algorithm.
+- The worst path with an ideal clock before repair is the policer's same-index
+  loop at -136 ps. The layout estimate of synthesis meets the clock with +58 ps,
+  but no layout has been run, so the clock is not yet shown to be met.
+- Place and route, the equivalence check of the netlist, formal proofs and the
+  coverage target in CI are not run yet.
+- The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
+  is checked only in the policer's own testbench, which presets the timestamp.
