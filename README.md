@@ -82,7 +82,7 @@ which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the harness, runs the model self-test and every top-level test, prints `N passed, M failed` |
+| `make test` | the test command: runs the model self-test, the counter and policer testbenches, one test on the second simulator and every top-level test, and prints `N passed, M failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test |
