@@ -643,7 +643,7 @@ RAW_RANGE_WRITE   ARG2     31:16    High bound
 RAW_DIR_READ      ARG0     12:0     Rule number
 RAW_DIR_WRITE     ARG0     12:0     Rule number
 RAW_DIR_WRITE     ARG1     31:0     Entry bits 31:0
-RAW_DIR_WRITE     ARG2     2:0      Entry bits 34:32
+RAW_DIR_WRITE     ARG2     6:0      Entry bits 38:32
 RAW_CNT_WRITE     ARG0     12:0     Rule number
 RAW_CNT_WRITE     ARG0     16       Parity flip
 RAW_CNT_WRITE     ARG0     17       Packet saturation flag
@@ -677,7 +677,7 @@ RAW_TCAM_READ     DONE                                                        Th
 RAW_TCAM_WRITE    DONE
 RAW_RANGE_READ    DONE                                                        data0 = {high, low}, data1[1:0] field, data1[28:16] reference count
 RAW_RANGE_WRITE   DONE
-RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[2:0] = entry bits 34:32
+RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[6:0] = entry bits 38:32
 RAW_DIR_WRITE     DONE
 RAW_CNT_WRITE     DONE
 READ_ACTION       DONE                                                        data0 = the stored word with parity in bit 31, and flag PARITY when it is bad
@@ -992,104 +992,272 @@ policer and enter S1 before the operation are charged first.
 Rule insertion
 --------------
 
-The update engine places rules without software help. This section gives the
-placement at the level software sees. Lookups depend only on the set of
-installed rules, so a model does not need to know which slot a rule takes.
-Whether an insert that needs relocation succeeds depends on the relocation
-search, which this specification does not fix. A model that does not reproduce
-the engine's search takes DONE or TABLE_FULL from the completion and keeps its
-rule list accordingly. BAD_ARG, RULE_EXISTS and RULE_NOT_FOUND can always be
-predicted, and NO_RANGE can be predicted from the checkers in use, which
-RAW_RANGE_READ shows.
+The update engine places rules without software help. Lookups depend only on
+the set of installed rules, but the placement is fixed completely below, so
+that a model can predict the status of every insert, the occupancy registers
+and the raw read of every slot, TCAM entry and directory entry. The steps of an
+insert run in the order in which they are described here.
 
-Range expansion
-~~~~~~~~~~~~~~~
+Checks
+~~~~~~
 
-An insert first gets BAD_ARG or RULE_EXISTS as described under `Commands`_.
-Each port range is then expanded into its minimal set of prefixes. For example
-0 to 65535 is one prefix, 1024 to 65535 is 6 prefixes and 1 to 65534 is 30.
-When the product of the source and destination prefix counts is above
-RANGE_LIMIT, the range with more prefixes moves to a range checker (the source
-range on a tie), and the other one also moves when the product is still above
-the limit. A frame length range other than 0 to 16383 always uses a checker.
-A range on a checker is stored as port length 0 with its ``range_req`` bit set.
+An insert gets BAD_ARG when a prefix length is above 32 for IPv4 or above 128
+for IPv6, or when the low bound of the source port, destination port or frame
+length range is above its high bound. It then gets RULE_EXISTS when the
+directory entry of the rule number is not free. Neither changes anything.
 
-Range checkers are shared. A range with the same field, low and high as a
-checker whose reference count is above 0 uses that checker and increments its
-count. Otherwise the lowest-numbered checker with count 0 is written with the
-range and count 1. When no checker is available the insert completes with
-NO_RANGE. When a count returns to 0 on release, the checker is written off
-with bounds 0.
+Range expansion and checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port range is expanded into its minimal set of prefixes, in ascending
+order of value. For example 0 to 65535 is one prefix of length 0, 1024 to 65535
+is 6 prefixes and 1 to 65534 is 30. Let *S* and *D* be the source and
+destination prefix counts, and *R* the value of RANGE_LIMIT when the command
+starts.
+
+* When *S* × *D* is above *R*, the range with more prefixes moves to a range
+  checker (the source range on a tie). When the product of what remains is
+  still above *R*, the other range moves too. A range on a checker counts as one
+  prefix of length 0.
+* A frame length range other than 0 to 16383 always uses a checker.
+
+A range that needs a checker uses a checker whose reference count is above 0
+and whose field, low and high bounds are equal to it, and increments that
+count. Otherwise it takes the lowest-numbered checker whose count is 0, which
+is written with the range and count 1. The ranges are served in the order
+source port, destination port, frame length, so two new ranges of one rule take
+the two lowest free checkers in that order. When any range of the rule cannot
+get a checker, the insert completes with NO_RANGE and nothing is changed.
+
+The *combinations* of a rule are the pairs of one source prefix and one
+destination prefix, taken with the source prefix in the outer loop, so the
+combination number is ``i * D + j`` for source prefix *i* and destination
+prefix *j*.
+
+Rule image and wildcards
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For one combination the rule has an image over the 346 gather positions (see
+`Partitions and hashing`_). Each position is either exact, with a value, or a
+wildcard:
+
+=========================== ============================================================================
+Positions                   Exact when
+=========================== ============================================================================
+Address lane bits           Within the prefix of the address in that lane bit (top bits). For IPv4,
+                            lane 0 bits 63:32 hold the source and 31:0 the destination address, and
+                            lane 0 bits 127:64 and all of lane 1 are exact 0. For IPv6, lane 0 holds
+                            the source and lane 1 the destination address.
+``sport``, ``dport``        Within the combination's prefix length (top bits), with the prefix's bit
+``proto``, ``vlan``         The any bit is 0
+``dscp``, ``tcp_flags``,    The mask bit of that position is 1
+``in_port``, ``frag``
+``range_hit[i]``            Checker *i* is one of the rule's checkers, and then the value is 1
+=========================== ============================================================================
+
+The value of an exact position is the rule's bit. For a partition, the rule's
+wildcard count *w* of a combination is the number of the partition's 16
+positions that are wildcards.
 
 Partitions and copies
 ~~~~~~~~~~~~~~~~~~~~~
 
 A partition can take the rule when it is enabled, has the rule's profile and
-for each source and destination prefix combination at most two of its 16
-gather positions are wildcards of the rule. A position is a wildcard when the
-rule matches both values of that key bit (beyond a prefix length, outside a
-mask, an any bit, or a range bit the rule does not require). Positions in lane
-bits that an IPv4 key always holds at 0 count as exact 0. A combination with
-*w* wildcards needs 2\ :sup:`w` copies, one for each value of those bits, so
-that each key that matches the rule probes a bucket holding one of them.
+the wildcard count of every combination is at most 2. The rule then needs
+2\ :sup:`w` copies for each combination, one for each value of its wildcard
+positions, and its copy count is the sum over the combinations. Copies are
+taken in combination order, and within a combination copy *c* (0 to
+2\ :sup:`w`-1) gives bit *t* of *c* to the *t*-th wildcard position in
+ascending order of the position index *j*. The gathered value *g* of a copy
+holds the image's value at the exact positions and the copy's bits at the
+wildcard positions, so every key that matches the combination finds one copy
+in the buckets it probes.
 
-Eligible partitions are tried in order of fewest copies, then least occupancy
-(the sum of the two banks' BANK_OCC), then lowest index. Each copy goes into the
-less loaded of its two buckets (h0 in bank 2\ *p*, h1 in bank 2\ *p*\ +1, bank
-2\ *p* on a tie) in the lowest free slot, or the lowest free slot pair 0-1 or
-2-3 for an IPv6 rule. When both buckets are full the engine relocates resident
-rules along a path of at most four moves that never visits a bucket twice. A
-moved rule's new copy is written before, or in the same bucket write as, its old
-slot is cleared. Copies are written in the pending state, which does not match.
-When a copy cannot be placed, the pending copies are cleared and the next
-partition is tried.
+The partitions that can take the rule are tried in order of fewest copies, then
+least occupancy (the sum of BANK_OCC of the two banks when the command starts),
+then lowest index. The copies of a partition are placed one after the other as
+described in `Placing a copy`_, in the pending state. When a copy cannot be
+placed, all copies of the rule placed so far in this partition are cleared to
+all-zero slots, and the next partition is tried. Relocations already done stay,
+because they change no result.
 
-When no partition takes the rule and the rule has more than one port prefix
-combination, its port range with more prefixes moves to a range checker and the
-partitions are tried again. When no checker can be had for this, the retry is
-skipped. After that the rule goes to the TCAM, as one entry (IPv4) or one even
-and odd pair (IPv6) for each remaining prefix combination, at the lowest free
-entries. When the TCAM has too few free entries the insert completes with
-TABLE_FULL.
+When no partition takes all copies and the rule has more than one combination,
+its port range with more prefixes (the source range on a tie) moves to a range
+checker as above, which changes the rule's combinations and wildcards, and all
+partitions are tried again in the order computed anew. When no checker can be
+had for it, this retry is skipped and no status changes because of it. There is
+only one such retry.
+
+After that, the rule goes to the overflow TCAM, with one entry (IPv4) or one
+even and odd entry pair (IPv6) for each combination. An IPv4 rule takes the
+lowest-numbered empty entries and an IPv6 rule the lowest-numbered pairs whose
+two entries are empty, in combination order. An entry is empty when its state
+is 0. When the TCAM has too few, the insert completes with TABLE_FULL, and its
+checkers are released.
+
+Placing a copy
+~~~~~~~~~~~~~~
+
+A copy of partition *p* has two candidate buckets: A, bucket h0(*g*) of bank
+2\ *p*, and B, bucket h1(*g*) of bank 2\ *p*\ +1. An IPv4 copy needs one slot,
+and an IPv6 copy needs one slot pair (slots 0 and 1, or slots 2 and 3). A slot
+is *free* when its state is 0 and its parity is good. A bucket has *room* for a
+copy when it has a free slot (IPv4) or a pair of two free slots (IPv6), and its
+*load* is the number of its slots that are not free.
+
+When A or B has room, the copy goes into the one with room and the lower load,
+A on a tie, at its lowest free slot or lowest free pair.
+
+Otherwise the engine relocates resident copies of other rules, or of the same
+rule, along a path of at most four moves. A *resident* is an IPv4 slot (kind 0)
+or an IPv6 pair (kind 1 in slot 0 or 2 and kind 2 in the slot after it, with
+the same rule number). Its state must be pending or valid in each slot and its
+parity good in each slot, or it cannot move. Each resident can move only to its
+*alternate* bucket, bucket ``alt_bucket`` of the other bank of the partition,
+and needs room there for its own kind. All other slots that are not free stay
+where they are. A resident *makes room* for a copy in its bucket when the
+bucket has room for that copy once the resident is taken out.
+
+The search builds the path one level at a time and reads no bucket that is
+already on the path:
+
+1. The visited buckets are A and B. The level-1 candidates are the residents of
+   A, then those of B, each in ascending slot order, that make room for the new
+   copy and whose alternate bucket is not visited.
+2. At each level the engine reads the alternate bucket of every candidate. When
+   one of them has room for its candidate, the first such candidate in order is
+   the last move of the path.
+3. Otherwise, when the level is below 4, the path descends into the alternate
+   bucket of the first candidate in order that has a resident making room for
+   that candidate. This bucket is added to the visited buckets, and the
+   candidates of the next level are its residents in ascending slot order that
+   make room for the candidate and whose alternate bucket is not visited.
+4. The copy cannot be placed when a level has no candidate, when no candidate
+   can be descended into, or when level 4 finds no room.
+
+The path is then carried out from its far end. The resident of the last move
+is written into its alternate bucket first. Then each bucket on the path, from
+the far end back to A or B, is written once, with its own resident taken out
+and the copy that moves into it put in, so each moved copy is written in its
+new place before its old slot is cleared. A slot that is taken out becomes an
+all-zero slot. Whenever a copy is put into a bucket, it takes the lowest free
+slot, or the lowest free pair, of the bucket once the bucket's own resident is
+taken out. A moved copy keeps all its bits except ``alt_bucket``, which
+names the bucket it left, and its parity, which is computed anew over its 320
+bits.
+
+Slot and TCAM contents
+~~~~~~~~~~~~~~~~~~~~~~
+
+A new slot carries the fields below. All bits not named, including the value
+bits outside a mask or prefix and both reserved fields, are 0. The parity is
+even over the whole slot. ``alt_bucket`` holds the index of the candidate
+bucket that the copy did not take (h1 of the copy in bank 2\ *p*, h0 in bank
+2\ *p*\ +1).
+
+================================ ============================ =========================== ===========================
+Field                            IPv4 (kind 0)                IPv6 first half (kind 1)    IPv6 second half (kind 2)
+================================ ============================ =========================== ===========================
+``addr``                         ``{64'b0, src, dst}``        ``src``                     ``dst``
+``addr_len_a``                   source length                source length               destination length
+``addr_len_b``                   destination length           0                           0
+``sport``, ``sport_len``         combination's source prefix  as IPv4                     0, 0
+``dport``, ``dport_len``         combination's dest. prefix   as IPv4                     0, 0
+``proto``, ``proto_any``         rule                         rule                        0, 1
+``range_req``                    rule's checkers              rule's checkers             0
+``dscp`` to ``frag`` with masks  rule                         0 with mask 0               rule
+``vlan``, ``vlan_any``           rule                         0, 1                        rule
+``rule``, ``action``             rule                         rule                        rule
+================================ ============================ =========================== ===========================
+
+A port on a checker is stored with length 0 and its ``range_req`` bit set. A
+value field whose any bit is 1 is stored as 0.
+
+A TCAM entry carries the same parts in value and mask form: ``lane_value`` and
+``lane_mask`` hold the slot's address and the top bits given by its lengths
+(for IPv4, source length on bits 63:32 and destination length on bits 31:0),
+``common_value`` and ``common_mask`` hold the ports with their prefix masks, the
+protocol with mask 0xFF unless any, DSCP, TCP flags, ingress port and fragment
+bits with their masks, the VLAN with mask 0xFFF unless any, and in
+``range_hit`` the rule's checkers as both value and mask. Each half of an IPv6
+pair carries the parts of the slot half of the same kind. Value bits outside
+the mask are 0.
 
 Completing an insert
 ~~~~~~~~~~~~~~~~~~~~
 
-When all copies are placed, the engine clears the rule's counter pair, then
-turns the copies valid one at a time. The two halves of an IPv6 rule are always
-written, and turned valid, in one bucket write or one TCAM pair write. The
-insert then completes with DONE.
+When all copies are placed, the engine checks the parity of every slot copy.
+When one fails, which can only happen through an upset after the copy was
+written, the engine clears all copies of the rule to all-zero slots or entries, releases its checkers and
+frees its directory entry, and the insert completes with PARITY, with the
+lowest failing slot address in ``data0[12:0]``. The counter pair is not changed.
 
-A failed insert (NO_RANGE, TABLE_FULL or PARITY) leaves the rule list as it was.
-No copy of the rule remains, its directory entry is free and its range checkers
-are released. Relocations done on the way stay, because they change no result,
-so BANK_OCC can move between the two banks of a partition.
+Otherwise the engine clears the rule's counter pair, then turns the copies
+valid one at a time, and the insert completes with DONE. The two halves of an
+IPv6 rule are always written, and turned valid, in one bucket write or one TCAM
+pair write. The engine checks each slot again before it turns it valid. A copy
+that fails this second check stays pending, the other copies turn valid, and
+the insert completes with PARITY and the failing address, with the rule
+installed.
 
-Delete clears all copies and then releases the directory entry and the range
-checkers. Modify action rewrites the action index in all slot and TCAM copies.
-During both, each copy gives either the old or the new answer for a key.
+A failed insert (NO_RANGE, TABLE_FULL or the first PARITY case) leaves the rule
+list as it was. No copy of the rule remains, its directory entry is free and its
+checkers are released. Relocations done on the way stay, so BANK_OCC can move
+between the two banks of a partition.
+
+A checker is released by decrementing its count. When the count reaches 0, the
+checker is written off, with field 0 and both bounds 0.
+
+Delete and modify action
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+DELETE and MODIFY_ACTION get RULE_NOT_FOUND when the rule's directory entry is
+free. Otherwise they visit the rule's copies through the directory's copy list.
+
+Delete clears every copy, including one with bad parity, to an all-zero slot or
+slot pair (a bank copy) or an all-zero entry or pair (a TCAM copy), then frees the directory entry and
+releases the checkers. The counter pair is left as it is.
+
+Modify action writes the new action index into every copy. It checks the parity
+of each slot copy first. A copy with a failing slot is not written, the other
+copies are, and the command completes with PARITY and the lowest failing slot
+address met in ``data0[12:0]``. TCAM copies have no parity and are always
+written.
+
+During an insert, a delete or a modify action each copy gives either the old or
+the new answer for a key, and a key that matches the rule finds exactly one of
+its copies, so each result equals the linear search before or after the
+command.
 
 Rule directory
 ~~~~~~~~~~~~~~
 
-The engine keeps one directory entry (``fa_dir_entry_t``, 35 bits) per rule
+The engine keeps one directory entry (``fa_dir_entry_t``, 39 bits) per rule
 number, which the raw directory commands read and write.
 
 =================== ========== =========================================================
 Field               Bits       Description
 =================== ========== =========================================================
-``len_range``       34:30      ``{valid, checker[3:0]}`` of the frame length range
-``dport_range``     29:25      ``{valid, checker[3:0]}`` of the destination port range
-``sport_range``     24:20      ``{valid, checker[3:0]}`` of the source port range
-``head``            19:6       ``{is_tcam, address[12:0]}`` of the first copy
-``location``        5:3        0 to 3 partition, 4 TCAM
+``copies``          38:32      Number of copies (an IPv6 slot pair or TCAM pair is one)
+``len_range``       31:27      ``{valid, checker[3:0]}`` of the frame length range
+``dport_range``     26:22      ``{valid, checker[3:0]}`` of the destination port range
+``sport_range``     21:17      ``{valid, checker[3:0]}`` of the source port range
+``head``            16:3       ``{is_tcam, address[12:0]}`` of the first copy in the list
 ``profile``         2          0 IPv4, 1 IPv6
 ``state``           1:0        0 free, 1 installing, 2 valid, 3 deleting
 =================== ========== =========================================================
 
-For a TCAM copy the entry number is in the low 7 bits of the address. A rule
-number is installed when its state is not free. After the initialization all
-entries are 0.
+A rule number is installed when its state is not free. A copy's address is its
+slot address, or the even slot of an IPv6 pair, and for a TCAM copy its entry
+number (the even entry of a pair) in the low 7 bits. Each placed copy is put at
+the head of the list, so after an insert ``head`` is the copy placed last. When
+a copy moves, the list and ``head`` follow it. An installed rule's entry has
+state 2. After the initialization all entries are 0, and a freed entry is
+written 0.
+
+The copy list itself is private to the engine. Delete and modify action visit at
+most ``copies`` copies, so a directory entry written by RAW_DIR_WRITE that does
+not match the table can make them skip copies, but never loop.
 
 Reset and initialization
 ------------------------

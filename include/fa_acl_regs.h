@@ -433,23 +433,22 @@ extern "C" {
 #define FA_ACL_COMMON_RANGE_HIT_LSB     74u
 #define FA_ACL_GATHER_COMMON_BASE       256u
 
-/* Rule directory entry, 35 bits */
+/* Rule directory entry, 39 bits: bits 31:0 in the first data word, 38:32 in the second */
 #define FA_ACL_DIR_STATE_SHIFT          0u
 #define FA_ACL_DIR_STATE_MASK           0x00000003u
 #define FA_ACL_DIR_PROFILE_SHIFT        2u
 #define FA_ACL_DIR_PROFILE_MASK         0x00000004u
-#define FA_ACL_DIR_LOCATION_SHIFT       3u
-#define FA_ACL_DIR_LOCATION_MASK        0x00000038u
-#define FA_ACL_DIR_HEAD_SHIFT           6u
-#define FA_ACL_DIR_HEAD_MASK            0x000FFFC0u
-#define FA_ACL_DIR_SPORT_RANGE_SHIFT    20u
-#define FA_ACL_DIR_SPORT_RANGE_MASK     0x01F00000u
-#define FA_ACL_DIR_DPORT_RANGE_SHIFT    25u
-#define FA_ACL_DIR_DPORT_RANGE_MASK     0x3E000000u
-#define FA_ACL_DIR_LEN_RANGE_LSB        30u
-#define FA_ACL_DIR_LEN_RANGE_WIDTH      5u
+#define FA_ACL_DIR_HEAD_SHIFT           3u
+#define FA_ACL_DIR_HEAD_MASK            0x0001FFF8u
+#define FA_ACL_DIR_SPORT_RANGE_SHIFT    17u
+#define FA_ACL_DIR_SPORT_RANGE_MASK     0x003E0000u
+#define FA_ACL_DIR_DPORT_RANGE_SHIFT    22u
+#define FA_ACL_DIR_DPORT_RANGE_MASK     0x07C00000u
+#define FA_ACL_DIR_LEN_RANGE_SHIFT      27u
+#define FA_ACL_DIR_LEN_RANGE_MASK       0xF8000000u
+#define FA_ACL_DIR_COPIES_SHIFT         0u
+#define FA_ACL_DIR_COPIES_MASK          0x0000007Fu
 #define FA_ACL_DIR_HEAD_IS_TCAM         0x2000u
-#define FA_ACL_DIR_LOCATION_TCAM        4u
 #define FA_ACL_DIR_FREE                 0u
 #define FA_ACL_DIR_INSTALLING           1u
 #define FA_ACL_DIR_VALID                2u

@@ -7,9 +7,7 @@ module fa_acl_top
 #(
     localparam int unsigned StrbW       = ApbDataW / 8,
     localparam int unsigned ProtW       = 3,
-    localparam int unsigned BankOccW    = $clog2(NumBuckets * SlotsPerBucket + 1),
-    localparam int unsigned TcamOccW    = $clog2(NumTcamEntries + 1),
-    localparam int unsigned RangeLimitW = $clog2(NumRanges + 1)
+    localparam int unsigned BankOccW    = $clog2(NumBuckets * SlotsPerBucket + 1)
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,

@@ -7,8 +7,6 @@ module fa_apb_regs
 #(
     localparam int unsigned StrbW       = ApbDataW / 8,
     localparam int unsigned BankOccW    = $clog2(NumBuckets * SlotsPerBucket + 1),
-    localparam int unsigned TcamOccW    = $clog2(NumTcamEntries + 1),
-    localparam int unsigned RangeLimitW = 5,
     localparam int unsigned CmdCountW   = $clog2(CmdQueueDepth + 1),
     localparam int unsigned CplCountW   = $clog2(CplQueueDepth + 1),
     localparam int unsigned PassW       = 16

@@ -6,9 +6,7 @@ module fa_host_if
   import fa_pkg::*;
 #(
     localparam int unsigned StrbW       = ApbDataW / 8,
-    localparam int unsigned BankOccW    = $clog2(NumBuckets * SlotsPerBucket + 1),
-    localparam int unsigned TcamOccW    = $clog2(NumTcamEntries + 1),
-    localparam int unsigned RangeLimitW = 5
+    localparam int unsigned BankOccW    = $clog2(NumBuckets * SlotsPerBucket + 1)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,

@@ -310,6 +310,18 @@ package fa_pkg;
     fa_opcode_e    opcode;
   } fa_cpl_t;
 
+  // Placement limits and counts
+  localparam int unsigned MaxWildcards = 2;
+  localparam int unsigned MaxMoves = 4;
+  localparam int unsigned MaxCombos = 16;
+  localparam int unsigned CopyCountW = 7;
+  localparam int unsigned PrefixCountW = 5;
+  localparam int unsigned RangeLimitW = $clog2(MaxCombos + 1);
+  localparam int unsigned RefCountW = RuleW;
+  localparam int unsigned OccW = $clog2(NumBuckets * SlotsPerBucket + 1);
+  localparam int unsigned TcamOccW = $clog2(NumTcamEntries + 1);
+  localparam int unsigned TcamRawW = 512;
+
   // Rule directory entry, private to the update engine
   typedef enum logic [1:0] {
     DIR_FREE       = 2'd0,
@@ -318,17 +330,101 @@ package fa_pkg;
     DIR_DELETING   = 2'd3
   } fa_dir_state_e;
 
+  // Copy address: slot address, or TCAM entry in the low bits
   typedef struct packed {
-    logic [RangeIdxW:0] len_range;
-    logic [RangeIdxW:0] dport_range;
-    logic [RangeIdxW:0] sport_range;
-    logic [SlotAddrW:0] head;
-    logic [2:0]         location;
-    fa_profile_e        profile;
-    fa_dir_state_e      state;
+    logic                 is_tcam;
+    logic [SlotAddrW-1:0] addr;
+  } fa_copy_addr_t;
+
+  // Range checker of one range of a rule
+  typedef struct packed {
+    logic                 valid;
+    logic [RangeIdxW-1:0] index;
+  } fa_range_ref_t;
+
+  typedef struct packed {
+    logic [CopyCountW-1:0] copies;
+    fa_range_ref_t         len_range;
+    fa_range_ref_t         dport_range;
+    fa_range_ref_t         sport_range;
+    fa_copy_addr_t         head;
+    fa_profile_e           profile;
+    fa_dir_state_e         state;
   } fa_dir_entry_t;
 
   localparam int unsigned DirEntryW = $bits(fa_dir_entry_t);
+
+  // Copy list links of one bank slot copy
+  typedef struct packed {
+    logic                 next_valid;
+    logic [SlotAddrW-1:0] next;
+    logic                 prev_valid;
+    logic [SlotAddrW-1:0] prev;
+  } fa_link_t;
+
+  // Rule of an insert command, decoded from its argument words
+  typedef struct packed {
+    logic [RuleW-1:0]      rule;
+    logic [ActionIdxW-1:0] action;
+    fa_profile_e           profile;
+    logic [AddrW-1:0]      src;
+    logic [AddrW-1:0]      dst;
+    logic [7:0]            src_len;
+    logic [7:0]            dst_len;
+    logic [ProtoW-1:0]     proto;
+    logic                  proto_any;
+    logic [PortW-1:0]      sport_low;
+    logic [PortW-1:0]      sport_high;
+    logic [PortW-1:0]      dport_low;
+    logic [PortW-1:0]      dport_high;
+    logic [DscpW-1:0]      dscp;
+    logic [DscpW-1:0]      dscp_mask;
+    logic [TcpFlagsW-1:0]  tcp_flags;
+    logic [TcpFlagsW-1:0]  tcp_flags_mask;
+    logic [VlanW-1:0]      vlan;
+    logic                  vlan_any;
+    logic [FragW-1:0]      frag;
+    logic [FragW-1:0]      frag_mask;
+    logic [InPortW-1:0]    in_port;
+    logic [InPortW-1:0]    in_port_mask;
+    logic [FrameLenW-1:0]  len_low;
+    logic [FrameLenW-1:0]  len_high;
+  } fa_rule_t;
+
+  // Checkers that carry a rule's ranges
+  typedef struct packed {
+    fa_range_ref_t len_range;
+    fa_range_ref_t dport_range;
+    fa_range_ref_t sport_range;
+  } fa_range_plan_t;
+
+  // One copy to place. The slots are pending, with alt_bucket and parity left 0.
+  typedef struct packed {
+    fa_slot_t              second;
+    fa_slot_t              first;
+    logic                  pair;
+    logic [BucketIdxW-1:0] bucket1;
+    logic [BucketIdxW-1:0] bucket0;
+    logic [PartIdxW-1:0]   part;
+  } fa_copy_t;
+
+  // Requests to the slot placer and the rule directory
+  typedef enum logic [2:0] {
+    PLACE_COPY       = 3'd0,
+    PLACE_CLEAR      = 3'd1,
+    PLACE_VERIFY     = 3'd2,
+    PLACE_MAKE_VALID = 3'd3,
+    PLACE_SET_ACTION = 3'd4
+  } fa_place_op_e;
+
+  typedef enum logic [2:0] {
+    DIR_OP_READ    = 3'd0,
+    DIR_OP_WRITE   = 3'd1,
+    DIR_OP_PREPEND = 3'd2,
+    DIR_OP_MOVE    = 3'd3,
+    DIR_OP_FIRST   = 3'd4,
+    DIR_OP_NEXT    = 3'd5
+  } fa_dir_op_e;
 
   // Pipeline operations from the update engine, the init walker and the scrubber
   typedef enum logic [3:0] {

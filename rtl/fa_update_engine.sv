@@ -5,10 +5,7 @@
 module fa_update_engine
   import fa_pkg::*;
 #(
-    localparam int unsigned WordW       = 128,
-    localparam int unsigned OccW        = $clog2(NumBuckets * SlotsPerBucket + 1),
-    localparam int unsigned TcamOccW    = $clog2(NumTcamEntries + 1),
-    localparam int unsigned RangeLimitW = $clog2(NumRanges + 1)
+    localparam int unsigned WordW       = 128
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -56,7 +53,6 @@ module fa_update_engine
 
   localparam int unsigned SettleW = $clog2(OpSettleCycles + 1);
   localparam int unsigned LowW = $bits(fa_part_cfg_t);
-  localparam int unsigned RefCountW = RuleW;
   localparam int unsigned TcamWords = 4;
   localparam logic [SettleW-1:0] SettleLoad = SettleW'(OpSettleCycles);
   localparam logic [PosW-1:0] LastPos = PosW'(GatherSpaceW - 1);
