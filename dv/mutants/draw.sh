@@ -127,12 +127,14 @@ seed = os.environ["MUTANT_SEED"]
 sys.path.insert(0, os.path.join(root, "dv", "mutants"))
 from operators import mutate
 
+# Take ids above every id ever drawn, including rows taken out since
 numbers = [0]
 with open(table) as handle:
-    for row in handle:
-        match = re.match(r"^M(\d+)\t", row)
-        if match:
-            numbers.append(int(match[1]))
+    lines = handle.read().split("\n")
+for row in lines:
+    match = re.match(r"^M(\d+)\t", row) or re.match(r"^# Highest id drawn: M(\d+)$", row)
+    if match:
+        numbers.append(int(match[1]))
 next_id = max(numbers) + 1
 
 rows = []
@@ -147,7 +149,14 @@ with open(os.path.join(work, "drawn")) as handle:
         print(f"draw: M{next_id:03d} {name}:{number} {operator} ({kind}, {test})")
         next_id += 1
 
-with open(table, "a") as handle:
-    handle.write("".join(row + "\n" for row in rows))
+# Append the rows and keep the highest id in the header
+marker = f"# Highest id drawn: M{next_id - 1:03d}"
+lines = [line for line in lines if not line.startswith("# Highest id drawn: ")]
+header_end = next(index for index, line in enumerate(lines) if line.startswith("id\t"))
+lines.insert(header_end, marker)
+if lines and lines[-1] == "":
+    lines.pop()
+with open(table, "w") as handle:
+    handle.write("\n".join(lines + rows) + "\n")
 print(f"draw: {len(rows)} rows added to {table}")
 EOF
