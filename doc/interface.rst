@@ -1206,7 +1206,10 @@ checkers are released. Relocations done on the way stay, so BANK_OCC can move
 between the two banks of a partition.
 
 A checker is released by decrementing its count. When the count reaches 0, the
-checker is written off, with field 0 and both bounds 0.
+checker is written off, with field 0 and both bounds 0. A count never goes below
+0, so releasing a checker whose count is already 0 (possible only after raw
+writes) writes it off again. The checkers released are those named by the
+rule's directory entry.
 
 Delete and modify action
 ~~~~~~~~~~~~~~~~~~~~~~~~
