@@ -50,6 +50,9 @@ ApbResponse ApbDriver::transfer(bool write, uint16_t address, uint32_t data, uin
   }
 
   driveIdle();
+  if (write && !response.error && (address & 0xffc) == reg::kRangeLimit && (strobe & 1)) {
+    env_.reference.onRangeLimit(data & 0x1f);
+  }
   return response;
 }
 

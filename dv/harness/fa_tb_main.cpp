@@ -66,6 +66,8 @@ int main(int argc, char** argv) {
       entry->run(env);
       env.finish();
     } catch (const tb::TestAbort&) {
+    } catch (const std::exception& error) {
+      env.fail("%s", error.what());
     }
     failures = env.failures();
     cycles = env.cycle();

@@ -114,6 +114,41 @@ fa::Completion Host::run(const fa::Command& command) {
   return history_.back();
 }
 
+unsigned Host::checkOccupancy(const char* what) {
+  drain();
+  const fa::Model& model = env_.reference.current();
+  unsigned differences = 0;
+  for (unsigned bank = 0; bank < fa::kNumBanks; ++bank) {
+    uint32_t seen = env_.apb.read(uint16_t(reg::kBankOcc + 4 * bank));
+    if (seen == model.bank_occupancy(bank)) continue;
+    ++differences;
+    env_.fail("%s: BANK_OCC[%u] is %u, expected %u", what, bank, seen, model.bank_occupancy(bank));
+  }
+  uint32_t seen = env_.apb.read(reg::kTcamOcc);
+  if (seen != model.tcam_occupancy()) {
+    ++differences;
+    env_.fail("%s: TCAM_OCC is %u, expected %u", what, seen, model.tcam_occupancy());
+  }
+  return differences;
+}
+
+void Host::readBackRule(unsigned rule) {
+  const fa::Model& model = env_.reference.current();
+  std::vector<fa::CopyAddr> copies = model.copies_of(rule);
+  unsigned halves = fa::DirEntry::unpack(model.directory(rule)).profile == fa::kIpv6 ? 2 : 1;
+  push(fa::cmd_raw_dir_read(rule));
+  for (const fa::CopyAddr& copy : copies) {
+    for (unsigned half = 0; half < halves; ++half) {
+      for (unsigned word = 0; word < (copy.tcam ? 4u : 3u); ++word) {
+        if (env_.reference.pushed() - env_.reference.popped() >= 12) poll();
+        push(copy.tcam ? fa::cmd_raw_tcam_read(copy.addr + half, word)
+                       : fa::cmd_raw_slot_read(copy.addr + half, word));
+      }
+    }
+  }
+  drain();
+}
+
 void Host::drain(uint64_t cycleLimit) {
   uint64_t start = env_.cycle();
   while (env_.reference.popped() < env_.reference.pushed()) {

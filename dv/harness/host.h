@@ -84,6 +84,11 @@ class Host {
   fa::Completion run(const fa::Command& command);
   // Wait until every pushed command has completed
   void drain(uint64_t cycleLimit = 200000);
+  // Drain, then compare BANK_OCC[0..7] and TCAM_OCC with the model; returns the differences
+  unsigned checkOccupancy(const char* what);
+  // Read back a rule's directory entry and every word of its copies; the completions are
+  // compared with the model like any other
+  void readBackRule(unsigned rule);
 
   uint32_t readStatus();
   // Write CPL_POP until one is accepted and return the number refused

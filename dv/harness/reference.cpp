@@ -23,10 +23,8 @@ bool meterCommand(unsigned opcode) {
 }  // namespace
 
 fa::ModelOptions Reference::options() {
-  // The update engine's placement commands are not in the design yet, and the model
-  // answers them the way the design does for now
   fa::ModelOptions options;
-  options.engine_commands = false;
+  options.engine_commands = true;
   options.counter_commands = true;
   options.policer_commands = true;
   options.meter_colors = true;
@@ -108,7 +106,7 @@ bool Reference::onCompletion(const fa::Completion& seen, fa::Completion* expecte
 
   bool same = seen.opcode == expected->opcode && seen.tag == expected->tag &&
               seen.status == expected->status;
-  if (!expected->placement_dependent && countsChecked) {
+  if (!expected->unpredictable && countsChecked) {
     same = same && seen.sat_packets == expected->sat_packets &&
            seen.sat_bytes == expected->sat_bytes && seen.parity == expected->parity &&
            seen.data == expected->data;
@@ -124,6 +122,15 @@ void Reference::dropCompletion() {
   expected_.pop_front();
   ++popped_;
   if (popped_ > completedSeen_) completedSeen_ = popped_;
+}
+
+void Reference::onRangeLimit(unsigned limit) {
+  // The engine takes RANGE_LIMIT when it starts a command, the model when it is pushed
+  for (const Expected& queued : expected_) {
+    env_.check(queued.completion.opcode != fa::kOpInsert,
+               "testbench: RANGE_LIMIT written while an INSERT is queued");
+  }
+  current_->set_range_limit(limit);
 }
 
 void Reference::onAccept(KeyRecord& record) const {

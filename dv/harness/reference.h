@@ -43,6 +43,8 @@ class Reference {
   bool onCompletion(const fa::Completion& seen, fa::Completion* expected);
   // A completion popped without being read
   void dropCompletion();
+  // A RANGE_LIMIT write that the register took
+  void onRangeLimit(unsigned limit);
 
   // Window of one key, from acceptance and the completion counts seen
   void onAccept(KeyRecord& record) const;

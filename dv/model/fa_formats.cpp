@@ -658,7 +658,7 @@ Command cmd_raw_dir_write(unsigned rule, uint64_t entry, unsigned tag) {
   Command command = make(kOpRawDirWrite, tag);
   command.args[0] = rule & 0x1FFF;
   command.args[1] = static_cast<uint32_t>(entry);
-  command.args[2] = static_cast<uint32_t>(entry >> 32) & 7;
+  command.args[2] = static_cast<uint32_t>(entry >> 32) & 0x7F;
   return command;
 }
 

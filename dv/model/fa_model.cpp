@@ -9,8 +9,6 @@ namespace fa {
 namespace {
 
 constexpr uint64_t kCountMax = ~uint64_t{0};
-constexpr unsigned kDirFree = 0;
-constexpr unsigned kDirValid = 2;
 
 bool unbuilt_in_rtl(unsigned opcode, const ModelOptions& options) {
   switch (opcode) {
@@ -97,8 +95,12 @@ void Model::reset() {
   counters_.assign(kNumRules, CounterPair());
   policers_.assign(kNumPolicers, Policer());
   installed_.clear();
-  installed_ranges_.clear();
-  counter_before_insert_.clear();
+  copy_lists_.assign(kNumRules, {});
+  bank_occ_.fill(0);
+  tcam_occ_ = 0;
+  last_insert_ = InsertTrace();
+  engine_only_ = true;
+  upset_armed_ = false;
   range_limit_ = kRangeLimitDefault;
   par_valid_ = false;
   par_more_ = false;
@@ -112,28 +114,19 @@ const SlotBits& Model::slot(unsigned bank, unsigned bucket, unsigned slot) const
 }
 
 void Model::store_slot(unsigned address, const SlotBits& bits) {
+  unsigned& occupancy = bank_occ_[(address >> 10) & 7];
+  occupancy -= slot_fields_[address].state != kEmpty;
   banks_[address] = bits;
   slot_fields_[address] = Slot::unpack(bits);
   slot_ok_[address] = slot_parity_ok(bits);
+  occupancy += slot_fields_[address].state != kEmpty;
 }
 
 void Model::store_tcam(unsigned entry, const TcamBits& bits) {
+  tcam_occ_ -= tcam_fields_[entry].state != kEmpty;
   tcam_[entry] = bits;
   tcam_fields_[entry] = TcamEntry::unpack(bits);
-}
-
-unsigned Model::bank_occupancy(unsigned bank) const {
-  unsigned count = 0;
-  for (unsigned i = 0; i < kNumBuckets * kSlotsPerBucket; ++i)
-    if (slot_fields_[bank * kNumBuckets * kSlotsPerBucket + i].state != kEmpty) ++count;
-  return count;
-}
-
-unsigned Model::tcam_occupancy() const {
-  unsigned count = 0;
-  for (const TcamEntry& entry : tcam_fields_)
-    if (entry.state != kEmpty) ++count;
-  return count;
+  tcam_occ_ += tcam_fields_[entry].state != kEmpty;
 }
 
 uint32_t Model::part_cfg_register(unsigned partition) const {
@@ -217,10 +210,8 @@ bool Model::tcam_matches(unsigned entry, const LookupKey& lkey, const Word128& l
 
 // Lookup
 
-Outcome Model::lookup(const Key& key) const {
-  LookupKey lkey = build_lookup_key(key, ranges_);
+Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* failing) const {
   Candidate winner;
-  std::vector<unsigned> failing;
 
   // Probe slots
   for (unsigned p = 0; p < kNumPartitions; ++p) {
@@ -240,11 +231,11 @@ Outcome Model::lookup(const Key& key) const {
         bool matched = false;
         if (lkey.profile == kIpv4) {
           matched = own[s];
-          if (matched && !slot_ok_[base + s]) failing.push_back(base + s);
+          if (matched && !slot_ok_[base + s]) failing->push_back(base + s);
         } else if (s % 2 == 0) {
           matched = own[s] && own[s + 1] && slot_fields_[base + s + 1].rule == rule;
-          if (matched && !slot_ok_[base + s]) failing.push_back(base + s);
-          if (matched && !slot_ok_[base + s + 1]) failing.push_back(base + s + 1);
+          if (matched && !slot_ok_[base + s]) failing->push_back(base + s);
+          if (matched && !slot_ok_[base + s + 1]) failing->push_back(base + s + 1);
         }
         if (matched && (!winner.valid || rule < winner.rule)) winner = {true, rule, slot_fields_[base + s].action};
       }
@@ -268,12 +259,13 @@ Outcome Model::lookup(const Key& key) const {
     }
   }
 
-  // Rules placed by the engine, at rule level
-  for (const auto& item : installed_) {
-    const Rule& rule = item.second;
-    if (winner.valid && rule.number >= winner.rule) break;
-    if (rule_matches(rule, key)) winner = {true, rule.number, rule.action};
-  }
+  return winner;
+}
+
+Outcome Model::lookup(const Key& key) const {
+  LookupKey lkey = build_lookup_key(key, ranges_);
+  std::vector<unsigned> failing;
+  Candidate winner = probe(lkey, &failing);
 
   // Form the result
   Outcome outcome;
@@ -406,180 +398,6 @@ Completion Model::do_write_policer(const Command& command, uint64_t time) {
   return completion;
 }
 
-// Range checkers for engine inserts
-
-bool Model::allocate_range(unsigned field, uint16_t low, uint16_t high, std::vector<unsigned>& taken) {
-  for (unsigned i = 0; i < kNumRanges; ++i) {
-    RangeCfg& cfg = ranges_[i];
-    if (cfg.ref_count > 0 && cfg.field == field && cfg.low == low && cfg.high == high) {
-      ++cfg.ref_count;
-      taken.push_back(i);
-      return true;
-    }
-  }
-  for (unsigned i = 0; i < kNumRanges; ++i) {
-    RangeCfg& cfg = ranges_[i];
-    if (cfg.ref_count == 0) {
-      cfg = {field, low, high, 1};
-      taken.push_back(i);
-      return true;
-    }
-  }
-  return false;
-}
-
-void Model::release_ranges(unsigned rule) {
-  auto found = installed_ranges_.find(rule);
-  if (found == installed_ranges_.end()) return;
-  for (unsigned index : found->second) {
-    RangeCfg& cfg = ranges_[index];
-    if (cfg.ref_count > 0) --cfg.ref_count;
-    if (cfg.ref_count == 0) cfg = RangeCfg();
-  }
-  installed_ranges_.erase(found);
-}
-
-// Insert, delete and modify at rule level
-
-Completion Model::do_insert(const Command& command) {
-  Completion completion;
-  Rule rule;
-  const auto& args = command.args;
-  rule.number = args[0] & 0x1FFF;
-  rule.action = (args[0] >> 16) & 0x7FF;
-  rule.profile = (args[0] >> 31) & 1;
-  rule.src = arg_word128(command, 1);
-  rule.dst = arg_word128(command, 5);
-  if (rule.profile == kIpv4) {
-    rule.src = {rule.src.lo & 0xFFFFFFFFu, 0};
-    rule.dst = {rule.dst.lo & 0xFFFFFFFFu, 0};
-  }
-  rule.src_len = args[9] & 0xFF;
-  rule.dst_len = (args[9] >> 8) & 0xFF;
-  rule.proto = (args[9] >> 16) & 0xFF;
-  rule.proto_any = (args[9] >> 24) & 1;
-  rule.sport_low = args[10] & 0xFFFF;
-  rule.sport_high = args[10] >> 16;
-  rule.dport_low = args[11] & 0xFFFF;
-  rule.dport_high = args[11] >> 16;
-  rule.dscp = args[12] & 0x3F;
-  rule.dscp_mask = (args[12] >> 8) & 0x3F;
-  rule.tcp_flags = (args[12] >> 16) & 0xFF;
-  rule.tcp_flags_mask = (args[12] >> 24) & 0xFF;
-  rule.vlan = args[13] & 0xFFF;
-  rule.vlan_any = (args[13] >> 12) & 1;
-  rule.frag = (args[13] >> 14) & 3;
-  rule.in_port = (args[13] >> 16) & 0x3F;
-  rule.in_port_mask = (args[13] >> 22) & 0x3F;
-  rule.frag_mask = (args[13] >> 28) & 3;
-  rule.frame_len_low = args[14] & 0x3FFF;
-  rule.frame_len_high = (args[14] >> 16) & 0x3FFF;
-
-  // Check arguments
-  unsigned max_len = rule.profile == kIpv4 ? 32 : 128;
-  if (rule.src_len > max_len || rule.dst_len > max_len || rule.sport_low > rule.sport_high ||
-      rule.dport_low > rule.dport_high || rule.frame_len_low > rule.frame_len_high) {
-    completion.status = kBadArg;
-    return completion;
-  }
-  if ((directory_[rule.number] & 3) != kDirFree) {
-    completion.status = kRuleExists;
-    return completion;
-  }
-
-  // Choose ranges for checkers
-  size_t sport_count = expand_range(rule.sport_low, rule.sport_high).size();
-  size_t dport_count = expand_range(rule.dport_low, rule.dport_high).size();
-  bool sport_checker = false;
-  bool dport_checker = false;
-  if (sport_count * dport_count > range_limit_) {
-    if (sport_count >= dport_count) {
-      sport_checker = true;
-      sport_count = 1;
-    } else {
-      dport_checker = true;
-      dport_count = 1;
-    }
-    if (sport_count * dport_count > range_limit_) {
-      sport_checker = true;
-      dport_checker = true;
-    }
-  }
-  bool length_checker = !(rule.frame_len_low == 0 && rule.frame_len_high == 16383);
-
-  std::vector<unsigned> taken;
-  uint64_t entry = kDirValid | uint64_t{rule.profile} << 2;
-  bool ok = true;
-  if (ok && sport_checker) {
-    ok = allocate_range(kRangeSport, rule.sport_low, rule.sport_high, taken);
-    if (ok) entry |= uint64_t(0x10 | taken.back()) << 20;
-  }
-  if (ok && dport_checker) {
-    ok = allocate_range(kRangeDport, rule.dport_low, rule.dport_high, taken);
-    if (ok) entry |= uint64_t(0x10 | taken.back()) << 25;
-  }
-  if (ok && length_checker) {
-    ok = allocate_range(kRangeFrameLen, rule.frame_len_low, rule.frame_len_high, taken);
-    if (ok) entry |= uint64_t(0x10 | taken.back()) << 30;
-  }
-  installed_ranges_[rule.number] = taken;
-  if (!ok) {
-    release_ranges(rule.number);
-    completion.status = kNoRange;
-    return completion;
-  }
-
-  // Install
-  counter_before_insert_[rule.number] = counters_[rule.number];
-  counters_[rule.number] = CounterPair();
-  directory_[rule.number] = entry;
-  installed_[rule.number] = rule;
-  completion.placement_dependent = true;
-  return completion;
-}
-
-void Model::drop_insert(unsigned rule) {
-  rule &= 0x1FFF;
-  if (!installed_.count(rule)) return;
-  installed_.erase(rule);
-  release_ranges(rule);
-  directory_[rule] = 0;
-  auto saved = counter_before_insert_.find(rule);
-  if (saved != counter_before_insert_.end()) {
-    counters_[rule] = saved->second;
-    counter_before_insert_.erase(saved);
-  }
-}
-
-Completion Model::do_delete(const Command& command) {
-  Completion completion;
-  unsigned rule = command.args[0] & 0x1FFF;
-  if ((directory_[rule] & 3) == kDirFree) {
-    completion.status = kRuleNotFound;
-    return completion;
-  }
-  if (!installed_.count(rule)) completion.placement_dependent = true;
-  installed_.erase(rule);
-  counter_before_insert_.erase(rule);
-  release_ranges(rule);
-  directory_[rule] = 0;
-  return completion;
-}
-
-Completion Model::do_modify_action(const Command& command) {
-  Completion completion;
-  unsigned rule = command.args[0] & 0x1FFF;
-  auto found = installed_.find(rule);
-  if ((directory_[rule] & 3) == kDirFree) {
-    completion.status = kRuleNotFound;
-  } else if (found == installed_.end()) {
-    completion.placement_dependent = true;
-  } else {
-    found->second.action = (command.args[0] >> 16) & 0x7FF;
-  }
-  return completion;
-}
-
 // Partitions and raw writes
 
 Completion Model::do_setup_partition(const Command& command) {
@@ -603,7 +421,6 @@ Completion Model::do_setup_partition(const Command& command) {
     completion.status = kPartNotEmpty;
     return completion;
   }
-  completion.placement_dependent = !installed_.empty();
   parts_[partition] = cfg;
   return completion;
 }
@@ -622,6 +439,7 @@ Completion Model::do_raw_slot_write(const Command& command) {
   bits = with_good_parity(bits);
   if (flip) bits.set_bit(319, !bits.bit(319));
   store_slot(address, bits);
+  engine_only_ = false;
   return completion;
 }
 
@@ -701,6 +519,7 @@ Completion Model::execute(const Command& command, uint64_t time) {
         TcamBits bits = tcam_[entry];
         set_tcam_raw_word(bits, (command.args[0] >> 16) & 3, arg_word128(command, 1));
         store_tcam(entry, bits);
+        engine_only_ = false;
         break;
       }
       case kOpRawRangeRead: {
@@ -715,17 +534,18 @@ Completion Model::execute(const Command& command, uint64_t time) {
         cfg.ref_count = (command.args[1] >> 16) & 0x1FFF;
         cfg.low = command.args[2] & 0xFFFF;
         cfg.high = command.args[2] >> 16;
+        engine_only_ = false;
         break;
       }
       case kOpRawDirRead: {
         unsigned rule = command.args[0] & 0x1FFF;
         completion.data[0] = static_cast<uint32_t>(directory_[rule]);
-        completion.data[1] = static_cast<uint32_t>(directory_[rule] >> 32) & 7;
-        completion.placement_dependent = installed_.count(rule) != 0;
+        completion.data[1] = static_cast<uint32_t>(directory_[rule] >> 32) & 0x7F;
         break;
       }
       case kOpRawDirWrite:
-        directory_[command.args[0] & 0x1FFF] = command.args[1] | uint64_t(command.args[2] & 7) << 32;
+        directory_[command.args[0] & 0x1FFF] = command.args[1] | uint64_t(command.args[2] & 0x7F) << 32;
+        engine_only_ = false;
         break;
       case kOpRawCntWrite: {
         CounterPair& pair = counters_[command.args[0] & 0x1FFF];

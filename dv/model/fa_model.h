@@ -25,6 +25,8 @@ constexpr unsigned kNumActions = 2048;
 constexpr unsigned kNumPolicers = 1024;
 constexpr unsigned kCmdArgs = 15;
 constexpr unsigned kRangeLimitDefault = 8;
+constexpr unsigned kMaxWildcards = 2;
+constexpr unsigned kMaxMoves = 4;
 
 // Widths
 constexpr unsigned kKeyW = 345;
@@ -33,7 +35,7 @@ constexpr unsigned kActionW = 31;
 constexpr unsigned kSlotW = 320;
 constexpr unsigned kTcamEntryW = 464;
 constexpr unsigned kCommonW = 90;
-constexpr unsigned kDirEntryW = 35;
+constexpr unsigned kDirEntryW = 39;
 
 // Encodings
 enum Profile : unsigned { kIpv4 = 0, kIpv6 = 1 };
@@ -390,8 +392,9 @@ struct Completion {
   bool parity = false;
   std::array<uint32_t, 4> data{};
 
-  // The engine's own placement decides the data here, and for INSERT also DONE against TABLE_FULL
-  bool placement_dependent = false;
+  // A DELETE or MODIFY_ACTION on a directory entry that raw writes made disagree with the copy
+  // list. The engine follows links that the model does not hold, so only the status is known.
+  bool unpredictable = false;
 };
 
 std::string to_string(const Completion& completion);
@@ -471,14 +474,79 @@ struct Outcome {
 // Options for builds of the design that lack the placement engine, counters or policers.
 // With engine_commands off, INSERT, DELETE and MODIFY_ACTION complete with BAD_ARG. With
 // counter_commands off, so do READ_CLEAR_CNT, READ_CNT and RAW_CNT_WRITE, and with
-// policer_commands off, the policer and DSCP map commands.
+// policer_commands off, the policer and DSCP map commands. With check_engine set, every
+// INSERT, DELETE and MODIFY_ACTION is followed by check_copies() and check_rules() over
+// check_keys keys while engine_only() holds, and a fault throws std::logic_error.
 struct ModelOptions {
   bool engine_commands = true;
   bool counter_commands = true;
   bool policer_commands = true;
   bool meter_colors = true;
   bool count_hits = true;
+  bool check_engine = false;
+  unsigned check_keys = 64;
 };
+
+// Where a rule copy sits: a slot address (the even slot of an IPv6 pair) or a TCAM entry
+// (the even entry of a pair)
+struct CopyAddr {
+  bool tcam = false;
+  unsigned addr = 0;
+
+  unsigned encode() const { return uint32_t{tcam} << 13 | (addr & 0x1FFF); }
+  bool operator==(const CopyAddr& other) const { return tcam == other.tcam && addr == other.addr; }
+  bool operator!=(const CopyAddr& other) const { return !(*this == other); }
+};
+
+// Rule directory entry, fa_dir_entry_t
+enum DirState : unsigned { kDirFree = 0, kDirInstalling = 1, kDirValid = 2, kDirDeleting = 3 };
+
+struct DirEntry {
+  unsigned copies = 0;
+  unsigned len_range = 0;
+  unsigned dport_range = 0;
+  unsigned sport_range = 0;
+  unsigned head = 0;
+  unsigned profile = kIpv4;
+  unsigned state = kDirFree;
+
+  uint64_t pack() const;
+  static DirEntry unpack(uint64_t bits);
+};
+
+// How one INSERT went in the engine's placement
+enum class InsertWhere { kNone, kPartition, kTcam };
+enum class InsertCause { kNone, kNoPartition, kBucketsFull, kTcamFull, kNoRange, kParity };
+
+struct Move {
+  unsigned rule = 0;
+  unsigned from = 0;
+  unsigned to = 0;
+};
+
+struct InsertTrace {
+  unsigned status = kDone;
+  InsertWhere where = InsertWhere::kNone;
+  unsigned partition = 0;
+  unsigned copies = 0;
+  unsigned combinations = 0;
+  // The retry moved a port range to a checker
+  bool retried = false;
+  unsigned max_moves = 0;
+  unsigned total_moves = 0;
+  std::vector<Move> moves;
+  std::vector<CopyAddr> copy_addresses;
+  std::vector<unsigned> checkers;
+  std::vector<unsigned> partitions_tried;
+  std::vector<unsigned> partitions_failed;
+  // Why no partition took the rule, kept when the TCAM then took it or was full
+  InsertCause spill = InsertCause::kNone;
+  // Why the insert was refused
+  InsertCause refusal = InsertCause::kNone;
+};
+
+const char* where_name(InsertWhere where);
+const char* cause_name(InsertCause cause);
 
 class Model {
  public:
@@ -493,8 +561,35 @@ class Model {
   Outcome count_result(const Result& result, unsigned frame_len);
   ParityEvent scrub(unsigned bucket) const;
 
-  // Undo an insert that the design refused with TABLE_FULL
-  void drop_insert(unsigned rule);
+  // Rule-level view: the installed rules with their actions, and the linear search over them
+  // as rule number and action index. A miss gives rule 0 with hit clear.
+  struct Winner {
+    bool hit = false;
+    unsigned rule = 0;
+    unsigned action = 0;
+    bool operator==(const Winner& other) const;
+  };
+  Winner linear_winner(const Key& key) const;
+  Winner table_winner(const Key& key) const;
+  // No raw table, range or directory write since the reset, so the tables hold exactly what
+  // the engine placed and the slot-level lookup must equal the linear search
+  bool engine_only() const { return engine_only_; }
+  // Compares table_winner with linear_winner on keys drawn around the installed rules.
+  // Returns the number of differences and describes the first one.
+  unsigned check_rules(unsigned keys, uint64_t seed, std::string* first = nullptr) const;
+  // Walks every installed rule's copy list against the tables and the directory. Returns the
+  // number of faults and describes the first one.
+  unsigned check_copies(std::string* first = nullptr) const;
+
+  // Engine placement. A rule's copies are listed oldest first, so the directory head is the last.
+  const InsertTrace& last_insert() const { return last_insert_; }
+  const std::vector<CopyAddr>& copies_of(unsigned rule) const { return copy_lists_[rule & 0x1FFF]; }
+  // Upset for the next INSERT: bit slot_bit of the copy_index-th copy written (from 0, in
+  // placement order) is inverted right after the copy is written pending. Bits 320 to 639
+  // fall in the second half of an IPv6 pair. The insert then sees the slot as not free and
+  // immovable, and its parity check finds it.
+  void arm_insert_upset(unsigned copy_index, unsigned slot_bit);
+  uint64_t directory(unsigned rule) const { return directory_[rule & 0x1FFF]; }
 
   // Registers
   void set_range_limit(unsigned limit) { range_limit_ = limit; }
@@ -504,8 +599,8 @@ class Model {
   uint32_t par_status() const;
   uint32_t par_addr() const { return par_addr_; }
   uint32_t par_count() const { return par_count_; }
-  unsigned bank_occupancy(unsigned bank) const;
-  unsigned tcam_occupancy() const;
+  unsigned bank_occupancy(unsigned bank) const { return bank_occ_[bank & 7]; }
+  unsigned tcam_occupancy() const { return tcam_occ_; }
   uint32_t part_cfg_register(unsigned partition) const;
   uint32_t part_pos_register(unsigned partition, unsigned k) const;
 
@@ -530,17 +625,36 @@ class Model {
     unsigned action = 0;
   };
 
+  struct InsertJob;
+  struct Resident;
+
+  // Engine placement, in fa_engine.cpp
   Completion do_insert(const Command& command);
   Completion do_delete(const Command& command);
   Completion do_modify_action(const Command& command);
+  bool take_checker(unsigned field, uint16_t low, uint16_t high, unsigned* index);
+  void release_checker(unsigned index);
+  void build_combinations(InsertJob& job) const;
+  bool try_partitions(InsertJob& job);
+  bool place_in_partition(InsertJob& job, unsigned partition);
+  bool place_copy(InsertJob& job, unsigned partition, unsigned gathered, const Slot& first, const Slot& second);
+  bool place_in_tcam(InsertJob& job);
+  unsigned free_mask(unsigned bank, unsigned bucket) const;
+  std::vector<Resident> residents(unsigned bank, unsigned bucket) const;
+  void put_copy(unsigned bank, unsigned bucket, unsigned free_slots, const SlotBits& first, const SlotBits* second,
+                unsigned* slot);
+  void move_resident(const Resident& resident, unsigned to_bucket, InsertJob& job);
+  void follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to);
+  void clear_copy(const CopyAddr& copy, bool pair);
+  void after_engine_command() const;
+
   Completion do_read_counter(const Command& command, bool clear);
   Completion do_write_policer(const Command& command, uint64_t time);
   Completion do_setup_partition(const Command& command);
   Completion do_raw_slot_write(const Command& command);
-  void release_ranges(unsigned rule);
-  bool allocate_range(unsigned field, uint16_t low, uint16_t high, std::vector<unsigned>& taken);
   bool count_hit(unsigned rule, unsigned frame_len);
   ParityEvent check_counter_parity(unsigned rule);
+  Candidate probe(const LookupKey& lkey, std::vector<unsigned>* failing) const;
   void store_slot(unsigned address, const SlotBits& bits);
   void store_tcam(unsigned entry, const TcamBits& bits);
   bool slot_matches(unsigned address, unsigned slot_index, const LookupKey& lkey) const;
@@ -562,8 +676,15 @@ class Model {
   std::vector<CounterPair> counters_;
   std::vector<Policer> policers_;
   std::map<unsigned, Rule> installed_;
-  std::map<unsigned, std::vector<unsigned>> installed_ranges_;
-  std::map<unsigned, CounterPair> counter_before_insert_;
+  std::vector<std::vector<CopyAddr>> copy_lists_;
+  std::array<unsigned, kNumBanks> bank_occ_{};
+  unsigned tcam_occ_ = 0;
+  InsertTrace last_insert_;
+  bool engine_only_ = true;
+  bool upset_armed_ = false;
+  unsigned upset_copy_ = 0;
+  unsigned upset_bit_ = 0;
+  unsigned copies_written_ = 0;
   unsigned range_limit_ = kRangeLimitDefault;
   bool par_valid_ = false;
   bool par_more_ = false;

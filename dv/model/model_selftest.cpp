@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <random>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -376,10 +377,19 @@ void test_raw_commands() {
   key.frame_len = 1518;
   check(build_lookup_key(key, model.ranges()).common.get(74 + 15, 1) == 1, "frame length 1518 hits checker 15");
 
-  run(model, cmd_raw_dir_write(4000, 0x7FFFFFFFFull));
+  run(model, cmd_raw_dir_write(4000, 0x7FFFFFFFFFull));
   read = run(model, cmd_raw_dir_read(4000));
-  check(read.data[0] == 0xFFFFFFFF && read.data[1] == 7, "directory entry round trip");
-  check(run(model, cmd_delete(4000)).placement_dependent, "delete of a raw directory entry is placement dependent");
+  check(read.data[0] == 0xFFFFFFFF && read.data[1] == 0x7F, "39-bit directory entry round trip");
+  Completion forged = run(model, cmd_delete(4000));
+  check(forged.status == kDone && forged.unpredictable, "delete through a forged directory entry is unpredictable");
+  check(run(model, cmd_raw_dir_read(4000)).data[0] == 0, "delete frees the forged entry");
+  check(run(model, cmd_raw_range_read(15)).data[0] == 0 && run(model, cmd_raw_range_read(15)).data[1] == 0,
+        "the entry names checker 15 three times: count 3 falls to 0 and the checker is off");
+  run(model, cmd_raw_range_write(14, {kRangeDport, 10, 20, 0}));
+  run(model, cmd_raw_dir_write(4001, DirEntry{0, 0, 0x1E, 0, 0, kIpv4, kDirValid}.pack()));
+  run(model, cmd_delete(4001));
+  check(run(model, cmd_raw_range_read(14)).data[0] == 0 && run(model, cmd_raw_range_read(14)).data[1] == 0,
+        "releasing a checker at count 0 leaves 0 and writes it off");
 
   unsigned address = slot_address(3, 17, 2);
   run(model, cmd_raw_slot_write(address, 2, ones));
@@ -514,7 +524,7 @@ void test_counters() {
   check(read.data[0] == 7 && read.data[2] == 9600, "a taken hit counts and an error result does not");
 }
 
-// Engine commands at rule level
+// Engine commands: argument checks and unbuilt options
 void test_engine_commands() {
   std::printf("engine commands\n");
   Model model;
@@ -523,12 +533,10 @@ void test_engine_commands() {
   rule.action = 3;
   rule.src = {0x0A000000, 0};
   rule.src_len = 8;
-  rule.sport_low = 1;
-  rule.sport_high = 65534;
-  check(run(model, cmd_insert(rule)).status == kDone, "insert with 1-65534");
-  Completion range = run(model, cmd_raw_range_read(0));
-  check(range.data[0] == (1u | 65534u << 16) && range.data[1] == (kRangeSport | 1u << 16), "checker 0 takes the range");
+  check(run(model, cmd_insert(rule)).status == kDone, "insert into the empty TCAM");
   check(run(model, cmd_insert(rule)).status == kRuleExists, "duplicate refused");
+  check(model.last_insert().status == kRuleExists && model.last_insert().where == InsertWhere::kNone,
+        "duplicate leaves no placement");
 
   Rule bad = rule;
   bad.number = 11;
@@ -538,43 +546,21 @@ void test_engine_commands() {
   bad.dport_low = 9;
   bad.dport_high = 8;
   check(run(model, cmd_insert(bad)).status == kBadArg, "inverted range refused");
+  bad.dport_low = 0;
+  bad.dport_high = 65535;
+  bad.frame_len_low = 2000;
+  bad.frame_len_high = 1000;
+  check(run(model, cmd_insert(bad)).status == kBadArg, "inverted frame length range refused");
+  bad = rule;
+  bad.number = 11;
+  bad.profile = kIpv6;
+  bad.src_len = 128;
+  bad.dst_len = 129;
+  check(run(model, cmd_insert(bad)).status == kBadArg, "IPv6 length 129 refused");
+  check(run(model, cmd_raw_dir_read(11)).data[0] == 0 && model.tcam_occupancy() == 1, "refusals change nothing");
 
-  Rule shared = rule;
-  shared.number = 12;
-  run(model, cmd_insert(shared));
-  check((run(model, cmd_raw_range_read(0)).data[1] >> 16) == 2, "identical range shares the checker");
-
-  // Use up the checkers
-  unsigned done = 0;
-  unsigned no_range = 0;
-  for (unsigned i = 0; i < 16; ++i) {
-    Rule ranged;
-    ranged.number = 100 + i;
-    ranged.dport_low = static_cast<uint16_t>(1 + i);
-    ranged.dport_high = static_cast<uint16_t>(60000 + i);
-    unsigned status = run(model, cmd_insert(ranged)).status;
-    done += status == kDone;
-    no_range += status == kNoRange;
-  }
-  check(done == 15 && no_range == 1, "sixteenth checker request gets NO_RANGE");
-
-  Key key;
-  key.src = {0x0A0B0C0D, 0};
-  key.sport = 65535;
-  key.dport = 70;
-  Outcome outcome = model.lookup(key);
-  check(outcome.result.hit && outcome.result.rule == 100, "rule 100 hits dport 70: " + to_string(outcome.result));
-  key.sport = 5;
-  check(model.lookup(key).result.rule == 10, "rule 10 hits sport 5");
-
-  check(run(model, cmd_delete(10)).status == kDone, "delete");
-  check(run(model, cmd_delete(10)).status == kRuleNotFound, "second delete not found");
-  check(model.lookup(key).result.rule == 12, "rule 12 takes over");
-  run(model, cmd_delete(12));
-  check(run(model, cmd_raw_range_read(0)).data[1] == 0, "checker released to off");
-  check(run(model, cmd_modify_action(100, 7)).status == kDone, "modify action");
-  check(model.installed_rules().at(100).action == 7, "modify action stored");
-  check(run(model, cmd_modify_action(999, 7)).status == kRuleNotFound, "modify unknown rule");
+  check(run(model, cmd_delete(999)).status == kRuleNotFound, "delete of a free entry");
+  check(run(model, cmd_modify_action(999, 7)).status == kRuleNotFound, "modify of a free entry");
 
   Command unknown;
   unknown.opcode = 0x42;
@@ -590,6 +576,775 @@ void test_engine_commands() {
   Model counting(partial_design);
   check(run(counting, cmd_insert(rule)).status == kBadArg && run(counting, cmd_read_counter(1, true)).status == kDone,
         "counter commands run without the engine");
+}
+
+Rule any_rule(unsigned number, unsigned action = 1) {
+  Rule rule;
+  rule.number = number;
+  rule.action = action;
+  return rule;
+}
+
+PartCfg partition_of(unsigned profile, const std::vector<uint16_t>& positions) {
+  PartCfg cfg;
+  cfg.enable = true;
+  cfg.profile = profile;
+  for (unsigned j = 0; j < kGatherBits; ++j) cfg.pos[j] = positions[j];
+  return cfg;
+}
+
+std::vector<uint16_t> span(uint16_t first, unsigned count) {
+  std::vector<uint16_t> positions;
+  for (unsigned i = 0; i < count; ++i) positions.push_back(static_cast<uint16_t>(first + i));
+  return positions;
+}
+
+DirEntry dir_of(Model& model, unsigned rule) {
+  Completion read = run(model, cmd_raw_dir_read(rule));
+  return DirEntry::unpack(read.data[0] | uint64_t(read.data[1] & 0x7F) << 32);
+}
+
+unsigned port_field(const TcamEntry& entry, unsigned lsb, bool mask) {
+  return static_cast<unsigned>((mask ? entry.common_mask : entry.common_value).get(lsb, 16));
+}
+
+// A host rule that partition 0 of test_checkers takes with one copy per g
+Rule host_rule(unsigned number) {
+  Rule rule = any_rule(number);
+  rule.dst = {0x0A000000u + number, 0};
+  rule.dst_len = 32;
+  return rule;
+}
+
+unsigned total_occupancy(const Model& model) {
+  unsigned slots = 0;
+  for (unsigned bank = 0; bank < kNumBanks; ++bank) slots += model.bank_occupancy(bank);
+  return slots + model.tcam_occupancy();
+}
+
+// Range expansion and checkers. Partition 0 gathers destination bits 0 to 14 and position 273
+// (destination port bit 1), so every rule here fits and no retry comes in.
+void test_checkers() {
+  std::printf("range checkers\n");
+  std::vector<Prefix16> high = expand_range(1024, 65535);
+  const unsigned lengths[] = {6, 5, 4, 3, 2, 1};
+  bool ascending = high.size() == 6;
+  for (unsigned i = 0; ascending && i < 6; ++i)
+    ascending = high[i].value == (1024u << i) && high[i].len == lengths[i];
+  check(ascending, "1024-65535 is 1024/6, 2048/5 ... 32768/1 in ascending order");
+
+  Model model;
+  std::vector<uint16_t> positions = span(0, 15);
+  positions.push_back(273);
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, positions)));
+
+  // 6 x 6 is above 8, the tie moves the source, 1 x 6 stays
+  Rule rule = host_rule(1);
+  rule.sport_low = 1024;
+  rule.dport_low = 1024;
+  check(run(model, cmd_insert(rule)).status == kDone, "insert 1024-65535 by 1024-65535");
+  DirEntry entry = dir_of(model, 1);
+  check(entry.sport_range == 0x10 && entry.dport_range == 0 && entry.len_range == 0,
+        "the source range moves on a tie, to checker 0");
+  const InsertTrace& trace = model.last_insert();
+  check(trace.combinations == 6 && !trace.retried && trace.where == InsertWhere::kPartition && trace.copies == 12,
+        "six combinations, each with port bit 1 open: twelve copies");
+  Completion range = run(model, cmd_raw_range_read(0));
+  check(range.data[0] == (1024u | 65535u << 16) && range.data[1] == (kRangeSport | 1u << 16),
+        "checker 0 holds source 1024-65535 with count 1");
+  Slot last = Slot::unpack(model.slot_at(trace.copy_addresses[11].addr));
+  check(last.dport == 32768 && last.dport_len == 1 && last.sport_len == 0 && last.range_req == 1,
+        "combination 5 is destination 32768/1 with the source on checker 0");
+
+  // 1 x 30 moves the destination
+  rule = host_rule(2);
+  rule.sport_low = rule.sport_high = 80;
+  rule.dport_low = 1;
+  rule.dport_high = 65534;
+  run(model, cmd_insert(rule));
+  entry = dir_of(model, 2);
+  check(entry.sport_range == 0 && entry.dport_range == 0x11 && model.last_insert().combinations == 1,
+        "1-65534 against one port moves the destination to checker 1");
+
+  // 30 x 30 moves both, the destination shares checker 1
+  rule = host_rule(3);
+  rule.sport_low = rule.dport_low = 1;
+  rule.sport_high = rule.dport_high = 65534;
+  run(model, cmd_insert(rule));
+  entry = dir_of(model, 3);
+  check(entry.sport_range == 0x12 && entry.dport_range == 0x11, "both ranges move, 1-65534 shares checker 1");
+  check((run(model, cmd_raw_range_read(1)).data[1] >> 16) == 2, "shared checker counts 2");
+
+  // Frame length ranges always take a checker
+  rule = host_rule(4);
+  rule.frame_len_low = 64;
+  rule.frame_len_high = 1518;
+  run(model, cmd_insert(rule));
+  check(dir_of(model, 4).len_range == 0x13 && run(model, cmd_raw_range_read(3)).data[1] == (kRangeFrameLen | 1u << 16),
+        "frame length 64-1518 takes checker 3");
+  rule = host_rule(5);
+  rule.frame_len_high = 16383;
+  run(model, cmd_insert(rule));
+  check(dir_of(model, 5).len_range == 0 && model.last_insert().checkers.empty(), "0-16383 needs no checker");
+
+  // The limit is read when the command starts
+  rule = host_rule(6);
+  rule.sport_low = 1024;
+  rule.dport_low = 1;
+  rule.dport_high = 2;
+  model.set_range_limit(16);
+  run(model, cmd_insert(rule));
+  check(model.last_insert().combinations == 12 && model.last_insert().checkers.empty() &&
+            model.last_insert().copy_addresses.size() == 12,
+        "6 x 2 stays under limit 16: twelve combinations, one copy each");
+  Slot combination1 = Slot::unpack(model.slot_at(model.last_insert().copy_addresses[1].addr));
+  Slot combination2 = Slot::unpack(model.slot_at(model.last_insert().copy_addresses[2].addr));
+  check(combination1.sport == 1024 && combination1.sport_len == 6 && combination1.dport == 2 &&
+            combination1.dport_len == 16 && combination2.sport == 2048 && combination2.sport_len == 5 &&
+            combination2.dport == 1 && combination2.dport_len == 16,
+        "combination i * D + j takes the source prefix in the outer loop");
+  model.set_range_limit(8);
+  rule = host_rule(7);
+  rule.sport_low = 1024;
+  rule.dport_low = 1;
+  rule.dport_high = 2;
+  run(model, cmd_insert(rule));
+  check(model.last_insert().combinations == 2 && dir_of(model, 7).sport_range == 0x10 &&
+            (run(model, cmd_raw_range_read(0)).data[1] >> 16) == 2,
+        "6 x 2 moves the source under 8, sharing checker 0");
+
+  // Take checkers up to 14, then a rule that needs two new ones
+  for (unsigned i = 4; i < 15; ++i) {
+    Rule ranged = host_rule(100 + i);
+    ranged.frame_len_low = static_cast<uint16_t>(i);
+    run(model, cmd_insert(ranged));
+  }
+  check(run(model, cmd_raw_range_read(14)).data[1] == (kRangeFrameLen | 1u << 16), "checkers 0 to 14 in use");
+  unsigned occupancy = total_occupancy(model);
+  rule = host_rule(8);
+  rule.sport_low = rule.dport_low = 2;
+  rule.sport_high = rule.dport_high = 65533;
+  Completion refused = run(model, cmd_insert(rule));
+  check(refused.status == kNoRange && model.last_insert().refusal == InsertCause::kNoRange, "NO_RANGE");
+  check(run(model, cmd_raw_range_read(15)).data[1] == 0 && dir_of(model, 8).state == kDirFree &&
+            total_occupancy(model) == occupancy,
+        "NO_RANGE gives back the checker it took on the way");
+
+  // Delete releases: a count falls, a last user writes the checker off
+  check(run(model, cmd_delete(3)).status == kDone, "delete rule 3");
+  check(run(model, cmd_raw_range_read(2)).data[0] == 0 && run(model, cmd_raw_range_read(2)).data[1] == 0,
+        "checker 2 written off");
+  check((run(model, cmd_raw_range_read(1)).data[1] >> 16) == 1, "checker 1 falls to count 1");
+  check(model.check_copies() == 0 && model.check_rules(2000, 3) == 0,
+        "tables equal the rule list after the checker cases");
+}
+
+// One partition worked by hand: positions 18 to 31 (destination bits 18 to 31), 17 and 271
+// (source port bit 15)
+void test_wildcards() {
+  std::printf("wildcards and copies\n");
+  Model model;
+  std::vector<uint16_t> positions = span(18, 14);
+  positions.push_back(17);
+  positions.push_back(271);
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, positions)));
+
+  // 10.20.0.0/15: all 16 positions exact, g = 0x0285, h0 = 0x87, h1 = 0x15
+  Rule exact = any_rule(20, 5);
+  exact.dst = {0x0A140000, 0};
+  exact.dst_len = 15;
+  exact.sport_high = 32767;
+  check(run(model, cmd_insert(exact)).status == kDone && model.last_insert().copies == 1,
+        "/15 with sport 0-32767 is one copy");
+  unsigned address = slot_address(0, 0x87, 0);
+  Slot slot = Slot::unpack(model.slot_at(address));
+  check(slot.state == kValid && slot.kind == kKindIpv4 && slot.rule == 20 && slot.action == 5 &&
+            slot.alt_bucket == 0x15,
+        "copy in bank 0 bucket 0x87 slot 0 with alt_bucket 0x15");
+  check(slot.addr == Word128{0x0A140000, 0} && slot.addr_len_a == 0 && slot.addr_len_b == 15 && slot.sport == 0 &&
+            slot.sport_len == 1 && slot.dport_len == 0 && slot.proto_any && slot.vlan_any && slot.range_req == 0 &&
+            slot.rsvd_hi == 0 && slot.rsvd_mid == 0 && slot_parity_ok(model.slot_at(address)),
+        "slot fields of the copy");
+  DirEntry entry = dir_of(model, 20);
+  check(entry.state == kDirValid && entry.copies == 1 && entry.head == address && entry.profile == kIpv4,
+        "directory: one copy, head at the slot");
+  check(model.directory(20) == (uint64_t{1} << 32 | uint64_t{0x21C} << 3 | 2), "directory bits 0x1_0000_10E2");
+
+  // 10.20.0.0/14 with any source port: wildcards at j = 14 and 15, copies 0x0285 to 0xC285
+  Rule wide = any_rule(21, 6);
+  wide.dst = {0x0A140000, 0};
+  wide.dst_len = 14;
+  run(model, cmd_insert(wide));
+  const InsertTrace& trace = model.last_insert();
+  std::vector<CopyAddr> expected = {{false, slot_address(1, 0x15, 0)},
+                                    {false, slot_address(0, 0xC7, 0)},
+                                    {false, slot_address(0, 0x07, 0)},
+                                    {false, slot_address(0, 0x47, 0)}};
+  check(trace.copies == 4 && trace.combinations == 1 && trace.copy_addresses == expected,
+        "four copies: bank 1 bucket 0x15 (bank 0 bucket 0x87 is fuller), then 0xC7, 0x07 and 0x47 of bank 0");
+  check(Slot::unpack(model.slot_at(slot_address(1, 0x15, 0))).alt_bucket == 0x87 &&
+            Slot::unpack(model.slot_at(slot_address(0, 0xC7, 0))).alt_bucket == 0x55 &&
+            dir_of(model, 21).head == slot_address(0, 0x47, 0) && dir_of(model, 21).copies == 4,
+        "alternate buckets and head of the last copy");
+
+  // Keys of both rules
+  Key key;
+  key.dst = {0x0A150001, 0};
+  key.sport = 1000;
+  check(model.lookup(key).result.hit && model.lookup(key).result.rule == 20, "10.21.0.1 hits rule 20");
+  key.dst = {0x0A170001, 0};
+  check(model.lookup(key).result.rule == 21, "10.23.0.1 hits rule 21 through the copy with bit 17 set");
+
+  // /13 has three wildcards and goes to the TCAM
+  Rule wider = any_rule(22);
+  wider.dst = {0x0A100000, 0};
+  wider.dst_len = 13;
+  run(model, cmd_insert(wider));
+  check(model.last_insert().where == InsertWhere::kTcam && model.last_insert().spill == InsertCause::kNoPartition,
+        "three wildcards: no partition, TCAM");
+
+  // Six source prefixes with bit 15 exact in each
+  Rule ports = any_rule(23);
+  ports.dst = {0x0A140000, 0};
+  ports.dst_len = 16;
+  ports.sport_low = 1024;
+  run(model, cmd_insert(ports));
+  check(model.last_insert().where == InsertWhere::kPartition && model.last_insert().combinations == 6 &&
+            model.last_insert().copies == 6,
+        "1024-65535 gives six copies without wildcards");
+  check(model.check_copies() == 0 && model.check_rules(2000, 1) == 0, "tables equal the rule list");
+}
+
+// Partition order: fewest copies, then least occupancy, then lowest index
+void test_partition_order() {
+  std::printf("partition order\n");
+  Model model;
+  std::vector<uint16_t> exact16 = span(1, 16);
+  run(model, cmd_setup_partition(3, partition_of(kIpv4, exact16)));
+  for (unsigned i = 0; i < 3; ++i) {
+    Rule host = any_rule(30 + i);
+    host.dst = {0x0A000000u + 2 * i, 0};
+    host.dst_len = 32;
+    run(model, cmd_insert(host));
+  }
+  check(model.bank_occupancy(6) + model.bank_occupancy(7) == 3, "three rules in partition 3");
+  run(model, cmd_setup_partition(1, partition_of(kIpv4, span(0, 16))));
+  run(model, cmd_setup_partition(2, partition_of(kIpv4, span(0, 16))));
+
+  // /31 leaves position 0 open in partitions 1 and 2 only
+  Rule pair_of_hosts = any_rule(40);
+  pair_of_hosts.dst = {0x0B000000, 0};
+  pair_of_hosts.dst_len = 31;
+  run(model, cmd_insert(pair_of_hosts));
+  check(model.last_insert().partition == 3 && model.last_insert().copies == 1 &&
+            model.last_insert().partitions_tried == std::vector<unsigned>{3},
+        "one copy in partition 3 beats two in empty partitions 1 and 2");
+
+  Rule host = any_rule(41);
+  host.dst = {0x0C000001, 0};
+  host.dst_len = 32;
+  run(model, cmd_insert(host));
+  check(model.last_insert().partition == 1, "equal copies and occupancy: lowest index");
+  host.number = 42;
+  host.dst.lo = 0x0C000003;
+  run(model, cmd_insert(host));
+  check(model.last_insert().partition == 2, "equal copies: least occupancy");
+}
+
+// Retry with a checker, worked by hand. Positions 19 to 31 (destination bits), then 332, 330
+// and 331 (range_hit bits 2, 0 and 1).
+void test_retry() {
+  std::printf("range retry\n");
+  std::vector<uint16_t> positions = span(19, 13);
+  positions.push_back(332);
+  positions.push_back(330);
+  positions.push_back(331);
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, positions)));
+
+  // Source 3-4 is two prefixes, and three range_hit positions are open, so no partition takes it
+  Rule rule = any_rule(30, 2);
+  rule.dst = {0x0A000000, 0};
+  rule.dst_len = 13;
+  rule.sport_low = 3;
+  rule.sport_high = 4;
+  check(run(model, cmd_insert(rule)).status == kDone, "insert 10.0.0.0/13 sport 3-4");
+  const InsertTrace& trace = model.last_insert();
+  check(trace.retried && trace.where == InsertWhere::kPartition && trace.combinations == 1 && trace.copies == 4 &&
+            trace.checkers == std::vector<unsigned>{0} && dir_of(model, 30).sport_range == 0x10,
+        "the retry puts the source on checker 0 and range_hit 0 becomes exact: 4 copies");
+
+  // Copy 0 has g = 0x4140: bank 0 bucket 0x01, alternate 0xC1
+  Slot slot = Slot::unpack(model.slot_at(slot_address(0, 0x01, 0)));
+  check(slot.rule == 30 && slot.alt_bucket == 0xC1 && slot.sport_len == 0 && slot.range_req == 1,
+        "copy 0 at bank 0 bucket 0x01 with range_req 1 and no source prefix");
+  check(trace.copy_addresses.size() == 4 && trace.copy_addresses[1].addr == slot_address(0, 0x21, 0),
+        "copy 1 (g = 0x6140) at bank 0 bucket 0x21");
+  Key key;
+  key.dst = {0x0A012345, 0};
+  key.sport = 4;
+  check(model.lookup(key).result.rule == 30 && model.lookup(key).result.hit, "sport 4 hits through the checker");
+  key.sport = 5;
+  check(!model.lookup(key).result.hit, "sport 5 misses");
+
+  // With every checker taken the retry is skipped and both combinations go to the TCAM
+  Model full;
+  run(full, cmd_setup_partition(0, partition_of(kIpv4, positions)));
+  for (unsigned i = 0; i < kNumRanges; ++i) {
+    Rule ranged = any_rule(100 + i);
+    ranged.frame_len_low = static_cast<uint16_t>(i + 1);
+    run(full, cmd_insert(ranged));
+  }
+  rule.number = 31;
+  check(run(full, cmd_insert(rule)).status == kDone && !full.last_insert().retried &&
+            full.last_insert().where == InsertWhere::kTcam && full.last_insert().copies == 2,
+        "no checker for the retry: two TCAM entries, still DONE");
+}
+
+void fill_bucket(Model& model, unsigned bank, unsigned bucket, unsigned first_slot = 0) {
+  Slot blocker = Slot::unpack(SlotBits());
+  blocker.state = kBadState;
+  for (unsigned s = first_slot; s < kSlotsPerBucket; ++s) write_slot(model, slot_address(bank, bucket, s), blocker);
+}
+
+void write_resident(Model& model, unsigned bank, unsigned bucket, unsigned slot, unsigned rule, unsigned alt) {
+  Slot resident = ipv4_slot(rule, 1, 0, 0, 0x0B000000 + rule, 32);
+  resident.alt_bucket = alt;
+  write_slot(model, slot_address(bank, bucket, slot), resident);
+}
+
+// Relocation worked by hand. Partition 0 gathers destination bits 0 to 15, so 0.0.0.0/32 has
+// g = 0 and candidates bank 0 bucket 0 (A) and bank 1 bucket 0 (B).
+void test_relocation() {
+  std::printf("relocation\n");
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+
+  // A holds rules 101 to 104 (alternates 0x10 to 0x13 of bank 1), B rules 105 to 108 (0x20 to 0x23
+  // of bank 0). All those alternates are full, and only bank 1 bucket 0x11 has a resident that
+  // can move: rule 109 in slot 2, whose alternate bank 0 bucket 0x30 is empty.
+  for (unsigned s = 0; s < 4; ++s) {
+    write_resident(model, 0, 0x00, s, 101 + s, 0x10 + s);
+    write_resident(model, 1, 0x00, s, 105 + s, 0x20 + s);
+    fill_bucket(model, 0, 0x20 + s);
+    if (s != 1) fill_bucket(model, 1, 0x10 + s);
+  }
+  fill_bucket(model, 1, 0x11);
+  write_resident(model, 1, 0x11, 2, 109, 0x30);
+  SlotBits moved_before = model.slot_at(slot_address(0, 0x00, 1));
+
+  // Level 1 finds no room; 101 has nothing to move behind it, 102 has 109, which has room
+  Rule rule = any_rule(50, 9);
+  rule.dst_len = 32;
+  check(run(model, cmd_insert(rule)).status == kDone, "insert 0.0.0.0/32 into full buckets");
+  const InsertTrace& trace = model.last_insert();
+  check(trace.max_moves == 2 && trace.total_moves == 2 && trace.moves.size() == 2, "a path of two moves");
+  check(trace.moves.size() == 2 && trace.moves[0].rule == 109 && trace.moves[0].from == slot_address(1, 0x11, 2) &&
+            trace.moves[0].to == slot_address(0, 0x30, 0) && trace.moves[1].rule == 102 &&
+            trace.moves[1].from == slot_address(0, 0x00, 1) && trace.moves[1].to == slot_address(1, 0x11, 2),
+        "109 moves to bank 0 bucket 0x30 first, then 102 into its slot");
+  Slot new_copy = Slot::unpack(model.slot_at(slot_address(0, 0x00, 1)));
+  Slot moved = Slot::unpack(model.slot_at(slot_address(1, 0x11, 2)));
+  Slot far = Slot::unpack(model.slot_at(slot_address(0, 0x30, 0)));
+  check(new_copy.rule == 50 && new_copy.state == kValid && new_copy.alt_bucket == 0x00,
+        "the new copy takes slot 1 of A");
+  SlotBits expected_move = moved_before;
+  expected_move.put(300, 8, 0x00);
+  check(moved.rule == 102 && model.slot_at(slot_address(1, 0x11, 2)) == with_good_parity(expected_move),
+        "102 keeps every bit but alt_bucket (now 0x00) and parity");
+  check(far.rule == 109 && far.alt_bucket == 0x11 && slot_parity_ok(model.slot_at(slot_address(0, 0x30, 0))),
+        "109 names bank 1 bucket 0x11 as its alternate");
+  check(dir_of(model, 50).head == slot_address(0, 0x00, 1), "head of rule 50");
+  Key key;
+  check(model.lookup(key).result.rule == 50, "0.0.0.0 hits rule 50");
+}
+
+// A chain of residents that needs the given number of moves
+void test_chain(unsigned length) {
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  fill_bucket(model, 1, 0x00);
+  for (unsigned k = 0; k < length; ++k) {
+    write_resident(model, k % 2, k, 0, 201 + k, k + 1);
+    fill_bucket(model, k % 2, k, 1);
+  }
+  Rule rule = any_rule(50);
+  rule.dst_len = 32;
+  unsigned status = run(model, cmd_insert(rule)).status;
+  const InsertTrace& trace = model.last_insert();
+  std::string name = "chain of " + std::to_string(length);
+  if (length <= kMaxMoves) {
+    check(status == kDone && trace.where == InsertWhere::kPartition && trace.max_moves == length,
+          name + " moves places the copy");
+    check(Slot::unpack(model.slot_at(slot_address(length % 2, length, 0))).rule == 200 + length &&
+              Slot::unpack(model.slot_at(slot_address(0, 0, 0))).rule == 50,
+          name + ": the last resident reaches the empty bucket and the copy takes its first slot");
+  } else {
+    check(status == kDone && trace.where == InsertWhere::kTcam && trace.spill == InsertCause::kBucketsFull &&
+              trace.moves.empty() && trace.partitions_failed == std::vector<unsigned>{0},
+          name + " moves is past the bound: nothing moves and the rule goes to the TCAM");
+  }
+}
+
+// TCAM spill, entry contents and TABLE_FULL
+void test_tcam() {
+  std::printf("overflow TCAM\n");
+  Model model;
+  Rule rule = any_rule(70, 12);
+  rule.src = {0xC0A80100, 0};
+  rule.src_len = 24;
+  rule.dst = {0x0A000001, 0};
+  rule.dst_len = 32;
+  rule.sport_low = rule.sport_high = 80;
+  rule.dport_low = 1024;
+  rule.dport_high = 2047;
+  rule.proto = 6;
+  rule.proto_any = false;
+  rule.dscp = 0x2E;
+  rule.dscp_mask = 0x3F;
+  rule.tcp_flags = 0x13;
+  rule.tcp_flags_mask = 0x12;
+  run(model, cmd_insert(rule));
+  TcamEntry entry = TcamEntry::unpack(model.tcam(0));
+  check(entry.state == kValid && entry.kind == kKindIpv4 && entry.rule == 70 && entry.action == 12,
+        "entry 0 holds rule 70");
+  check(entry.lane_value == Word128{0xC0A801000A000001ull, 0} && entry.lane_mask == Word128{0xFFFFFF00FFFFFFFFull, 0},
+        "lane value and mask from the two prefix lengths");
+  check(port_field(entry, 0, false) == 80 && port_field(entry, 0, true) == 0xFFFF &&
+            port_field(entry, 16, false) == 1024 && port_field(entry, 16, true) == 0xFC00 &&
+            entry.common_value.get(32, 8) == 6 && entry.common_mask.get(32, 8) == 0xFF &&
+            entry.common_value.get(40, 6) == 0x2E && entry.common_value.get(46, 8) == 0x12 &&
+            entry.common_mask.get(46, 8) == 0x12 && entry.common_mask.get(54, 12) == 0 &&
+            entry.common_mask.get(74, 16) == 0,
+        "common value and mask: ports, protocol, DSCP, flags outside the mask cleared, VLAN any");
+
+  // An IPv6 rule takes the lowest pair with both entries empty, an IPv4 rule the lowest entry
+  Rule v6 = any_rule(71, 13);
+  v6.profile = kIpv6;
+  v6.src = {0, 0x20010DB800000000ull};
+  v6.src_len = 32;
+  v6.vlan = 7;
+  v6.vlan_any = false;
+  run(model, cmd_insert(v6));
+  check(model.last_insert().copy_addresses == std::vector<CopyAddr>{{true, 2}} &&
+            dir_of(model, 71).head == (1u << 13 | 2),
+        "IPv6 pair at entries 2 and 3, head {1, 2}");
+  TcamEntry even = TcamEntry::unpack(model.tcam(2));
+  TcamEntry odd = TcamEntry::unpack(model.tcam(3));
+  check(even.kind == kKindIpv6First && even.lane_mask == Word128::top_mask(128, 32) &&
+            even.common_mask.get(54, 12) == 0 && odd.kind == kKindIpv6Second && odd.lane_mask.zero() &&
+            odd.common_value.get(54, 12) == 7 && odd.common_mask.get(54, 12) == 0xFFF &&
+            odd.common_mask.get(0, 32) == 0,
+        "source in the even entry, VLAN in the odd one");
+  Rule v4 = any_rule(72);
+  run(model, cmd_insert(v4));
+  check(model.last_insert().copy_addresses == std::vector<CopyAddr>{{true, 1}}, "IPv4 rule at entry 1");
+  check(model.tcam_occupancy() == 4, "TCAM_OCC 4");
+
+  // Fill the TCAM, then one more with a checker
+  for (unsigned number = 100; model.tcam_occupancy() < kNumTcamEntries; ++number)
+    run(model, cmd_insert(any_rule(number)));
+  std::array<RangeCfg, kNumRanges> ranges = model.ranges();
+  Rule last = any_rule(99);
+  last.frame_len_low = 100;
+  Completion full = run(model, cmd_insert(last));
+  check(full.status == kTableFull && model.last_insert().refusal == InsertCause::kTcamFull &&
+            dir_of(model, 99).state == kDirFree && model.copies_of(99).empty(),
+        "TABLE_FULL leaves the directory free");
+  bool same = true;
+  for (unsigned i = 0; i < kNumRanges; ++i)
+    same = same && model.range(i).ref_count == ranges[i].ref_count && model.range(i).field == ranges[i].field;
+  check(same, "TABLE_FULL releases the checker it took");
+  check(model.check_copies() == 0, "copy lists consistent with a full TCAM");
+}
+
+// IPv6 halves, modify action and delete
+void test_delete_modify() {
+  std::printf("delete and modify action\n");
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  run(model, cmd_setup_partition(1, partition_of(kIpv6, span(112, 16))));
+  Action first_action;
+  first_action.permit = true;
+  Action second_action;
+  second_action.redirect_en = true;
+  second_action.redirect_port = 3;
+  run(model, cmd_write_action(1, first_action));
+  run(model, cmd_write_action(9, second_action));
+
+  // 10.0.0.0/31 is two copies, with a frame length checker
+  Rule v4 = any_rule(60, 1);
+  v4.dst = {0x0A000000, 0};
+  v4.dst_len = 31;
+  v4.frame_len_low = 100;
+  v4.frame_len_high = 200;
+  run(model, cmd_raw_cnt_write(60, 5, 500, true, false));
+  check(run(model, cmd_insert(v4)).status == kDone && model.copies_of(60).size() == 2, "rule 60 in two copies");
+  Completion count = run(model, cmd_read_counter(60, false));
+  check(count.data[0] == 0 && count.data[2] == 0 && !count.sat_packets, "insert clears the counter pair");
+  Key key;
+  key.dst = {0x0A000001, 0};
+  key.frame_len = 150;
+  check(model.process(key, 1).result.rule == 60, "hit on rule 60");
+
+  // IPv6 2001:db8::/32 to 2001:db8:ffff::/48, g = 0x2001: bank 2 bucket 0x21, alternate 0x22
+  Rule v6 = any_rule(61, 1);
+  v6.profile = kIpv6;
+  v6.src = {0, 0x20010DB800000000ull};
+  v6.src_len = 32;
+  v6.dst = {0, 0x20010DB8FFFF0000ull};
+  v6.dst_len = 48;
+  v6.sport_low = v6.sport_high = 80;
+  v6.dport_low = v6.dport_high = 443;
+  v6.proto = 6;
+  v6.proto_any = false;
+  v6.dscp = 10;
+  v6.dscp_mask = 0x3F;
+  v6.tcp_flags = 0x03;
+  v6.tcp_flags_mask = 0x12;
+  v6.vlan = 100;
+  v6.vlan_any = false;
+  v6.in_port = 5;
+  v6.in_port_mask = 0x3F;
+  v6.frag = 1;
+  v6.frag_mask = 3;
+  run(model, cmd_insert(v6));
+  unsigned pair = slot_address(2, 0x21, 0);
+  Slot half1 = Slot::unpack(model.slot_at(pair));
+  Slot half2 = Slot::unpack(model.slot_at(pair + 1));
+  check(model.copies_of(61) == std::vector<CopyAddr>{{false, pair}} && half1.alt_bucket == 0x22 &&
+            half2.alt_bucket == 0x22,
+        "IPv6 copy in slots 0 and 1 of bank 2 bucket 0x21");
+  check(half1.kind == kKindIpv6First && half1.addr == Word128{0, 0x20010DB800000000ull} && half1.addr_len_a == 32 &&
+            half1.sport == 80 && half1.sport_len == 16 && half1.dport == 443 && half1.proto == 6 && !half1.proto_any &&
+            half1.dscp_mask == 0 && half1.tcp_flags_mask == 0 && half1.vlan_any && half1.vlan == 0 &&
+            half1.in_port_mask == 0 && half1.frag_mask == 0,
+        "first half: source, ports and protocol, the rest any");
+  check(half2.kind == kKindIpv6Second && half2.addr == Word128{0, 0x20010DB8FFFF0000ull} && half2.addr_len_a == 48 &&
+            half2.sport_len == 0 && half2.dport_len == 0 && half2.proto_any && half2.proto == 0 && half2.dscp == 10 &&
+            half2.tcp_flags == 0x02 && half2.tcp_flags_mask == 0x12 && !half2.vlan_any && half2.vlan == 100 &&
+            half2.in_port == 5 && half2.frag == 1 && half2.range_req == 0,
+        "second half: destination, DSCP, flags, VLAN, port and fragment bits");
+
+  // /29 has three open positions and goes to the TCAM
+  Rule spilled = any_rule(62, 1);
+  spilled.dst = {0x0C000000, 0};
+  spilled.dst_len = 29;
+  run(model, cmd_insert(spilled));
+  check(model.copies_of(62) == std::vector<CopyAddr>{{true, 0}}, "rule 62 in TCAM entry 0");
+
+  // Modify every copy
+  check(run(model, cmd_modify_action(60, 9)).status == kDone && run(model, cmd_modify_action(62, 9)).status == kDone,
+        "modify rules 60 and 62");
+  check(Slot::unpack(model.slot_at(model.copies_of(60)[0].addr)).action == 9 &&
+            Slot::unpack(model.slot_at(model.copies_of(60)[1].addr)).action == 9 &&
+            TcamEntry::unpack(model.tcam(0)).action == 9 && slot_parity_ok(model.slot_at(model.copies_of(60)[1].addr)),
+        "both slot copies and the TCAM entry hold action 9 with good parity");
+  key.dst.lo = 0x0A000000;
+  check(model.lookup(key).result.redirect_en, "the result carries the new action");
+
+  // A copy with bad parity is skipped and reported
+  unsigned bad = model.copies_of(60)[1].addr;
+  run(model, cmd_raw_slot_write(bad, 2, slot_raw_word(model.slot_at(bad), 2), true));
+  Completion modified = run(model, cmd_modify_action(60, 1));
+  check(modified.status == kParity && modified.data[0] == bad, "PARITY with the failing copy's address");
+  check(Slot::unpack(model.slot_at(model.copies_of(60)[0].addr)).action == 1 &&
+            Slot::unpack(model.slot_at(bad)).action == 9,
+        "the good copy is rewritten, the failing one is not");
+  run(model, cmd_raw_slot_write(pair + 1, 0, slot_raw_word(model.slot_at(pair + 1), 0), true));
+  modified = run(model, cmd_modify_action(61, 9));
+  check(modified.status == kParity && modified.data[0] == pair + 1 && Slot::unpack(model.slot_at(pair)).action == 1,
+        "IPv6 copy with a failing second half: neither half written");
+
+  // Delete clears every copy, bad parity or not, and leaves the counter
+  unsigned occupancy = model.bank_occupancy(0) + model.bank_occupancy(1);
+  check(run(model, cmd_delete(60)).status == kDone, "delete rule 60");
+  check(model.slot_at(bad) == SlotBits() && model.bank_occupancy(0) + model.bank_occupancy(1) == occupancy - 2,
+        "both copies all-zero, BANK_OCC down by 2");
+  check(dir_of(model, 60).state == kDirFree && model.directory(60) == 0 && model.range(0).field == kRangeOff,
+        "directory entry 0 and the checker off");
+  check(run(model, cmd_read_counter(60, false)).data[0] == 1, "the counter pair stays readable");
+  check(run(model, cmd_delete(60)).status == kRuleNotFound &&
+            run(model, cmd_modify_action(60, 1)).status == kRuleNotFound,
+        "rule 60 is gone");
+  run(model, cmd_delete(61));
+  run(model, cmd_delete(62));
+  check(model.slot_at(pair) == SlotBits() && model.slot_at(pair + 1) == SlotBits() && model.tcam(0) == TcamBits() &&
+            model.tcam_occupancy() == 0 && model.bank_occupancy(2) == 0,
+        "IPv6 pair and TCAM entry all-zero");
+}
+
+// An upset of a pending copy makes the insert fail with PARITY and change nothing
+void test_insert_upset() {
+  std::printf("insert parity\n");
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  Rule rule = any_rule(80);
+  rule.dst = {0x0A000000, 0};
+  rule.dst_len = 30;
+  rule.frame_len_low = 64;
+  run(model, cmd_raw_cnt_write(80, 7, 70, false, false));
+  model.arm_insert_upset(2, 5);
+  Completion completion = run(model, cmd_insert(rule));
+  const InsertTrace& trace = model.last_insert();
+  check(completion.status == kParity && completion.data[0] == trace.copy_addresses[2].addr &&
+            trace.refusal == InsertCause::kParity,
+        "PARITY with the upset copy's address");
+  check(model.bank_occupancy(0) + model.bank_occupancy(1) == 0 && model.directory(80) == 0 &&
+            model.range(0).ref_count == 0 && run(model, cmd_read_counter(80, false)).data[0] == 7,
+        "no copy, free entry, checker released, counter unchanged");
+  check(run(model, cmd_insert(rule)).status == kDone && model.copies_of(80).size() == 4, "the upset is gone next time");
+}
+
+// Random insert, delete and modify against the rule list
+void test_engine_stream(RuleStyle style, uint64_t seed, unsigned commands) {
+  GenOptions options;
+  options.style = style;
+  options.count = 3000;
+  options.seed = seed;
+  options.ipv6_share = 0.2;
+  options.frame_len_share = 0.05;
+  RuleSet set = generate_rules(options);
+  std::array<PartCfg, kNumPartitions> parts = plan_partitions(set.rules);
+  Model model;
+  for (unsigned p = 0; p < kNumPartitions; ++p) run(model, cmd_setup_partition(p, parts[p]));
+  for (unsigned i = 0; i < kNumActions; ++i) run(model, cmd_write_action(i, set.actions.table[i]));
+
+  std::mt19937_64 rng(seed);
+  unsigned statuses[8] = {};
+  unsigned copy_faults = 0;
+  unsigned differences = 0;
+  unsigned moves = 0;
+  std::string first;
+  for (unsigned i = 1; i <= commands; ++i) {
+    const Rule& rule = set.rules[rng() % set.rules.size()];
+    unsigned op = rng() % 10;
+    Completion completion;
+    if (op < 6) {
+      completion = run(model, cmd_insert(rule));
+      moves += model.last_insert().total_moves;
+    } else if (op < 9) {
+      completion = run(model, cmd_delete(rule.number));
+    } else {
+      completion = run(model, cmd_modify_action(rule.number, static_cast<unsigned>(rng() % 64)));
+    }
+    ++statuses[completion.status & 7];
+    if (i % 500 == 0) {
+      copy_faults += model.check_copies(first.empty() ? &first : nullptr);
+      differences += model.check_rules(400, seed + i, first.empty() ? &first : nullptr);
+    }
+  }
+
+  // Count slots in use against the copies
+  unsigned slots = 0;
+  for (const auto& item : model.installed_rules())
+    for (const CopyAddr& copy : model.copies_of(item.first))
+      if (!copy.tcam) slots += item.second.profile == kIpv6 ? 2 : 1;
+  unsigned occupancy = 0;
+  for (unsigned bank = 0; bank < kNumBanks; ++bank) occupancy += model.bank_occupancy(bank);
+
+  std::string name = std::string(style_name(style)) + " stream seed " + std::to_string(seed);
+  std::printf("  %s: %u commands, DONE %u, RULE_EXISTS %u, RULE_NOT_FOUND %u, TABLE_FULL %u, NO_RANGE %u, %u moves, "
+              "%zu rules in %u slots\n",
+              name.c_str(), commands, statuses[kDone], statuses[kRuleExists], statuses[kRuleNotFound],
+              statuses[kTableFull], statuses[kNoRange], moves, model.installed_rules().size(), occupancy);
+  if (!first.empty()) std::printf("    %s\n", first.c_str());
+  check(copy_faults == 0, name + ": copies where the directory says");
+  check(differences == 0, name + ": slot-level lookup equals the linear search");
+  check(slots == occupancy, name + ": BANK_OCC equals the slots of the copy lists");
+  check(statuses[kDone] > commands / 4 && statuses[kRuleNotFound] > 0 && moves > 0, name + ": the stream did work");
+
+  // The checks can fail: a freed entry and a changed action are both noticed
+  Model broken = model;
+  unsigned victim = model.installed_rules().begin()->first;
+  run(broken, cmd_raw_dir_write(victim, 0));
+  check(broken.check_copies() > 0, name + ": a freed directory entry with copies is noticed");
+  Model changed = model;
+  const CopyAddr copy = model.copies_of(victim).front();
+  if (copy.tcam) {
+    TcamBits bits = changed.tcam(copy.addr);
+    bits.put(359, 11, (TcamEntry::unpack(bits).action + 1) % kNumActions);
+    run(changed, cmd_raw_tcam_write(copy.addr, 2, tcam_raw_word(bits, 2)));
+  } else {
+    Slot slot = Slot::unpack(changed.slot_at(copy.addr));
+    slot.action = (slot.action + 1) % kNumActions;
+    run(changed, cmd_raw_slot_write(copy.addr, 2, slot_raw_word(with_good_parity(slot.pack()), 2)));
+  }
+  KeyGenerator generator(seed);
+  const Rule& target = model.installed_rules().at(victim);
+  unsigned noticed = 0;
+  for (unsigned i = 0; i < 2000; ++i) {
+    Key key = generator.hit(target);
+    noticed += !(changed.table_winner(key) == changed.linear_winner(key));
+  }
+  check(noticed > 0, name + ": a changed action is noticed");
+  check(model.check_copies() == 0, name + ": the copies made for these checks leave the model alone");
+}
+
+// The debug option checks after every engine command
+void test_engine_debug_check() {
+  std::printf("engine debug check\n");
+  GenOptions options;
+  options.style = RuleStyle::kAcl;
+  options.count = 600;
+  options.seed = 9;
+  options.ipv6_share = 0.3;
+  RuleSet set = generate_rules(options);
+  std::array<PartCfg, kNumPartitions> parts = plan_partitions(set.rules);
+  ModelOptions debug;
+  debug.check_engine = true;
+  debug.check_keys = 32;
+  Model model(debug);
+  for (unsigned p = 0; p < kNumPartitions; ++p) run(model, cmd_setup_partition(p, parts[p]));
+  std::mt19937_64 rng(9);
+  unsigned commands = 0;
+  std::string error;
+  try {
+    for (; commands < 1500; ++commands) {
+      const Rule& rule = set.rules[rng() % set.rules.size()];
+      if (rng() % 3 == 0)
+        run(model, cmd_delete(rule.number));
+      else
+        run(model, cmd_insert(rule));
+    }
+  } catch (const std::exception& failure) {
+    error = failure.what();
+  }
+  if (!error.empty()) std::printf("    %s\n", error.c_str());
+  check(error.empty() && commands == 1500 && !model.installed_rules().empty(),
+        "1500 commands pass the check after each");
+}
+
+// A full rule set inserted in order, for speed and the fill figure
+void test_fill(RuleStyle style, uint64_t seed) {
+  GenOptions options;
+  options.style = style;
+  options.count = 8192;
+  options.seed = seed;
+  RuleSet set = generate_rules(options);
+  std::array<PartCfg, kNumPartitions> parts = plan_partitions(set.rules);
+  Model model;
+  for (unsigned p = 0; p < kNumPartitions; ++p) run(model, cmd_setup_partition(p, parts[p]));
+
+  auto start = std::chrono::steady_clock::now();
+  unsigned done = 0;
+  unsigned slots_at_refusal = 0;
+  bool refused = false;
+  for (const Rule& rule : set.rules) {
+    unsigned status = run(model, cmd_insert(rule)).status;
+    done += status == kDone;
+    if (status != kDone && !refused) {
+      refused = true;
+      for (unsigned bank = 0; bank < kNumBanks; ++bank) slots_at_refusal += model.bank_occupancy(bank);
+    }
+  }
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  std::printf("  %s seed %llu: %u of %zu inserted, first refusal at %u slots (%.1f%%), %.1f us per insert\n",
+              style_name(style), static_cast<unsigned long long>(seed), done, set.rules.size(), slots_at_refusal,
+              100.0 * slots_at_refusal / 8192, 1e6 * seconds / set.rules.size());
+  std::string name = std::string(style_name(style)) + " fill seed " + std::to_string(seed);
+  check(seconds / set.rules.size() < 1e-3, name + ": an insert takes under a millisecond");
+  check(model.check_copies() == 0 && model.check_rules(3000, seed) == 0, name + ": tables equal the rule list");
 }
 
 // Placed table against the rule list
@@ -719,36 +1474,6 @@ void test_tcam_only(uint64_t seed) {
   check(mismatches == 0, "TCAM lookups equal linear search, " + std::to_string(mismatches) + " differ");
 }
 
-// Insert at rule level matches the linear search too
-void test_insert_list(uint64_t seed) {
-  GenOptions options;
-  options.style = RuleStyle::kFirewall;
-  options.count = 600;
-  options.seed = seed;
-  options.ipv6_share = 0.3;
-  RuleSet set = generate_rules(options);
-  Model model;
-  for (unsigned i = 0; i < kNumActions; ++i) model.execute(cmd_write_action(i, set.actions.table[i]));
-  for (unsigned profile = 0; profile < 2; ++profile)
-    model.execute(cmd_write_default(profile, false, set.actions.default_action[profile]));
-
-  std::vector<Rule> installed;
-  for (const Rule& rule : set.rules) {
-    unsigned status = model.execute(cmd_insert(rule)).status;
-    if (status == kDone) installed.push_back(rule);
-  }
-  KeyGenerator generator(seed);
-  unsigned mismatches = 0;
-  for (unsigned i = 0; i < 4000; ++i) {
-    Key key = generator.draw(set.rules, 0.8);
-    if (model.lookup(key).result != linear_search(installed, key, set.actions)) ++mismatches;
-  }
-  std::printf("  insert list seed %llu: %zu of %zu inserted\n", static_cast<unsigned long long>(seed),
-              installed.size(), set.rules.size());
-  check(installed.size() + 16 >= set.rules.size() / 2, "most inserts succeed");
-  check(mismatches == 0, "inserted list equals linear search, " + std::to_string(mismatches) + " differ");
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -762,9 +1487,25 @@ int main(int argc, char** argv) {
   test_policers();
   test_counters();
   test_engine_commands();
+  test_checkers();
+  test_wildcards();
+  test_partition_order();
+  test_retry();
+  test_relocation();
+  std::printf("relocation bound\n");
+  for (unsigned length = 1; length <= kMaxMoves + 1; ++length) test_chain(length);
+  test_tcam();
+  test_delete_modify();
+  test_insert_upset();
+  test_engine_debug_check();
 
-  std::printf("insert at rule level\n");
-  test_insert_list(3);
+  std::printf("engine streams against the rule list\n");
+  test_engine_stream(RuleStyle::kAcl, 1, 12000);
+  test_engine_stream(RuleStyle::kFirewall, 2, 12000);
+  test_engine_stream(RuleStyle::kIpChain, 3, 12000);
+  std::printf("engine fill\n");
+  test_fill(RuleStyle::kAcl, 1);
+  test_fill(RuleStyle::kFirewall, 1);
 
   std::printf("placement against linear search\n");
   test_tcam_only(5);

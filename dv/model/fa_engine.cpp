@@ -1,0 +1,873 @@
+// Update engine placement
+
+#include <algorithm>
+#include <stdexcept>
+
+#include "fa_model.h"
+
+namespace fa {
+
+namespace {
+
+constexpr unsigned kNoChecker = ~0u;
+constexpr unsigned kFullLength = 16383;
+
+// Gather positions of the common lane fields
+constexpr unsigned kPosSport = 256;
+constexpr unsigned kPosDport = 272;
+constexpr unsigned kPosProto = 288;
+constexpr unsigned kPosDscp = 296;
+constexpr unsigned kPosTcpFlags = 302;
+constexpr unsigned kPosVlan = 310;
+constexpr unsigned kPosInPort = 322;
+constexpr unsigned kPosFrag = 328;
+constexpr unsigned kPosRangeHit = 330;
+
+uint32_t top_mask32(unsigned len) { return len == 0 ? 0 : len >= 32 ? 0xFFFFFFFFu : ~((1u << (32 - len)) - 1); }
+
+uint32_t top_mask16(unsigned len) { return len == 0 ? 0 : len >= 16 ? 0xFFFFu : 0xFFFFu & ~((1u << (16 - len)) - 1); }
+
+bool has_room(unsigned free_slots, bool pair) {
+  if (!pair) return free_slots != 0;
+  return (free_slots & 3) == 3 || (free_slots & 12) == 12;
+}
+
+unsigned load_of(unsigned free_slots) { return kSlotsPerBucket - __builtin_popcount(free_slots & 0xF); }
+
+// Exact positions and their values over the gather space
+struct Image {
+  GatherBits exact;
+  GatherBits value;
+
+  void put(unsigned pos, unsigned width, uint64_t bits, uint64_t mask) {
+    exact.put(pos, width, mask | exact.get(pos, width));
+    value.put(pos, width, (bits & mask) | value.get(pos, width));
+  }
+};
+
+Rule decode_insert(const Command& command) {
+  const auto& args = command.args;
+  Rule rule;
+  rule.number = args[0] & 0x1FFF;
+  rule.action = (args[0] >> 16) & 0x7FF;
+  rule.profile = (args[0] >> 31) & 1;
+  rule.src = Word128::from_words32(&args[1]);
+  rule.dst = Word128::from_words32(&args[5]);
+  if (rule.profile == kIpv4) {
+    rule.src = {rule.src.lo & 0xFFFFFFFFu, 0};
+    rule.dst = {rule.dst.lo & 0xFFFFFFFFu, 0};
+  }
+  rule.src_len = args[9] & 0xFF;
+  rule.dst_len = (args[9] >> 8) & 0xFF;
+  rule.proto = (args[9] >> 16) & 0xFF;
+  rule.proto_any = (args[9] >> 24) & 1;
+  rule.sport_low = args[10] & 0xFFFF;
+  rule.sport_high = args[10] >> 16;
+  rule.dport_low = args[11] & 0xFFFF;
+  rule.dport_high = args[11] >> 16;
+  rule.dscp = args[12] & 0x3F;
+  rule.dscp_mask = (args[12] >> 8) & 0x3F;
+  rule.tcp_flags = (args[12] >> 16) & 0xFF;
+  rule.tcp_flags_mask = (args[12] >> 24) & 0xFF;
+  rule.vlan = args[13] & 0xFFF;
+  rule.vlan_any = (args[13] >> 12) & 1;
+  rule.frag = (args[13] >> 14) & 3;
+  rule.in_port = (args[13] >> 16) & 0x3F;
+  rule.in_port_mask = (args[13] >> 22) & 0x3F;
+  rule.frag_mask = (args[13] >> 28) & 3;
+  rule.frame_len_low = args[14] & 0x3FFF;
+  rule.frame_len_high = (args[14] >> 16) & 0x3FFF;
+  return rule;
+}
+
+unsigned range_ref(unsigned checker) { return checker == kNoChecker ? 0 : 0x10 | checker; }
+
+}  // namespace
+
+// Directory entry
+
+uint64_t DirEntry::pack() const {
+  return uint64_t(copies & 0x7F) << 32 | uint64_t(len_range & 0x1F) << 27 | uint64_t(dport_range & 0x1F) << 22 |
+         uint64_t(sport_range & 0x1F) << 17 | uint64_t(head & 0x3FFF) << 3 | uint64_t(profile & 1) << 2 |
+         (state & 3);
+}
+
+DirEntry DirEntry::unpack(uint64_t bits) {
+  DirEntry entry;
+  entry.copies = (bits >> 32) & 0x7F;
+  entry.len_range = (bits >> 27) & 0x1F;
+  entry.dport_range = (bits >> 22) & 0x1F;
+  entry.sport_range = (bits >> 17) & 0x1F;
+  entry.head = (bits >> 3) & 0x3FFF;
+  entry.profile = (bits >> 2) & 1;
+  entry.state = bits & 3;
+  return entry;
+}
+
+const char* where_name(InsertWhere where) {
+  switch (where) {
+    case InsertWhere::kPartition: return "partition";
+    case InsertWhere::kTcam: return "TCAM";
+    default: return "none";
+  }
+}
+
+const char* cause_name(InsertCause cause) {
+  switch (cause) {
+    case InsertCause::kNoPartition: return "no partition eligible";
+    case InsertCause::kBucketsFull: return "bucket pair full after the search";
+    case InsertCause::kTcamFull: return "TCAM full";
+    case InsertCause::kNoRange: return "no range checker";
+    case InsertCause::kParity: return "parity";
+    default: return "none";
+  }
+}
+
+// Insert state
+
+struct Model::InsertJob {
+  struct Combination {
+    Image image;
+    Slot first;
+    Slot second;
+  };
+
+  Rule rule;
+  unsigned sport_checker = kNoChecker;
+  unsigned dport_checker = kNoChecker;
+  unsigned len_checker = kNoChecker;
+  std::vector<Prefix16> sport;
+  std::vector<Prefix16> dport;
+  std::vector<Combination> combinations;
+  std::array<unsigned, kNumPartitions> occupancy{};
+  InsertTrace* trace = nullptr;
+
+  bool pair() const { return rule.profile == kIpv6; }
+
+  unsigned range_req() const {
+    unsigned bits = 0;
+    for (unsigned checker : {sport_checker, dport_checker, len_checker})
+      if (checker != kNoChecker) bits |= 1u << checker;
+    return bits;
+  }
+};
+
+struct Model::Resident {
+  unsigned bank = 0;
+  unsigned bucket = 0;
+  unsigned slot = 0;
+  bool pair = false;
+  unsigned rule = 0;
+  unsigned alt = 0;
+
+  unsigned slots() const { return (pair ? 3u : 1u) << slot; }
+  unsigned address() const { return slot_address(bank, bucket, slot); }
+};
+
+// Range checkers
+
+bool Model::take_checker(unsigned field, uint16_t low, uint16_t high, unsigned* index) {
+  for (unsigned i = 0; i < kNumRanges; ++i) {
+    RangeCfg& cfg = ranges_[i];
+    if (cfg.ref_count > 0 && cfg.field == field && cfg.low == low && cfg.high == high) {
+      cfg.ref_count = (cfg.ref_count + 1) & 0x1FFF;
+      *index = i;
+      return true;
+    }
+  }
+  for (unsigned i = 0; i < kNumRanges; ++i) {
+    if (ranges_[i].ref_count == 0) {
+      ranges_[i] = {field, low, high, 1};
+      *index = i;
+      return true;
+    }
+  }
+  return false;
+}
+
+void Model::release_checker(unsigned index) {
+  RangeCfg& cfg = ranges_[index & 0xF];
+  if (cfg.ref_count > 0) --cfg.ref_count;
+  if (cfg.ref_count == 0) cfg = RangeCfg();
+}
+
+// Combinations, images and slot images
+
+void Model::build_combinations(InsertJob& job) const {
+  const Rule& rule = job.rule;
+  job.sport = job.sport_checker != kNoChecker ? std::vector<Prefix16>{{0, 0}}
+                                              : expand_range(rule.sport_low, rule.sport_high);
+  job.dport = job.dport_checker != kNoChecker ? std::vector<Prefix16>{{0, 0}}
+                                              : expand_range(rule.dport_low, rule.dport_high);
+  unsigned range_req = job.range_req();
+
+  // Build the parts every combination shares
+  Image base;
+  if (rule.profile == kIpv4) {
+    uint64_t lane = uint64_t(rule.src.lo & 0xFFFFFFFFu) << 32 | (rule.dst.lo & 0xFFFFFFFFu);
+    uint64_t mask = uint64_t{top_mask32(rule.src_len)} << 32 | top_mask32(rule.dst_len);
+    base.put(0, 64, lane, mask);
+    base.put(64, 64, 0, ~uint64_t{0});
+    for (unsigned pos = 128; pos < 256; pos += 64) base.put(pos, 64, 0, ~uint64_t{0});
+  } else {
+    Word128 src_mask = Word128::top_mask(128, rule.src_len);
+    Word128 dst_mask = Word128::top_mask(128, rule.dst_len);
+    base.put(0, 64, rule.src.lo, src_mask.lo);
+    base.put(64, 64, rule.src.hi, src_mask.hi);
+    base.put(128, 64, rule.dst.lo, dst_mask.lo);
+    base.put(192, 64, rule.dst.hi, dst_mask.hi);
+  }
+  base.put(kPosProto, 8, rule.proto, rule.proto_any ? 0 : 0xFF);
+  base.put(kPosDscp, 6, rule.dscp, rule.dscp_mask & 0x3F);
+  base.put(kPosTcpFlags, 8, rule.tcp_flags, rule.tcp_flags_mask);
+  base.put(kPosVlan, 12, rule.vlan, rule.vlan_any ? 0 : 0xFFF);
+  base.put(kPosInPort, 6, rule.in_port, rule.in_port_mask & 0x3F);
+  base.put(kPosFrag, 2, rule.frag, rule.frag_mask & 3);
+  base.put(kPosRangeHit, 16, range_req, range_req);
+
+  // Fill the slot fields every combination shares
+  Slot zero = Slot::unpack(SlotBits());
+  Slot first = zero;
+  first.state = kPending;
+  first.rule = rule.number;
+  first.action = rule.action;
+  first.range_req = range_req;
+  first.proto_any = rule.proto_any;
+  first.proto = rule.proto_any ? 0 : rule.proto;
+  Slot second = first;
+  if (rule.profile == kIpv4) {
+    first.kind = kKindIpv4;
+    first.addr.lo = uint64_t(rule.src.lo & top_mask32(rule.src_len)) << 32 | (rule.dst.lo & top_mask32(rule.dst_len));
+    first.addr_len_a = rule.src_len;
+    first.addr_len_b = rule.dst_len;
+  } else {
+    first.kind = kKindIpv6First;
+    first.addr = rule.src & Word128::top_mask(128, rule.src_len);
+    first.addr_len_a = rule.src_len;
+    first.vlan_any = true;
+    second.kind = kKindIpv6Second;
+    second.range_req = 0;
+    second.proto_any = true;
+    second.proto = 0;
+    second.addr = rule.dst & Word128::top_mask(128, rule.dst_len);
+    second.addr_len_a = rule.dst_len;
+  }
+  Slot& rest = rule.profile == kIpv4 ? first : second;
+  rest.vlan_any = rule.vlan_any;
+  rest.vlan = rule.vlan_any ? 0 : rule.vlan & 0xFFF;
+  rest.dscp_mask = rule.dscp_mask & 0x3F;
+  rest.dscp = rule.dscp & rest.dscp_mask;
+  rest.tcp_flags_mask = rule.tcp_flags_mask;
+  rest.tcp_flags = rule.tcp_flags & rule.tcp_flags_mask;
+  rest.in_port_mask = rule.in_port_mask & 0x3F;
+  rest.in_port = rule.in_port & rest.in_port_mask;
+  rest.frag_mask = rule.frag_mask & 3;
+  rest.frag = rule.frag & rest.frag_mask;
+
+  // Take source prefixes in the outer loop
+  job.combinations.clear();
+  for (const Prefix16& sport : job.sport) {
+    for (const Prefix16& dport : job.dport) {
+      InsertJob::Combination combination;
+      combination.image = base;
+      combination.image.put(kPosSport, 16, sport.value, top_mask16(sport.len));
+      combination.image.put(kPosDport, 16, dport.value, top_mask16(dport.len));
+      combination.first = first;
+      combination.first.sport = sport.value & top_mask16(sport.len);
+      combination.first.sport_len = sport.len;
+      combination.first.dport = dport.value & top_mask16(dport.len);
+      combination.first.dport_len = dport.len;
+      combination.second = second;
+      job.combinations.push_back(combination);
+    }
+  }
+}
+
+// Bucket contents
+
+unsigned Model::free_mask(unsigned bank, unsigned bucket) const {
+  unsigned base = slot_address(bank, bucket, 0);
+  unsigned mask = 0;
+  for (unsigned s = 0; s < kSlotsPerBucket; ++s)
+    if (slot_fields_[base + s].state == kEmpty && slot_ok_[base + s]) mask |= 1u << s;
+  return mask;
+}
+
+std::vector<Model::Resident> Model::residents(unsigned bank, unsigned bucket) const {
+  std::vector<Resident> found;
+  unsigned base = slot_address(bank, bucket, 0);
+  auto movable = [&](unsigned s) {
+    unsigned state = slot_fields_[base + s].state;
+    return (state == kPending || state == kValid) && slot_ok_[base + s];
+  };
+  for (unsigned s = 0; s < kSlotsPerBucket; ++s) {
+    const Slot& slot = slot_fields_[base + s];
+    if (!movable(s)) continue;
+    if (slot.kind == kKindIpv4) {
+      found.push_back({bank, bucket, s, false, slot.rule, slot.alt_bucket});
+    } else if (slot.kind == kKindIpv6First && s % 2 == 0 && movable(s + 1) &&
+               slot_fields_[base + s + 1].kind == kKindIpv6Second && slot_fields_[base + s + 1].rule == slot.rule) {
+      found.push_back({bank, bucket, s, true, slot.rule, slot.alt_bucket});
+      ++s;
+    }
+  }
+  return found;
+}
+
+void Model::put_copy(unsigned bank, unsigned bucket, unsigned free_slots, const SlotBits& first,
+                     const SlotBits* second, unsigned* slot) {
+  unsigned chosen = 0;
+  if (second) {
+    chosen = (free_slots & 3) == 3 ? 0 : 2;
+  } else {
+    while (!((free_slots >> chosen) & 1)) ++chosen;
+  }
+  unsigned address = slot_address(bank, bucket, chosen);
+  store_slot(address, first);
+  if (second) store_slot(address + 1, *second);
+  *slot = chosen;
+}
+
+void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to) {
+  for (CopyAddr& copy : copy_lists_[rule & 0x1FFF]) {
+    if (copy != from) continue;
+    copy = to;
+    DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
+    if (entry.state != kDirFree && entry.head == from.encode()) {
+      entry.head = to.encode();
+      directory_[rule & 0x1FFF] = entry.pack();
+    }
+    return;
+  }
+}
+
+// Write a resident into its alternate bucket at the lowest free slot or pair. The old slots
+// stay until the caller clears them.
+void Model::move_resident(const Resident& resident, unsigned to_bucket, InsertJob& job) {
+  unsigned to_bank = resident.bank ^ 1;
+  unsigned from = resident.address();
+  SlotBits first = banks_[from];
+  first.put(300, 8, resident.bucket);
+  first = with_good_parity(first);
+  SlotBits second;
+  if (resident.pair) {
+    second = banks_[from + 1];
+    second.put(300, 8, resident.bucket);
+    second = with_good_parity(second);
+  }
+  unsigned slot = 0;
+  put_copy(to_bank, to_bucket, free_mask(to_bank, to_bucket), first, resident.pair ? &second : nullptr, &slot);
+  unsigned to = slot_address(to_bank, to_bucket, slot);
+  follow_move(resident.rule, {false, from}, {false, to});
+  job.trace->moves.push_back({resident.rule, from, to});
+}
+
+void Model::clear_copy(const CopyAddr& copy, bool pair) {
+  if (copy.tcam) {
+    unsigned entry = copy.addr & 0x7F;
+    store_tcam(entry, TcamBits());
+    if (pair) store_tcam(entry ^ 1, TcamBits());
+  } else {
+    unsigned address = copy.addr & 0x1FFF;
+    store_slot(address, SlotBits());
+    if (pair) store_slot(address ^ 1, SlotBits());
+  }
+}
+
+// Placing a copy
+
+bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, const Slot& first_fields,
+                       const Slot& second_fields) {
+  bool pair = job.pair();
+  unsigned bank_a = 2 * partition;
+  unsigned bank_b = bank_a + 1;
+  unsigned bucket_a = hash_h0(gathered);
+  unsigned bucket_b = hash_h1(gathered);
+  unsigned free_a = free_mask(bank_a, bucket_a);
+  unsigned free_b = free_mask(bank_b, bucket_b);
+
+  auto write_new = [&](unsigned bank, unsigned bucket, unsigned free_slots, unsigned alt) {
+    Slot first = first_fields;
+    Slot second = second_fields;
+    first.alt_bucket = alt;
+    second.alt_bucket = alt;
+    SlotBits first_bits = with_good_parity(first.pack());
+    SlotBits second_bits = with_good_parity(second.pack());
+    unsigned slot = 0;
+    put_copy(bank, bucket, free_slots, first_bits, pair ? &second_bits : nullptr, &slot);
+    unsigned address = slot_address(bank, bucket, slot);
+    copy_lists_[job.rule.number].push_back({false, address});
+
+    // Apply an armed upset to this copy
+    if (upset_armed_ && copies_written_++ == upset_copy_) {
+      upset_armed_ = false;
+      unsigned target = address + (upset_bit_ >= kSlotW && pair ? 1 : 0);
+      SlotBits bits = banks_[target];
+      bits.set_bit(upset_bit_ % kSlotW, !bits.bit(upset_bit_ % kSlotW));
+      store_slot(target, bits);
+    }
+  };
+
+  // Take the emptier bucket with room
+  bool room_a = has_room(free_a, pair);
+  bool room_b = has_room(free_b, pair);
+  if (room_a || room_b) {
+    if (room_a && (!room_b || load_of(free_a) <= load_of(free_b)))
+      write_new(bank_a, bucket_a, free_a, bucket_b);
+    else
+      write_new(bank_b, bucket_b, free_b, bucket_a);
+    return true;
+  }
+
+  // Search for a relocation path one level at a time
+  std::vector<std::pair<unsigned, unsigned>> visited = {{bank_a, bucket_a}, {bank_b, bucket_b}};
+  auto is_visited = [&](unsigned bank, unsigned bucket) {
+    return std::find(visited.begin(), visited.end(), std::make_pair(bank, bucket)) != visited.end();
+  };
+  auto makes_room = [&](const Resident& resident, bool for_pair) {
+    return has_room(free_mask(resident.bank, resident.bucket) | resident.slots(), for_pair);
+  };
+
+  std::vector<Resident> candidates;
+  for (const Resident& resident : residents(bank_a, bucket_a))
+    if (makes_room(resident, pair) && !is_visited(resident.bank ^ 1, resident.alt)) candidates.push_back(resident);
+  for (const Resident& resident : residents(bank_b, bucket_b))
+    if (makes_room(resident, pair) && !is_visited(resident.bank ^ 1, resident.alt)) candidates.push_back(resident);
+
+  std::vector<Resident> path;
+  for (unsigned level = 1;; ++level) {
+    if (candidates.empty()) return false;
+
+    // End the path at the first candidate whose alternate bucket has room
+    auto last = std::find_if(candidates.begin(), candidates.end(), [&](const Resident& candidate) {
+      return has_room(free_mask(candidate.bank ^ 1, candidate.alt), candidate.pair);
+    });
+    if (last != candidates.end()) {
+      path.push_back(*last);
+      break;
+    }
+    if (level == kMaxMoves) return false;
+
+    // Descend into the first alternate bucket with a resident that makes room
+    auto descend = std::find_if(candidates.begin(), candidates.end(), [&](const Resident& candidate) {
+      for (const Resident& resident : residents(candidate.bank ^ 1, candidate.alt))
+        if (makes_room(resident, candidate.pair)) return true;
+      return false;
+    });
+    if (descend == candidates.end()) return false;
+    Resident through = *descend;
+    path.push_back(through);
+    visited.push_back({through.bank ^ 1, through.alt});
+    candidates.clear();
+    for (const Resident& resident : residents(through.bank ^ 1, through.alt))
+      if (makes_room(resident, through.pair) && !is_visited(resident.bank ^ 1, resident.alt))
+        candidates.push_back(resident);
+  }
+
+  // Carry the path out from its far end, each copy written before its old slots are cleared
+  InsertTrace& trace = *job.trace;
+  trace.max_moves = std::max<unsigned>(trace.max_moves, static_cast<unsigned>(path.size()));
+  trace.total_moves += static_cast<unsigned>(path.size());
+  move_resident(path.back(), path.back().alt, job);
+  for (size_t i = path.size(); i-- > 0;) {
+    const Resident& out = path[i];
+    clear_copy({false, out.address()}, out.pair);
+    if (i > 0) {
+      move_resident(path[i - 1], out.bucket, job);
+    } else {
+      unsigned alt = out.bank == bank_a ? bucket_b : bucket_a;
+      write_new(out.bank, out.bucket, free_mask(out.bank, out.bucket), alt);
+    }
+  }
+  return true;
+}
+
+// Partitions and copies
+
+bool Model::place_in_partition(InsertJob& job, unsigned partition) {
+  const PartCfg& cfg = parts_[partition];
+  std::vector<CopyAddr>& list = copy_lists_[job.rule.number];
+  for (const InsertJob::Combination& combination : job.combinations) {
+    // Gather the exact bits and list the wildcard positions
+    unsigned exact_bits = 0;
+    std::vector<unsigned> wildcards;
+    for (unsigned j = 0; j < kGatherBits; ++j) {
+      unsigned pos = cfg.pos[j];
+      if (combination.image.exact.bit(pos))
+        exact_bits |= unsigned{combination.image.value.bit(pos)} << j;
+      else
+        wildcards.push_back(j);
+    }
+
+    for (unsigned copy = 0; copy < (1u << wildcards.size()); ++copy) {
+      unsigned gathered = exact_bits;
+      for (unsigned t = 0; t < wildcards.size(); ++t) gathered |= ((copy >> t) & 1u) << wildcards[t];
+      if (place_copy(job, partition, gathered, combination.first, combination.second)) continue;
+
+      // Clear what this partition took, wherever relocation has moved it since
+      for (const CopyAddr& placed : list) clear_copy(placed, job.pair());
+      list.clear();
+      return false;
+    }
+  }
+  return true;
+}
+
+bool Model::try_partitions(InsertJob& job) {
+  InsertTrace& trace = *job.trace;
+
+  // Order the partitions that can take every combination
+  struct Choice {
+    unsigned copies;
+    unsigned occupancy;
+    unsigned partition;
+  };
+  std::vector<Choice> choices;
+  for (unsigned p = 0; p < kNumPartitions; ++p) {
+    const PartCfg& cfg = parts_[p];
+    if (!cfg.enable || cfg.profile != job.rule.profile) continue;
+    unsigned copies = 0;
+    bool fits = true;
+    for (const InsertJob::Combination& combination : job.combinations) {
+      unsigned wildcards = 0;
+      for (unsigned j = 0; j < kGatherBits; ++j) wildcards += !combination.image.exact.bit(cfg.pos[j]);
+      if (wildcards > kMaxWildcards) fits = false;
+      copies += 1u << std::min(wildcards, kMaxWildcards);
+    }
+    if (fits) choices.push_back({copies, job.occupancy[p], p});
+  }
+  std::sort(choices.begin(), choices.end(), [](const Choice& a, const Choice& b) {
+    if (a.copies != b.copies) return a.copies < b.copies;
+    if (a.occupancy != b.occupancy) return a.occupancy < b.occupancy;
+    return a.partition < b.partition;
+  });
+  if (choices.empty()) {
+    trace.spill = InsertCause::kNoPartition;
+    return false;
+  }
+
+  for (const Choice& choice : choices) {
+    trace.partitions_tried.push_back(choice.partition);
+    if (place_in_partition(job, choice.partition)) {
+      trace.partition = choice.partition;
+      trace.copies = choice.copies;
+      trace.spill = InsertCause::kNone;
+      return true;
+    }
+    trace.partitions_failed.push_back(choice.partition);
+  }
+  trace.spill = InsertCause::kBucketsFull;
+  return false;
+}
+
+// Overflow TCAM
+
+bool Model::place_in_tcam(InsertJob& job) {
+  const Rule& rule = job.rule;
+  bool pair = job.pair();
+
+  // Find the lowest empty entries or pairs
+  std::vector<unsigned> entries;
+  for (unsigned e = 0; e < kNumTcamEntries && entries.size() < job.combinations.size(); e += pair ? 2 : 1) {
+    bool empty = tcam_fields_[e].state == kEmpty && (!pair || tcam_fields_[e + 1].state == kEmpty);
+    if (empty) entries.push_back(e);
+  }
+  if (entries.size() < job.combinations.size()) return false;
+
+  unsigned range_req = job.range_req();
+  for (size_t i = 0; i < entries.size(); ++i) {
+    const Slot& slot = job.combinations[i].first;
+    TcamEntry first;
+    first.state = kPending;
+    first.rule = rule.number;
+    first.action = rule.action;
+    first.kind = slot.kind;
+    TcamEntry second = first;
+
+    // Fill the lane parts
+    if (!pair) {
+      first.lane_mask.lo = uint64_t{top_mask32(rule.src_len)} << 32 | top_mask32(rule.dst_len);
+      first.lane_value = slot.addr;
+    } else {
+      first.lane_mask = Word128::top_mask(128, rule.src_len);
+      first.lane_value = slot.addr;
+      second.kind = kKindIpv6Second;
+      second.lane_mask = Word128::top_mask(128, rule.dst_len);
+      second.lane_value = job.combinations[i].second.addr;
+    }
+
+    // Fill the common parts, ports and protocol with the first half
+    auto put = [](TcamEntry& entry, unsigned lsb, unsigned width, uint64_t value, uint64_t mask) {
+      entry.common_value.put(lsb, width, value & mask);
+      entry.common_mask.put(lsb, width, mask);
+    };
+    put(first, 0, 16, slot.sport, top_mask16(slot.sport_len));
+    put(first, 16, 16, slot.dport, top_mask16(slot.dport_len));
+    put(first, 32, 8, rule.proto, rule.proto_any ? 0 : 0xFF);
+    put(first, 74, 16, range_req, range_req);
+    TcamEntry& rest = pair ? second : first;
+    put(rest, 40, 6, rule.dscp, rule.dscp_mask & 0x3F);
+    put(rest, 46, 8, rule.tcp_flags, rule.tcp_flags_mask);
+    put(rest, 54, 12, rule.vlan, rule.vlan_any ? 0 : 0xFFF);
+    put(rest, 66, 6, rule.in_port, rule.in_port_mask & 0x3F);
+    put(rest, 72, 2, rule.frag, rule.frag_mask & 3);
+
+    store_tcam(entries[i], first.pack());
+    if (pair) store_tcam(entries[i] + 1, second.pack());
+    copy_lists_[rule.number].push_back({true, entries[i]});
+  }
+  return true;
+}
+
+// Insert
+
+Completion Model::do_insert(const Command& command) {
+  Completion completion;
+  InsertTrace& trace = last_insert_;
+  trace = InsertTrace();
+  InsertJob job;
+  job.trace = &trace;
+  job.rule = decode_insert(command);
+  const Rule& rule = job.rule;
+  copies_written_ = 0;
+  auto finish = [&](unsigned status, InsertCause refusal) {
+    upset_armed_ = false;
+    completion.status = status;
+    trace.status = status;
+    trace.refusal = refusal;
+    return completion;
+  };
+
+  // Check the arguments and the directory
+  unsigned max_len = rule.profile == kIpv4 ? 32 : 128;
+  if (rule.src_len > max_len || rule.dst_len > max_len || rule.sport_low > rule.sport_high ||
+      rule.dport_low > rule.dport_high || rule.frame_len_low > rule.frame_len_high)
+    return finish(kBadArg, InsertCause::kNone);
+  if (DirEntry::unpack(directory_[rule.number]).state != kDirFree) return finish(kRuleExists, InsertCause::kNone);
+
+  // Move ranges to checkers while the prefix product is above the limit
+  size_t sport_count = expand_range(rule.sport_low, rule.sport_high).size();
+  size_t dport_count = expand_range(rule.dport_low, rule.dport_high).size();
+  bool sport_on_checker = false;
+  bool dport_on_checker = false;
+  if (sport_count * dport_count > range_limit_) {
+    if (sport_count >= dport_count) {
+      sport_on_checker = true;
+      sport_count = 1;
+    } else {
+      dport_on_checker = true;
+      dport_count = 1;
+    }
+    if (sport_count * dport_count > range_limit_) {
+      sport_on_checker = true;
+      dport_on_checker = true;
+    }
+  }
+  bool len_on_checker = rule.frame_len_low != 0 || rule.frame_len_high != kFullLength;
+
+  // Take the checkers, source, destination and length in that order
+  std::array<RangeCfg, kNumRanges> ranges_before = ranges_;
+  bool ranges_ok = true;
+  if (sport_on_checker) ranges_ok = take_checker(kRangeSport, rule.sport_low, rule.sport_high, &job.sport_checker);
+  if (ranges_ok && dport_on_checker)
+    ranges_ok = take_checker(kRangeDport, rule.dport_low, rule.dport_high, &job.dport_checker);
+  if (ranges_ok && len_on_checker)
+    ranges_ok = take_checker(kRangeFrameLen, rule.frame_len_low, rule.frame_len_high, &job.len_checker);
+  if (!ranges_ok) {
+    ranges_ = ranges_before;
+    return finish(kNoRange, InsertCause::kNoRange);
+  }
+
+  // Try the partitions, then once more with one more range on a checker
+  for (unsigned p = 0; p < kNumPartitions; ++p) job.occupancy[p] = bank_occ_[2 * p] + bank_occ_[2 * p + 1];
+  copy_lists_[rule.number].clear();
+  build_combinations(job);
+  bool placed = try_partitions(job);
+  if (!placed && job.combinations.size() > 1) {
+    bool sport_moves = job.sport.size() >= job.dport.size();
+    bool taken = sport_moves ? take_checker(kRangeSport, rule.sport_low, rule.sport_high, &job.sport_checker)
+                             : take_checker(kRangeDport, rule.dport_low, rule.dport_high, &job.dport_checker);
+    if (taken) {
+      trace.retried = true;
+      build_combinations(job);
+      placed = try_partitions(job);
+    }
+  }
+  trace.combinations = static_cast<unsigned>(job.combinations.size());
+  for (unsigned checker : {job.sport_checker, job.dport_checker, job.len_checker})
+    if (checker != kNoChecker) trace.checkers.push_back(checker);
+
+  // Spill to the TCAM
+  if (placed) {
+    trace.where = InsertWhere::kPartition;
+  } else if (place_in_tcam(job)) {
+    trace.where = InsertWhere::kTcam;
+    trace.copies = trace.combinations;
+  } else {
+    for (unsigned checker : trace.checkers) release_checker(checker);
+    return finish(kTableFull, InsertCause::kTcamFull);
+  }
+  std::vector<CopyAddr>& list = copy_lists_[rule.number];
+  trace.copy_addresses = list;
+
+  // Check every slot copy before any turns valid
+  unsigned failing = kNoChecker;
+  for (const CopyAddr& copy : list) {
+    if (copy.tcam) continue;
+    for (unsigned half = 0; half < (job.pair() ? 2u : 1u); ++half)
+      if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+  }
+  if (failing != kNoChecker) {
+    for (const CopyAddr& copy : list) clear_copy(copy, job.pair());
+    list.clear();
+    for (unsigned checker : trace.checkers) release_checker(checker);
+    trace.where = InsertWhere::kNone;
+    completion.data[0] = failing;
+    return finish(kParity, InsertCause::kParity);
+  }
+
+  // Clear the counter pair, then turn the copies valid
+  counters_[rule.number] = CounterPair();
+  for (const CopyAddr& copy : list) {
+    for (unsigned half = 0; half < (job.pair() ? 2u : 1u); ++half) {
+      if (copy.tcam) {
+        TcamBits bits = tcam_[copy.addr + half];
+        bits.put(370, 2, kValid);
+        store_tcam(copy.addr + half, bits);
+      } else {
+        SlotBits bits = banks_[copy.addr + half];
+        bits.put(296, 2, kValid);
+        store_slot(copy.addr + half, with_good_parity(bits));
+      }
+    }
+  }
+
+  DirEntry entry;
+  entry.copies = static_cast<unsigned>(list.size());
+  entry.sport_range = range_ref(job.sport_checker);
+  entry.dport_range = range_ref(job.dport_checker);
+  entry.len_range = range_ref(job.len_checker);
+  entry.head = list.back().encode();
+  entry.profile = rule.profile;
+  entry.state = kDirValid;
+  directory_[rule.number] = entry.pack();
+  installed_[rule.number] = rule;
+  after_engine_command();
+  return finish(kDone, InsertCause::kNone);
+}
+
+void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit) {
+  upset_armed_ = true;
+  upset_copy_ = copy_index;
+  upset_bit_ = slot_bit % (2 * kSlotW);
+}
+
+// Delete and modify action
+
+namespace {
+
+// Copies from the head, at most the entry's count. The list holds the newest copy last.
+std::vector<CopyAddr> copies_to_visit(const std::vector<CopyAddr>& list, const DirEntry& entry, bool* exact) {
+  std::vector<CopyAddr> visit;
+  *exact = entry.copies == list.size() && !list.empty() && list.back().encode() == entry.head;
+  size_t start = list.size();
+  for (size_t i = list.size(); i-- > 0;) {
+    if (list[i].encode() == entry.head) {
+      start = i + 1;
+      break;
+    }
+  }
+  for (size_t i = start; i-- > 0 && visit.size() < entry.copies;) visit.push_back(list[i]);
+  return visit;
+}
+
+}  // namespace
+
+Completion Model::do_delete(const Command& command) {
+  Completion completion;
+  unsigned rule = command.args[0] & 0x1FFF;
+  DirEntry entry = DirEntry::unpack(directory_[rule]);
+  if (entry.state == kDirFree) {
+    completion.status = kRuleNotFound;
+    return completion;
+  }
+
+  // Clear every copy, bad parity or not
+  bool exact = false;
+  std::vector<CopyAddr> visit = copies_to_visit(copy_lists_[rule], entry, &exact);
+  completion.unpredictable = !exact;
+  for (const CopyAddr& copy : visit) clear_copy(copy, entry.profile == kIpv6);
+
+  // Free the entry and release its checkers
+  for (unsigned ref : {entry.sport_range, entry.dport_range, entry.len_range})
+    if (ref & 0x10) release_checker(ref & 0xF);
+  directory_[rule] = 0;
+  copy_lists_[rule].clear();
+  installed_.erase(rule);
+  after_engine_command();
+  return completion;
+}
+
+Completion Model::do_modify_action(const Command& command) {
+  Completion completion;
+  unsigned rule = command.args[0] & 0x1FFF;
+  unsigned action = (command.args[0] >> 16) & 0x7FF;
+  DirEntry entry = DirEntry::unpack(directory_[rule]);
+  if (entry.state == kDirFree) {
+    completion.status = kRuleNotFound;
+    return completion;
+  }
+
+  bool exact = false;
+  std::vector<CopyAddr> visit = copies_to_visit(copy_lists_[rule], entry, &exact);
+  completion.unpredictable = !exact;
+  unsigned halves = entry.profile == kIpv6 ? 2 : 1;
+  unsigned failing = kNoChecker;
+  for (const CopyAddr& copy : visit) {
+    // Rewrite TCAM copies, which carry no parity
+    if (copy.tcam) {
+      for (unsigned half = 0; half < halves; ++half) {
+        unsigned index = (copy.addr + half) & 0x7F;
+        TcamBits bits = tcam_[index];
+        bits.put(359, 11, action);
+        store_tcam(index, bits);
+      }
+      continue;
+    }
+
+    // Skip a slot copy with a failing half
+    unsigned first_bad = kNoChecker;
+    for (unsigned half = 0; half < halves; ++half)
+      if (!slot_ok_[(copy.addr + half) & 0x1FFF]) first_bad = std::min(first_bad, (copy.addr + half) & 0x1FFF);
+    if (first_bad != kNoChecker) {
+      failing = std::min(failing, first_bad);
+      continue;
+    }
+    for (unsigned half = 0; half < halves; ++half) {
+      unsigned address = (copy.addr + half) & 0x1FFF;
+      SlotBits bits = banks_[address];
+      bits.put(285, 11, action);
+      store_slot(address, with_good_parity(bits));
+    }
+  }
+
+  if (failing != kNoChecker) {
+    completion.status = kParity;
+    completion.data[0] = failing;
+  }
+  auto found = installed_.find(rule);
+  if (found != installed_.end()) found->second.action = action;
+  after_engine_command();
+  return completion;
+}
+
+void Model::after_engine_command() const {
+  if (!options_.check_engine || !engine_only_) return;
+  std::string first;
+  uint64_t seed = installed_.size() * 7919 + last_insert_.total_moves;
+  unsigned faults = check_copies(&first);
+  if (faults == 0) faults = check_rules(options_.check_keys, seed, &first);
+  if (faults != 0) throw std::logic_error("engine self-check: " + first);
+}
+
+}  // namespace fa
