@@ -164,7 +164,7 @@ Field       Bits       Description
 ``range_hit[i]`` is 1 when ``field`` is not 0 and ``low <= value <= high``,
 where the value is ``sport``, ``dport`` or ``frame_len`` zero-extended to 16
 bits. A checker whose ``low`` is above its ``high`` never hits. Each checker
-also carries a 13-bit reference count, which the lookup ignores and the update
+also carries a 14-bit reference count, which the lookup ignores and the update
 engine uses for sharing (see `Rule insertion`_). After reset all checkers are
 off with bounds and count 0.
 
@@ -284,7 +284,7 @@ The top *n* bits of a *w*-bit field are bits *w*-1 down to *w*-*n*, and a length
 of 0 compares nothing. An IPv4 rule matches when its slot matches. An IPv6 rule
 sits in slots 0 and 1 or in slots 2 and 3 of one bucket. It matches when both
 slots match on their own and carry the same rule number, and it is a candidate
-at the position of its even slot. A pair whose second half is not valid, or
+at the position of its even slot, with the action index of the even slot. A pair whose second half is not valid, or
 whose halves carry different rule numbers, does not match and reports no error.
 
 The insert command fills an IPv4 rule into one slot with ``addr = {64'b0, src,
@@ -325,7 +325,8 @@ kind and lane rules follow the slots, with even and odd entries in place of even
 and odd slots. An IPv4 key compares kind 0 entries against lane 0. An IPv6 key
 compares an even entry of kind 1 against lane 0 and an odd entry of kind 2
 against lane 1, and the pair (2\ *i*, 2\ *i*\ +1) matches when both entries
-match and carry the same rule number. A pair is a candidate at its even entry.
+match and carry the same rule number. A pair is a candidate at its even entry,
+with the rule number and action index of the even entry.
 
 Merge and priority
 ~~~~~~~~~~~~~~~~~~
@@ -637,7 +638,7 @@ RAW_TCAM_WRITE    ARG1-4   31:0     Word data, ARG1 = bits 31:0
 RAW_RANGE_READ    ARG0     3:0      Checker
 RAW_RANGE_WRITE   ARG0     3:0      Checker
 RAW_RANGE_WRITE   ARG1     1:0      Field
-RAW_RANGE_WRITE   ARG1     28:16    Reference count
+RAW_RANGE_WRITE   ARG1     29:16    Reference count
 RAW_RANGE_WRITE   ARG2     15:0     Low bound
 RAW_RANGE_WRITE   ARG2     31:16    High bound
 RAW_DIR_READ      ARG0     12:0     Rule number
@@ -675,7 +676,7 @@ RAW_SLOT_READ     DONE, BAD_ARG                                               Th
 RAW_SLOT_WRITE    DONE, BAD_ARG
 RAW_TCAM_READ     DONE                                                        The word, data0 = bits 31:0
 RAW_TCAM_WRITE    DONE
-RAW_RANGE_READ    DONE                                                        data0 = {high, low}, data1[1:0] field, data1[28:16] reference count
+RAW_RANGE_READ    DONE                                                        data0 = {high, low}, data1[1:0] field, data1[29:16] reference count
 RAW_RANGE_WRITE   DONE
 RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[6:0] = entry bits 38:32
 RAW_DIR_WRITE     DONE
@@ -1128,10 +1129,12 @@ already on the path:
    one of them has room for its candidate, the first such candidate in order is
    the last move of the path.
 3. Otherwise, when the level is below 4, the path descends into the alternate
-   bucket of the first candidate in order that has a resident making room for
-   that candidate. This bucket is added to the visited buckets, and the
-   candidates of the next level are its residents in ascending slot order that
-   make room for the candidate and whose alternate bucket is not visited.
+   bucket of the first candidate in order whose alternate bucket has a resident
+   that makes room for that candidate and whose own alternate bucket is neither
+   visited nor the candidate's alternate bucket. This bucket is added to the
+   visited buckets, and the candidates of the next level are its residents in
+   ascending slot order that make room for the candidate and whose alternate
+   bucket is not visited.
 4. The copy cannot be placed when a level has no candidate, when no candidate
    can be descended into, or when level 4 finds no room.
 
@@ -1195,13 +1198,17 @@ lowest failing slot address in ``data0[12:0]``. The counter pair is not changed.
 Otherwise the engine clears the rule's counter pair, then turns the copies
 valid one at a time, and the insert completes with DONE. The two halves of an
 IPv6 rule are always written, and turned valid, in one bucket write or one TCAM
-pair write. The engine checks each slot again before it turns it valid. A copy
-that fails this second check stays pending, the other copies turn valid, and
-the insert completes with PARITY and the failing address, with the rule
-installed.
+pair write. The engine checks each slot again before it turns it valid. When a
+copy fails this second check, it is not turned valid, and the engine then
+clears all copies of the rule, valid ones included, releases the checkers and
+frees the directory entry, as after the first check. The insert completes with
+PARITY and the failing address, and the rule is not installed. Hits counted by
+copies that were valid for a while stay in the counter pair, as after a delete.
+Note that a key that met such a copy saw the rule installed, which only an
+upset between the two checks can cause.
 
-A failed insert (NO_RANGE, TABLE_FULL or the first PARITY case) leaves the rule
-list as it was. No copy of the rule remains, its directory entry is free and its
+A failed insert (NO_RANGE, TABLE_FULL or PARITY) leaves the rule list as it
+was. No copy of the rule remains, its directory entry is free and its
 checkers are released. Relocations done on the way stay, so BANK_OCC can move
 between the two banks of a partition.
 
@@ -1228,9 +1235,12 @@ address met in ``data0[12:0]``. TCAM copies have no parity and are always
 written.
 
 During an insert, a delete or a modify action each copy gives either the old or
-the new answer for a key, and a key that matches the rule finds exactly one of
-its copies, so each result equals the linear search before or after the
-command.
+the new answer for a key. A key can find more than one copy of a rule (two
+copies whose gathered values differ only in bits that a hash folds together can
+share a bucket), but all copies carry the same rule number, and the lookup takes
+one of them, so each result equals the linear search before or after the
+command. A partition whose positions repeat a gather position wastes copies,
+because copies whose bits differ at the repeated positions serve no key.
 
 Rule directory
 ~~~~~~~~~~~~~~

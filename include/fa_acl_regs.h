@@ -311,7 +311,7 @@ extern "C" {
 #define FA_ACL_RANGE_FIELD_SHIFT        0u
 #define FA_ACL_RANGE_FIELD_MASK         0x00000003u
 #define FA_ACL_RANGE_REFCOUNT_SHIFT     16u
-#define FA_ACL_RANGE_REFCOUNT_MASK      0x1FFF0000u
+#define FA_ACL_RANGE_REFCOUNT_MASK      0x3FFF0000u
 #define FA_ACL_RANGE_LOW_SHIFT          0u
 #define FA_ACL_RANGE_LOW_MASK           0x0000FFFFu
 #define FA_ACL_RANGE_HIGH_SHIFT         16u

@@ -317,7 +317,7 @@ package fa_pkg;
   localparam int unsigned CopyCountW = 7;
   localparam int unsigned PrefixCountW = 5;
   localparam int unsigned RangeLimitW = $clog2(MaxCombos + 1);
-  localparam int unsigned RefCountW = RuleW;
+  localparam int unsigned RefCountW = RuleW + 1;
   localparam int unsigned OccW = $clog2(NumBuckets * SlotsPerBucket + 1);
   localparam int unsigned TcamOccW = $clog2(NumTcamEntries + 1);
   localparam int unsigned TcamRawW = 512;
