@@ -1022,9 +1022,9 @@ starts.
   prefix of length 0.
 * A frame length range other than 0 to 16383 always uses a checker.
 
-A range that needs a checker uses a checker whose reference count is above 0
-and whose field, low and high bounds are equal to it, and increments that
-count. Otherwise it takes the lowest-numbered checker whose count is 0, which
+A range that needs a checker uses the lowest-numbered checker whose reference
+count is above 0 and below 16,383 and whose field, low and high bounds are
+equal to it, and increments that count. Otherwise it takes the lowest-numbered checker whose count is 0, which
 is written with the range and count 1. The ranges are served in the order
 source port, destination port, frame length, so two new ranges of one rule take
 the two lowest free checkers in that order. When any range of the rule cannot
