@@ -66,3 +66,5 @@ report_memories > $out/memories.rpt
 report_worst_slack -max -digits 1 > $out/setup.rpt
 report_worst_slack -min -digits 1 > $out/hold.rpt
 report_checks -path_delay max -path_count 5 -group_path_count 5 > $out/paths.rpt
+report_checks -path_delay max -group_path_count 2000 -format end > $out/endpoints.rpt
+report_estimate -path_count 4 > $out/estimate.rpt

@@ -12,6 +12,8 @@ SLACK_LINE = re.compile(r"^worst slack (-?[0-9.]+)$")
 ESTIMATE_LINE = re.compile(r"^Note: \[FLOW-040\] (.*)$")
 ESTIMATE_MET = re.compile(r"is met with (-?[0-9.]+) ps to spare")
 ESTIMATE_MISSED = re.compile(r"is missed by (-?[0-9.]+) ps")
+ENDPOINT_LINE = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
+WORST_COUNT = 10
 
 
 class ReportError(Exception):
@@ -65,6 +67,32 @@ def read_estimate(run_dir):
     raise ReportError(f"{path}: no estimate note")
 
 
+def read_endpoints(run_dir):
+    path = run_dir / "endpoints.rpt"
+    endpoints = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip():
+            continue
+        match = ENDPOINT_LINE.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: line cannot be parsed: {line}")
+        endpoints.append((float(match[2]), match[1], match[3]))
+    if not endpoints:
+        raise ReportError(f"{path}: no endpoints")
+    return sorted(endpoints)
+
+
+def unit_of(pin):
+    # Keep the instances, drop generate scopes and the register or pin itself
+    scopes = re.split(r"\.(?![^\[]*\])", pin.split("/")[0])
+    instances = [scope for scope in scopes[:-1] if scope.startswith("u_")]
+    return ".".join(instances) if instances else "top"
+
+
+def short(pin):
+    return re.sub(r"\$_[A-Z0-9_]+_", "", pin)
+
+
 def summarize(run_dir):
     total, cells = read_cells(run_dir)
     macros = {name: value for name, value in cells.items() if MACRO_NAME.match(name)}
@@ -77,6 +105,7 @@ def summarize(run_dir):
         "slack": read_slack(run_dir),
         "estimate": estimate,
         "estimate_slack": estimate_slack,
+        "endpoints": read_endpoints(run_dir),
     }
 
 
@@ -118,6 +147,17 @@ def main():
         lines.append(f"  {count:4d} x {name}  {area:.1f} um2")
     if not top["macros"]:
         lines.append("  none")
+
+    worst_by_unit = {}
+    for slack, end, start in top["endpoints"]:
+        worst_by_unit.setdefault(unit_of(end), (slack, end, start))
+    count = len(top["endpoints"])
+    lines += ["", f"Worst setup path of each unit, ideal clock ({count} worst endpoints):"]
+    for unit, (slack, end, start) in sorted(worst_by_unit.items(), key=lambda item: item[1][0]):
+        lines.append(f"  {slack:8.1f} ps  {unit}: {short(start)} -> {short(end)}")
+    lines += ["", f"{WORST_COUNT} worst setup endpoints of the top, ideal clock:"]
+    for slack, end, start in top["endpoints"][:WORST_COUNT]:
+        lines.append(f"  {slack:8.1f} ps  {short(start)} -> {short(end)}")
     args.output.write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
 
