@@ -21,9 +21,9 @@ module fa_policer
   localparam int unsigned NumPieces = TimeW / PieceW;
   localparam int unsigned NumDscp = 1 << DscpW;
   localparam int unsigned CfgW = $bits(fa_pol_cfg_t);
-  localparam int unsigned Window = 3;
+  localparam int unsigned Window = 4;
 
-  // Item carried from P3 to P9
+  // Item carried from P3 to P8
   typedef struct packed {
     fa_pol_op_e             op;
     logic [PolicerIdxW-1:0] index;
@@ -34,7 +34,7 @@ module fa_policer
     logic [BurstW-1:0]      pbs;
   } item_t;
 
-  // Item in the loop stage
+  // Item carried from P9 on
   typedef struct packed {
     fa_pol_op_e             op;
     logic [PolicerIdxW-1:0] index;
@@ -267,20 +267,21 @@ module fa_policer
       p3_diff_q[2] == PieceW'(p3_low_borrow);
   assign p3_elapsed = p3_fits ? {p3_diff_q[1] - PieceW'(p3_borrow_q[0]), p3_diff_q[0]} : '1;
 
-  // P3 to P9: compute the refill of each bucket
-  logic               p8_fill;
+  // P3 to P8: compute the refill of each bucket
+  logic [ Window-1:0] p7_refill_forward;
+  logic               p7_fill;
   logic [ Window-1:0] p8_forward_q;
-  logic [RefillW-1:0] p9_refill_c;
-  logic [RefillW-1:0] p9_refill_p;
+  logic [RefillW-1:0] p8_refill_c;
+  logic [RefillW-1:0] p8_refill_p;
 
   fa_policer_refill u_refill_c (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .rate_i   (p3_cir_q),
       .elapsed_i(p3_elapsed),
-      .forward_i(p8_forward_q),
-      .fill_i   (p8_fill),
-      .refill_o (p9_refill_c)
+      .forward_i(p7_refill_forward),
+      .fill_i   (p7_fill),
+      .refill_o (p8_refill_c)
   );
 
   fa_policer_refill u_refill_p (
@@ -288,26 +289,30 @@ module fa_policer
       .rst_ni   (rst_ni),
       .rate_i   (p3_pir_q),
       .elapsed_i(p3_elapsed),
-      .forward_i(p8_forward_q),
-      .fill_i   (p8_fill),
-      .refill_o (p9_refill_p)
+      .forward_i(p7_refill_forward),
+      .fill_i   (p7_fill),
+      .refill_o (p8_refill_p)
   );
 
   // Carry the item along the refill
-  logic       p4_valid_q;
-  logic       p5_valid_q;
-  logic       p6_valid_q;
-  logic       p7_valid_q;
-  logic       p8_valid_q;
-  logic       p9_valid_q;
-  logic       p10_valid_q;
-  item_t      p4_item_q;
-  item_t      p5_item_q;
-  item_t      p6_item_q;
-  item_t      p7_item_q;
-  item_t      p8_item_q;
-  item_t      p9_item_q;
-  loop_item_t p10_item_q;
+  logic                         p4_valid_q;
+  logic                         p5_valid_q;
+  logic                         p6_valid_q;
+  logic                         p7_valid_q;
+  logic                         p8_valid_q;
+  logic                         p9_valid_q;
+  logic                         p10_valid_q;
+  item_t                        p4_item_q;
+  item_t                        p5_item_q;
+  item_t                        p6_item_q;
+  item_t                        p7_item_q;
+  item_t                        p8_item_q;
+  loop_item_t                   p9_item_q;
+  loop_item_t                   p10_item_q;
+  logic                         p11_we_q;
+  logic       [PolicerIdxW-1:0] p11_waddr_q;
+  logic                         p12_we_q;
+  logic       [PolicerIdxW-1:0] p12_waddr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,19 +343,20 @@ module fa_policer
       p6_item_q <= p5_item_q;
       p7_item_q <= p6_item_q;
       p8_item_q <= p7_item_q;
-      p9_item_q <= p8_item_q;
-      p10_item_q <= '{
-          op: p9_item_q.op,
-          index: p9_item_q.index,
-          precolor: p9_item_q.precolor,
-          aware: p9_item_q.aware
+      p9_item_q <= '{
+          op: p8_item_q.op,
+          index: p8_item_q.index,
+          precolor: p8_item_q.precolor,
+          aware: p8_item_q.aware
       };
+      p10_item_q <= p9_item_q;
     end
   end
 
-  // P7: find the nearest operation ahead on the same policer, at distance 1 to 3
+  // P7: find the nearest operation ahead on the same policer, at distance 1 to 4
   // Those have not written their tokens when this one reads them in P8. Their last update is
-  // exactly the distance behind, so the refill is that multiple of the rate.
+  // exactly the distance behind, so the refill, which is picked in this stage, is that multiple
+  // of the rate.
   logic [Window-1:0] p7_same;
   logic [Window-1:0] p7_forward;
 
@@ -362,17 +368,20 @@ module fa_policer
   assign p7_same[0] = same_writer(p8_valid_q, p8_item_q.op, p8_item_q.index, p7_item_q.index);
   assign p7_same[1] = same_writer(p9_valid_q, p9_item_q.op, p9_item_q.index, p7_item_q.index);
   assign p7_same[2] = same_writer(p10_valid_q, p10_item_q.op, p10_item_q.index, p7_item_q.index);
+  assign p7_same[3] = p11_we_q && p11_waddr_q == p7_item_q.index;
 
   always_comb begin
     p7_forward = '0;
-    if (p7_same[0]) begin
-      p7_forward[0] = 1'b1;
-    end else if (p7_same[1]) begin
-      p7_forward[1] = 1'b1;
-    end else if (p7_same[2]) begin
-      p7_forward[2] = 1'b1;
+    for (int d = Window - 1; d >= 0; d--) begin
+      if (p7_same[d]) begin
+        p7_forward = '0;
+        p7_forward[d] = 1'b1;
+      end
     end
   end
+
+  assign p7_refill_forward = p7_valid_q ? p7_forward : '0;
+  assign p7_fill = is_fill(p7_item_q.op);
 
   logic [Window-1:0] p9_forward_q;
   logic [Window-1:0] p10_forward_q;
@@ -383,54 +392,55 @@ module fa_policer
       p9_forward_q  <= '0;
       p10_forward_q <= '0;
     end else begin
-      p8_forward_q  <= p7_valid_q ? p7_forward : '0;
+      p8_forward_q  <= p7_refill_forward;
       p9_forward_q  <= p8_forward_q;
       p10_forward_q <= p9_forward_q;
     end
   end
 
-  assign p8_fill = is_fill(p8_item_q.op);
-
   // P8: read the tokens
-  // P11 writes the tokens from registers, so the window is the three stages P9 to P11.
-  logic                             p11_we_q;
-  logic           [PolicerIdxW-1:0] p11_waddr_q;
-  fa_pol_tokens_t                   p11_wdata_q;
+  // P12 writes the tokens from a register, so the window is the four stages P9 to P12. The
+  // read address has a register of its own, loaded only for reads, so that the macro pins do not
+  // load the index that the forwarding compares use.
+  logic                             p8_token_re_q;
+  logic           [PolicerIdxW-1:0] p8_token_addr_q;
+  fa_pol_tokens_t                   p11_next;
+  fa_pol_tokens_t                   p11_wdata;
   fa_pol_tokens_t                   token_rdata;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p8_token_re_q <= 1'b0;
+    end else begin
+      p8_token_re_q <= p7_valid_q && needs_tokens(p7_item_q.op);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p7_valid_q && needs_tokens(p7_item_q.op)) begin
+      p8_token_addr_q <= p7_item_q.index;
+    end
+  end
 
   fa_ram_1r1w #(
       .Depth(NumPolicers),
       .Width($bits(fa_pol_tokens_t))
   ) u_token_ram (
       .clk_i  (clk_i),
-      .re_i   (p8_valid_q && needs_tokens(p8_item_q.op)),
-      .raddr_i(p8_item_q.index),
+      .re_i   (p8_token_re_q),
+      .raddr_i(p8_token_addr_q),
       .rdata_o(token_rdata),
-      .we_i   (p11_we_q),
-      .waddr_i(p11_waddr_q),
-      .wdata_i(p11_wdata_q)
+      .we_i   (p12_we_q),
+      .waddr_i(p12_waddr_q),
+      .wdata_i(p11_wdata)
   );
 
-  // P9 and P10: pick the base tokens, precompute and close the loop
-  fa_pol_tokens_t p11_tokens_q;
-  fa_pol_tokens_t p12_tokens_q;
-  fa_pol_tokens_t p9_base;
+  // P8 to P11: precompute, test the base tokens, close the loop and form the new tokens
   logic           p10_meter;
   logic           p10_pre_red;
   logic           p10_pre_yellow;
   fa_color_e      p10_color;
-  fa_pol_tokens_t p10_next;
   fa_pol_tokens_t p10_tokens;
-
-  always_comb begin
-    if (p9_forward_q[1]) begin
-      p9_base = p11_tokens_q;
-    end else if (p9_forward_q[2]) begin
-      p9_base = p12_tokens_q;
-    end else begin
-      p9_base = token_rdata;
-    end
-  end
 
   assign p10_meter = p10_valid_q && p10_item_q.op == POL_METER;
   assign p10_pre_red = p10_item_q.aware && p10_item_q.precolor == COLOR_RED;
@@ -439,23 +449,27 @@ module fa_policer
   fa_policer_loop u_loop (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .refill_c_i  (p9_refill_c),
-      .refill_p_i  (p9_refill_p),
-      .cbs_i       (p9_item_q.cbs),
-      .pbs_i       (p9_item_q.pbs),
-      .frame_len_i (p9_item_q.frame_len),
-      .base_i      (p9_base),
+      .refill_c_i  (p8_refill_c),
+      .refill_p_i  (p8_refill_p),
+      .cbs_i       (p8_item_q.cbs),
+      .pbs_i       (p8_item_q.pbs),
+      .frame_len_i (p8_item_q.frame_len),
+      .rdata_i     (token_rdata),
+      .forward2_i  (p9_forward_q[1]),
+      .forward3_i  (p9_forward_q[2]),
+      .forward4_i  (p9_forward_q[3]),
       .valid_i     (p10_valid_q),
       .meter_i     (p10_meter),
       .pre_red_i   (p10_pre_red),
       .pre_yellow_i(p10_pre_yellow),
-      .forward_i   (p10_forward_q[0]),
+      .forward1_i  (p10_forward_q[0]),
       .color_o     (p10_color),
-      .next_o      (p10_next),
-      .tokens_o    (p10_tokens)
+      .tokens_o    (p10_tokens),
+      .next_o      (p11_next),
+      .wdata_o     (p11_wdata)
   );
 
-  // P11: return the results, write the tokens and keep copies for forwarding
+  // P11: return the results and write the tokens
   fa_color_e p11_color_q;
   logic      p11_read_q;
 
@@ -464,23 +478,23 @@ module fa_policer
       p11_color_q <= COLOR_NONE;
       p11_read_q  <= 1'b0;
       p11_we_q    <= 1'b0;
+      p12_we_q    <= 1'b0;
     end else begin
       p11_color_q <= p10_color;
       p11_read_q  <= p10_valid_q && p10_item_q.op == POL_READ;
       p11_we_q    <= p10_valid_q && writes_state(p10_item_q.op);
+      p12_we_q    <= p11_we_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    p11_tokens_q <= p10_next;
-    p12_tokens_q <= p11_tokens_q;
-    p11_waddr_q  <= p10_item_q.index;
-    p11_wdata_q  <= p10_next;
+    p11_waddr_q <= p10_item_q.index;
+    p12_waddr_q <= p11_waddr_q;
   end
 
   assign color_o = p11_color_q;
   assign rd_valid_o = p11_read_q;
-  assign rdata_o = p11_tokens_q;
+  assign rdata_o = p11_next;
 
   // Invariants
 `ifndef SYNTHESIS
@@ -494,14 +508,16 @@ module fa_policer
   logic           [      TimeW-1:0] p7_gap_q;
   logic           [      TimeW-1:0] p8_gap_q;
   logic                             p10_reads;
+  logic                             p10_behind;
   logic                             p10_checked;
+  fa_pol_tokens_t                   p10_expected;
   logic           [      TimeW-1:0] p8_distance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_known_q <= '0;
-    end else if (p10_valid_q && writes_state(p10_item_q.op)) begin
-      shadow_known_q[p10_item_q.index] <= 1'b1;
+    end else if (p11_we_q) begin
+      shadow_known_q[p11_waddr_q] <= 1'b1;
     end
   end
 
@@ -509,8 +525,8 @@ module fa_policer
     if (p3_write) begin
       shadow_time_q[p3_item_q.index] <= p3_time_q;
     end
-    if (p10_valid_q && writes_state(p10_item_q.op)) begin
-      shadow_tokens_q[p10_item_q.index] <= p10_next;
+    if (p11_we_q) begin
+      shadow_tokens_q[p11_waddr_q] <= p11_next;
     end
     p4_gap_q <= p3_time_q - shadow_time_q[p3_item_q.index];
     p5_gap_q <= p4_gap_q;
@@ -519,13 +535,21 @@ module fa_policer
     p8_gap_q <= p7_gap_q;
   end
 
-  assign p10_reads   = p10_valid_q && needs_tokens(p10_item_q.op);
-  assign p10_checked = p10_reads && shadow_known_q[p10_item_q.index];
-  assign p8_distance = p8_forward_q[0] ? TimeW'(1) : p8_forward_q[1] ? TimeW'(2) : TimeW'(3);
+  assign p10_reads = p10_valid_q && needs_tokens(p10_item_q.op);
+  assign p10_behind = p11_we_q && p11_waddr_q == p10_item_q.index;
+  assign p10_checked = p10_reads && (p10_behind || shadow_known_q[p10_item_q.index]);
+  assign p10_expected = p10_behind ? p11_next : shadow_tokens_q[p10_item_q.index];
+  always_comb begin
+    p8_distance = '0;
+    for (int d = 0; d < Window; d++) begin
+      if (p8_forward_q[d]) begin
+        p8_distance = TimeW'(d + 1);
+      end
+    end
+  end
 `endif
 
-  `FA_ASSERT(TokensNotStale, p10_checked |-> p10_tokens == shadow_tokens_q[p10_item_q.index],
-             clk_i, rst_ni)
+  `FA_ASSERT(TokensNotStale, p10_checked |-> p10_tokens == p10_expected, clk_i, rst_ni)
   `FA_ASSERT(ForwardedElapsedIsDistance, p8_valid_q && |p8_forward_q |-> p8_gap_q == p8_distance,
              clk_i, rst_ni)
   `FA_ASSERT(ReadNotColored, !(p11_read_q && p11_color_q != COLOR_NONE), clk_i, rst_ni)
@@ -539,6 +563,7 @@ module fa_policer
   `FA_COVER(ForwardDistance1, p10_valid_q && p10_forward_q[0], clk_i, rst_ni)
   `FA_COVER(ForwardDistance2, p10_valid_q && p10_forward_q[1], clk_i, rst_ni)
   `FA_COVER(ForwardDistance3, p10_valid_q && p10_forward_q[2], clk_i, rst_ni)
+  `FA_COVER(ForwardDistance4, p10_valid_q && p10_forward_q[3], clk_i, rst_ni)
   `FA_ASSERT(TimeWrapsLowHalf, time_wrap_q == &time_low_q, clk_i, rst_ni)
   `FA_COVER(ElapsedClamped, p3_valid_q && !p3_fits, clk_i, rst_ni)
 
