@@ -36,6 +36,17 @@ fa_host_if.sv
 
 // Update engine
 fa_init_walker.sv
+fa_cmd_exec.sv
+fa_tcam_space.sv
+fa_rule_dir.sv
+fa_range_planner.sv
+fa_rule_image.sv
+fa_copy_gen.sv
+fa_bucket_summary.sv
+fa_place_search.sv
+fa_slot_placer.sv
+fa_copy_walk.sv
+fa_rule_seq.sv
 fa_update_engine.sv
 
 // Top level

@@ -5,24 +5,18 @@
 module fa_update_engine
   import fa_pkg::*;
 #(
-    localparam int unsigned WordW       = 128
+    localparam int unsigned WordW = 128
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     // Command and completion queues
     input  logic                              cmd_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Argument bits outside a command's defined fields are ignored by definition.
     input  fa_cmd_t                           cmd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                              cmd_ready_o,
     output logic                              cpl_valid_o,
     output fa_cpl_t                           cpl_o,
     input  logic                              cpl_ready_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only insert placement reads the range limit.
     input  logic            [RangeLimitW-1:0] range_limit_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Pipeline operations
     output logic                              op_valid_o,
     output fa_op_t                            op_o,
@@ -40,10 +34,7 @@ module fa_update_engine
     input  logic                              pol_rd_valid_i,
     input  fa_pol_tokens_t                    pol_rdata_i,
     input  fa_range_cfg_t                     range_cfg_i      [    NumRanges],
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only insert placement reads the partition set-up.
     input  fa_part_cfg_t                      part_cfg_i       [NumPartitions],
-    /* verilator lint_on UNUSEDSIGNAL */
     // Status
     output logic                              init_busy_o,
     output logic                              engine_busy_o,
@@ -52,212 +43,32 @@ module fa_update_engine
 );
 
   localparam int unsigned SettleW = $clog2(OpSettleCycles + 1);
-  localparam int unsigned LowW = $bits(fa_part_cfg_t);
-  localparam int unsigned TcamWords = 4;
   localparam logic [SettleW-1:0] SettleLoad = SettleW'(OpSettleCycles);
-  localparam logic [PosW-1:0] LastPos = PosW'(GatherSpaceW - 1);
-  localparam logic [1:0] LastSlotWord = 2'd2;
-  localparam logic [1:0] TcamStateWord = 2'd2;
-  localparam int unsigned HighHalfLsb = 16;
-  localparam int unsigned FieldW = $bits(fa_range_field_e);
-  localparam int unsigned DefaultSelW = 2;
-
-  // Held command fields
-  typedef struct packed {
-    logic [BankIdxW-1:0]   bank;
-    logic [BucketIdxW-1:0] bucket;
-    logic [SlotIdxW-1:0]   slot;
-  } slot_addr_t;
-
-  typedef struct packed {
-    logic       cnt_sat_bytes;
-    logic       cnt_sat_packets;
-    logic       slot_flip;
-    logic       action_flip;
-    logic [1:0] word;
-    slot_addr_t addr;
-  } held_arg_t;
-
-  typedef struct packed {
-    held_arg_t  arg0;
-    fa_opcode_e opcode;
-  } held_cmd_t;
-
-  localparam int unsigned WordLsb = 16;
-  localparam int unsigned SlotFlipBit = 24;
-  localparam int unsigned ActionFlipBit = 16;
-  localparam int unsigned CntSatPacketsBit = 17;
-  localparam int unsigned CntSatBytesBit = 18;
-  localparam int unsigned PartEnableBit = 8;
-  localparam int unsigned PartProfileBit = 9;
+  localparam int unsigned OccDeltaW = 4;
 
   typedef enum logic [2:0] {
-    GROUP_TABLE,
-    GROUP_PLACE,
-    GROUP_COUNTER,
-    GROUP_POLICER,
-    GROUP_UNKNOWN
-  } cmd_group_e;
-
-  typedef enum logic [3:0] {
-    ST_IDLE,
-    ST_PREP,
-    ST_ISSUE,
-    ST_WAIT_READ,
-    ST_PATCH,
-    ST_PARITY,
-    ST_EXTRACT,
-    ST_DIR_CAPTURE,
-    ST_DONE
-  } state_e;
-
-  typedef enum logic [2:0] {
-    IMG_HOLD,
-    IMG_LOW,
-    IMG_BANK,
-    IMG_SLOT,
-    IMG_PARITY,
-    IMG_TCAM
-  } image_load_e;
-
-  function automatic cmd_group_e command_group(fa_opcode_e opcode);
-    case (opcode)
-      OPC_NOP, OPC_SETUP_PARTITION, OPC_WRITE_ACTION, OPC_WRITE_DEFAULT, OPC_READ_ACTION,
-      OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE, OPC_RAW_TCAM_READ, OPC_RAW_TCAM_WRITE,
-      OPC_RAW_RANGE_READ, OPC_RAW_RANGE_WRITE, OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE:
-      return GROUP_TABLE;
-      OPC_INSERT, OPC_DELETE, OPC_MODIFY_ACTION: return GROUP_PLACE;
-      OPC_READ_CLEAR_CNT, OPC_READ_CNT, OPC_RAW_CNT_WRITE: return GROUP_COUNTER;
-      OPC_READ_POLICER, OPC_WRITE_POLICER, OPC_WRITE_DSCP_COLOR: return GROUP_POLICER;
-      default: return GROUP_UNKNOWN;
-    endcase
-  endfunction
-
-  // These read one field of a whole struct, so the other bits are unused by design.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic part_pos_out_of_range(fa_part_cfg_t cfg);
-    logic bad = 1'b0;
-    for (int j = 0; j < GatherBits; j++) begin
-      bad |= cfg.pos[j] > LastPos;
-    end
-    return bad;
-  endfunction
-
-  function automatic logic tcam_entry_used(fa_tcam_entry_t entry);
-    return entry.state != SLOT_EMPTY;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+    OWN_NONE,
+    OWN_EXEC,
+    OWN_SEQ,
+    OWN_PLACER,
+    OWN_PLANNER
+  } owner_e;
 
   function automatic logic op_has_wdata(fa_op_kind_e kind);
     return kind inside {OP_BANK_WRITE, OP_TCAM_WRITE, OP_RANGE_WRITE, OP_PART_WRITE,
                         OP_ACTION_WRITE, OP_DEFAULT_WRITE, OP_COUNTER, OP_POLICER};
   endfunction
 
-  function automatic fa_cnt_op_e counter_op(fa_opcode_e opcode);
-    case (opcode)
-      OPC_READ_CNT:       return CNT_READ;
-      OPC_READ_CLEAR_CNT: return CNT_READ_CLEAR;
-      OPC_RAW_CNT_WRITE:  return CNT_WRITE;
-      default:            return CNT_CLEAR;
-    endcase
+  function automatic logic place_opcode(fa_opcode_e opcode);
+    return opcode inside {OPC_INSERT, OPC_DELETE, OPC_MODIFY_ACTION};
   endfunction
 
-  function automatic logic op_is_read(fa_op_kind_e kind);
-    return kind inside {OP_BANK_READ, OP_TCAM_READ, OP_ACTION_READ};
-  endfunction
+  // Init walker
+  logic               walk_op_valid;
+  fa_op_t             walk_op;
+  logic               walk_dir_we;
+  logic   [RuleW-1:0] walk_dir_addr;
 
-  function automatic logic [RuleW-1:0] op_index_mask(fa_op_kind_e kind);
-    case (kind)
-      OP_COUNTER:                      return '1;
-      OP_ACTION_READ, OP_ACTION_WRITE: return RuleW'((1 << ActionIdxW) - 1);
-      OP_TCAM_READ, OP_TCAM_WRITE:     return RuleW'((1 << TcamIdxW) - 1);
-      OP_RANGE_WRITE:                  return RuleW'((1 << RangeIdxW) - 1);
-      OP_PART_WRITE:                   return RuleW'((1 << PartIdxW) - 1);
-      OP_DEFAULT_WRITE:                return RuleW'((1 << DefaultSelW) - 1);
-      OP_POLICER:                      return RuleW'((1 << PolicerIdxW) - 1);
-      OP_DSCP_MAP:                     return RuleW'((1 << DscpW) - 1);
-      default:                         return '0;
-    endcase
-  endfunction
-
-  state_e                              state_q;
-  state_e                              state_d;
-  held_cmd_t                           cmd_q;
-  logic          [                7:0] cmd_tag_q;
-  logic          [          WordW-1:0] cmd_data_q;
-  cmd_group_e                          group;
-  fa_op_kind_e                         op_kind_q;
-  fa_op_kind_e                         op_kind_d;
-  fa_status_e                          status_q;
-  fa_status_e                          status_d;
-  logic                                parity_bad_q;
-  logic                                parity_bad_d;
-  logic                                sat_packets_q;
-  logic                                sat_packets_d;
-  logic                                sat_bytes_q;
-  logic                                sat_bytes_d;
-  fa_cnt_pair_t                        cmd_cnt_pair;
-  logic                                op_waits_read;
-  logic                                counter_read;
-  logic                                policer_read;
-  logic                                data_en_q;
-  logic                                data_en_d;
-  logic          [        SettleW-1:0] settle_q;
-  logic                                settle_wdata_q;
-  logic          [        BucketW-1:0] image_q;
-  logic          [        BucketW-1:0] image_d;
-  image_load_e                         image_load;
-  logic          [           LowW-1:0] image_low;
-  logic                                occ_inc_q;
-  logic                                occ_inc_d;
-  logic                                occ_dec_q;
-  logic                                occ_dec_d;
-  logic          [           OccW-1:0] bank_occ_q      [ NumBanks];
-  logic          [ NumTcamEntries-1:0] tcam_used_q;
-  logic          [       TcamOccW-1:0] tcam_occ_q;
-  logic          [      RefCountW-1:0] ref_count_q     [NumRanges];
-  logic                                pop;
-  logic                                op_accept;
-  logic                                engine_op_valid;
-  fa_op_t                              engine_op;
-  logic                                walk_op_valid;
-  fa_op_t                              walk_op;
-  logic                                walk_dir_we;
-  logic          [          RuleW-1:0] walk_dir_addr;
-  logic                                dir_req;
-  logic                                dir_we;
-  logic          [          RuleW-1:0] dir_addr;
-  logic          [      DirEntryW-1:0] dir_wdata;
-  logic          [      DirEntryW-1:0] dir_rdata;
-  fa_bucket_t                          image_bucket;
-  fa_bucket_t                          patched_bucket;
-  fa_bucket_t                          parity_bucket;
-  fa_slot_t                            sel_slot;
-  fa_slot_t                            new_slot;
-  logic          [          SlotW-1:0] patched_bits;
-  logic                                slot_odd;
-  logic          [ SlotsPerBucket-1:0] odd_by_slot;
-  logic          [          WordW-1:0] sel_word;
-  fa_part_cfg_t                        cmd_part_cfg;
-  fa_part_cfg_t                        held_part_cfg;
-  logic                                part_pos_bad;
-  logic                                part_occupied;
-  logic          [       ApbDataW-1:0] arg1;
-  logic          [       ApbDataW-1:0] arg2;
-  logic          [       ApbDataW-1:0] range_word1;
-  fa_action_t                          cmd_action;
-  fa_range_cfg_t                       cmd_range_cfg;
-  logic          [      RefCountW-1:0] cmd_ref_count;
-  logic          [TcamWords*WordW-1:0] tcam_words;
-  logic                                tcam_word_state;
-  logic                                tcam_new_used;
-  logic          [      RangeIdxW-1:0] range_idx;
-  logic          [       PartIdxW-1:0] part_idx;
-  fa_pol_cfg_t                         cmd_pol_cfg;
-  logic                                pol_cfg_bad_q;
-  fa_color_e                           cmd_precolor;
-
-  // Walk the tables after reset
   fa_init_walker u_init_walker (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -269,457 +80,498 @@ module fa_update_engine
       .busy_o    (init_busy_o)
   );
 
-  // Keep the rule directory
-  assign dir_req = init_busy_o ? walk_dir_we : (state_q == ST_PREP) &&
-      (cmd_q.opcode inside {OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE});
-  assign dir_we = init_busy_o || (cmd_q.opcode == OPC_RAW_DIR_WRITE);
-  assign dir_addr = init_busy_o ? walk_dir_addr : cmd_q.arg0.addr;
-  assign dir_wdata = init_busy_o ? '0 : DirEntryW'({arg2, arg1});
+  // Command dispatch
+  logic pop;
+  logic exec_start;
+  logic seq_start;
+  logic exec_busy;
+  logic seq_busy;
+  logic settle_idle;
 
-  fa_ram_sp #(
-      .Depth(NumRules),
-      .Width(DirEntryW)
-  ) u_directory (
-      .clk_i  (clk_i),
-      .req_i  (dir_req),
-      .we_i   (dir_we),
-      .addr_i (dir_addr),
-      .wdata_i(dir_wdata),
-      .rdata_o(dir_rdata)
+  assign pop = cmd_valid_i && cmd_ready_o;
+  assign exec_start = pop && !place_opcode(cmd_i.opcode);
+  assign seq_start = pop && place_opcode(cmd_i.opcode);
+  assign cmd_ready_o = !init_busy_o && !exec_busy && !seq_busy && settle_idle && cpl_ready_i;
+  assign engine_busy_o = exec_busy || seq_busy;
+
+  // Operation requesters
+  logic                              exec_op_valid;
+  fa_op_t                            exec_op;
+  logic                              exec_op_ready;
+  logic           [     BucketW-1:0] exec_op_wdata;
+  logic signed    [   OccDeltaW-1:0] exec_occ_delta;
+  logic                              seq_op_valid;
+  fa_op_t                            seq_op;
+  logic                              seq_op_ready;
+  logic           [     BucketW-1:0] seq_op_wdata;
+  logic                              placer_op_valid;
+  fa_op_t                            placer_op;
+  logic                              placer_op_ready;
+  logic           [     BucketW-1:0] placer_op_wdata;
+  logic signed    [   OccDeltaW-1:0] placer_occ_delta;
+  logic                              range_wr_valid;
+  logic                              range_wr_ready;
+  logic           [   RangeIdxW-1:0] range_wr_index;
+  fa_range_cfg_t                     range_wr_cfg;
+  logic                              planner_op_valid;
+  fa_op_t                            planner_op;
+  logic                              planner_op_ready;
+  logic           [     BucketW-1:0] planner_op_wdata;
+
+  // Read returns, each to the owner of the read
+  logic                              exec_bank_rd_valid;
+  logic                              exec_tcam_rd_valid;
+  logic                              exec_action_rd_valid;
+  logic                              seq_tcam_rd_valid;
+  logic                              placer_bank_rd_valid;
+
+  // Directory port, shared by the raw commands and the sequencer
+  logic                              exec_dir_valid;
+  fa_dir_op_e                        exec_dir_op;
+  logic           [       RuleW-1:0] exec_dir_rule;
+  fa_dir_entry_t                     exec_dir_entry;
+  logic                              seq_dir_valid;
+  fa_dir_op_e                        seq_dir_op;
+  logic           [       RuleW-1:0] seq_dir_rule;
+  fa_dir_entry_t                     seq_dir_entry;
+  fa_copy_addr_t                     seq_dir_addr;
+  logic           [   SlotAddrW-1:0] seq_dir_from;
+  logic                              dir_req_valid;
+  logic                              dir_req_ready;
+  fa_dir_op_e                        dir_req_op;
+  logic           [       RuleW-1:0] dir_req_rule;
+  fa_dir_entry_t                     dir_req_entry;
+  fa_copy_addr_t                     dir_req_addr;
+  logic           [   SlotAddrW-1:0] dir_req_from;
+  logic                              dir_done;
+  fa_dir_entry_t                     dir_entry;
+  logic                              dir_walk_valid;
+  fa_copy_addr_t                     dir_walk_addr;
+
+  // Placement units
+  fa_rule_t                          rule;
+  logic                              plan;
+  logic                              retry;
+  logic                              release_req;
+  fa_range_plan_t                    release_plan;
+  logic           [ RangeLimitW-1:0] seq_range_limit;
+  logic                              planner_busy;
+  logic                              planner_done;
+  logic                              planner_ok;
+  fa_range_plan_t                    planner_plan;
+  logic           [PrefixCountW-1:0] sport_count;
+  logic           [PrefixCountW-1:0] dport_count;
+  logic                              raw_count_we;
+  logic           [   RangeIdxW-1:0] raw_index;
+  logic           [   RefCountW-1:0] raw_count;
+  logic           [   RefCountW-1:0] ref_count            [NumRanges];
+  logic                              rank;
+  logic                              rank_done;
+  logic                              part_valid;
+  logic           [    PartIdxW-1:0] part;
+  logic           [  CopyCountW-1:0] part_copies;
+  logic                              part_drop;
+  logic                              copy_first;
+  logic                              copy_next;
+  logic                              copy_valid;
+  fa_copy_t                          copy;
+  logic                              copy_last;
+  logic           [  CopyCountW-1:0] combos;
+  logic                              tcam_first;
+  logic                              tcam_next;
+  logic                              tcam_valid;
+  logic           [  2*TcamRawW-1:0] tcam_data;
+  logic                              tcam_last;
+  logic                              place_req_valid;
+  logic                              place_req_ready;
+  fa_place_op_e                      place_req_op;
+  fa_copy_t                          place_req_copy;
+  logic           [   SlotAddrW-1:0] place_req_addr;
+  logic                              place_req_pair;
+  logic           [  ActionIdxW-1:0] place_req_action;
+  logic                              place_done;
+  logic                              place_ok;
+  logic           [   SlotAddrW-1:0] place_addr;
+  logic                              move_valid;
+  logic                              move_ready;
+  logic           [       RuleW-1:0] move_rule;
+  logic           [   SlotAddrW-1:0] move_from;
+  logic           [   SlotAddrW-1:0] move_to;
+
+  // TCAM space
+  logic                              tcam_write;
+  logic                              space_valid;
+  logic           [    TcamOccW-1:0] free_entries;
+  logic           [    TcamOccW-1:0] free_pairs;
+  logic                              entry_found;
+  logic           [    TcamIdxW-1:0] lowest_entry;
+  logic                              pair_found;
+  logic           [    TcamIdxW-1:0] lowest_pair;
+  logic                              op_pending;
+
+  // Completions
+  logic                              exec_cpl_valid;
+  fa_cpl_t                           exec_cpl;
+  logic                              seq_cpl_valid;
+  fa_cpl_t                           seq_cpl;
+
+  // Operation port state
+  owner_e                            owner_q;
+  owner_e                            owner_d;
+  owner_e                            pick;
+  owner_e                            sel_owner;
+  logic           [     SettleW-1:0] settle_q;
+  logic                              settle_wdata_q;
+  logic                              sel_valid;
+  fa_op_t                            sel_op;
+  logic           [     BucketW-1:0] sel_wdata;
+  logic                              op_accept;
+
+  // Table, raw, counter and policer commands
+  fa_cmd_exec u_cmd_exec (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (exec_start),
+      .cmd_i            (cmd_i),
+      .busy_o           (exec_busy),
+      .cpl_valid_o      (exec_cpl_valid),
+      .cpl_o            (exec_cpl),
+      .cpl_ready_i      (cpl_ready_i),
+      .op_valid_o       (exec_op_valid),
+      .op_o             (exec_op),
+      .op_ready_i       (exec_op_ready),
+      .op_wdata_o       (exec_op_wdata),
+      .op_occ_delta_o   (exec_occ_delta),
+      .settling_i       (!settle_idle),
+      .bank_rd_valid_i  (exec_bank_rd_valid),
+      .bank_rdata_i     (bank_rdata_i),
+      .tcam_rd_valid_i  (exec_tcam_rd_valid),
+      .tcam_rdata_i     (tcam_rdata_i),
+      .action_rd_valid_i(exec_action_rd_valid),
+      .action_rdata_i   (action_rdata_i),
+      .cnt_rd_valid_i   (cnt_rd_valid_i),
+      .cnt_rdata_i      (cnt_rdata_i),
+      .pol_rd_valid_i   (pol_rd_valid_i),
+      .pol_rdata_i      (pol_rdata_i),
+      .range_cfg_i      (range_cfg_i),
+      .ref_count_i      (ref_count),
+      .raw_count_we_o   (raw_count_we),
+      .raw_index_o      (raw_index),
+      .raw_count_o      (raw_count),
+      .bank_occ_i       (bank_occ_o),
+      .dir_req_valid_o  (exec_dir_valid),
+      .dir_req_ready_i  (dir_req_ready && !seq_busy),
+      .dir_req_op_o     (exec_dir_op),
+      .dir_req_rule_o   (exec_dir_rule),
+      .dir_req_entry_o  (exec_dir_entry),
+      .dir_done_i       (dir_done && !seq_busy),
+      .dir_entry_i      (dir_entry)
   );
 
-  // Decode the arguments
-  assign group = command_group(cmd_q.opcode);
-  assign range_idx = cmd_q.arg0.addr[RangeIdxW-1:0];
-  assign part_idx = cmd_q.arg0.addr[PartIdxW-1:0];
+  // Insert, delete and modify action
+  fa_rule_seq u_rule_seq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (seq_start),
+      .cmd_i             (cmd_i),
+      .range_limit_i     (range_limit_i),
+      .busy_o            (seq_busy),
+      .cpl_valid_o       (seq_cpl_valid),
+      .cpl_o             (seq_cpl),
+      .cpl_ready_i       (cpl_ready_i),
+      .op_pending_i      (op_pending),
+      .rule_o            (rule),
+      .range_limit_o     (seq_range_limit),
+      .dir_req_valid_o   (seq_dir_valid),
+      .dir_req_ready_i   (dir_req_ready && seq_busy),
+      .dir_req_op_o      (seq_dir_op),
+      .dir_req_rule_o    (seq_dir_rule),
+      .dir_req_entry_o   (seq_dir_entry),
+      .dir_req_addr_o    (seq_dir_addr),
+      .dir_req_from_o    (seq_dir_from),
+      .dir_done_i        (dir_done && seq_busy),
+      .dir_entry_i       (dir_entry),
+      .dir_walk_valid_i  (dir_walk_valid),
+      .dir_walk_addr_i   (dir_walk_addr),
+      .plan_o            (plan),
+      .retry_o           (retry),
+      .release_o         (release_req),
+      .release_plan_o    (release_plan),
+      .planner_done_i    (planner_done),
+      .planner_ok_i      (planner_ok),
+      .planner_plan_i    (planner_plan),
+      .rank_o            (rank),
+      .rank_done_i       (rank_done),
+      .part_valid_i      (part_valid),
+      .part_i            (part),
+      .part_copies_i     (part_copies),
+      .part_drop_o       (part_drop),
+      .copy_first_o      (copy_first),
+      .copy_next_o       (copy_next),
+      .copy_valid_i      (copy_valid),
+      .copy_i            (copy),
+      .copy_last_i       (copy_last),
+      .combos_i          (combos),
+      .tcam_first_o      (tcam_first),
+      .tcam_next_o       (tcam_next),
+      .tcam_valid_i      (tcam_valid),
+      .tcam_data_i       (tcam_data),
+      .tcam_last_i       (tcam_last),
+      .place_req_valid_o (place_req_valid),
+      .place_req_ready_i (place_req_ready),
+      .place_req_op_o    (place_req_op),
+      .place_req_copy_o  (place_req_copy),
+      .place_req_addr_o  (place_req_addr),
+      .place_req_pair_o  (place_req_pair),
+      .place_req_action_o(place_req_action),
+      .place_done_i      (place_done),
+      .place_ok_i        (place_ok),
+      .place_addr_i      (place_addr),
+      .move_valid_i      (move_valid),
+      .move_ready_o      (move_ready),
+      .move_rule_i       (move_rule),
+      .move_from_i       (move_from),
+      .move_to_i         (move_to),
+      .op_valid_o        (seq_op_valid),
+      .op_o              (seq_op),
+      .op_ready_i        (seq_op_ready),
+      .op_wdata_o        (seq_op_wdata),
+      .tcam_rd_valid_i   (seq_tcam_rd_valid),
+      .tcam_rdata_i      (tcam_rdata_i),
+      .space_valid_i     (space_valid),
+      .free_entries_i    (free_entries),
+      .free_pairs_i      (free_pairs),
+      .lowest_entry_i    (lowest_entry),
+      .lowest_pair_i     (lowest_pair)
+  );
 
-  always_comb begin
-    cmd_part_cfg.enable  = cmd_i.args[0][PartEnableBit];
-    cmd_part_cfg.profile = fa_profile_e'(cmd_i.args[0][PartProfileBit]);
-    for (int k = 0; k < GatherBits / 2; k++) begin
-      cmd_part_cfg.pos[2*k]   = cmd_i.args[1+k][PosW-1:0];
-      cmd_part_cfg.pos[2*k+1] = cmd_i.args[1+k][HighHalfLsb+:PosW];
-    end
-  end
+  // Rule directory and copy links
+  assign dir_req_valid = seq_busy ? seq_dir_valid : exec_dir_valid;
+  assign dir_req_op    = seq_busy ? seq_dir_op : exec_dir_op;
+  assign dir_req_rule  = seq_busy ? seq_dir_rule : exec_dir_rule;
+  assign dir_req_entry = seq_busy ? seq_dir_entry : exec_dir_entry;
+  assign dir_req_addr  = seq_dir_addr;
+  assign dir_req_from  = seq_dir_from;
 
-  assign held_part_cfg = fa_part_cfg_t'(image_q[LowW-1:0]);
+  fa_rule_dir u_rule_dir (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_we_i   (walk_dir_we),
+      .init_addr_i (walk_dir_addr),
+      .req_valid_i (dir_req_valid),
+      .req_ready_o (dir_req_ready),
+      .req_op_i    (dir_req_op),
+      .req_rule_i  (dir_req_rule),
+      .req_entry_i (dir_req_entry),
+      .req_addr_i  (dir_req_addr),
+      .req_from_i  (dir_req_from),
+      .done_o      (dir_done),
+      .entry_o     (dir_entry),
+      .walk_valid_o(dir_walk_valid),
+      .walk_addr_o (dir_walk_addr)
+  );
 
-  assign part_pos_bad = part_pos_out_of_range(held_part_cfg);
+  // Range expansion and checkers
+  fa_range_planner u_range_planner (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .plan_i          (plan),
+      .rule_i          (rule),
+      .range_limit_i   (seq_range_limit),
+      .retry_i         (retry),
+      .release_i       (release_req),
+      .release_plan_i  (release_plan),
+      .busy_o          (planner_busy),
+      .done_o          (planner_done),
+      .ok_o            (planner_ok),
+      .plan_o          (planner_plan),
+      .sport_count_o   (sport_count),
+      .dport_count_o   (dport_count),
+      .range_wr_valid_o(range_wr_valid),
+      .range_wr_ready_i(range_wr_ready),
+      .range_wr_index_o(range_wr_index),
+      .range_wr_cfg_o  (range_wr_cfg),
+      .raw_count_we_i  (raw_count_we),
+      .raw_index_i     (raw_index),
+      .raw_count_i     (raw_count),
+      .ref_count_o     (ref_count),
+      .range_cfg_i     (range_cfg_i)
+  );
 
-  assign part_occupied = (bank_occ_q[{part_idx, 1'b0}] != '0) ||
-      (bank_occ_q[{part_idx, 1'b1}] != '0);
+  // Partition ranking, copies and TCAM entries
+  fa_copy_gen u_copy_gen (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rule_i       (rule),
+      .plan_i       (planner_plan),
+      .sport_count_i(sport_count),
+      .dport_count_i(dport_count),
+      .part_cfg_i   (part_cfg_i),
+      .bank_occ_i   (bank_occ_o),
+      .rank_i       (rank),
+      .rank_done_o  (rank_done),
+      .part_valid_o (part_valid),
+      .part_o       (part),
+      .part_copies_o(part_copies),
+      .part_drop_i  (part_drop),
+      .copy_first_i (copy_first),
+      .copy_next_i  (copy_next),
+      .copy_valid_o (copy_valid),
+      .copy_o       (copy),
+      .copy_last_o  (copy_last),
+      .combos_o     (combos),
+      .tcam_first_i (tcam_first),
+      .tcam_next_i  (tcam_next),
+      .tcam_valid_o (tcam_valid),
+      .tcam_data_o  (tcam_data),
+      .tcam_last_o  (tcam_last)
+  );
 
-  assign arg1 = cmd_data_q[0+:ApbDataW];
-  assign arg2 = cmd_data_q[ApbDataW+:ApbDataW];
-  assign cmd_action = fa_action_t'(arg1[ActionW-1:0]);
-  assign cmd_range_cfg = '{
-          high: arg2[HighHalfLsb+:PortW],
-          low: arg2[PortW-1:0],
-          field: fa_range_field_e'(arg1[FieldW-1:0])
-      };
-  assign cmd_ref_count = arg1[HighHalfLsb+:RefCountW];
-  assign range_word1 = ApbDataW'({
-    ref_count_q[range_idx], {(HighHalfLsb - FieldW) {1'b0}}, range_cfg_i[range_idx].field
-  });
+  // Bucket reads and writes of placement
+  fa_slot_placer u_slot_placer (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (place_req_valid),
+      .req_ready_o    (place_req_ready),
+      .req_op_i       (place_req_op),
+      .req_copy_i     (place_req_copy),
+      .req_addr_i     (place_req_addr),
+      .req_pair_i     (place_req_pair),
+      .req_action_i   (place_req_action),
+      .done_o         (place_done),
+      .ok_o           (place_ok),
+      .addr_o         (place_addr),
+      .move_valid_o   (move_valid),
+      .move_ready_i   (move_ready),
+      .move_rule_o    (move_rule),
+      .move_from_o    (move_from),
+      .move_to_o      (move_to),
+      .op_valid_o     (placer_op_valid),
+      .op_o           (placer_op),
+      .op_ready_i     (placer_op_ready),
+      .op_wdata_o     (placer_op_wdata),
+      .op_occ_delta_o (placer_occ_delta),
+      .bank_rd_valid_i(placer_bank_rd_valid),
+      .bank_rdata_i   (bank_rdata_i)
+  );
 
-  // Check a policer configuration at the pop, so the compares have a cycle of their own
-  // CBS * 2^24 > CIR * (2^32 - 1) holds exactly when CBS >= CIR * 2^8, because CBS is below
-  // 2^24, so each bucket needs only a compare with the rate shifted by 8 bits.
-  localparam int unsigned BurstLsb = 2 * ApbDataW;
-  localparam int unsigned PeakBurstLsb = 3 * ApbDataW;
-  localparam int unsigned RateShift = 8;
-  localparam int unsigned PrecolorLsb = 8;
+  // Buffer each checker write of the planner
+  // The planner may change its outputs once its write is accepted, so the write is held here
+  // for the settle window. Its ready follows the pipeline's acceptance, which keeps the
+  // planner's done behind its last operation.
+  logic                          range_buf_valid_q;
+  logic          [RangeIdxW-1:0] range_buf_index_q;
+  fa_range_cfg_t                 range_buf_cfg_q;
+  logic                          range_buf_load;
 
-  function automatic logic policer_cfg_bad(logic [RateW-1:0] cir, logic [RateW-1:0] pir,
-                                           logic [BurstW-1:0] cbs, logic [BurstW-1:0] pbs);
-    return pir < cir || cbs == '0 || pbs == '0 ||
-        (RateW + RateShift)'(cbs) >= {cir, RateShift'(0)} ||
-        (RateW + RateShift)'(pbs) >= {pir, RateShift'(0)};
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pol_cfg_bad_q <= 1'b0;
-    end else if (pop) begin
-      pol_cfg_bad_q <= policer_cfg_bad(cmd_i.args[1], cmd_i.args[2], cmd_i.args[3][BurstW-1:0],
-                                       cmd_i.args[4][BurstW-1:0]);
-    end
-  end
-
-  // ARG0 bit 16 is also the color-aware bit of a policer write
-  assign cmd_pol_cfg = '{
-          aware: cmd_q.arg0.action_flip,
-          pbs: cmd_data_q[PeakBurstLsb+:BurstW],
-          cbs: cmd_data_q[BurstLsb+:BurstW],
-          pir: arg2,
-          cir: arg1
-      };
-
-  assign cmd_precolor = fa_color_e'(cmd_q.arg0.addr[PrecolorLsb+:2]);
-
-  // Select the addressed slot
-  assign image_bucket = fa_bucket_t'(image_q);
-  assign sel_slot = image_bucket[cmd_q.arg0.addr.slot];
-
-  // Fold each slot before the select to keep the slot index off the XOR tree
-  always_comb begin
-    for (int s = 0; s < SlotsPerBucket; s++) begin
-      odd_by_slot[s] = ^image_bucket[s][SlotW-2:0];
-    end
-  end
-
-  assign slot_odd = odd_by_slot[cmd_q.arg0.addr.slot];
-
-  // Patch the addressed word
-  // The parity bit is set one cycle later in ST_PARITY, from the registered image, so the
-  // XOR tree and the 1,280-bit bucket load never share a cycle. Word 3 of a slot is refused
-  // before the bank read, so the default arm serves word 2.
-  always_comb begin
-    patched_bits = sel_slot;
-    case (cmd_q.arg0.word)
-      2'd0: patched_bits[WordW-1:0] = cmd_data_q;
-      2'd1: patched_bits[2*WordW-1:WordW] = cmd_data_q;
-      default: patched_bits[SlotW-2:2*WordW] = cmd_data_q[SlotW-2-2*WordW:0];
-    endcase
-    new_slot = fa_slot_t'(patched_bits);
-  end
-
-  always_comb begin
-    case (cmd_q.arg0.word)
-      2'd0: sel_word = sel_slot[WordW-1:0];
-      2'd1: sel_word = sel_slot[2*WordW-1:WordW];
-      default: sel_word = WordW'(sel_slot[SlotW-1:2*WordW]);
-    endcase
-  end
-
-  // Build the pair of a raw counter write, packets in ARG1 and ARG2, bytes in ARG3 and ARG4
-  // ARG0 bit 16 is the parity flip of both the action write and the raw counter write.
-  assign cmd_cnt_pair = '{
-          sat_packets: cmd_q.arg0.cnt_sat_packets,
-          sat_bytes: cmd_q.arg0.cnt_sat_bytes,
-          parity: cmd_q.arg0.action_flip,
-          bytes: cmd_data_q[CounterW+:CounterW],
-          packets: cmd_data_q[CounterW-1:0]
-      };
-
-  // Decide whether the op returns data
-  assign counter_read = (op_kind_q == OP_COUNTER) && (cmd_q.opcode != OPC_RAW_CNT_WRITE);
-  assign policer_read = (op_kind_q == OP_POLICER) && (cmd_q.opcode == OPC_READ_POLICER);
-  assign op_waits_read = op_is_read(op_kind_q) || counter_read || policer_read;
-
-  // Decode the state of a TCAM word 2 write
-  assign tcam_words = {TcamWords{cmd_data_q}};
-  assign tcam_word_state = cmd_q.arg0.word == TcamStateWord;
-  assign tcam_new_used = tcam_entry_used(fa_tcam_entry_t'(tcam_words[TcamEntryW-1:0]));
-
-  // Sequence one command at a time
-  assign pop = cmd_valid_i && cmd_ready_o;
-  assign cmd_ready_o = (state_q == ST_IDLE) && !init_busy_o && (settle_q == '0) && cpl_ready_i;
-
-  always_comb begin
-    state_d       = state_q;
-    op_kind_d     = op_kind_q;
-    status_d      = status_q;
-    parity_bad_d  = parity_bad_q;
-    sat_packets_d = sat_packets_q;
-    sat_bytes_d   = sat_bytes_q;
-    data_en_d     = data_en_q;
-    occ_inc_d     = occ_inc_q;
-    occ_dec_d     = occ_dec_q;
-    image_load    = IMG_HOLD;
-    image_low     = '0;
-
-    unique case (state_q)
-      ST_IDLE: begin
-        if (pop) begin
-          state_d       = ST_PREP;
-          status_d      = STATUS_DONE;
-          parity_bad_d  = 1'b0;
-          sat_packets_d = 1'b0;
-          sat_bytes_d   = 1'b0;
-          data_en_d     = 1'b0;
-          // Latch the partition set-up now, as only ARG0 to ARG4 are held.
-          image_load    = IMG_LOW;
-          image_low     = cmd_part_cfg;
-        end
-      end
-
-      ST_PREP: begin
-        state_d = ST_DONE;
-        if (group == GROUP_COUNTER) begin
-          if (cmd_q.opcode == OPC_RAW_CNT_WRITE) begin
-            image_load = IMG_LOW;
-            image_low  = LowW'(cmd_cnt_pair);
-          end
-          op_kind_d = OP_COUNTER;
-          state_d   = ST_ISSUE;
-        end else if (group == GROUP_POLICER) begin
-          case (cmd_q.opcode)
-            OPC_WRITE_POLICER: begin
-              if (pol_cfg_bad_q) begin
-                status_d = STATUS_BAD_ARG;
-              end else begin
-                image_load = IMG_LOW;
-                image_low  = LowW'(cmd_pol_cfg);
-                op_kind_d  = OP_POLICER;
-                state_d    = ST_ISSUE;
-              end
-            end
-            OPC_WRITE_DSCP_COLOR: begin
-              op_kind_d = OP_DSCP_MAP;
-              state_d   = ST_ISSUE;
-            end
-            default: begin
-              op_kind_d = OP_POLICER;
-              state_d   = ST_ISSUE;
-            end
-          endcase
-        end else if (group != GROUP_TABLE) begin
-          status_d = STATUS_BAD_ARG;
-        end else begin
-          case (cmd_q.opcode)
-            OPC_SETUP_PARTITION: begin
-              if (part_pos_bad) begin
-                status_d = STATUS_BAD_ARG;
-              end else if (part_occupied) begin
-                status_d = STATUS_PART_NOT_EMPTY;
-              end else begin
-                op_kind_d = OP_PART_WRITE;
-                state_d   = ST_ISSUE;
-              end
-            end
-            OPC_WRITE_ACTION: begin
-              image_load = IMG_LOW;
-              image_low  = LowW'({^cmd_action ^ cmd_q.arg0.action_flip, cmd_action});
-              op_kind_d  = OP_ACTION_WRITE;
-              state_d    = ST_ISSUE;
-            end
-            OPC_WRITE_DEFAULT: begin
-              image_load = IMG_LOW;
-              image_low  = LowW'(cmd_action);
-              op_kind_d  = OP_DEFAULT_WRITE;
-              state_d    = ST_ISSUE;
-            end
-            OPC_READ_ACTION: begin
-              op_kind_d = OP_ACTION_READ;
-              state_d   = ST_ISSUE;
-            end
-            OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE: begin
-              if (cmd_q.arg0.word > LastSlotWord) begin
-                status_d = STATUS_BAD_ARG;
-              end else begin
-                op_kind_d = OP_BANK_READ;
-                state_d   = ST_ISSUE;
-              end
-            end
-            OPC_RAW_TCAM_READ: begin
-              op_kind_d = OP_TCAM_READ;
-              state_d   = ST_ISSUE;
-            end
-            OPC_RAW_TCAM_WRITE: begin
-              image_load = IMG_TCAM;
-              op_kind_d  = OP_TCAM_WRITE;
-              state_d    = ST_ISSUE;
-            end
-            OPC_RAW_RANGE_READ: begin
-              image_load = IMG_LOW;
-              image_low = LowW'({
-                range_word1, range_cfg_i[range_idx].high, range_cfg_i[range_idx].low
-              });
-              data_en_d = 1'b1;
-            end
-            OPC_RAW_RANGE_WRITE: begin
-              image_load = IMG_LOW;
-              image_low  = LowW'(cmd_range_cfg);
-              op_kind_d  = OP_RANGE_WRITE;
-              state_d    = ST_ISSUE;
-            end
-            OPC_RAW_DIR_READ: begin
-              state_d = ST_DIR_CAPTURE;
-            end
-            default: ;
-          endcase
-        end
-      end
-
-      ST_ISSUE: begin
-        if (op_accept) begin
-          op_kind_d = OP_NONE;
-          state_d   = op_waits_read ? ST_WAIT_READ : ST_DONE;
-        end
-      end
-
-      ST_WAIT_READ: begin
-        if (cmd_q.opcode == OPC_READ_ACTION && action_rd_valid_i) begin
-          image_load   = IMG_LOW;
-          image_low    = LowW'(action_rdata_i);
-          parity_bad_d = !action_parity_ok(action_rdata_i);
-          data_en_d    = 1'b1;
-          state_d      = ST_DONE;
-        end else if (cmd_q.opcode == OPC_RAW_TCAM_READ && tcam_rd_valid_i) begin
-          image_load = IMG_LOW;
-          image_low  = LowW'(tcam_rdata_i);
-          data_en_d  = 1'b1;
-          state_d    = ST_DONE;
-        end else if (cnt_rd_valid_i && cmd_q.opcode inside {OPC_READ_CNT, OPC_READ_CLEAR_CNT}) begin
-          image_load    = IMG_LOW;
-          image_low     = LowW'(cnt_rdata_i);
-          parity_bad_d  = cnt_rdata_i.parity;
-          sat_packets_d = cnt_rdata_i.sat_packets;
-          sat_bytes_d   = cnt_rdata_i.sat_bytes;
-          data_en_d     = 1'b1;
-          state_d       = ST_DONE;
-        end else if (pol_rd_valid_i && cmd_q.opcode == OPC_READ_POLICER) begin
-          // Tc in data0 and data1, Tp in data2 and data3, each high half zero-extended
-          image_load = IMG_LOW;
-          image_low  = LowW'({16'b0, pol_rdata_i.tp, 16'b0, pol_rdata_i.tc});
-          data_en_d  = 1'b1;
-          state_d    = ST_DONE;
-        end else if (bank_rd_valid_i && cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
-          image_load = IMG_BANK;
-          state_d    = (cmd_q.opcode == OPC_RAW_SLOT_WRITE) ? ST_PATCH : ST_EXTRACT;
-        end
-      end
-
-      ST_PATCH: begin
-        image_load = IMG_SLOT;
-        occ_inc_d  = (sel_slot.state == SLOT_EMPTY) && (new_slot.state != SLOT_EMPTY);
-        occ_dec_d  = (sel_slot.state != SLOT_EMPTY) && (new_slot.state == SLOT_EMPTY);
-        state_d    = ST_PARITY;
-      end
-
-      ST_PARITY: begin
-        image_load = IMG_PARITY;
-        op_kind_d  = OP_BANK_WRITE;
-        state_d    = ST_ISSUE;
-      end
-
-      ST_EXTRACT: begin
-        image_load   = IMG_LOW;
-        image_low    = LowW'(sel_word);
-        parity_bad_d = slot_odd ^ sel_slot.parity;
-        data_en_d    = 1'b1;
-        state_d      = ST_DONE;
-      end
-
-      ST_DIR_CAPTURE: begin
-        image_load = IMG_LOW;
-        image_low  = LowW'(dir_rdata);
-        data_en_d  = 1'b1;
-        state_d    = ST_DONE;
-      end
-
-      ST_DONE: begin
-        if (cpl_ready_i) begin
-          state_d = ST_IDLE;
-        end
-      end
-    endcase
-  end
+  assign range_buf_load = range_wr_valid && !range_buf_valid_q && !range_wr_ready && settle_idle &&
+      owner_q != OWN_PLANNER;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      op_kind_q     <= OP_NONE;
-      status_q      <= STATUS_DONE;
-      parity_bad_q  <= 1'b0;
-      sat_packets_q <= 1'b0;
-      sat_bytes_q   <= 1'b0;
-      data_en_q     <= 1'b0;
-      occ_inc_q     <= 1'b0;
-      occ_dec_q     <= 1'b0;
+      range_buf_valid_q <= 1'b0;
+    end else if (range_buf_load) begin
+      range_buf_valid_q <= 1'b1;
+    end else if (planner_op_ready) begin
+      range_buf_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (range_buf_load) begin
+      range_buf_index_q <= range_wr_index;
+      range_buf_cfg_q   <= range_wr_cfg;
+    end
+  end
+
+  assign range_wr_ready   = planner_op_ready;
+  assign planner_op_valid = range_buf_valid_q;
+
+  always_comb begin
+    planner_op       = '0;
+    planner_op.kind  = OP_RANGE_WRITE;
+    planner_op.index = RuleW'(range_buf_index_q);
+  end
+
+  assign planner_op_wdata = BucketW'({range_buf_cfg_q});
+
+  // Grant the operation port to one unit at a time
+  always_comb begin
+    if (placer_op_valid) begin
+      pick = OWN_PLACER;
+    end else if (planner_op_valid) begin
+      pick = OWN_PLANNER;
+    end else if (seq_op_valid) begin
+      pick = OWN_SEQ;
+    end else if (exec_op_valid) begin
+      pick = OWN_EXEC;
     end else begin
-      state_q       <= state_d;
-      op_kind_q     <= op_kind_d;
-      status_q      <= status_d;
-      parity_bad_q  <= parity_bad_d;
-      sat_packets_q <= sat_packets_d;
-      sat_bytes_q   <= sat_bytes_d;
-      data_en_q     <= data_en_d;
-      occ_inc_q     <= occ_inc_d;
-      occ_dec_q     <= occ_dec_d;
+      pick = OWN_NONE;
     end
   end
 
-  // Hold the command fields
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_q.opcode <= OPC_NOP;
-      cmd_q.arg0   <= '0;
-    end else if (pop) begin
-      cmd_q.opcode               <= cmd_i.opcode;
-      cmd_q.arg0.cnt_sat_bytes   <= cmd_i.args[0][CntSatBytesBit];
-      cmd_q.arg0.cnt_sat_packets <= cmd_i.args[0][CntSatPacketsBit];
-      cmd_q.arg0.slot_flip       <= cmd_i.args[0][SlotFlipBit];
-      cmd_q.arg0.action_flip     <= cmd_i.args[0][ActionFlipBit];
-      cmd_q.arg0.word            <= cmd_i.args[0][WordLsb+:2];
-      cmd_q.arg0.addr            <= cmd_i.args[0][SlotAddrW-1:0];
-    end
-  end
+  assign sel_owner = (owner_q != OWN_NONE) ? owner_q : pick;
 
-  // Hold the command data
-  always_ff @(posedge clk_i) begin
-    if (pop) begin
-      cmd_tag_q  <= cmd_i.tag;
-      cmd_data_q <= cmd_i.args[4:1];
-    end
-  end
-
-  // Load the image register
   always_comb begin
-    patched_bucket = image_bucket;
-    patched_bucket[cmd_q.arg0.addr.slot] = new_slot;
-
-    parity_bucket = image_bucket;
-    parity_bucket[cmd_q.arg0.addr.slot].parity = slot_odd ^ cmd_q.arg0.slot_flip;
-
-    image_d = image_q;
-    case (image_load)
-      IMG_LOW:    image_d[LowW-1:0] = image_low;
-      IMG_BANK:   image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
-      IMG_SLOT:   image_d = patched_bucket;
-      IMG_PARITY: image_d = parity_bucket;
-      IMG_TCAM:   image_d[TcamWords*WordW-1:0] = tcam_words;
-      default:    ;
+    sel_valid = 1'b0;
+    sel_op    = '0;
+    sel_wdata = exec_op_wdata;
+    unique case (sel_owner)
+      OWN_EXEC: begin
+        sel_valid = exec_op_valid;
+        sel_op    = exec_op;
+        sel_wdata = exec_op_wdata;
+      end
+      OWN_SEQ: begin
+        sel_valid = seq_op_valid;
+        sel_op    = seq_op;
+        sel_wdata = seq_op_wdata;
+      end
+      OWN_PLACER: begin
+        sel_valid = placer_op_valid;
+        sel_op    = placer_op;
+        sel_wdata = placer_op_wdata;
+      end
+      OWN_PLANNER: begin
+        sel_valid = planner_op_valid;
+        sel_op    = planner_op;
+        sel_wdata = planner_op_wdata;
+      end
+      default: ;
     endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    image_q <= image_d;
-  end
+  assign settle_idle      = settle_q == '0;
 
-  assign op_wdata_o = image_q;
+  assign op_valid_o       = init_busy_o ? walk_op_valid : sel_valid && settle_idle;
+  assign op_o             = init_busy_o ? walk_op : (settle_idle ? sel_op : '0);
+  assign op_wdata_o       = sel_wdata;
+  assign op_accept        = !init_busy_o && sel_valid && settle_idle && op_ready_i;
 
-  // Build the engine op
-  assign engine_op_valid = (state_q == ST_ISSUE) && (settle_q == '0);
+  assign exec_op_ready    = op_accept && sel_owner == OWN_EXEC;
+  assign seq_op_ready     = op_accept && sel_owner == OWN_SEQ;
+  assign placer_op_ready  = op_accept && sel_owner == OWN_PLACER;
+  assign planner_op_ready = op_accept && sel_owner == OWN_PLANNER;
 
+  // Keep the owner from its first offer to the end of the settle window
   always_comb begin
-    engine_op = '0;
-    if (engine_op_valid) begin
-      engine_op.kind  = op_kind_q;
-      engine_op.index = RuleW'(cmd_q.arg0.addr) & op_index_mask(op_kind_q);
-      if (op_kind_q inside {OP_BANK_READ, OP_BANK_WRITE}) begin
-        engine_op.bank_mask[cmd_q.arg0.addr.bank] = 1'b1;
-        engine_op.bucket = {NumBanks{cmd_q.arg0.addr.bucket}};
-      end
-      if (op_kind_q inside {OP_TCAM_READ, OP_TCAM_WRITE}) begin
-        engine_op.word_mask[3'(cmd_q.arg0.word)] = 1'b1;
-      end
-      if (op_kind_q == OP_COUNTER) begin
-        engine_op.word_mask = 8'(counter_op(cmd_q.opcode));
-      end
-      if (op_kind_q == OP_POLICER) begin
-        engine_op.word_mask = 8'(cmd_q.opcode == OPC_READ_POLICER ? POL_READ : POL_WRITE);
-      end
-      if (op_kind_q == OP_DSCP_MAP) begin
-        engine_op.word_mask = 8'(cmd_precolor);
-      end
+    owner_d = owner_q;
+    if (op_accept) begin
+      owner_d = sel_owner;
+    end else if (settle_q == SettleW'(1)) begin
+      owner_d = OWN_NONE;
+    end else if (settle_idle) begin
+      owner_d = sel_valid ? sel_owner : OWN_NONE;
     end
   end
 
-  assign op_valid_o = init_busy_o ? walk_op_valid : engine_op_valid;
-  assign op_o       = init_busy_o ? walk_op : engine_op;
-  assign op_accept  = engine_op_valid && op_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= OWN_NONE;
+    end else begin
+      owner_q <= owner_d;
+    end
+  end
 
   // Hold off the next op while one settles
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -728,7 +580,7 @@ module fa_update_engine
       settle_wdata_q <= 1'b0;
     end else if (op_accept) begin
       settle_q       <= SettleLoad;
-      settle_wdata_q <= op_has_wdata(op_kind_q);
+      settle_wdata_q <= op_has_wdata(sel_op.kind);
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 1'b1;
       if (settle_q == SettleW'(1)) begin
@@ -737,66 +589,115 @@ module fa_update_engine
     end
   end
 
-  // Count bank occupancy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_occ_q <= '{default: '0};
-    end else if (op_accept && op_kind_q == OP_BANK_WRITE && (occ_inc_q || occ_dec_q)) begin
-      bank_occ_q[cmd_q.arg0.addr.bank] <= occ_inc_q ?
-          bank_occ_q[cmd_q.arg0.addr.bank] + 1'b1 : bank_occ_q[cmd_q.arg0.addr.bank] - 1'b1;
-    end
-  end
+  assign op_pending = exec_op_valid || seq_op_valid || placer_op_valid || planner_op_valid ||
+      range_wr_valid;
 
-  // Count TCAM occupancy
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tcam_used_q <= '0;
-      tcam_occ_q  <= '0;
-    end else if (op_accept && op_kind_q == OP_TCAM_WRITE && tcam_word_state) begin
-      tcam_used_q[cmd_q.arg0.addr[TcamIdxW-1:0]] <= tcam_new_used;
-      if (tcam_new_used && !tcam_used_q[cmd_q.arg0.addr[TcamIdxW-1:0]]) begin
-        tcam_occ_q <= tcam_occ_q + 1'b1;
-      end else if (!tcam_new_used && tcam_used_q[cmd_q.arg0.addr[TcamIdxW-1:0]]) begin
-        tcam_occ_q <= tcam_occ_q - 1'b1;
+  // Route read data to the owner of the read
+  assign exec_bank_rd_valid = bank_rd_valid_i && owner_q == OWN_EXEC;
+  assign exec_tcam_rd_valid = tcam_rd_valid_i && owner_q == OWN_EXEC;
+  assign exec_action_rd_valid = action_rd_valid_i && owner_q == OWN_EXEC;
+  assign seq_tcam_rd_valid = tcam_rd_valid_i && owner_q == OWN_SEQ;
+  assign placer_bank_rd_valid = bank_rd_valid_i && owner_q == OWN_PLACER;
+
+  // Count bank occupancy
+  logic        [     OccW-1:0] bank_occ_q[NumBanks];
+  logic signed [OccDeltaW-1:0] occ_delta;
+
+  always_comb begin
+    occ_delta = '0;
+    if (sel_op.kind == OP_BANK_WRITE) begin
+      if (sel_owner == OWN_EXEC) begin
+        occ_delta = exec_occ_delta;
+      end else if (sel_owner == OWN_PLACER) begin
+        occ_delta = placer_occ_delta;
       end
     end
   end
 
-  // Keep range checker reference counts
+  // Register each accepted write before it is counted, to keep the grant and the pipeline's
+  // ready off the adders
+  logic                        occ_write_q;
+  logic        [ NumBanks-1:0] occ_banks_q;
+  logic signed [OccDeltaW-1:0] occ_delta_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_count_q <= '{default: '0};
-    end else if (op_accept && op_kind_q == OP_RANGE_WRITE) begin
-      ref_count_q[range_idx] <= cmd_ref_count;
+      occ_write_q <= 1'b0;
+    end else begin
+      occ_write_q <= op_accept && occ_delta != '0;
     end
   end
 
-  // Drive status and completion
-  assign engine_busy_o = state_q != ST_IDLE;
-  assign bank_occ_o = bank_occ_q;
-  assign tcam_occ_o = tcam_occ_q;
-
-  assign cpl_valid_o = state_q == ST_DONE;
-  always_comb begin
-    cpl_o                   = '0;
-    cpl_o.opcode            = cmd_q.opcode;
-    cpl_o.tag               = cmd_tag_q;
-    cpl_o.status            = status_q;
-    cpl_o.flags.parity      = parity_bad_q;
-    cpl_o.flags.sat_packets = sat_packets_q;
-    cpl_o.flags.sat_bytes   = sat_bytes_q;
-    cpl_o.data              = data_en_q ? image_q[WordW-1:0] : '0;
+  always_ff @(posedge clk_i) begin
+    if (op_accept) begin
+      occ_banks_q <= sel_op.bank_mask;
+      occ_delta_q <= occ_delta;
+    end
   end
 
-  // Assertions
-  logic late_read;
-  logic policer_write;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_occ_q <= '{default: '0};
+    end else if (occ_write_q) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (occ_banks_q[b]) begin
+          bank_occ_q[b] <= bank_occ_q[b] + OccW'(occ_delta_q);
+        end
+      end
+    end
+  end
 
-  assign late_read = group inside {GROUP_COUNTER, GROUP_POLICER};
-  assign policer_write = op_kind_q == OP_POLICER && cmd_q.opcode == OPC_WRITE_POLICER;
+  assign bank_occ_o = bank_occ_q;
+
+  // Follow the state of every TCAM write
+  // This reads one field of a whole entry, so the other bits are unused by design.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fa_slot_state_e entry_state(logic [TcamEntryW-1:0] bits);
+    fa_tcam_entry_t entry;
+    entry = fa_tcam_entry_t'(bits);
+    return entry.state;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tcam_write = op_accept && sel_op.kind == OP_TCAM_WRITE;
+
+  fa_tcam_space u_tcam_space (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .write_i       (tcam_write),
+      .index_i       (sel_op.index[TcamIdxW-1:0]),
+      .word_mask_i   (sel_op.word_mask),
+      .first_state_i (entry_state(sel_wdata[TcamEntryW-1:0])),
+      .second_state_i(entry_state(sel_wdata[TcamRawW+:TcamEntryW])),
+      .tcam_occ_o    (tcam_occ_o),
+      .space_valid_o (space_valid),
+      .free_entries_o(free_entries),
+      .free_pairs_o  (free_pairs),
+      .entry_found_o (entry_found),
+      .lowest_entry_o(lowest_entry),
+      .pair_found_o  (pair_found),
+      .lowest_pair_o (lowest_pair)
+  );
+
+  // Post the completion of the unit that ran the command
+  assign cpl_valid_o = exec_cpl_valid || seq_cpl_valid;
+  assign cpl_o = seq_cpl_valid ? seq_cpl : exec_cpl;
+
+  // Assertions
+  logic [NumBanks-1:0] sel_bank_mask;
+  logic                seq_dir_seen;
+
+  assign sel_bank_mask = sel_op.bank_mask;
+  assign seq_dir_seen  = seq_busy && dir_done;
 
 `ifndef SYNTHESIS
-  logic [1:0] open_cmds_q;
+  logic [           1:0] open_cmds_q;
+  logic                  raw_dir_written_q;
+  logic [CopyCountW-1:0] walk_count_q;
+  logic [CopyCountW-1:0] walk_copies_q;
+  logic                  walk_open_q;
+  logic                  walk_end;
+  logic [CopyCountW-1:0] walk_copies;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -805,39 +706,75 @@ module fa_update_engine
       open_cmds_q <= open_cmds_q + 2'(pop) - 2'(cpl_valid_o && cpl_ready_i);
     end
   end
+
+  // Count the copies of each walk of the directory's copy list
+  // A raw directory write can leave a list that does not match its count, and the walk then
+  // ends early by design, so the count is only compared while no raw write has been made.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_dir_written_q <= 1'b0;
+      walk_open_q       <= 1'b0;
+      walk_count_q      <= '0;
+      walk_copies_q     <= '0;
+    end else begin
+      if (dir_req_valid && dir_req_ready && !seq_busy && dir_req_op == DIR_OP_WRITE) begin
+        raw_dir_written_q <= 1'b1;
+      end
+      if (dir_req_valid && dir_req_ready && dir_req_op == DIR_OP_FIRST) begin
+        walk_open_q  <= 1'b1;
+        walk_count_q <= '0;
+      end
+      if (seq_dir_seen && walk_open_q && dir_walk_valid) begin
+        walk_count_q <= walk_count_q + 1'b1;
+      end
+      if (seq_dir_seen && walk_open_q && walk_count_q == '0) begin
+        walk_copies_q <= dir_entry.copies;
+      end
+      if (walk_end) begin
+        walk_open_q <= 1'b0;
+      end
+    end
+  end
+
+  assign walk_end = seq_dir_seen && walk_open_q && !dir_walk_valid;
+  assign walk_copies = (walk_count_q == '0) ? dir_entry.copies : walk_copies_q;
 `endif
 
   `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
                      (op_wdata_o), clk_i, rst_ni)
   `FA_ASSERT(WdataSettled, settle_q != '0 && settle_wdata_q |-> $stable(op_wdata_o), clk_i, rst_ni)
   `FA_ASSERT(WdataFlagOnlyWhileSettling, settle_q == '0 |-> !settle_wdata_q, clk_i, rst_ni)
-  `FA_ASSERT(OneOpAtATime, engine_op_valid |-> settle_q == '0, clk_i, rst_ni)
+  `FA_ASSERT(OneOpAtATime, op_valid_o && !init_busy_o |-> settle_q == '0, clk_i, rst_ni)
+  `FA_ASSERT(OneOwner, $onehot0({exec_op_valid, seq_op_valid, placer_op_valid, planner_op_valid}),
+             clk_i, rst_ni)
+  `FA_ASSERT(OwnerKeepsPort, owner_q != OWN_NONE && settle_idle |-> sel_valid, clk_i, rst_ni)
+  `FA_ASSERT(AcceptFromOwner, op_accept |-> sel_owner != OWN_NONE, clk_i, rst_ni)
+  `FA_ASSERT(ReadsWithinOwner,
+             (bank_rd_valid_i || tcam_rd_valid_i || action_rd_valid_i) |-> owner_q != OWN_NONE,
+             clk_i, rst_ni)
+  `FA_ASSERT(OneUnitBusy, !(exec_busy && seq_busy), clk_i, rst_ni)
+  `FA_ASSERT(OneBankWritten, op_accept && sel_op.kind == OP_BANK_WRITE |-> $onehot(sel_bank_mask),
+             clk_i, rst_ni)
+  `FA_ASSERT(OccDeltaOnlyOnWrite, op_accept && occ_delta != '0 |-> sel_op.kind == OP_BANK_WRITE,
+             clk_i, rst_ni)
   `FA_ASSERT(InitOpsOnly, init_busy_o && op_valid_o |-> op_o.kind == OP_INIT, clk_i, rst_ni)
   `FA_ASSERT(NoInitOpAfterWalk, !init_busy_o && op_valid_o |-> op_o.kind != OP_INIT, clk_i, rst_ni)
   `FA_ASSERT(NoPopDuringInit, init_busy_o |-> !cmd_ready_o, clk_i, rst_ni)
   `FA_ASSERT(OneCmdOpen, open_cmds_q <= 2'd1, clk_i, rst_ni)
   `FA_ASSERT(CplForOpenCmd, cpl_valid_o |-> open_cmds_q == 2'd1, clk_i, rst_ni)
-  `FA_ASSERT(CplAfterLastOp, cpl_valid_o |-> !op_valid_o, clk_i, rst_ni)
+  `FA_ASSERT(OneCplSource, !(exec_cpl_valid && seq_cpl_valid), clk_i, rst_ni)
+  `FA_ASSERT(CplAfterLastOp, cpl_valid_o |-> !op_valid_o && !op_pending, clk_i, rst_ni)
   `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
-  `FA_ASSERT(PatchedParity, state_q == ST_PARITY |=> ^sel_slot == cmd_q.arg0.slot_flip, clk_i,
-             rst_ni)
-  // Counter reads return in S12 and policer reads in S19, after the settle window
-  `FA_ASSERT(ReadReturnsInWindow, state_q == ST_WAIT_READ && !late_read |-> settle_q != '0, clk_i,
-             rst_ni)
-  `FA_ASSERT(CounterReadOnlyWhenAsked,
-             cnt_rd_valid_i |-> state_q == ST_WAIT_READ && group == GROUP_COUNTER, clk_i, rst_ni)
-  `FA_ASSERT(PolicerReadOnlyWhenAsked,
-             pol_rd_valid_i |-> state_q == ST_WAIT_READ && cmd_q.opcode == OPC_READ_POLICER, clk_i,
-             rst_ni)
-  `FA_ASSERT(PolicerWriteChecked, op_accept && policer_write |-> !pol_cfg_bad_q, clk_i, rst_ni)
-  `FA_ASSERT(TcamOccBound, tcam_occ_q <= TcamOccW'(NumTcamEntries), clk_i, rst_ni)
   `FA_ASSERT(BusyMeansCmd, engine_busy_o == (open_cmds_q != '0), clk_i, rst_ni)
+  `FA_ASSERT(WalkCountMatches, walk_end && !raw_dir_written_q |-> walk_count_q == walk_copies,
+             clk_i, rst_ni)
+  `FA_ASSERT(PlannerIdleAtPop, pop |-> !planner_busy, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_o, clk_i, rst_ni)
   `FA_ASSERT(OpKnownWhenValid, op_valid_o |-> !$isunknown(op_o), clk_i, rst_ni)
   `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
-  `FA_COVER(SlotWriteDone, cpl_valid_o && cpl_o.opcode == OPC_RAW_SLOT_WRITE, clk_i, rst_ni)
-  `FA_COVER(CplBackpressure, cpl_valid_o && !cpl_ready_i, clk_i, rst_ni)
+  `FA_COVER(TcamPairFree, space_valid && pair_found, clk_i, rst_ni)
+  `FA_COVER(TcamFull, space_valid && !entry_found, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,295 @@
+// Rule image and copy contents
+
+`include "fa_assert.svh"
+
+module fa_rule_image
+  import fa_pkg::*;
+#(
+    localparam int unsigned PortLenW = $clog2(PortW + 1)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The port and frame length bounds reach the image only through the prefixes and the plan.
+    input  fa_rule_t                      rule_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  fa_range_plan_t                plan_i,
+    // One gather position
+    input  logic           [    PosW-1:0] pos_i,
+    output logic                          pos_exact_o,
+    output logic                          pos_value_o,
+    output logic                          pos_sport_o,
+    output logic                          pos_dport_o,
+    // Port prefixes of the combination
+    input  logic           [   PortW-1:0] sport_i,
+    input  logic           [PortLenW-1:0] sport_len_i,
+    input  logic           [   PortW-1:0] dport_i,
+    input  logic           [PortLenW-1:0] dport_len_i,
+    // Slots and TCAM entries of the combination
+    output fa_slot_t                      first_slot_o,
+    output fa_slot_t                      second_slot_o,
+    output fa_tcam_entry_t                first_entry_o,
+    output fa_tcam_entry_t                second_entry_o
+);
+
+  localparam int unsigned PaddedW = 1 << PosW;
+  localparam int unsigned V4AddrW = 32;
+  localparam int unsigned LaneOffsetW = $clog2(LaneW);
+  localparam int unsigned V4OffsetW = $clog2(V4AddrW);
+  localparam int unsigned PortRegionW = $clog2(2 * PortW);
+  localparam int unsigned CommonPadW = PaddedW / 2 - CommonW;
+
+  logic ipv6;
+  logic [NumRanges-1:0] checkers;
+  logic [LaneW-1:0] src_mask;
+  logic [LaneW-1:0] dst_mask;
+  logic [LaneW-1:0] src_value;
+  logic [LaneW-1:0] dst_value;
+  logic [V4AddrW-1:0] v4_src_value;
+  logic [V4AddrW-1:0] v4_dst_value;
+  logic [PortW-1:0] sport_mask;
+  logic [PortW-1:0] dport_mask;
+  logic [ProtoW-1:0] proto_mask;
+  logic [VlanW-1:0] vlan_mask;
+  fa_common_t common_value;
+  fa_common_t common_care;
+  fa_common_t first_common_value;
+  fa_common_t first_common_care;
+  fa_common_t second_common_value;
+  fa_common_t second_common_care;
+  logic [PaddedW-1:0] image_value;
+  logic [PaddedW/2-1:0] common_care_padded;
+  logic in_lanes;
+  logic in_ports;
+  logic lane_exact;
+  logic v4_src_side;
+  logic v6_src_side;
+  logic [LaneOffsetW-1:0] v6_offset;
+  logic [V4OffsetW-1:0] v4_offset;
+  fa_slot_t v4_slot;
+  fa_slot_t v6_first_slot;
+  fa_slot_t v6_second_slot;
+  fa_tcam_entry_t v4_entry;
+  fa_tcam_entry_t v6_first_entry;
+  fa_tcam_entry_t v6_second_entry;
+
+  assign ipv6 = rule_i.profile == PROFILE_IPV6;
+
+  // Collect the checkers of the rule
+  always_comb begin
+    checkers = '0;
+    if (plan_i.sport_range.valid) begin
+      checkers[plan_i.sport_range.index] = 1'b1;
+    end
+    if (plan_i.dport_range.valid) begin
+      checkers[plan_i.dport_range.index] = 1'b1;
+    end
+    if (plan_i.len_range.valid) begin
+      checkers[plan_i.len_range.index] = 1'b1;
+    end
+  end
+
+  // Build prefix masks and masked values
+  assign src_mask = ~({LaneW{1'b1}} >> rule_i.src_len);
+  assign dst_mask = ~({LaneW{1'b1}} >> rule_i.dst_len);
+  assign src_value = rule_i.src & src_mask;
+  assign dst_value = rule_i.dst & dst_mask;
+  assign v4_src_value = rule_i.src[V4AddrW-1:0] & src_mask[LaneW-1-:V4AddrW];
+  assign v4_dst_value = rule_i.dst[V4AddrW-1:0] & dst_mask[LaneW-1-:V4AddrW];
+  assign sport_mask = ~({PortW{1'b1}} >> sport_len_i);
+  assign dport_mask = ~({PortW{1'b1}} >> dport_len_i);
+  assign proto_mask = {ProtoW{~rule_i.proto_any}};
+  assign vlan_mask = {VlanW{~rule_i.vlan_any}};
+
+  // Fill the common lane image
+  always_comb begin
+    common_value.range_hit = checkers;
+    common_value.frag = rule_i.frag & rule_i.frag_mask;
+    common_value.in_port = rule_i.in_port & rule_i.in_port_mask;
+    common_value.vlan = rule_i.vlan & vlan_mask;
+    common_value.tcp_flags = rule_i.tcp_flags & rule_i.tcp_flags_mask;
+    common_value.dscp = rule_i.dscp & rule_i.dscp_mask;
+    common_value.proto = rule_i.proto & proto_mask;
+    common_value.dport = dport_i & dport_mask;
+    common_value.sport = sport_i & sport_mask;
+
+    common_care.range_hit = checkers;
+    common_care.frag = rule_i.frag_mask;
+    common_care.in_port = rule_i.in_port_mask;
+    common_care.vlan = vlan_mask;
+    common_care.tcp_flags = rule_i.tcp_flags_mask;
+    common_care.dscp = rule_i.dscp_mask;
+    common_care.proto = proto_mask;
+    common_care.dport = dport_mask;
+    common_care.sport = sport_mask;
+  end
+
+  // Share the common lane between the IPv6 halves
+  always_comb begin
+    first_common_value = '0;
+    first_common_value.range_hit = common_value.range_hit;
+    first_common_value.proto = common_value.proto;
+    first_common_value.dport = common_value.dport;
+    first_common_value.sport = common_value.sport;
+    first_common_care = '0;
+    first_common_care.range_hit = common_care.range_hit;
+    first_common_care.proto = common_care.proto;
+    first_common_care.dport = common_care.dport;
+    first_common_care.sport = common_care.sport;
+    second_common_value = common_value ^ first_common_value;
+    second_common_care = common_care ^ first_common_care;
+  end
+
+  // Lay the rule over the gather space. Positions above it are exact 0, as the gather reads them.
+  always_comb begin
+    image_value = '0;
+    if (ipv6) begin
+      image_value[2*LaneW-1:0] = {rule_i.dst, rule_i.src};
+    end else begin
+      image_value[2*V4AddrW-1:0] = {rule_i.src[V4AddrW-1:0], rule_i.dst[V4AddrW-1:0]};
+    end
+    image_value[2*LaneW+:CommonW] = common_value;
+  end
+
+  assign common_care_padded = {{CommonPadW{1'b1}}, common_care};
+
+  // Decide whether one position is exact
+  assign in_lanes = !pos_i[PosW-1];
+  assign in_ports = pos_i[PosW-1] && (pos_i[PosW-2:PortRegionW] == '0);
+  assign v6_src_side = !pos_i[LaneOffsetW];
+  assign v6_offset = ~pos_i[LaneOffsetW-1:0];
+  assign v4_src_side = pos_i[V4OffsetW];
+  assign v4_offset = ~pos_i[V4OffsetW-1:0];
+
+  always_comb begin
+    if (ipv6) begin
+      lane_exact = {1'b0, v6_offset} < (v6_src_side ? rule_i.src_len : rule_i.dst_len);
+    end else if (pos_i[PosW-2:V4OffsetW+1] != '0) begin
+      lane_exact = 1'b1;
+    end else begin
+      lane_exact = 8'(v4_offset) < (v4_src_side ? rule_i.src_len : rule_i.dst_len);
+    end
+  end
+
+  assign pos_value_o = image_value[pos_i];
+  assign pos_sport_o = in_ports && !pos_i[PortRegionW-1];
+  assign pos_dport_o = in_ports && pos_i[PortRegionW-1];
+  assign pos_exact_o = in_lanes ? lane_exact : !in_ports && common_care_padded[pos_i[PosW-2:0]];
+
+  // Form the IPv4 slot
+  always_comb begin
+    v4_slot = '0;
+    v4_slot.kind = KIND_IPV4;
+    v4_slot.state = SLOT_PENDING;
+    v4_slot.action = rule_i.action;
+    v4_slot.rule = rule_i.rule;
+    v4_slot.range_req = checkers;
+    v4_slot.vlan_any = rule_i.vlan_any;
+    v4_slot.vlan = common_value.vlan;
+    v4_slot.frag_mask = rule_i.frag_mask;
+    v4_slot.frag = common_value.frag;
+    v4_slot.in_port_mask = rule_i.in_port_mask;
+    v4_slot.in_port = common_value.in_port;
+    v4_slot.tcp_flags_mask = rule_i.tcp_flags_mask;
+    v4_slot.tcp_flags = common_value.tcp_flags;
+    v4_slot.dscp_mask = rule_i.dscp_mask;
+    v4_slot.dscp = common_value.dscp;
+    v4_slot.proto_any = rule_i.proto_any;
+    v4_slot.proto = common_value.proto;
+    v4_slot.dport_len = dport_len_i;
+    v4_slot.dport = common_value.dport;
+    v4_slot.sport_len = sport_len_i;
+    v4_slot.sport = common_value.sport;
+    v4_slot.addr_len_b = rule_i.dst_len[$bits(v4_slot.addr_len_b)-1:0];
+    v4_slot.addr_len_a = rule_i.src_len;
+    v4_slot.addr = LaneW'({v4_src_value, v4_dst_value});
+  end
+
+  // Split an IPv6 rule over two slots
+  always_comb begin
+    v6_first_slot = '0;
+    v6_first_slot.kind = KIND_IPV6_FIRST;
+    v6_first_slot.state = SLOT_PENDING;
+    v6_first_slot.action = rule_i.action;
+    v6_first_slot.rule = rule_i.rule;
+    v6_first_slot.range_req = checkers;
+    v6_first_slot.vlan_any = 1'b1;
+    v6_first_slot.proto_any = rule_i.proto_any;
+    v6_first_slot.proto = common_value.proto;
+    v6_first_slot.dport_len = dport_len_i;
+    v6_first_slot.dport = common_value.dport;
+    v6_first_slot.sport_len = sport_len_i;
+    v6_first_slot.sport = common_value.sport;
+    v6_first_slot.addr_len_a = rule_i.src_len;
+    v6_first_slot.addr = src_value;
+
+    v6_second_slot = '0;
+    v6_second_slot.kind = KIND_IPV6_SECOND;
+    v6_second_slot.state = SLOT_PENDING;
+    v6_second_slot.action = rule_i.action;
+    v6_second_slot.rule = rule_i.rule;
+    v6_second_slot.vlan_any = rule_i.vlan_any;
+    v6_second_slot.vlan = common_value.vlan;
+    v6_second_slot.frag_mask = rule_i.frag_mask;
+    v6_second_slot.frag = common_value.frag;
+    v6_second_slot.in_port_mask = rule_i.in_port_mask;
+    v6_second_slot.in_port = common_value.in_port;
+    v6_second_slot.tcp_flags_mask = rule_i.tcp_flags_mask;
+    v6_second_slot.tcp_flags = common_value.tcp_flags;
+    v6_second_slot.dscp_mask = rule_i.dscp_mask;
+    v6_second_slot.dscp = common_value.dscp;
+    v6_second_slot.proto_any = 1'b1;
+    v6_second_slot.addr_len_a = rule_i.dst_len;
+    v6_second_slot.addr = dst_value;
+  end
+
+  // Form the TCAM entries in value and mask form
+  always_comb begin
+    v4_entry = '0;
+    v4_entry.kind = KIND_IPV4;
+    v4_entry.state = SLOT_PENDING;
+    v4_entry.action = rule_i.action;
+    v4_entry.rule = rule_i.rule;
+    v4_entry.common_mask = common_care;
+    v4_entry.common_value = common_value;
+    v4_entry.lane_mask = LaneW'({src_mask[LaneW-1-:V4AddrW], dst_mask[LaneW-1-:V4AddrW]});
+    v4_entry.lane_value = v4_slot.addr;
+
+    v6_first_entry = '0;
+    v6_first_entry.kind = KIND_IPV6_FIRST;
+    v6_first_entry.state = SLOT_PENDING;
+    v6_first_entry.action = rule_i.action;
+    v6_first_entry.rule = rule_i.rule;
+    v6_first_entry.common_mask = first_common_care;
+    v6_first_entry.common_value = first_common_value;
+    v6_first_entry.lane_mask = src_mask;
+    v6_first_entry.lane_value = src_value;
+
+    v6_second_entry = '0;
+    v6_second_entry.kind = KIND_IPV6_SECOND;
+    v6_second_entry.state = SLOT_PENDING;
+    v6_second_entry.action = rule_i.action;
+    v6_second_entry.rule = rule_i.rule;
+    v6_second_entry.common_mask = second_common_care;
+    v6_second_entry.common_value = second_common_value;
+    v6_second_entry.lane_mask = dst_mask;
+    v6_second_entry.lane_value = dst_value;
+  end
+
+  // Pick the contents of the profile
+  assign first_slot_o   = ipv6 ? v6_first_slot : v4_slot;
+  assign second_slot_o  = ipv6 ? v6_second_slot : '0;
+  assign first_entry_o  = ipv6 ? v6_first_entry : v4_entry;
+  assign second_entry_o = ipv6 ? v6_second_entry : '0;
+
+  // Check the forming
+  `FA_ASSERT(PortKindsExclusive, !(pos_sport_o && pos_dport_o), clk_i, rst_ni)
+  `FA_ASSERT(PortPositionsNotFixed, (pos_sport_o || pos_dport_o) |-> !pos_exact_o, clk_i, rst_ni)
+  `FA_ASSERT(SlotValueInsideMasks, (first_slot_o.dscp & ~first_slot_o.dscp_mask) == '0, clk_i,
+             rst_ni)
+  `FA_ASSERT(
+      EntryValueInsideMasks,
+      ((first_entry_o.common_value & ~first_entry_o.common_mask) == '0) && ((second_entry_o.lane_value & ~second_entry_o.lane_mask) == '0),
+      clk_i, rst_ni)
+
+endmodule
