@@ -169,8 +169,8 @@ struct Model::Resident {
 bool Model::take_checker(unsigned field, uint16_t low, uint16_t high, unsigned* index) {
   for (unsigned i = 0; i < kNumRanges; ++i) {
     RangeCfg& cfg = ranges_[i];
-    if (cfg.ref_count > 0 && cfg.field == field && cfg.low == low && cfg.high == high) {
-      cfg.ref_count = (cfg.ref_count + 1) & 0x1FFF;
+    if (cfg.ref_count > 0 && cfg.ref_count < 0x3FFF && cfg.field == field && cfg.low == low && cfg.high == high) {
+      ++cfg.ref_count;
       *index = i;
       return true;
     }
@@ -399,7 +399,7 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
     copy_lists_[job.rule.number].push_back({false, address});
 
     // Apply an armed upset to this copy
-    if (upset_armed_ && copies_written_++ == upset_copy_) {
+    if (upset_armed_ && !upset_between_checks_ && copies_written_++ == upset_copy_) {
       upset_armed_ = false;
       unsigned target = address + (upset_bit_ >= kSlotW && pair ? 1 : 0);
       SlotBits bits = banks_[target];
@@ -448,10 +448,13 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
     }
     if (level == kMaxMoves) return false;
 
-    // Descend into the first alternate bucket with a resident that makes room
+    // Descend into the first alternate bucket with a resident that would be a candidate there
     auto descend = std::find_if(candidates.begin(), candidates.end(), [&](const Resident& candidate) {
-      for (const Resident& resident : residents(candidate.bank ^ 1, candidate.alt))
-        if (makes_room(resident, candidate.pair)) return true;
+      for (const Resident& resident : residents(candidate.bank ^ 1, candidate.alt)) {
+        bool onward = !is_visited(resident.bank ^ 1, resident.alt) &&
+                      !((resident.bank ^ 1) == (candidate.bank ^ 1) && resident.alt == candidate.alt);
+        if (makes_room(resident, candidate.pair) && onward) return true;
+      }
       return false;
     });
     if (descend == candidates.end()) return false;
@@ -726,10 +729,22 @@ Completion Model::do_insert(const Command& command) {
     return finish(kParity, InsertCause::kParity);
   }
 
-  // Clear the counter pair, then turn the copies valid
+  // Clear the counter pair, then turn the copies valid, checking each slot copy again
   counters_[rule.number] = CounterPair();
+  if (upset_armed_ && upset_between_checks_ && upset_copy_ < list.size() && !list[upset_copy_].tcam) {
+    unsigned target = list[upset_copy_].addr + (upset_bit_ >= kSlotW && job.pair() ? 1 : 0);
+    SlotBits bits = banks_[target];
+    bits.set_bit(upset_bit_ % kSlotW, !bits.bit(upset_bit_ % kSlotW));
+    store_slot(target, bits);
+  }
   for (const CopyAddr& copy : list) {
-    for (unsigned half = 0; half < (job.pair() ? 2u : 1u); ++half) {
+    unsigned halves = job.pair() ? 2u : 1u;
+    if (!copy.tcam) {
+      for (unsigned half = 0; half < halves; ++half)
+        if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+    }
+    if (failing != kNoChecker) break;
+    for (unsigned half = 0; half < halves; ++half) {
       if (copy.tcam) {
         TcamBits bits = tcam_[copy.addr + half];
         bits.put(370, 2, kValid);
@@ -740,6 +755,16 @@ Completion Model::do_insert(const Command& command) {
         store_slot(copy.addr + half, with_good_parity(bits));
       }
     }
+  }
+
+  // Roll back after a failed second check, valid copies included
+  if (failing != kNoChecker) {
+    for (const CopyAddr& copy : list) clear_copy(copy, job.pair());
+    list.clear();
+    for (unsigned checker : trace.checkers) release_checker(checker);
+    trace.where = InsertWhere::kNone;
+    completion.data[0] = failing;
+    return finish(kParity, InsertCause::kParity);
   }
 
   DirEntry entry;
@@ -756,8 +781,9 @@ Completion Model::do_insert(const Command& command) {
   return finish(kDone, InsertCause::kNone);
 }
 
-void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit) {
+void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool between_checks) {
   upset_armed_ = true;
+  upset_between_checks_ = between_checks;
   upset_copy_ = copy_index;
   upset_bit_ = slot_bit % (2 * kSlotW);
 }

@@ -643,7 +643,7 @@ Command cmd_raw_range_read(unsigned checker, unsigned tag) {
 Command cmd_raw_range_write(unsigned checker, const RangeCfg& cfg, unsigned tag) {
   Command command = make(kOpRawRangeWrite, tag);
   command.args[0] = checker & 0xF;
-  command.args[1] = (cfg.field & 3) | (cfg.ref_count & 0x1FFF) << 16;
+  command.args[1] = (cfg.field & 3) | (cfg.ref_count & 0x3FFF) << 16;
   command.args[2] = cfg.low | uint32_t{cfg.high} << 16;
   return command;
 }

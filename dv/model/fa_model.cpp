@@ -525,13 +525,13 @@ Completion Model::execute(const Command& command, uint64_t time) {
       case kOpRawRangeRead: {
         const RangeCfg& cfg = ranges_[command.args[0] & 0xF];
         completion.data[0] = cfg.low | uint32_t{cfg.high} << 16;
-        completion.data[1] = (cfg.field & 3) | (cfg.ref_count & 0x1FFF) << 16;
+        completion.data[1] = (cfg.field & 3) | (cfg.ref_count & 0x3FFF) << 16;
         break;
       }
       case kOpRawRangeWrite: {
         RangeCfg& cfg = ranges_[command.args[0] & 0xF];
         cfg.field = command.args[1] & 3;
-        cfg.ref_count = (command.args[1] >> 16) & 0x1FFF;
+        cfg.ref_count = (command.args[1] >> 16) & 0x3FFF;
         cfg.low = command.args[2] & 0xFFFF;
         cfg.high = command.args[2] >> 16;
         engine_only_ = false;

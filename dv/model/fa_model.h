@@ -587,8 +587,10 @@ class Model {
   // Upset for the next INSERT: bit slot_bit of the copy_index-th copy written (from 0, in
   // placement order) is inverted right after the copy is written pending. Bits 320 to 639
   // fall in the second half of an IPv6 pair. The insert then sees the slot as not free and
-  // immovable, and its parity check finds it.
-  void arm_insert_upset(unsigned copy_index, unsigned slot_bit);
+  // immovable, and its first parity check finds it. With between_checks, the bit of the
+  // copy_index-th copy of the final placement is inverted after the first check and before
+  // any copy turns valid, so the second check finds it (a TCAM copy is left alone).
+  void arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool between_checks = false);
   uint64_t directory(unsigned rule) const { return directory_[rule & 0x1FFF]; }
 
   // Registers
@@ -682,6 +684,7 @@ class Model {
   InsertTrace last_insert_;
   bool engine_only_ = true;
   bool upset_armed_ = false;
+  bool upset_between_checks_ = false;
   unsigned upset_copy_ = 0;
   unsigned upset_bit_ = 0;
   unsigned copies_written_ = 0;

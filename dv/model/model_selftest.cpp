@@ -369,10 +369,13 @@ void test_raw_commands() {
   run(model, cmd_raw_tcam_write(9, 2, ones));
   check(model.tcam_occupancy() == 1, "TCAM entry counted once state is written");
 
-  RangeCfg cfg{kRangeFrameLen, 64, 1518, 3};
+  RangeCfg cfg{kRangeFrameLen, 64, 1518, 0x3FFF};
   run(model, cmd_raw_range_write(15, cfg));
   read = run(model, cmd_raw_range_read(15));
-  check(read.data[0] == (64u | 1518u << 16) && read.data[1] == (3u | 3u << 16), "range checker round trip");
+  check(read.data[0] == (64u | 1518u << 16) && read.data[1] == (3u | 0x3FFFu << 16),
+        "range checker round trip with a 14-bit count");
+  cfg.ref_count = 3;
+  run(model, cmd_raw_range_write(15, cfg));
   Key key;
   key.frame_len = 1518;
   check(build_lookup_key(key, model.ranges()).common.get(74 + 15, 1) == 1, "frame length 1518 hits checker 15");
@@ -735,6 +738,16 @@ void test_checkers() {
   check(run(model, cmd_raw_range_read(2)).data[0] == 0 && run(model, cmd_raw_range_read(2)).data[1] == 0,
         "checker 2 written off");
   check((run(model, cmd_raw_range_read(1)).data[1] >> 16) == 1, "checker 1 falls to count 1");
+
+  // A checker at the largest count is not shared
+  Model saturated;
+  run(saturated, cmd_raw_range_write(0, {kRangeSport, 1, 65534, 0x3FFF}));
+  rule = host_rule(9);
+  rule.sport_low = 1;
+  rule.sport_high = 65534;
+  run(saturated, cmd_insert(rule));
+  check(dir_of(saturated, 9).sport_range == 0x11 && (run(saturated, cmd_raw_range_read(0)).data[1] >> 16) == 0x3FFF,
+        "a range equal to a checker at count 16383 takes a free checker");
   check(model.check_copies() == 0 && model.check_rules(2000, 3) == 0,
         "tables equal the rule list after the checker cases");
 }
@@ -931,9 +944,12 @@ void test_relocation() {
   }
   fill_bucket(model, 1, 0x11);
   write_resident(model, 1, 0x11, 2, 109, 0x30);
+
+  // Rule 110 in 101's alternate could make room but would go back to A, so 101 is passed over
+  write_resident(model, 1, 0x10, 0, 110, 0x00);
   SlotBits moved_before = model.slot_at(slot_address(0, 0x00, 1));
 
-  // Level 1 finds no room; 101 has nothing to move behind it, 102 has 109, which has room
+  // Level 1 finds no room; 101 has nothing to move onward, 102 has 109, which has room
   Rule rule = any_rule(50, 9);
   rule.dst_len = 32;
   check(run(model, cmd_insert(rule)).status == kDone, "insert 0.0.0.0/32 into full buckets");
@@ -1194,6 +1210,18 @@ void test_insert_upset() {
             model.range(0).ref_count == 0 && run(model, cmd_read_counter(80, false)).data[0] == 7,
         "no copy, free entry, checker released, counter unchanged");
   check(run(model, cmd_insert(rule)).status == kDone && model.copies_of(80).size() == 4, "the upset is gone next time");
+
+  // An upset between the two checks rolls back the copies already valid
+  run(model, cmd_delete(80));
+  run(model, cmd_raw_cnt_write(80, 7, 70, false, false));
+  model.arm_insert_upset(2, 300, true);
+  completion = run(model, cmd_insert(rule));
+  check(completion.status == kParity && completion.data[0] == model.last_insert().copy_addresses[2].addr,
+        "second check: PARITY with the upset copy's address");
+  check(model.bank_occupancy(0) + model.bank_occupancy(1) == 0 && model.directory(80) == 0 &&
+            model.range(0).ref_count == 0 && run(model, cmd_read_counter(80, false)).data[0] == 0,
+        "second check: every copy cleared, free entry, checker released, counter pair cleared");
+  check(model.check_copies() == 0, "copy lists consistent after the upsets");
 }
 
 // Random insert, delete and modify against the rule list
