@@ -1,8 +1,10 @@
 // Mask vector selection and software placement
 
 #include <algorithm>
+#include <map>
 
 #include "fa_model.h"
+#include "fa_plan.h"
 
 namespace fa {
 
@@ -10,9 +12,13 @@ namespace {
 
 constexpr unsigned kCommonBase = 256;
 constexpr unsigned kRangeHitBase = kCommonBase + 74;
-constexpr unsigned kMaxWildcards = 2;
-constexpr unsigned kMaxMoves = 4;
 constexpr unsigned kMinSplitting = 10;
+constexpr size_t kMaxWildShare = 50;
+constexpr unsigned kSwapRounds = 4;
+constexpr unsigned kMinGroupShare = 20;
+constexpr unsigned kGroupBudgets[] = {1, 3, 10};
+constexpr unsigned kRangeLimits[] = {1, 2, 4, 8};
+constexpr unsigned kSpareCheckers = 4;
 constexpr unsigned kBankSlots = kNumBuckets * kSlotsPerBucket;
 
 // Rule image over the gather space, one bit of care per position
@@ -187,115 +193,152 @@ std::vector<Slot> slot_images(const Rule& rule, const Combination& combination, 
   return {first, carrier};
 }
 
-// One rule image during the selection
-struct SelectionItem {
-  const Ternary* image;
-  std::array<uint32_t, 4> cells;
-  unsigned cell_count;
-  unsigned wildcards;
-  bool excluded;
+// A rule as the planner sees it. The merged image holds the positions that are exact, with one
+// value, in every combination, and each of its cells stands for one copy per combination.
+struct PlanRule {
+  std::vector<Ternary> images;
+  Ternary merged;
+  unsigned profile = kIpv4;
+  std::array<unsigned, 2> lengths{};
 };
 
 // Sequential forward selection as in "DBS: A Bit-level Heuristic Packet Classification Algorithm
 // for High Speed Network", section 3.2, with the largest block as weight. A rule that would get a
-// third wildcard among the chosen bits cannot use the partition, so it leaves the blocks and counts
-// against the weight once the excluded rules pass the budget. Without that term the search buys
+// third wildcard among the chosen bits cannot use the partition, so it leaves the blocks, and the
+// rules dropped beyond the budget count against the weight. Without that term the search buys
 // small blocks by dropping rules.
-std::array<uint16_t, kGatherBits> select_for_images(const std::vector<Ternary>& images, size_t exclusion_budget) {
+std::array<uint16_t, kGatherBits> select_for_rules(const std::vector<const PlanRule*>& rules, size_t budget) {
   std::array<uint16_t, kGatherBits> chosen{};
   std::vector<bool> taken(kGatherSpaceW, false);
-  std::vector<SelectionItem> items;
-  for (const Ternary& image : images) items.push_back({&image, {0, 0, 0, 0}, 1, 0, false});
-  unsigned excluded_total = 0;
+  size_t count = rules.size();
 
-  // Only positions with some exact bit can split a block. A position that every rule holds at
-  // one value is allowed only as padding once ten splitting positions are chosen, so that no
-  // partition takes rules with one copy each and then cannot spread them over its buckets.
+  // Only positions with some exact bit can split a block, and a position that half of the rules
+  // leave open would drop them. A position that every rule holds at one value is allowed only as
+  // padding once ten splitting positions are chosen, so that no partition takes rules with one
+  // copy each and then cannot spread them over its buckets. Each candidate keeps a column of 0
+  // for a wildcard and 2 or 3 for an exact 0 or 1.
   std::vector<unsigned> candidates;
-  std::vector<bool> constant(kGatherSpaceW, false);
+  std::vector<std::vector<uint8_t>> columns;
+  std::vector<bool> constant;
   for (unsigned p = 0; p < kRangeHitBase; ++p) {
     bool seen[2] = {false, false};
     bool wild = false;
-    for (const Ternary& image : images) {
-      if (image.care.bit(p))
-        seen[image.value.bit(p)] = true;
-      else
+    std::vector<uint8_t> column(count);
+    for (size_t i = 0; i < count; ++i) {
+      if (rules[i]->merged.care.bit(p)) {
+        bool bit = rules[i]->merged.value.bit(p);
+        seen[bit] = true;
+        column[i] = static_cast<uint8_t>(2 | bit);
+      } else {
         wild = true;
+      }
     }
     if (!seen[0] && !seen[1]) continue;
+    if (static_cast<size_t>(std::count(column.begin(), column.end(), 0)) * 100 > count * kMaxWildShare) continue;
     candidates.push_back(p);
-    constant[p] = !wild && !(seen[0] && seen[1]);
+    columns.push_back(std::move(column));
+    constant.push_back(!wild && !(seen[0] && seen[1]));
   }
+
+  // Cells of the copies of each rule so far
+  std::vector<uint32_t> weights(count);
+  for (size_t i = 0; i < count; ++i) weights[i] = static_cast<uint32_t>(rules[i]->images.size());
+  std::vector<std::array<uint32_t, 4>> cells(count, {0, 0, 0, 0});
+  std::vector<uint8_t> cell_counts(count, 1);
+  std::vector<uint8_t> wildcards(count, 0);
+  std::vector<uint8_t> excluded(count, 0);
+  size_t excluded_total = 0;
+
   std::vector<uint32_t> counts;
+  uint32_t cell_total = 1;
+  std::vector<bool> used(candidates.size(), false);
   for (unsigned step = 0; step < kGatherBits; ++step) {
-    unsigned best = kGatherSpaceW;
+    size_t best = candidates.size();
     uint64_t best_cost = ~uint64_t{0};
     uint64_t best_spread = ~uint64_t{0};
 
     // Try every free position
-    for (unsigned position : candidates) {
-      if (taken[position] || (constant[position] && step < kMinSplitting)) continue;
-      counts.assign(size_t{1} << (step + 1), 0);
-      unsigned excluded_new = 0;
-      for (const SelectionItem& item : items) {
-        if (item.excluded) continue;
-        if (item.image->care.bit(position)) {
-          unsigned bit = item.image->value.bit(position);
-          for (unsigned c = 0; c < item.cell_count; ++c) ++counts[item.cells[c] << 1 | bit];
-        } else if (item.wildcards >= kMaxWildcards) {
-          ++excluded_new;
+    for (size_t k = 0; k < candidates.size(); ++k) {
+      if (used[k] || (constant[k] && step < kMinSplitting)) continue;
+      const std::vector<uint8_t>& column = columns[k];
+      counts.assign(2 * cell_total, 0);
+      size_t excluded_new = 0;
+      for (size_t i = 0; i < count; ++i) {
+        if (excluded[i]) continue;
+        uint32_t weight = weights[i];
+        uint8_t state = column[i];
+        if (state) {
+          unsigned bit = state & 1;
+          for (unsigned c = 0; c < cell_counts[i]; ++c) counts[cells[i][c] << 1 | bit] += weight;
+        } else if (wildcards[i] >= kMaxWildcards) {
+          excluded_new += weight;
         } else {
-          for (unsigned c = 0; c < item.cell_count; ++c) {
-            ++counts[item.cells[c] << 1];
-            ++counts[item.cells[c] << 1 | 1];
+          for (unsigned c = 0; c < cell_counts[i]; ++c) {
+            counts[cells[i][c] << 1] += weight;
+            counts[cells[i][c] << 1 | 1] += weight;
           }
         }
       }
       uint64_t largest = 0;
       uint64_t spread = 0;
-      for (uint32_t count : counts) {
-        largest = std::max<uint64_t>(largest, count);
-        spread += uint64_t{count} * count;
+      for (uint32_t cell : counts) {
+        largest = std::max<uint64_t>(largest, cell);
+        spread += uint64_t{cell} * cell;
       }
-      size_t excluded = excluded_total + excluded_new;
-      uint64_t cost = largest + (excluded > exclusion_budget ? excluded - exclusion_budget : 0);
+      size_t dropped = excluded_total + excluded_new;
+      uint64_t cost = largest + (dropped > budget ? dropped - budget : 0);
       if (cost < best_cost || (cost == best_cost && spread < best_spread)) {
-        best = position;
+        best = k;
         best_cost = cost;
         best_spread = spread;
       }
     }
 
     // Fall back to an unused position when nothing splits
-    if (best == kGatherSpaceW) {
-      for (unsigned p = 0; p < kGatherSpaceW; ++p)
-        if (!taken[p]) {
-          best = p;
-          break;
-        }
+    if (best == candidates.size()) {
+      unsigned position = 0;
+      while (taken[position]) ++position;
+      chosen[step] = static_cast<uint16_t>(position);
+      taken[position] = true;
+      continue;
     }
-    chosen[step] = static_cast<uint16_t>(best);
-    taken[best] = true;
+    chosen[step] = static_cast<uint16_t>(candidates[best]);
+    taken[candidates[best]] = true;
+    used[best] = true;
 
-    // Split every item's cells on the chosen position
-    for (SelectionItem& item : items) {
-      if (item.excluded) continue;
-      if (item.image->care.bit(best)) {
-        unsigned bit = item.image->value.bit(best);
-        for (unsigned c = 0; c < item.cell_count; ++c) item.cells[c] = item.cells[c] << 1 | bit;
-      } else if (item.wildcards >= kMaxWildcards) {
-        item.excluded = true;
-        ++excluded_total;
+    // Split every rule's cells on the chosen position
+    const std::vector<uint8_t>& column = columns[best];
+    for (size_t i = 0; i < count; ++i) {
+      if (excluded[i]) continue;
+      if (column[i]) {
+        unsigned bit = column[i] & 1;
+        for (unsigned c = 0; c < cell_counts[i]; ++c) cells[i][c] = cells[i][c] << 1 | bit;
+      } else if (wildcards[i] >= kMaxWildcards) {
+        excluded[i] = 1;
+        excluded_total += weights[i];
       } else {
-        unsigned count = item.cell_count;
-        for (unsigned c = 0; c < count; ++c) {
-          item.cells[count + c] = item.cells[c] << 1 | 1;
-          item.cells[c] = item.cells[c] << 1;
+        unsigned half = cell_counts[i];
+        for (unsigned c = 0; c < half; ++c) {
+          cells[i][half + c] = cells[i][c] << 1 | 1;
+          cells[i][c] = cells[i][c] << 1;
         }
-        item.cell_count = 2 * count;
-        ++item.wildcards;
+        cell_counts[i] = static_cast<uint8_t>(2 * half);
+        ++wildcards[i];
       }
     }
+
+    // Number the cells in use afresh, so that the counts stay as small as the rule list
+    std::vector<uint32_t> renumber(2 * cell_total, ~0u);
+    uint32_t next = 0;
+    for (size_t i = 0; i < count; ++i) {
+      if (excluded[i]) continue;
+      for (unsigned c = 0; c < cell_counts[i]; ++c) {
+        uint32_t& number = renumber[cells[i][c]];
+        if (number == ~0u) number = next++;
+        cells[i][c] = number;
+      }
+    }
+    cell_total = std::max<uint32_t>(next, 1);
   }
   return chosen;
 }
@@ -305,6 +348,22 @@ std::vector<Ternary> planning_images(const Rule& rule, unsigned range_limit) {
   std::vector<Ternary> images;
   for (const Combination& combination : plan.combinations) images.push_back(rule_image(rule, combination, 0));
   return images;
+}
+
+PlanRule plan_rule(const Rule& rule, unsigned range_limit) {
+  PlanRule plan;
+  plan.images = planning_images(rule, range_limit);
+  plan.profile = rule.profile & 1;
+  plan.lengths = {rule.src_len, rule.dst_len};
+  plan.merged = plan.images.front();
+  for (const Ternary& image : plan.images) {
+    for (unsigned w = 0; w < GatherBits::kWords; ++w) {
+      uint32_t same = ~(plan.merged.value.word[w] ^ image.value.word[w]);
+      plan.merged.care.word[w] &= image.care.word[w] & same;
+      plan.merged.value.word[w] &= plan.merged.care.word[w];
+    }
+  }
+  return plan;
 }
 
 bool eligible(const std::vector<Ternary>& images, const std::array<uint16_t, kGatherBits>& pos, unsigned& copies) {
@@ -317,28 +376,69 @@ bool eligible(const std::vector<Ternary>& images, const std::array<uint16_t, kGa
   return true;
 }
 
+// How far the engine gets with the list: rules in before the first refused insert, then TCAM
+// entries and slots in use at that point, so that of two plans that fit the same rules the one
+// with fewer copies wins
+struct FillScore {
+  unsigned inserted = 0;
+  unsigned tcam = 0;
+  unsigned slots = 0;
+
+  bool better_than(const FillScore& other) const {
+    if (inserted != other.inserted) return inserted > other.inserted;
+    if (tcam != other.tcam) return tcam < other.tcam;
+    return slots < other.slots;
+  }
+};
+
+FillScore score_plan(const std::vector<Rule>& rules, const std::array<PartCfg, kNumPartitions>& parts,
+                     unsigned range_limit) {
+  Model model;
+  model.set_range_limit(range_limit);
+  for (unsigned p = 0; p < kNumPartitions; ++p) model.execute(cmd_setup_partition(p, parts[p]));
+  FillScore score;
+  for (const Rule& rule : rules) {
+    if (model.execute(cmd_insert(rule)).status != kDone) break;
+    ++score.inserted;
+  }
+  score.tcam = model.tcam_occupancy();
+  for (unsigned bank = 0; bank < kNumBanks; ++bank) score.slots += model.bank_occupancy(bank);
+  return score;
+}
+
 }  // namespace
 
 // Sequential forward selection
 
 std::array<uint16_t, kGatherBits> select_positions(const std::vector<Rule>& rules, unsigned range_limit) {
-  std::vector<Ternary> images;
-  for (const Rule& rule : rules)
-    for (Ternary& image : planning_images(rule, range_limit)) images.push_back(image);
-  return select_for_images(images, images.size() / 50);
+  std::vector<PlanRule> plan;
+  for (const Rule& rule : rules) plan.push_back(plan_rule(rule, range_limit));
+  std::vector<const PlanRule*> items;
+  size_t total = 0;
+  for (const PlanRule& rule : plan) {
+    items.push_back(&rule);
+    total += rule.images.size();
+  }
+  return select_for_rules(items, total / 50);
 }
 
+// The partitions are chosen jointly. Rules are grouped by the prefix length of one of their two
+// address fields, which projects their field-length combinations as in "Improving Packet
+// Classification by Projected Tuple Pruning", section 3. Each group of rules whose length reaches
+// a bound gets candidate mask vectors by sequential forward selection, so that its rules have no
+// or few wildcards among them. The partitions then take the candidates with which the engine's own
+// placement fits the most rules of the list before the first refused insert. The rules that one
+// partition leaves out thereby decide which candidate joins it, and the loads and blocks of the
+// partitions are those that the engine will meet.
 std::array<PartCfg, kNumPartitions> plan_partitions(const std::vector<Rule>& rules, unsigned range_limit) {
   std::array<PartCfg, kNumPartitions> parts{};
+  std::vector<PlanRule> plan;
+  for (const Rule& rule : rules) plan.push_back(plan_rule(rule, range_limit));
 
   // Share partitions by slot demand
-  std::vector<const Rule*> by_profile[2];
   unsigned demand[2] = {0, 0};
-  for (const Rule& rule : rules) {
-    unsigned profile = rule.profile & 1;
-    by_profile[profile].push_back(&rule);
-    demand[profile] += static_cast<unsigned>(planning_images(rule, range_limit).size()) * (profile == kIpv6 ? 2 : 1);
-  }
+  for (const PlanRule& rule : plan)
+    demand[rule.profile] += static_cast<unsigned>(rule.images.size()) * (rule.profile == kIpv6 ? 2 : 1);
   if (demand[0] + demand[1] == 0) return parts;
   unsigned ipv6_parts = 0;
   if (demand[1] > 0) {
@@ -348,53 +448,105 @@ std::array<PartCfg, kNumPartitions> plan_partitions(const std::vector<Rule>& rul
   }
   unsigned counts[2] = {kNumPartitions - ipv6_parts, ipv6_parts};
 
-  unsigned next = 0;
+  // Make candidates for every group of a length bound on one address field
+  std::vector<std::array<uint16_t, kGatherBits>> candidates;
+  std::vector<unsigned> candidate_profile;
   for (unsigned profile = 0; profile < 2; ++profile) {
     if (counts[profile] == 0) continue;
+    size_t profile_rules = 0;
+    for (const PlanRule& rule : plan) profile_rules += rule.profile == profile;
+    std::vector<std::array<unsigned, 2>> groups = {{0, 0}};
+    for (unsigned field = 0; field < 2; ++field) {
+      std::map<unsigned, size_t> lengths;
+      for (const PlanRule& rule : plan)
+        if (rule.profile == profile) ++lengths[rule.lengths[field]];
+      for (const auto& entry : lengths)
+        if (entry.first > 0 && entry.second * 100 >= profile_rules) groups.push_back({field, entry.first});
+    }
 
-    // Expand each rule once
-    struct Entry {
-      std::vector<Ternary> images;
-    };
-    std::vector<Entry> entries;
-    for (const Rule* rule : by_profile[profile]) entries.push_back({planning_images(*rule, range_limit)});
-    std::vector<size_t> remaining(entries.size());
-    for (size_t i = 0; i < entries.size(); ++i) remaining[i] = i;
-
-    unsigned capacity = (profile == kIpv4 ? 2 * kBankSlots : kBankSlots) * 9 / 10;
-    for (unsigned i = 0; i < counts[profile]; ++i) {
-      std::vector<Ternary> images;
-      bool few_left = remaining.size() * 10 < entries.size() / counts[profile];
-      const std::vector<size_t>* source = &remaining;
-      std::vector<size_t> everyone;
-      if (few_left) {
-        everyone.resize(entries.size());
-        for (size_t k = 0; k < entries.size(); ++k) everyone[k] = k;
-        source = &everyone;
+    std::vector<std::array<uint16_t, kGatherBits>> seen;
+    std::vector<const PlanRule*> members;
+    for (const auto& group : groups) {
+      members.clear();
+      size_t images = 0;
+      for (const PlanRule& rule : plan)
+        if (rule.profile == profile && rule.lengths[group[0]] >= group[1]) {
+          members.push_back(&rule);
+          images += rule.images.size();
+        }
+      if (members.size() * kMinGroupShare < profile_rules) continue;
+      for (unsigned share : kGroupBudgets) {
+        std::array<uint16_t, kGatherBits> pos = select_for_rules(members, images * share / 100);
+        std::array<uint16_t, kGatherBits> sorted = pos;
+        std::sort(sorted.begin(), sorted.end());
+        if (std::find(seen.begin(), seen.end(), sorted) != seen.end()) continue;
+        seen.push_back(sorted);
+        candidates.push_back(pos);
+        candidate_profile.push_back(profile);
       }
-      for (size_t index : *source)
-        for (const Ternary& image : entries[index].images) images.push_back(image);
-
-      PartCfg& cfg = parts[next++];
-      cfg.enable = true;
-      cfg.profile = profile;
-      bool last = i + 1 == counts[profile];
-      cfg.pos = select_for_images(images, last ? images.size() / 50 : images.size() / 4);
-
-      // Hand this partition the rules it can hold
-      unsigned used = 0;
-      std::vector<size_t> left;
-      for (size_t index : remaining) {
-        unsigned copies = 0;
-        if (eligible(entries[index].images, cfg.pos, copies) && used + copies <= capacity)
-          used += copies;
-        else
-          left.push_back(index);
-      }
-      remaining.swap(left);
     }
   }
+
+  // Give each partition in turn the candidate that fits the most rules, and go round again
+  // while a change helps
+  unsigned slot = 0;
+  for (unsigned profile = 0; profile < 2; ++profile)
+    for (unsigned i = 0; i < counts[profile]; ++i) {
+      parts[slot].enable = true;
+      parts[slot].profile = profile;
+      ++slot;
+    }
+  std::vector<int> chosen(kNumPartitions, -1);
+  FillScore best;
+  auto improve = [&](unsigned partition) {
+    bool better = false;
+    for (unsigned c = 0; c < candidates.size(); ++c) {
+      if (candidate_profile[c] != parts[partition].profile || static_cast<int>(c) == chosen[partition]) continue;
+      std::array<PartCfg, kNumPartitions> trial = parts;
+      trial[partition].pos = candidates[c];
+      for (unsigned p = 0; p < kNumPartitions; ++p) trial[p].enable = parts[p].enable && (p == partition || chosen[p] >= 0);
+      FillScore score = score_plan(rules, trial, range_limit);
+      if (chosen[partition] < 0 || score.better_than(best)) {
+        best = score;
+        chosen[partition] = static_cast<int>(c);
+        parts[partition].pos = candidates[c];
+        better = true;
+      }
+    }
+    return better;
+  };
+  for (unsigned round = 0; round <= kSwapRounds; ++round) {
+    bool better = false;
+    for (unsigned p = 0; p < kNumPartitions; ++p)
+      if (parts[p].enable) better |= improve(p);
+    if (!better) break;
+  }
   return parts;
+}
+
+unsigned choose_range_limit(const std::vector<Rule>& rules) {
+  for (unsigned limit : kRangeLimits) {
+    std::vector<std::array<unsigned, 3>> ranges;
+    auto need = [&](unsigned field, unsigned low, unsigned high) {
+      std::array<unsigned, 3> range = {field, low, high};
+      if (std::find(ranges.begin(), ranges.end(), range) == ranges.end()) ranges.push_back(range);
+    };
+    for (const Rule& rule : rules) {
+      RangePlan plan = plan_ranges(rule, limit);
+      if (plan.sport_checker) need(kRangeSport, rule.sport_low, rule.sport_high);
+      if (plan.dport_checker) need(kRangeDport, rule.dport_low, rule.dport_high);
+      if (plan.length_checker) need(kRangeFrameLen, rule.frame_len_low, rule.frame_len_high);
+    }
+    if (ranges.size() + kSpareCheckers <= kNumRanges) return limit;
+  }
+  return kRangeLimitDefault;
+}
+
+TablePlan plan_table(const std::vector<Rule>& rules) {
+  TablePlan plan;
+  plan.range_limit = choose_range_limit(rules);
+  plan.parts = plan_partitions(rules, plan.range_limit);
+  return plan;
 }
 
 // Software placement

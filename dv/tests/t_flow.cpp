@@ -3,9 +3,14 @@
 #include <algorithm>
 
 #include "common.h"
+#include "fa_plan.h"
 
 namespace tb {
 namespace {
+
+// Share of the slots that the update test loads and keeps in use, and its command queue depth
+constexpr double kLoadShare = 0.70;
+constexpr unsigned kUpdateDepth = 6;
 
 struct Loaded {
   GeneratedSet generated;
@@ -33,6 +38,145 @@ uint64_t minimumSpacing(const std::vector<uint64_t>& stalls) {
   uint64_t spacing = UINT64_MAX;
   for (size_t i = 1; i < stalls.size(); ++i) spacing = std::min(spacing, stalls[i] - stalls[i - 1]);
   return spacing;
+}
+
+unsigned slotsInUse(const fa::Model& model) {
+  unsigned slots = 0;
+  for (unsigned bank = 0; bank < fa::kNumBanks; ++bank) slots += model.bank_occupancy(bank);
+  return slots;
+}
+
+// An ACL set planned for the whole table, with the rules installed and those still out
+struct UpdateTable {
+  fa::RuleSet set;
+  fa::TablePlan plan;
+  std::vector<fa::Rule> installed;
+  std::vector<fa::Rule> waiting;
+  std::vector<unsigned> actionIndices;
+};
+
+// Program the plan and insert the set in order until the share of the slots is in use
+UpdateTable loadByInsert(Env& env, uint64_t seed, double share) {
+  UpdateTable table;
+  fa::GenOptions options;
+  options.count = fa::kNumRules;
+  options.seed = seed;
+  table.set = fa::generate_rules(options);
+  table.plan = fa::plan_table(table.set.rules);
+  table.actionIndices = actionsOf(table.set.rules);
+  env.apb.write(reg::kRangeLimit, table.plan.range_limit);
+  for (unsigned p = 0; p < fa::kNumPartitions; ++p) {
+    if (table.plan.parts[p].enable) runDone(env, fa::cmd_setup_partition(p, table.plan.parts[p]));
+  }
+  const fa::ActionSet& actions = table.set.actions;
+  for (unsigned index : table.actionIndices) {
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+    env.host.push(fa::cmd_write_action(index, actions.table[index]));
+  }
+  for (unsigned profile : {0u, 1u}) {
+    env.host.push(fa::cmd_write_default(profile, false, actions.default_action[profile]));
+    env.host.push(fa::cmd_write_default(profile, true, actions.fail_safe[profile]));
+  }
+
+  // Insert with no key in flight, so the harness keeps no model state per command
+  const unsigned target = unsigned(share * fa::kNumBanks * fa::kNumBuckets * fa::kSlotsPerBucket);
+  env.reference.setSnapshots(false);
+  for (const fa::Rule& rule : table.set.rules) {
+    const fa::Model& model = env.reference.current();
+    if (slotsInUse(model) >= target) {
+      table.waiting.push_back(rule);
+      continue;
+    }
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+    env.host.push(fa::cmd_insert(rule));
+    if (env.reference.current().last_insert().status == fa::kDone) {
+      table.installed.push_back(rule);
+    } else {
+      table.waiting.push_back(rule);
+    }
+  }
+  env.host.drain();
+  env.reference.setSnapshots(true);
+  env.host.checkOccupancy("table loaded by INSERT");
+  env.progress("loaded %zu rules by INSERT: %u slots in use, %u TCAM entries, %zu rules waiting",
+               table.installed.size(), slotsInUse(env.reference.current()),
+               env.reference.current().tcam_occupancy(), table.waiting.size());
+  return table;
+}
+
+struct UpdateStats {
+  unsigned inserts = 0;
+  unsigned relocating = 0;
+  unsigned moves = 0;
+  unsigned refused = 0;
+  unsigned deletes = 0;
+  unsigned modifies = 0;
+  unsigned readClears = 0;
+};
+
+// Insert, delete, modify action and read-and-clear at random while keys remain to be sent,
+// holding the table near the share of slots it was loaded to
+UpdateStats updateStream(Env& env, UpdateTable& table, double share) {
+  Rng& rng = env.rng();
+  const unsigned target = unsigned(share * fa::kNumBanks * fa::kNumBuckets * fa::kSlotsPerBucket);
+  UpdateStats stats;
+  while (env.keys.budget() > 0) {
+    if (env.reference.pushed() - env.reference.popped() >= kUpdateDepth) {
+      env.host.poll();
+      continue;
+    }
+    unsigned draw = rng.below(100);
+    bool below = slotsInUse(env.reference.current()) < target;
+    if (draw < 40 && !table.waiting.empty() && (below || table.installed.empty())) {
+      // Insert a waiting rule, which relocates residents once its buckets are full
+      size_t pick = rng.below(uint32_t(table.waiting.size()));
+      fa::Rule rule = table.waiting[pick];
+      env.host.push(fa::cmd_insert(rule));
+      const fa::InsertTrace& trace = env.reference.current().last_insert();
+      ++stats.inserts;
+      stats.moves += trace.total_moves;
+      stats.relocating += trace.total_moves > 0;
+      if (trace.status == fa::kDone) {
+        table.waiting[pick] = table.waiting.back();
+        table.waiting.pop_back();
+        table.installed.push_back(rule);
+      } else {
+        ++stats.refused;
+      }
+    } else if (draw < 65 && !table.installed.empty()) {
+      // Delete an installed rule
+      size_t pick = rng.below(uint32_t(table.installed.size()));
+      fa::Rule rule = table.installed[pick];
+      env.host.push(fa::cmd_delete(rule.number));
+      table.installed[pick] = table.installed.back();
+      table.installed.pop_back();
+      table.waiting.push_back(rule);
+      ++stats.deletes;
+    } else if (draw < 85 && !table.installed.empty()) {
+      const fa::Rule& rule = table.installed[rng.below(uint32_t(table.installed.size()))];
+      unsigned index = table.actionIndices[rng.below(uint32_t(table.actionIndices.size()))];
+      env.host.push(fa::cmd_modify_action(rule.number, index));
+      ++stats.modifies;
+    } else if (!table.installed.empty()) {
+      // Keys flow, so the harness compares the status and leaves the counts alone
+      const fa::Rule& rule = table.installed[rng.below(uint32_t(table.installed.size()))];
+      env.host.pushUnordered(fa::cmd_read_counter(rule.number, true));
+      ++stats.readClears;
+    } else {
+      env.host.poll();
+    }
+  }
+  return stats;
+}
+
+void reportUpdates(Env& env, const char* phase, const UpdateStats& stats) {
+  env.progress("%s: %u inserts (%u relocating with %u moves, %u refused), %u deletes, %u modify "
+               "actions, %u read-and-clears",
+               phase, stats.inserts, stats.relocating, stats.moves, stats.refused, stats.deletes,
+               stats.modifies, stats.readClears);
+  env.check(stats.relocating > 0 && stats.deletes > 0 && stats.modifies > 0 && stats.readClears > 0,
+            "%s: the stream lacked relocating inserts, deletes, modify actions or read-and-clears",
+            phase);
 }
 
 }  // namespace
@@ -84,9 +228,9 @@ TB_TEST(t_latency, 111) {
 TB_TEST(t_throughput, 112) {
   const uint64_t keys = 100000;
   env.startUp();
-  Loaded loaded = loadAcl(env, 500, 12);
-  const std::vector<fa::Rule>& rules = loaded.generated.set.rules;
-  drawKeys(env, rules, 1212);
+  UpdateTable table = loadByInsert(env, 12, kLoadShare);
+  drawKeys(env, table.set.rules, 1212);
+  env.results.setStrictLatency(true);
   KeyTraffic full;
   full.mode = KeyMode::kFull;
 
@@ -95,7 +239,6 @@ TB_TEST(t_throughput, 112) {
   env.keys.clearStats();
   env.keys.setTraffic(full);
   env.keys.setBudget(keys);
-  uint64_t start = env.cycle();
   waitResults(env, 40 * keys);
   uint64_t offered = env.keys.offeredCycles();
   double rate = double(env.keys.accepted()) / double(offered);
@@ -103,15 +246,14 @@ TB_TEST(t_throughput, 112) {
                (unsigned long long)env.keys.accepted(), (unsigned long long)offered, rate);
   env.check(env.keys.stallCycles() == 0, "%llu cycles lost without commands",
             (unsigned long long)env.keys.stallCycles());
-  (void)start;
 
-  // Full load with a random command stream
-  env.progress("full load with commands, %llu keys", (unsigned long long)keys);
+  // Full load with the update stream
+  env.progress("full load with updates, %llu keys", (unsigned long long)keys);
   uint32_t guardsBefore = guardCount(env);
   uint64_t commandsBefore = env.reference.pushed();
   env.keys.clearStats();
   env.keys.setBudget(keys);
-  commandStream(env, loaded.actionIndices);
+  UpdateStats stats = updateStream(env, table, kLoadShare);
   waitResults(env, 40 * keys);
   env.host.drain();
   uint32_t guards = guardCount(env) - guardsBefore;
@@ -119,21 +261,23 @@ TB_TEST(t_throughput, 112) {
   offered = env.keys.offeredCycles();
   uint64_t spacing = minimumSpacing(env.keys.stallList());
   env.progress(
-      "full load with commands: %llu commands, %llu lost of %llu offered cycles (1 in %.1f), "
+      "full load with updates: %llu commands, %llu lost of %llu offered cycles (1 in %.1f), "
       "%u guard slots, closest %llu cycles apart",
       (unsigned long long)(env.reference.pushed() - commandsBefore), (unsigned long long)lost,
       (unsigned long long)offered, lost ? double(offered) / double(lost) : 0.0, guards,
       (unsigned long long)(lost > 1 ? spacing : 0));
+  reportUpdates(env, "full load", stats);
   env.check(lost == guards, "%llu lost cycles but GUARD_COUNT grew by %u", (unsigned long long)lost,
             guards);
   env.check(lost * kGuardSpacing <= offered + kGuardSpacing, "more than one cycle in %u lost",
             kGuardSpacing);
   env.check(lost < 2 || spacing >= kGuardSpacing, "two lost cycles only %llu apart",
             (unsigned long long)spacing);
-  env.check(lost > 0, "no guard slot taken under full load with commands");
+  env.check(lost > 0, "no guard slot taken under full load with updates");
+  env.host.checkOccupancy("after the full-load updates");
 
-  // 57 % Bernoulli load with the command stream
-  env.progress("57%% load with commands, %llu keys", (unsigned long long)keys);
+  // 57 % Bernoulli load with the update stream
+  env.progress("57%% load with updates, %llu keys", (unsigned long long)keys);
   KeyTraffic partial;
   partial.mode = KeyMode::kBernoulli;
   partial.load = 0.57;
@@ -142,7 +286,7 @@ TB_TEST(t_throughput, 112) {
   env.keys.clearStats();
   env.keys.setTraffic(partial);
   env.keys.setBudget(keys);
-  commandStream(env, loaded.actionIndices);
+  stats = updateStream(env, table, kLoadShare);
   waitResults(env, 40 * keys);
   env.host.drain();
   guards = guardCount(env) - guardsBefore;
@@ -153,8 +297,19 @@ TB_TEST(t_throughput, 112) {
       (unsigned long long)(env.reference.pushed() - commandsBefore),
       (unsigned long long)env.keys.waitedKeys(), (unsigned long long)env.keys.stallCycles(),
       guards);
+  reportUpdates(env, "57% load", stats);
   env.check(env.keys.stallCycles() == 0, "%llu key cycles waited at 57%% load",
             (unsigned long long)env.keys.stallCycles());
+  env.host.checkOccupancy("after the 57% load updates");
+
+  // Every result came at the fixed latency
+  const auto& histogram = env.results.latencyHistogram();
+  for (const auto& item : histogram) {
+    env.progress("latency %llu cycles: %llu results", (unsigned long long)item.first,
+                 (unsigned long long)item.second);
+  }
+  env.check(histogram.size() == 1 && histogram.begin()->first == kLatency,
+            "latency not fixed at %u cycles", kLatency);
 }
 
 TB_TEST(t_guard, 113) {
