@@ -180,9 +180,9 @@ Tests
      - Latency target
    * - t_throughput
      - 112
-     - Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) with a command stream, and no waiting key at 57 % load with the command stream.
-     - Full load, full load with commands, 57 % load with commands
-     - Throughput target
+     - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Every result comes exactly 20 cycles after its key.
+     - Full load, full load with updates, 57 % load with updates, inserts that relocate, read-and-clear while keys flow
+     - Throughput and latency targets with updates
    * - t_guard
      - 113
      - A key accepted just before a guard slot keeps latency 20, lost cycles are never adjacent, and GUARD_COUNT counts them.
@@ -248,6 +248,81 @@ Tests
      - With ample tokens a color-aware policer gives the pre-color of the key's DSCP entry (green, yellow, red, and green for 0 or an unwritten entry), and a color-blind policer gives green. With few tokens a green pre-color falls to yellow and red and a yellow one to red. Rewritten entries apply to the keys behind them, also while keys flow.
      - Each pre-color, entry 0, unwritten entry, blind policer, map writes under traffic
      - DSCP map, color-aware metering
+   * - t_place_ranges
+     - 301
+     - With keys at full rate, 0-65535 is placed as one prefix without a checker and 1-65534 takes a checker. Equal ranges share a checker and its count. Sixteen distinct ranges fill the checkers, a seventeenth gets NO_RANGE, and a rule that needs two new checkers with one free gets NO_RANGE and gives the first back. Raw checker reads, occupancy and directory entries follow the model after each step.
+     - 0-65535, 1-65534, shared source and length checkers, NO_RANGE with the table full, NO_RANGE after taking one checker, release by delete
+     - Range expansion and checkers, requirements corner case
+   * - t_place_range_limit
+     - 302
+     - RANGE_LIMIT 1, 8 and 16 decide which port ranges move to checkers, the larger range first and the source range on a tie. Sixteen combinations that overflow their bucket pair in one partition are placed as 25 copies in a partition that gathers port bits.
+     - Limits 1, 8 and 16, products 1 to 36, tie, refused limits 0 and 17, next partition after a full bucket pair
+     - RANGE_LIMIT, range expansion
+   * - t_place_wildcards
+     - 303
+     - Wildcard counts 0, 1 and 2 on a partition's positions give 1, 2 and 4 copies, a count of 3 sends the rule to the next partition or the TCAM, and the partition with the fewest copies, then the least occupancy, is taken. Address, source port and IPv6 positions are used.
+     - Counts 0 to 3 in IPv4 and IPv6, two port prefixes of different wildcard counts, partition order, TCAM entry and pair
+     - Copies and partition choice
+   * - t_place_v6_ports
+     - 304
+     - The six prefixes of an IPv6 rule's source port range 1024-65535 overflow their bucket pair in both IPv6 partitions, so the range moves to a checker and the partitions are tried again. With no checker free the retry is skipped and the rule takes five TCAM pairs.
+     - Retry with a new checker, retry sharing a checker, retry skipped
+     - Checker retry
+   * - t_place_four_moves
+     - 305
+     - A chain built by real inserts needs exactly four moves, made while keys hit every rule at full rate. Each bucket on the path holds residents whose alternate bucket is already on the path, in slots below the resident that leads on, so a search that revisits a bucket takes another path.
+     - Four moves, residents pointing back to visited buckets, directory heads after moves
+     - Relocation, requirements corner case
+   * - t_place_five_moves
+     - 306
+     - The same chain with a full last bucket would need a fifth move, so the rule spills to the TCAM. With the TCAM then filled, the same insert completes with TABLE_FULL, releases its checker and changes no result.
+     - Move bound, spill to the TCAM, TABLE_FULL with keys on every rule
+     - Relocation bound, requirements corner case
+   * - t_place_delete_moved
+     - 307
+     - A delete queued behind an insert that moves a copy of the deleted rule, while keys hit that rule in every cycle, gives results of the rule list before or after each command.
+     - Delete of a rule whose copy was just moved, keys at full rate on both copies
+     - Requirements corner case
+   * - t_place_v6_moves
+     - 308
+     - Keys hit IPv6 rules in every cycle while their slot pair or TCAM pair is written by insert, and while two pairs are moved by a two-move relocation.
+     - IPv6 pair insert, TCAM pair insert, IPv6 pairs moved
+     - IPv6 pairs, requirements corner case
+   * - t_place_parity_modify
+     - 309
+     - With the parity of the third of four copies flipped by a raw write, MODIFY_ACTION completes with PARITY and its address and updates the other copies. Keys that reach the failing copy take the fail-safe action, the scrubber reports the copy, and a delete clears it.
+     - Modify with a failing copy, fail-safe results, scrub event, delete of a failing copy
+     - Errors met by the engine
+   * - t_place_parity_insert
+     - 310
+     - A stored bit of the third of four copies is flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with PARITY and the address, leaves no copy, and the same insert then succeeds. The bit is located by raw writes of the slot (``dv/tests/backdoor.vlt`` makes the macro memories visible).
+     - Upset of a pending copy, failed insert with no copy left, scrubber silent, insert again
+     - Completing an insert
+   * - t_place_status
+     - 311
+     - RULE_EXISTS, RULE_NOT_FOUND for delete and modify, and BAD_ARG for each bad length and range bound, also ahead of RULE_EXISTS, change nothing. Bits below a prefix, outside a mask and in unused argument bits are ignored.
+     - Every refused case, ignored bits in IPv4 and IPv6 inserts, modify and delete after a delete
+     - Command statuses
+   * - t_place_random
+     - 312
+     - Random insert, delete, modify action and read-and-clear streams over generated ACL, firewall and IP-chain sets run under keys with gaps, random result backpressure and long stalls.
+     - Three styles, commands refused and placed, read-and-clear while keys flow
+     - Update engine under traffic
+   * - t_place_reset
+     - 313
+     - A reset during an eight-copy insert at full key rate leaves every table empty, and the block can be programmed and the rule inserted again.
+     - Reset while the engine is busy with an insert
+     - Reset during an insert
+   * - t_place_churn
+     - 314
+     - Random inserts, deletes and modify actions of 120 rules whose buckets fall in six buckets of each bank keep relocating copies and spilling to the TCAM while keys hit every rule at full rate. The crowded buckets and every rule are read back at the end.
+     - Paths of one to four moves, spills, rules of two copies and two combinations
+     - Relocation under traffic
+   * - t_place_count_max
+     - 315
+     - A range equal to a checker preset at the largest count (16,383) takes a free checker, and one equal to a checker one below it shares that checker. Both rules are deleted and the counts read back.
+     - Largest count, sharing below it, release
+     - PR-9
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -256,9 +331,110 @@ Figures measured
 ----------------
 
 ``t_latency`` prints the latency histogram of every result whose key saw
-``result_ready_i`` high. ``t_throughput`` prints the keys per offered cycle at
-full load, the lost cycles, guard slots and closest spacing of lost cycles with
-the command stream, and the number of waiting keys at 57 % load.
+``result_ready_i`` high. ``t_throughput`` prints the rules and slots of the
+loaded table, the keys per offered cycle at full load, the lost cycles, guard
+slots and closest spacing of lost cycles under the update stream, the number of
+waiting keys at 57 % load, the commands of each kind with the inserts that
+relocated copies, and the latency histogram.
+
+Table fill
+----------
+
+The fill target is measured on the generator's 8,192-rule sets by ``make
+fill`` in ``dv/``. For each set it runs the model's fill tool
+(``build/harness/fa_fill``, source ``dv/gen/fa_fill_main.cpp``) and then the
+top-level test of the same set. Three ACL sets (seeds 1, 2 and 3) and one
+firewall and one IP-chain set (seed 1) are run. The top-level test takes about
+two minutes per set, so it is not in ``make test``.
+
+In the ACL style 90 % of the rules are IPv4. Source prefixes are /32, /28,
+/24, /16 or /0 and destination prefixes /32, /24, /20, /16 or /8, below 48
+site prefixes. Nine rules in ten name TCP or UDP, and of those 65 % name a
+service port as destination port, and 10 % take 1024-65535 as source port.
+The firewall style has far more address wildcards (a source /0 in 35 % of
+the rules), and the IP-chain style mostly host addresses.
+
+Software plans the table before it inserts, as the model's planner does
+(``plan_table`` in ``dv/model/fa_placement.cpp``):
+
+* RANGE_LIMIT is the lowest of 1, 2, 4 and 8 at which the distinct ranges that
+  the set puts on checkers leave four checkers free. A range on a checker costs
+  one copy where its prefixes cost one copy each.
+* Rules are grouped by a lower bound on the prefix length of one address field,
+  which projects their field-length combinations as in "Improving Packet
+  Classification by Projected Tuple Pruning" (section 3). Sequential forward
+  selection, as in "DBS: A Bit-level Heuristic Packet Classification Algorithm
+  for High Speed Network" (section 3.2), gives each group candidate mask vectors
+  that minimize its largest block while it keeps its rules within two
+  wildcards.
+* The partitions of each profile take the candidates with which the model's own
+  placement fits the most rules of the list before the first refused insert.
+  Each partition is chosen in turn against the others until no change helps.
+
+``t_fill`` (ACL), ``t_fill_firewall`` and ``t_fill_ipchain`` program
+RANGE_LIMIT, the four partitions, the actions and the defaults, and then push
+INSERT commands in list order until the first insert that is refused. Every
+completion is compared with the model, including its status. At the end
+BANK_OCC and TCAM_OCC must equal the model's, the figure is taken from
+BANK_OCC, and 3,000 keys around the installed rules are checked on the full
+table. ``t_fill`` fails when less than 75 % of the slots are in use. Both the
+tool and the test print the refused rule and its cause, the TCAM entries and
+checkers, the rules per partition and the largest block (copies that share one
+bucket pair) of each partition, the rules that went to the TCAM by cause, and
+the copies per rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 12 14 14 38
+
+   * - Set
+     - RANGE_LIMIT
+     - Rules in
+     - Slots in use
+     - TCAM entries
+     - Rules in the TCAM
+   * - ACL, seed 1
+     - 1
+     - 5,199
+     - 6,964 (85.0 %)
+     - 128
+     - 67 fit no partition, 33 met full bucket pairs
+   * - ACL, seed 2
+     - 1
+     - 5,075
+     - 6,635 (81.0 %)
+     - 128
+     - 48 fit no partition, 50 met full bucket pairs
+   * - ACL, seed 3
+     - 1
+     - 4,620
+     - 6,090 (74.3 %)
+     - 127
+     - 79 fit no partition, 18 met full bucket pairs
+   * - Firewall, seed 1
+     - 4
+     - 1,406
+     - 2,854 (34.8 %)
+     - 128
+     - 80 fit no partition, 20 met full bucket pairs
+   * - IP-chain, seed 1
+     - 1
+     - 5,463
+     - 7,214 (88.1 %)
+     - 128
+     - 48 fit no partition, 47 met full bucket pairs
+
+Every first refusal is TABLE_FULL with the TCAM full, and the RTL's occupancy
+equals the model's in every run. The ACL set of seed 3 misses the target of
+75 %. Most of its TCAM holds rules that no partition can take, IPv4 rules with
+a source /0 and a destination /8 to /20 and IPv6 rules with a source /0, which
+take an entry pair each. With RANGE_LIMIT left at 8 the same planner reaches
+76.9 %, 74.7 % and 74.8 % on the three ACL sets with about a third fewer rules
+in, because the six prefixes of 1024-65535 then take six copies in one bucket
+pair. Because copies count, the share of slots in use also depends on how many
+copies a plan gives each rule, and plans that fit about as many rules can
+differ by several points. The planner therefore maximizes the rules that fit,
+not the slots in use.
 
 Not covered yet
 ---------------

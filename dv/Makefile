@@ -21,8 +21,8 @@ LOGS := $(BUILD)/logs
 
 # Design sources
 RTL_DIR ?= $(ROOT)/rtl
-RTL_ARGS := -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f
-RTL_DEPS := $(RTL_DIR)/fa_acl.f $(RTL_DIR)/fa_macros_sim.f \
+RTL_ARGS := -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f $(ROOT)/dv/tests/backdoor.vlt
+RTL_DEPS := $(RTL_DIR)/fa_acl.f $(RTL_DIR)/fa_macros_sim.f $(ROOT)/dv/tests/backdoor.vlt \
   $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh $(RTL_DIR)/macros/*.sv)
 
 # Harness, tests, model and generator; files with their own main are left out
@@ -46,11 +46,15 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_parity_action:110 t_latency:111 t_throughput:112 t_guard:113 t_reset:114 \
   t_apb:115 t_random:116 t_scrub:117 t_counters:118 t_counter_race:119 \
   t_counter_saturation:120 t_counter_parity:121 t_policer:122 t_policer_burst:123 \
-  t_policer_read:124 t_dscp_color:125
+  t_policer_read:124 t_dscp_color:125 \
+  t_place_ranges:301 t_place_range_limit:302 t_place_wildcards:303 t_place_v6_ports:304 \
+  t_place_four_moves:305 t_place_five_moves:306 t_place_delete_moved:307 t_place_v6_moves:308 \
+  t_place_parity_modify:309 t_place_parity_insert:310 t_place_status:311 t_place_random:312 \
+  t_place_reset:313 t_place_churn:314 t_place_count_max:315
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 
-.PHONY: build test coverage sim clean mutant-build mutant-run unit-counter unit-policer
+.PHONY: build test coverage sim clean mutant-build mutant-run unit-counter unit-policer fill
 
 build: $(BUILD)/fa_tb
 
@@ -185,6 +189,42 @@ mutant-run:
 	$(WORK_DIR)/fa_tb --test $(TEST) --seed $$seed > $(WORK_DIR)/$(TEST).log 2>&1; status=$$?; \
 	tail -n 3 $(WORK_DIR)/$(TEST).log; \
 	[ $$status -eq 0 ] && grep -q "^PASS $(TEST)" $(WORK_DIR)/$(TEST).log
+
+# Table fill: the model's figures, then the fill test, on three ACL sets and one set of each
+# other style. The fill test runs for minutes per set, so it is not in the test list.
+FILL_SEEDS ?= 1 2 3
+FILL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:t_fill:$(seed)) firewall:t_fill_firewall:1 \
+  ipchain:t_fill_ipchain:1
+
+$(BUILD)/fa_fill: $(ROOT)/dv/gen/fa_fill_main.cpp $(MODEL_SRCS) $(TB_HDRS)
+	@mkdir -p $(BUILD)
+	$(CXX) -std=c++17 -O2 -Wall $(TB_INCS) -o $@ $(ROOT)/dv/gen/fa_fill_main.cpp $(MODEL_SRCS)
+
+fill:
+	@$(MAKE) --no-print-directory build || { echo "Testbench build failed"; rm -f $(BUILD)/fa_tb; }
+	@$(MAKE) --no-print-directory $(BUILD)/fa_fill || { echo "Fill tool build failed"; rm -f $(BUILD)/fa_fill; }
+	@pass=0; fail=0; mkdir -p $(LOGS); \
+	for run in $(FILL_RUNS); do \
+	  style=$${run%%:*}; rest=$${run#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
+	  echo "Filling the model with the $$style set of seed $$seed"; \
+	  if [ -x $(BUILD)/fa_fill ] && $(BUILD)/fa_fill --style $$style --seed $$seed > $(LOGS)/fa_fill_$${style}_$$seed.log 2>&1; then \
+	    pass=$$((pass + 1)); tail -n 1 $(LOGS)/fa_fill_$${style}_$$seed.log; \
+	  else fail=$$((fail + 1)); echo "FAIL fa_fill $$style seed $$seed"; fi; \
+	done; \
+	for run in $(FILL_RUNS); do \
+	  rest=$${run#*:}; name=$${rest%%:*}; seed=$${rest##*:}; log=$(LOGS)/$${name}_$$seed.log; \
+	  echo "Running $$name with seed $$seed"; \
+	  if [ ! -x $(BUILD)/fa_tb ]; then fail=$$((fail + 1)); echo "FAIL $$name (testbench not built)"; continue; fi; \
+	  if timeout $(TEST_TIMEOUT) $(BUILD)/fa_tb --test $$name --seed $$seed > $$log 2>&1 \
+	     && grep -q "^PASS $$name" $$log; then \
+	    pass=$$((pass + 1)); grep "slots in use" $$log | tail -n 1; tail -n 1 $$log; \
+	  else \
+	    fail=$$((fail + 1)); grep "slots in use" $$log | tail -n 1; grep -E "^(ERROR|%Error)" $$log | head -n 10; \
+	    grep -E "^FAIL" $$log || echo "FAIL $$name (no verdict, see $$log)"; \
+	  fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
 
 clean:
 	rm -rf $(BUILD) $(COV_BUILD) $(SIM_BUILD)

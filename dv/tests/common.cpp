@@ -250,8 +250,8 @@ fa::Key perturb(Rng& rng, fa::Key key) {
 void loadCommands(Env& env, const std::vector<fa::Command>& commands) {
   unsigned sincePoll = 0;
   for (const fa::Command& command : commands) {
-    // Keep the queue below full so no push is refused
-    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth + kQueueDepth / 2) {
+    // Keep the commands not yet answered within the queue depth so no push is refused
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth) {
       env.host.poll();
     }
     env.host.push(command);

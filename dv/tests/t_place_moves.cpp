@@ -1,0 +1,276 @@
+// Relocation paths, their bound, and deletes and IPv6 pairs on the move
+
+#include <algorithm>
+
+#include "place.h"
+
+namespace tb {
+namespace {
+
+using place::traceText;
+
+// Chain buckets, a in the even bank and b in the odd bank, and the anchor bucket of both
+constexpr unsigned kAnchor = 200;
+constexpr unsigned kA0 = 10;
+constexpr unsigned kB0 = 20;
+constexpr unsigned kB1 = 21;
+constexpr unsigned kA2 = 12;
+constexpr unsigned kB3 = 23;
+constexpr unsigned kA4 = 14;
+constexpr unsigned kB5 = 25;
+
+struct Chain {
+  std::vector<unsigned> movers;
+};
+
+// Build a0 -> b1 -> a2 -> b3 -> a4, where each full bucket holds one resident that leads on
+// and residents below it whose alternate bucket is already on the path. A new copy for a0
+// and b0 then needs four moves when a4 has room, and five when a4 is full and b5 has room.
+Chain buildChain(place::Layout& layout, bool fullEnd) {
+  Chain chain;
+  if (fullEnd) {
+    layout.put(kA4, kB5, 0);
+    for (unsigned i = 0; i < 3; ++i) layout.put(kA4, kAnchor, 0);
+  }
+
+  // Fill b3, a2, b1, a0 and b0 in that order, the leading resident last in each
+  layout.put(kA0, kB3, 1);
+  layout.put(kA2, kB3, 1);
+  layout.put(kA2, kB3, 1);
+  chain.movers.push_back(layout.put(kA4, kB3, 1).number);
+  layout.put(kA2, kB0, 0);
+  layout.put(kA2, kB1, 0);
+  layout.put(kA2, kB1, 0);
+  chain.movers.push_back(layout.put(kA2, kB3, 0).number);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kA0, kB1, 1);
+  chain.movers.push_back(layout.put(kA2, kB1, 1).number);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kA0, kB0, 0);
+  chain.movers.push_back(layout.put(kA0, kB1, 0).number);
+  for (unsigned i = 0; i < 4; ++i) layout.put(kA0, kB0, 1);
+  return chain;
+}
+
+std::vector<fa::Key> keysOf(Env& env, const std::vector<fa::Rule>& rules, unsigned hits) {
+  std::vector<fa::Key> keys;
+  for (const fa::Rule& rule : rules) {
+    std::vector<fa::Key> some = place::hitsOf(env, rule, hits);
+    keys.insert(keys.end(), some.begin(), some.end());
+  }
+  return keys;
+}
+
+std::vector<unsigned> numbersOf(const std::vector<fa::Rule>& rules) {
+  std::vector<unsigned> numbers;
+  for (const fa::Rule& rule : rules) numbers.push_back(rule.number);
+  return numbers;
+}
+
+fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
+  fa::Model copy = model;
+  copy.execute(fa::cmd_insert(rule));
+  return copy.last_insert();
+}
+
+void readChain(Env& env, unsigned partition) {
+  for (unsigned bucket : {kA0, kA2, kA4}) place::readBucket(env, 2 * partition, bucket);
+  for (unsigned bucket : {kB0, kB1, kB3, kB5}) place::readBucket(env, 2 * partition + 1, bucket);
+}
+
+void startIpv4(Env& env) {
+  env.startUp();
+  place::writeActions(env);
+  setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
+}
+
+}  // namespace
+
+TB_TEST(t_place_four_moves, 305) {
+  startIpv4(env);
+  place::KeyPool keys(env);
+  keys.start(KeyMode::kGaps);
+
+  // Build the chain with a free end
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  Chain chain = buildChain(layout, false);
+  fa::Rule incoming = layout.rule(10, kA0, kB0, 33);
+  fa::InsertTrace expected = trial(layout.model(), incoming);
+  std::vector<unsigned> moved;
+  for (const fa::Move& move : expected.moves) moved.push_back(move.rule);
+  std::sort(moved.begin(), moved.end());
+  std::vector<unsigned> movers = chain.movers;
+  std::sort(movers.begin(), movers.end());
+  env.progress("chain built on the model: %s", traceText(expected).c_str());
+  env.check(expected.status == fa::kDone && expected.max_moves == 4 && expected.total_moves == 4 &&
+                moved == movers,
+            "scenario: the new copy should move the four leading residents");
+
+  // Replay it, then insert at full rate with keys on every rule
+  keys.set(keysOf(env, layout.rules(), 4));
+  layout.replay(env, "four moves");
+  readChain(env, 0);
+  keys.add(keysOf(env, {incoming}, 8));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, incoming);
+  env.progress("rule %u: %s", incoming.number, traceText(trace).c_str());
+  keys.stop();
+
+  // Read back every moved copy and directory entry
+  std::vector<unsigned> numbers = numbersOf(layout.rules());
+  numbers.push_back(incoming.number);
+  place::checkTables(env, "after four moves", numbers);
+  readChain(env, 0);
+}
+
+TB_TEST(t_place_five_moves, 306) {
+  startIpv4(env);
+  place::KeyPool keys(env);
+  keys.start(KeyMode::kGaps);
+
+  // Build the chain with a full end, so the path would need a fifth move into b5
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  buildChain(layout, true);
+  fa::Rule incoming = layout.rule(10, kA0, kB0, 33);
+  fa::InsertTrace expected = trial(layout.model(), incoming);
+  env.progress("chain built on the model: %s", traceText(expected).c_str());
+  env.check(expected.status == fa::kDone && expected.where == fa::InsertWhere::kTcam &&
+                expected.spill == fa::InsertCause::kBucketsFull && expected.total_moves == 0,
+            "scenario: the new copy should spill to the TCAM");
+  keys.set(keysOf(env, layout.rules(), 4));
+  layout.replay(env, "five moves");
+
+  // Spill to the TCAM at full rate
+  keys.add(keysOf(env, {incoming}, 8));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, incoming);
+  env.progress("rule %u: %s", incoming.number, traceText(trace).c_str());
+  std::vector<unsigned> numbers = numbersOf(layout.rules());
+  numbers.push_back(incoming.number);
+  place::checkTables(env, "after the spill", numbers);
+  readChain(env, 0);
+
+  // Fill the TCAM with rules that no partition takes
+  keys.start(KeyMode::kGaps);
+  unsigned free = fa::kNumTcamEntries - env.reference.current().tcam_occupancy();
+  for (unsigned i = 0; i < free; ++i) {
+    fa::Rule filler = place::ipv4Rule(5000 + i, 1 + i % 63, 0xac100000u + (i << 16), 16);
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+    env.host.push(fa::cmd_insert(filler));
+  }
+  env.host.drain();
+  env.progress("TCAM filled with %u rules", free);
+  env.host.checkOccupancy("TCAM full");
+
+  // Run the same path into TABLE_FULL, which releases its checker
+  fa::Rule refused = layout.rule(11, kA0, kB0, 34);
+  refused.sport_low = 1;
+  refused.sport_high = 0xfffe;
+  expected = trial(env.reference.current(), refused);
+  env.check(expected.status == fa::kTableFull,
+            "scenario: the second insert should find the TCAM full");
+  keys.add(keysOf(env, {refused}, 8));
+  keys.start(KeyMode::kFull);
+  trace = place::insert(env, refused);
+  env.progress("rule %u: %s", refused.number, traceText(trace).c_str());
+  keys.stop();
+  place::readRanges(env);
+  place::checkTables(env, "after TABLE_FULL", {refused.number, incoming.number});
+  readChain(env, 0);
+}
+
+TB_TEST(t_place_delete_moved, 307) {
+  startIpv4(env);
+  place::KeyPool keys(env);
+  keys.start(KeyMode::kGaps);
+
+  // Put the copy of rule 5 whose buckets are a0 and b1 into a0, beside three fillers
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  unsigned gathered = place::gatheredFor(kA0, kB1);
+  fa::Rule victim = place::ipv4Rule(5, 40, 0x0a0b0000u | (gathered & ~1u), 31);
+  layout.insert(victim);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kA0, kB0, 0);
+  for (unsigned i = 0; i < 4; ++i) layout.put(kA0, kB0, 1);
+  fa::Rule incoming = layout.rule(10, kA0, kB0, 33);
+  fa::InsertTrace expected = trial(layout.model(), incoming);
+  env.check(expected.status == fa::kDone && expected.moves.size() == 1 &&
+                expected.moves[0].rule == victim.number,
+            "scenario: the new copy should move a copy of rule %u", victim.number);
+  keys.set(keysOf(env, layout.rules(), 4));
+  layout.replay(env, "delete moved");
+
+  // Hit rule 5 in every cycle while the delete waits behind the insert
+  keys.set(keysOf(env, {victim}, 32));
+  keys.start(KeyMode::kFull);
+  env.host.push(fa::cmd_insert(incoming));
+  env.host.push(fa::cmd_delete(victim.number));
+  env.host.drain();
+  env.progress("insert of rule %u and delete of rule %u completed", incoming.number,
+               victim.number);
+  keys.set(keysOf(env, {victim, incoming}, 8));
+  env.tick(200);
+  keys.stop();
+
+  std::vector<unsigned> numbers = numbersOf(layout.rules());
+  numbers.push_back(incoming.number);
+  place::checkTables(env, "after the delete", numbers);
+  readChain(env, 0);
+  place::readBucket(env, 0, kA0 ^ 1);
+  place::readBucket(env, 1, kB1 ^ 2);
+}
+
+TB_TEST(t_place_v6_moves, 308) {
+  env.startUp();
+  place::writeActions(env);
+  setupPartition(env, 0, fa::kIpv6, positionsFrom(kPosLane0));
+  place::KeyPool keys(env);
+
+  // Hit a new IPv6 rule in every cycle while its pair is written
+  fa::Rule single = place::ipv6Rule(3, 41, word128(0x20010db8ffff0000ull, 0x77770000abcdull), 128);
+  keys.set(keysOf(env, {single}, 16));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, single);
+  env.progress("rule %u: %s", single.number, traceText(trace).c_str());
+  env.check(trace.where == fa::InsertWhere::kPartition, "scenario: rule %u should take a slot pair",
+            single.number);
+
+  // Hit a new TCAM pair likewise
+  fa::Rule wide = place::ipv6Rule(4, 42, word128(0x20010db8eeee0000ull, 0), 64);
+  keys.set(keysOf(env, {wide}, 16));
+  trace = place::insert(env, wide);
+  env.progress("rule %u: %s", wide.number, traceText(trace).c_str());
+  env.check(trace.where == fa::InsertWhere::kTcam, "scenario: rule %u should take a TCAM pair",
+            wide.number);
+  keys.start(KeyMode::kGaps);
+
+  // Build a0 with rule 5 (alternate b1) and a filler, and b1 with a filler and rule 6
+  // (alternate a2)
+  place::Layout layout(env, 0, fa::kIpv6, kAnchor, kAnchor);
+  layout.put(kA0, kB1, 1);
+  fa::Rule second = layout.put(kA2, kB1, 1, 6);
+  fa::Rule first = layout.put(kA0, kB1, 0, 5);
+  layout.put(kA0, kB0, 0);
+  layout.put(kA0, kB0, 1);
+  layout.put(kA0, kB0, 1);
+  fa::Rule incoming = layout.rule(10, kA0, kB0, 33);
+  fa::InsertTrace expected = trial(layout.model(), incoming);
+  bool path = expected.moves.size() == 2 && expected.moves[0].rule == second.number &&
+              expected.moves[1].rule == first.number;
+  env.check(expected.status == fa::kDone && expected.total_moves == 2 && path,
+            "scenario: the new pair should move rule %u, then rule %u", second.number,
+            first.number);
+  keys.set(keysOf(env, layout.rules(), 4));
+  layout.replay(env, "IPv6 moves");
+
+  // Hit both moving pairs in every cycle
+  keys.set(keysOf(env, {first, second}, 16));
+  keys.start(KeyMode::kFull);
+  trace = place::insert(env, incoming);
+  env.progress("rule %u: %s", incoming.number, traceText(trace).c_str());
+  keys.stop();
+
+  std::vector<unsigned> numbers = numbersOf(layout.rules());
+  for (unsigned number : {single.number, wide.number, incoming.number}) numbers.push_back(number);
+  place::checkTables(env, "after the IPv6 moves", numbers);
+  readChain(env, 0);
+}
+
+}  // namespace tb

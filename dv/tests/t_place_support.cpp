@@ -1,0 +1,354 @@
+// Rule placement test support
+
+#include <cstdio>
+#include <stdexcept>
+
+#include "Vfa_acl_top.h"
+#include "place.h"
+#include "verilated.h"
+
+// The scope table that the bank backdoor needs is not offered by every simulator
+#if __has_include("verilated_syms.h")
+#include "verilated_syms.h"
+#define FA_HAS_SCOPE_TABLE 1
+#endif
+
+namespace tb {
+namespace place {
+
+fa::Rule ipv4Rule(unsigned number, unsigned actionIndex, uint32_t dst, unsigned dstLen) {
+  fa::Rule rule;
+  rule.number = number;
+  rule.action = actionIndex;
+  rule.profile = fa::kIpv4;
+  rule.dst = ipv4(dst);
+  rule.dst_len = dstLen;
+  return rule;
+}
+
+fa::Rule ipv6Rule(unsigned number, unsigned actionIndex, const fa::Word128& src, unsigned srcLen) {
+  fa::Rule rule;
+  rule.number = number;
+  rule.action = actionIndex;
+  rule.profile = fa::kIpv6;
+  rule.src = src;
+  rule.src_len = srcLen;
+  return rule;
+}
+
+unsigned gatheredFor(unsigned bucket0, unsigned bucket1) {
+  static std::vector<uint16_t> inverse;
+  if (inverse.empty()) {
+    inverse.assign(1u << 16, 0);
+    for (unsigned g = 0; g < (1u << 16); ++g) {
+      inverse[fa::hash_h0(g) << 8 | fa::hash_h1(g)] = uint16_t(g);
+    }
+  }
+  return inverse[(bucket0 & 0xff) << 8 | (bucket1 & 0xff)];
+}
+
+void writeActions(Env& env) {
+  for (unsigned index = 1; index < 64; ++index) {
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+    env.host.push(fa::cmd_write_action(index, action(true, index)));
+  }
+  env.host.push(fa::cmd_write_default(fa::kIpv4, false, action(false, 0, 1)));
+  env.host.push(fa::cmd_write_default(fa::kIpv6, false, action(false, 0, 2)));
+  fa::Action failSafe = action(false, 0, 3);
+  failSafe.cpu_copy = true;
+  env.host.push(fa::cmd_write_default(fa::kIpv4, true, failSafe));
+  env.host.push(fa::cmd_write_default(fa::kIpv6, true, failSafe));
+  env.host.drain();
+}
+
+fa::InsertTrace insert(Env& env, const fa::Rule& rule) {
+  env.host.push(fa::cmd_insert(rule));
+  fa::InsertTrace trace = env.reference.current().last_insert();
+  env.host.drain();
+  return trace;
+}
+
+unsigned remove(Env& env, unsigned rule) { return env.host.run(fa::cmd_delete(rule)).status; }
+
+unsigned modify(Env& env, unsigned rule, unsigned actionIndex) {
+  return env.host.run(fa::cmd_modify_action(rule, actionIndex)).status;
+}
+
+void readRanges(Env& env) {
+  for (unsigned checker = 0; checker < fa::kNumRanges; ++checker) {
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+    env.host.push(fa::cmd_raw_range_read(checker));
+  }
+  env.host.drain();
+}
+
+void readBucket(Env& env, unsigned bank, unsigned bucket) {
+  for (unsigned slot = 0; slot < fa::kSlotsPerBucket; ++slot) {
+    for (unsigned word = 0; word < 3; ++word) {
+      while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+      env.host.push(fa::cmd_raw_slot_read(fa::slot_address(bank, bucket, slot), word));
+    }
+  }
+  env.host.drain();
+}
+
+void readRule(Env& env, unsigned rule) {
+  const fa::Model& model = env.reference.current();
+  std::vector<fa::Command> reads = {fa::cmd_raw_dir_read(rule)};
+  unsigned halves = fa::DirEntry::unpack(model.directory(rule)).profile == fa::kIpv6 ? 2 : 1;
+  for (const fa::CopyAddr& copy : model.copies_of(rule)) {
+    for (unsigned half = 0; half < halves; ++half) {
+      for (unsigned word = 0; word < (copy.tcam ? 4u : 3u); ++word) {
+        reads.push_back(copy.tcam ? fa::cmd_raw_tcam_read(copy.addr + half, word)
+                                  : fa::cmd_raw_slot_read(copy.addr + half, word));
+      }
+    }
+  }
+
+  // Keep the command queue below full while keys slow the engine down
+  for (const fa::Command& read : reads) {
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+    env.host.push(read);
+  }
+  env.host.drain();
+}
+
+void checkTables(Env& env, const char* what, const std::vector<unsigned>& rules) {
+  env.host.checkOccupancy(what);
+  for (unsigned rule : rules) readRule(env, rule);
+}
+
+std::string traceText(const fa::InsertTrace& trace) {
+  char text[256];
+  std::snprintf(text, sizeof text,
+                "%s in %s %u, %u copies of %u combinations, %zu checkers, %u moves (longest %u)%s, "
+                "spill %s, refusal %s",
+                fa::status_name(trace.status), fa::where_name(trace.where), trace.partition,
+                trace.copies, trace.combinations, trace.checkers.size(), trace.total_moves,
+                trace.max_moves, trace.retried ? ", retried" : "", fa::cause_name(trace.spill),
+                fa::cause_name(trace.refusal));
+  return text;
+}
+
+KeyPool::KeyPool(Env& env) : env_(env), keys_(std::make_shared<std::vector<fa::Key>>()) {}
+
+void KeyPool::start(KeyMode mode) {
+  auto keys = keys_;
+  Env* env = &env_;
+  env_.keys.setSource([keys, env]() {
+    if (keys->empty()) return randomKey(env->rng(), fa::kIpv4);
+    return (*keys)[env->rng().below(uint32_t(keys->size()))];
+  });
+  KeyTraffic traffic;
+  traffic.mode = mode;
+  traffic.burstMax = 24;
+  traffic.gapMax = 6;
+  env_.keys.setTraffic(traffic);
+  env_.keys.setBudget(uint64_t(1) << 40);
+}
+
+void KeyPool::stop() {
+  env_.keys.stop();
+  waitResults(env_);
+}
+
+void KeyPool::set(std::vector<fa::Key> keys) { *keys_ = std::move(keys); }
+
+void KeyPool::add(const std::vector<fa::Key>& keys) {
+  keys_->insert(keys_->end(), keys.begin(), keys.end());
+}
+
+std::vector<fa::Key> hitsOf(Env& env, const fa::Rule& rule, unsigned count) {
+  std::vector<fa::Key> keys;
+  for (unsigned i = 0; i < count; ++i) keys.push_back(keyForRule(env.rng(), rule));
+  return keys;
+}
+
+std::vector<fa::Key> missesOf(Env& env, const fa::Rule& rule, unsigned count) {
+  std::vector<fa::Key> keys;
+  for (unsigned i = 0; i < count; ++i) {
+    keys.push_back(perturb(env.rng(), keyForRule(env.rng(), rule)));
+  }
+  return keys;
+}
+
+Layout::Layout(Env& env, unsigned partition, unsigned profile, unsigned anchor0, unsigned anchor1)
+    : model_(env.reference.current()),
+      partition_(partition),
+      profile_(profile),
+      anchor0_(anchor0),
+      anchor1_(anchor1) {
+  const fa::PartCfg& config = model_.partition(partition);
+  if (!config.enable || config.profile != profile || config.pos != positionsFrom(0)) {
+    env.abort("layout: partition %u is not set up for profile %u on positions 0 to 15", partition,
+              profile);
+  }
+
+  // Fill both anchor buckets, which equal loads make alternate
+  unsigned perBucket = profile == fa::kIpv4 ? 4 : 2;
+  for (unsigned i = 0; i < 2 * perBucket; ++i) insert(rule(kAnchorBase + i, anchor0, anchor1));
+  if (room(0, anchor0) || room(1, anchor1)) env.abort("layout: anchor buckets not filled");
+}
+
+unsigned Layout::load(unsigned half, unsigned bucket) const {
+  unsigned count = 0;
+  for (unsigned slot = 0; slot < fa::kSlotsPerBucket; ++slot) {
+    const fa::SlotBits& bits = model_.slot(bank(half), bucket, slot);
+    if (fa::Slot::unpack(bits).state != fa::kEmpty || !fa::slot_parity_ok(bits)) ++count;
+  }
+  return count;
+}
+
+bool Layout::room(unsigned half, unsigned bucket) const {
+  auto free = [&](unsigned slot) {
+    const fa::SlotBits& bits = model_.slot(bank(half), bucket, slot);
+    return fa::Slot::unpack(bits).state == fa::kEmpty && fa::slot_parity_ok(bits);
+  };
+  if (profile_ == fa::kIpv4) return free(0) || free(1) || free(2) || free(3);
+  return (free(0) && free(1)) || (free(2) && free(3));
+}
+
+fa::Rule Layout::rule(unsigned number, unsigned bucket0, unsigned bucket1, unsigned actionIndex) {
+  unsigned gathered = gatheredFor(bucket0, bucket1);
+  unsigned serial = serial_++;
+  if (profile_ == fa::kIpv4) {
+    return ipv4Rule(number, actionIndex, (0x40u + serial) << 16 | gathered, 32);
+  }
+  fa::Word128 src = word128(0x20010db800000000ull | serial, uint64_t(serial) << 16 | gathered);
+  return ipv6Rule(number, actionIndex, src, 128);
+}
+
+void Layout::insert(const fa::Rule& rule) {
+  fa::Command command = fa::cmd_insert(rule);
+  fa::Completion completion = model_.execute(command);
+  if (completion.status != fa::kDone) {
+    throw std::logic_error("layout: insert of rule " + std::to_string(rule.number) + " gave " +
+                           fa::status_name(completion.status));
+  }
+  commands_.push_back(command);
+  rules_.push_back(rule);
+}
+
+void Layout::remove(unsigned number) {
+  fa::Command command = fa::cmd_delete(number);
+  fa::Completion completion = model_.execute(command);
+  if (completion.status != fa::kDone) {
+    throw std::logic_error("layout: delete of rule " + std::to_string(number) + " gave " +
+                           fa::status_name(completion.status));
+  }
+  commands_.push_back(command);
+  for (size_t i = 0; i < rules_.size(); ++i) {
+    if (rules_[i].number == number) {
+      rules_.erase(rules_.begin() + long(i));
+      break;
+    }
+  }
+}
+
+fa::Rule Layout::put(unsigned bucket0, unsigned bucket1, unsigned half, unsigned number) {
+  if (!room(half, half ? bucket1 : bucket0)) {
+    throw std::logic_error("layout: no room for a copy in bucket " +
+                           std::to_string(half ? bucket1 : bucket0));
+  }
+
+  // Load the other bucket until the copy prefers the named one
+  std::vector<unsigned> temporaries;
+  for (;;) {
+    unsigned load0 = load(0, bucket0);
+    unsigned load1 = load(1, bucket1);
+    if (half == 0 && (!room(1, bucket1) || load0 <= load1)) break;
+    if (half == 1 && (!room(0, bucket0) || load1 < load0)) break;
+    fa::Rule temporary = half == 0 ? rule(nextTemp_++, anchor0_, bucket1)
+                                   : rule(nextTemp_++, bucket0, anchor1_);
+    insert(temporary);
+    temporaries.push_back(temporary.number);
+  }
+
+  fa::Rule placed = rule(number ? number : nextNumber_++, bucket0, bucket1);
+  insert(placed);
+  if (halfOf(placed.number) != half) {
+    throw std::logic_error("layout: rule " + std::to_string(placed.number) +
+                           " did not take the named bucket");
+  }
+  for (auto it = temporaries.rbegin(); it != temporaries.rend(); ++it) remove(*it);
+  return placed;
+}
+
+unsigned Layout::halfOf(unsigned number) const {
+  const std::vector<fa::CopyAddr>& copies = model_.copies_of(number);
+  if (copies.size() != 1 || copies[0].tcam) {
+    throw std::logic_error("layout: rule " + std::to_string(number) + " is not one bank copy");
+  }
+  return (copies[0].addr >> 10) & 1;
+}
+
+void Layout::replay(Env& env, const char* what) {
+  env.progress("%s: replaying %zu commands", what, commands_.size());
+  unsigned sincePoll = 0;
+  for (const fa::Command& command : commands_) {
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth) env.host.poll();
+    env.host.push(command);
+    if (++sincePoll == 4) {
+      env.host.poll();
+      sincePoll = 0;
+    }
+  }
+  env.host.drain();
+  env.progress("%s: layout in place, %zu rules", what, rules_.size());
+}
+
+bool BankBackdoor::attach(Env& env) {
+  memories_.clear();
+#ifndef FA_HAS_SCOPE_TABLE
+  // Report no memories, so a test that needs the backdoor fails here
+  (void)env;
+  return false;
+#else
+  const VerilatedScopeNameMap* scopes = env.dut().contextp()->scopeNameMap();
+  if (!scopes) return false;
+  for (const auto& entry : *scopes) {
+    const VerilatedScope* scope = entry.second;
+    if (!scope || !scope->varsp()) continue;
+    VerilatedVar* memory = scope->varFind("mem");
+    if (!memory || memory->udims() != 1 || memory->elements(1) != 256 || memory->entBits() != 256) {
+      continue;
+    }
+    memories_.push_back(static_cast<uint32_t*>(memory->datap()));
+  }
+  return !memories_.empty();
+#endif
+}
+
+std::vector<uint32_t> BankBackdoor::snapshot() const {
+  std::vector<uint32_t> words;
+  words.reserve(memories_.size() * 256 * 8);
+  for (const uint32_t* memory : memories_) words.insert(words.end(), memory, memory + 256 * 8);
+  return words;
+}
+
+std::vector<BankBackdoor::Location> BankBackdoor::changes(const std::vector<uint32_t>& before,
+                                                         const std::vector<uint32_t>& after) const {
+  std::vector<Location> found;
+  for (size_t index = 0; index < before.size() && index < after.size(); ++index) {
+    uint32_t differ = before[index] ^ after[index];
+    for (unsigned bit = 0; differ; ++bit, differ >>= 1) {
+      if (!(differ & 1)) continue;
+      unsigned word = unsigned(index % (256 * 8));
+      found.push_back({unsigned(index / (256 * 8)), word / 8, (word % 8) * 32 + bit});
+    }
+  }
+  return found;
+}
+
+bool BankBackdoor::read(const Location& location) const {
+  const uint32_t* row = memories_.at(location.memory) + location.row * 8;
+  return (row[location.bit / 32] >> (location.bit % 32)) & 1;
+}
+
+void BankBackdoor::flip(const Location& location) {
+  uint32_t* row = memories_.at(location.memory) + location.row * 8;
+  row[location.bit / 32] ^= 1u << (location.bit % 32);
+}
+
+}  // namespace place
+}  // namespace tb
