@@ -15,7 +15,7 @@ read stage and from nowhere else.
 
 This guide describes the RTL as it stands. What is seen at the ports and
 registers is fixed by the interface specification, and this guide does not
-repeat it. Several units are not built yet (see `What is not built`_).
+repeat it.
 
 Units
 -----
@@ -34,8 +34,19 @@ Module                   Instantiated in       Function                         
 ``fa_cmd_queue``         ``fa_host_if``        16-deep command queue on a single-port RAM           ``rtl/fa_cmd_queue.sv``
 ``fa_cpl_queue``         ``fa_host_if``        16-deep completion queue in flops                    ``rtl/fa_cpl_queue.sv``
 ``fa_scrubber``          ``fa_host_if``        Bucket counter for scrub reads                       ``rtl/fa_scrubber.sv``
-``fa_update_engine``     ``fa_acl_top``        Command sequencer, rule directory, occupancy         ``rtl/fa_update_engine.sv``
+``fa_update_engine``     ``fa_acl_top``        Command dispatch, operation port, occupancy          ``rtl/fa_update_engine.sv``
 ``fa_init_walker``       ``fa_update_engine``  Clears the tables after reset                        ``rtl/fa_init_walker.sv``
+``fa_cmd_exec``          ``fa_update_engine``  Table, raw, counter and policer commands             ``rtl/fa_cmd_exec.sv``
+``fa_rule_seq``          ``fa_update_engine``  Insert, delete and modify action                     ``rtl/fa_rule_seq.sv``
+``fa_copy_walk``         ``fa_rule_seq``       Walks the copy list of one rule                      ``rtl/fa_copy_walk.sv``
+``fa_rule_dir``          ``fa_update_engine``  Rule directory and copy links                        ``rtl/fa_rule_dir.sv``
+``fa_range_planner``     ``fa_update_engine``  Range expansion and checker reference counts         ``rtl/fa_range_planner.sv``
+``fa_copy_gen``          ``fa_update_engine``  Partition ranking, copies and TCAM entries           ``rtl/fa_copy_gen.sv``
+``fa_rule_image``        ``fa_copy_gen``       Gather image and slot and TCAM contents of a rule    ``rtl/fa_rule_image.sv``
+``fa_slot_placer``       ``fa_update_engine``  Bucket read-modify-writes of placement               ``rtl/fa_slot_placer.sv``
+``fa_place_search``      ``fa_slot_placer``    Bucket choice and relocation path search             ``rtl/fa_place_search.sv``
+``fa_bucket_summary``    ``fa_slot_placer``    Free, movable and alternate slots of two buckets     ``rtl/fa_bucket_summary.sv``
+``fa_tcam_space``        ``fa_update_engine``  TCAM occupancy and lowest free entry and pair        ``rtl/fa_tcam_space.sv``
 ``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S4                                      ``rtl/fa_lookup_front.sv``
 ``fa_slot_arbiter``      ``fa_lookup_front``   Key handshake, credits, guard, S1 selection          ``rtl/fa_slot_arbiter.sv``
 ``fa_range_check``       ``fa_lookup_front``   16 range checkers                                    ``rtl/fa_range_check.sv``
@@ -141,7 +152,7 @@ Operation            Source                 Stage    Unit                      D
 
 A write lands at the end of the stage given, except that a counter pair is
 written back in S13 and a policer's configuration in S9, its last update time
-in S11 and its token counts in S19. ``word_mask`` carries the policer
+in S11 and its token counts in S20. ``word_mask`` carries the policer
 operation (``fa_pol_op_e``) of ``OP_POLICER`` and the pre-color of
 ``OP_DSCP_MAP``, whose ``index`` is the DSCP value. The rule directory, the
 range checker reference counts and the occupancy counts are not read by
@@ -445,7 +456,7 @@ RAM               Word                                Read      Written
 ================= =================================== ========= =========================================
 Setup             ``fa_pol_cfg_t`` (113 bits)         S9        S9, by writes (from the bus) and clears
 Last update       64-bit time                         S9        S11, by meters, writes and clears
-Tokens            ``fa_pol_tokens_t`` (Tc, Tp)        S16       S19, by meters, writes and clears
+Tokens            ``fa_pol_tokens_t`` (Tc, Tp)        S16       S20, by meters, writes and clears
 ================= =================================== ========= =========================================
 
 A policer read writes nothing, so it leaves the meter exactly as later keys
@@ -478,24 +489,29 @@ P2     S10     Time sampled, time minus last update in four 16-bit pieces, setup
                from the RAM or from the copy of a write
 P3     S11     New last update written, pieces joined, elapsed time clamped at
                2\ :sup:`32`-1
-P4     S12     16 by 4 partial products of each rate and the elapsed time
-P5     S13     Partial products joined into four 16 by 16 products per rate, three times
-               each rate in two halves
-P6     S14     The three terms at bit 16 reduced to a sum and a carry word
-P7     S15     17-bit adds of the low half and of the high half for both carries in,
-               nearest operation ahead on the same policer found
-P8     S16     High half picked, or the forwarded multiple of the rate taken, token read
-P9     S17     Base tokens selected, refill minus burst, refill minus length, burst
-               minus length
-P10    S18     Loop stage: the adds on the tokens and a select, color
-P11    S19     Color, read data, token write from registers
+P4     S12     32 partial products of each rate and the elapsed time reduced to a sum
+               and a carry word by eight levels of full adders
+P5     S13     Sum and carry added in 16-bit chunks, the upper chunks for both carries
+               in, three times each rate in two halves
+P6     S14     Carries passed up through the chunks, product above 2\ :sup:`48` flagged
+P7     S15     Nearest operation ahead on the same policer found, refill taken from the
+               product, from a multiple of the rate or saturated
+P8     S16     Refill minus burst, refill minus length and burst minus length, token
+               read
+P9     S17     Base tokens taken from the RAM or a forwarding copy
+P10    S18     Loop stage: tests of the tokens against burst and length, color and
+               outcome of each bucket
+P11    S19     Color, tokens added up from the held outcome, read data
+P12    S20     Token write from the copy register
 ====== ======= =========================================================================
 
 The elapsed time fits 32 bits when the high half of the difference, after its
 own inner borrow, equals the borrow out of the low half, so the clamp needs
 compares and one 16-bit decrement. The refill of each bucket is the rate times
-the elapsed time, saturated at 2\ :sup:`48`. The multiply spans P4 to P8, and
-its widest add is the 32-bit join of the partial products in P5. Any refill of
+the elapsed time, saturated at 2\ :sup:`48`. The multiply spans P4 to P6. Its
+partial products are reduced by a tree of full adders that is written out bit
+by bit, so synthesis keeps its depth of eight adders and does not fold it into a
+ripple array, and its widest add is a 16-bit chunk in P5. Any refill of
 2\ :sup:`48` or more fills any bucket, since a burst is below 2\ :sup:`48`. A
 write and a clear use a saturated refill, so their buckets come out full at the
 new burst, which is zero for a clear. ``fa_policer_refill`` computes the refill
@@ -504,16 +520,19 @@ of one rate.
 Forwarding
 ~~~~~~~~~~
 
-Tokens are read in P8 and written in P11, so the three operations in P9 to P11
-at the time of the read may have changed them since, and the one in P11 writes
+Tokens are read in P8 and written in P12, so the four operations in P9 to P12
+at the time of the read may have changed them since, and the one in P12 writes
 the word in the same cycle. In P7 each request compares its index with the
-three stages ahead and takes the nearest one that writes the policer (a meter,
-a write or a clear). That operation is *d* = 1 to 3 slots ahead, so its last
+four stages ahead and takes the nearest one that writes the policer (a meter,
+a write or a clear). That operation is *d* = 1 to 4 slots ahead, so its last
 update was exactly *d* cycles earlier and the refill is *d* times the rate. The
-unit takes the rate itself, the rate shifted by one bit, or three times the
-rate, computed in P5 and P6, and no product goes through the multiply. The base
-tokens come in P9 from the copies of P11 and P12 for *d* = 2 and 3, and in P10
-from the loop register for *d* = 1.
+unit takes the rate itself, the rate shifted by one or two bits, or three times
+the rate, computed in P5 and P6, and no product goes through the multiply. The
+base tokens come in P9 from the tokens that P11 adds up for *d* = 2 and from
+the copies in P12 and P13 for *d* = 3 and 4, and the loop stage takes the held
+outcome of P11 for *d* = 1. The token read address has a register of its own,
+loaded only for reads, so the address pins of the eight macro rows do not load
+the index that the P7 compares use.
 
 The last update is written in P3, two stages after its read, so it is stale
 only for requests whose operation ahead is at distance 1 or 2. Those are always
@@ -523,31 +542,54 @@ Loop stage
 ~~~~~~~~~~
 
 P10 closes the same-policer loop for back-to-back keys, in
-``fa_policer_loop``. It holds three adds on the token count of each bucket,
-side by side (tokens plus refill, tokens plus refill minus burst, tokens plus
-refill minus length), and a select driven by their signs, the pre-color and the
-color-aware bit. Everything that does not depend on the token count is computed
-in P9. Burst and frame length are whole bytes, so the precomputed differences
-subtract only above the 24 fractional bits, with 26-bit subtracts.
+``fa_policer_loop``, and the loop does not pass through an adder. For each
+bucket P10 decides whether the refilled count reaches the burst, so that it is
+clamped, and whether it covers the frame. It colors the frame and keeps the
+outcome in registers: the tokens it started from, the refill, the refill minus
+the length, the burst, the burst minus the length, a clamp bit and a charge
+bit. P11 adds up the new count from these registers for the read data, the
+forwarding copies and the RAM.
 
-The adds are built twice, once on the loop register (*d* = 1) and once on the
-base tokens, and the forward select picks among the results, so it does not
-sit in front of the carry chains. The loop register is kept twice, one copy for
-the clamp compare and one for the sums, and the read port, the RAM write and
-the forwarding copies have registers of their own, so no loop register drives
-more than two adders.
+Both decisions are carries. The tokens plus (refill minus burst) mod
+2\ :sup:`48` carry out of bit 47 exactly when the tokens reach the burst minus
+the refill, and the same holds for the frame length. Burst and frame length are
+whole bytes, so P8 subtracts them above the 24 fractional bits only, and the
+same subtracts give the flags for a refill that reaches the burst or the length
+on its own. Each carry is found from the generate and pass signals of 8-bit
+blocks.
+
+For *d* = 1 the count left by the operation ahead is one of four values: its
+burst, its burst minus its length, its tokens plus its refill, or its tokens
+plus its refill minus its length. P10 tests two of them from the held
+registers, side by side, and the held clamp bit picks the result. The first is
+the burst or the burst minus the length, as the held charge bit picks. The
+second is the tokens plus the refill or plus the refill minus the length,
+picked the same way and tested as a sum of three words reduced by one level of
+full adders. The charged sum of the operation ahead dropped a carry out of bit
+47 when its refill was below its length, and then bit 49 of the three-word sum
+is the carry. For every other distance the base tokens come from a register
+loaded in P9 and are tested in P10.
+
+The outcome bits that select among the held values are registers, so no late
+decision drives a wide select. Each 24-bit select is driven by four register
+copies of six bits each. The copies are different functions of the clamp,
+charge and borrow bits, equal to the charge bit wherever they are read, so
+synthesis keeps them apart. Synthesis leaves nets of many pins unbuffered for
+the layout, and a single charge bit would drive about a hundred pins ahead of
+the carry logic.
 
 Checks
 ~~~~~~
 
-The unit asserts that the tokens entering the loop are the last ones written
+The unit asserts that the tokens entering the loop are the last ones formed
 for the policer, that a forwarded operation's elapsed time equals its
 distance, that no bucket exceeds its burst, that only meters are colored, that
-a red frame charges nothing, that a read is not colored, that each refill
-equals the exact product below 2\ :sup:`48` and saturates above it, and that the
-time carry matches the low half. The first two compare against shadow copies
-kept in simulation only. The cover points count forwarding from each distance,
-a clamped elapsed time and a saturated refill.
+a red frame charges nothing, that a read is not colored, that the sum and carry
+words of the multiply add up to the exact product, that each refill equals the
+exact product below 2\ :sup:`48` and saturates above it, and that the time
+carry matches the low half. The first two compare against shadow copies kept in
+simulation only. The cover points count forwarding from each distance from 1 to
+4, a clamped elapsed time and a saturated refill.
 
 ``dv/unit/policer/tb_policer.sv`` is the unit testbench (``make -C dv
 unit-policer``, also run by ``make -C dv test``). It clears all 1,024 meters
@@ -573,33 +615,217 @@ checks the time counter against its own count in every cycle.
 Update engine
 -------------
 
-``fa_update_engine`` runs one command at a time through a small sequencer. A
-1,280-bit image register holds the data of the command in flight. It serves as
-the held bucket of a read-modify-write, as the sideband write data and, in its
-low 128 bits, as the completion data.
+``fa_update_engine`` takes one command at a time from the command queue and
+hands it to one of two sequencers. ``fa_cmd_exec`` runs the table, raw,
+counter and policer commands and answers unknown opcodes. ``fa_rule_seq`` runs
+INSERT, DELETE and MODIFY_ACTION with the placement units. Around them the
+engine holds the operation port, the occupancy counts and the init walker.
+
+======================== ====================================================================
+Module                   Function
+======================== ====================================================================
+``fa_cmd_exec``          Table, raw, counter and policer commands
+``fa_rule_seq``          Insert, delete and modify action, step by step
+``fa_copy_walk``         One walk of a rule's copy list, one change applied to each copy
+``fa_rule_dir``          Rule directory and copy links
+``fa_range_planner``     Range expansion, checker sharing and reference counts
+``fa_copy_gen``          Partition ranking, the copies of a partition and the TCAM entries,
+                         with ``fa_rule_image``
+``fa_slot_placer``       Every bucket read-modify-write of placement, with
+                         ``fa_place_search`` and ``fa_bucket_summary``
+``fa_tcam_space``        TCAM used-entry bitmap, TCAM_OCC, lowest free entry and pair
+``fa_init_walker``       Clears the tables and the directory after reset
+======================== ====================================================================
+
+The engine pops a command when the initialization has ended, neither sequencer
+is busy, the settle counter is 0 and the completion queue has room. The
+placement opcodes start ``fa_rule_seq`` and every other opcode starts
+``fa_cmd_exec``. Each sequencer presents exactly one completion and is idle
+again once the queue has taken it, so the two are never busy together.
+
+Operation port
+~~~~~~~~~~~~~~
+
+Four units request pipeline operations. The engine grants the port to one of
+them at a time and keeps the settle rule: after an operation is accepted, no
+operation is offered for ``OpSettleCycles`` (8) cycles, and the owner's write
+data stays on ``op_wdata_o`` for that time.
+
+==================== ============================================== =========================
+Requester            Operations                                     Read data it takes
+==================== ============================================== =========================
+``fa_slot_placer``   ``OP_BANK_READ``, ``OP_BANK_WRITE``            Bank
+Range planner        ``OP_RANGE_WRITE`` through a one-entry buffer  None
+``fa_rule_seq``      ``OP_TCAM_WRITE``, ``OP_TCAM_READ`` of word 2, TCAM
+                     ``OP_COUNTER`` with ``CNT_CLEAR``
+``fa_cmd_exec``      Every kind of the table and raw commands       Bank, TCAM, action,
+                                                                    counter, policer
+==================== ============================================== =========================
+
+When the settle counter is 0 and no unit holds the port, the engine takes the
+first requester in the order of the table. That unit then owns the port until
+its operation is accepted and the settle window has passed, and the write data
+bus follows the owner throughout. The bank, TCAM and action reads return inside
+the settle window, so a read valid goes only to the owner. Counter and policer
+reads return after it, and only ``fa_cmd_exec`` makes them.
+
+The planner's checker writes are held in a buffer of one entry. Its ready
+follows the acceptance of the buffered write by the pipeline, so the planner
+reports done only after its last write has entered the pipeline. Inside
+``fa_rule_seq`` the walker's operations and the sequencer's own share one
+request, and the write data follows whichever of the two issued the last
+operation.
+
+A completion of ``fa_rule_seq`` is posted only while no unit requests an
+operation, so the completion of a write command always follows its last
+operation into the pipeline.
+
+Occupancy
+~~~~~~~~~
+
+The writer of a bank write states the change of the written bank's count with
+the operation: the placer's ``op_occ_delta_o``, or one up or down for a raw
+slot write that turns its slot from empty to not empty or back. The engine
+registers the change when the write is accepted and adds it to BANK_OCC in the
+next cycle, which keeps the grant and the pipeline's ready off the adders.
+``fa_tcam_space`` follows the state in word 2 of every accepted TCAM write, raw
+or from the engine, for the first entry (``word_mask`` bit 2) and the entry
+after it (bit 6), likewise one cycle after the acceptance. It keeps a used bit
+per entry and TCAM_OCC, and from the bitmap it finds the lowest free entry, the
+lowest free even and odd pair and the number of free pairs in two registered
+cycles, one per group of 16 entries and one across the groups. The free entry
+count is 128 minus TCAM_OCC. Its outputs are marked stale from the acceptance
+of a TCAM write until both cycles have seen it, and the sequencer waits for
+them. Both counts are up to date before the completion of the writing
+command can be read.
+
+Insert
+~~~~~~
+
+At the pop ``fa_rule_seq`` decodes the 15 argument words into ``fa_rule_t``
+(``rule_o``) and captures RANGE_LIMIT, and both stay unchanged until the
+completion. The planner and the copy generator read them there. The steps
+follow the interface specification ("Rule insertion").
+
+==== ============================================================== ===================
+Step Work                                                           Ends with
+==== ============================================================== ===================
+1    Check the prefix lengths and range bounds of the held rule     BAD_ARG
+2    Directory READ of the rule number                              RULE_EXISTS
+3    Planner plan                                                   NO_RANGE
+4    Directory WRITE, installing, with the plan's checkers and no
+     copies
+5    Copy generator rank
+6    For each copy of the best untried partition: placer
+     PLACE_COPY, then directory PREPEND of the new slot
+7    No partition left: one planner retry, and when a range moved,
+     steps 4 to 6 again
+8    TCAM: one entry or even and odd pair per combination, written  TABLE_FULL
+     pending at the lowest free place, then PREPEND
+9    Verify walk over the slot copies                               PARITY
+10   ``OP_COUNTER`` with ``CNT_CLEAR`` for the rule
+11   Valid walk: slot copies and TCAM copies turned valid           PARITY
+12   Directory READ, then WRITE with state valid                    DONE
+==== ============================================================== ===================
+
+While the placer carries out a relocation it reports each move before its
+done. The sequencer turns each one into a directory MOVE and acknowledges the
+move after the directory's done, so the copy lists always name the slots that
+hold the copies. When a copy cannot be placed, a clear walk removes the copies
+of this partition, the entry is written back as in step 4, and ``part_drop``
+moves the copy generator to the next partition. The sequencer reads
+``part_valid`` in the cycle after ``part_drop`` and ``rank_done``, and
+``copy_valid`` and ``tcam_valid`` in the cycle after each ``first`` or
+``next`` request.
+
+TABLE_FULL is decided before any TCAM write: an IPv4 rule needs as many free
+entries as it has combinations, an IPv6 rule as many free pairs. The checkers
+are then released and the entry is freed. When the verify walk or the valid
+walk finds a failing slot, a rollback walk clears every copy, valid ones
+included, the checkers are released, the entry is freed and the insert
+completes with PARITY. ``data0[12:0]`` then holds the lowest failing slot
+address of the walk that failed.
+
+Delete and modify action
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both start with a directory READ and complete with RULE_NOT_FOUND when the
+entry is free. Delete then runs a clear walk, writes the entry to 0 and
+releases the checkers named by the entry. Modify action runs a walk with the
+new action and completes with PARITY and the lowest failing slot when any slot
+copy failed. The other copies are written all the same.
+
+Copy list walks
+~~~~~~~~~~~~~~~
+
+``fa_copy_walk`` starts with a directory FIRST and steps with NEXT until the
+directory reports no further copy. It applies one change to each copy, chosen
+by the placer request that the walk was started with.
+
+==================== ====================== ============================================ ============
+Walk                 Slot copy              TCAM copy                                    Failures
+==================== ====================== ============================================ ============
+Clear                ``PLACE_CLEAR``        All-zero write of the entry or pair          Not checked
+Verify               ``PLACE_VERIFY``       None                                         Recorded
+Turn valid           ``PLACE_MAKE_VALID``   Word 2 read, state valid, written back       Recorded
+New action           ``PLACE_SET_ACTION``   Word 2 read, action replaced, written back   Recorded
+==================== ====================== ============================================ ============
+
+For a TCAM pair the walker reads word 2 of the even and then of the odd entry,
+patches both and writes them in one operation with ``word_mask`` 0x44, so the
+two halves of an IPv6 rule change in the same cycle. The walker and the
+sequencer capture the directory's answers in registers before they use them,
+so no directory or link RAM output drives a wide select in the same cycle.
+
+Directory requests
+~~~~~~~~~~~~~~~~~~
+
+``fa_rule_dir`` takes one request at a time. ``fa_cmd_exec`` uses its READ and
+WRITE for RAW_DIR_READ and RAW_DIR_WRITE (ARG2[6:0] are entry bits 38:32), and
+``fa_rule_seq`` uses the rest.
+
+=========== ========================================= ==========================================
+Request     Used for                                  Result kept
+=========== ========================================= ==========================================
+READ        Existence checks, final entry of insert   ``entry_o``
+WRITE       Installing entry, reset after a failed
+            partition, valid entry, freed entry
+PREPEND     Each placed slot copy and TCAM copy
+MOVE        Each relocation of the placer
+FIRST       Start of a walk                           ``walk_valid_o``, ``walk_addr_o``
+NEXT        Next copy of a walk                       ``walk_valid_o``, ``walk_addr_o``
+=========== ========================================= ==========================================
+
+Table, raw, counter and policer commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fa_cmd_exec`` runs one command through a small sequencer. A 1,280-bit image
+register holds the data of the command in flight. It serves as the held bucket
+of a read-modify-write, as the write data and, in its low 128 bits, as the
+completion data.
 
 ========================= ==========================================================================
 State                     Work
 ========================= ==========================================================================
-``ST_IDLE``               Pops a command once the initialization has ended, the settle counter is
-                          0 and the completion queue has room
+``ST_IDLE``               Waits for its start
 ``ST_PREP``               Checks arguments, picks the operation kind or serves a direct read,
                           and loads the pair of a raw counter write or the setup of a policer
                           write into the image register
-``ST_ISSUE``              Presents the operation, goes on when the arbiter accepts it
+``ST_ISSUE``              Presents the operation, goes on when the engine accepts it
 ``ST_WAIT_READ``          Loads the returning read data into the image register, the counter
                           flags into the completion flags
 ``ST_PATCH``              Writes the new word into the held slot
 ``ST_PARITY``             Sets the slot's parity bit from the registered image and issues the
                           bucket write
 ``ST_EXTRACT``            Selects the requested slot word and checks the slot's parity
-``ST_DIR_CAPTURE``        Captures a directory read
+``ST_DIR_REQ``            Sends a directory READ or WRITE
+``ST_DIR_WAIT``           Waits for the directory and captures a read
 ``ST_DONE``               Presents the completion until the queue takes it
 ========================= ==========================================================================
 
-At the pop the engine keeps the opcode, the tag, the ARG0 fields that it uses
-and the 128 bits of ARG1 to ARG4. The partition set-up needs ARG1 to ARG8, so
-it is loaded into the image register at the pop instead.
+At the start the sequencer keeps the opcode, the tag, the ARG0 fields that it
+uses and the 128 bits of ARG1 to ARG4. The partition set-up needs ARG1 to
+ARG8, so it is loaded into the image register at the start instead.
 
 A raw slot write is a bank read followed by a bank write of the whole bucket.
 The three other slots go back bit for bit as they were read, parity included,
@@ -627,13 +853,10 @@ bits of the image register and sends ``OP_POLICER`` with ``POL_WRITE``.
 WRITE_DSCP_COLOR sends ``OP_DSCP_MAP`` with the DSCP value in ``index`` and the
 pre-color in ``word_mask``.
 
-The engine keeps the occupancy of each bank and of the TCAM. A bank count moves
-when a bank write changes its slot from empty to not empty or back, and a TCAM
-bit per entry follows every write of word 2, which holds the state. These
-counts feed BANK_OCC, TCAM_OCC and the PART_NOT_EMPTY check of SETUP_PARTITION.
-The engine also holds the 13-bit reference count of each range checker, which
-RAW_RANGE_WRITE sets and RAW_RANGE_READ returns next to the checker
-configuration read directly from ``fa_range_check``.
+RAW_RANGE_WRITE sends the checker configuration and, when the write is
+accepted, sets the checker's reference count in the planner. RAW_RANGE_READ
+returns that count next to the configuration read from ``fa_range_check``.
+SETUP_PARTITION checks PART_NOT_EMPTY against BANK_OCC.
 
 Init walker
 ~~~~~~~~~~~
@@ -645,36 +868,40 @@ policer *i* when *i* is below 1,024, bucket *i* of all eight banks when *i* is
 below 256, and TCAM entry *i* when *i* is below 128. A policer clear writes a
 zero setup and zero tokens, and the step's time as last update, which no
 request can tell from zero because both rates are zero. The second walk writes a
-free entry into each of the 8,192 directory words, one per cycle, directly into
-the directory RAM. The walker is busy until both walks have ended, which takes
-8,192 cycles. The last counter clears are still in the pipeline then, and every
-key and operation that follows them sees the cleared pairs. While the walker is busy,
-its operations take the place of engine operations on the operation port, and
-the engine pops no command.
+free entry into each of the 8,192 directory words, one per cycle, through the
+init port of ``fa_rule_dir``. The walker is busy until both walks have ended,
+which takes 8,192 cycles. The last counter clears are still in the pipeline
+then, and every key and operation that follows them sees the cleared pairs.
+While the walker is busy, its operations take the place of engine operations
+on the operation port, and the engine pops no command.
 
-What is not built
------------------
+Checks
+~~~~~~
 
-The following parts of the interface specification have no RTL yet.
-
-* Insert placement: range expansion, checker allocation and sharing,
-  partition choice and replication, two-choice placement with relocation, TCAM
-  spill, and the copy links. INSERT, DELETE and MODIFY_ACTION complete with
-  BAD_ARG.
-* The counter clear of an insert, which belongs to the insert sequencer.
-  ``CNT_CLEAR`` is ready for it.
+The engine asserts that at most one unit requests the operation port and that
+only the owner's operation is accepted, that the owner keeps its request until
+acceptance, that the write data holds through the settle window, and that
+every bank write names one bank. It asserts that each popped command ends in
+exactly one completion from one sequencer, posted only when no operation is
+pending. Each walk counts the copies it visits and compares the count with the
+entry's ``copies`` when it ends, except after a RAW_DIR_WRITE, which may leave
+a list that does not match its count. ``fa_rule_seq`` checks that the copies
+placed in a partition match ``part_copies`` and belong to the ranked
+partition, and that a placer move never meets its done. ``fa_tcam_space``
+checks TCAM_OCC against its bitmap and that every reported free entry and pair
+is free.
 
 Extending the block
 -------------------
 
-The update engine groups the opcodes (``command_group``). ``ST_PREP`` answers
-the placement group with BAD_ARG, and its sequencer starts there.
-``range_limit_i`` and ``part_cfg_i`` are already connected for the placement.
-INSERT needs ARG0 to ARG14, so you must widen the held command fields or load
-the extra words into the image register at the pop, as the partition set-up
-does. A bucket write must always be built from an image that holds the bucket
-as last written, with the untouched slots and their stored parity carried
-back.
+A new command goes into ``fa_cmd_exec`` when it needs a few operations of its
+own, and into ``fa_rule_seq`` when it works on the copies of a rule. A unit
+that issues operations becomes one more requester of the operation port in
+``fa_update_engine``. It must keep its request and write data stable until the
+operation is accepted, keep the write data for the settle window, and take read
+data only while it owns the port. A bucket write must always be built from an
+image that holds the bucket as last written, with the untouched slots and their
+stored parity carried back.
 
 The latency is fixed by ``Latency`` in ``fa_pkg``, and the assertion
 ``FixedLatency`` checks the cycle of every FIFO push. The policer's depth is

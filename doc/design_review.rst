@@ -4,9 +4,11 @@ Design review
 The architecture plan was reviewed before design work by working concrete cases
 through it by hand: operations meeting on the same state, full queues, errors
 and resets in mid-operation, and the timing and area budgets. Rows DR-1 to
-DR-13 come from the review of the first plan, and rows SR-1 to SR-3 from a
-second review of the fixed plan. Every fix is part of the interface
-specification. A row whose test needs a unit that is not built yet says so.
+DR-13 come from the review of the first plan, rows SR-1 to SR-3 from a
+second review of the fixed plan, and rows PR-1 to PR-10 from a review of the
+rule placement once the specification fixed it completely. Every fix is part of
+the interface specification. A row whose fault was left open says why, and the
+fault is also listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -52,9 +54,9 @@ specification. A row whose test needs a unit that is not built yet says so.
      - Serious
      - The relocation search never visits a bucket twice, and every held
        bucket image is patched after each write to it.
-     - Not yet written, needs the update engine (relocation). Planned as a
-       directed test on a cycle of candidate buckets and the formal proof of
-       make-before-break
+     - t_place_four_moves (a path of four moves whose residents point back to
+       buckets already on the path), t_place_churn, and the make-before-break
+       proof of ``make formal
    * - DR-5
      - Under full key load for more than 2\ :sup:`32` cycles a background
        refresh walker never runs, and an unhit policer wraps its elapsed time
@@ -72,9 +74,8 @@ specification. A row whose test needs a unit that is not built yet says so.
      - The engine checks the parity of every slot it changes, leaves a failing
        slot untouched and completes with PARITY. Untouched slots of a bucket
        are written back bit for bit.
-     - t_parity_slot for the lookup and scrubber side. The modify and insert
-       side is not yet written and needs the update engine (modify action,
-       insert)
+     - t_parity_slot for the lookup and scrubber side, t_place_parity_modify
+       and t_place_parity_insert for the engine side
    * - DR-7
      - A CMD write in the first cycle after reset completes at once while the
        queue pointers are still in reset, so the command is lost without
@@ -113,7 +114,8 @@ specification. A row whose test needs a unit that is not built yet says so.
      - The copy links need 8,320 words, one word over four macros.
      - Minor
      - The 128 TCAM links are flops.
-     - ``make synth`` macro list, needs the update engine (copy links)
+     - ``make synth`` macro list (nine fakeram7_2048x39: the action table, four
+       for the directory and four for the copy links)
    * - DR-13
      - The command queue RAM can meet a push, a pop and initialization in one
        cycle.
@@ -128,7 +130,8 @@ specification. A row whose test needs a unit that is not built yet says so.
      - Modify action skips the failing copy, updates all others and completes
        with PARITY. The insert clears all its copies, releases its directory
        entry and range checkers, and completes with PARITY.
-     - Not yet written, needs the update engine (insert, modify action)
+     - t_place_parity_modify, t_place_parity_insert. Every slot copy is checked
+       before any copy turns valid, so an insert never ends half installed
    * - SR-2
      - The port prefix copies of one rule overflow their bucket pair in every
        partition and then use up the TCAM, so the insert fails although a
@@ -136,7 +139,8 @@ specification. A row whose test needs a unit that is not built yet says so.
      - Minor
      - The larger port range moves to a shared range checker and the partitions
        are tried again before the TCAM.
-     - Not yet written, needs the update engine (insert placement)
+     - t_place_v6_ports (IPv6 with 1024-65535 in both ports, a retry that
+       shares a checker, and a retry skipped when no checker is free)
    * - SR-3
      - A key accepted in the cycle before a guard slot finds S1 taken by the
        operation and returns its result after L + 1 cycles.
@@ -144,3 +148,83 @@ specification. A row whose test needs a unit that is not built yet says so.
      - ``key_ready_o`` drops one cycle before the guard slot, so every accepted
        key keeps latency L.
      - t_guard, t_latency
+   * - PR-1
+     - A copy passes the parity check after placement, takes an upset, and
+       fails the check made just before it turns valid. Left pending while the
+       other copies turn valid, it leaves an installed rule that some keys
+       miss, with no error flag.
+     - Serious
+     - A failed second check rolls the insert back like the first: all copies
+       are cleared, valid ones included, the checkers and the directory entry
+       are released, and the insert completes with PARITY.
+     - model_selftest (upset between the checks). The top-level tests inject
+       only before the first check (t_place_parity_insert), because the window
+       between the checks is a few cycles long
+   * - PR-2
+     - An upset in the copy link RAM or the directory, which carry no parity,
+       makes a delete follow a link into another rule's copy. The deleted rule
+       keeps matching and the other rule loses a copy, with no report.
+     - Serious
+     - Not fixed. The requirements protect slots, action words and counter
+       words only. The proposed fix (check the rule number of every slot on a
+       copy list before a delete or modify writes it, and parity on the link
+       word) is listed in the known issues.
+     - None
+   * - PR-3
+     - The descent of the relocation search could enter a bucket whose
+       residents all point back to visited buckets, and then refuse a copy that
+       another candidate's path would place.
+     - Minor
+     - The search descends only into a bucket where the next level has a
+       candidate.
+     - t_place_four_moves, t_place_churn, t_throughput (table loaded by
+       INSERT, occupancy compared)
+   * - PR-4
+     - The text claimed that a key finds exactly one copy of a rule. Two copies
+       whose gathered values differ only in bits that a hash folds together can
+       share a bucket, and a partition with a repeated gather position makes
+       copies that no key uses.
+     - Minor
+     - The text is corrected. Copies carry the same rule number and action, so
+       the lookup result does not change. Repeated positions are not refused,
+       and the specification says that they waste copies.
+     - t_place_wildcards, t_place_random
+   * - PR-5
+     - With all checkers in use, a rule whose two port ranges tie on prefix
+       count gets NO_RANGE because the source range cannot get a checker,
+       although the destination range could share one.
+     - Minor
+     - Not fixed. The order stays source first, so that the outcome is simple
+       to predict. Listed in the known issues.
+     - None
+   * - PR-6
+     - A delete, or the clean-up of a failed partition, clears a copy that an
+       upset had hit, and the upset is never reported.
+     - Minor
+     - Not fixed. The copy is removed with its rule, so no result depends on
+       it. Listed in the known issues.
+     - None
+   * - PR-7
+     - A refused insert can leave relocations behind, so raw reads and the
+       split of BANK_OCC between the two banks of a partition change.
+     - Minor
+     - The specification says that a refused insert leaves the rule list and
+       every result as they were, and that relocations stay.
+     - t_place_five_moves, t_place_random (occupancy compared with the model)
+   * - PR-8
+     - The specification did not say which half of an IPv6 pair gives the
+       action index.
+     - Minor
+     - The even slot or even entry gives it, as the lookup is built.
+     - t_ipv6, t_place_v6_moves
+   * - PR-9
+     - A 13-bit reference count wraps when all 8,192 rules share one checker,
+       and the next release writes the checker off under live rules.
+     - Minor
+     - Counts are 14 bits, and a checker at the maximum count is not shared.
+     - t_place_count_max
+   * - PR-10
+     - The directory's macro count was missing from the memory budget.
+     - Minor
+     - The directory is 8,192 words of 39 bits in four fakeram7_2048x39.
+     - ``make synth`` macro list
