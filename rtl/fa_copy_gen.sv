@@ -63,10 +63,11 @@ module fa_copy_gen
     logic [PosIdxW-1:0] arg;
   } desc_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PFX_IDLE,
     PFX_SPAN,
     PFX_SIZE,
+    PFX_NEXT,
     PFX_READY
   } pfx_state_e;
 
@@ -128,6 +129,8 @@ module fa_copy_gen
   logic [NumSides-1:0][PortW-1:0] prefix_value;
   logic [NumSides-1:0][PortLenW-1:0] prefix_len;
   logic [NumSides-1:0] side_last;
+  logic [NumSides-1:0] side_last_q;
+  logic [NumSides-1:0][CursorW-1:0] next_cursor_q;
   logic combo_restart;
   logic combo_step;
   logic combo_ready;
@@ -221,7 +224,7 @@ module fa_copy_gen
     assign block_mask[s] = ~({PortW{1'b1}} << size_q[s]);
     assign prefix_value[s] = cursor_q[s][PortW-1:0];
     assign prefix_len[s] = PortLenW'(PortW) - size_q[s];
-    assign side_last[s] = (prefix_value[s] | block_mask[s]) == side_high[s];
+    assign side_last[s] = side_last_q[s];
 
     // Sequence one prefix generator
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,6 +235,8 @@ module fa_copy_gen
       end else if (pfx_state_q[s] == PFX_SPAN) begin
         pfx_state_q[s] <= PFX_SIZE;
       end else if (pfx_state_q[s] == PFX_SIZE) begin
+        pfx_state_q[s] <= PFX_NEXT;
+      end else if (pfx_state_q[s] == PFX_NEXT) begin
         pfx_state_q[s] <= PFX_READY;
       end
     end
@@ -241,7 +246,7 @@ module fa_copy_gen
       if (side_restart[s]) begin
         cursor_q[s] <= CursorW'(side_low[s]);
       end else if (side_step[s]) begin
-        cursor_q[s] <= cursor_q[s] + (CursorW'(1) << size_q[s]);
+        cursor_q[s] <= next_cursor_q[s];
       end
       if (pfx_state_q[s] == PFX_SPAN) begin
         span_q[s] <= CursorW'(side_high[s]) - cursor_q[s] + CursorW'(1);
@@ -249,6 +254,12 @@ module fa_copy_gen
       if (pfx_state_q[s] == PFX_SIZE) begin
         size_q[s] <= (trailing_zeros(prefix_value[s]) < top_bit(span_q[s])) ?
             trailing_zeros(prefix_value[s]) : top_bit(span_q[s]);
+      end
+
+      // Register the next cursor and the last flag a cycle ahead, off the step's path
+      if (pfx_state_q[s] == PFX_NEXT) begin
+        next_cursor_q[s] <= cursor_q[s] + (CursorW'(1) << size_q[s]);
+        side_last_q[s]   <= (prefix_value[s] | block_mask[s]) == side_high[s];
       end
     end
 
