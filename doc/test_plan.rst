@@ -323,6 +323,11 @@ Tests
      - A range equal to a checker preset at the largest count (16,383) takes a free checker, and one equal to a checker one below it shares that checker. Both rules are deleted and the counts read back.
      - Largest count, sharing below it, release
      - PR-9
+   * - t_place_counter_clear
+     - 316
+     - A counter pair preset with both flags before a rule's insert reads zero with the flags clear after it, and a pair written after the insert stays readable after the delete.
+     - Preset pair and flags, insert, delete
+     - Counters (insert clears, delete keeps)
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -439,12 +444,11 @@ not the slots in use.
 Not covered yet
 ---------------
 
-Insert, delete and modify action are not built in the RTL yet and are not
-issued, and the model answers them with BAD_ARG as the design does. Rules are
-loaded by raw writes, so the clearing of a counter pair by INSERT is not tested.
-Design review findings DR-4 and DR-12 need the update engine or synthesis, and
-DR-3 is a timing finding checked by synthesis, so the top-level tests do not
-cover them.
+Design review findings DR-3 and DR-12 are checked by synthesis, so the
+top-level tests do not cover them. PR-2, PR-5 and PR-6 are not fixed and have
+no test. The second parity check of an insert (PR-1) is reached only by the
+model's self-test, because the window between the two checks is a few cycles
+long and the top-level test injects its upset before the first check.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the

@@ -272,4 +272,36 @@ TB_TEST(t_place_count_max, 315) {
   place::checkTables(env, "largest count", step.numbers);
 }
 
+TB_TEST(t_place_counter_clear, 316) {
+  env.startUp();
+  place::writeActions(env);
+  setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
+
+  // Preset the pair of a rule number before its insert
+  fa::Completion written = env.host.run(fa::cmd_raw_cnt_write(140, 1000, 64000, true, true));
+  env.check(written.status == fa::kDone, "RAW_CNT_WRITE completed with %s",
+            fa::status_name(written.status));
+  fa::Completion before = env.host.run(fa::cmd_read_counter(140, false));
+  env.check(before.data[0] == 1000 && before.data[2] == 64000 && before.sat_packets,
+            "preset pair of rule 140 does not read back");
+
+  // Insert the rule and read the pair, which the insert must have cleared with its flags
+  fa::InsertTrace trace = insert(env, portRule(140, 0x0a040001, 0, 0xffff));
+  env.progress("rule 140: %s", traceText(trace).c_str());
+  env.check(trace.status == fa::kDone, "scenario: rule 140 should be inserted");
+  fa::Completion after = env.host.run(fa::cmd_read_counter(140, false));
+  env.check(after.data[0] == 0 && after.data[1] == 0 && after.data[2] == 0 && after.data[3] == 0 &&
+                !after.sat_packets && !after.sat_bytes,
+            "pair of rule 140 is not zero after its insert");
+
+  // Delete it and check that the pair stays readable
+  fa::Completion preset = env.host.run(fa::cmd_raw_cnt_write(140, 5, 320, false, false));
+  env.check(preset.status == fa::kDone, "second RAW_CNT_WRITE completed with %s",
+            fa::status_name(preset.status));
+  env.check(place::remove(env, 140) == fa::kDone, "delete of rule 140 did not complete with DONE");
+  fa::Completion kept = env.host.run(fa::cmd_read_counter(140, false));
+  env.check(kept.data[0] == 5 && kept.data[2] == 320, "pair of rule 140 changed by its delete");
+  place::checkTables(env, "counter clear", {140});
+}
+
 }  // namespace tb
