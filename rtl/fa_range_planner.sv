@@ -186,6 +186,11 @@ module fa_range_planner
   logic                               count_inc;
   logic                               count_dec;
   logic           [    RangeIdxW-1:0] count_index;
+  logic                               count_inc_q;
+  logic                               count_dec_q;
+  logic           [    RangeIdxW-1:0] count_index_q;
+  logic           [    RefCountW-1:0] release_count;
+  logic                               release_behind;
   logic           [    RangeIdxW-1:0] release_index;
   logic                               release_live;
   logic                               release_last;
@@ -290,13 +295,20 @@ module fa_range_planner
   end
 
   // Release of the current range
+  // A decrement of the same checker from the cycle before is still on its way, which happens
+  // only when raw writes gave two ranges of a rule one checker, so the flags take it into account.
   assign release_index = ref_of(release_refs_q, current).index;
-  assign release_live = ref_of(release_refs_q, current).valid && (ref_count_q[release_index] != '0);
+  assign release_count = ref_count_q[release_index];
+  assign release_behind = count_dec_q && (count_index_q == release_index);
+  assign release_live = ref_of(
+      release_refs_q, current
+  ).valid && (release_count != '0) && !(release_behind && (release_count == RefCountW'(1)));
 
   // A count already at zero, left by raw writes, stays there and the checker is written off again
   assign release_last = ref_of(
       release_refs_q, current
-  ).valid && (ref_count_q[release_index] <= RefCountW'(1));
+  ).valid &&
+      ((release_count <= RefCountW'(1)) || (release_behind && (release_count == RefCountW'(2))));
 
   // Control
   assign wr_accept = range_wr_valid_o && range_wr_ready_i;
@@ -448,15 +460,28 @@ module fa_range_planner
   assign count_dec   = (state_q == ST_RELEASE) && release_live;
   assign count_index = count_inc ? pick_of(pick_q, current) : release_index;
 
+  // Apply each count change a cycle after its decision, to keep the add off the decision path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_inc_q   <= 1'b0;
+      count_dec_q   <= 1'b0;
+      count_index_q <= '0;
+    end else begin
+      count_inc_q   <= count_inc;
+      count_dec_q   <= count_dec;
+      count_index_q <= count_index;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_count_q <= '{default: '0};
     end else if (raw_count_we_i) begin
       ref_count_q[raw_index_i] <= raw_count_i;
-    end else if (count_inc) begin
-      ref_count_q[count_index] <= ref_count_q[count_index] + 1'b1;
-    end else if (count_dec) begin
-      ref_count_q[count_index] <= ref_count_q[count_index] - 1'b1;
+    end else if (count_inc_q) begin
+      ref_count_q[count_index_q] <= ref_count_q[count_index_q] + 1'b1;
+    end else if (count_dec_q) begin
+      ref_count_q[count_index_q] <= ref_count_q[count_index_q] - 1'b1;
     end
   end
 
@@ -480,13 +505,15 @@ module fa_range_planner
                          (range_wr_index_o) && $stable(range_wr_cfg_o), clk_i, rst_ni)
 
   // Counts never wrap
-  `FA_ASSERT(CountIncNoWrapA, count_inc |-> ref_count_q[count_index] != RefCountMax, clk_i, rst_ni)
-  `FA_ASSERT(CountDecNoWrapA, count_dec |-> ref_count_q[count_index] != '0, clk_i, rst_ni)
+  `FA_ASSERT(CountIncNoWrapA, count_inc_q |-> ref_count_q[count_index_q] != RefCountMax, clk_i,
+             rst_ni)
+  `FA_ASSERT(CountDecNoWrapA, count_dec_q |-> ref_count_q[count_index_q] != '0, clk_i, rst_ni)
+  `FA_ASSERT(NoRawWriteWithCountA, raw_count_we_i |-> !count_inc_q && !count_dec_q, clk_i, rst_ni)
 
   // Plan invariants
   `FA_ASSERT(
       PlanRefsCountedA,
-      done_o && ok_o && request_q != REQ_RELEASE |-> (!plan_refs[SportRange].valid || ref_count_q[plan_refs[SportRange].index] != '0) && (!plan_refs[DportRange].valid || ref_count_q[plan_refs[DportRange].index] != '0) && (!plan_refs[LenRange].valid || ref_count_q[plan_refs[LenRange].index] != '0),
+      done_o && ok_o && request_q != REQ_RELEASE |=> (!plan_refs[SportRange].valid || ref_count_q[plan_refs[SportRange].index] != '0) && (!plan_refs[DportRange].valid || ref_count_q[plan_refs[DportRange].index] != '0) && (!plan_refs[LenRange].valid || ref_count_q[plan_refs[LenRange].index] != '0),
       clk_i, rst_ni)
   `FA_ASSERT(
       CheckerCountIsOneA,
