@@ -10,9 +10,10 @@ POPPY     ?= poppy
 EQCHECK   ?= eqcheck
 LAYPNR    ?= laypnr
 PYTHON    ?= python3
+SBY       ?= sby
 
 # Programs that the CI steps need, and those of synthesis
-TOOLS_CI    = $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(PYTHON)
+TOOLS_CI    = $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(PYTHON) $(SBY) yosys
 TOOLS_SYNTH = $(GATESYN) $(PYTHON)
 
 # Lint
@@ -47,3 +48,6 @@ SYNTH_SUMMARY_CMD = $(PYTHON) $(TOOLS_DIR)/synth_summary.py
 SIM_RUN      = $(POPPY) sim
 SIM_VERILATE = $(POPPY) verilate
 SIM_RANDOM_START = --two-state=random:$(SEED) --two-state-module
+
+# Simulator run of one formal testbench: top, seed, include folders, sources
+formal_sim = $(POPPY) sim --top $(1) --seed $(2) $(addprefix -I,$(3)) $(4)
