@@ -1,0 +1,27 @@
+[tasks]
+bmc
+prove
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 12
+prove: mode prove
+prove: depth 12
+cover: mode cover
+cover: depth 14
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS -I . fa_pkg.sv fa_counter.sv fv_ram_tracked.sv fv_counter_ref.sv fv_counter.sv --top fv_counter
+prep -top fv_counter
+
+[files]
+../../rtl/fa_pkg.sv
+../../rtl/fa_counter.sv
+../../rtl/fa_assert.svh
+fv_ram_tracked.sv
+fv_counter_ref.sv
+fv_counter.sv
