@@ -148,6 +148,25 @@ TB_TEST(t_place_five_moves, 306) {
   place::checkTables(env, "after the spill", numbers);
   readChain(env, 0);
 
+  // Place two copies of a /30 rule, then meet the full pair with its third copy, so the
+  // placed copies are cleared before the rule goes to the TCAM
+  unsigned full = place::gatheredFor(kA0, kB0);
+  fa::Rule partial = place::ipv4Rule(12, 35, 0x7f000000u | (full & ~3u), 30);
+  expected = trial(env.reference.current(), partial);
+  env.progress("rule %u on the model: %s", partial.number, traceText(expected).c_str());
+  env.check((full & 3) == 2 && expected.status == fa::kDone &&
+                expected.where == fa::InsertWhere::kTcam &&
+                expected.spill == fa::InsertCause::kBucketsFull &&
+                expected.partitions_failed == std::vector<unsigned>{0},
+            "scenario: the third copy of rule %u should meet the full pair", partial.number);
+  keys.add(keysOf(env, {partial}, 8));
+  trace = place::insert(env, partial);
+  env.progress("rule %u: %s", partial.number, traceText(trace).c_str());
+  numbers.push_back(partial.number);
+  place::checkTables(env, "after the partial placement", numbers);
+  place::readRule(env, partial.number);
+  readChain(env, 0);
+
   // Fill the TCAM with rules that no partition takes
   keys.start(KeyMode::kGaps);
   unsigned free = fa::kNumTcamEntries - env.reference.current().tcam_occupancy();
