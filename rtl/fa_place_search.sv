@@ -442,6 +442,11 @@ module fa_place_search
   `FA_ASSERT(ReadSomething, rd_req_o |-> rd_side_o != '0, clk_i, rst_ni)
   `FA_ASSERT(CandsListed, state_q inside {SR_PICK, SR_WAIT} |-> (todo_q & ~cand_q) == '0, clk_i,
              rst_ni)
+  // A bucket descended into lists at most four candidates, and the other four hold no alternate
+  `FA_ASSERT(
+      CandsBeyondBucketClear,
+      level_q != FirstLevel |-> cand_q[NumCands-1:SlotsPerBucket] == '0 && cand_alt_q[NumCands-1:SlotsPerBucket] == '0,
+      clk_i, rst_ni)
   `FA_ASSERT(LevelInRange, state_q != SR_IDLE |-> level_q >= FirstLevel && level_q <= LastLevel,
              clk_i, rst_ni)
   `FA_ASSERT(
