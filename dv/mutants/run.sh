@@ -5,6 +5,7 @@ set -euo pipefail
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 table=${1:-$root/dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-$root/dv/mutants/waived.tsv}
+equivalents=${MUTANT_EQUIVALENTS:-$root/dv/mutants/equivalent.tsv}
 dv_dir=${MUTANT_DV_DIR:-$root/dv}
 out=${MUTANT_OUT:-$root/build/mutants}
 cores=$(nproc 2>/dev/null || echo 2)
@@ -237,8 +238,19 @@ done < "$rows"
 wait || true
 
 # Sum up
+# Survivors that a proof of equivalence must clear, by id: top module and reason
+declare -A equivalent_top=()
+if [ -f "$equivalents" ]; then
+  while IFS=$'\t' read -r ident top reason; do
+    case $ident in "" | "#"* | id) continue ;; esac
+    [ -n "$top" ] && [ -n "$reason" ] || die "$equivalents: $ident needs a top module and a reason"
+    equivalent_top[$ident]=$top
+  done < "$equivalents"
+fi
+
 killed=0
 survived=0
+proven=0
 waived_count=0
 nobuild=0
 gone=0
@@ -252,6 +264,16 @@ while IFS=$'\t' read -r ident file line old new kind test waived; do
       if [ "$waived" = waived ]; then
         waived_count=$((waived_count + 1))
         log "$ident survived, waived"
+      elif [ -n "${equivalent_top[$ident]:-}" ]; then
+        if bash "$root/dv/mutants/equiv.sh" "$root/rtl" "$root/$file" "$out/$ident/$file" \
+          "${equivalent_top[$ident]}" "$out/$ident/equiv" > "$out/$ident/equiv.log" 2>&1; then
+          proven=$((proven + 1))
+          log "$ident survived, proven equivalent to the design"
+        else
+          survived=$((survived + 1))
+          failed=1
+          log "SURVIVOR $ident $file:$line by $test, equivalence not proven, see $out/$ident/equiv.log"
+        fi
       else
         survived=$((survived + 1))
         failed=1
@@ -265,7 +287,7 @@ while IFS=$'\t' read -r ident file line old new kind test waived; do
   esac
 done < "$rows"
 
-log "$killed killed, $survived survived, $waived_count waived, $nobuild no build, $gone line gone, $timeouts timed out, of $total"
+log "$killed killed, $survived survived, $proven proven equivalent, $waived_count waived, $nobuild no build, $gone line gone, $timeouts timed out, of $total"
 if [ "$failed" -ne 0 ]; then
   die "every mutant must be killed, waived with a reason, or taken out of the table because it does not build or its line is gone"
 fi
