@@ -21,7 +21,13 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
                  APB4 --> fa_host_if ---- registers, command queue, completion queue,
                               |            parity status, scrubber, irq_o
                               v
-                        fa_update_engine -- command sequencer, init walker, directory
+                        fa_update_engine -- command dispatch, operation port, occupancy
+                          fa_cmd_exec       table, raw, counter and policer commands
+                          fa_rule_seq       insert, delete, modify action (fa_copy_walk)
+                          fa_range_planner  prefix counts, range checkers and their counts
+                          fa_copy_gen       partition ranking, copies, slot and TCAM contents
+                          fa_slot_placer    bucket choice, relocation search and path
+                          fa_rule_dir       rule directory and copy lists (SRAM)
                               | operations
                               v
  key_i --> fa_slot_arbiter --> S1  fa_key_builder, fa_range_check (16 checkers)
@@ -30,7 +36,7 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
                                S4  fa_slot_compare x32, parity          TCAM minimum tree
                                S5-S6 fa_merge (lowest rule number)
                                S6-S7 fa_action_table (2,048 x 32 SRAM), default, fail-safe
-                               S8-S19 fa_policer (1,024 RFC 2698 meters)
+                               S8-S20 fa_policer (1,024 RFC 2698 meters)
                                       fa_counter (8,192 packet and byte pairs), off the result path
                                fa_result_fifo (24 entries) --> result_o, 20 cycles after the key
 ```
@@ -55,24 +61,33 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   with a DSCP-to-color map) that refill lazily from a 64-bit timestamp.
 - APB4 host port with zero wait states, a 16-deep command queue and a 16-deep
   completion queue, a bank scrubber and one level interrupt.
-- Host commands built so far: set up partition, write and read action, write
-  default and fail-safe action, read counter, read-and-clear counter, read and
-  write policer, write DSCP-to-color map, and raw read and write of slot words,
-  TCAM words, range checkers, directory entries and counter pairs (with parity
-  flip for fault injection).
+- Rule placement in hardware: INSERT expands each port range into its minimal
+  prefix set, moves ranges to shared, reference-counted range checkers by the
+  RANGE_LIMIT rule, replicates a rule wildcarded on at most two of a
+  partition's gathered bits, places each copy in the less loaded of its two
+  buckets with a relocation search of at most four moves, and spills to the
+  overflow TCAM. DELETE and MODIFY_ACTION visit a rule's copies through the
+  rule directory. Keys run at full rate throughout, and every result equals the
+  linear search over the rule list before or after the command.
+- All host commands of the specification: insert, delete, modify action, set up
+  partition, write and read action, write default and fail-safe action, read
+  counter, read-and-clear counter, read and write policer, write DSCP-to-color
+  map, and raw read and write of slot words, TCAM words, range checkers,
+  directory entries and counter pairs (with parity flip for fault injection).
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys | `make test` (t_throughput) |
-| Keys per cycle at full load with commands | only guard slots lost, at most 1 in 64 | 1 in 75 lost, every one a guard slot | `make test` (t_throughput) |
-| Key wait cycles at 57% load with commands | 0 | 0 | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | 20 for every result | `make test` (t_latency) |
-| Standard-cell area without macros | at most 4 x TCAM area | 55,175 um2, 1.43 x the TCAM's 38,530 um2 | `make synth` |
-| Setup slack at the slow corner | no negative slack | +58 ps by the layout estimate, -136 ps with an ideal clock before repair | `make synth` |
-| Line and branch coverage | 90% | 98.4% of lines, 98.0% of branches (top-level tests) | `make -C dv coverage` |
-| Fill before the first refused insert | 75% of 8,192 slots | not measured, insert is not built | none |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1 in 82.6 lost, every one a guard slot, on a table loaded to 70% by INSERT with relocating inserts, deletes, modify actions and read-and-clears | `make test` (t_throughput) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 | `make test` (t_throughput) |
+| Latency | fixed, at most 24 | 20 for every result | `make test` (t_latency, t_throughput) |
+| Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 85.0%, 81.0% and 74.3% for seeds 1, 2 and 3 (missed on seed 3) | `make -C dv fill` |
+| Fill, firewall and IP-chain sets (no target) | none | 34.8% (firewall seed 1), 88.1% (IP-chain seed 1) | `make -C dv fill` |
+| Standard-cell area without macros | at most 4 x TCAM area | 61,843 um2, 1.61 x the TCAM's 38,530 um2 | `make synth` |
+| Setup slack at the slow corner | no negative slack | +59 ps by the layout estimate, -61 ps with an ideal clock before repair (missed) | `make synth` |
+| Line and branch coverage | 90% | 98.5% of lines, 98.0% of branches (top-level tests) | `make -C dv coverage` |
 
 ## Using the repository
 
@@ -85,10 +100,12 @@ which tool runs each step.
 | `make test` | the test command: runs the model self-test, the counter and policer testbenches, one test on the second simulator and every top-level test, and prints `N passed, M failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
-| `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test |
+| `make formal` | the counter and relocation proofs at small sizes, and the same properties in the simulator |
+| `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make -C dv coverage` | the tests with line and branch coverage |
-| `bash .ci/run` | what CI runs: lint, test, elab and mutants |
+| `make -C dv fill` | the fill tool and the fill tests on three ACL sets and one firewall and one IP-chain set (minutes per set) |
+| `bash .ci/run` | what CI runs: lint, test, elab, formal and mutants |
 
 One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 
@@ -105,18 +122,46 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 
 ## Known issues
 
-- Not built yet: insert placement, delete and modify action in the update
-  engine (rule directory links, relocation, range expansion in hardware). The
-  commands INSERT, DELETE and MODIFY_ACTION complete with BAD_ARG, so rules are
-  loaded by raw slot, TCAM and range writes computed in software.
-- The fill target cannot be measured until insert exists. The software
-  placement of the reference model reaches 59% to 68% of the slots in use at
-  its first refused ACL rule, so the hardware placement will need more than
-  that algorithm.
-- The worst path with an ideal clock before repair is the policer's same-index
-  loop at -136 ps. The layout estimate of synthesis meets the clock with +58 ps,
-  but no layout has been run, so the clock is not yet shown to be met.
-- Place and route, the equivalence check of the netlist, formal proofs and the
-  coverage target in CI are not run yet.
+- The fill target is missed on one of the three ACL sets: seed 3 reaches 74.3%
+  of the slots at its first refused insert (74.8% with RANGE_LIMIT left at 8),
+  so `t_fill` fails on seed 3 in `make -C dv fill`, which is not part of CI.
+  Every first refusal is TABLE_FULL with the TCAM full, mostly of IPv4 rules
+  with a /0 source and a /8 to /20 destination and IPv6 rules with a /0 source
+  that no partition can take. In the model, a relocation search that expands
+  every candidate of each level, still within four moves, reaches 77.9% on
+  seed 3, at the cost of many more bank reads per insert.
+- The directory and the copy link RAM carry no parity. An upset in a link can
+  make a delete or modify action write another rule's copy. The engine does not
+  check the rule number of a slot before it clears or rewrites it.
+- With all range checkers in use, a rule whose two port ranges have the same
+  prefix count gets NO_RANGE when the source range cannot get a checker, even
+  if the destination range could share one.
+- A delete, or the clean-up of a failed partition, clears a copy hit by an
+  upset without reporting the upset.
+- When a resident on a relocation path turns bad between the search and its
+  write (an upset), the slot placer stops with the moves already written, and
+  the outcome is neither specified nor tested.
+- The make-before-break property of the slot placer is proved only to a depth
+  of 16 cycles, which reaches no placement write (the first comes at cycle 20).
+  It is checked on every write by the placer's assertions in all simulations.
+  The deeper proof (`FORMAL_FULL=1`) had not finished after nine minutes.
+- The second parity check of an insert is reached only by the model's
+  self-test, because the window between the two checks is a few cycles long.
+- The insert test with an upset (`t_place_parity_insert`) needs the simulator's
+  scope table to reach the bank memories, so only `t_smoke` runs on the second
+  simulator.
+- The clock is missed with an ideal clock before repair: the last `make synth`
+  gives -61 ps on the path from the command executor's state to a range
+  checker's configuration, while its layout estimate gives +59 ps. The figure
+  moves by up to 200 ps between runs of nearly the same RTL, and a different
+  engine path is worst in each run (the copy generator's prefix cursor, the
+  range planner's counts, the range checker configuration). Two rounds of
+  pipelining those paths did not make every run non-negative.
+- Place and route and the equivalence check of the netlist are not run, so the
+  clock is shown only by synthesis.
+- Coverage is measured by `make -C dv coverage` but is not a CI step yet, and
+  the cover point CplBackpressure never fires.
+- The surviving mutant M051 is equivalent at the ports; it is killed only by an
+  assertion that the unused candidates of the relocation search stay clear.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
