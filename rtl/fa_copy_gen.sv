@@ -256,9 +256,10 @@ module fa_copy_gen
             trailing_zeros(prefix_value[s]) : top_bit(span_q[s]);
       end
 
-      // Register the next cursor and the last flag a cycle ahead, off the step's path
+      // Register the next cursor and the last flag a cycle ahead, off the step's path. The
+      // cursor is aligned to the block, so filling the block and adding one steps past it.
       if (pfx_state_q[s] == PFX_NEXT) begin
-        next_cursor_q[s] <= cursor_q[s] + (CursorW'(1) << size_q[s]);
+        next_cursor_q[s] <= CursorW'(prefix_value[s] | block_mask[s]) + 1'b1;
         side_last_q[s]   <= (prefix_value[s] | block_mask[s]) == side_high[s];
       end
     end
