@@ -52,11 +52,14 @@ fault is also listed in the known issues of the README.
        stale image, so one rule loses its only copy and another gains a copy
        the directory does not know.
      - Serious
-     - The relocation search never visits a bucket twice, and every held
-       bucket image is patched after each write to it.
+     - The relocation search never visits a bucket twice, and the slot placer
+       reads each bucket again right before it writes it, so no write is built
+       from a stale image.
      - t_place_four_moves (a path of four moves whose residents point back to
-       buckets already on the path), t_place_churn, and the make-before-break
-       proof of ``make formal
+       buckets already on the path), t_place_churn, and the slot placer's
+       make-before-break assertions in every test. ``make formal`` proves that a
+       path names each bucket once, but its bounded run of the placer stops
+       before the first placement write
    * - DR-5
      - Under full key load for more than 2\ :sup:`32` cycles a background
        refresh walker never runs, and an unhit policer wraps its elapsed time
