@@ -140,7 +140,7 @@ void Host::readBackRule(unsigned rule) {
   for (const fa::CopyAddr& copy : copies) {
     for (unsigned half = 0; half < halves; ++half) {
       for (unsigned word = 0; word < (copy.tcam ? 4u : 3u); ++word) {
-        if (env_.reference.pushed() - env_.reference.popped() >= 12) poll();
+        while (env_.reference.pushed() - env_.reference.popped() >= 12) poll();
         push(copy.tcam ? fa::cmd_raw_tcam_read(copy.addr + half, word)
                        : fa::cmd_raw_slot_read(copy.addr + half, word));
       }
