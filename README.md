@@ -163,5 +163,8 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   the cover point CplBackpressure never fires.
 - The surviving mutant M051 is equivalent at the ports; it is killed only by an
   assertion that the unused candidates of the relocation search stay clear.
+- Surviving mutants are proved equivalent with the proof tool's own
+  equivalence passes (induction over matched registers, `dv/mutants/equiv.sh`)
+  rather than eqy, whose partitioned run took over five minutes on one module.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
