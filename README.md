@@ -91,9 +91,9 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 
 ## Using the repository
 
-You need Verilator, slang, GNU make, g++ and Python 3, and for synthesis and
-the second simulator the tools listed in `tools/README.rst`, which also says
-which tool runs each step.
+You need Verilator, slang, GNU make, g++ and Python 3, SymbiYosys and Yosys
+for the formal proofs, and for synthesis and the second simulator the tools
+listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
