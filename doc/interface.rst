@@ -525,7 +525,7 @@ Status       Name              Meaning
 4            NO_RANGE          A range checker was needed and none was free or shareable
 5            PART_NOT_EMPTY    Set up of a partition whose banks hold a slot that is not empty
 6            BAD_ARG           An argument is out of range, or the opcode is unknown
-7            PARITY            The command met a slot with bad parity
+7            PARITY            The command met a word with bad parity, or a copy that is not the rule's (see `Errors met by the engine`_)
 ============ ================= =====================================================================
 
 Status values 8 to 15 are not used. The completion flags are 0 and the data is
@@ -559,6 +559,8 @@ Opcode  Name                  Purpose
 0x13    RAW_DIR_WRITE         Writes a rule directory entry
 0x14    RAW_CNT_WRITE         Writes a counter pair and its flags
 0x15    READ_ACTION           Reads an action table word
+0x16    RAW_LINK_READ         Reads the copy link word of a slot or TCAM entry
+0x17    RAW_LINK_WRITE        Writes the copy link word of a slot or TCAM entry
 ======= ===================== ===============================================================
 
 Any other opcode completes with BAD_ARG and changes nothing. When a command has
@@ -643,7 +645,8 @@ RAW_RANGE_WRITE   ARG2     15:0     Low bound
 RAW_RANGE_WRITE   ARG2     31:16    High bound
 RAW_DIR_READ      ARG0     12:0     Rule number
 RAW_DIR_WRITE     ARG0     12:0     Rule number
-RAW_DIR_WRITE     ARG1     31:0     Entry bits 31:0
+RAW_DIR_WRITE     ARG0     24       Parity flip
+RAW_DIR_WRITE     ARG1     30:0     Entry bits 30:0
 RAW_DIR_WRITE     ARG2     6:0      Entry bits 38:32
 RAW_CNT_WRITE     ARG0     12:0     Rule number
 RAW_CNT_WRITE     ARG0     16       Parity flip
@@ -652,6 +655,12 @@ RAW_CNT_WRITE     ARG0     18       Byte saturation flag
 RAW_CNT_WRITE     ARG1-2   31:0     Packet count, ARG1 = bits 31:0
 RAW_CNT_WRITE     ARG3-4   31:0     Byte count, ARG3 = bits 31:0
 READ_ACTION       ARG0     10:0     Action index
+RAW_LINK_READ     ARG0     12:0     Slot address, or TCAM entry in bits 6:0
+RAW_LINK_READ     ARG0     15       1 for a TCAM entry's link
+RAW_LINK_WRITE    ARG0     12:0     Slot address, or TCAM entry in bits 6:0
+RAW_LINK_WRITE    ARG0     15       1 for a TCAM entry's link
+RAW_LINK_WRITE    ARG0     24       Parity flip
+RAW_LINK_WRITE    ARG1     27:0     Link bits 27:0
 ================= ======== ======== ==================================================================
 
 Statuses and completion data
@@ -661,9 +670,9 @@ Statuses and completion data
 Command           Statuses                                                    Completion data and flags
 ================= =========================================================== ==================================================================================
 NOP               DONE
-INSERT            DONE, RULE_EXISTS, TABLE_FULL, NO_RANGE, BAD_ARG, PARITY    With PARITY, data0[12:0] is the lowest failing slot address met
-DELETE            DONE, RULE_NOT_FOUND
-MODIFY_ACTION     DONE, RULE_NOT_FOUND, PARITY                                With PARITY, data0[12:0] is the lowest failing slot address met
+INSERT            DONE, RULE_EXISTS, TABLE_FULL, NO_RANGE, BAD_ARG, PARITY    With PARITY, data0[17:16] the error kind and data0[12:0] its address
+DELETE            DONE, RULE_NOT_FOUND, PARITY                                With PARITY, data0[17:16] the error kind and data0[12:0] its address
+MODIFY_ACTION     DONE, RULE_NOT_FOUND, PARITY                                With PARITY, data0[17:16] the error kind and data0[12:0] its address
 READ_CLEAR_CNT    DONE                                                        data0/1 packets bits 31:0/63:32, data2/3 bytes bits 31:0/63:32, flags SAT_PACKETS, SAT_BYTES, PARITY
 READ_CNT          DONE                                                        As READ_CLEAR_CNT
 READ_POLICER      DONE                                                        data0 Tc[31:0], data1[15:0] Tc[47:32], data2 Tp[31:0], data3[15:0] Tp[47:32]
@@ -678,10 +687,12 @@ RAW_TCAM_READ     DONE                                                        Th
 RAW_TCAM_WRITE    DONE
 RAW_RANGE_READ    DONE                                                        data0 = {high, low}, data1[1:0] field, data1[29:16] reference count
 RAW_RANGE_WRITE   DONE
-RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[6:0] = entry bits 38:32
+RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[6:0] = entry bits 38:32, and flag PARITY when the entry's parity is bad
 RAW_DIR_WRITE     DONE
 RAW_CNT_WRITE     DONE
 READ_ACTION       DONE                                                        data0 = the stored word with parity in bit 31, and flag PARITY when it is bad
+RAW_LINK_READ     DONE                                                        data0[28:0] = the stored link word with parity in bit 28, and flag PARITY when it is bad
+RAW_LINK_WRITE    DONE
 ================= =========================================================== ==================================================================================
 
 The commands behave as follows. Insert, delete and modify action are described
@@ -695,8 +706,10 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
   bits below a prefix and value bits outside a mask are ignored.
 * DELETE clears all copies of the rule, including a copy with bad parity, and
   releases its directory entry and range checkers. The counter pair is left as
-  it is.
-* MODIFY_ACTION rewrites the action index in all copies of the rule.
+  it is. It first checks every copy and writes nothing when a check fails (see
+  `Delete and modify action`_).
+* MODIFY_ACTION rewrites the action index in all copies of the rule, after the
+  same checks.
 * SETUP_PARTITION gets BAD_ARG when any position is above 345, and
   PART_NOT_EMPTY when either bank of the partition holds a slot whose state is
   not 0. The new configuration takes effect for keys behind the operation.
@@ -710,6 +723,13 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
   keeps its other two words, its parity is recomputed over its new 320 bits and
   inverted when the flip bit is 1. Bit 319 of the data is ignored.
 * RAW_TCAM_WRITE ignores data bits above entry bit 463. The TCAM has no parity.
+* RAW_DIR_WRITE stores entry bits 38:32 and 30:0 from the arguments with bit
+  31, the parity, computed for even parity over the 39 bits and inverted when
+  the flip bit is 1. RAW_LINK_WRITE does the same for the 29-bit link word, whose parity
+  is bit 28. A TCAM entry's link has no parity: the flip bit is ignored and bit
+  28 reads as 0. The link word of a slot or entry that holds no copy (an empty
+  slot, or the odd half of an IPv6 pair) is undefined, because the link memory is
+  not initialized and is not cleared when a copy leaves.
 * The raw commands bypass the rule directory. They change the structures
   directly and keep the occupancy registers up to date, and it is up to you to
   keep the directory, copies and reference counts consistent.
@@ -862,18 +882,35 @@ next event is recorded.
 Errors met by the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine checks the parity of each slot that it reads in order to change it.
-It does not write fresh parity over a failing slot, because that would hide the
-upset from lookups and the scrubber. A bucket write always carries the slots it
-does not change back bit for bit with their stored parity. A failing slot is not
-relocated and counts as occupied and immovable. Modify action skips a failing
-copy, updates the other copies and completes with PARITY. An insert that meets a
-failing copy while turning its copies valid clears all copies of the insert,
-releases the directory entry and range checkers, and completes with PARITY.
-Delete clears failing copies like any other. An error met by the engine appears
-only in the completion (data0[12:0] holds the lowest failing slot address). It
-is not recorded in PAR_STATUS, since the lookups and the scrubber report the
-slot themselves.
+The rule directory entries and the copy link words of the slots carry even
+parity, like slots and action words. The engine checks the parity of each slot,
+directory entry and link word that it reads in order to change it or to follow
+it. It never writes fresh parity over a word that failed, because that would
+hide the upset. A bucket write always carries the slots it does not change back
+bit for bit with their stored parity. A failing slot is not relocated and counts
+as occupied and immovable.
+
+An error met by the engine appears only in the completion, with status PARITY,
+the error kind in ``data0[17:16]`` and its address in ``data0[12:0]``. It is not
+recorded in PAR_STATUS, since the lookups and the scrubber report failing slots
+themselves. When a command meets several errors, the completion reports the
+first one met.
+
+====== ============= ========================= ==============================================================
+Kind   Name          Address                   Met when
+====== ============= ========================= ==============================================================
+0      SLOT          Slot address              A slot of the rule has bad parity (an IPv6 pair gives the failing half, the even one when both fail)
+1      DIRECTORY     Rule number               The rule's directory entry has bad parity
+2      LINK          Slot address or entry     A copy link word on the rule's list has bad parity
+3      MISMATCH      Slot address or entry     A copy on the rule's list is not a copy of the rule (see `Delete and modify action`_)
+====== ============= ========================= ==============================================================
+
+What each command does on an error is given with the command: insert in
+`Completing an insert`_ and `Partitions and copies`_, delete and modify action in
+`Delete and modify action`_, relocation in `Placing a copy`_. Any command that
+reads a directory entry with bad parity (insert, delete, modify action) completes
+with PARITY, kind DIRECTORY, and changes nothing. RAW_DIR_READ and RAW_LINK_READ
+return the stored word and its PARITY flag.
 
 Counters
 --------
@@ -996,16 +1033,17 @@ Rule insertion
 The update engine places rules without software help. Lookups depend only on
 the set of installed rules, but the placement is fixed completely below, so
 that a model can predict the status of every insert, the occupancy registers
-and the raw read of every slot, TCAM entry and directory entry. The steps of an
-insert run in the order in which they are described here.
+and the raw read of every slot, TCAM entry, directory entry and link word of a
+copy. The steps of an insert run in the order in which they are described here.
 
 Checks
 ~~~~~~
 
 An insert gets BAD_ARG when a prefix length is above 32 for IPv4 or above 128
 for IPv6, or when the low bound of the source port, destination port or frame
-length range is above its high bound. It then gets RULE_EXISTS when the
-directory entry of the rule number is not free. Neither changes anything.
+length range is above its high bound. It then gets PARITY, kind DIRECTORY, when
+the directory entry of the rule number has bad parity, and RULE_EXISTS when the
+entry is not free. None of these changes anything.
 
 Range expansion and checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1019,7 +1057,10 @@ starts.
 * When *S* × *D* is above *R*, the range with more prefixes moves to a range
   checker (the source range on a tie). When the product of what remains is
   still above *R*, the other range moves too. A range on a checker counts as one
-  prefix of length 0.
+  prefix of length 0. On a tie, when the source range cannot get a checker
+  (none equal with a count below 16,383 and none free), the destination range
+  moves in its place, and the source range then moves only when the product is
+  still above *R*.
 * A frame length range other than 0 to 16383 always uses a checker.
 
 A range that needs a checker uses the lowest-numbered checker whose reference
@@ -1083,11 +1124,22 @@ all-zero slots, and the next partition is tried. Relocations already done stay,
 because they change no result.
 
 When no partition takes all copies and the rule has more than one combination,
-its port range with more prefixes (the source range on a tie) moves to a range
+its port range with more prefixes (the source range on a tie, or the
+destination range when the source range cannot get a checker) moves to a range
 checker as above, which changes the rule's combinations and wildcards, and all
 partitions are tried again in the order computed anew. When no checker can be
 had for it, this retry is skipped and no status changes because of it. There is
 only one such retry.
+
+The copies of a failed partition are cleared by walking the rule's copy list
+from ``head``, with the checks of `Delete and modify action`_ made on each copy
+just before it is cleared (with state pending in place of valid). A copy whose
+only fault is bad slot parity is cleared all the same. At a copy that fails the
+link or mismatch check the walk stops and leaves that copy and the rest of the
+list as they are. They are pending, so they never match a key. When the walk met
+any error, the insert tries no further partition and no TCAM: it releases its
+checkers, frees its directory entry and completes with PARITY, with the kind and
+address of the first error met.
 
 After that, the rule goes to the overflow TCAM, with one entry (IPv4) or one
 even and odd entry pair (IPv6) for each combination. An IPv4 rule takes the
@@ -1119,24 +1171,31 @@ and needs room there for its own kind. All other slots that are not free stay
 where they are. A resident *makes room* for a copy in its bucket when the
 bucket has room for that copy once the resident is taken out.
 
-The search builds the path one level at a time and reads no bucket that is
-already on the path:
+The search is depth first, with a look-ahead of one level, to at most four
+moves. The *path* is the list of buckets that the search has entered: A and B
+first, then the alternate bucket of each candidate descended into. A candidate
+is never taken when its alternate bucket is on the path, so a path names each
+bucket once.
 
-1. The visited buckets are A and B. The level-1 candidates are the residents of
-   A, then those of B, each in ascending slot order, that make room for the new
-   copy and whose alternate bucket is not visited.
-2. At each level the engine reads the alternate bucket of every candidate. When
-   one of them has room for its candidate, the first such candidate in order is
-   the last move of the path.
-3. Otherwise, when the level is below 4, the path descends into the alternate
-   bucket of the first candidate in order whose alternate bucket has a resident
-   that makes room for that candidate and whose own alternate bucket is neither
-   visited nor the candidate's alternate bucket. This bucket is added to the
-   visited buckets, and the candidates of the next level are its residents in
-   ascending slot order that make room for the candidate and whose alternate
-   bucket is not visited.
-4. The copy cannot be placed when a level has no candidate, when no candidate
-   can be descended into, or when level 4 finds no room.
+1. The search starts at level 1, at A and B together. The candidates of level 1
+   are the residents of A, then those of B, each in ascending slot order, that
+   make room for the new copy.
+2. At a level, the engine looks at the alternate bucket of every candidate, in
+   order. When one of them has room for its candidate, the first such
+   candidate is the last move of the path, and the search ends.
+3. Otherwise, when the level is below 4, the search descends into the
+   alternate bucket of each candidate in turn, in order. The bucket is added to
+   the path, and the candidates of the next level are its residents in
+   ascending slot order that make room for the candidate descended through. When
+   that level and everything below it find no path, the bucket leaves the path
+   and the search descends through the next candidate.
+4. A level whose candidates are all used up fails. The copy cannot be placed
+   when level 1 fails.
+
+The search reads buckets only through idle S1 slots, and its outcome depends
+only on the bucket contents, not on the timing of the reads. It looks at no
+more than 680 alternate buckets for one copy (8 candidates at level 1, then at
+most 4 for each bucket descended into at levels 2 to 4, so 8 + 32 + 128 + 512).
 
 The path is then carried out from its far end. The resident of the last move
 is written into its alternate bucket first. Then each bucket on the path, from
@@ -1148,6 +1207,21 @@ slot, or the lowest free pair, of the bucket once the bucket's own resident is
 taken out. A moved copy keeps all its bits except ``alt_bucket``, which
 names the bucket it left, and its parity, which is computed anew over its 320
 bits.
+
+Before each move is written, the engine reads the bucket that the resident
+leaves and the bucket it enters again. When the resident no longer qualifies
+(its state, kind, rule number or parity has changed) or its new bucket has no
+room for it, which only an upset since the search can cause, the path is
+abandoned at that move. The moves already written stay, because each of them is
+a whole relocation and changes no result, and the copy counts as not placed
+(see `Partitions and copies`_).
+
+When a copy moves, its rule's copy list follows it. The moved copy's link word
+is carried to its new address, its neighbours' links and, when it is the head,
+the directory entry's ``head`` are pointed at the new address. A link word or
+directory entry with bad parity is left as it is and not written. The move is
+still made, and the rule's list then fails the checks of the next delete or
+modify action of the rule, which reports it.
 
 Slot and TCAM contents
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1191,9 +1265,10 @@ Completing an insert
 
 When all copies are placed, the engine checks the parity of every slot copy.
 When one fails, which can only happen through an upset after the copy was
-written, the engine clears all copies of the rule to all-zero slots or entries, releases its checkers and
-frees its directory entry, and the insert completes with PARITY, with the
-lowest failing slot address in ``data0[12:0]``. The counter pair is not changed.
+written, the engine clears all copies of the rule to all-zero slots or entries
+by the clean-up walk of `Partitions and copies`_, releases its checkers and
+frees its directory entry, and the insert completes with PARITY, kind SLOT and
+the lowest failing slot address. The counter pair is not changed.
 
 Otherwise the engine clears the rule's counter pair, then turns the copies
 valid one at a time, and the insert completes with DONE. The two halves of an
@@ -1208,8 +1283,9 @@ Note that a key that met such a copy saw the rule installed, which only an
 upset between the two checks can cause.
 
 A failed insert (NO_RANGE, TABLE_FULL or PARITY) leaves the rule list as it
-was. No copy of the rule remains, its directory entry is free and its
-checkers are released. Relocations done on the way stay, so BANK_OCC can move
+was. Its directory entry is free, its checkers are released and no copy of the
+rule remains, except pending copies that a clean-up walk left behind a link or
+mismatch error. Relocations done on the way stay, so BANK_OCC can move
 between the two banks of a partition.
 
 A checker is released by decrementing its count. When the count reaches 0, the
@@ -1221,18 +1297,41 @@ rule's directory entry.
 Delete and modify action
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-DELETE and MODIFY_ACTION get RULE_NOT_FOUND when the rule's directory entry is
-free. Otherwise they visit the rule's copies through the directory's copy list.
+DELETE and MODIFY_ACTION read the rule's directory entry. When its parity is
+bad they complete with PARITY, kind DIRECTORY, and change nothing. When it is
+free they complete with RULE_NOT_FOUND. Otherwise they run in two passes over
+the rule's copy list, starting at ``head``.
 
-Delete clears every copy, including one with bad parity, to an all-zero slot or
-slot pair (a bank copy) or an all-zero entry or pair (a TCAM copy), then frees the directory entry and
-releases the checkers. The counter pair is left as it is.
+The check pass writes nothing. For each copy it reads the copy's bucket or TCAM
+entry, and the copy's link word. The check fails at the first copy where:
 
-Modify action writes the new action index into every copy. It checks the parity
-of each slot copy first. A copy with a failing slot is not written, the other
-copies are, and the command completes with PARITY and the lowest failing slot
-address met in ``data0[12:0]``. TCAM copies have no parity and are always
-written.
+* the link word of a slot copy has bad parity (kind LINK), or
+* the copy is not a copy of the rule (kind MISMATCH). A copy of the rule carries
+  the rule's number and the state valid, and has kind 0 for an IPv4 rule, or
+  kind 1 at its even slot or entry and kind 2, the same rule number and state
+  valid at the odd one after it for an IPv6 rule. These fields are compared as
+  stored, also in a slot whose parity is bad. An address that is odd for an
+  IPv6 rule, or that is not a TCAM entry when ``head`` is in the TCAM (and the
+  reverse), is a mismatch too.
+
+When the check fails, the command completes with PARITY, the kind and the
+address of that copy, and changes nothing. The rule stays installed as it was.
+
+The write pass then visits the same copies again. Delete clears every copy,
+including one whose slot parity is bad, to an all-zero slot or slot pair (a bank
+copy) or an all-zero entry or pair (a TCAM copy), then frees the directory entry
+and releases the checkers. The counter pair is left as it is. Modify action
+writes the new action index into every copy whose slot parity is good. A copy
+with a failing slot is not written and the other copies are. TCAM copies have no
+parity and are always written. Both commands complete with PARITY, kind SLOT and
+the lowest failing slot address when any visited slot had bad parity, and with
+DONE otherwise. A delete that reports a failing slot has still removed the rule.
+
+In the write pass each bucket is read again before it is written. When a copy
+no longer passes the check of the first pass, which only an upset between the
+passes can cause, the command stops there with PARITY and that kind and
+address. The copies visited before it have been changed, and the directory entry
+is left as it is.
 
 During an insert, a delete or a modify action each copy gives either the old or
 the new answer for a key. A key can find more than one copy of a rule (two
@@ -1252,25 +1351,42 @@ number, which the raw directory commands read and write.
 Field               Bits       Description
 =================== ========== =========================================================
 ``copies``          38:32      Number of copies (an IPv6 slot pair or TCAM pair is one)
-``len_range``       31:27      ``{valid, checker[3:0]}`` of the frame length range
-``dport_range``     26:22      ``{valid, checker[3:0]}`` of the destination port range
-``sport_range``     21:17      ``{valid, checker[3:0]}`` of the source port range
-``head``            16:3       ``{is_tcam, address[12:0]}`` of the first copy in the list
-``profile``         2          0 IPv4, 1 IPv6
-``state``           1:0        0 free, 1 installing, 2 valid, 3 deleting
+``parity``          31         Even parity over the 39 bits
+``len_range``       30:26      ``{valid, checker[3:0]}`` of the frame length range
+``dport_range``     25:21      ``{valid, checker[3:0]}`` of the destination port range
+``sport_range``     20:16      ``{valid, checker[3:0]}`` of the source port range
+``head``            15:2       ``{is_tcam, address[12:0]}`` of the first copy in the list
+``profile``         1          0 IPv4, 1 IPv6
+``used``            0          0 free, 1 installed or being installed
 =================== ========== =========================================================
 
-A rule number is installed when its state is not free. A copy's address is its
-slot address, or the even slot of an IPv6 pair, and for a TCAM copy its entry
-number (the even entry of a pair) in the low 7 bits. Each placed copy is put at
-the head of the list, so after an insert ``head`` is the copy placed last. When
-a copy moves, the list and ``head`` follow it. An installed rule's entry has
-state 2. After the initialization all entries are 0, and a freed entry is
-written 0.
+A rule number is installed when ``used`` is 1. An insert sets it before it
+places the first copy and clears it when it fails. A copy's address is its slot
+address, or the even slot of an IPv6 pair, and for a TCAM copy its entry number
+(the even entry of a pair) in the low 7 bits. Each placed copy is put at the
+head of the list, so after an insert ``head`` is the copy placed last. When a
+copy moves, the list and ``head`` follow it. After the initialization all
+entries are 0 (free, with good parity), and a freed entry is written 0.
 
-The copy list itself is private to the engine. Delete and modify action visit at
-most ``copies`` copies, so a directory entry written by RAW_DIR_WRITE that does
-not match the table can make them skip copies, but never loop.
+The copies of a rule form a doubly linked list. Each slot address and each TCAM
+entry has a link word (``fa_link_t``, 29 bits), held by the engine. For an IPv6
+copy the link word of the even slot or entry is used.
+
+=================== ========== =========================================================
+Field               Bits       Description
+=================== ========== =========================================================
+``parity``          28         Even parity over the 29 bits (slot links only, 0 for TCAM)
+``next_valid``      27         A next copy exists
+``next``            26:14      Address of the next copy (toward the tail)
+``prev_valid``      13         A previous copy exists
+``prev``            12:0       Address of the previous copy (toward the head)
+=================== ========== =========================================================
+
+The copies of one rule are all in the banks of one partition or all in the
+TCAM, so a list never mixes the two. Delete and modify action visit at most
+``copies`` copies and stop at a link whose ``next_valid`` is 0, so a directory
+entry written by RAW_DIR_WRITE that does not match the table can make them skip
+copies, but never loop.
 
 Reset and initialization
 ------------------------

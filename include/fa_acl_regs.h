@@ -171,6 +171,8 @@ extern "C" {
 #define FA_ACL_OPC_RAW_DIR_WRITE        0x13u
 #define FA_ACL_OPC_RAW_CNT_WRITE        0x14u
 #define FA_ACL_OPC_READ_ACTION          0x15u
+#define FA_ACL_OPC_RAW_LINK_READ        0x16u
+#define FA_ACL_OPC_RAW_LINK_WRITE       0x17u
 
 /* Completion status codes */
 #define FA_ACL_ST_DONE                  0u
@@ -434,25 +436,46 @@ extern "C" {
 #define FA_ACL_GATHER_COMMON_BASE       256u
 
 /* Rule directory entry, 39 bits: bits 31:0 in the first data word, 38:32 in the second */
-#define FA_ACL_DIR_STATE_SHIFT          0u
-#define FA_ACL_DIR_STATE_MASK           0x00000003u
-#define FA_ACL_DIR_PROFILE_SHIFT        2u
-#define FA_ACL_DIR_PROFILE_MASK         0x00000004u
-#define FA_ACL_DIR_HEAD_SHIFT           3u
-#define FA_ACL_DIR_HEAD_MASK            0x0001FFF8u
-#define FA_ACL_DIR_SPORT_RANGE_SHIFT    17u
-#define FA_ACL_DIR_SPORT_RANGE_MASK     0x003E0000u
-#define FA_ACL_DIR_DPORT_RANGE_SHIFT    22u
-#define FA_ACL_DIR_DPORT_RANGE_MASK     0x07C00000u
-#define FA_ACL_DIR_LEN_RANGE_SHIFT      27u
-#define FA_ACL_DIR_LEN_RANGE_MASK       0xF8000000u
+#define FA_ACL_DIR_USED_SHIFT           0u
+#define FA_ACL_DIR_USED_MASK            0x00000001u
+#define FA_ACL_DIR_PROFILE_SHIFT        1u
+#define FA_ACL_DIR_PROFILE_MASK         0x00000002u
+#define FA_ACL_DIR_HEAD_SHIFT           2u
+#define FA_ACL_DIR_HEAD_MASK            0x0000FFFCu
+#define FA_ACL_DIR_SPORT_RANGE_SHIFT    16u
+#define FA_ACL_DIR_SPORT_RANGE_MASK     0x001F0000u
+#define FA_ACL_DIR_DPORT_RANGE_SHIFT    21u
+#define FA_ACL_DIR_DPORT_RANGE_MASK     0x03E00000u
+#define FA_ACL_DIR_LEN_RANGE_SHIFT      26u
+#define FA_ACL_DIR_LEN_RANGE_MASK       0x7C000000u
+#define FA_ACL_DIR_PARITY_SHIFT         31u
+#define FA_ACL_DIR_PARITY_MASK          0x80000000u
 #define FA_ACL_DIR_COPIES_SHIFT         0u
 #define FA_ACL_DIR_COPIES_MASK          0x0000007Fu
 #define FA_ACL_DIR_HEAD_IS_TCAM         0x2000u
-#define FA_ACL_DIR_FREE                 0u
-#define FA_ACL_DIR_INSTALLING           1u
-#define FA_ACL_DIR_VALID                2u
-#define FA_ACL_DIR_DELETING             3u
+#define FA_ACL_DIR_WRITE_PARITY_FLIP    0x01000000u
+
+/* Copy link word, 29 bits */
+#define FA_ACL_LINK_PREV_SHIFT          0u
+#define FA_ACL_LINK_PREV_MASK           0x00001FFFu
+#define FA_ACL_LINK_PREV_VALID          0x00002000u
+#define FA_ACL_LINK_NEXT_SHIFT          14u
+#define FA_ACL_LINK_NEXT_MASK           0x07FFC000u
+#define FA_ACL_LINK_NEXT_VALID          0x08000000u
+#define FA_ACL_LINK_PARITY_SHIFT        28u
+#define FA_ACL_LINK_PARITY_MASK         0x10000000u
+#define FA_ACL_LINK_ARG_TCAM            0x00008000u
+#define FA_ACL_LINK_WRITE_PARITY_FLIP   0x01000000u
+
+/* Errors met by the engine, in data0 of a PARITY completion */
+#define FA_ACL_ERR_ADDR_SHIFT           0u
+#define FA_ACL_ERR_ADDR_MASK            0x00001FFFu
+#define FA_ACL_ERR_KIND_SHIFT           16u
+#define FA_ACL_ERR_KIND_MASK            0x00030000u
+#define FA_ACL_ERR_SLOT                 0u
+#define FA_ACL_ERR_DIRECTORY            1u
+#define FA_ACL_ERR_LINK                 2u
+#define FA_ACL_ERR_MISMATCH             3u
 
 /* Pack a field into place */
 #define FA_ACL_FIELD(value, shift, mask) ((((uint32_t)(value)) << (shift)) & (mask))
