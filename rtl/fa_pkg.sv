@@ -276,7 +276,9 @@ package fa_pkg;
     OPC_RAW_DIR_READ     = 8'h12,
     OPC_RAW_DIR_WRITE    = 8'h13,
     OPC_RAW_CNT_WRITE    = 8'h14,
-    OPC_READ_ACTION      = 8'h15
+    OPC_READ_ACTION      = 8'h15,
+    OPC_RAW_LINK_READ    = 8'h16,
+    OPC_RAW_LINK_WRITE   = 8'h17
   } fa_opcode_e;
 
   typedef enum logic [3:0] {
@@ -323,13 +325,6 @@ package fa_pkg;
   localparam int unsigned TcamRawW = 512;
 
   // Rule directory entry, private to the update engine
-  typedef enum logic [1:0] {
-    DIR_FREE       = 2'd0,
-    DIR_INSTALLING = 2'd1,
-    DIR_VALID      = 2'd2,
-    DIR_DELETING   = 2'd3
-  } fa_dir_state_e;
-
   // Copy address: slot address, or TCAM entry in the low bits
   typedef struct packed {
     logic                 is_tcam;
@@ -342,25 +337,71 @@ package fa_pkg;
     logic [RangeIdxW-1:0] index;
   } fa_range_ref_t;
 
+  // Stored with even parity over all 39 bits
   typedef struct packed {
     logic [CopyCountW-1:0] copies;
+    logic                  parity;
     fa_range_ref_t         len_range;
     fa_range_ref_t         dport_range;
     fa_range_ref_t         sport_range;
     fa_copy_addr_t         head;
     fa_profile_e           profile;
-    fa_dir_state_e         state;
+    logic                  used;
   } fa_dir_entry_t;
 
   localparam int unsigned DirEntryW = $bits(fa_dir_entry_t);
 
-  // Copy list links of one bank slot copy
+  // Copy list link of one slot or TCAM entry, parity kept 0 for the TCAM
   typedef struct packed {
+    logic                 parity;
     logic                 next_valid;
     logic [SlotAddrW-1:0] next;
     logic                 prev_valid;
     logic [SlotAddrW-1:0] prev;
   } fa_link_t;
+
+  localparam int unsigned LinkW = $bits(fa_link_t);
+
+  // Errors met by the engine, reported in data0 of a PARITY completion
+  typedef enum logic [1:0] {
+    ERR_SLOT      = 2'd0,
+    ERR_DIRECTORY = 2'd1,
+    ERR_LINK      = 2'd2,
+    ERR_MISMATCH  = 2'd3
+  } fa_err_kind_e;
+
+  typedef struct packed {
+    logic                 valid;
+    fa_err_kind_e         kind;
+    logic [SlotAddrW-1:0] addr;
+  } fa_engine_err_t;
+
+  localparam int unsigned ErrKindLsb = 16;
+
+  // Directory and link parity
+  function automatic logic dir_parity_ok(fa_dir_entry_t entry);
+    return ~^entry;
+  endfunction
+
+  function automatic fa_dir_entry_t dir_with_parity(fa_dir_entry_t entry, logic flip);
+    fa_dir_entry_t stored;
+    stored = entry;
+    stored.parity = 1'b0;
+    stored.parity = (^stored) ^ flip;
+    return stored;
+  endfunction
+
+  function automatic logic link_parity_ok(fa_link_t link);
+    return ~^link;
+  endfunction
+
+  function automatic fa_link_t link_with_parity(fa_link_t link, logic flip);
+    fa_link_t stored;
+    stored = link;
+    stored.parity = 1'b0;
+    stored.parity = (^stored) ^ flip;
+    return stored;
+  endfunction
 
   // Rule of an insert command, decoded from its argument words
   typedef struct packed {
@@ -418,12 +459,14 @@ package fa_pkg;
   } fa_place_op_e;
 
   typedef enum logic [2:0] {
-    DIR_OP_READ    = 3'd0,
-    DIR_OP_WRITE   = 3'd1,
-    DIR_OP_PREPEND = 3'd2,
-    DIR_OP_MOVE    = 3'd3,
-    DIR_OP_FIRST   = 3'd4,
-    DIR_OP_NEXT    = 3'd5
+    DIR_OP_READ       = 3'd0,
+    DIR_OP_WRITE      = 3'd1,
+    DIR_OP_PREPEND    = 3'd2,
+    DIR_OP_MOVE       = 3'd3,
+    DIR_OP_FIRST      = 3'd4,
+    DIR_OP_NEXT       = 3'd5,
+    DIR_OP_LINK_READ  = 3'd6,
+    DIR_OP_LINK_WRITE = 3'd7
   } fa_dir_op_e;
 
   // Pipeline operations from the update engine, the init walker and the scrubber

@@ -25,7 +25,6 @@ module fa_rule_dir
     output fa_copy_addr_t                 walk_addr_o
 );
 
-  localparam int unsigned LinkW = $bits(fa_link_t);
   localparam logic [CopyCountW-1:0] CopiesMax = '1;
 
   typedef enum logic [3:0] {
@@ -109,7 +108,7 @@ module fa_rule_dir
 
   // Links are followed only from an installed entry with bank copies, because the link RAM is
   // never initialized and holds stale links of freed copies.
-  assign move_allowed = (entry_q.state != DIR_FREE) && list_linked && !entry_q.head.is_tcam;
+  assign move_allowed = entry_q.used && list_linked && !entry_q.head.is_tcam;
   assign move_is_head = !entry_q.head.is_tcam && (entry_q.head.addr == from_q);
 
   always_comb begin

@@ -351,13 +351,13 @@ module fa_rule_seq
 
       ST_LOOKED_UP: begin
         if (is_insert) begin
-          if (entry_q.state != DIR_FREE) begin
+          if (entry_q.used) begin
             status_d = STATUS_RULE_EXISTS;
             state_d  = ST_DONE;
           end else begin
             state_d = ST_PLAN;
           end
-        end else if (entry_q.state == DIR_FREE) begin
+        end else if (!entry_q.used) begin
           status_d = STATUS_RULE_NOT_FOUND;
           state_d  = ST_DONE;
         end else begin
@@ -741,11 +741,11 @@ module fa_rule_seq
         dir_wentry_d.dport_range = plan_q.dport_range;
         dir_wentry_d.len_range   = plan_q.len_range;
         dir_wentry_d.profile     = rule_q.profile;
-        dir_wentry_d.state       = DIR_INSTALLING;
+        dir_wentry_d.used        = 1'b1;
       end
       ENTRY_VALID: begin
-        dir_wentry_d       = entry_q;
-        dir_wentry_d.state = DIR_VALID;
+        dir_wentry_d      = entry_q;
+        dir_wentry_d.used = 1'b1;
       end
       default: ;
     endcase
