@@ -1219,9 +1219,11 @@ a whole relocation and changes no result, and the copy counts as not placed
 When a copy moves, its rule's copy list follows it. The moved copy's link word
 is carried to its new address, its neighbours' links and, when it is the head,
 the directory entry's ``head`` are pointed at the new address. A link word or
-directory entry with bad parity is left as it is and not written. The move is
-still made, and the rule's list then fails the checks of the next delete or
-modify action of the rule, which reports it.
+directory entry with bad parity is left as it is and not written. When the moved
+copy's own link word is bad, nothing of the list is written: the word at the new
+address keeps what it held, and the neighbours and ``head`` still name the old
+address. The move is still made, and the rule's list then fails the checks of
+the next delete or modify action of the rule, which reports it.
 
 Slot and TCAM contents
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1314,8 +1316,10 @@ entry, and the copy's link word. The check fails at the first copy where:
   IPv6 rule, or that is not a TCAM entry when ``head`` is in the TCAM (and the
   reverse), is a mismatch too.
 
-When the check fails, the command completes with PARITY, the kind and the
-address of that copy, and changes nothing. The rule stays installed as it was.
+A copy that fails both checks reports MISMATCH, because a link is only
+trusted once the copy it belongs to is the rule's. When the check fails, the
+command completes with PARITY, the kind and the address of that copy, and
+changes nothing. The rule stays installed as it was.
 
 The write pass then visits the same copies again. Delete clears every copy,
 including one whose slot parity is bad, to an all-zero slot or slot pair (a bank
