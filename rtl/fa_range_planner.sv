@@ -182,6 +182,13 @@ module fa_range_planner
   logic                               retry_possible;
   logic           [   RuleRangeW-1:0] retry_range;
 
+  // Source range of a tie, which gives way to the destination range when it gets no checker
+  logic                               tie_q;
+  logic                               limit_tie;
+  logic                               retry_tie;
+  logic                               give_way;
+  range_set_t                         swapped_set;
+
   // Count updates
   logic                               count_inc;
   logic                               count_dec;
@@ -248,6 +255,8 @@ module fa_range_planner
   assign remaining = source_first ? dport_count_q : sport_count_q;
   assign both_move = over_limit && (remaining > PrefixCountW'(limit_q));
 
+  assign limit_tie = over_limit && (sport_count_q == dport_count_q) && !both_move;
+
   always_comb begin
     limit_set = '0;
     limit_set[SportRange] = over_limit && (source_first || both_move);
@@ -258,6 +267,17 @@ module fa_range_planner
   // Pick the retry range
   assign retry_possible = (sport_count_q > PrefixCountW'(1)) || (dport_count_q > PrefixCountW'(1));
   assign retry_range = (sport_count_q >= dport_count_q) ? RuleRangeW'(SportRange) : RuleRangeW'(DportRange);
+  assign retry_tie = sport_count_q == dport_count_q;
+
+  // Hand the source range's place to the destination range
+  assign give_way = tie_q && (current == RuleRangeW'(SportRange)) && (match_q == '0) &&
+      (free_q == '0);
+
+  always_comb begin
+    swapped_set = pending_q;
+    swapped_set[SportRange] = 1'b0;
+    swapped_set[DportRange] = 1'b1;
+  end
 
   // Look for a shared or a free checker
   assign current = lowest_range(pending_q);
@@ -325,6 +345,7 @@ module fa_range_planner
       dport_count_q  <= PrefixCountW'(1);
       request_set_q  <= '0;
       pending_q      <= '0;
+      tie_q          <= 1'b0;
       taken_q        <= '0;
       fresh_q        <= '0;
       pick_q         <= '{default: '0};
@@ -335,6 +356,7 @@ module fa_range_planner
         ST_IDLE: begin
           taken_q <= '0;
           fresh_q <= '0;
+          tie_q   <= 1'b0;
           if (plan_i) begin
             request_q <= REQ_PLAN;
             limit_q   <= range_limit_i;
@@ -344,6 +366,7 @@ module fa_range_planner
             request_q <= REQ_RETRY;
             ok_q      <= 1'b0;
             if (retry_possible) begin
+              tie_q         <= retry_tie;
               request_set_q <= range_set_t'(1) << retry_range;
               pending_q     <= range_set_t'(1) << retry_range;
               state_q       <= ST_MATCH;
@@ -371,6 +394,7 @@ module fa_range_planner
         end
 
         ST_LIMIT: begin
+          tie_q         <= limit_tie;
           request_set_q <= limit_set;
           pending_q     <= limit_set;
           ok_q          <= 1'b1;
@@ -381,22 +405,30 @@ module fa_range_planner
 
         // Share an equal checker, else take the lowest free one, else fail with nothing changed
         ST_PICK: begin
-          if (match_q != '0) begin
-            pick_q[current] <= lowest_index(match_q);
-          end else if (free_q != '0) begin
-            pick_q[current] <= lowest_index(free_q);
-            fresh_q[current] <= 1'b1;
-            taken_q[lowest_index(free_q)] <= 1'b1;
-          end
-          pending_q[current] <= 1'b0;
-          if (match_q == '0 && free_q == '0) begin
-            ok_q    <= 1'b0;
-            state_q <= ST_DONE;
-          end else if ((pending_q & ~(range_set_t'(1) << current)) != '0) begin
-            state_q <= ST_MATCH;
+          if (give_way) begin
+            tie_q                     <= 1'b0;
+            request_set_q[SportRange] <= 1'b0;
+            request_set_q[DportRange] <= 1'b1;
+            pending_q                 <= swapped_set;
+            state_q                   <= ST_MATCH;
           end else begin
-            pending_q <= request_set_q;
-            state_q   <= ST_COMMIT;
+            if (match_q != '0) begin
+              pick_q[current] <= lowest_index(match_q);
+            end else if (free_q != '0) begin
+              pick_q[current] <= lowest_index(free_q);
+              fresh_q[current] <= 1'b1;
+              taken_q[lowest_index(free_q)] <= 1'b1;
+            end
+            pending_q[current] <= 1'b0;
+            if (match_q == '0 && free_q == '0) begin
+              ok_q    <= 1'b0;
+              state_q <= ST_DONE;
+            end else if ((pending_q & ~(range_set_t'(1) << current)) != '0) begin
+              state_q <= ST_MATCH;
+            end else begin
+              pending_q <= request_set_q;
+              state_q   <= ST_COMMIT;
+            end
           end
         end
 
@@ -523,7 +555,12 @@ module fa_range_planner
              state_q == ST_LIMIT |-> sport_count_q != '0 && dport_count_q != '0, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ControlKnownA, {busy_o, done_o, range_wr_valid_o}, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(RequestKnownA, {plan_i, retry_i, release_i, raw_count_we_i}, clk_i, rst_ni)
+  `FA_ASSERT(
+      GiveWayOnTieA,
+      state_q == ST_PICK && give_way |-> request_set_q[SportRange] && !request_set_q[DportRange],
+      clk_i, rst_ni)
   `FA_COVER(NoRangeC, done_o && !ok_o && request_q == REQ_PLAN, clk_i, rst_ni)
+  `FA_COVER(GaveWayC, state_q == ST_PICK && give_way, clk_i, rst_ni)
   `FA_COVER(WriteStallC, range_wr_valid_o && !range_wr_ready_i, clk_i, rst_ni)
 
 endmodule
