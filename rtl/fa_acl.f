@@ -46,6 +46,7 @@ fa_bucket_summary.sv
 fa_place_search.sv
 fa_slot_placer.sv
 fa_copy_walk.sv
+fa_insert_seq.sv
 fa_rule_seq.sv
 fa_update_engine.sv
 

@@ -51,8 +51,14 @@ module fa_cmd_exec
     output fa_dir_op_e                      dir_req_op_o,
     output logic            [    RuleW-1:0] dir_req_rule_o,
     output fa_dir_entry_t                   dir_req_entry_o,
+    output logic                            dir_req_flip_o,
+    output fa_link_t                        dir_req_link_o,
+    output fa_copy_addr_t                   dir_req_addr_o,
     input  logic                            dir_done_i,
-    input  fa_dir_entry_t                   dir_entry_i
+    input  fa_dir_entry_t                   dir_entry_i,
+    input  logic                            dir_entry_ok_i,
+    input  fa_link_t                        dir_link_i,
+    input  logic                            dir_link_ok_i
 );
 
   localparam int unsigned LowW = $bits(fa_part_cfg_t);
@@ -71,6 +77,7 @@ module fa_cmd_exec
   } slot_addr_t;
 
   typedef struct packed {
+    logic       link_tcam;
     logic       cnt_sat_bytes;
     logic       cnt_sat_packets;
     logic       slot_flip;
@@ -91,6 +98,7 @@ module fa_cmd_exec
   localparam int unsigned CntSatBytesBit = 18;
   localparam int unsigned PartEnableBit = 8;
   localparam int unsigned PartProfileBit = 9;
+  localparam int unsigned LinkTcamBit = 15;
 
   typedef enum logic [2:0] {
     GROUP_TABLE,
@@ -125,7 +133,8 @@ module fa_cmd_exec
     case (opcode)
       OPC_NOP, OPC_SETUP_PARTITION, OPC_WRITE_ACTION, OPC_WRITE_DEFAULT, OPC_READ_ACTION,
       OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE, OPC_RAW_TCAM_READ, OPC_RAW_TCAM_WRITE,
-      OPC_RAW_RANGE_READ, OPC_RAW_RANGE_WRITE, OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE:
+      OPC_RAW_RANGE_READ, OPC_RAW_RANGE_WRITE, OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE,
+      OPC_RAW_LINK_READ, OPC_RAW_LINK_WRITE:
       return GROUP_TABLE;
       OPC_READ_CLEAR_CNT, OPC_READ_CNT, OPC_RAW_CNT_WRITE: return GROUP_COUNTER;
       OPC_READ_POLICER, OPC_WRITE_POLICER, OPC_WRITE_DSCP_COLOR: return GROUP_POLICER;
@@ -467,7 +476,7 @@ module fa_cmd_exec
               op_kind_d  = OP_RANGE_WRITE;
               state_d    = ST_ISSUE;
             end
-            OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE: begin
+            OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE, OPC_RAW_LINK_READ, OPC_RAW_LINK_WRITE: begin
               state_d = ST_DIR_REQ;
             end
             default: ;
@@ -544,9 +553,15 @@ module fa_cmd_exec
       ST_DIR_WAIT: begin
         if (dir_done_i) begin
           if (cmd_q.opcode == OPC_RAW_DIR_READ) begin
-            image_load = IMG_LOW;
-            image_low  = LowW'(dir_entry_i);
-            data_en_d  = 1'b1;
+            image_load   = IMG_LOW;
+            image_low    = LowW'(dir_entry_i);
+            parity_bad_d = !dir_entry_ok_i;
+            data_en_d    = 1'b1;
+          end else if (cmd_q.opcode == OPC_RAW_LINK_READ) begin
+            image_load   = IMG_LOW;
+            image_low    = LowW'(dir_link_i);
+            parity_bad_d = !dir_link_ok_i;
+            data_en_d    = 1'b1;
           end
           state_d = ST_DONE;
         end
@@ -591,6 +606,7 @@ module fa_cmd_exec
       cmd_q.arg0   <= '0;
     end else if (start_i) begin
       cmd_q.opcode               <= cmd_i.opcode;
+      cmd_q.arg0.link_tcam       <= cmd_i.args[0][LinkTcamBit];
       cmd_q.arg0.cnt_sat_bytes   <= cmd_i.args[0][CntSatBytesBit];
       cmd_q.arg0.cnt_sat_packets <= cmd_i.args[0][CntSatPacketsBit];
       cmd_q.arg0.slot_flip       <= cmd_i.args[0][SlotFlipBit];
@@ -676,11 +692,28 @@ module fa_cmd_exec
   assign raw_index_o = range_idx;
   assign raw_count_o = arg1[HighHalfLsb+:RefCountW];
 
-  // Read or write a directory entry
+  // Read or write a directory entry or a link word
+  // ARG0 bit 24 is the parity flip of both raw writes, and the directory computes the parity.
+  always_comb begin
+    unique case (cmd_q.opcode)
+      OPC_RAW_DIR_WRITE:  dir_req_op_o = DIR_OP_WRITE;
+      OPC_RAW_LINK_READ:  dir_req_op_o = DIR_OP_LINK_READ;
+      OPC_RAW_LINK_WRITE: dir_req_op_o = DIR_OP_LINK_WRITE;
+      default:            dir_req_op_o = DIR_OP_READ;
+    endcase
+  end
+
   assign dir_req_valid_o = state_q == ST_DIR_REQ;
-  assign dir_req_op_o = (cmd_q.opcode == OPC_RAW_DIR_WRITE) ? DIR_OP_WRITE : DIR_OP_READ;
   assign dir_req_rule_o = cmd_q.arg0.addr;
-  assign dir_req_entry_o = fa_dir_entry_t'({arg2, arg1});
+  assign dir_req_entry_o = fa_dir_entry_t'({
+    arg2[CopyCountW-1:0], 1'b0, arg1[DirEntryW-CopyCountW-2:0]
+  });
+  assign dir_req_flip_o = cmd_q.arg0.slot_flip;
+  assign dir_req_link_o = fa_link_t'({1'b0, arg1[LinkW-2:0]});
+  assign dir_req_addr_o = '{
+          is_tcam: cmd_q.arg0.link_tcam,
+          addr: cmd_q.arg0.link_tcam ? SlotAddrW'(cmd_q.arg0.addr[TcamIdxW-1:0]) : cmd_q.arg0.addr
+      };
 
   // Drive status and completion
   assign busy_o = state_q != ST_IDLE;

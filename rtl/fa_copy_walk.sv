@@ -7,43 +7,49 @@ module fa_copy_walk
 #(
     localparam int unsigned WordW = 128
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Walk request
-    input  logic                           start_i,
-    input  fa_place_op_e                   place_op_i,
-    input  logic                           pair_i,
-    input  logic          [ActionIdxW-1:0] action_i,
-    output logic                           busy_o,
-    output logic                           done_o,
-    output logic                           parity_o,
-    output logic          [ SlotAddrW-1:0] fail_addr_o,
+    input  logic                            start_i,
+    input  fa_walk_e                        mode_i,
+    input  logic           [     RuleW-1:0] rule_i,
+    input  logic                            pair_i,
+    input  logic           [ActionIdxW-1:0] action_i,
+    output logic                            busy_o,
+    output logic                            done_o,
+    output fa_engine_err_t                  err_o,
+    output logic                            stopped_o,
     // Rule directory
-    output logic                           dir_req_valid_o,
-    input  logic                           dir_req_ready_i,
-    output fa_dir_op_e                     dir_req_op_o,
-    input  logic                           dir_done_i,
-    input  logic                           dir_walk_valid_i,
-    input  fa_copy_addr_t                  dir_walk_addr_i,
+    output logic                            dir_req_valid_o,
+    input  logic                            dir_req_ready_i,
+    output fa_dir_op_e                      dir_req_op_o,
+    input  logic                            dir_done_i,
+    input  logic           [CopyCountW-1:0] dir_copies_i,
+    input  logic                            dir_link_ok_i,
+    input  logic                            dir_walk_valid_i,
+    input  fa_copy_addr_t                   dir_walk_addr_i,
     // Slot placer
-    output logic                           place_req_valid_o,
-    input  logic                           place_req_ready_i,
-    output fa_place_op_e                   place_req_op_o,
-    output logic          [ SlotAddrW-1:0] place_req_addr_o,
-    input  logic                           place_done_i,
-    input  logic                           place_ok_i,
-    input  logic          [ SlotAddrW-1:0] place_addr_i,
-    // TCAM reads and writes
-    output logic                           op_valid_o,
-    output fa_op_t                         op_o,
-    input  logic                           op_ready_i,
-    output logic          [   BucketW-1:0] op_wdata_o,
-    input  logic                           tcam_rd_valid_i,
-    input  logic          [     WordW-1:0] tcam_rdata_i
+    output logic                            place_req_valid_o,
+    input  logic                            place_req_ready_i,
+    output fa_place_op_e                    place_req_op_o,
+    output logic           [ SlotAddrW-1:0] place_req_addr_o,
+    input  logic                            place_done_i,
+    input  logic                            place_ok_i,
+    input  logic           [ SlotAddrW-1:0] place_addr_i,
+    // Bank and TCAM reads, TCAM writes
+    output logic                            op_valid_o,
+    output fa_op_t                          op_o,
+    input  logic                            op_ready_i,
+    output logic           [   BucketW-1:0] op_wdata_o,
+    input  logic                            bank_rd_valid_i,
+    input  logic           [   BucketW-1:0] bank_rdata_i     [NumBanks],
+    input  logic                            tcam_rd_valid_i,
+    input  logic           [     WordW-1:0] tcam_rdata_i
 );
 
   localparam int unsigned TcamWdataW = 2 * TcamRawW;
   localparam int unsigned StateWord = 2;
+  localparam int unsigned Halves = 2;
   localparam logic [7:0] EntryWords = 8'h0F;
   localparam logic [7:0] PairWords = 8'hFF;
   localparam logic [7:0] EntryStateWord = 8'h04;
@@ -54,69 +60,172 @@ module fa_copy_walk
     ST_DIR_REQ,
     ST_DIR_WAIT,
     ST_STEP,
+    ST_LOCATE,
+    ST_OP,
+    ST_BANK_WAIT,
+    ST_TCAM_WAIT,
+    ST_JUDGE,
+    ST_ACT,
+    ST_PATCH,
     ST_PLACER_REQ,
     ST_PLACER_WAIT,
-    ST_OP,
-    ST_READ_WAIT,
-    ST_PATCH,
     ST_DONE
   } state_e;
 
-  state_e                         state_q;
-  state_e                         state_d;
-  state_e                         op_ret_q;
-  state_e                         op_ret_d;
-  fa_place_op_e                   place_op_q;
-  fa_dir_op_e                     dir_op_q;
-  fa_dir_op_e                     dir_op_d;
-  logic                           pair_q;
-  logic          [ActionIdxW-1:0] action_q;
-  logic                           half_q;
-  logic                           half_d;
-  logic                           parity_q;
-  logic                           parity_d;
-  logic          [ SlotAddrW-1:0] fail_addr_q;
-  logic                           walk_valid_q;
-  fa_copy_addr_t                  walk_addr_q;
-  logic                           op_load;
-  fa_op_kind_e                    op_kind_d;
-  fa_op_kind_e                    op_kind_q;
-  logic          [     RuleW-1:0] op_index_d;
-  logic          [     RuleW-1:0] op_index_q;
-  logic          [           7:0] op_mask_d;
-  logic          [           7:0] op_mask_q;
-  logic                           wdata_zero;
-  logic                           wdata_patch;
-  logic          [     WordW-1:0] state_word_q  [2];
-  logic          [TcamWdataW-1:0] patched_words;
-  logic          [TcamWdataW-1:0] wdata_q;
-  logic                           checked;
-  logic                           tcam_skip;
-  logic                           tcam_clear;
+  typedef struct packed {
+    logic [BankIdxW-1:0]   bank;
+    logic [BucketIdxW-1:0] bucket;
+    logic [SlotIdxW-1:0]   slot;
+  } slot_addr_t;
 
-  // Decide per copy what the walk does
-  assign checked    = place_op_q != PLACE_CLEAR;
-  assign tcam_skip  = place_op_q == PLACE_VERIFY;
-  assign tcam_clear = place_op_q == PLACE_CLEAR;
+  // Request
+  fa_walk_e                        mode_q;
+  logic           [     RuleW-1:0] rule_q;
+  logic                            pair_q;
+  logic           [ActionIdxW-1:0] action_q;
+
+  // Walk state
+  state_e                          state_q;
+  state_e                          state_d;
+  state_e                          op_ret_q;
+  state_e                          op_ret_d;
+  fa_dir_op_e                      dir_op_q;
+  fa_dir_op_e                      dir_op_d;
+  fa_place_op_e                    place_op_q;
+  fa_place_op_e                    place_op_d;
+  logic                            half_q;
+  logic                            half_d;
+  logic                            walk_valid_q;
+  fa_copy_addr_t                   walk_addr_q;
+  fa_copy_addr_t                   copy_q;
+  logic                            link_ok_q;
+  logic           [CopyCountW-1:0] copies_q;
+  logic           [CopyCountW-1:0] visited_q;
+  fa_engine_err_t                  err_q;
+  logic                            stopped_q;
+
+  // Copy contents and their checks
+  fa_bucket_t                      read_bucket_q;
+  fa_slot_t                        half_slot      [Halves];
+  logic           [     WordW-1:0] state_word_q   [Halves];
+  logic                            match_q;
+  logic           [    Halves-1:0] slot_bad_q;
+
+  // Operations
+  logic                            op_load;
+  fa_op_kind_e                     op_kind_d;
+  fa_op_kind_e                     op_kind_q;
+  logic           [  BankIdxW-1:0] op_bank_d;
+  logic           [  BankIdxW-1:0] op_bank_q;
+  logic           [BucketIdxW-1:0] op_bucket_d;
+  logic           [BucketIdxW-1:0] op_bucket_q;
+  logic           [     RuleW-1:0] op_index_d;
+  logic           [     RuleW-1:0] op_index_q;
+  logic           [           7:0] op_mask_d;
+  logic           [           7:0] op_mask_q;
+  logic                            wdata_zero;
+  logic                            wdata_patch;
+  logic           [TcamWdataW-1:0] patched_words;
+  logic           [TcamWdataW-1:0] wdata_q;
+
+  // Decisions
+  slot_addr_t                      copy_slot;
+  logic           [  TcamIdxW-1:0] copy_entry;
+  logic                            copy_is_tcam;
+  logic                            addr_bad;
+  logic                            link_bad;
+  logic                            checks_content;
+  logic                            lowest_slot;
+  logic                            first_wins;
+  logic                            record_slot;
+  logic           [ SlotAddrW-1:0] record_addr;
+  logic                            record_stop;
+  fa_err_kind_e                    record_kind;
+  logic                            match;
+  logic           [    Halves-1:0] slot_bad;
+
+  // Decide per mode what is checked and which error is kept
+  assign checks_content = !(mode_q inside {WALK_VERIFY, WALK_VALID});
+  assign lowest_slot = mode_q inside {WALK_CHECK, WALK_DELETE, WALK_MODIFY, WALK_VERIFY};
+  assign first_wins = mode_q inside {WALK_CLEAN, WALK_ROLLBACK, WALK_VALID};
+
+  // Locate the copy
+  assign copy_is_tcam = copy_q.is_tcam;
+  assign copy_slot = slot_addr_t'(copy_q.addr);
+  assign copy_entry = copy_q.addr[TcamIdxW-1:0];
+  assign addr_bad = (pair_q && copy_q.addr[0]) ||
+      (copy_is_tcam && copy_q.addr[SlotAddrW-1:TcamIdxW] != '0);
+
+  assign link_bad = !copy_is_tcam && !link_ok_q;
+
+  // Compare each half as stored, whatever its parity
+  function automatic logic state_ok(fa_walk_e mode, fa_slot_state_e state);
+    unique case (mode)
+      WALK_CLEAN:    return state == SLOT_PENDING;
+      WALK_ROLLBACK: return state inside {SLOT_PENDING, SLOT_VALID};
+      default:       return state == SLOT_VALID;
+    endcase
+  endfunction
+
+  // This reads the check fields of a whole entry, so the other bits are unused by design.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic fa_tcam_entry_t word_entry(logic [WordW-1:0] word);
+    logic [TcamEntryW-1:0] raw;
+    raw = '0;
+    raw[StateWord*WordW+:WordW] = word;
+    return fa_tcam_entry_t'(raw);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the check fields of an entry are read here.
+  always_comb begin
+    fa_tcam_entry_t             entry;
+    logic           [RuleW-1:0] seen_rule;
+    fa_slot_state_e             seen_state;
+    fa_slot_kind_e              seen_kind;
+    fa_slot_kind_e              want_kind;
+
+    match = 1'b1;
+    for (int h = 0; h < Halves; h++) begin
+      entry = word_entry(state_word_q[h]);
+      seen_rule = copy_is_tcam ? entry.rule : half_slot[h].rule;
+      seen_state = copy_is_tcam ? entry.state : half_slot[h].state;
+      seen_kind = copy_is_tcam ? entry.kind : half_slot[h].kind;
+      want_kind = !pair_q ? KIND_IPV4 : (h == 0 ? KIND_IPV6_FIRST : KIND_IPV6_SECOND);
+      slot_bad[h] = !copy_is_tcam && !slot_parity_ok(half_slot[h]) && (h == 0 || pair_q);
+      if ((h == 0 || pair_q) && !(seen_rule == rule_q && seen_kind == want_kind && state_ok(
+              mode_q, seen_state
+          ))) begin
+        match = 1'b0;
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Step through the copy list
   always_comb begin
     state_d     = state_q;
     op_ret_d    = op_ret_q;
     dir_op_d    = dir_op_q;
+    place_op_d  = place_op_q;
     half_d      = half_q;
-    parity_d    = parity_q;
     op_load     = 1'b0;
     op_kind_d   = OP_NONE;
-    op_index_d  = '0;
+    op_bank_d   = copy_slot.bank;
+    op_bucket_d = copy_slot.bucket;
+    op_index_d  = RuleW'(copy_entry);
     op_mask_d   = '0;
     wdata_zero  = 1'b0;
     wdata_patch = 1'b0;
+    record_slot = 1'b0;
+    record_addr = copy_q.addr;
+    record_stop = 1'b0;
+    record_kind = ERR_MISMATCH;
 
     unique case (state_q)
       ST_IDLE: begin
         if (start_i) begin
-          parity_d = 1'b0;
           dir_op_d = DIR_OP_FIRST;
           state_d  = ST_DIR_REQ;
         end
@@ -128,51 +237,49 @@ module fa_copy_walk
         end
       end
 
+      // The link word of the copy comes with the step to the next one
       ST_DIR_WAIT: begin
         if (dir_done_i) begin
-          state_d = ST_STEP;
+          state_d = (dir_op_q == DIR_OP_FIRST) ? ST_STEP : ST_LOCATE;
         end
       end
 
       ST_STEP: begin
-        dir_op_d = DIR_OP_NEXT;
         if (!walk_valid_q) begin
           state_d = ST_DONE;
-        end else if (!walk_addr_q.is_tcam) begin
-          state_d = ST_PLACER_REQ;
-        end else if (tcam_skip) begin
-          state_d = ST_DIR_REQ;
-        end else if (tcam_clear) begin
-          wdata_zero = 1'b1;
-          op_load    = 1'b1;
-          op_kind_d  = OP_TCAM_WRITE;
-          op_index_d = RuleW'(walk_addr_q.addr[TcamIdxW-1:0]);
-          op_mask_d  = pair_q ? PairWords : EntryWords;
-          op_ret_d   = ST_DIR_REQ;
-          state_d    = ST_OP;
         end else begin
-          half_d     = 1'b0;
-          op_load    = 1'b1;
-          op_kind_d  = OP_TCAM_READ;
-          op_index_d = RuleW'(walk_addr_q.addr[TcamIdxW-1:0]);
-          op_mask_d  = EntryStateWord;
-          op_ret_d   = ST_READ_WAIT;
-          state_d    = ST_OP;
+          dir_op_d = DIR_OP_NEXT;
+          state_d  = ST_DIR_REQ;
         end
       end
 
-      ST_PLACER_REQ: begin
-        if (place_req_ready_i) begin
-          state_d = ST_PLACER_WAIT;
-        end
-      end
-
-      ST_PLACER_WAIT: begin
-        if (place_done_i) begin
-          if (checked && !place_ok_i) begin
-            parity_d = 1'b1;
-          end
-          state_d = ST_DIR_REQ;
+      // Check the address, then read the copy; a copy that is not the rule's reports that first
+      ST_LOCATE: begin
+        half_d = 1'b0;
+        if (addr_bad) begin
+          record_stop = 1'b1;
+          record_kind = ERR_MISMATCH;
+          state_d     = ST_DONE;
+        end else if (link_bad && !checks_content) begin
+          record_stop = 1'b1;
+          record_kind = ERR_LINK;
+          state_d     = ST_DONE;
+        end else if (mode_q == WALK_VALID && !copy_is_tcam) begin
+          place_op_d = PLACE_MAKE_VALID;
+          state_d    = ST_PLACER_REQ;
+        end else if (mode_q == WALK_VERIFY && copy_is_tcam) begin
+          state_d = ST_STEP;
+        end else if (!copy_is_tcam) begin
+          op_load   = 1'b1;
+          op_kind_d = OP_BANK_READ;
+          op_ret_d  = ST_BANK_WAIT;
+          state_d   = ST_OP;
+        end else begin
+          op_load   = 1'b1;
+          op_kind_d = OP_TCAM_READ;
+          op_mask_d = EntryStateWord;
+          op_ret_d  = ST_TCAM_WAIT;
+          state_d   = ST_OP;
         end
       end
 
@@ -182,57 +289,144 @@ module fa_copy_walk
         end
       end
 
-      // Read word 2 of each entry, patch it and write it back in one operation
-      ST_READ_WAIT: begin
+      ST_BANK_WAIT: begin
+        if (bank_rd_valid_i) begin
+          state_d = ST_JUDGE;
+        end
+      end
+
+      // Read word 2 of the even entry, then of the odd one
+      ST_TCAM_WAIT: begin
         if (tcam_rd_valid_i) begin
           if (pair_q && !half_q) begin
             half_d     = 1'b1;
             op_load    = 1'b1;
             op_kind_d  = OP_TCAM_READ;
-            op_index_d = op_index_q | RuleW'(1);
+            op_index_d = RuleW'(copy_entry) | RuleW'(1);
             op_mask_d  = EntryStateWord;
-            op_ret_d   = ST_READ_WAIT;
+            op_ret_d   = ST_TCAM_WAIT;
             state_d    = ST_OP;
           end else begin
-            state_d = ST_PATCH;
+            state_d = ST_JUDGE;
           end
         end
       end
 
+      ST_JUDGE: state_d = ST_ACT;
+
+      // Record what the copy showed and change it
+      ST_ACT: begin
+        record_slot = slot_bad_q != '0;
+        record_addr = slot_bad_q[0] ? copy_q.addr : (copy_q.addr | SlotAddrW'(1));
+        if (checks_content && !match_q) begin
+          record_slot = 1'b0;
+          record_stop = 1'b1;
+          record_kind = ERR_MISMATCH;
+          state_d     = ST_DONE;
+        end else if (link_bad) begin
+          record_slot = 1'b0;
+          record_stop = 1'b1;
+          record_kind = ERR_LINK;
+          state_d     = ST_DONE;
+        end else begin
+          unique case (mode_q)
+            WALK_DELETE, WALK_CLEAN, WALK_ROLLBACK: begin
+              if (copy_is_tcam) begin
+                wdata_zero = 1'b1;
+                op_load    = 1'b1;
+                op_kind_d  = OP_TCAM_WRITE;
+                op_mask_d  = pair_q ? PairWords : EntryWords;
+                op_ret_d   = ST_STEP;
+                state_d    = ST_OP;
+              end else begin
+                place_op_d = PLACE_CLEAR;
+                state_d    = ST_PLACER_REQ;
+              end
+            end
+            WALK_MODIFY: begin
+              if (copy_is_tcam) begin
+                state_d = ST_PATCH;
+              end else if (slot_bad_q == '0) begin
+                place_op_d = PLACE_SET_ACTION;
+                state_d    = ST_PLACER_REQ;
+              end else begin
+                state_d = ST_STEP;
+              end
+            end
+            WALK_VALID: state_d = ST_PATCH;
+            default: state_d = ST_STEP;
+          endcase
+        end
+      end
+
+      // Patch word 2 of each entry and write both in one operation
       ST_PATCH: begin
         wdata_patch = 1'b1;
         op_load     = 1'b1;
         op_kind_d   = OP_TCAM_WRITE;
-        op_index_d  = RuleW'(walk_addr_q.addr[TcamIdxW-1:0]);
         op_mask_d   = pair_q ? PairStateWords : EntryStateWord;
-        op_ret_d    = ST_DIR_REQ;
+        op_ret_d    = ST_STEP;
         state_d     = ST_OP;
       end
 
-      ST_DONE: begin
-        state_d = ST_IDLE;
+      ST_PLACER_REQ: begin
+        if (place_req_ready_i) begin
+          state_d = ST_PLACER_WAIT;
+        end
       end
 
-      default: ;
+      // A turn-valid failure ends the walk at that copy
+      ST_PLACER_WAIT: begin
+        if (place_done_i) begin
+          record_slot = !place_ok_i && place_op_q != PLACE_CLEAR;
+          record_addr = place_addr_i;
+          state_d = (mode_q == WALK_VALID && !place_ok_i) ? ST_DONE : ST_STEP;
+        end
+      end
+
+      ST_DONE: state_d = ST_IDLE;
+
+      default: state_d = ST_IDLE;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= ST_IDLE;
-      op_ret_q  <= ST_IDLE;
-      dir_op_q  <= DIR_OP_FIRST;
-      half_q    <= 1'b0;
-      parity_q  <= 1'b0;
-      op_kind_q <= OP_NONE;
+      state_q    <= ST_IDLE;
+      op_ret_q   <= ST_IDLE;
+      dir_op_q   <= DIR_OP_FIRST;
+      place_op_q <= PLACE_CLEAR;
+      half_q     <= 1'b0;
+      op_kind_q  <= OP_NONE;
+      err_q      <= '0;
+      stopped_q  <= 1'b0;
+      visited_q  <= '0;
     end else begin
-      state_q  <= state_d;
-      op_ret_q <= op_ret_d;
-      dir_op_q <= dir_op_d;
-      half_q   <= half_d;
-      parity_q <= parity_d;
+      state_q    <= state_d;
+      op_ret_q   <= op_ret_d;
+      dir_op_q   <= dir_op_d;
+      place_op_q <= place_op_d;
+      half_q     <= half_d;
       if (op_load) begin
         op_kind_q <= op_kind_d;
+      end
+      if (start_i) begin
+        err_q     <= '0;
+        stopped_q <= 1'b0;
+        visited_q <= '0;
+      end else begin
+        if (state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_NEXT) begin
+          visited_q <= visited_q + 1'b1;
+        end
+        if (record_stop) begin
+          stopped_q <= 1'b1;
+          if (!(first_wins && err_q.valid)) begin
+            err_q <= '{valid: 1'b1, kind: record_kind, addr: copy_q.addr};
+          end
+        end else if (record_slot && (!err_q.valid || (lowest_slot && err_q.kind == ERR_SLOT &&
+                                                       record_addr < err_q.addr))) begin
+          err_q <= '{valid: 1'b1, kind: ERR_SLOT, addr: record_addr};
+        end
       end
     end
   end
@@ -240,28 +434,45 @@ module fa_copy_walk
   // Hold the request
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      place_op_q <= place_op_i;
-      pair_q     <= pair_i;
-      action_q   <= action_i;
+      mode_q   <= mode_i;
+      rule_q   <= rule_i;
+      pair_q   <= pair_i;
+      action_q <= action_i;
     end
   end
 
-  // Capture each step of the list
+  // Capture each step of the list: FIRST gives the head, NEXT the link of the copy it leaves
   always_ff @(posedge clk_i) begin
     if (state_q == ST_DIR_WAIT && dir_done_i) begin
       walk_valid_q <= dir_walk_valid_i;
       walk_addr_q  <= dir_walk_addr_i;
+      if (dir_op_q == DIR_OP_FIRST) begin
+        copies_q <= dir_copies_i;
+      end else begin
+        copy_q    <= walk_addr_q;
+        link_ok_q <= dir_link_ok_i;
+      end
     end
   end
 
-  // Keep the lowest failing slot
+  // Capture the copy's slots or entry words
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      fail_addr_q <= '1;
-    end else if (state_q == ST_PLACER_WAIT && place_done_i && checked && !place_ok_i &&
-                 place_addr_i < fail_addr_q) begin
-      fail_addr_q <= place_addr_i;
+    if (state_q == ST_BANK_WAIT && bank_rd_valid_i) begin
+      read_bucket_q <= fa_bucket_t'(bank_rdata_i[copy_slot.bank]);
     end
+    if (state_q == ST_TCAM_WAIT && tcam_rd_valid_i) begin
+      state_word_q[half_q] <= tcam_rdata_i;
+    end
+    if (state_q == ST_JUDGE) begin
+      match_q    <= match;
+      slot_bad_q <= slot_bad;
+    end
+  end
+
+  // Split the held bucket into the copy's two slots
+  always_comb begin
+    half_slot[0] = read_bucket_q[copy_slot.slot];
+    half_slot[1] = read_bucket_q[copy_slot.slot|SlotIdxW'(1)];
   end
 
   // Patch word 2 of each entry: the state for turning copies valid, else the action
@@ -270,11 +481,11 @@ module fa_copy_walk
     logic           [TcamEntryW-1:0] raw;
 
     patched_words = '0;
-    for (int h = 0; h < 2; h++) begin
+    for (int h = 0; h < Halves; h++) begin
       raw = '0;
       raw[StateWord*WordW+:WordW] = state_word_q[h];
       entry = fa_tcam_entry_t'(raw);
-      if (place_op_q == PLACE_MAKE_VALID) begin
+      if (mode_q == WALK_VALID) begin
         entry.state = SLOT_VALID;
       end else begin
         entry.action = action_q;
@@ -283,17 +494,13 @@ module fa_copy_walk
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_READ_WAIT && tcam_rd_valid_i) begin
-      state_word_q[half_q] <= tcam_rdata_i;
-    end
-  end
-
   // Hold the operation and its write data for the settle window
   always_ff @(posedge clk_i) begin
     if (op_load) begin
-      op_index_q <= op_index_d;
-      op_mask_q  <= op_mask_d;
+      op_bank_q   <= op_bank_d;
+      op_bucket_q <= op_bucket_d;
+      op_index_q  <= op_index_d;
+      op_mask_q   <= op_mask_d;
     end
     if (wdata_zero) begin
       wdata_q <= '0;
@@ -308,9 +515,14 @@ module fa_copy_walk
   always_comb begin
     op_o = '0;
     if (op_valid_o) begin
-      op_o.kind      = op_kind_q;
-      op_o.index     = op_index_q;
-      op_o.word_mask = op_mask_q;
+      op_o.kind = op_kind_q;
+      if (op_kind_q == OP_BANK_READ) begin
+        op_o.bank_mask[op_bank_q] = 1'b1;
+        op_o.bucket[op_bank_q]    = op_bucket_q;
+      end else begin
+        op_o.index     = op_index_q;
+        op_o.word_mask = op_mask_q;
+      end
     end
   end
 
@@ -319,15 +531,29 @@ module fa_copy_walk
   assign dir_req_op_o      = dir_op_q;
   assign place_req_valid_o = state_q == ST_PLACER_REQ;
   assign place_req_op_o    = place_op_q;
-  assign place_req_addr_o  = walk_addr_q.addr;
+  assign place_req_addr_o  = copy_q.addr;
 
   assign busy_o            = state_q != ST_IDLE;
   assign done_o            = state_q == ST_DONE;
-  assign parity_o          = parity_q;
-  assign fail_addr_o       = fail_addr_q;
+  assign err_o             = err_q;
+  assign stopped_o         = stopped_q;
 
   // Assertions
+  logic check_pass;
+  logic slot_write;
+  logic tcam_write;
+
+  assign check_pass = mode_q inside {WALK_CHECK, WALK_VERIFY};
+  assign slot_write = place_req_valid_o || (op_valid_o && op_kind_q == OP_BANK_WRITE);
+  assign tcam_write = op_valid_o && op_kind_q == OP_TCAM_WRITE;
+
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
+  `FA_ASSERT(NoWriteInCheckPass, busy_o && check_pass |-> !slot_write && !tcam_write, clk_i, rst_ni)
+  `FA_ASSERT(NoWriteAfterStop, stopped_q |-> !slot_write && !tcam_write, clk_i, rst_ni)
+  `FA_ASSERT(NoWriteAfterMismatch,
+             state_q == ST_ACT && checks_content && !match_q |=> !place_req_valid_o && !op_valid_o,
+             clk_i, rst_ni)
+  `FA_ASSERT(WalkWithinCopies, busy_o && !start_i |-> visited_q <= copies_q, clk_i, rst_ni)
   `FA_ASSERT(WalkOpsOnly, place_req_valid_o |-> place_op_q != PLACE_COPY, clk_i, rst_ni)
   `FA_ASSERT(WalkDirOpsOnly, dir_req_valid_o |-> dir_req_op_o inside {DIR_OP_FIRST, DIR_OP_NEXT},
              clk_i, rst_ni)
@@ -335,9 +561,14 @@ module fa_copy_walk
                          (op_wdata_o), clk_i, rst_ni)
   `FA_ASSERT(PairAtEvenEntry,
              op_valid_o && pair_q && op_kind_q == OP_TCAM_WRITE |-> !op_index_q[0], clk_i, rst_ni)
+  `FA_ASSERT(ReadOnlyWhenAsked, bank_rd_valid_i && busy_o |-> state_q == ST_BANK_WAIT, clk_i,
+             rst_ni)
+  `FA_ASSERT_KNOWN(ControlKnown, {busy_o, done_o, op_valid_o, place_req_valid_o, dir_req_valid_o},
+                   clk_i, rst_ni)
   `FA_COVER(TcamPatched, state_q == ST_PATCH, clk_i, rst_ni)
   `FA_COVER(PairPatched, state_q == ST_PATCH && pair_q, clk_i, rst_ni)
-  `FA_COVER(CopyFailed, state_q == ST_PLACER_WAIT && place_done_i && checked && !place_ok_i, clk_i,
-            rst_ni)
+  `FA_COVER(LinkFailed, record_stop && record_kind == ERR_LINK, clk_i, rst_ni)
+  `FA_COVER(CopyMismatched, record_stop && record_kind == ERR_MISMATCH, clk_i, rst_ni)
+  `FA_COVER(SlotFailed, record_slot, clk_i, rst_ni)
 
 endmodule

@@ -378,6 +378,17 @@ package fa_pkg;
 
   localparam int unsigned ErrKindLsb = 16;
 
+  // Walks of a rule's copy list
+  typedef enum logic [2:0] {
+    WALK_CHECK    = 3'd0,
+    WALK_DELETE   = 3'd1,
+    WALK_MODIFY   = 3'd2,
+    WALK_CLEAN    = 3'd3,
+    WALK_ROLLBACK = 3'd4,
+    WALK_VERIFY   = 3'd5,
+    WALK_VALID    = 3'd6
+  } fa_walk_e;
+
   // Directory and link parity
   function automatic logic dir_parity_ok(fa_dir_entry_t entry);
     return ~^entry;

@@ -16,16 +16,22 @@ module fa_rule_dir
     input  fa_dir_op_e                    req_op_i,
     input  logic          [    RuleW-1:0] req_rule_i,
     input  fa_dir_entry_t                 req_entry_i,
+    input  logic                          req_flip_i,
+    input  fa_link_t                      req_link_i,
     input  fa_copy_addr_t                 req_addr_i,
     input  logic          [SlotAddrW-1:0] req_from_i,
     output logic                          done_o,
     output fa_dir_entry_t                 entry_o,
+    output logic                          entry_ok_o,
+    output fa_link_t                      link_o,
+    output logic                          link_ok_o,
     // Copy walk
     output logic                          walk_valid_o,
     output fa_copy_addr_t                 walk_addr_o
 );
 
   localparam logic [CopyCountW-1:0] CopiesMax = '1;
+  localparam int unsigned TcamLinkW = LinkW - 1;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -38,8 +44,9 @@ module fa_rule_dir
     ST_NEIGHBOUR_READ,
     ST_NEIGHBOUR_CAPTURE,
     ST_NEIGHBOUR_WRITE,
-    ST_WALK_READ,
-    ST_WALK_CAPTURE,
+    ST_LINK_READ,
+    ST_LINK_CAPTURE,
+    ST_LINK_WRITE,
     ST_DONE
   } state_e;
 
@@ -49,17 +56,14 @@ module fa_rule_dir
     PATCH_NEXT
   } patch_e;
 
-  typedef struct packed {
-    logic                valid;
-    logic [TcamIdxW-1:0] next;
-  } tcam_link_t;
-
   state_e                         state_q;
   fa_dir_op_e                     op_q;
   logic          [     RuleW-1:0] rule_q;
   fa_copy_addr_t                  addr_q;
   logic          [ SlotAddrW-1:0] from_q;
   fa_dir_entry_t                  entry_q;
+  fa_link_t                       link_q;
+  logic                           link_ok_q;
   fa_link_t                       moved_link_q;
   fa_link_t                       neighbour_link_q;
   logic          [ SlotAddrW-1:0] neighbour_addr_q;
@@ -67,18 +71,25 @@ module fa_rule_dir
   logic                           walk_valid_q;
   fa_copy_addr_t                  walk_addr_q;
   logic          [CopyCountW-1:0] walk_left_q;
-  tcam_link_t                     tcam_link_q      [NumTcamEntries];
+  logic          [ TcamLinkW-1:0] tcam_link_q      [NumTcamEntries];
 
   logic                           req_accept;
+  logic                           entry_ok;
   logic                           list_linked;
-  logic                           move_allowed;
+  logic                           bank_list;
   logic                           move_is_head;
+  logic                           moved_link_ok;
+  logic                           neighbour_ok;
   fa_dir_entry_t                  prepended_entry;
   fa_dir_entry_t                  moved_entry;
   fa_link_t                       read_link;
   fa_link_t                       new_link;
   fa_link_t                       patched_link;
-  tcam_link_t                     walk_tcam_link;
+  fa_link_t                       tcam_link;
+  fa_link_t                       step_link;
+  logic                           step_link_ok;
+  logic          [  TcamIdxW-1:0] tcam_index;
+  fa_copy_addr_t                  step_addr;
 
   // Directory RAM signals
   logic                           dir_req;
@@ -94,35 +105,40 @@ module fa_rule_dir
   fa_link_t                       link_wdata;
   logic          [     LinkW-1:0] link_rdata;
 
-  assign req_ready_o = (state_q == ST_IDLE) && !init_we_i;
-  assign req_accept  = req_valid_i && req_ready_o;
+  assign req_ready_o   = (state_q == ST_IDLE) && !init_we_i;
+  assign req_accept    = req_valid_i && req_ready_o;
+
+  // Check the held entry and links
+  assign entry_ok      = dir_parity_ok(entry_q);
+  assign moved_link_ok = link_parity_ok(moved_link_q);
+  assign neighbour_ok  = link_parity_ok(neighbour_link_q);
+  assign read_link     = fa_link_t'(link_rdata);
 
   // Entries after a prepend and a move
-  assign list_linked = entry_q.copies != '0;
+  assign list_linked   = entry_q.copies != '0;
+  assign bank_list     = entry_q.used && list_linked && !entry_q.head.is_tcam;
 
   always_comb begin
     prepended_entry        = entry_q;
     prepended_entry.head   = addr_q;
     prepended_entry.copies = entry_q.copies + 1'b1;
+    prepended_entry        = dir_with_parity(prepended_entry, 1'b0);
   end
 
-  // Links are followed only from an installed entry with bank copies, because the link RAM is
-  // never initialized and holds stale links of freed copies.
-  assign move_allowed = entry_q.used && list_linked && !entry_q.head.is_tcam;
-  assign move_is_head = !entry_q.head.is_tcam && (entry_q.head.addr == from_q);
+  assign move_is_head = bank_list && (entry_q.head.addr == from_q);
 
   always_comb begin
-    moved_entry = entry_q;
-    if (move_is_head) begin
-      moved_entry.head = addr_q;
-    end
+    moved_entry      = entry_q;
+    moved_entry.head = addr_q;
+    moved_entry      = dir_with_parity(moved_entry, 1'b0);
   end
 
   // Link of a new head copy
   always_comb begin
     new_link            = '0;
-    new_link.next_valid = list_linked;
+    new_link.next_valid = list_linked && (entry_q.head.is_tcam == addr_q.is_tcam);
     new_link.next       = entry_q.head.addr;
+    new_link            = link_with_parity(new_link, 1'b0);
   end
 
   // Neighbour link pointed at the new place
@@ -135,10 +151,17 @@ module fa_rule_dir
       patched_link.prev_valid = 1'b1;
       patched_link.prev       = addr_q.addr;
     end
+    patched_link = link_with_parity(patched_link, 1'b0);
   end
 
-  assign read_link = fa_link_t'(link_rdata);
-  assign walk_tcam_link = tcam_link_q[walk_addr_q.addr[TcamIdxW-1:0]];
+  // TCAM links are flops without parity
+  // Read the link of the walk's copy, or the one a raw read names
+  assign step_addr = (op_q == DIR_OP_NEXT) ? walk_addr_q : addr_q;
+  assign tcam_index = step_addr.addr[TcamIdxW-1:0];
+  assign tcam_link = fa_link_t'({1'b0, tcam_link_q[tcam_index]});
+
+  assign step_link = step_addr.is_tcam ? tcam_link : read_link;
+  assign step_link_ok = step_addr.is_tcam || link_parity_ok(read_link);
 
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,17 +186,10 @@ module fa_rule_dir
             from_q <= req_from_i;
             unique case (req_op_i)
               DIR_OP_WRITE: state_q <= ST_DIR_WRITE;
-              DIR_OP_NEXT: begin
-                if (!walk_valid_q) begin
-                  state_q <= ST_DONE;
-                end else if (walk_left_q == CopyCountW'(1)) begin
-                  walk_valid_q <= 1'b0;
-                  state_q      <= ST_DONE;
-                end else begin
-                  state_q <= ST_WALK_READ;
-                end
-              end
-              default:      state_q <= ST_DIR_READ;
+              DIR_OP_NEXT: state_q <= walk_valid_q ? ST_LINK_READ : ST_DONE;
+              DIR_OP_LINK_READ: state_q <= ST_LINK_READ;
+              DIR_OP_LINK_WRITE: state_q <= ST_LINK_WRITE;
+              default: state_q <= ST_DIR_READ;
             endcase
           end
         end
@@ -183,10 +199,10 @@ module fa_rule_dir
 
         ST_DISPATCH: begin
           unique case (op_q)
-            DIR_OP_PREPEND: state_q <= ST_PREPEND;
-            DIR_OP_MOVE:    state_q <= move_allowed ? ST_MOVE : ST_DONE;
+            DIR_OP_PREPEND: state_q <= entry_ok ? ST_PREPEND : ST_DONE;
+            DIR_OP_MOVE:    state_q <= ST_MOVE;
             DIR_OP_FIRST: begin
-              walk_valid_q <= list_linked;
+              walk_valid_q <= entry_q.used && list_linked;
               walk_addr_q  <= entry_q.head;
               walk_left_q  <= entry_q.copies;
               state_q      <= ST_DONE;
@@ -213,11 +229,11 @@ module fa_rule_dir
           if (walk_valid_q && !walk_addr_q.is_tcam && (walk_addr_q.addr == from_q)) begin
             walk_addr_q <= addr_q;
           end
-          if (moved_link_q.prev_valid) begin
+          if (bank_list && moved_link_ok && moved_link_q.prev_valid) begin
             neighbour_addr_q <= moved_link_q.prev;
             patch_q          <= PATCH_NEXT;
             state_q          <= ST_NEIGHBOUR_READ;
-          end else if (moved_link_q.next_valid) begin
+          end else if (bank_list && moved_link_ok && moved_link_q.next_valid) begin
             neighbour_addr_q <= moved_link_q.next;
             patch_q          <= PATCH_PREV;
             state_q          <= ST_NEIGHBOUR_READ;
@@ -239,20 +255,19 @@ module fa_rule_dir
           end
         end
 
-        ST_WALK_READ: state_q <= ST_WALK_CAPTURE;
+        ST_LINK_READ: state_q <= ST_LINK_CAPTURE;
 
-        // Step to the next copy, or end the walk at a missing link
-        ST_WALK_CAPTURE: begin
-          if (walk_addr_q.is_tcam) begin
-            walk_valid_q     <= walk_tcam_link.valid;
-            walk_addr_q.addr <= SlotAddrW'(walk_tcam_link.next);
-          end else begin
-            walk_valid_q     <= read_link.next_valid;
-            walk_addr_q.addr <= read_link.next;
+        // Step a walk to the next copy; a raw read only keeps the link
+        ST_LINK_CAPTURE: begin
+          if (op_q == DIR_OP_NEXT) begin
+            walk_valid_q     <= step_link.next_valid && (walk_left_q != CopyCountW'(1));
+            walk_addr_q.addr <= step_link.next;
+            walk_left_q      <= walk_left_q - 1'b1;
           end
-          walk_left_q <= walk_left_q - 1'b1;
-          state_q     <= ST_DONE;
+          state_q <= ST_DONE;
         end
+
+        ST_LINK_WRITE: state_q <= ST_DONE;
 
         ST_DONE: state_q <= ST_IDLE;
 
@@ -264,30 +279,36 @@ module fa_rule_dir
   // Data registers
   always_ff @(posedge clk_i) begin
     if (req_accept && req_op_i == DIR_OP_WRITE) begin
-      entry_q <= req_entry_i;
+      entry_q <= dir_with_parity(req_entry_i, req_flip_i);
+    end
+    if (req_accept && req_op_i == DIR_OP_LINK_WRITE) begin
+      link_q <= link_with_parity(req_link_i, req_flip_i);
     end
     if (state_q == ST_DIR_CAPTURE) begin
       entry_q      <= fa_dir_entry_t'(dir_rdata);
       moved_link_q <= read_link;
     end
-    if (state_q == ST_PREPEND) begin
-      entry_q <= prepended_entry;
-    end
-    if (state_q == ST_MOVE) begin
-      entry_q <= moved_entry;
-    end
     if (state_q == ST_NEIGHBOUR_CAPTURE) begin
       neighbour_link_q <= read_link;
     end
+    if (state_q == ST_LINK_CAPTURE) begin
+      link_q    <= step_link;
+      link_ok_q <= step_link_ok;
+    end
   end
 
-  // TCAM copies never move, so their links hold the next copy only
+  // TCAM copies never move, and their links carry no parity
   always_ff @(posedge clk_i) begin
     if (state_q == ST_PREPEND && addr_q.is_tcam) begin
-      tcam_link_q[addr_q.addr[TcamIdxW-1:0]] <= '{
-          valid: list_linked && entry_q.head.is_tcam,
-          next: entry_q.head.addr[TcamIdxW-1:0]
-      };
+      tcam_link_q[addr_q.addr[TcamIdxW-1:0]] <= new_link[TcamLinkW-1:0];
+      if (list_linked && entry_q.head.is_tcam) begin
+        tcam_link_q[entry_q.head.addr[TcamIdxW-1:0]] <= {
+          tcam_link_q[entry_q.head.addr[TcamIdxW-1:0]][TcamLinkW-1:SlotAddrW+1], 1'b1, addr_q.addr
+        };
+      end
+    end
+    if (state_q == ST_LINK_WRITE && addr_q.is_tcam) begin
+      tcam_link_q[addr_q.addr[TcamIdxW-1:0]] <= link_q[TcamLinkW-1:0];
     end
   end
 
@@ -315,8 +336,8 @@ module fa_rule_dir
           dir_wdata = prepended_entry;
         end
         ST_MOVE: begin
-          dir_req   = move_is_head;
-          dir_we    = move_is_head;
+          dir_req   = move_is_head && entry_ok && moved_link_ok;
+          dir_we    = move_is_head && entry_ok && moved_link_ok;
           dir_wdata = moved_entry;
         end
         default: ;
@@ -337,6 +358,7 @@ module fa_rule_dir
   );
 
   // Link RAM port, indexed by slot address
+  // A failing moved link is not carried, so the list keeps naming the old place.
   always_comb begin
     link_req   = 1'b0;
     link_we    = 1'b0;
@@ -354,19 +376,25 @@ module fa_rule_dir
         link_wdata = new_link;
       end
       ST_MOVE: begin
-        link_req   = 1'b1;
+        link_req   = moved_link_ok;
         link_we    = 1'b1;
         link_addr  = addr_q.addr;
         link_wdata = moved_link_q;
       end
       ST_NEIGHBOUR_READ: link_req = 1'b1;
       ST_NEIGHBOUR_WRITE: begin
-        link_req = 1'b1;
+        link_req = neighbour_ok;
         link_we  = 1'b1;
       end
-      ST_WALK_READ: begin
-        link_req  = !walk_addr_q.is_tcam;
-        link_addr = walk_addr_q.addr;
+      ST_LINK_READ: begin
+        link_req  = !step_addr.is_tcam;
+        link_addr = step_addr.addr;
+      end
+      ST_LINK_WRITE: begin
+        link_req   = !addr_q.is_tcam;
+        link_we    = 1'b1;
+        link_addr  = addr_q.addr;
+        link_wdata = link_q;
       end
       default: ;
     endcase
@@ -385,10 +413,13 @@ module fa_rule_dir
   );
 
   // Outputs
-  assign done_o = (state_q == ST_DONE);
-  assign entry_o = entry_q;
+  assign done_o       = (state_q == ST_DONE);
+  assign entry_o      = entry_q;
+  assign entry_ok_o   = entry_ok;
+  assign link_o       = link_q;
+  assign link_ok_o    = link_ok_q;
   assign walk_valid_o = walk_valid_q;
-  assign walk_addr_o = walk_addr_q;
+  assign walk_addr_o  = walk_addr_q;
 
   // Requests
   `FA_ASSERT(RequestHeldA, req_valid_i && !req_ready_o && !init_we_i |=> req_valid_i && $stable
@@ -398,6 +429,16 @@ module fa_rule_dir
              rst_ni)
   `FA_ASSERT(DonePulseA, done_o |=> !done_o, clk_i, rst_ni)
 
+  // Failing words are never given fresh parity
+  `FA_ASSERT(NoPrependOverBadEntryA, dir_we && state_q == ST_PREPEND |-> entry_ok, clk_i, rst_ni)
+  `FA_ASSERT(NoMoveOverBadEntryA, dir_we && state_q == ST_MOVE |-> entry_ok, clk_i, rst_ni)
+  `FA_ASSERT(NoListChangeOnBadMoveA,
+             state_q == ST_MOVE && !moved_link_ok |-> !dir_req && !link_req, clk_i, rst_ni)
+  `FA_ASSERT(NoPatchOverBadLinkA,
+             link_req && link_we && state_q == ST_NEIGHBOUR_WRITE |-> neighbour_ok, clk_i, rst_ni)
+  `FA_ASSERT(NoFollowBadLinkA,
+             state_q == ST_NEIGHBOUR_READ && op_q == DIR_OP_MOVE |-> moved_link_ok, clk_i, rst_ni)
+
   // Lists stay within their kind and count
   `FA_ASSERT(CopiesNoWrapA, state_q == ST_PREPEND |-> entry_q.copies != CopiesMax, clk_i, rst_ni)
   `FA_ASSERT(ListOneKindA,
@@ -405,22 +446,25 @@ module fa_rule_dir
              clk_i, rst_ni)
   `FA_ASSERT(
       MoveNotOntoNeighbourA,
-      state_q == ST_MOVE |-> !(moved_link_q.prev_valid && moved_link_q.prev == addr_q.addr) && !(moved_link_q.next_valid && moved_link_q.next == addr_q.addr),
+      state_q == ST_MOVE && bank_list && moved_link_ok |-> !(moved_link_q.prev_valid && moved_link_q.prev == addr_q.addr) && !(moved_link_q.next_valid && moved_link_q.next == addr_q.addr),
       clk_i, rst_ni)
 
   // Walk is bounded by the copy count
   `FA_ASSERT(WalkBoundedA, walk_valid_q |-> walk_left_q != '0, clk_i, rst_ni)
-  `FA_ASSERT(WalkStepsDownA, state_q == ST_WALK_CAPTURE |=> walk_left_q == $past(walk_left_q)
-                             - 1'b1, clk_i, rst_ni)
+  `FA_ASSERT(WalkStepsDownA,
+             state_q == ST_LINK_CAPTURE && op_q == DIR_OP_NEXT |=> walk_left_q == $past
+             (walk_left_q) - 1'b1, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ControlKnownA, {req_ready_o, done_o, walk_valid_o}, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(WalkAddrKnownA, walk_valid_o ? walk_addr_o : '0, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(RequestKnownA, {req_valid_i, init_we_i}, clk_i, rst_ni)
   `FA_COVER(
       WalkEndsAtCountC,
-      state_q == ST_IDLE && req_accept && req_op_i == DIR_OP_NEXT && walk_valid_q && walk_left_q == CopyCountW'(1),
+      state_q == ST_LINK_CAPTURE && op_q == DIR_OP_NEXT && step_link.next_valid && walk_left_q == CopyCountW'(1),
       clk_i, rst_ni)
   `FA_COVER(WalkEndsAtLinkC,
-            state_q == ST_WALK_CAPTURE && !walk_addr_q.is_tcam && !read_link.next_valid, clk_i,
+            state_q == ST_LINK_CAPTURE && op_q == DIR_OP_NEXT && !step_link.next_valid, clk_i,
             rst_ni)
+  `FA_COVER(MoveOverBadLinkC, state_q == ST_MOVE && !moved_link_ok, clk_i, rst_ni)
+  `FA_COVER(MoveOverBadEntryC, state_q == ST_MOVE && move_is_head && !entry_ok, clk_i, rst_ni)
 
 endmodule

@@ -34,6 +34,8 @@ module fa_rule_seq
     output logic           [  SlotAddrW-1:0] dir_req_from_o,
     input  logic                             dir_done_i,
     input  fa_dir_entry_t                    dir_entry_i,
+    input  logic                             dir_entry_ok_i,
+    input  logic                             dir_link_ok_i,
     input  logic                             dir_walk_valid_i,
     input  fa_copy_addr_t                    dir_walk_addr_i,
     // Range planner
@@ -78,11 +80,13 @@ module fa_rule_seq
     input  logic           [      RuleW-1:0] move_rule_i,
     input  logic           [  SlotAddrW-1:0] move_from_i,
     input  logic           [  SlotAddrW-1:0] move_to_i,
-    // Own operations: TCAM reads and writes, counter clear
+    // Own operations: bank and TCAM reads, TCAM writes, counter clear
     output logic                             op_valid_o,
     output fa_op_t                           op_o,
     input  logic                             op_ready_i,
     output logic           [    BucketW-1:0] op_wdata_o,
+    input  logic                             bank_rd_valid_i,
+    input  logic           [    BucketW-1:0] bank_rdata_i      [NumBanks],
     input  logic                             tcam_rd_valid_i,
     input  logic           [      WordW-1:0] tcam_rdata_i,
     // TCAM space
@@ -93,65 +97,25 @@ module fa_rule_seq
     input  logic           [   TcamIdxW-1:0] lowest_pair_i
 );
 
-  localparam int unsigned TcamWdataW = 2 * TcamRawW;
-  localparam logic [7:0] EntryWords = 8'h0F;
-  localparam logic [7:0] PairWords = 8'hFF;
   localparam logic [7:0] Ipv4LenMax = 8'd32;
   localparam logic [7:0] Ipv6LenMax = 8'd128;
   localparam int unsigned ActionLsb = 16;
   localparam int unsigned ProfileBit = 31;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_CHECK,
     ST_DIR_REQ,
     ST_DIR_WAIT,
     ST_LOOKED_UP,
-    ST_PLAN,
-    ST_PLANNER_WAIT,
-    ST_PLANNED,
-    ST_INSTALL,
-    ST_RANK,
-    ST_RANK_WAIT,
-    ST_PART,
-    ST_RETRIED,
-    ST_COPY_WAIT,
-    ST_PLACER_REQ,
-    ST_PLACER_WAIT,
-    ST_MOVE_ACK,
-    ST_PLACED,
-    ST_COPY_NEXT,
-    ST_TCAM_CHECK,
-    ST_TCAM_WAIT,
-    ST_TCAM_LINK,
-    ST_TCAM_NEXT,
-    ST_OP,
+    ST_INSERT,
     ST_WALK_START,
     ST_WALK_WAIT,
     ST_WALK_END,
-    ST_PART_DROP,
-    ST_VALIDATE,
-    ST_FINAL_WRITE,
     ST_RELEASE,
-    ST_FREE,
+    ST_RELEASE_WAIT,
     ST_DONE
   } state_e;
-
-  // What a walk of the copy list does with each copy
-  typedef enum logic [2:0] {
-    WALK_CLEAR_PART,
-    WALK_VERIFY,
-    WALK_ROLLBACK,
-    WALK_VALID,
-    WALK_DELETE,
-    WALK_MODIFY
-  } walk_e;
-
-  typedef enum logic [1:0] {
-    ENTRY_INSTALL,
-    ENTRY_VALID,
-    ENTRY_FREE
-  } entry_sel_e;
 
   function automatic fa_rule_t decode_rule(logic [CmdArgs-1:0][ApbDataW-1:0] args);
     fa_rule_t rule;
@@ -193,18 +157,15 @@ module fa_rule_seq
   state_e                           state_d;
   state_e                           dir_ret_q;
   state_e                           dir_ret_d;
-  state_e                           unit_ret_q;
-  state_e                           unit_ret_d;
-  walk_e                            walk_q;
-  walk_e                            walk_d;
+  fa_walk_e                         walk_q;
+  fa_walk_e                         walk_d;
   fa_status_e                       status_q;
   fa_status_e                       status_d;
-  logic                             parity_q;
-  logic                             parity_d;
-  logic                             retried_q;
-  logic                             retried_d;
-  logic                             planner_capture_q;
-  logic                             planner_capture_d;
+  fa_engine_err_t                   err_q;
+  fa_engine_err_t                   err_d;
+  fa_dir_op_e                       dir_op_q;
+  fa_dir_op_e                       dir_op_d;
+  logic                             dir_load;
 
   // Held command data
   fa_opcode_e                       opcode_q;
@@ -213,60 +174,53 @@ module fa_rule_seq
   logic           [ ActionIdxW-1:0] new_action_q;
   logic           [RangeLimitW-1:0] range_limit_q;
   fa_profile_e                      profile_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the state, profile and checkers of the looked-up entry are used here.
   fa_dir_entry_t                    entry_q;
-  fa_range_plan_t                   plan_q;
-  logic                             planner_ok_q;
-  logic                             place_ok_q;
-  logic           [  SlotAddrW-1:0] place_addr_q;
-  logic           [  SlotAddrW-1:0] fail_addr_q;
-  logic                             last_q;
-  logic           [ TcamWdataW-1:0] wdata_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             entry_ok_q;
 
-  // Requests built in the sequencer
-  logic                             dir_load;
-  fa_dir_op_e                       dir_op_d;
-  fa_dir_op_e                       dir_op_q;
-  entry_sel_e                       entry_sel;
-  fa_dir_entry_t                    dir_wentry_q;
-  fa_dir_entry_t                    dir_wentry_d;
-  fa_copy_addr_t                    dir_addr_q;
-  fa_copy_addr_t                    dir_addr_d;
-  logic           [      RuleW-1:0] dir_rule_q;
-  logic           [      RuleW-1:0] dir_rule_d;
-  logic           [  SlotAddrW-1:0] dir_from_q;
-  logic           [  SlotAddrW-1:0] dir_from_d;
-  logic                             place_load;
-  fa_place_op_e                     place_op_d;
-  fa_place_op_e                     place_op_q;
-  logic                             op_load;
-  fa_op_kind_e                      op_kind_d;
-  fa_op_kind_e                      op_kind_q;
-  logic           [      RuleW-1:0] op_index_d;
-  logic           [      RuleW-1:0] op_index_q;
-  logic           [            7:0] op_mask_d;
-  logic           [            7:0] op_mask_q;
-  logic                             wdata_load;
-  logic                             bad_arg;
-  logic                             is_insert;
-  logic                             pair;
-  logic                             tcam_room;
-  fa_place_op_e                     walk_place_op;
+  // Insert sequencer
+  logic                             insert_start;
+  logic                             insert_busy;
+  logic                             insert_done;
+  fa_status_e                       insert_status;
+  fa_engine_err_t                   insert_err;
+  logic                             insert_dir_valid;
+  fa_dir_op_e                       insert_dir_op;
+  logic           [      RuleW-1:0] insert_dir_rule;
+  fa_dir_entry_t                    insert_dir_entry;
+  fa_copy_addr_t                    insert_dir_addr;
+  logic           [  SlotAddrW-1:0] insert_dir_from;
+  logic                             insert_walk_start;
+  fa_walk_e                         insert_walk_mode;
+  logic                             insert_release;
+  fa_range_plan_t                   insert_plan;
+  logic                             insert_place_valid;
+  logic                             insert_op_valid;
+  fa_op_t                           insert_op;
+  logic           [    BucketW-1:0] insert_op_wdata;
+
+  // Copy walk
   logic                             walk_start;
+  fa_walk_e                         walk_mode;
   logic                             walk_busy;
   logic                             walk_done;
-  logic                             walk_parity;
-  logic           [  SlotAddrW-1:0] walk_fail_addr;
+  fa_engine_err_t                   walk_err;
+  logic                             walk_stopped;
   logic                             walk_dir_valid;
   fa_dir_op_e                       walk_dir_op;
   logic                             walk_place_valid;
-  fa_place_op_e                     walk_place_req_op;
+  fa_place_op_e                     walk_place_op;
   logic           [  SlotAddrW-1:0] walk_place_addr;
   logic                             walk_op_valid;
   fa_op_t                           walk_op;
   logic           [    BucketW-1:0] walk_op_wdata;
-  logic                             main_op_valid;
-  fa_op_t                           main_op;
   logic                             walk_owns_op_q;
+
+  logic                             bad_arg;
+  logic                             is_insert;
+  logic                             pair;
 
   // Check the arguments of an insert
   assign bad_arg = (rule_q.profile == PROFILE_IPV4 ?
@@ -277,51 +231,26 @@ module fa_rule_seq
 
   assign is_insert = opcode_q == OPC_INSERT;
   assign pair = profile_q == PROFILE_IPV6;
-  assign tcam_room = pair ? free_pairs_i >= TcamOccW'(combos_i) :
-      free_entries_i >= TcamOccW'(combos_i);
 
   // Sequence the command
   always_comb begin
-    state_d           = state_q;
-    dir_ret_d         = dir_ret_q;
-    unit_ret_d        = unit_ret_q;
-    walk_d            = walk_q;
-    status_d          = status_q;
-    parity_d          = parity_q;
-    retried_d         = retried_q;
-    planner_capture_d = planner_capture_q;
-    dir_load          = 1'b0;
-    dir_op_d          = DIR_OP_READ;
-    entry_sel         = ENTRY_FREE;
-    dir_addr_d        = '0;
-    dir_rule_d        = rule_q.rule;
-    dir_from_d        = '0;
-    place_load        = 1'b0;
-    place_op_d        = PLACE_CLEAR;
-    op_load           = 1'b0;
-    op_kind_d         = OP_NONE;
-    op_index_d        = '0;
-    op_mask_d         = '0;
-    wdata_load        = 1'b0;
-    walk_start        = 1'b0;
-    plan_o            = 1'b0;
-    retry_o           = 1'b0;
-    release_o         = 1'b0;
-    rank_o            = 1'b0;
-    part_drop_o       = 1'b0;
-    copy_first_o      = 1'b0;
-    copy_next_o       = 1'b0;
-    tcam_first_o      = 1'b0;
-    tcam_next_o       = 1'b0;
-    move_ready_o      = 1'b0;
+    state_d      = state_q;
+    dir_ret_d    = dir_ret_q;
+    walk_d       = walk_q;
+    status_d     = status_q;
+    err_d        = err_q;
+    dir_load     = 1'b0;
+    dir_op_d     = DIR_OP_READ;
+    insert_start = 1'b0;
+    walk_start   = 1'b0;
+    release_o    = insert_release;
 
     unique case (state_q)
       ST_IDLE: begin
         if (start_i) begin
-          state_d   = ST_CHECK;
-          status_d  = STATUS_DONE;
-          parity_d  = 1'b0;
-          retried_d = 1'b0;
+          status_d = STATUS_DONE;
+          err_d    = '0;
+          state_d  = ST_CHECK;
         end
       end
 
@@ -349,198 +278,38 @@ module fa_rule_seq
         end
       end
 
+      // A failing entry ends every command before anything changes
       ST_LOOKED_UP: begin
-        if (is_insert) begin
+        if (!entry_ok_q) begin
+          status_d = STATUS_PARITY;
+          err_d    = '{valid: 1'b1, kind: ERR_DIRECTORY, addr: rule_q.rule};
+          state_d  = ST_DONE;
+        end else if (is_insert) begin
           if (entry_q.used) begin
             status_d = STATUS_RULE_EXISTS;
             state_d  = ST_DONE;
           end else begin
-            state_d = ST_PLAN;
+            insert_start = 1'b1;
+            state_d      = ST_INSERT;
           end
         end else if (!entry_q.used) begin
           status_d = STATUS_RULE_NOT_FOUND;
           state_d  = ST_DONE;
         end else begin
-          walk_d  = (opcode_q == OPC_DELETE) ? WALK_DELETE : WALK_MODIFY;
+          walk_d  = WALK_CHECK;
           state_d = ST_WALK_START;
         end
       end
 
-      // Ranges and checkers
-      ST_PLAN: begin
-        plan_o            = 1'b1;
-        planner_capture_d = 1'b1;
-        unit_ret_d        = ST_PLANNED;
-        state_d           = ST_PLANNER_WAIT;
-      end
-
-      ST_PLANNER_WAIT: begin
-        if (planner_done_i) begin
-          state_d = unit_ret_q;
-        end
-      end
-
-      ST_PLANNED: begin
-        if (!planner_ok_q) begin
-          status_d = STATUS_NO_RANGE;
+      ST_INSERT: begin
+        if (insert_done) begin
+          status_d = insert_status;
+          err_d    = insert_err;
           state_d  = ST_DONE;
-        end else begin
-          state_d = ST_INSTALL;
         end
       end
 
-      ST_INSTALL: begin
-        dir_load  = 1'b1;
-        dir_op_d  = DIR_OP_WRITE;
-        entry_sel = ENTRY_INSTALL;
-        dir_ret_d = ST_RANK;
-        state_d   = ST_DIR_REQ;
-      end
-
-      // Partitions in rank order
-      ST_RANK: begin
-        rank_o  = 1'b1;
-        state_d = ST_RANK_WAIT;
-      end
-
-      ST_RANK_WAIT: begin
-        if (rank_done_i) begin
-          state_d = ST_PART;
-        end
-      end
-
-      ST_PART: begin
-        if (part_valid_i) begin
-          copy_first_o = 1'b1;
-          state_d      = ST_COPY_WAIT;
-        end else if (!retried_q) begin
-          retry_o           = 1'b1;
-          retried_d         = 1'b1;
-          planner_capture_d = 1'b1;
-          unit_ret_d        = ST_RETRIED;
-          state_d           = ST_PLANNER_WAIT;
-        end else begin
-          state_d = ST_TCAM_CHECK;
-        end
-      end
-
-      ST_RETRIED: begin
-        state_d = planner_ok_q ? ST_INSTALL : ST_TCAM_CHECK;
-      end
-
-      // Copies of one partition
-      ST_COPY_WAIT: begin
-        if (copy_valid_i) begin
-          place_load = 1'b1;
-          place_op_d = PLACE_COPY;
-          unit_ret_d = ST_PLACED;
-          state_d    = ST_PLACER_REQ;
-        end
-      end
-
-      ST_PLACER_REQ: begin
-        if (place_req_ready_i) begin
-          state_d = ST_PLACER_WAIT;
-        end
-      end
-
-      ST_PLACER_WAIT: begin
-        if (move_valid_i) begin
-          dir_load   = 1'b1;
-          dir_op_d   = DIR_OP_MOVE;
-          dir_rule_d = move_rule_i;
-          dir_addr_d = '{is_tcam: 1'b0, addr: move_to_i};
-          dir_from_d = move_from_i;
-          dir_ret_d  = ST_MOVE_ACK;
-          state_d    = ST_DIR_REQ;
-        end else if (place_done_i) begin
-          state_d = unit_ret_q;
-        end
-      end
-
-      ST_MOVE_ACK: begin
-        move_ready_o = 1'b1;
-        state_d      = ST_PLACER_WAIT;
-      end
-
-      ST_PLACED: begin
-        if (place_ok_q) begin
-          dir_load   = 1'b1;
-          dir_op_d   = DIR_OP_PREPEND;
-          dir_addr_d = '{is_tcam: 1'b0, addr: place_addr_q};
-          dir_ret_d  = ST_COPY_NEXT;
-          state_d    = ST_DIR_REQ;
-        end else begin
-          walk_d  = WALK_CLEAR_PART;
-          state_d = ST_WALK_START;
-        end
-      end
-
-      ST_COPY_NEXT: begin
-        if (last_q) begin
-          walk_d  = WALK_VERIFY;
-          state_d = ST_WALK_START;
-        end else begin
-          copy_next_o = 1'b1;
-          state_d     = ST_COPY_WAIT;
-        end
-      end
-
-      ST_PART_DROP: begin
-        part_drop_o = 1'b1;
-        state_d     = ST_PART;
-      end
-
-      // Overflow TCAM, one entry or pair per combination
-      ST_TCAM_CHECK: begin
-        if (space_valid_i) begin
-          if (tcam_room) begin
-            tcam_first_o = 1'b1;
-            state_d      = ST_TCAM_WAIT;
-          end else begin
-            status_d = STATUS_TABLE_FULL;
-            state_d  = ST_RELEASE;
-          end
-        end
-      end
-
-      ST_TCAM_WAIT: begin
-        if (tcam_valid_i && space_valid_i) begin
-          wdata_load = 1'b1;
-          op_load    = 1'b1;
-          op_kind_d  = OP_TCAM_WRITE;
-          op_index_d = RuleW'(pair ? lowest_pair_i : lowest_entry_i);
-          op_mask_d  = pair ? PairWords : EntryWords;
-          unit_ret_d = ST_TCAM_LINK;
-          state_d    = ST_OP;
-        end
-      end
-
-      ST_TCAM_LINK: begin
-        dir_load   = 1'b1;
-        dir_op_d   = DIR_OP_PREPEND;
-        dir_addr_d = '{is_tcam: 1'b1, addr: SlotAddrW'(op_index_q)};
-        dir_ret_d  = ST_TCAM_NEXT;
-        state_d    = ST_DIR_REQ;
-      end
-
-      ST_TCAM_NEXT: begin
-        if (last_q) begin
-          walk_d  = WALK_VERIFY;
-          state_d = ST_WALK_START;
-        end else begin
-          tcam_next_o = 1'b1;
-          state_d     = ST_TCAM_WAIT;
-        end
-      end
-
-      ST_OP: begin
-        if (op_ready_i) begin
-          state_d = unit_ret_q;
-        end
-      end
-
-      // Walks of the copy list
+      // Check pass, then write pass
       ST_WALK_START: begin
         walk_start = 1'b1;
         state_d    = ST_WALK_WAIT;
@@ -548,92 +317,42 @@ module fa_rule_seq
 
       ST_WALK_WAIT: begin
         if (walk_done) begin
-          if (walk_parity) begin
-            parity_d = 1'b1;
-          end
           state_d = ST_WALK_END;
         end
       end
 
       ST_WALK_END: begin
-        unique case (walk_q)
-          WALK_CLEAR_PART: begin
+        if (walk_stopped) begin
+          status_d = STATUS_PARITY;
+          err_d    = walk_err;
+          state_d  = ST_DONE;
+        end else if (walk_q == WALK_CHECK) begin
+          walk_d  = (opcode_q == OPC_DELETE) ? WALK_DELETE : WALK_MODIFY;
+          state_d = ST_WALK_START;
+        end else begin
+          status_d = walk_err.valid ? STATUS_PARITY : STATUS_DONE;
+          err_d    = walk_err;
+          if (walk_q == WALK_DELETE) begin
             dir_load  = 1'b1;
             dir_op_d  = DIR_OP_WRITE;
-            entry_sel = ENTRY_INSTALL;
-            dir_ret_d = ST_PART_DROP;
-            state_d   = ST_DIR_REQ;
-          end
-          WALK_VERIFY: begin
-            if (parity_q) begin
-              walk_d  = WALK_ROLLBACK;
-              state_d = ST_WALK_START;
-            end else begin
-              op_load    = 1'b1;
-              op_kind_d  = OP_COUNTER;
-              op_index_d = rule_q.rule;
-              op_mask_d  = 8'(CNT_CLEAR);
-              unit_ret_d = ST_VALIDATE;
-              state_d    = ST_OP;
-            end
-          end
-          WALK_ROLLBACK: begin
-            status_d = STATUS_PARITY;
-            state_d  = ST_RELEASE;
-          end
-          WALK_VALID: begin
-            if (parity_q) begin
-              walk_d  = WALK_ROLLBACK;
-              state_d = ST_WALK_START;
-            end else begin
-              dir_load  = 1'b1;
-              dir_op_d  = DIR_OP_READ;
-              dir_ret_d = ST_FINAL_WRITE;
-              state_d   = ST_DIR_REQ;
-            end
-          end
-          WALK_DELETE: begin
-            dir_load  = 1'b1;
-            dir_op_d  = DIR_OP_WRITE;
-            entry_sel = ENTRY_FREE;
             dir_ret_d = ST_RELEASE;
             state_d   = ST_DIR_REQ;
+          end else begin
+            state_d = ST_DONE;
           end
-          default: begin
-            status_d = parity_q ? STATUS_PARITY : STATUS_DONE;
-            state_d  = ST_DONE;
-          end
-        endcase
+        end
       end
 
-      ST_VALIDATE: begin
-        walk_d  = WALK_VALID;
-        state_d = ST_WALK_START;
-      end
-
-      ST_FINAL_WRITE: begin
-        status_d  = STATUS_DONE;
-        dir_load  = 1'b1;
-        dir_op_d  = DIR_OP_WRITE;
-        entry_sel = ENTRY_VALID;
-        dir_ret_d = ST_DONE;
-        state_d   = ST_DIR_REQ;
-      end
-
-      // Release the checkers, then free the entry of a failed insert
+      // Release the checkers named by the deleted entry
       ST_RELEASE: begin
-        release_o         = 1'b1;
-        planner_capture_d = 1'b0;
-        unit_ret_d        = is_insert ? ST_FREE : ST_DONE;
-        state_d           = ST_PLANNER_WAIT;
+        release_o = 1'b1;
+        state_d   = ST_RELEASE_WAIT;
       end
 
-      ST_FREE: begin
-        dir_load  = 1'b1;
-        dir_op_d  = DIR_OP_WRITE;
-        entry_sel = ENTRY_FREE;
-        dir_ret_d = ST_DONE;
-        state_d   = ST_DIR_REQ;
+      ST_RELEASE_WAIT: begin
+        if (planner_done_i) begin
+          state_d = ST_DONE;
+        end
       end
 
       ST_DONE: begin
@@ -648,34 +367,20 @@ module fa_rule_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q           <= ST_IDLE;
-      dir_ret_q         <= ST_IDLE;
-      unit_ret_q        <= ST_IDLE;
-      walk_q            <= WALK_VERIFY;
-      status_q          <= STATUS_DONE;
-      parity_q          <= 1'b0;
-      retried_q         <= 1'b0;
-      planner_capture_q <= 1'b0;
-      dir_op_q          <= DIR_OP_READ;
-      place_op_q        <= PLACE_CLEAR;
-      op_kind_q         <= OP_NONE;
+      state_q   <= ST_IDLE;
+      dir_ret_q <= ST_IDLE;
+      walk_q    <= WALK_CHECK;
+      status_q  <= STATUS_DONE;
+      err_q     <= '0;
+      dir_op_q  <= DIR_OP_READ;
     end else begin
-      state_q           <= state_d;
-      dir_ret_q         <= dir_ret_d;
-      unit_ret_q        <= unit_ret_d;
-      walk_q            <= walk_d;
-      status_q          <= status_d;
-      parity_q          <= parity_d;
-      retried_q         <= retried_d;
-      planner_capture_q <= planner_capture_d;
+      state_q   <= state_d;
+      dir_ret_q <= dir_ret_d;
+      walk_q    <= walk_d;
+      status_q  <= status_d;
+      err_q     <= err_d;
       if (dir_load) begin
         dir_op_q <= dir_op_d;
-      end
-      if (place_load) begin
-        place_op_q <= place_op_d;
-      end
-      if (op_load) begin
-        op_kind_q <= op_kind_d;
       end
     end
   end
@@ -697,99 +402,108 @@ module fa_rule_seq
   assign rule_o = rule_q;
   assign range_limit_o = range_limit_q;
 
-  // Capture the directory's answers
+  // Capture the looked-up entry and its parity
   always_ff @(posedge clk_i) begin
     if (state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_READ) begin
-      entry_q <= dir_entry_i;
+      entry_q    <= dir_entry_i;
+      entry_ok_q <= dir_entry_ok_i;
     end
   end
 
-  // Capture the planner's answers
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_PLANNER_WAIT && planner_done_i && planner_capture_q) begin
-      planner_ok_q <= planner_ok_i;
-      plan_q       <= planner_plan_i;
-    end
-  end
+  // Insert steps
+  fa_insert_seq u_insert_seq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (insert_start),
+      .rule_i           (rule_q.rule),
+      .profile_i        (rule_q.profile),
+      .busy_o           (insert_busy),
+      .done_o           (insert_done),
+      .status_o         (insert_status),
+      .err_o            (insert_err),
+      .dir_req_valid_o  (insert_dir_valid),
+      .dir_req_ready_i  (dir_req_ready_i),
+      .dir_req_op_o     (insert_dir_op),
+      .dir_req_rule_o   (insert_dir_rule),
+      .dir_req_entry_o  (insert_dir_entry),
+      .dir_req_addr_o   (insert_dir_addr),
+      .dir_req_from_o   (insert_dir_from),
+      .dir_done_i       (dir_done_i && insert_busy && !walk_busy),
+      .walk_start_o     (insert_walk_start),
+      .walk_mode_o      (insert_walk_mode),
+      .walk_done_i      (walk_done),
+      .walk_err_i       (walk_err),
+      .plan_o           (plan_o),
+      .retry_o          (retry_o),
+      .release_o        (insert_release),
+      .plan_held_o      (insert_plan),
+      .planner_done_i   (planner_done_i),
+      .planner_ok_i     (planner_ok_i),
+      .planner_plan_i   (planner_plan_i),
+      .rank_o           (rank_o),
+      .rank_done_i      (rank_done_i),
+      .part_valid_i     (part_valid_i),
+      .part_i           (part_i),
+      .part_copies_i    (part_copies_i),
+      .part_drop_o      (part_drop_o),
+      .copy_first_o     (copy_first_o),
+      .copy_next_o      (copy_next_o),
+      .copy_valid_i     (copy_valid_i),
+      .copy_part_i      (copy_i.part),
+      .copy_last_i      (copy_last_i),
+      .combos_i         (combos_i),
+      .tcam_first_o     (tcam_first_o),
+      .tcam_next_o      (tcam_next_o),
+      .tcam_valid_i     (tcam_valid_i),
+      .tcam_data_i      (tcam_data_i),
+      .tcam_last_i      (tcam_last_i),
+      .place_req_valid_o(insert_place_valid),
+      .place_req_ready_i(place_req_ready_i),
+      .place_done_i     (place_done_i && !walk_busy),
+      .place_ok_i       (place_ok_i),
+      .place_addr_i     (place_addr_i),
+      .move_valid_i     (move_valid_i),
+      .move_ready_o     (move_ready_o),
+      .move_rule_i      (move_rule_i),
+      .move_from_i      (move_from_i),
+      .move_to_i        (move_to_i),
+      .op_valid_o       (insert_op_valid),
+      .op_o             (insert_op),
+      .op_ready_i       (op_ready_i && insert_op_valid),
+      .op_wdata_o       (insert_op_wdata),
+      .space_valid_i    (space_valid_i),
+      .free_entries_i   (free_entries_i),
+      .free_pairs_i     (free_pairs_i),
+      .lowest_entry_i   (lowest_entry_i),
+      .lowest_pair_i    (lowest_pair_i)
+  );
 
-  // Capture the placer's answers and the lowest failing slot of the first failing walk
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_PLACER_WAIT && !move_valid_i && place_done_i) begin
-      place_ok_q   <= place_ok_i;
-      place_addr_q <= place_addr_i;
-    end
-    if (state_q == ST_WALK_WAIT && walk_done && walk_parity && !parity_q) begin
-      fail_addr_q <= walk_fail_addr;
-    end
-  end
-
-  // Note the last copy or TCAM entry when it is taken
-  always_ff @(posedge clk_i) begin
-    if (state_q == ST_COPY_WAIT && copy_valid_i) begin
-      last_q <= copy_last_i;
-    end else if (state_q == ST_TCAM_WAIT && tcam_valid_i && space_valid_i) begin
-      last_q <= tcam_last_i;
-    end
-  end
-
-  // Build the directory request
-  always_comb begin
-    dir_wentry_d = '0;
-    unique case (entry_sel)
-      ENTRY_INSTALL: begin
-        dir_wentry_d.sport_range = plan_q.sport_range;
-        dir_wentry_d.dport_range = plan_q.dport_range;
-        dir_wentry_d.len_range   = plan_q.len_range;
-        dir_wentry_d.profile     = rule_q.profile;
-        dir_wentry_d.used        = 1'b1;
-      end
-      ENTRY_VALID: begin
-        dir_wentry_d      = entry_q;
-        dir_wentry_d.used = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dir_load) begin
-      dir_wentry_q <= dir_wentry_d;
-      dir_addr_q   <= dir_addr_d;
-      dir_rule_q   <= dir_rule_d;
-      dir_from_q   <= dir_from_d;
-    end
-  end
-
-  // Walk the copy list of the rule
-  always_comb begin
-    unique case (walk_q)
-      WALK_VERIFY: walk_place_op = PLACE_VERIFY;
-      WALK_VALID:  walk_place_op = PLACE_MAKE_VALID;
-      WALK_MODIFY: walk_place_op = PLACE_SET_ACTION;
-      default:     walk_place_op = PLACE_CLEAR;
-    endcase
-  end
+  // Walks of the copy list, for the insert or for this command
+  assign walk_mode = insert_busy ? insert_walk_mode : walk_q;
 
   fa_copy_walk u_copy_walk (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .start_i          (walk_start),
-      .place_op_i       (walk_place_op),
+      .start_i          (walk_start || insert_walk_start),
+      .mode_i           (walk_mode),
+      .rule_i           (rule_q.rule),
       .pair_i           (pair),
       .action_i         (new_action_q),
       .busy_o           (walk_busy),
       .done_o           (walk_done),
-      .parity_o         (walk_parity),
-      .fail_addr_o      (walk_fail_addr),
+      .err_o            (walk_err),
+      .stopped_o        (walk_stopped),
       .dir_req_valid_o  (walk_dir_valid),
       .dir_req_ready_i  (dir_req_ready_i),
       .dir_req_op_o     (walk_dir_op),
       .dir_done_i       (dir_done_i && walk_busy),
+      .dir_copies_i     (dir_entry_i.copies),
+      .dir_link_ok_i    (dir_link_ok_i),
       .dir_walk_valid_i (dir_walk_valid_i),
       .dir_walk_addr_i  (dir_walk_addr_i),
       .place_req_valid_o(walk_place_valid),
       .place_req_ready_i(place_req_ready_i),
-      .place_req_op_o   (walk_place_req_op),
+      .place_req_op_o   (walk_place_op),
       .place_req_addr_o (walk_place_addr),
       .place_done_i     (place_done_i && walk_busy),
       .place_ok_i       (place_ok_i),
@@ -798,54 +512,45 @@ module fa_rule_seq
       .op_o             (walk_op),
       .op_ready_i       (op_ready_i && walk_op_valid),
       .op_wdata_o       (walk_op_wdata),
+      .bank_rd_valid_i  (bank_rd_valid_i),
+      .bank_rdata_i     (bank_rdata_i),
       .tcam_rd_valid_i  (tcam_rd_valid_i),
       .tcam_rdata_i     (tcam_rdata_i)
   );
 
-  // Share the directory port with the walk
-  assign dir_req_valid_o = walk_busy ? walk_dir_valid : state_q == ST_DIR_REQ;
-  assign dir_req_op_o = walk_busy ? walk_dir_op : dir_op_q;
-  assign dir_req_rule_o = dir_rule_q;
-  assign dir_req_entry_o = dir_wentry_q;
-  assign dir_req_addr_o = dir_addr_q;
-  assign dir_req_from_o = dir_from_q;
+  // Share the directory port: the walk, else the insert, else the command itself
+  always_comb begin
+    dir_req_valid_o = state_q == ST_DIR_REQ;
+    dir_req_op_o    = dir_op_q;
+    dir_req_rule_o  = rule_q.rule;
+    dir_req_entry_o = '0;
+    dir_req_addr_o  = insert_dir_addr;
+    dir_req_from_o  = insert_dir_from;
+    if (walk_busy) begin
+      dir_req_valid_o = walk_dir_valid;
+      dir_req_op_o    = walk_dir_op;
+    end else if (insert_busy) begin
+      dir_req_valid_o = insert_dir_valid;
+      dir_req_op_o    = insert_dir_op;
+      dir_req_rule_o  = insert_dir_rule;
+      dir_req_entry_o = insert_dir_entry;
+    end
+  end
 
-  // Release the checkers of the plan, or of the entry of a deleted rule
-  assign release_plan_o = is_insert ? plan_q : '{
+  // Release the checkers of the insert's plan, or of the deleted rule's entry
+  assign release_plan_o = is_insert ? insert_plan : '{
           len_range: entry_q.len_range,
           dport_range: entry_q.dport_range,
           sport_range: entry_q.sport_range
       };
 
   // Share the placer with the walk
-  assign place_req_valid_o = walk_busy ? walk_place_valid : state_q == ST_PLACER_REQ;
-  assign place_req_op_o = walk_busy ? walk_place_req_op : place_op_q;
+  assign place_req_valid_o = walk_busy ? walk_place_valid : insert_place_valid;
+  assign place_req_op_o = walk_busy ? walk_place_op : PLACE_COPY;
   assign place_req_copy_o = copy_i;
   assign place_req_addr_o = walk_place_addr;
   assign place_req_pair_o = pair;
   assign place_req_action_o = new_action_q;
-
-  // Hold the operation and its write data for the settle window
-  always_ff @(posedge clk_i) begin
-    if (op_load) begin
-      op_index_q <= op_index_d;
-      op_mask_q  <= op_mask_d;
-    end
-    if (wdata_load) begin
-      wdata_q <= tcam_data_i;
-    end
-  end
-
-  assign main_op_valid = state_q == ST_OP;
-
-  always_comb begin
-    main_op = '0;
-    if (main_op_valid) begin
-      main_op.kind      = op_kind_q;
-      main_op.index     = op_index_q;
-      main_op.word_mask = op_mask_q;
-    end
-  end
 
   // Keep the write data of the last operation's source until the next operation
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -853,15 +558,15 @@ module fa_rule_seq
       walk_owns_op_q <= 1'b0;
     end else if (walk_op_valid) begin
       walk_owns_op_q <= 1'b1;
-    end else if (main_op_valid) begin
+    end else if (insert_op_valid) begin
       walk_owns_op_q <= 1'b0;
     end
   end
 
-  assign op_valid_o = walk_op_valid || main_op_valid;
-  assign op_o = walk_op_valid ? walk_op : main_op;
-  assign op_wdata_o = (walk_op_valid || (walk_owns_op_q && !main_op_valid)) ? walk_op_wdata :
-      BucketW'(wdata_q);
+  assign op_valid_o = walk_op_valid || insert_op_valid;
+  assign op_o = walk_op_valid ? walk_op : insert_op;
+  assign op_wdata_o = (walk_op_valid || (walk_owns_op_q && !insert_op_valid)) ? walk_op_wdata :
+      insert_op_wdata;
 
   // Post the completion once every operation has entered the pipeline
   assign busy_o = state_q != ST_IDLE;
@@ -873,51 +578,60 @@ module fa_rule_seq
     cpl_o.tag    = tag_q;
     cpl_o.status = status_q;
     if (status_q == STATUS_PARITY) begin
-      cpl_o.data[SlotAddrW-1:0] = fail_addr_q;
+      cpl_o.data[SlotAddrW-1:0] = err_q.addr;
+      cpl_o.data[ErrKindLsb+:2] = err_q.kind;
     end
   end
 
   // Assertions
-  logic [CopyCountW-1:0] placed_q;
+  logic cpl_taken;
+  logic cpl_open_q;
+
+  assign cpl_taken = cpl_valid_o && cpl_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      placed_q <= '0;
-    end else if (copy_first_o) begin
-      placed_q <= '0;
-    end else if (state_q == ST_PLACED && place_ok_q) begin
-      placed_q <= placed_q + 1'b1;
+      cpl_open_q <= 1'b0;
+    end else if (start_i) begin
+      cpl_open_q <= 1'b1;
+    end else if (cpl_taken) begin
+      cpl_open_q <= 1'b0;
     end
   end
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
-  `FA_ASSERT(WalkAlone, walk_busy |-> state_q == ST_WALK_WAIT, clk_i, rst_ni)
-  `FA_ASSERT(OneOpSource, !(walk_op_valid && main_op_valid), clk_i, rst_ni)
+  `FA_ASSERT(OneCplPerCommand, cpl_valid_o |-> cpl_open_q, clk_i, rst_ni)
+  `FA_ASSERT(CplEndsCommand, cpl_taken |=> state_q == ST_IDLE, clk_i, rst_ni)
+  `FA_ASSERT(ParityCarriesError, cpl_valid_o && status_q == STATUS_PARITY |-> err_q.valid, clk_i,
+             rst_ni)
+  `FA_ASSERT(
+      WritePassOnlyAfterCheck, walk_start && walk_q inside {WALK_DELETE, WALK_MODIFY} |-> $past
+                               (walk_q) == WALK_CHECK, clk_i, rst_ni)
+  `FA_ASSERT(NothingAfterFailedCheck,
+             state_q == ST_WALK_END && walk_q == WALK_CHECK && walk_stopped |=> state_q == ST_DONE,
+             clk_i, rst_ni)
+  `FA_ASSERT(WalkAlone, walk_busy |-> state_q == ST_WALK_WAIT || state_q == ST_INSERT, clk_i,
+             rst_ni)
+  `FA_ASSERT(OneOpSource, !(walk_op_valid && insert_op_valid), clk_i, rst_ni)
+  `FA_ASSERT(OneWalkStarter, !(walk_start && insert_walk_start), clk_i, rst_ni)
   `FA_ASSERT(SeqOpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
                         (op_wdata_o), clk_i, rst_ni)
   `FA_ASSERT(DirReqHeld, dir_req_valid_o && !dir_req_ready_i |=> dir_req_valid_o && $stable
                          ({dir_req_op_o, dir_req_rule_o, dir_req_entry_o}), clk_i, rst_ni)
   `FA_ASSERT(PlaceReqHeld, place_req_valid_o && !place_req_ready_i |=> place_req_valid_o, clk_i,
              rst_ni)
-  `FA_ASSERT(NoDoneWithMove, state_q == ST_PLACER_WAIT |-> !(place_done_i && move_valid_i), clk_i,
-             rst_ni)
-  `FA_ASSERT(MovesOnlyWhilePlacing, move_valid_i |-> busy_o && place_op_q == PLACE_COPY, clk_i,
-             rst_ni)
-  `FA_ASSERT(CopyOfRankedPart, state_q == ST_COPY_WAIT && copy_valid_i |-> copy_i.part == part_i,
-             clk_i, rst_ni)
-  `FA_ASSERT(CopyCountOfPart, state_q == ST_COPY_NEXT && last_q |-> placed_q == part_copies_i,
-             clk_i, rst_ni)
-  `FA_ASSERT(PairAtEvenEntry,
-             main_op_valid && op_kind_q == OP_TCAM_WRITE && pair |-> !op_index_q[0], clk_i, rst_ni)
+  `FA_ASSERT(MovesOnlyWhilePlacing, move_valid_i |-> insert_busy && !walk_busy, clk_i, rst_ni)
   `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
   `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
   `FA_COVER(InsertDone, cpl_valid_o && is_insert && status_q == STATUS_DONE, clk_i, rst_ni)
-  `FA_COVER(InsertToTcam, state_q == ST_TCAM_LINK, clk_i, rst_ni)
-  `FA_COVER(InsertRetried, state_q == ST_RETRIED && planner_ok_q, clk_i, rst_ni)
-  `FA_COVER(PartitionDropped, part_drop_o, clk_i, rst_ni)
-  `FA_COVER(InsertRolledBack, state_q == ST_WALK_END && walk_q == WALK_ROLLBACK, clk_i, rst_ni)
-  `FA_COVER(MakeValidParity, state_q == ST_WALK_END && walk_q == WALK_VALID && parity_q, clk_i,
+  `FA_COVER(DirectoryParity,
+            cpl_valid_o && status_q == STATUS_PARITY && err_q.kind == ERR_DIRECTORY, clk_i, rst_ni)
+  `FA_COVER(CheckPassFailed, state_q == ST_WALK_END && walk_q == WALK_CHECK && walk_stopped, clk_i,
             rst_ni)
+  `FA_COVER(
+      DeleteParity,
+      cpl_valid_o && opcode_q == OPC_DELETE && status_q == STATUS_PARITY && err_q.kind == ERR_SLOT,
+      clk_i, rst_ni)
   `FA_COVER(ModifyParity, cpl_valid_o && opcode_q == OPC_MODIFY_ACTION && status_q == STATUS_PARITY,
             clk_i, rst_ni)
 

@@ -123,6 +123,7 @@ module fa_update_engine
   logic                              exec_tcam_rd_valid;
   logic                              exec_action_rd_valid;
   logic                              seq_tcam_rd_valid;
+  logic                              seq_bank_rd_valid;
   logic                              placer_bank_rd_valid;
 
   // Directory port, shared by the raw commands and the sequencer
@@ -130,6 +131,9 @@ module fa_update_engine
   fa_dir_op_e                        exec_dir_op;
   logic           [       RuleW-1:0] exec_dir_rule;
   fa_dir_entry_t                     exec_dir_entry;
+  logic                              exec_dir_flip;
+  fa_link_t                          exec_dir_link;
+  fa_copy_addr_t                     exec_dir_addr;
   logic                              seq_dir_valid;
   fa_dir_op_e                        seq_dir_op;
   logic           [       RuleW-1:0] seq_dir_rule;
@@ -145,6 +149,9 @@ module fa_update_engine
   logic           [   SlotAddrW-1:0] dir_req_from;
   logic                              dir_done;
   fa_dir_entry_t                     dir_entry;
+  logic                              dir_entry_ok;
+  fa_link_t                          dir_link;
+  logic                              dir_link_ok;
   logic                              dir_walk_valid;
   fa_copy_addr_t                     dir_walk_addr;
 
@@ -264,8 +271,14 @@ module fa_update_engine
       .dir_req_op_o     (exec_dir_op),
       .dir_req_rule_o   (exec_dir_rule),
       .dir_req_entry_o  (exec_dir_entry),
+      .dir_req_flip_o   (exec_dir_flip),
+      .dir_req_link_o   (exec_dir_link),
+      .dir_req_addr_o   (exec_dir_addr),
       .dir_done_i       (dir_done && !seq_busy),
-      .dir_entry_i      (dir_entry)
+      .dir_entry_i      (dir_entry),
+      .dir_entry_ok_i   (dir_entry_ok),
+      .dir_link_i       (dir_link),
+      .dir_link_ok_i    (dir_link_ok)
   );
 
   // Insert, delete and modify action
@@ -291,6 +304,8 @@ module fa_update_engine
       .dir_req_from_o    (seq_dir_from),
       .dir_done_i        (dir_done && seq_busy),
       .dir_entry_i       (dir_entry),
+      .dir_entry_ok_i    (dir_entry_ok),
+      .dir_link_ok_i     (dir_link_ok),
       .dir_walk_valid_i  (dir_walk_valid),
       .dir_walk_addr_i   (dir_walk_addr),
       .plan_o            (plan),
@@ -336,6 +351,8 @@ module fa_update_engine
       .op_o              (seq_op),
       .op_ready_i        (seq_op_ready),
       .op_wdata_o        (seq_op_wdata),
+      .bank_rd_valid_i   (seq_bank_rd_valid),
+      .bank_rdata_i      (bank_rdata_i),
       .tcam_rd_valid_i   (seq_tcam_rd_valid),
       .tcam_rdata_i      (tcam_rdata_i),
       .space_valid_i     (space_valid),
@@ -350,7 +367,7 @@ module fa_update_engine
   assign dir_req_op    = seq_busy ? seq_dir_op : exec_dir_op;
   assign dir_req_rule  = seq_busy ? seq_dir_rule : exec_dir_rule;
   assign dir_req_entry = seq_busy ? seq_dir_entry : exec_dir_entry;
-  assign dir_req_addr  = seq_dir_addr;
+  assign dir_req_addr  = seq_busy ? seq_dir_addr : exec_dir_addr;
   assign dir_req_from  = seq_dir_from;
 
   fa_rule_dir u_rule_dir (
@@ -363,10 +380,15 @@ module fa_update_engine
       .req_op_i    (dir_req_op),
       .req_rule_i  (dir_req_rule),
       .req_entry_i (dir_req_entry),
+      .req_flip_i  (exec_dir_flip && !seq_busy),
+      .req_link_i  (exec_dir_link),
       .req_addr_i  (dir_req_addr),
       .req_from_i  (dir_req_from),
       .done_o      (dir_done),
       .entry_o     (dir_entry),
+      .entry_ok_o  (dir_entry_ok),
+      .link_o      (dir_link),
+      .link_ok_o   (dir_link_ok),
       .walk_valid_o(dir_walk_valid),
       .walk_addr_o (dir_walk_addr)
   );
@@ -597,6 +619,7 @@ module fa_update_engine
   assign exec_tcam_rd_valid = tcam_rd_valid_i && owner_q == OWN_EXEC;
   assign exec_action_rd_valid = action_rd_valid_i && owner_q == OWN_EXEC;
   assign seq_tcam_rd_valid = tcam_rd_valid_i && owner_q == OWN_SEQ;
+  assign seq_bank_rd_valid = bank_rd_valid_i && owner_q == OWN_SEQ;
   assign placer_bank_rd_valid = bank_rd_valid_i && owner_q == OWN_PLACER;
 
   // Count bank occupancy
@@ -717,7 +740,8 @@ module fa_update_engine
       walk_count_q      <= '0;
       walk_copies_q     <= '0;
     end else begin
-      if (dir_req_valid && dir_req_ready && !seq_busy && dir_req_op == DIR_OP_WRITE) begin
+      if (dir_req_valid && dir_req_ready && !seq_busy &&
+          dir_req_op inside {DIR_OP_WRITE, DIR_OP_LINK_WRITE}) begin
         raw_dir_written_q <= 1'b1;
       end
       if (dir_req_valid && dir_req_ready && dir_req_op == DIR_OP_FIRST) begin
