@@ -38,7 +38,8 @@ Module                   Instantiated in       Function                         
 ``fa_init_walker``       ``fa_update_engine``  Clears the tables after reset                        ``rtl/fa_init_walker.sv``
 ``fa_cmd_exec``          ``fa_update_engine``  Table, raw, counter and policer commands             ``rtl/fa_cmd_exec.sv``
 ``fa_rule_seq``          ``fa_update_engine``  Insert, delete and modify action                     ``rtl/fa_rule_seq.sv``
-``fa_copy_walk``         ``fa_rule_seq``       Walks the copy list of one rule                      ``rtl/fa_copy_walk.sv``
+``fa_insert_seq``        ``fa_rule_seq``       Steps of an insert from the plan to its status       ``rtl/fa_insert_seq.sv``
+``fa_copy_walk``         ``fa_rule_seq``       Checks and changes the copies of one rule            ``rtl/fa_copy_walk.sv``
 ``fa_rule_dir``          ``fa_update_engine``  Rule directory and copy links                        ``rtl/fa_rule_dir.sv``
 ``fa_range_planner``     ``fa_update_engine``  Range expansion and checker reference counts         ``rtl/fa_range_planner.sv``
 ``fa_copy_gen``          ``fa_update_engine``  Partition ranking, copies and TCAM entries           ``rtl/fa_copy_gen.sv``
@@ -198,7 +199,8 @@ Array                Words x bits  Wrapper             Macros
 ==================== ============= =================== ==========================================
 Rule bank (each)     256 x 1,280   ``fa_ram_sp``       5 ``fakeram7_256x256`` side by side
 Action table         2,048 x 32    ``fa_ram_sp``       1 ``fakeram7_2048x39``
-Rule directory       8,192 x 35    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
+Rule directory       8,192 x 39    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
+Copy links           8,192 x 29    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
 Counter pairs        8,192 x 132   ``fa_ram_1r1w`` x 8 8 x 3 ``fakeregfile_128x64`` per bank
 Policer setup        1,024 x 113   ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x64``
 Policer last update  1,024 x 64    ``fa_ram_1r1w``     8 ``fakeregfile_128x64``
@@ -210,7 +212,8 @@ Overflow TCAM        128 x 464     None (flops)        None
 ==================== ============= =================== ==========================================
 
 The range checkers, partition set-up, default and fail-safe actions, the DSCP
-to pre-color map and the occupancy counters of the engine are flops. Only the
+to pre-color map, the 128 TCAM links (28 bits each, without parity) and the
+occupancy counters of the engine are flops. Only the
 state field of the TCAM entries is reset, and the init walker clears the rest.
 
 Operation interface
@@ -625,8 +628,11 @@ engine holds the operation port, the occupancy counts and the init walker.
 Module                   Function
 ======================== ====================================================================
 ``fa_cmd_exec``          Table, raw, counter and policer commands
-``fa_rule_seq``          Insert, delete and modify action, step by step
-``fa_copy_walk``         One walk of a rule's copy list, one change applied to each copy
+``fa_rule_seq``          Command front of INSERT, DELETE and MODIFY_ACTION: directory lookup,
+                         check and write passes, completion
+``fa_insert_seq``        Insert steps from the plan to the status, with the clean-up walks
+``fa_copy_walk``         One walk of a rule's copy list, checking each copy and applying one
+                         change to it
 ``fa_rule_dir``          Rule directory and copy links
 ``fa_range_planner``     Range expansion, checker sharing and reference counts
 ``fa_copy_gen``          Partition ranking, the copies of a partition and the TCAM entries,
@@ -656,8 +662,9 @@ Requester            Operations                                     Read data it
 ==================== ============================================== =========================
 ``fa_slot_placer``   ``OP_BANK_READ``, ``OP_BANK_WRITE``            Bank
 Range planner        ``OP_RANGE_WRITE`` through a one-entry buffer  None
-``fa_rule_seq``      ``OP_TCAM_WRITE``, ``OP_TCAM_READ`` of word 2, TCAM
-                     ``OP_COUNTER`` with ``CNT_CLEAR``
+``fa_rule_seq``      ``OP_BANK_READ``, ``OP_TCAM_WRITE``,           Bank, TCAM
+                     ``OP_TCAM_READ`` of word 2, ``OP_COUNTER``
+                     with ``CNT_CLEAR``
 ``fa_cmd_exec``      Every kind of the table and raw commands       Bank, TCAM, action,
                                                                     counter, policer
 ==================== ============================================== =========================
@@ -672,8 +679,8 @@ reads return after it, and only ``fa_cmd_exec`` makes them.
 The planner's checker writes are held in a buffer of one entry. Its ready
 follows the acceptance of the buffered write by the pipeline, so the planner
 reports done only after its last write has entered the pipeline. Inside
-``fa_rule_seq`` the walker's operations and the sequencer's own share one
-request, and the write data follows whichever of the two issued the last
+``fa_rule_seq`` the operations of ``fa_copy_walk`` and ``fa_insert_seq`` share
+one request, and the write data follows whichever of the two issued the last
 operation.
 
 A completion of ``fa_rule_seq`` is posted only while no unit requests an
@@ -704,97 +711,144 @@ Insert
 
 At the pop ``fa_rule_seq`` decodes the 15 argument words into ``fa_rule_t``
 (``rule_o``) and captures RANGE_LIMIT, and both stay unchanged until the
-completion. The planner and the copy generator read them there. The steps
-follow the interface specification ("Rule insertion").
+completion. The planner and the copy generator read them there. It checks the
+arguments, reads the directory entry and, when the entry is free and its parity
+is good, starts ``fa_insert_seq``, which runs the remaining steps and returns
+the status and the error of the insert. The steps follow the interface
+specification ("Rule insertion").
 
-==== ============================================================== ===================
+==== ============================================================== =========================
 Step Work                                                           Ends with
-==== ============================================================== ===================
+==== ============================================================== =========================
 1    Check the prefix lengths and range bounds of the held rule     BAD_ARG
-2    Directory READ of the rule number                              RULE_EXISTS
+2    Directory READ of the rule number                              PARITY (DIRECTORY),
+                                                                    RULE_EXISTS
 3    Planner plan                                                   NO_RANGE
-4    Directory WRITE, installing, with the plan's checkers and no
+4    Directory WRITE with ``used`` set, the plan's checkers and no
      copies
 5    Copy generator rank
 6    For each copy of the best untried partition: placer
      PLACE_COPY, then directory PREPEND of the new slot
-7    No partition left: one planner retry, and when a range moved,
-     steps 4 to 6 again
-8    TCAM: one entry or even and odd pair per combination, written  TABLE_FULL
+7    A copy not placed: clean-up walk, then step 4 again and the    PARITY (first error)
+     next partition
+8    No partition left: one planner retry, and when a range moved,
+     steps 4 to 7 again
+9    TCAM: one entry or even and odd pair per combination, written  TABLE_FULL
      pending at the lowest free place, then PREPEND
-9    Verify walk over the slot copies                               PARITY
-10   ``OP_COUNTER`` with ``CNT_CLEAR`` for the rule
-11   Valid walk: slot copies and TCAM copies turned valid           PARITY
-12   Directory READ, then WRITE with state valid                    DONE
-==== ============================================================== ===================
+10   Verify walk over the slot copies                               PARITY (SLOT, lowest)
+11   ``OP_COUNTER`` with ``CNT_CLEAR`` for the rule
+12   Valid walk: slot copies and TCAM copies turned valid           PARITY (SLOT, first)
+==== ============================================================== =========================
 
 While the placer carries out a relocation it reports each move before its
 done. The sequencer turns each one into a directory MOVE and acknowledges the
 move after the directory's done, so the copy lists always name the slots that
-hold the copies. When a copy cannot be placed, a clear walk removes the copies
-of this partition, the entry is written back as in step 4, and ``part_drop``
-moves the copy generator to the next partition. The sequencer reads
-``part_valid`` in the cycle after ``part_drop`` and ``rank_done``, and
-``copy_valid`` and ``tcam_valid`` in the cycle after each ``first`` or
-``next`` request.
+hold the copies. The sequencer reads ``part_valid`` in the cycle after
+``part_drop`` and ``rank_done``, and ``copy_valid`` and ``tcam_valid`` in the
+cycle after each ``first`` or ``next`` request.
 
 TABLE_FULL is decided before any TCAM write: an IPv4 rule needs as many free
 entries as it has combinations, an IPv6 rule as many free pairs. The checkers
-are then released and the entry is freed. When the verify walk or the valid
-walk finds a failing slot, a rollback walk clears every copy, valid ones
-included, the checkers are released, the entry is freed and the insert
-completes with PARITY. ``data0[12:0]`` then holds the lowest failing slot
-address of the walk that failed.
+are then released and the entry is freed. When the clean-up walk of step 7
+meets any error, no further partition and no TCAM is tried. When the verify
+walk or the valid walk fails, a rollback walk clears every copy, valid ones
+included. In all three cases the checkers are released, the entry is freed and
+the insert completes with PARITY and the first error met, so the error of a
+rollback walk never replaces the one that started it.
 
 Delete and modify action
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both start with a directory READ and complete with RULE_NOT_FOUND when the
-entry is free. Delete then runs a clear walk, writes the entry to 0 and
-releases the checkers named by the entry. Modify action runs a walk with the
-new action and completes with PARITY and the lowest failing slot when any slot
-copy failed. The other copies are written all the same.
+Both start with a directory READ. A failing entry ends the command with PARITY
+(kind DIRECTORY, the rule number as address) and a free entry with
+RULE_NOT_FOUND. Otherwise ``fa_rule_seq`` runs a check walk and then a write
+walk over the copy list. When the check walk stops at a LINK or MISMATCH error,
+the command completes with that error and nothing has been written. When the
+write walk stops, which only an upset between the two walks can cause, the
+command completes with that error, and the directory entry and the checkers
+are left as they are. Otherwise delete writes the entry to 0 and releases the
+checkers named by the entry. Both complete with PARITY and the lowest failing
+slot when any slot copy failed its parity, and with DONE otherwise.
 
 Copy list walks
 ~~~~~~~~~~~~~~~
 
-``fa_copy_walk`` starts with a directory FIRST and steps with NEXT until the
-directory reports no further copy. It applies one change to each copy, chosen
-by the placer request that the walk was started with.
+``fa_copy_walk`` starts with a directory FIRST, which gives the head and the
+copy count, and then takes one NEXT per copy. NEXT returns the link word of the
+current copy with its parity and moves the directory's walk to the next copy, so
+every copy's link word is read, the last one's included. For each copy the
+walker reads the copy's bucket (one ``OP_BANK_READ``) or word 2 of its TCAM
+entry and of the odd entry of a pair, keeps the copy's one or two slots, and
+compares rule number, kind and state as stored, whatever the slot's parity.
+The checks run in a registered cycle of their own after the capture, so the
+320-bit parity trees and the 32-to-1 slot select never share a cycle.
 
-==================== ====================== ============================================ ============
-Walk                 Slot copy              TCAM copy                                    Failures
-==================== ====================== ============================================ ============
-Clear                ``PLACE_CLEAR``        All-zero write of the entry or pair          Not checked
-Verify               ``PLACE_VERIFY``       None                                         Recorded
-Turn valid           ``PLACE_MAKE_VALID``   Word 2 read, state valid, written back       Recorded
-New action           ``PLACE_SET_ACTION``   Word 2 read, action replaced, written back   Recorded
-==================== ====================== ============================================ ============
+================ ===================== ============================================ =============================
+Walk             Slot copy             TCAM copy                                    Errors kept
+================ ===================== ============================================ =============================
+Check            Read only             Read only                                    Stop at LINK or MISMATCH,
+                                                                                    lowest SLOT
+Delete           ``PLACE_CLEAR``       All-zero write of the entry or pair          As check
+New action       ``PLACE_SET_ACTION``  Word 2 patched with the action, written      As check
+                 unless a half fails   back
+Clean-up         ``PLACE_CLEAR``       All-zero write of the entry or pair          First error, stop at LINK or
+                                                                                    MISMATCH
+Rollback         ``PLACE_CLEAR``       All-zero write of the entry or pair          As clean-up
+Verify           Read only             None                                         Lowest SLOT
+Turn valid       ``PLACE_MAKE_VALID``  Word 2 patched with state valid, written     First SLOT, stop there
+                                       back
+================ ===================== ============================================ =============================
 
-For a TCAM pair the walker reads word 2 of the even and then of the odd entry,
-patches both and writes them in one operation with ``word_mask`` 0x44, so the
-two halves of an IPv6 rule change in the same cycle. The walker and the
-sequencer capture the directory's answers in registers before they use them,
-so no directory or link RAM output drives a wide select in the same cycle.
+The check, delete and new action walks expect the state valid, the clean-up
+walk expects pending and the rollback walk accepts either. An odd address of
+an IPv6 copy and an address above 127 in a TCAM list are mismatches. A copy
+that fails the content check reports MISMATCH even when its link word also
+fails, because the link is only trusted once the copy is the rule's. The
+verify and turn-valid walks check only the link and the address and leave the
+content to the placer's own parity check.
 
-Directory requests
-~~~~~~~~~~~~~~~~~~
+Every write of a walk goes through the placer, which reads the bucket again
+and writes it whole, or is a TCAM write of the walker. Nothing else writes a
+bank while a command runs, so the bucket that the placer writes is the one the
+walker has just checked. For a TCAM pair the walker writes both entries in one
+operation (``word_mask`` 0x44 or 0xFF), so the two halves of an IPv6 rule
+change in the same cycle.
 
-``fa_rule_dir`` takes one request at a time. ``fa_cmd_exec`` uses its READ and
-WRITE for RAW_DIR_READ and RAW_DIR_WRITE (ARG2[6:0] are entry bits 38:32), and
-``fa_rule_seq`` uses the rest.
+Directory and links
+~~~~~~~~~~~~~~~~~~~
+
+``fa_rule_dir`` holds the 8,192 directory entries (``fa_dir_entry_t``, 39 bits)
+and the 8,192 slot link words (``fa_link_t``, 29 bits) in single-port RAMs and
+the 128 TCAM links in flops. Entries and slot links carry even parity, which the
+directory computes on every write. It checks the parity of every word it reads
+and never writes fresh parity over a word that failed. It takes one request at
+a time. ``fa_cmd_exec`` uses READ, WRITE, LINK_READ and LINK_WRITE for the raw
+commands (ARG0 bit 24 is the parity flip of both raw writes, and a TCAM link
+ignores it), and ``fa_rule_seq`` uses the rest.
 
 =========== ========================================= ==========================================
 Request     Used for                                  Result kept
 =========== ========================================= ==========================================
-READ        Existence checks, final entry of insert   ``entry_o``
-WRITE       Installing entry, reset after a failed
-            partition, valid entry, freed entry
+READ        Existence checks                          ``entry_o``, ``entry_ok_o``
+WRITE       Installing entry, entry after a failed
+            partition, freed entry
 PREPEND     Each placed slot copy and TCAM copy
 MOVE        Each relocation of the placer
 FIRST       Start of a walk                           ``walk_valid_o``, ``walk_addr_o``
-NEXT        Next copy of a walk                       ``walk_valid_o``, ``walk_addr_o``
+NEXT        Next copy of a walk                       ``link_o``, ``link_ok_o``,
+                                                      ``walk_valid_o``, ``walk_addr_o``
+LINK_READ   RAW_LINK_READ                             ``link_o``, ``link_ok_o``
+LINK_WRITE  RAW_LINK_WRITE
 =========== ========================================= ==========================================
+
+A PREPEND over a failing entry writes nothing, and the old head's link is
+patched only when it passes its parity. A MOVE reads the entry and the moved
+copy's link word. When that link fails, nothing of the list is written, and the
+placer's move goes on. Otherwise the link is carried to the new slot, the
+neighbours that pass their parity are pointed at it, and ``head`` follows when
+the entry passes. Neighbours are followed only for an installed entry with a
+bank list, because the link RAM is never initialized and a freed copy leaves
+its stale link behind.
 
 Table, raw, counter and policer commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -818,8 +872,8 @@ State                     Work
 ``ST_PARITY``             Sets the slot's parity bit from the registered image and issues the
                           bucket write
 ``ST_EXTRACT``            Selects the requested slot word and checks the slot's parity
-``ST_DIR_REQ``            Sends a directory READ or WRITE
-``ST_DIR_WAIT``           Waits for the directory and captures a read
+``ST_DIR_REQ``            Sends a directory or link READ or WRITE
+``ST_DIR_WAIT``           Waits for the directory and captures a read with its parity flag
 ``ST_DONE``               Presents the completion until the queue takes it
 ========================= ==========================================================================
 
@@ -884,10 +938,17 @@ acceptance, that the write data holds through the settle window, and that
 every bank write names one bank. It asserts that each popped command ends in
 exactly one completion from one sequencer, posted only when no operation is
 pending. Each walk counts the copies it visits and compares the count with the
-entry's ``copies`` when it ends, except after a RAW_DIR_WRITE, which may leave
-a list that does not match its count. ``fa_rule_seq`` checks that the copies
-placed in a partition match ``part_copies`` and belong to the ranked
-partition, and that a placer move never meets its done. ``fa_tcam_space``
+entry's ``copies`` when it ends, except after a RAW_DIR_WRITE or
+RAW_LINK_WRITE, which may leave a list that does not match its count.
+``fa_rule_seq`` asserts one completion per command, a write walk only after a
+check walk that passed and nothing after a failed one. ``fa_copy_walk``
+asserts that a check or verify walk never writes, that nothing is written
+after a LINK or MISMATCH error, and that a walk visits no more copies than the
+entry's ``copies``. ``fa_insert_seq`` checks that the copies placed in a
+partition match ``part_copies`` and belong to the ranked partition, that a
+placer move never meets its done, and that PARITY always carries an error.
+``fa_rule_dir`` asserts that a failing entry or link word is never written
+over and that a failing moved link changes nothing. ``fa_tcam_space``
 checks TCAM_OCC against its bitmap and that every reported free entry and pair
 is free.
 
