@@ -139,13 +139,14 @@ unsigned Model::check_copies(std::string* first) const {
     DirEntry entry = DirEntry::unpack(directory_[number]);
     const std::vector<CopyAddr>& list = copy_lists_[number];
     auto installed = installed_.find(number);
-    if (entry.state == kDirFree) {
+    if (!entry.used) {
       if (!list.empty() || installed != installed_.end()) fault("rule %u has copies with a free entry (%u)", number, 0);
       continue;
     }
     if (!engine_only_) continue;
-    if (installed == installed_.end() || entry.state != kDirValid) {
-      fault("rule %u has directory state %u and is not in the rule list", number, entry.state);
+    if (installed == installed_.end() || !dir_parity_ok(directory_[number])) {
+      fault("rule %u has a used directory entry and is not in the rule list (parity ok %u)", number,
+            dir_parity_ok(directory_[number]));
       continue;
     }
     const Rule& rule = installed->second;
@@ -153,6 +154,14 @@ unsigned Model::check_copies(std::string* first) const {
     if (!list.empty() && entry.head != list.back().encode())
       fault("rule %u head 0x%x is not its last copy", number, entry.head);
     if (entry.profile != rule.profile) fault("rule %u directory profile %u", number, entry.profile);
+
+    // Follow the link words from the head, which must give the list newest first
+    EngineError error;
+    std::vector<CopyAddr> linked = linked_copies(number, &error);
+    std::vector<CopyAddr> newest_first(list.rbegin(), list.rend());
+    if (error.met) fault("rule %u list check fails with kind %u", number, error.kind);
+    else if (linked != newest_first) fault("rule %u links give %u copies that differ from its list", number,
+                                           static_cast<unsigned>(linked.size()));
     for (unsigned ref : {entry.sport_range, entry.dport_range, entry.len_range})
       if (ref & 0x10) ++references[ref & 0xF];
 

@@ -84,26 +84,6 @@ unsigned range_ref(unsigned checker) { return checker == kNoChecker ? 0 : 0x10 |
 
 }  // namespace
 
-// Directory entry
-
-uint64_t DirEntry::pack() const {
-  return uint64_t(copies & 0x7F) << 32 | uint64_t(len_range & 0x1F) << 27 | uint64_t(dport_range & 0x1F) << 22 |
-         uint64_t(sport_range & 0x1F) << 17 | uint64_t(head & 0x3FFF) << 3 | uint64_t(profile & 1) << 2 |
-         (state & 3);
-}
-
-DirEntry DirEntry::unpack(uint64_t bits) {
-  DirEntry entry;
-  entry.copies = (bits >> 32) & 0x7F;
-  entry.len_range = (bits >> 27) & 0x1F;
-  entry.dport_range = (bits >> 22) & 0x1F;
-  entry.sport_range = (bits >> 17) & 0x1F;
-  entry.head = (bits >> 3) & 0x3FFF;
-  entry.profile = (bits >> 2) & 1;
-  entry.state = bits & 3;
-  return entry;
-}
-
 const char* where_name(InsertWhere where) {
   switch (where) {
     case InsertWhere::kPartition: return "partition";
@@ -328,19 +308,6 @@ void Model::put_copy(unsigned bank, unsigned bucket, unsigned free_slots, const 
   *slot = chosen;
 }
 
-void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to) {
-  for (CopyAddr& copy : copy_lists_[rule & 0x1FFF]) {
-    if (copy != from) continue;
-    copy = to;
-    DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
-    if (entry.state != kDirFree && entry.head == from.encode()) {
-      entry.head = to.encode();
-      directory_[rule & 0x1FFF] = entry.pack();
-    }
-    return;
-  }
-}
-
 // Write a resident into its alternate bucket at the lowest free slot or pair. The old slots
 // stay until the caller clears them.
 void Model::move_resident(const Resident& resident, unsigned to_bucket, InsertJob& job) {
@@ -396,7 +363,7 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
     unsigned slot = 0;
     put_copy(bank, bucket, free_slots, first_bits, pair ? &second_bits : nullptr, &slot);
     unsigned address = slot_address(bank, bucket, slot);
-    copy_lists_[job.rule.number].push_back({false, address});
+    link_new_copy(job.rule.number, {false, address});
 
     // Apply an armed upset to this copy
     if (upset_armed_ && !upset_between_checks_ && copies_written_++ == upset_copy_) {
@@ -489,7 +456,6 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
 
 bool Model::place_in_partition(InsertJob& job, unsigned partition) {
   const PartCfg& cfg = parts_[partition];
-  std::vector<CopyAddr>& list = copy_lists_[job.rule.number];
   for (const InsertJob::Combination& combination : job.combinations) {
     // Gather the exact bits and list the wildcard positions
     unsigned exact_bits = 0;
@@ -508,8 +474,7 @@ bool Model::place_in_partition(InsertJob& job, unsigned partition) {
       if (place_copy(job, partition, gathered, combination.first, combination.second)) continue;
 
       // Clear what this partition took, wherever relocation has moved it since
-      for (const CopyAddr& placed : list) clear_copy(placed, job.pair());
-      list.clear();
+      walk_error_ = clean_up_copies(job.rule.number, job.pair(), 1u << kPending);
       return false;
     }
   }
@@ -558,6 +523,7 @@ bool Model::try_partitions(InsertJob& job) {
       return true;
     }
     trace.partitions_failed.push_back(choice.partition);
+    if (walk_error_.met) return false;
   }
   trace.spill = InsertCause::kBucketsFull;
   return false;
@@ -617,7 +583,7 @@ bool Model::place_in_tcam(InsertJob& job) {
 
     store_tcam(entries[i], first.pack());
     if (pair) store_tcam(entries[i] + 1, second.pack());
-    copy_lists_[rule.number].push_back({true, entries[i]});
+    link_new_copy(rule.number, {true, entries[i]});
   }
   return true;
 }
@@ -646,15 +612,24 @@ Completion Model::do_insert(const Command& command) {
   if (rule.src_len > max_len || rule.dst_len > max_len || rule.sport_low > rule.sport_high ||
       rule.dport_low > rule.dport_high || rule.frame_len_low > rule.frame_len_high)
     return finish(kBadArg, InsertCause::kNone);
-  if (DirEntry::unpack(directory_[rule.number]).state != kDirFree) return finish(kRuleExists, InsertCause::kNone);
+  uint64_t directory_word = directory_[rule.number];
+  if (!dir_parity_ok(directory_word)) {
+    completion.data[0] = EngineError{true, kErrDirectory, rule.number}.data();
+    return finish(kParity, InsertCause::kParity);
+  }
+  if (DirEntry::unpack(directory_word).used) return finish(kRuleExists, InsertCause::kNone);
 
-  // Move ranges to checkers while the prefix product is above the limit
+  // Move ranges to checkers while the prefix product is above the limit. On a tie the source
+  // range moves, unless it cannot get a checker and the destination range takes its place.
   size_t sport_count = expand_range(rule.sport_low, rule.sport_high).size();
   size_t dport_count = expand_range(rule.dport_low, rule.dport_high).size();
   bool sport_on_checker = false;
   bool dport_on_checker = false;
   if (sport_count * dport_count > range_limit_) {
-    if (sport_count >= dport_count) {
+    bool sport_first = sport_count > dport_count ||
+                       (sport_count == dport_count &&
+                        checker_available(kRangeSport, rule.sport_low, rule.sport_high));
+    if (sport_first) {
       sport_on_checker = true;
       sport_count = 1;
     } else {
@@ -683,11 +658,14 @@ Completion Model::do_insert(const Command& command) {
 
   // Try the partitions, then once more with one more range on a checker
   for (unsigned p = 0; p < kNumPartitions; ++p) job.occupancy[p] = bank_occ_[2 * p] + bank_occ_[2 * p + 1];
-  copy_lists_[rule.number].clear();
+  open_directory(rule.number, rule.profile);
+  walk_error_ = EngineError();
   build_combinations(job);
   bool placed = try_partitions(job);
-  if (!placed && job.combinations.size() > 1) {
-    bool sport_moves = job.sport.size() >= job.dport.size();
+  if (!placed && !walk_error_.met && job.combinations.size() > 1) {
+    bool sport_moves = job.sport.size() > job.dport.size() ||
+                       (job.sport.size() == job.dport.size() &&
+                        checker_available(kRangeSport, rule.sport_low, rule.sport_high));
     bool taken = sport_moves ? take_checker(kRangeSport, rule.sport_low, rule.sport_high, &job.sport_checker)
                              : take_checker(kRangeDport, rule.dport_low, rule.dport_high, &job.dport_checker);
     if (taken) {
@@ -699,6 +677,16 @@ Completion Model::do_insert(const Command& command) {
   trace.combinations = static_cast<unsigned>(job.combinations.size());
   for (unsigned checker : {job.sport_checker, job.dport_checker, job.len_checker})
     if (checker != kNoChecker) trace.checkers.push_back(checker);
+  auto refuse = [&](unsigned status, InsertCause cause, const EngineError& error) {
+    for (unsigned checker : trace.checkers) release_checker(checker);
+    directory_[rule.number] = 0;
+    trace.where = InsertWhere::kNone;
+    if (error.met) completion.data[0] = error.data();
+    return finish(status, cause);
+  };
+
+  // A clean-up walk that met an error ends the insert before the TCAM
+  if (walk_error_.met) return refuse(kParity, InsertCause::kParity, walk_error_);
 
   // Spill to the TCAM
   if (placed) {
@@ -707,8 +695,7 @@ Completion Model::do_insert(const Command& command) {
     trace.where = InsertWhere::kTcam;
     trace.copies = trace.combinations;
   } else {
-    for (unsigned checker : trace.checkers) release_checker(checker);
-    return finish(kTableFull, InsertCause::kTcamFull);
+    return refuse(kTableFull, InsertCause::kTcamFull, EngineError());
   }
   std::vector<CopyAddr>& list = copy_lists_[rule.number];
   trace.copy_addresses = list;
@@ -721,12 +708,8 @@ Completion Model::do_insert(const Command& command) {
       if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
   }
   if (failing != kNoChecker) {
-    for (const CopyAddr& copy : list) clear_copy(copy, job.pair());
-    list.clear();
-    for (unsigned checker : trace.checkers) release_checker(checker);
-    trace.where = InsertWhere::kNone;
-    completion.data[0] = failing;
-    return finish(kParity, InsertCause::kParity);
+    clean_up_copies(rule.number, job.pair(), 1u << kPending);
+    return refuse(kParity, InsertCause::kParity, EngineError{true, kErrSlot, failing});
   }
 
   // Clear the counter pair, then turn the copies valid, checking each slot copy again
@@ -759,23 +742,18 @@ Completion Model::do_insert(const Command& command) {
 
   // Roll back after a failed second check, valid copies included
   if (failing != kNoChecker) {
-    for (const CopyAddr& copy : list) clear_copy(copy, job.pair());
-    list.clear();
-    for (unsigned checker : trace.checkers) release_checker(checker);
-    trace.where = InsertWhere::kNone;
-    completion.data[0] = failing;
-    return finish(kParity, InsertCause::kParity);
+    clean_up_copies(rule.number, job.pair(), 1u << kPending | 1u << kValid);
+    return refuse(kParity, InsertCause::kParity, EngineError{true, kErrSlot, failing});
   }
 
-  DirEntry entry;
+  DirEntry entry = DirEntry::unpack(directory_[rule.number]);
   entry.copies = static_cast<unsigned>(list.size());
   entry.sport_range = range_ref(job.sport_checker);
   entry.dport_range = range_ref(job.dport_checker);
   entry.len_range = range_ref(job.len_checker);
-  entry.head = list.back().encode();
   entry.profile = rule.profile;
-  entry.state = kDirValid;
-  directory_[rule.number] = entry.pack();
+  entry.used = true;
+  store_directory(rule.number, entry);
   installed_[rule.number] = rule;
   after_engine_command();
   return finish(kDone, InsertCause::kNone);
@@ -786,105 +764,6 @@ void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool betwee
   upset_between_checks_ = between_checks;
   upset_copy_ = copy_index;
   upset_bit_ = slot_bit % (2 * kSlotW);
-}
-
-// Delete and modify action
-
-namespace {
-
-// Copies from the head, at most the entry's count. The list holds the newest copy last.
-std::vector<CopyAddr> copies_to_visit(const std::vector<CopyAddr>& list, const DirEntry& entry, bool* exact) {
-  std::vector<CopyAddr> visit;
-  *exact = entry.copies == list.size() && !list.empty() && list.back().encode() == entry.head;
-  size_t start = list.size();
-  for (size_t i = list.size(); i-- > 0;) {
-    if (list[i].encode() == entry.head) {
-      start = i + 1;
-      break;
-    }
-  }
-  for (size_t i = start; i-- > 0 && visit.size() < entry.copies;) visit.push_back(list[i]);
-  return visit;
-}
-
-}  // namespace
-
-Completion Model::do_delete(const Command& command) {
-  Completion completion;
-  unsigned rule = command.args[0] & 0x1FFF;
-  DirEntry entry = DirEntry::unpack(directory_[rule]);
-  if (entry.state == kDirFree) {
-    completion.status = kRuleNotFound;
-    return completion;
-  }
-
-  // Clear every copy, bad parity or not
-  bool exact = false;
-  std::vector<CopyAddr> visit = copies_to_visit(copy_lists_[rule], entry, &exact);
-  completion.unpredictable = !exact;
-  for (const CopyAddr& copy : visit) clear_copy(copy, entry.profile == kIpv6);
-
-  // Free the entry and release its checkers
-  for (unsigned ref : {entry.sport_range, entry.dport_range, entry.len_range})
-    if (ref & 0x10) release_checker(ref & 0xF);
-  directory_[rule] = 0;
-  copy_lists_[rule].clear();
-  installed_.erase(rule);
-  after_engine_command();
-  return completion;
-}
-
-Completion Model::do_modify_action(const Command& command) {
-  Completion completion;
-  unsigned rule = command.args[0] & 0x1FFF;
-  unsigned action = (command.args[0] >> 16) & 0x7FF;
-  DirEntry entry = DirEntry::unpack(directory_[rule]);
-  if (entry.state == kDirFree) {
-    completion.status = kRuleNotFound;
-    return completion;
-  }
-
-  bool exact = false;
-  std::vector<CopyAddr> visit = copies_to_visit(copy_lists_[rule], entry, &exact);
-  completion.unpredictable = !exact;
-  unsigned halves = entry.profile == kIpv6 ? 2 : 1;
-  unsigned failing = kNoChecker;
-  for (const CopyAddr& copy : visit) {
-    // Rewrite TCAM copies, which carry no parity
-    if (copy.tcam) {
-      for (unsigned half = 0; half < halves; ++half) {
-        unsigned index = (copy.addr + half) & 0x7F;
-        TcamBits bits = tcam_[index];
-        bits.put(359, 11, action);
-        store_tcam(index, bits);
-      }
-      continue;
-    }
-
-    // Skip a slot copy with a failing half
-    unsigned first_bad = kNoChecker;
-    for (unsigned half = 0; half < halves; ++half)
-      if (!slot_ok_[(copy.addr + half) & 0x1FFF]) first_bad = std::min(first_bad, (copy.addr + half) & 0x1FFF);
-    if (first_bad != kNoChecker) {
-      failing = std::min(failing, first_bad);
-      continue;
-    }
-    for (unsigned half = 0; half < halves; ++half) {
-      unsigned address = (copy.addr + half) & 0x1FFF;
-      SlotBits bits = banks_[address];
-      bits.put(285, 11, action);
-      store_slot(address, with_good_parity(bits));
-    }
-  }
-
-  if (failing != kNoChecker) {
-    completion.status = kParity;
-    completion.data[0] = failing;
-  }
-  auto found = installed_.find(rule);
-  if (found != installed_.end()) found->second.action = action;
-  after_engine_command();
-  return completion;
 }
 
 void Model::after_engine_command() const {

@@ -483,7 +483,8 @@ const char* opcode_name(unsigned opcode) {
       "NOP",           "INSERT",          "DELETE",         "MODIFY_ACTION",  "READ_CLEAR_CNT", "READ_CNT",
       "READ_POLICER",  "WRITE_POLICER",   "SETUP_PARTITION", "WRITE_ACTION",  "WRITE_DEFAULT",  "WRITE_DSCP_COLOR",
       "RAW_SLOT_READ", "RAW_SLOT_WRITE",  "RAW_TCAM_READ",  "RAW_TCAM_WRITE", "RAW_RANGE_READ", "RAW_RANGE_WRITE",
-      "RAW_DIR_READ",  "RAW_DIR_WRITE",   "RAW_CNT_WRITE",  "READ_ACTION"};
+      "RAW_DIR_READ",  "RAW_DIR_WRITE",   "RAW_CNT_WRITE",  "READ_ACTION",
+      "RAW_LINK_READ", "RAW_LINK_WRITE"};
   return opcode < sizeof kNames / sizeof kNames[0] ? kNames[opcode] : "UNKNOWN";
 }
 
@@ -654,10 +655,10 @@ Command cmd_raw_dir_read(unsigned rule, unsigned tag) {
   return command;
 }
 
-Command cmd_raw_dir_write(unsigned rule, uint64_t entry, unsigned tag) {
+Command cmd_raw_dir_write(unsigned rule, uint64_t entry, bool parity_flip, unsigned tag) {
   Command command = make(kOpRawDirWrite, tag);
-  command.args[0] = rule & 0x1FFF;
-  command.args[1] = static_cast<uint32_t>(entry);
+  command.args[0] = (rule & 0x1FFF) | uint32_t{parity_flip} << 24;
+  command.args[1] = static_cast<uint32_t>(entry) & 0x7FFFFFFFu;
   command.args[2] = static_cast<uint32_t>(entry >> 32) & 0x7F;
   return command;
 }
@@ -677,6 +678,19 @@ Command cmd_raw_cnt_write(unsigned rule, uint64_t packets, uint64_t bytes, bool 
 Command cmd_read_action(unsigned index, unsigned tag) {
   Command command = make(kOpReadAction, tag);
   command.args[0] = index & 0x7FF;
+  return command;
+}
+
+Command cmd_raw_link_read(unsigned address, bool tcam, unsigned tag) {
+  Command command = make(kOpRawLinkRead, tag);
+  command.args[0] = (address & (tcam ? 0x7F : 0x1FFF)) | uint32_t{tcam} << 15;
+  return command;
+}
+
+Command cmd_raw_link_write(unsigned address, bool tcam, uint32_t link, bool parity_flip, unsigned tag) {
+  Command command = make(kOpRawLinkWrite, tag);
+  command.args[0] = (address & (tcam ? 0x7F : 0x1FFF)) | uint32_t{tcam} << 15 | uint32_t{parity_flip} << 24;
+  command.args[1] = link & 0x0FFFFFFF;
   return command;
 }
 

@@ -92,6 +92,11 @@ void Model::reset() {
   fail_safe_.fill(Action());
   dscp_color_.fill(0);
   directory_.assign(kNumRules, 0);
+  slot_links_.assign(kNumBanks * kNumBuckets * kSlotsPerBucket, 0);
+  slot_link_known_.assign(slot_links_.size(), 0);
+  tcam_links_.fill(0);
+  tcam_link_known_.fill(0);
+  walk_error_ = EngineError();
   counters_.assign(kNumRules, CounterPair());
   policers_.assign(kNumPolicers, Policer());
   installed_.clear();
@@ -538,14 +543,20 @@ Completion Model::execute(const Command& command, uint64_t time) {
         break;
       }
       case kOpRawDirRead: {
-        unsigned rule = command.args[0] & 0x1FFF;
-        completion.data[0] = static_cast<uint32_t>(directory_[rule]);
-        completion.data[1] = static_cast<uint32_t>(directory_[rule] >> 32) & 0x7F;
+        uint64_t entry = directory_[command.args[0] & 0x1FFF];
+        completion.data[0] = static_cast<uint32_t>(entry);
+        completion.data[1] = static_cast<uint32_t>(entry >> 32) & 0x7F;
+        completion.parity = !dir_parity_ok(entry);
         break;
       }
       case kOpRawDirWrite:
-        directory_[command.args[0] & 0x1FFF] = command.args[1] | uint64_t(command.args[2] & 0x7F) << 32;
-        engine_only_ = false;
+        completion = do_raw_dir_write(command);
+        break;
+      case kOpRawLinkRead:
+        completion = do_raw_link_read(command);
+        break;
+      case kOpRawLinkWrite:
+        completion = do_raw_link_write(command);
         break;
       case kOpRawCntWrite: {
         CounterPair& pair = counters_[command.args[0] & 0x1FFF];

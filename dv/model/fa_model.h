@@ -67,7 +67,9 @@ enum Opcode : unsigned {
   kOpRawDirRead = 0x12,
   kOpRawDirWrite = 0x13,
   kOpRawCntWrite = 0x14,
-  kOpReadAction = 0x15
+  kOpReadAction = 0x15,
+  kOpRawLinkRead = 0x16,
+  kOpRawLinkWrite = 0x17
 };
 
 enum Status : unsigned {
@@ -80,6 +82,9 @@ enum Status : unsigned {
   kBadArg = 6,
   kParity = 7
 };
+
+// Error kinds of a PARITY completion, in data0[17:16]
+enum ErrorKind : unsigned { kErrSlot = 0, kErrDirectory = 1, kErrLink = 2, kErrMismatch = 3 };
 
 // 128-bit value
 struct Word128 {
@@ -392,8 +397,8 @@ struct Completion {
   bool parity = false;
   std::array<uint32_t, 4> data{};
 
-  // A DELETE or MODIFY_ACTION on a directory entry that raw writes made disagree with the copy
-  // list. The engine follows links that the model does not hold, so only the status is known.
+  // The data depends on link words that the model does not know (a link read of a slot that
+  // holds no copy, or a list walk through a link never written), so only the status is compared
   bool unpredictable = false;
 };
 
@@ -422,10 +427,12 @@ Command cmd_raw_tcam_write(unsigned entry, unsigned word, const Word128& data, u
 Command cmd_raw_range_read(unsigned checker, unsigned tag = 0);
 Command cmd_raw_range_write(unsigned checker, const RangeCfg& cfg, unsigned tag = 0);
 Command cmd_raw_dir_read(unsigned rule, unsigned tag = 0);
-Command cmd_raw_dir_write(unsigned rule, uint64_t entry, unsigned tag = 0);
+Command cmd_raw_dir_write(unsigned rule, uint64_t entry, bool parity_flip = false, unsigned tag = 0);
 Command cmd_raw_cnt_write(unsigned rule, uint64_t packets, uint64_t bytes, bool sat_packets, bool sat_bytes,
                           bool parity_flip = false, unsigned tag = 0);
 Command cmd_read_action(unsigned index, unsigned tag = 0);
+Command cmd_raw_link_read(unsigned address, bool tcam, unsigned tag = 0);
+Command cmd_raw_link_write(unsigned address, bool tcam, uint32_t link, bool parity_flip = false, unsigned tag = 0);
 
 // Parity report of one lookup or scrub
 struct ParityEvent {
@@ -498,20 +505,47 @@ struct CopyAddr {
   bool operator!=(const CopyAddr& other) const { return !(*this == other); }
 };
 
-// Rule directory entry, fa_dir_entry_t
-enum DirState : unsigned { kDirFree = 0, kDirInstalling = 1, kDirValid = 2, kDirDeleting = 3 };
-
+// Rule directory entry, fa_dir_entry_t, with parity in bit 31
 struct DirEntry {
   unsigned copies = 0;
+  bool parity = false;
   unsigned len_range = 0;
   unsigned dport_range = 0;
   unsigned sport_range = 0;
   unsigned head = 0;
   unsigned profile = kIpv4;
-  unsigned state = kDirFree;
+  bool used = false;
 
   uint64_t pack() const;
   static DirEntry unpack(uint64_t bits);
+};
+
+// Entry bits with bit 31 set for even parity over the 39 bits
+uint64_t dir_with_parity(uint64_t bits);
+bool dir_parity_ok(uint64_t bits);
+
+// Copy link word, fa_link_t, with parity in bit 28 (0 for a TCAM entry's link)
+struct Link {
+  bool parity = false;
+  bool next_valid = false;
+  unsigned next = 0;
+  bool prev_valid = false;
+  unsigned prev = 0;
+
+  uint32_t pack() const;
+  static Link unpack(uint32_t bits);
+};
+
+uint32_t link_with_parity(uint32_t bits);
+bool link_parity_ok(uint32_t bits);
+
+// First error that a command of the engine met
+struct EngineError {
+  bool met = false;
+  unsigned kind = kErrSlot;
+  unsigned addr = 0;
+
+  uint32_t data() const { return (kind & 3) << 16 | (addr & 0x1FFF); }
 };
 
 // How one INSERT went in the engine's placement
@@ -592,6 +626,14 @@ class Model {
   // any copy turns valid, so the second check finds it (a TCAM copy is left alone).
   void arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool between_checks = false);
   uint64_t directory(unsigned rule) const { return directory_[rule & 0x1FFF]; }
+  // Stored link word of a slot address or TCAM entry, and whether a command has written it
+  uint32_t link(const CopyAddr& copy) const;
+  bool link_known(const CopyAddr& copy) const;
+  // A raw link read of the address is predictable: the word is known and a copy starts there
+  bool link_readable(const CopyAddr& copy) const;
+  // The copies that a delete of the rule would visit, from the head, as its check pass finds
+  // them; error tells where the check pass stops
+  std::vector<CopyAddr> linked_copies(unsigned rule, EngineError* error = nullptr) const;
 
   // Registers
   void set_range_limit(unsigned limit) { range_limit_ = limit; }
@@ -650,6 +692,24 @@ class Model {
   void clear_copy(const CopyAddr& copy, bool pair);
   void after_engine_command() const;
 
+  // Directory, copy links and list walks, in fa_links.cpp
+  struct ListWalk {
+    std::vector<CopyAddr> copies;
+    EngineError error;
+    bool unknown_link = false;
+  };
+  ListWalk walk_list(unsigned rule, const DirEntry& entry, unsigned states) const;
+  bool copy_of_rule(unsigned rule, bool pair, const CopyAddr& copy, unsigned states) const;
+  void store_directory(unsigned rule, const DirEntry& entry);
+  void store_link(const CopyAddr& copy, uint32_t bits, bool known = true);
+  void open_directory(unsigned rule, unsigned profile);
+  void link_new_copy(unsigned rule, const CopyAddr& copy);
+  EngineError clean_up_copies(unsigned rule, bool pair, unsigned states);
+  bool checker_available(unsigned field, uint16_t low, uint16_t high) const;
+  Completion do_raw_dir_write(const Command& command);
+  Completion do_raw_link_read(const Command& command) const;
+  Completion do_raw_link_write(const Command& command);
+
   Completion do_read_counter(const Command& command, bool clear);
   Completion do_write_policer(const Command& command, uint64_t time);
   Completion do_setup_partition(const Command& command);
@@ -675,6 +735,11 @@ class Model {
   std::array<Action, 2> fail_safe_{};
   std::array<unsigned, 64> dscp_color_{};
   std::vector<uint64_t> directory_;
+  std::vector<uint32_t> slot_links_;
+  std::vector<uint8_t> slot_link_known_;
+  std::array<uint32_t, kNumTcamEntries> tcam_links_{};
+  std::array<uint8_t, kNumTcamEntries> tcam_link_known_{};
+  EngineError walk_error_;
   std::vector<CounterPair> counters_;
   std::vector<Policer> policers_;
   std::map<unsigned, Rule> installed_;

@@ -382,14 +382,26 @@ void test_raw_commands() {
 
   run(model, cmd_raw_dir_write(4000, 0x7FFFFFFFFFull));
   read = run(model, cmd_raw_dir_read(4000));
-  check(read.data[0] == 0xFFFFFFFF && read.data[1] == 0x7F, "39-bit directory entry round trip");
+  check(read.data[0] == 0x7FFFFFFF && read.data[1] == 0x7F && !read.parity,
+        "39-bit directory entry round trip, bit 31 written as even parity");
   Completion forged = run(model, cmd_delete(4000));
-  check(forged.status == kDone && forged.unpredictable, "delete through a forged directory entry is unpredictable");
-  check(run(model, cmd_raw_dir_read(4000)).data[0] == 0, "delete frees the forged entry");
+  check(forged.status == kParity && forged.data[0] == (kErrMismatch << 16 | 0x1FFF),
+        "delete through a head in TCAM entry 0x1FFF is a mismatch");
+  check(run(model, cmd_raw_dir_read(4000)).data[1] == 0x7F, "the failed delete leaves the entry");
+  DirEntry forged_entry;
+  forged_entry.used = true;
+  forged_entry.sport_range = forged_entry.dport_range = forged_entry.len_range = 0x1F;
+  run(model, cmd_raw_dir_write(4000, forged_entry.pack()));
+  forged = run(model, cmd_delete(4000));
+  check(forged.status == kDone && run(model, cmd_raw_dir_read(4000)).data[0] == 0,
+        "delete of an entry with no copies frees it");
   check(run(model, cmd_raw_range_read(15)).data[0] == 0 && run(model, cmd_raw_range_read(15)).data[1] == 0,
         "the entry names checker 15 three times: count 3 falls to 0 and the checker is off");
   run(model, cmd_raw_range_write(14, {kRangeDport, 10, 20, 0}));
-  run(model, cmd_raw_dir_write(4001, DirEntry{0, 0, 0x1E, 0, 0, kIpv4, kDirValid}.pack()));
+  DirEntry stale;
+  stale.used = true;
+  stale.dport_range = 0x1E;
+  run(model, cmd_raw_dir_write(4001, stale.pack()));
   run(model, cmd_delete(4001));
   check(run(model, cmd_raw_range_read(14)).data[0] == 0 && run(model, cmd_raw_range_read(14)).data[1] == 0,
         "releasing a checker at count 0 leaves 0 and writes it off");
@@ -729,7 +741,7 @@ void test_checkers() {
   rule.sport_high = rule.dport_high = 65533;
   Completion refused = run(model, cmd_insert(rule));
   check(refused.status == kNoRange && model.last_insert().refusal == InsertCause::kNoRange, "NO_RANGE");
-  check(run(model, cmd_raw_range_read(15)).data[1] == 0 && dir_of(model, 8).state == kDirFree &&
+  check(run(model, cmd_raw_range_read(15)).data[1] == 0 && !dir_of(model, 8).used &&
             total_occupancy(model) == occupancy,
         "NO_RANGE gives back the checker it took on the way");
 
@@ -779,9 +791,9 @@ void test_wildcards() {
             slot.rsvd_hi == 0 && slot.rsvd_mid == 0 && slot_parity_ok(model.slot_at(address)),
         "slot fields of the copy");
   DirEntry entry = dir_of(model, 20);
-  check(entry.state == kDirValid && entry.copies == 1 && entry.head == address && entry.profile == kIpv4,
+  check(entry.used && entry.copies == 1 && entry.head == address && entry.profile == kIpv4,
         "directory: one copy, head at the slot");
-  check(model.directory(20) == (uint64_t{1} << 32 | uint64_t{0x21C} << 3 | 2), "directory bits 0x1_0000_10E2");
+  check(model.directory(20) == 0x100000871ull, "directory bits 0x1_0000_0871, parity 0");
 
   // 10.20.0.0/14 with any source port: wildcards at j = 14 and 15, copies 0x0285 to 0xC285
   Rule wide = any_rule(21, 6);
@@ -1065,7 +1077,7 @@ void test_tcam() {
   last.frame_len_low = 100;
   Completion full = run(model, cmd_insert(last));
   check(full.status == kTableFull && model.last_insert().refusal == InsertCause::kTcamFull &&
-            dir_of(model, 99).state == kDirFree && model.copies_of(99).empty(),
+            !dir_of(model, 99).used && model.copies_of(99).empty(),
         "TABLE_FULL leaves the directory free");
   bool same = true;
   for (unsigned i = 0; i < kNumRanges; ++i)
@@ -1174,10 +1186,11 @@ void test_delete_modify() {
 
   // Delete clears every copy, bad parity or not, and leaves the counter
   unsigned occupancy = model.bank_occupancy(0) + model.bank_occupancy(1);
-  check(run(model, cmd_delete(60)).status == kDone, "delete rule 60");
+  Completion removed = run(model, cmd_delete(60));
+  check(removed.status == kParity && removed.data[0] == (kErrSlot << 16 | bad), "delete rule 60: PARITY, kind SLOT");
   check(model.slot_at(bad) == SlotBits() && model.bank_occupancy(0) + model.bank_occupancy(1) == occupancy - 2,
         "both copies all-zero, BANK_OCC down by 2");
-  check(dir_of(model, 60).state == kDirFree && model.directory(60) == 0 && model.range(0).field == kRangeOff,
+  check(!dir_of(model, 60).used && model.directory(60) == 0 && model.range(0).field == kRangeOff,
         "directory entry 0 and the checker off");
   check(run(model, cmd_read_counter(60, false)).data[0] == 1, "the counter pair stays readable");
   check(run(model, cmd_delete(60)).status == kRuleNotFound &&
@@ -1222,6 +1235,256 @@ void test_insert_upset() {
             model.range(0).ref_count == 0 && run(model, cmd_read_counter(80, false)).data[0] == 0,
         "second check: every copy cleared, free entry, checker released, counter pair cleared");
   check(model.check_copies() == 0, "copy lists consistent after the upsets");
+}
+
+// Gathered value whose candidate buckets are bucket0 and bucket1
+unsigned gathered_for(unsigned bucket0, unsigned bucket1) {
+  for (unsigned g = 0; g < (1u << 16); ++g)
+    if (hash_h0(g) == bucket0 && hash_h1(g) == bucket1) return g;
+  return 0;
+}
+
+Rule host_at(unsigned number, unsigned gathered, unsigned action = 1) {
+  Rule rule = any_rule(number, action);
+  rule.dst = {0x0A000000u | (number & 0xFF) << 16 | gathered, 0};
+  rule.dst_len = 32;
+  return rule;
+}
+
+// Directory parity, link words, the two passes of delete and modify, and the clean-up walk
+void test_links() {
+  std::printf("directory and copy links\n");
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  run(model, cmd_setup_partition(1, partition_of(kIpv6, span(112, 16))));
+
+  // Formats
+  check(link_with_parity(0x0FFFFFFF) == 0x0FFFFFFF && link_with_parity(1) == 0x10000001 &&
+            link_parity_ok(0x10000001) && !link_parity_ok(1),
+        "link parity is even over 29 bits");
+  check(dir_with_parity(1) == 0x80000001ull && dir_parity_ok(0x80000001ull) && !dir_parity_ok(1) &&
+            dir_parity_ok(0),
+        "directory parity is even over 39 bits, 0 is good");
+
+  // Four copies at g = 0 to 3 form a list from the last placed
+  Rule four = any_rule(20, 2);
+  four.dst = {0x0A000000, 0};
+  four.dst_len = 30;
+  check(run(model, cmd_insert(four)).status == kDone && model.copies_of(20).size() == 4, "rule 20 in four copies");
+  std::vector<CopyAddr> placed = model.copies_of(20);
+  DirEntry entry = DirEntry::unpack(model.directory(20));
+  check(entry.used && entry.copies == 4 && entry.head == placed[3].encode() && dir_parity_ok(model.directory(20)),
+        "directory head is the last copy placed");
+  bool chain = true;
+  for (unsigned i = 0; i < 4; ++i) {
+    Completion read = run(model, cmd_raw_link_read(placed[i].addr, false));
+    Link link = Link::unpack(read.data[0]);
+    chain = chain && !read.parity && !read.unpredictable && link_parity_ok(read.data[0]);
+    chain = chain && link.next_valid == (i > 0) && (i == 0 || link.next == placed[i - 1].addr);
+    chain = chain && link.prev_valid == (i < 3) && (i == 3 || link.prev == placed[i + 1].addr);
+  }
+  check(chain, "links run from the head to the first copy placed, with good parity");
+  check(model.linked_copies(20) == std::vector<CopyAddr>(placed.rbegin(), placed.rend()), "linked_copies follows them");
+  check(run(model, cmd_raw_link_read(slot_address(5, 9, 1), false)).unpredictable,
+        "link read of an empty slot is undefined");
+
+  // Raw directory write and read with a flipped parity
+  uint64_t saved = model.directory(20);
+  run(model, cmd_raw_dir_write(20, saved, true));
+  Completion read = run(model, cmd_raw_dir_read(20));
+  check(read.parity && (read.data[0] & 0x7FFFFFFF) == (saved & 0x7FFFFFFF) && read.data[1] == (saved >> 32),
+        "RAW_DIR_READ returns the word with its PARITY flag");
+  std::vector<SlotBits> before;
+  for (const CopyAddr& copy : placed) before.push_back(model.slot_at(copy.addr));
+  Completion removed = run(model, cmd_delete(20));
+  Completion modified = run(model, cmd_modify_action(20, 7));
+  Completion inserted = run(model, cmd_insert(four));
+  uint32_t directory_error = kErrDirectory << 16 | 20;
+  check(removed.status == kParity && removed.data[0] == directory_error && modified.status == kParity &&
+            modified.data[0] == directory_error && inserted.status == kParity && inserted.data[0] == directory_error,
+        "insert, delete and modify: PARITY, kind DIRECTORY, the rule number");
+  bool same = true;
+  for (size_t i = 0; i < placed.size(); ++i) same = same && model.slot_at(placed[i].addr) == before[i];
+  check(same && model.directory(20) == (saved ^ 0x80000000ull), "nothing changed");
+  run(model, cmd_raw_dir_write(20, saved));
+  check(model.directory(20) == saved, "rewrite with good parity restores the entry");
+
+  // A link with bad parity stops both commands at the check pass
+  uint32_t middle = model.link({false, placed[2].addr});
+  run(model, cmd_raw_link_write(placed[2].addr, false, middle, true));
+  check(run(model, cmd_raw_link_read(placed[2].addr, false)).parity, "RAW_LINK_READ flags the flipped word");
+  uint32_t link_error = kErrLink << 16 | placed[2].addr;
+  removed = run(model, cmd_delete(20));
+  modified = run(model, cmd_modify_action(20, 7));
+  same = true;
+  for (size_t i = 0; i < placed.size(); ++i) same = same && model.slot_at(placed[i].addr) == before[i];
+  check(removed.status == kParity && removed.data[0] == link_error && modified.status == kParity &&
+            modified.data[0] == link_error && same && model.directory(20) == saved,
+        "delete and modify: PARITY, kind LINK at the copy, nothing changed");
+  run(model, cmd_raw_link_write(placed[2].addr, false, middle));
+
+  // A link to a copy of another rule, an empty slot and the odd half of an IPv6 pair
+  Rule other = host_at(21, 0x0100, 3);
+  run(model, cmd_insert(other));
+  Rule v6 = any_rule(22, 4);
+  v6.profile = kIpv6;
+  v6.src = {0, 0x20010DB800000000ull};
+  v6.src_len = 32;
+  run(model, cmd_insert(v6));
+  unsigned other_slot = model.copies_of(21).at(0).addr;
+  unsigned odd_half = model.copies_of(22).at(0).addr + 1;
+  unsigned empty_slot = slot_address(0, 200, 3);
+  Link redirected = Link::unpack(model.link({false, placed[3].addr}));
+  for (unsigned target : {other_slot, empty_slot, odd_half}) {
+    Link forged = redirected;
+    forged.next = target;
+    run(model, cmd_raw_link_write(placed[3].addr, false, forged.pack()));
+    removed = run(model, cmd_delete(20));
+    modified = run(model, cmd_modify_action(20, 7));
+    uint32_t mismatch = kErrMismatch << 16 | target;
+    check(removed.status == kParity && removed.data[0] == mismatch && modified.status == kParity &&
+              modified.data[0] == mismatch && Slot::unpack(model.slot_at(placed[0].addr)).action == 2 &&
+              model.copies_of(21).size() == 1 && model.directory(20) == saved,
+          "link to " + hex(target) + ": PARITY, kind MISMATCH, nothing changed");
+  }
+  run(model, cmd_raw_link_write(placed[3].addr, false, redirected.pack()));
+
+  // The write pass of a delete reports the lowest failing slot and still removes the rule
+  unsigned high = std::max(placed[0].addr, placed[1].addr);
+  unsigned low = std::min(placed[0].addr, placed[1].addr);
+  run(model, cmd_raw_slot_write(high, 0, slot_raw_word(model.slot_at(high), 0), true));
+  run(model, cmd_raw_slot_write(low, 1, slot_raw_word(model.slot_at(low), 1), true));
+  modified = run(model, cmd_modify_action(20, 8));
+  check(modified.status == kParity && modified.data[0] == low && Slot::unpack(model.slot_at(placed[3].addr)).action == 8,
+        "modify: PARITY, kind SLOT at the lowest failing copy, the good copies written");
+  removed = run(model, cmd_delete(20));
+  check(removed.status == kParity && removed.data[0] == low && model.slot_at(high) == SlotBits() &&
+            !DirEntry::unpack(model.directory(20)).used && run(model, cmd_delete(20)).status == kRuleNotFound,
+        "delete: PARITY, kind SLOT at the lowest, and the rule is gone");
+
+  // TCAM links have no parity
+  run(model, cmd_raw_link_write(6, true, 0x0FFFFFFF, true));
+  read = run(model, cmd_raw_link_read(6, true));
+  check(read.data[0] == 0x0FFFFFFF && !read.parity, "TCAM link: flip ignored, bit 28 reads 0");
+}
+
+// The clean-up walk of a failed partition and a move whose link word is bad
+void test_clean_up() {
+  std::printf("clean-up walk and moves\n");
+  Rule four = any_rule(30, 2);
+  four.dst = {0x0A000000, 0};
+  four.dst_len = 30;
+  four.frame_len_low = 64;
+  auto blocked = []() {
+    Model model;
+    run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+    fill_bucket(model, 0, hash_h0(3));
+    fill_bucket(model, 1, hash_h1(3));
+    return model;
+  };
+
+  // Without an upset the rule goes to the TCAM
+  Model plain = blocked();
+  check(run(plain, cmd_insert(four)).status == kDone && plain.last_insert().where == InsertWhere::kTcam &&
+            plain.bank_occupancy(0) == 4,
+        "fourth copy blocked: the partition is cleared and the TCAM takes the rule");
+
+  // A pending copy with bad parity is cleared, and the insert ends with PARITY before the TCAM
+  Model slot_upset = blocked();
+  slot_upset.arm_insert_upset(1, 5);
+  Completion completion = run(slot_upset, cmd_insert(four));
+  unsigned second = slot_address(0, hash_h0(1), 0);
+  check(completion.status == kParity && completion.data[0] == (kErrSlot << 16 | second),
+        "walk meets the failing copy: PARITY, kind SLOT at " + hex(second));
+  check(slot_upset.tcam_occupancy() == 0 && slot_upset.bank_occupancy(0) == 4 && slot_upset.directory(30) == 0 &&
+            slot_upset.range(0).ref_count == 0 && slot_upset.slot_at(second) == SlotBits(),
+        "every copy cleared, no TCAM entry, free entry, checker released");
+
+  // A state bit upset is a mismatch: the walk stops there and leaves the older copies pending
+  Model state_upset = blocked();
+  state_upset.arm_insert_upset(1, 296);
+  completion = run(state_upset, cmd_insert(four));
+  unsigned first = slot_address(0, hash_h0(0), 0);
+  check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | second),
+        "walk meets a copy turned empty: PARITY, kind MISMATCH");
+  check(Slot::unpack(state_upset.slot_at(first)).state == kPending &&
+            state_upset.slot_at(slot_address(0, hash_h0(2), 0)) == SlotBits() && state_upset.tcam_occupancy() == 0 &&
+            state_upset.directory(30) == 0 && state_upset.range(0).ref_count == 0,
+        "copy 0 stays pending, copy 2 cleared, free entry, checker released");
+
+  // A copy whose link is bad moves, and its list is not written
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  fill_bucket(model, 1, 40);
+  fill_bucket(model, 1, 20);
+  Rule mover = host_at(40, gathered_for(10, 41));
+  run(model, cmd_insert(mover));
+  for (unsigned i = 0; i < 3; ++i) run(model, cmd_insert(host_at(41 + i, gathered_for(10, 40))));
+  unsigned old_address = slot_address(0, 10, 0);
+  check(model.copies_of(40) == std::vector<CopyAddr>{{false, old_address}}, "rule 40 in bank 0 bucket 10 slot 0");
+  uint32_t word = model.link({false, old_address});
+  run(model, cmd_raw_link_write(old_address, false, word, true));
+  run(model, cmd_insert(host_at(50, gathered_for(10, 20))));
+  unsigned new_address = slot_address(1, 41, 0);
+  check(model.last_insert().moves.size() == 1 && model.last_insert().moves[0].to == new_address &&
+            Slot::unpack(model.slot_at(new_address)).rule == 40,
+        "rule 40 moves to bank 1 bucket 41");
+  check(DirEntry::unpack(model.directory(40)).head == old_address && !model.link_known({false, new_address}),
+        "head still names the old slot, the new link is not written");
+  completion = run(model, cmd_delete(40));
+  check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | old_address) &&
+            Slot::unpack(model.slot_at(new_address)).rule == 40,
+        "delete: PARITY, kind MISMATCH at the old slot, nothing changed");
+
+  // A good move carries the link and points the head at the new slot
+  Model good;
+  run(good, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  fill_bucket(good, 1, 40);
+  fill_bucket(good, 1, 20);
+  run(good, cmd_insert(mover));
+  for (unsigned i = 0; i < 3; ++i) run(good, cmd_insert(host_at(41 + i, gathered_for(10, 40))));
+  run(good, cmd_insert(host_at(50, gathered_for(10, 20))));
+  Completion link_read = run(good, cmd_raw_link_read(new_address, false));
+  check(DirEntry::unpack(good.directory(40)).head == new_address && !link_read.unpredictable &&
+            link_read.data[0] == word && run(good, cmd_delete(40)).status == kDone,
+        "good link: carried to the new slot, head follows, delete DONE");
+}
+
+// The destination range takes a checker when the source range cannot get one on a tie
+void test_checker_tie() {
+  std::printf("checker tie\n");
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  for (unsigned i = 0; i < kNumRanges; ++i) {
+    RangeCfg cfg{kRangeFrameLen, static_cast<uint16_t>(i + 1), 2000, 1};
+    if (i == 9) cfg = {kRangeDport, 1024, 65535, 1};
+    run(model, cmd_raw_range_write(i, cfg));
+  }
+  Rule rule = host_at(60, 0x1234);
+  rule.sport_low = 1024;
+  rule.dport_low = 1024;
+  Completion completion = run(model, cmd_insert(rule));
+  DirEntry entry = DirEntry::unpack(model.directory(60));
+  check(completion.status == kDone && entry.sport_range == 0 && entry.dport_range == (0x10 | 9) &&
+            model.range(9).ref_count == 2 && model.last_insert().combinations == 6,
+        "6 by 6 prefixes, no checker for the source: the destination shares checker 9, six combinations");
+
+  // With a free checker the source range moves as before
+  run(model, cmd_raw_range_write(4, RangeCfg()));
+  rule.number = 61;
+  rule.dst.lo ^= 0x100;
+  completion = run(model, cmd_insert(rule));
+  entry = DirEntry::unpack(model.directory(61));
+  check(completion.status == kDone && entry.sport_range == (0x10 | 4) && entry.dport_range == 0,
+        "with checker 4 free the source range takes it");
+
+  // Neither range can get a checker
+  run(model, cmd_raw_range_write(9, {kRangeDport, 1, 2, 1}));
+  rule.number = 62;
+  rule.dst.lo ^= 0x200;
+  rule.sport_low = 2048;
+  check(run(model, cmd_insert(rule)).status == kNoRange && !DirEntry::unpack(model.directory(62)).used,
+        "no checker for either range: NO_RANGE");
 }
 
 // Random insert, delete and modify against the rule list
@@ -1525,6 +1788,9 @@ int main(int argc, char** argv) {
   test_tcam();
   test_delete_modify();
   test_insert_upset();
+  test_links();
+  test_clean_up();
+  test_checker_tie();
   test_engine_debug_check();
 
   std::printf("engine streams against the rule list\n");

@@ -1,0 +1,440 @@
+// Rule directory, copy links, delete and modify action
+
+#include <algorithm>
+
+#include "fa_model.h"
+
+namespace fa {
+
+namespace {
+
+constexpr uint64_t kDirMask = (uint64_t{1} << kDirEntryW) - 1;
+constexpr unsigned kDirParityBit = 31;
+constexpr uint32_t kLinkMask = (1u << 29) - 1;
+constexpr uint32_t kLinkFieldMask = (1u << 28) - 1;
+constexpr unsigned kLinkParityBit = 28;
+constexpr unsigned kNone = ~0u;
+
+constexpr unsigned kStatesPending = 1u << kPending;
+constexpr unsigned kStatesValid = 1u << kValid;
+
+bool odd_parity(uint64_t bits) { return __builtin_parityll(bits); }
+
+}  // namespace
+
+// Directory entry and link word formats
+
+uint64_t DirEntry::pack() const {
+  return uint64_t(copies & 0x7F) << 32 | uint64_t{parity} << 31 | uint64_t(len_range & 0x1F) << 26 |
+         uint64_t(dport_range & 0x1F) << 21 | uint64_t(sport_range & 0x1F) << 16 | uint64_t(head & 0x3FFF) << 2 |
+         uint64_t(profile & 1) << 1 | uint64_t{used};
+}
+
+DirEntry DirEntry::unpack(uint64_t bits) {
+  DirEntry entry;
+  entry.copies = (bits >> 32) & 0x7F;
+  entry.parity = (bits >> 31) & 1;
+  entry.len_range = (bits >> 26) & 0x1F;
+  entry.dport_range = (bits >> 21) & 0x1F;
+  entry.sport_range = (bits >> 16) & 0x1F;
+  entry.head = (bits >> 2) & 0x3FFF;
+  entry.profile = (bits >> 1) & 1;
+  entry.used = bits & 1;
+  return entry;
+}
+
+uint64_t dir_with_parity(uint64_t bits) {
+  bits &= kDirMask & ~(uint64_t{1} << kDirParityBit);
+  return bits | uint64_t{odd_parity(bits)} << kDirParityBit;
+}
+
+bool dir_parity_ok(uint64_t bits) { return !odd_parity(bits & kDirMask); }
+
+uint32_t Link::pack() const {
+  return uint32_t{parity} << 28 | uint32_t{next_valid} << 27 | (next & 0x1FFF) << 14 | uint32_t{prev_valid} << 13 |
+         (prev & 0x1FFF);
+}
+
+Link Link::unpack(uint32_t bits) {
+  Link link;
+  link.parity = (bits >> 28) & 1;
+  link.next_valid = (bits >> 27) & 1;
+  link.next = (bits >> 14) & 0x1FFF;
+  link.prev_valid = (bits >> 13) & 1;
+  link.prev = bits & 0x1FFF;
+  return link;
+}
+
+uint32_t link_with_parity(uint32_t bits) {
+  bits &= kLinkFieldMask;
+  return bits | uint32_t{odd_parity(bits)} << kLinkParityBit;
+}
+
+bool link_parity_ok(uint32_t bits) { return !odd_parity(bits & kLinkMask); }
+
+// Stored words
+
+uint32_t Model::link(const CopyAddr& copy) const {
+  return copy.tcam ? tcam_links_[copy.addr & 0x7F] : slot_links_[copy.addr & 0x1FFF];
+}
+
+bool Model::link_known(const CopyAddr& copy) const {
+  return copy.tcam ? tcam_link_known_[copy.addr & 0x7F] : slot_link_known_[copy.addr & 0x1FFF];
+}
+
+bool Model::link_readable(const CopyAddr& copy) const {
+  if (!link_known(copy)) return false;
+  unsigned state = 0;
+  unsigned kind = 0;
+  if (copy.tcam) {
+    state = tcam_fields_[copy.addr & 0x7F].state;
+    kind = tcam_fields_[copy.addr & 0x7F].kind;
+  } else {
+    state = slot_fields_[copy.addr & 0x1FFF].state;
+    kind = slot_fields_[copy.addr & 0x1FFF].kind;
+  }
+  bool even = (copy.addr & 1) == 0;
+  return state != kEmpty && (kind == kKindIpv4 || (kind == kKindIpv6First && even));
+}
+
+void Model::store_link(const CopyAddr& copy, uint32_t bits, bool known) {
+  if (copy.tcam) {
+    tcam_links_[copy.addr & 0x7F] = bits & kLinkFieldMask;
+    tcam_link_known_[copy.addr & 0x7F] = known;
+  } else {
+    slot_links_[copy.addr & 0x1FFF] = bits & kLinkMask;
+    slot_link_known_[copy.addr & 0x1FFF] = known;
+  }
+}
+
+void Model::store_directory(unsigned rule, const DirEntry& entry) {
+  directory_[rule & 0x1FFF] = dir_with_parity(entry.pack());
+}
+
+// List walks
+
+bool Model::copy_of_rule(unsigned rule, bool pair, const CopyAddr& copy, unsigned states) const {
+  if (copy.tcam && copy.addr >= kNumTcamEntries) return false;
+  if (pair && (copy.addr & 1)) return false;
+
+  // Compare state, kind and rule number as stored, whatever the parity
+  auto holds = [&](unsigned index, unsigned kind) {
+    unsigned state = copy.tcam ? tcam_fields_[index].state : slot_fields_[index].state;
+    unsigned held_kind = copy.tcam ? tcam_fields_[index].kind : slot_fields_[index].kind;
+    unsigned held_rule = copy.tcam ? tcam_fields_[index].rule : slot_fields_[index].rule;
+    return ((states >> state) & 1) && held_kind == kind && held_rule == rule;
+  };
+  if (!pair) return holds(copy.addr, kKindIpv4);
+  return holds(copy.addr, kKindIpv6First) && holds(copy.addr + 1, kKindIpv6Second);
+}
+
+Model::ListWalk Model::walk_list(unsigned rule, const DirEntry& entry, unsigned states) const {
+  ListWalk walk;
+  bool pair = entry.profile == kIpv6;
+  CopyAddr copy{((entry.head >> 13) & 1) != 0, entry.head & 0x1FFF};
+  for (unsigned visited = 0; visited < entry.copies; ++visited) {
+    // Check the copy before its link, which is trusted only for a copy of the rule
+    if (!copy_of_rule(rule, pair, copy, states)) {
+      walk.error = {true, kErrMismatch, copy.addr};
+      return walk;
+    }
+    uint32_t word = link(copy);
+    if (!link_known(copy)) walk.unknown_link = true;
+    if (!copy.tcam && !link_parity_ok(word)) {
+      walk.error = {true, kErrLink, copy.addr};
+      return walk;
+    }
+    walk.copies.push_back(copy);
+
+    Link next = Link::unpack(word);
+    if (!next.next_valid) break;
+    copy.addr = next.next;
+  }
+  return walk;
+}
+
+std::vector<CopyAddr> Model::linked_copies(unsigned rule, EngineError* error) const {
+  DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
+  ListWalk walk;
+  if (entry.used) walk = walk_list(rule & 0x1FFF, entry, kStatesValid);
+  if (error) *error = walk.error;
+  return walk.copies;
+}
+
+// Copy list during an insert
+
+void Model::open_directory(unsigned rule, unsigned profile) {
+  DirEntry entry;
+  entry.used = true;
+  entry.profile = profile;
+  store_directory(rule, entry);
+  copy_lists_[rule & 0x1FFF].clear();
+}
+
+// Put a placed copy at the head of the list
+void Model::link_new_copy(unsigned rule, const CopyAddr& copy) {
+  copy_lists_[rule & 0x1FFF].push_back(copy);
+  DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
+  Link fresh;
+  if (entry.copies > 0) {
+    CopyAddr head{((entry.head >> 13) & 1) != 0, entry.head & 0x1FFF};
+    fresh.next_valid = true;
+    fresh.next = head.addr;
+    Link old = Link::unpack(link(head));
+    old.prev_valid = true;
+    old.prev = copy.addr;
+    store_link(head, copy.tcam ? old.pack() : link_with_parity(old.pack()));
+  }
+  store_link(copy, copy.tcam ? fresh.pack() : link_with_parity(fresh.pack()));
+  entry.head = copy.encode();
+  entry.copies += 1;
+  store_directory(rule, entry);
+}
+
+// Point the list at a copy's new place. A failing word is left as it is, and a failing moved
+// word stops every list write, since its neighbours cannot be trusted.
+void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to) {
+  for (CopyAddr& copy : copy_lists_[rule & 0x1FFF]) {
+    if (copy != from) continue;
+    copy = to;
+    break;
+  }
+
+  uint32_t moved = link(from);
+  if (!link_known(from)) {
+    store_link(to, 0, false);
+    return;
+  }
+  if (!link_parity_ok(moved)) {
+    engine_only_ = false;
+    return;
+  }
+  store_link(to, moved);
+
+  Link carried = Link::unpack(moved);
+  if (carried.prev_valid) {
+    CopyAddr prev{false, carried.prev};
+    uint32_t word = link(prev);
+    if (link_known(prev) && link_parity_ok(word)) {
+      Link neighbour = Link::unpack(word);
+      neighbour.next = to.addr;
+      store_link(prev, link_with_parity(neighbour.pack()));
+    } else {
+      engine_only_ = false;
+    }
+  } else {
+    uint64_t word = directory_[rule & 0x1FFF];
+    DirEntry entry = DirEntry::unpack(word);
+    if (dir_parity_ok(word) && entry.used) {
+      entry.head = to.encode();
+      store_directory(rule, entry);
+    } else {
+      engine_only_ = false;
+    }
+  }
+  if (carried.next_valid) {
+    CopyAddr next{false, carried.next};
+    uint32_t word = link(next);
+    if (link_known(next) && link_parity_ok(word)) {
+      Link neighbour = Link::unpack(word);
+      neighbour.prev = to.addr;
+      store_link(next, link_with_parity(neighbour.pack()));
+    } else {
+      engine_only_ = false;
+    }
+  }
+}
+
+// Clear the copies of the list from the head. A copy that fails only its slot parity is
+// cleared too, and the walk stops at a copy that fails the link or mismatch check.
+EngineError Model::clean_up_copies(unsigned rule, bool pair, unsigned states) {
+  EngineError first;
+  DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
+  ListWalk walk = walk_list(rule, entry, states);
+  for (const CopyAddr& copy : walk.copies) {
+    if (!copy.tcam) {
+      for (unsigned half = 0; half < (pair ? 2u : 1u); ++half) {
+        if (!slot_ok_[copy.addr + half] && !first.met) first = {true, kErrSlot, copy.addr + half};
+      }
+    }
+    clear_copy(copy, pair);
+  }
+  if (walk.error.met) {
+    if (!first.met) first = walk.error;
+    engine_only_ = false;
+  }
+
+  // Keep in the engine's view only what the walk left behind
+  std::vector<CopyAddr>& list = copy_lists_[rule & 0x1FFF];
+  std::vector<CopyAddr> left;
+  for (const CopyAddr& copy : list)
+    if (std::find(walk.copies.begin(), walk.copies.end(), copy) == walk.copies.end()) left.push_back(copy);
+  list = left;
+  entry.copies = walk.error.met ? entry.copies : 0;
+  entry.head = walk.error.met ? entry.head : 0;
+  store_directory(rule, entry);
+  return first;
+}
+
+// Range checkers
+
+bool Model::checker_available(unsigned field, uint16_t low, uint16_t high) const {
+  for (const RangeCfg& cfg : ranges_) {
+    if (cfg.ref_count == 0) return true;
+    if (cfg.ref_count < 0x3FFF && cfg.field == field && cfg.low == low && cfg.high == high) return true;
+  }
+  return false;
+}
+
+// Delete and modify action
+
+Completion Model::do_delete(const Command& command) {
+  Completion completion;
+  unsigned rule = command.args[0] & 0x1FFF;
+  uint64_t word = directory_[rule];
+  DirEntry entry = DirEntry::unpack(word);
+  if (!dir_parity_ok(word)) {
+    completion.status = kParity;
+    completion.data[0] = EngineError{true, kErrDirectory, rule}.data();
+    return completion;
+  }
+  if (!entry.used) {
+    completion.status = kRuleNotFound;
+    return completion;
+  }
+
+  // Check every copy before writing any
+  ListWalk walk = walk_list(rule, entry, kStatesValid);
+  completion.unpredictable = walk.unknown_link;
+  if (walk.error.met) {
+    completion.status = kParity;
+    completion.data[0] = walk.error.data();
+    return completion;
+  }
+
+  // Clear every copy, bad parity or not
+  bool pair = entry.profile == kIpv6;
+  unsigned failing = kNone;
+  for (const CopyAddr& copy : walk.copies) {
+    if (!copy.tcam) {
+      for (unsigned half = 0; half < (pair ? 2u : 1u); ++half)
+        if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+    }
+    clear_copy(copy, pair);
+  }
+  if (failing != kNone) {
+    completion.status = kParity;
+    completion.data[0] = EngineError{true, kErrSlot, failing}.data();
+  }
+
+  // Free the entry and release its checkers
+  for (unsigned ref : {entry.sport_range, entry.dport_range, entry.len_range})
+    if (ref & 0x10) release_checker(ref & 0xF);
+  directory_[rule] = 0;
+  copy_lists_[rule].clear();
+  installed_.erase(rule);
+  after_engine_command();
+  return completion;
+}
+
+Completion Model::do_modify_action(const Command& command) {
+  Completion completion;
+  unsigned rule = command.args[0] & 0x1FFF;
+  unsigned action = (command.args[0] >> 16) & 0x7FF;
+  uint64_t word = directory_[rule];
+  DirEntry entry = DirEntry::unpack(word);
+  if (!dir_parity_ok(word)) {
+    completion.status = kParity;
+    completion.data[0] = EngineError{true, kErrDirectory, rule}.data();
+    return completion;
+  }
+  if (!entry.used) {
+    completion.status = kRuleNotFound;
+    return completion;
+  }
+
+  ListWalk walk = walk_list(rule, entry, kStatesValid);
+  completion.unpredictable = walk.unknown_link;
+  if (walk.error.met) {
+    completion.status = kParity;
+    completion.data[0] = walk.error.data();
+    return completion;
+  }
+
+  unsigned halves = entry.profile == kIpv6 ? 2 : 1;
+  unsigned failing = kNone;
+  for (const CopyAddr& copy : walk.copies) {
+    // Rewrite TCAM copies, which carry no parity
+    if (copy.tcam) {
+      for (unsigned half = 0; half < halves; ++half) {
+        unsigned index = (copy.addr + half) & 0x7F;
+        TcamBits bits = tcam_[index];
+        bits.put(359, 11, action);
+        store_tcam(index, bits);
+      }
+      continue;
+    }
+
+    // Skip a slot copy with a failing half
+    unsigned first_bad = kNone;
+    for (unsigned half = 0; half < halves; ++half)
+      if (!slot_ok_[copy.addr + half]) first_bad = std::min(first_bad, copy.addr + half);
+    if (first_bad != kNone) {
+      failing = std::min(failing, first_bad);
+      continue;
+    }
+    for (unsigned half = 0; half < halves; ++half) {
+      SlotBits bits = banks_[copy.addr + half];
+      bits.put(285, 11, action);
+      store_slot(copy.addr + half, with_good_parity(bits));
+    }
+  }
+
+  if (failing != kNone) {
+    completion.status = kParity;
+    completion.data[0] = EngineError{true, kErrSlot, failing}.data();
+  }
+  auto found = installed_.find(rule);
+  if (found != installed_.end()) found->second.action = action;
+  after_engine_command();
+  return completion;
+}
+
+// Raw directory and link commands
+
+Completion Model::do_raw_dir_write(const Command& command) {
+  Completion completion;
+  uint64_t bits = (command.args[1] & 0x7FFFFFFFu) | uint64_t(command.args[2] & 0x7F) << 32;
+  bits = dir_with_parity(bits);
+  if ((command.args[0] >> 24) & 1) bits ^= uint64_t{1} << kDirParityBit;
+  directory_[command.args[0] & 0x1FFF] = bits;
+  engine_only_ = false;
+  return completion;
+}
+
+Completion Model::do_raw_link_read(const Command& command) const {
+  Completion completion;
+  bool tcam = (command.args[0] >> 15) & 1;
+  CopyAddr copy{tcam, command.args[0] & (tcam ? 0x7Fu : 0x1FFFu)};
+  uint32_t word = link(copy);
+  completion.data[0] = word;
+  completion.parity = !tcam && !link_parity_ok(word);
+  completion.unpredictable = !link_readable(copy);
+  return completion;
+}
+
+Completion Model::do_raw_link_write(const Command& command) {
+  Completion completion;
+  bool tcam = (command.args[0] >> 15) & 1;
+  CopyAddr copy{tcam, command.args[0] & (tcam ? 0x7Fu : 0x1FFFu)};
+  uint32_t bits = command.args[1] & kLinkFieldMask;
+  if (!tcam) {
+    bits = link_with_parity(bits);
+    if ((command.args[0] >> 24) & 1) bits ^= 1u << kLinkParityBit;
+  }
+  store_link(copy, bits);
+  engine_only_ = false;
+  return completion;
+}
+
+}  // namespace fa
