@@ -328,6 +328,51 @@ Tests
      - A counter pair preset with both flags before a rule's insert reads zero with the flags clear after it, and a pair written after the insert stays readable after the delete.
      - Preset pair and flags, insert, delete
      - Counters (insert clears, delete keeps)
+   * - t_link_parity
+     - 401
+     - With keys at full rate on a rule of four copies and its neighbour, the link word of the third copy is rewritten with flipped parity. DELETE and MODIFY_ACTION of the rule complete with PARITY, kind LINK and that copy's address and change no slot, link or directory entry. After the word is repaired both commands go through.
+     - Link parity on a middle copy, both commands refused, repair
+     - Errors met by the engine, check pass
+   * - t_link_mismatch
+     - 402
+     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with PARITY, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were.
+     - Link to another rule, to an empty slot, to an odd half, restore
+     - Check pass
+   * - t_dir_parity
+     - 403
+     - A used directory entry and a free one are rewritten with flipped parity. RAW_DIR_READ flags the entry, and INSERT, DELETE and MODIFY_ACTION of the rule and INSERT into the free entry complete with PARITY, kind DIRECTORY and the rule number, with no table change. Rewriting the entries repairs them.
+     - Used and free entry, all three commands, repair
+     - Directory parity
+   * - t_delete_slot_parity
+     - 404
+     - Two copies of a four-copy rule get bad slot parity. DELETE passes its checks, clears every copy, frees the entry and completes with PARITY, kind SLOT and the lower failing address.
+     - Two failing copies, rule removed, second delete RULE_NOT_FOUND
+     - Write pass
+   * - t_cleanup_parity
+     - 405
+     - The fourth copy of a rule finds both buckets blocked by slots in state 3, so the partition is cleaned up. The pending second copy is upset through the bank macro memory as soon as it is written. The clean-up walk clears every copy, and the insert completes with PARITY, kind SLOT and that address without trying the TCAM, frees its entry and releases its checker. Inserted again, the rule goes to the TCAM.
+     - Upset of a pending copy, clean-up walk, no TCAM after the error
+     - Partitions and copies (clean-up walk)
+   * - t_move_bad_link
+     - 406
+     - A resident whose link word has bad parity is moved by an insert while keys hit it in every cycle. The move is made and the list is not written, so DELETE and MODIFY_ACTION of the moved rule complete with PARITY, kind MISMATCH at the old slot. After the head and link are rewritten the delete goes through.
+     - Move with a failing link word, list left at the old slot, raw repair
+     - Placing a copy (list follows a move)
+   * - t_checker_tie
+     - 407
+     - With every checker in use and checker 9 holding the rule's destination range, a rule whose ranges both expand to six prefixes cannot put its source range on a checker. The destination range shares checker 9, the insert completes with DONE, and the delete brings the count back.
+     - Tie with no checker for the source range, shared destination checker
+     - Range expansion and checkers (tie)
+   * - t_link_read
+     - 408
+     - Raw link reads of every copy of single-copy, two-copy, TCAM and IPv6 rules follow the model after inserts, after a relocation that moves the older copy of a two-copy rule, and after deletes.
+     - Head and tail links, TCAM links, neighbour pointed at a moved copy, links after deletes
+     - Rule directory (link words)
+   * - t_cpl_backpressure
+     - 409
+     - Commands are pushed without popping until both queues hold 16. The engine then waits, CMD_COUNT and STATUS stay still and a further push is refused. Completions are then popped one at a time, far apart, while pushes go on, and every completion arrives in order with the model's status and data.
+     - Both queues full, engine waiting, push on a full queue, slow pops; CplBackpressure
+     - Command queue, no completion lost
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.

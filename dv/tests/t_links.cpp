@@ -1,0 +1,700 @@
+// Directory and copy link errors, the checker tie and completion backpressure
+
+#include <algorithm>
+
+#include "place.h"
+
+namespace tb {
+namespace {
+
+using place::traceText;
+
+// Four copies at gathered values 0x1230 to 0x1233 on positions 0 to 15
+constexpr uint32_t kFourDst = 0xc0a81230;
+
+fa::Rule fourCopies(unsigned number, unsigned actionIndex) {
+  return place::ipv4Rule(number, actionIndex, kFourDst, 30);
+}
+
+void startBanks(Env& env) {
+  env.startUp();
+  place::writeActions(env);
+  setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
+  setupPartition(env, 1, fa::kIpv6, positionsFrom(kPosLane0));
+}
+
+std::vector<fa::Key> keysOf(Env& env, const std::vector<fa::Rule>& rules, unsigned hits) {
+  std::vector<fa::Key> keys;
+  for (const fa::Rule& rule : rules) {
+    std::vector<fa::Key> some = place::hitsOf(env, rule, hits);
+    keys.insert(keys.end(), some.begin(), some.end());
+    some = place::missesOf(env, rule, hits / 4 + 1);
+    keys.insert(keys.end(), some.begin(), some.end());
+  }
+  return keys;
+}
+
+fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
+  fa::Model copy = model;
+  copy.execute(fa::cmd_insert(rule));
+  return copy.last_insert();
+}
+
+// Push a command, wait for it and check its status and error word against the model's
+fa::Completion expectError(Env& env, const fa::Command& command, unsigned kind, unsigned address,
+                           const char* what) {
+  fa::Completion completion = env.host.run(command);
+  unsigned seenKind = (completion.data[0] >> 16) & 3;
+  unsigned seenAddress = completion.data[0] & 0x1fff;
+  env.progress("%s: %s", what, fa::to_string(completion).c_str());
+  env.check(completion.status == fa::kParity && seenKind == kind && seenAddress == address,
+            "%s: expected PARITY kind %u at 0x%04x, seen %s kind %u at 0x%04x", what, kind, address,
+            fa::status_name(completion.status), seenKind, seenAddress);
+  return completion;
+}
+
+// Read the directory entry and the link word of every copy that the check pass would visit
+void readLinks(Env& env, unsigned rule) {
+  const fa::Model& model = env.reference.current();
+  std::vector<fa::Command> reads = {fa::cmd_raw_dir_read(rule)};
+  for (const fa::CopyAddr& copy : model.linked_copies(rule)) {
+    reads.push_back(fa::cmd_raw_link_read(copy.addr, copy.tcam));
+  }
+  for (const fa::Command& read : reads) {
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+    env.host.push(read);
+  }
+  env.host.drain();
+}
+
+// Rewrite a slot's link word with its own bits, flipping the parity or not
+void setLinkParity(Env& env, unsigned address, bool bad) {
+  uint32_t word = env.reference.current().link({false, address});
+  runDone(env, fa::cmd_raw_link_write(address, false, word, bad));
+}
+
+void setSlotParity(Env& env, unsigned address, unsigned word, bool bad) {
+  const fa::SlotBits& bits = env.reference.current().slot_at(address);
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(bits, word), bad));
+}
+
+bool sameSlots(Env& env, const std::vector<fa::SlotBits>& before,
+               const std::vector<unsigned>& addresses) {
+  for (size_t i = 0; i < addresses.size(); ++i) {
+    if (env.reference.current().slot_at(addresses[i]) != before[i]) return false;
+  }
+  return true;
+}
+
+std::vector<unsigned> slotAddresses(const fa::Model& model, unsigned rule) {
+  std::vector<unsigned> addresses;
+  for (const fa::CopyAddr& copy : model.copies_of(rule)) {
+    if (!copy.tcam) addresses.push_back(copy.addr);
+  }
+  return addresses;
+}
+
+std::vector<fa::SlotBits> slotImages(const fa::Model& model, const std::vector<unsigned>& addresses) {
+  std::vector<fa::SlotBits> images;
+  for (unsigned address : addresses) images.push_back(model.slot_at(address));
+  return images;
+}
+
+}  // namespace
+
+TB_TEST(t_link_parity, 401) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  fa::Rule rule = fourCopies(20, 21);
+  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81240, 32);
+  keys.set(keysOf(env, {rule, neighbour}, 16));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, rule);
+  env.progress("rule %u: %s", rule.number, traceText(trace).c_str());
+  place::insert(env, neighbour);
+  if (trace.copy_addresses.size() != 4 || trace.copy_addresses[2].tcam) {
+    env.abort("scenario: rule %u should have four bank copies", rule.number);
+  }
+  readLinks(env, rule.number);
+
+  // Flip the parity of the third copy's link word
+  unsigned address = trace.copy_addresses[2].addr;
+  setLinkParity(env, address, true);
+  env.progress("link parity flipped at slot 0x%04x", address);
+  std::vector<unsigned> slots = slotAddresses(env.reference.current(), rule.number);
+  std::vector<unsigned> others = slotAddresses(env.reference.current(), neighbour.number);
+  std::vector<fa::SlotBits> before = slotImages(env.reference.current(), slots);
+  std::vector<fa::SlotBits> othersBefore = slotImages(env.reference.current(), others);
+  uint64_t directory = env.reference.current().directory(rule.number);
+
+  // Both commands stop at the check pass
+  expectError(env, fa::cmd_delete(rule.number), fa::kErrLink, address, "delete");
+  expectError(env, fa::cmd_modify_action(rule.number, 30), fa::kErrLink, address, "modify action");
+  env.check(sameSlots(env, before, slots) && sameSlots(env, othersBefore, others) &&
+                env.reference.current().directory(rule.number) == directory,
+            "the model changed a slot or the directory on a failed check");
+  env.tick(300);
+  place::checkTables(env, "after the failed commands", {rule.number, neighbour.number});
+  readLinks(env, rule.number);
+
+  // Repair the word, then both commands go through
+  setLinkParity(env, address, false);
+  env.check(place::modify(env, rule.number, 30) == fa::kDone, "modify action after the repair");
+  env.tick(300);
+  env.check(place::remove(env, rule.number) == fa::kDone, "delete after the repair");
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the delete", {rule.number, neighbour.number});
+}
+
+TB_TEST(t_link_mismatch, 402) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  fa::Rule rule = fourCopies(20, 21);
+  fa::Rule other = place::ipv4Rule(21, 22, 0xc0a81240, 32);
+  fa::Rule pair = place::ipv6Rule(22, 23, word128(0x20010db800000000ull, 0x5678), 128);
+  keys.set(keysOf(env, {rule, other, pair}, 12));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, rule);
+  place::insert(env, other);
+  place::insert(env, pair);
+  const fa::Model& model = env.reference.current();
+  if (trace.copy_addresses.size() != 4 || model.copies_of(other.number).size() != 1 ||
+      model.copies_of(pair.number).size() != 1 || model.copies_of(pair.number)[0].tcam) {
+    env.abort("scenario: rules 20, 21 and 22 should have four, one and one bank copies");
+  }
+
+  // Targets: a copy of rule 21, an empty slot beside it and the odd half of rule 22's pair
+  unsigned head = trace.copy_addresses[3].addr;
+  unsigned otherSlot = model.copies_of(other.number)[0].addr;
+  unsigned oddHalf = model.copies_of(pair.number)[0].addr + 1;
+  unsigned emptySlot = fa::slot_address(0, 0x99, 3);
+  if (fa::Slot::unpack(model.slot_at(emptySlot)).state != fa::kEmpty) env.abort("scenario: slot not empty");
+  fa::Link saved = fa::Link::unpack(model.link({false, head}));
+  std::vector<unsigned> slots = slotAddresses(model, rule.number);
+  std::vector<unsigned> othersSlots = {otherSlot, oddHalf - 1, oddHalf};
+  std::vector<fa::SlotBits> before = slotImages(model, slots);
+  std::vector<fa::SlotBits> othersBefore = slotImages(model, othersSlots);
+
+  for (unsigned target : {otherSlot, emptySlot, oddHalf}) {
+    fa::Link forged = saved;
+    forged.next = target;
+    runDone(env, fa::cmd_raw_link_write(head, false, forged.pack()));
+    env.progress("head link of rule %u now names slot 0x%04x", rule.number, target);
+    expectError(env, fa::cmd_delete(rule.number), fa::kErrMismatch, target, "delete");
+    expectError(env, fa::cmd_modify_action(rule.number, 31), fa::kErrMismatch, target, "modify action");
+    env.check(sameSlots(env, before, slots) && sameSlots(env, othersBefore, othersSlots),
+              "the model changed a slot on a failed check");
+    env.tick(200);
+    place::checkTables(env, "after the failed commands", {rule.number, other.number, pair.number});
+  }
+
+  // Restore the link, after which the commands reach every copy
+  runDone(env, fa::cmd_raw_link_write(head, false, saved.pack()));
+  env.check(place::modify(env, rule.number, 31) == fa::kDone, "modify action after the repair");
+  env.check(place::remove(env, rule.number) == fa::kDone, "delete after the repair");
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the delete", {rule.number, other.number, pair.number});
+  readLinks(env, other.number);
+  readLinks(env, pair.number);
+}
+
+TB_TEST(t_dir_parity, 403) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  fa::Rule rule = fourCopies(20, 21);
+  fa::Rule fresh = place::ipv4Rule(30, 24, 0xc0a81250, 32);
+  keys.set(keysOf(env, {rule, fresh}, 12));
+  keys.start(KeyMode::kFull);
+  place::insert(env, rule);
+  uint64_t entry = env.reference.current().directory(rule.number);
+
+  // Flip the parity of a used entry and of a free one
+  runDone(env, fa::cmd_raw_dir_write(rule.number, entry, true));
+  runDone(env, fa::cmd_raw_dir_write(fresh.number, 0, true));
+  fa::Completion read = env.host.run(fa::cmd_raw_dir_read(rule.number));
+  env.check(read.parity, "RAW_DIR_READ does not flag the flipped entry");
+  std::vector<unsigned> slots = slotAddresses(env.reference.current(), rule.number);
+  std::vector<fa::SlotBits> before = slotImages(env.reference.current(), slots);
+  unsigned occupancy = env.reference.current().bank_occupancy(0) + env.reference.current().bank_occupancy(1);
+
+  expectError(env, fa::cmd_insert(rule), fa::kErrDirectory, rule.number, "insert of the rule");
+  expectError(env, fa::cmd_delete(rule.number), fa::kErrDirectory, rule.number, "delete");
+  expectError(env, fa::cmd_modify_action(rule.number, 25), fa::kErrDirectory, rule.number,
+              "modify action");
+  expectError(env, fa::cmd_insert(fresh), fa::kErrDirectory, fresh.number, "insert into a free entry");
+  const fa::Model& model = env.reference.current();
+  env.check(sameSlots(env, before, slots) &&
+                model.bank_occupancy(0) + model.bank_occupancy(1) == occupancy,
+            "the model changed the banks on a directory error");
+  env.tick(300);
+  place::checkTables(env, "after the directory errors", {rule.number, fresh.number});
+  place::readRanges(env);
+
+  // Write the entries back with good parity
+  runDone(env, fa::cmd_raw_dir_write(rule.number, entry));
+  runDone(env, fa::cmd_raw_dir_write(fresh.number, 0));
+  env.check(place::insert(env, fresh).status == fa::kDone, "insert of rule %u after the repair",
+            fresh.number);
+  env.check(place::modify(env, rule.number, 25) == fa::kDone, "modify action after the repair");
+  env.check(place::remove(env, rule.number) == fa::kDone, "delete after the repair");
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the repair", {rule.number, fresh.number});
+}
+
+TB_TEST(t_delete_slot_parity, 404) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  fa::Rule rule = fourCopies(20, 21);
+  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81240, 32);
+  keys.set(keysOf(env, {rule, neighbour}, 12));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, rule);
+  place::insert(env, neighbour);
+  if (trace.copy_addresses.size() != 4) env.abort("scenario: rule %u should have four copies", rule.number);
+
+  // Flip the slot parity of two copies, the higher address first
+  unsigned first = trace.copy_addresses[1].addr;
+  unsigned second = trace.copy_addresses[3].addr;
+  setSlotParity(env, std::max(first, second), 0, true);
+  setSlotParity(env, std::min(first, second), 2, true);
+  env.progress("slot parity flipped at 0x%04x and 0x%04x", first, second);
+  env.tick(300);
+
+  // The delete reports the lowest failing slot and removes every copy
+  expectError(env, fa::cmd_delete(rule.number), fa::kErrSlot, std::min(first, second), "delete");
+  env.check(slotAddresses(env.reference.current(), rule.number).empty() &&
+                !fa::DirEntry::unpack(env.reference.current().directory(rule.number)).used,
+            "the model keeps rule %u after the delete", rule.number);
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the delete", {rule.number, neighbour.number});
+  for (const fa::CopyAddr& copy : trace.copy_addresses) {
+    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
+  }
+  env.check(place::remove(env, rule.number) == fa::kRuleNotFound, "second delete of rule %u",
+            rule.number);
+  place::readRanges(env);
+}
+
+TB_TEST(t_cleanup_parity, 405) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+
+  // Block both buckets of the fourth copy with slots that are neither free nor movable
+  fa::Rule rule = fourCopies(20, 21);
+  rule.frame_len_low = 64;
+  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81240, 32);
+  unsigned lastGathered = (kFourDst & 0xffff) | 3;
+  fa::Slot blocker;
+  blocker.state = fa::kBadState;
+  for (unsigned slot = 0; slot < fa::kSlotsPerBucket; ++slot) {
+    pushSlot(env, fa::slot_address(0, fa::hash_h0(lastGathered), slot), blocker);
+    pushSlot(env, fa::slot_address(1, fa::hash_h1(lastGathered), slot), blocker);
+    env.host.drain();
+  }
+  keys.set(keysOf(env, {rule, neighbour}, 12));
+  keys.start(KeyMode::kFull);
+  place::insert(env, neighbour);
+
+  // Without an upset the partition is cleared and the TCAM takes the rule
+  fa::InsertTrace plain = trial(env.reference.current(), rule);
+  env.progress("without an upset: %s", traceText(plain).c_str());
+  if (plain.status != fa::kDone || plain.where != fa::InsertWhere::kTcam) {
+    env.abort("scenario: rule %u should fail its partition and go to the TCAM", rule.number);
+  }
+
+  // The second copy takes slot 0 of its A bucket
+  unsigned address = fa::slot_address(0, fa::hash_h0((kFourDst & 0xffff) | 1), 0);
+  fa::Model upset = env.reference.current();
+  upset.arm_insert_upset(1, 31);
+  fa::Completion planned = upset.execute(fa::cmd_insert(rule));
+  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrSlot << 16 | address)) {
+    env.abort("scenario: an upset of slot 0x%04x should end the insert, model gives %s", address,
+              fa::to_string(planned).c_str());
+  }
+
+  // Locate destination bit 31 of that slot in the macros by two raw writes
+  const unsigned bit = 31;
+  std::vector<uint32_t> clean = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, 0, fa::Word128{1ull << bit, 0}));
+  std::vector<uint32_t> one = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, 0, fa::Word128{3ull << (bit - 1), 0}));
+  std::vector<uint32_t> two = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, 0, fa::Word128{}));
+  std::vector<place::BankBackdoor::Location> firstChange = backdoor.changes(clean, one);
+  std::vector<place::BankBackdoor::Location> secondChange = backdoor.changes(one, two);
+  if (firstChange.size() != 2 || secondChange.size() != 2) {
+    env.abort("backdoor: raw writes changed %zu and %zu macro bits, expected 2 and 2",
+              firstChange.size(), secondChange.size());
+  }
+  auto same = [](const place::BankBackdoor::Location& a, const place::BankBackdoor::Location& b) {
+    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
+  };
+  place::BankBackdoor::Location target = firstChange[0];
+  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) {
+    target = firstChange[1];
+  }
+  env.progress("slot 0x%04x bit %u is macro %u row %u bit %u", address, bit, target.memory,
+               target.row, target.bit);
+
+  // Insert, and upset the pending second copy as soon as it lands
+  env.reference.current().arm_insert_upset(1, bit);
+  env.host.push(fa::cmd_insert(rule));
+  fa::InsertTrace trace = env.reference.current().last_insert();
+  bool flipped = false;
+  for (unsigned waited = 0; waited < 40000 && !flipped; ++waited) {
+    env.tick();
+    if (backdoor.read(target)) {
+      backdoor.flip(target);
+      flipped = true;
+      env.progress("upset slot 0x%04x after %u cycles", address, waited);
+    }
+  }
+  env.check(flipped, "the pending write of slot 0x%04x was never seen", address);
+  env.host.drain();
+  const fa::Completion& completion = env.host.history().back();
+  env.progress("insert: %s (model: %s)", fa::to_string(completion).c_str(), traceText(trace).c_str());
+  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrSlot << 16 | address),
+            "insert: expected PARITY kind SLOT at 0x%04x", address);
+  env.tick(300);
+  keys.stop();
+
+  // No copy, no TCAM entry, a free entry and the checker released
+  place::checkTables(env, "after the failed insert", {rule.number, neighbour.number});
+  for (unsigned copy = 0; copy < 3; ++copy) {
+    place::readBucket(env, 0, fa::hash_h0((kFourDst & 0xffff) | copy));
+    place::readBucket(env, 1, fa::hash_h1((kFourDst & 0xffff) | copy));
+  }
+  place::readRanges(env);
+
+  // The rule goes to the TCAM when inserted again
+  keys.start(KeyMode::kFull);
+  trace = place::insert(env, rule);
+  env.progress("rule %u again: %s", rule.number, traceText(trace).c_str());
+  env.tick(200);
+  keys.stop();
+  place::checkTables(env, "after the second insert", {rule.number});
+  readLinks(env, rule.number);
+}
+
+TB_TEST(t_move_bad_link, 406) {
+  startBanks(env);
+  place::KeyPool keys(env);
+
+  // The mover sits in a0 with room in its alternate bucket, every other resident of a0 and b0
+  // has a full alternate bucket, so a new copy for a0 and b0 moves the mover
+  constexpr unsigned kAnchor = 200;
+  constexpr unsigned kA0 = 10;
+  constexpr unsigned kB0 = 20;
+  constexpr unsigned kMoverAlt = 41;
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  fa::Rule mover = layout.put(kA0, kMoverAlt, 0, 40);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kA0, kAnchor, 0);
+  for (unsigned i = 0; i < 4; ++i) layout.put(kAnchor, kB0, 1);
+  fa::Rule incoming = layout.rule(50, kA0, kB0, 33);
+  fa::InsertTrace expected = trial(layout.model(), incoming);
+  if (expected.status != fa::kDone || expected.moves.size() != 1 ||
+      expected.moves[0].rule != mover.number) {
+    env.abort("scenario: rule %u should move rule %u (%s)", incoming.number, mover.number,
+              traceText(expected).c_str());
+  }
+  unsigned from = expected.moves[0].from;
+  unsigned to = expected.moves[0].to;
+  keys.set(keysOf(env, layout.rules(), 4));
+  std::vector<fa::Key> more = keysOf(env, {incoming}, 8);
+  keys.add(more);
+  keys.start(KeyMode::kGaps);
+  layout.replay(env, "bad link move");
+  readLinks(env, mover.number);
+
+  // Flip the mover's link parity, then insert with keys on the mover in every cycle
+  setLinkParity(env, from, true);
+  keys.set(keysOf(env, {mover, incoming}, 16));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, incoming);
+  env.progress("rule %u: %s, rule %u moved from 0x%04x to 0x%04x", incoming.number,
+               traceText(trace).c_str(), mover.number, from, to);
+  env.tick(200);
+
+  // The list still names the old slot, which now holds another copy or nothing
+  expectError(env, fa::cmd_delete(mover.number), fa::kErrMismatch, from, "delete of the mover");
+  expectError(env, fa::cmd_modify_action(mover.number, 34), fa::kErrMismatch, from,
+              "modify action of the mover");
+  env.tick(200);
+  keys.stop();
+  place::checkTables(env, "after the move", {mover.number, incoming.number});
+  fa::Completion read = env.host.run(fa::cmd_raw_dir_read(mover.number));
+  env.check(((read.data[0] >> 2) & 0x1fff) == from, "directory head 0x%04x, expected the old slot 0x%04x",
+            (read.data[0] >> 2) & 0x1fff, from);
+
+  // Point the head at the new slot and give it a clean link, then the delete goes through
+  fa::DirEntry entry = fa::DirEntry::unpack(env.reference.current().directory(mover.number));
+  entry.head = to;
+  runDone(env, fa::cmd_raw_dir_write(mover.number, entry.pack()));
+  runDone(env, fa::cmd_raw_link_write(to, false, 0));
+  readLinks(env, mover.number);
+  keys.start(KeyMode::kFull);
+  env.check(place::remove(env, mover.number) == fa::kDone, "delete after the repair");
+  env.tick(200);
+  keys.stop();
+  place::checkTables(env, "after the delete", {mover.number, incoming.number});
+}
+
+TB_TEST(t_checker_tie, 407) {
+  startBanks(env);
+  place::KeyPool keys(env);
+
+  // Fill every checker with count 1, checker 9 with the rule's destination range
+  for (unsigned checker = 0; checker < fa::kNumRanges; ++checker) {
+    fa::RangeCfg config{fa::kRangeFrameLen, uint16_t(100 + checker), 9000, 1};
+    if (checker == 9) config = {fa::kRangeDport, 1024, 65535, 1};
+    env.host.push(fa::cmd_raw_range_write(checker, config));
+  }
+  env.host.drain();
+
+  // Six source and six destination prefixes tie over the limit of 8
+  fa::Rule rule = place::ipv4Rule(20, 21, 0xc0a81260, 32);
+  rule.sport_low = 1024;
+  rule.dport_low = 1024;
+  fa::Rule wide = place::ipv4Rule(21, 22, 0xc0a81200, 24);
+  std::vector<fa::Key> pool = keysOf(env, {rule, wide}, 24);
+  for (unsigned i = 0; i < 24; ++i) {
+    fa::Key key = keyForRule(env.rng(), rule);
+    key.sport = uint16_t(env.rng().below(1024));
+    pool.push_back(key);
+    key = keyForRule(env.rng(), rule);
+    key.dport = uint16_t(env.rng().below(1024));
+    pool.push_back(key);
+  }
+  keys.set(pool);
+  keys.start(KeyMode::kFull);
+  place::insert(env, wide);
+  fa::InsertTrace trace = place::insert(env, rule);
+  env.progress("rule %u: %s", rule.number, traceText(trace).c_str());
+  const fa::Model& model = env.reference.current();
+  fa::DirEntry entry = fa::DirEntry::unpack(model.directory(rule.number));
+  env.check(trace.status == fa::kDone && entry.sport_range == 0 && entry.dport_range == (0x10 | 9) &&
+                model.range(9).ref_count == 2,
+            "model: the destination range should share checker 9 and the source stay in prefixes");
+  env.tick(400);
+  keys.stop();
+  place::readRanges(env);
+  place::checkTables(env, "after the insert", {rule.number, wide.number});
+
+  // The delete releases the shared checker
+  keys.start(KeyMode::kFull);
+  env.check(place::remove(env, rule.number) == fa::kDone, "delete of rule %u", rule.number);
+  env.tick(200);
+  keys.stop();
+  place::readRanges(env);
+  place::checkTables(env, "after the delete", {rule.number, wide.number});
+}
+
+TB_TEST(t_link_read, 408) {
+  startBanks(env);
+  place::KeyPool keys(env);
+
+  // A two-copy rule whose older copy will move, beside single-copy rules
+  constexpr unsigned kAnchor = 200;
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  unsigned gathered = place::gatheredFor(30, 60);
+  fa::Rule pair = place::ipv4Rule(15, 40, 0x0a0c0000u | (gathered & ~1u), 31);
+  layout.insert(pair);
+  std::vector<fa::CopyAddr> copies = layout.model().copies_of(pair.number);
+  if (copies.size() != 2 || copies[0].tcam) env.abort("scenario: rule 15 should have two bank copies");
+
+  // Fill the older copy's bucket with residents that cannot move, and its other candidate
+  unsigned bank = (copies[0].addr >> 10) & 1;
+  unsigned bucket = (copies[0].addr >> 2) & 0xff;
+  unsigned other = 77;
+  while (layout.load(bank, bucket) < fa::kSlotsPerBucket) {
+    if (bank == 0) {
+      layout.put(bucket, kAnchor, 0);
+    } else {
+      layout.put(kAnchor, bucket, 1);
+    }
+  }
+  while (layout.load(bank ^ 1, other) < fa::kSlotsPerBucket) {
+    if (bank == 0) {
+      layout.put(kAnchor, other, 1);
+    } else {
+      layout.put(other, kAnchor, 0);
+    }
+  }
+  fa::Rule incoming = bank == 0 ? layout.rule(50, bucket, other, 33) : layout.rule(50, other, bucket, 33);
+  fa::InsertTrace expected = trial(layout.model(), incoming);
+  if (expected.status != fa::kDone || expected.moves.empty() || expected.moves[0].rule != pair.number) {
+    env.abort("scenario: rule 50 should move a copy of rule 15 (%s)", traceText(expected).c_str());
+  }
+  keys.set(keysOf(env, layout.rules(), 4));
+  keys.add(keysOf(env, {incoming}, 8));
+  keys.start(KeyMode::kGaps);
+  layout.replay(env, "link reads");
+
+  // A rule in the TCAM and an IPv6 rule
+  fa::Rule spilled = place::ipv4Rule(16, 41, 0x0a0d0000, 21);
+  fa::Rule six = place::ipv6Rule(17, 42, word128(0x20010db800000000ull, 0x3456), 128);
+  place::insert(env, spilled);
+  place::insert(env, six);
+  std::vector<unsigned> numbers = {pair.number, spilled.number, six.number};
+  for (const fa::Rule& rule : layout.rules()) numbers.push_back(rule.number);
+  env.progress("links after the inserts");
+  for (unsigned number : numbers) readLinks(env, number);
+
+  // The move carries the older copy's link and points its neighbour at the new slot
+  keys.set(keysOf(env, {pair, incoming}, 16));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, incoming);
+  env.progress("rule %u: %s", incoming.number, traceText(trace).c_str());
+  keys.stop();
+  env.progress("links after the move");
+  readLinks(env, pair.number);
+  readLinks(env, incoming.number);
+  for (const fa::Move& move : trace.moves) {
+    runDone(env, fa::cmd_raw_link_read(move.to, false));
+  }
+
+  // Deletes leave the other lists as they were
+  keys.start(KeyMode::kGaps);
+  env.check(place::remove(env, layout.rules().front().number) == fa::kDone, "delete of rule %u",
+            layout.rules().front().number);
+  env.check(place::remove(env, spilled.number) == fa::kDone, "delete of rule %u", spilled.number);
+  keys.stop();
+  env.progress("links after the deletes");
+  for (unsigned number : numbers) readLinks(env, number);
+  env.check(place::remove(env, pair.number) == fa::kDone, "delete of the moved rule %u", pair.number);
+  place::checkTables(env, "after the deletes", numbers);
+}
+
+namespace {
+
+// Pop the head completion and compare it with the model's
+void popOne(Env& env) {
+  fa::Completion seen;
+  uint32_t head = env.apb.read(reg::kCplHead);
+  env.check(head >> 31, "CPL_HEAD not valid while completions wait (0x%08x)", head);
+  seen.opcode = head & 0xff;
+  seen.tag = (head >> 8) & 0xff;
+  seen.status = (head >> 16) & 0xf;
+  seen.sat_packets = (head >> 20) & 1;
+  seen.sat_bytes = (head >> 21) & 1;
+  seen.parity = (head >> 22) & 1;
+  for (unsigned i = 0; i < 4; ++i) seen.data[i] = env.apb.read(uint16_t(reg::kCplData + 4 * i));
+  env.apb.write(reg::kCplPop, 1);
+  fa::Completion expected;
+  if (!env.reference.onCompletion(seen, &expected)) {
+    env.fail("completion: expected %s, seen %s", fa::to_string(expected).c_str(),
+             fa::to_string(seen).c_str());
+  }
+}
+
+// A command that writes or reads the tables, never a counter
+fa::Command streamCommand(Env& env, std::vector<fa::Rule>& installed, unsigned serial) {
+  Rng& rng = env.rng();
+  switch (rng.below(8)) {
+    case 0:
+    case 1: {
+      fa::Rule rule = place::ipv4Rule(100 + serial % 3000, 1 + rng.below(63),
+                                      0x0a100000u | rng.below(1u << 16), 24 + rng.below(9));
+      installed.push_back(rule);
+      return fa::cmd_insert(rule);
+    }
+    case 2:
+      if (!installed.empty()) {
+        unsigned index = rng.below(uint32_t(installed.size()));
+        unsigned number = installed[index].number;
+        installed.erase(installed.begin() + index);
+        return fa::cmd_delete(number);
+      }
+      return fa::cmd_nop();
+    case 3:
+      if (!installed.empty()) {
+        return fa::cmd_modify_action(installed[rng.below(uint32_t(installed.size()))].number,
+                                     1 + rng.below(63));
+      }
+      return fa::cmd_nop();
+    case 4:
+      return fa::cmd_raw_slot_read(rng.below(2048), rng.below(3));
+    case 5:
+      return fa::cmd_raw_dir_read(100 + rng.below(200));
+    case 6:
+      return fa::cmd_read_action(1 + rng.below(63));
+    default:
+      return fa::cmd_nop();
+  }
+}
+
+}  // namespace
+
+TB_TEST(t_cpl_backpressure, 409) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  std::vector<fa::Rule> installed;
+  std::vector<fa::Key> pool;
+  for (unsigned i = 0; i < 64; ++i) pool.push_back(randomKey(env.rng(), fa::kIpv4));
+  for (unsigned i = 0; i < 64; ++i) {
+    fa::Key key = randomKey(env.rng(), fa::kIpv4);
+    key.dst = ipv4(0x0a100000u | env.rng().below(1u << 16));
+    pool.push_back(key);
+  }
+  keys.set(pool);
+  keys.start(KeyMode::kGaps);
+  uint32_t countBefore = env.apb.read(reg::kCmdCount);
+  uint64_t pushedBefore = env.reference.pushed();
+  unsigned serial = 0;
+
+  // Push without popping until both queues are full
+  uint64_t start = env.cycle();
+  for (;;) {
+    uint32_t status = env.host.readStatus();
+    if (reg::cplqCount(status) == kQueueDepth && reg::cmdqCount(status) == kQueueDepth) break;
+    if (env.cycle() - start > 200000) env.abort("the queues did not fill (STATUS 0x%08x)", status);
+    if (reg::cmdqCount(status) < kQueueDepth) env.host.push(streamCommand(env, installed, serial++));
+  }
+  env.progress("both queues full after %u pushes, %llu cycles", serial,
+               (unsigned long long)(env.cycle() - start));
+
+  // The engine waits: nothing more completes while no completion is popped
+  uint32_t count = env.apb.read(reg::kCmdCount);
+  env.tick(2000);
+  uint32_t status = env.host.readStatus();
+  env.check(reg::cplqCount(status) == kQueueDepth && reg::cmdqCount(status) == kQueueDepth,
+            "STATUS 0x%08x after waiting with both queues full", status);
+  env.check(!(status & reg::kStatusEngineBusy), "ENGINE_BUSY set while the completion queue is full");
+  env.check(env.apb.read(reg::kCmdCount) == count, "CMD_COUNT moved while the completion queue was full");
+  env.check(count - countBefore == kQueueDepth, "%u completions posted before the engine waited",
+            count - countBefore);
+
+  // A push on the full queue is refused and counted
+  uint32_t overflows = env.apb.read(reg::kOvfCount);
+  env.host.push(fa::cmd_nop(), true);
+  env.check(env.apb.read(reg::kOvfCount) == overflows + 1, "OVF_COUNT after a refused push");
+  env.apb.write(reg::kIrqStatus, reg::kIrqCmdOverflow);
+
+  // Pop slowly while commands keep coming
+  const unsigned total = 240;
+  while (serial < total || env.reference.popped() < env.reference.pushed()) {
+    env.tick(40 + env.rng().below(80));
+    status = env.host.readStatus();
+    if (reg::cplqCount(status) > 0) popOne(env);
+    for (unsigned i = 0; i < 2 && serial < total; ++i) {
+      status = env.host.readStatus();
+      if (reg::cmdqCount(status) >= kQueueDepth) break;
+      env.host.push(streamCommand(env, installed, serial++));
+    }
+    if (env.cycle() - start > 2000000) env.abort("commands still outstanding after 2,000,000 cycles");
+  }
+  env.progress("%u commands completed in order", serial);
+  env.check(env.apb.read(reg::kCmdCount) - countBefore == env.reference.pushed() - pushedBefore,
+            "CMD_COUNT grew by %u for %llu commands", env.apb.read(reg::kCmdCount) - countBefore,
+            (unsigned long long)(env.reference.pushed() - pushedBefore));
+  keys.stop();
+  env.host.checkOccupancy("after the stream");
+}
+
+}  // namespace tb
