@@ -893,8 +893,10 @@ as occupied and immovable.
 An error met by the engine appears only in the completion, with status PARITY,
 the error kind in ``data0[17:16]`` and its address in ``data0[12:0]``. It is not
 recorded in PAR_STATUS, since the lookups and the scrubber report failing slots
-themselves. When a command meets several errors, the completion reports the
-first one met.
+themselves. When a command meets several errors of its own rule, the
+completion reports the first LINK or MISMATCH error met in list order, and
+otherwise the SLOT error with the lowest slot address. Errors met in the words
+of other rules, while their copies are relocated, are not reported.
 
 ====== ============= ========================= ==============================================================
 Kind   Name          Address                   Met when
@@ -908,8 +910,14 @@ Kind   Name          Address                   Met when
 What each command does on an error is given with the command: insert in
 `Completing an insert`_ and `Partitions and copies`_, delete and modify action in
 `Delete and modify action`_, relocation in `Placing a copy`_. Any command that
-reads a directory entry with bad parity (insert, delete, modify action) completes
-with PARITY, kind DIRECTORY, and changes nothing. RAW_DIR_READ and RAW_LINK_READ
+reads a directory entry with bad parity at its start (insert, delete, modify
+action) completes with PARITY, kind DIRECTORY, and changes nothing. When an
+insert later finds its own entry failing (it reads it again to put a copy at
+the head of the list or when one of its copies moves), which only an upset in
+the middle of the insert can cause, it stops placing and completes with
+PARITY, kind DIRECTORY. It leaves the entry as it is and its copies pending,
+and its checkers stay counted, because the entry that names them cannot be
+trusted. RAW_DIR_READ and RAW_LINK_READ
 return the stored word and its PARITY flag.
 
 Counters
@@ -1124,22 +1132,22 @@ all-zero slots, and the next partition is tried. Relocations already done stay,
 because they change no result.
 
 When no partition takes all copies and the rule has more than one combination,
-its port range with more prefixes (the source range on a tie, or the
+its port range with more prefixes (the source range on a tie, or on a tie the
 destination range when the source range cannot get a checker) moves to a range
 checker as above, which changes the rule's combinations and wildcards, and all
 partitions are tried again in the order computed anew. When no checker can be
 had for it, this retry is skipped and no status changes because of it. There is
 only one such retry.
 
-The copies of a failed partition are cleared by walking the rule's copy list
-from ``head``, with the checks of `Delete and modify action`_ made on each copy
-just before it is cleared (with state pending in place of valid). A copy whose
-only fault is bad slot parity is cleared all the same. At a copy that fails the
-link or mismatch check the walk stops and leaves that copy and the rest of the
-list as they are. They are pending, so they never match a key. When the walk met
-any error, the insert tries no further partition and no TCAM: it releases its
-checkers, frees its directory entry and completes with PARITY, with the kind and
-address of the first error met.
+The copies of a failed partition are cleared by the *clean-up walk*, which
+follows the rule's copy list from ``head`` and makes the checks of `Delete and
+modify action`_ on each copy just before it clears it, with state pending in
+place of valid. A copy whose only fault is bad slot parity is cleared all the
+same. At a copy that fails the link or mismatch check the walk stops and leaves
+that copy and the rest of the list as they are. They are pending, so they never
+match a key. When the walk met any error, the insert tries no further partition
+and no TCAM: it releases its checkers, frees its directory entry and completes
+with PARITY, with the error chosen as in `Errors met by the engine`_.
 
 After that, the rule goes to the overflow TCAM, with one entry (IPv4) or one
 even and odd entry pair (IPv6) for each combination. An IPv4 rule takes the
@@ -1211,19 +1219,26 @@ bits.
 Before each move is written, the engine reads the bucket that the resident
 leaves and the bucket it enters again. When the resident no longer qualifies
 (its state, kind, rule number or parity has changed) or its new bucket has no
-room for it, which only an upset since the search can cause, the path is
-abandoned at that move. The moves already written stay, because each of them is
-a whole relocation and changes no result, and the copy counts as not placed
-(see `Partitions and copies`_).
+room for it once that bucket's own resident on the path is taken out, which
+only an upset since the search can cause, the path is abandoned at that move.
+The bucket that the move would have entered is still written, with its own
+resident taken out and nothing put in, so the move after it on the path is
+whole: that resident is already in its new place. The taken-out slot is
+cleared without a check, because its copy has been written in its new place.
+The moves already written stay, because each of them is a whole relocation and
+changes no result, and the copy counts as not placed (see `Partitions and
+copies`_).
 
 When a copy moves, its rule's copy list follows it. The moved copy's link word
 is carried to its new address, its neighbours' links and, when it is the head,
 the directory entry's ``head`` are pointed at the new address. A link word or
 directory entry with bad parity is left as it is and not written. When the moved
-copy's own link word is bad, nothing of the list is written: the word at the new
-address keeps what it held, and the neighbours and ``head`` still name the old
-address. The move is still made, and the rule's list then fails the checks of
-the next delete or modify action of the rule, which reports it.
+copy's own link word is bad, it is copied to the new address bit for bit, with
+its bad parity, and nothing else of the list is written: the neighbours and
+``head`` still name the old address. The move is still made, and the rule's
+list then fails the checks of the next delete or modify action of the rule,
+which reports it. Errors met in other rules' words during a relocation are not
+reported by the insert that relocates.
 
 Slot and TCAM contents
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1265,20 +1280,25 @@ the mask are 0.
 Completing an insert
 ~~~~~~~~~~~~~~~~~~~~
 
-When all copies are placed, the engine checks the parity of every slot copy.
-When one fails, which can only happen through an upset after the copy was
-written, the engine clears all copies of the rule to all-zero slots or entries
-by the clean-up walk of `Partitions and copies`_, releases its checkers and
-frees its directory entry, and the insert completes with PARITY, kind SLOT and
-the lowest failing slot address. The counter pair is not changed.
+When all copies are placed, the engine walks the rule's copy list from
+``head`` and checks the parity of every slot copy, the parity of every link
+word, and the list's form (see `Delete and modify action`_). When one fails,
+which can only happen through an upset after the copy was written, the engine
+clears all copies of the rule to all-zero slots or entries by the clean-up walk
+of `Partitions and copies`_, releases its checkers and frees its directory
+entry, and the insert completes with PARITY and the error chosen as in `Errors
+met by the engine`_. The counter pair is not changed.
 
 Otherwise the engine clears the rule's counter pair, then turns the copies
-valid one at a time, and the insert completes with DONE. The two halves of an
+valid one at a time in list order from ``head``, and the insert completes with
+DONE. The two halves of an
 IPv6 rule are always written, and turned valid, in one bucket write or one TCAM
 pair write. The engine checks each slot again before it turns it valid. When a
 copy fails this second check, it is not turned valid, and the engine then
 clears all copies of the rule, valid ones included, releases the checkers and
-frees the directory entry, as after the first check. The insert completes with
+frees the directory entry, as after the first check. This clean-up walk accepts
+the state valid as well as pending, because the copies ahead of the failing one
+in the list are already valid. The insert completes with
 PARITY and the failing address, and the rule is not installed. Hits counted by
 copies that were valid for a while stay in the counter pair, as after a delete.
 Note that a key that met such a copy saw the rule installed, which only an
@@ -1314,7 +1334,11 @@ entry, and the copy's link word. The check fails at the first copy where:
   valid at the odd one after it for an IPv6 rule. These fields are compared as
   stored, also in a slot whose parity is bad. An address that is odd for an
   IPv6 rule, or that is not a TCAM entry when ``head`` is in the TCAM (and the
-  reverse), is a mismatch too.
+  reverse), is a mismatch too. So is a list of the wrong form: the copy at
+  ``head`` must have ``prev_valid`` 0, every later copy must have ``prev_valid``
+  1 and ``prev`` equal to the address of the copy visited before it, and
+  ``next_valid`` must be 1 at every copy before copy number ``copies`` and 0 at
+  that copy. These link checks are made only on a link word with good parity.
 
 A copy that fails both checks reports MISMATCH, because a link is only
 trusted once the copy it belongs to is the rule's. When the check fails, the
@@ -1326,7 +1350,8 @@ including one whose slot parity is bad, to an all-zero slot or slot pair (a bank
 copy) or an all-zero entry or pair (a TCAM copy), then frees the directory entry
 and releases the checkers. The counter pair is left as it is. Modify action
 writes the new action index into every copy whose slot parity is good. A copy
-with a failing slot is not written and the other copies are. TCAM copies have no
+with a failing slot, or an IPv6 pair with a failing half, is not written (neither
+half), and the other copies are. TCAM copies have no
 parity and are always written. Both commands complete with PARITY, kind SLOT and
 the lowest failing slot address when any visited slot had bad parity, and with
 DONE otherwise. A delete that reports a failing slot has still removed the rule.
