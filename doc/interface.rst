@@ -1413,9 +1413,9 @@ Field               Bits       Description
 
 The copies of one rule are all in the banks of one partition or all in the
 TCAM, so a list never mixes the two. Delete and modify action visit at most
-``copies`` copies and stop at a link whose ``next_valid`` is 0, so a directory
-entry written by RAW_DIR_WRITE that does not match the table can make them skip
-copies, but never loop.
+``copies`` copies, so a list that loops or a directory entry written by
+RAW_DIR_WRITE that does not match the table never makes them loop. Their check
+pass finds such a list by its form and reports MISMATCH.
 
 Reset and initialization
 ------------------------
