@@ -25,6 +25,10 @@ module fa_copy_walk
     output fa_dir_op_e                      dir_req_op_o,
     input  logic                            dir_done_i,
     input  logic           [CopyCountW-1:0] dir_copies_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The next address is followed by the directory, so only the form bits are read here.
+    input  fa_link_t                        dir_link_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            dir_link_ok_i,
     input  logic                            dir_walk_valid_i,
     input  fa_copy_addr_t                   dir_walk_addr_i,
@@ -98,6 +102,10 @@ module fa_copy_walk
   logic                            walk_valid_q;
   fa_copy_addr_t                   walk_addr_q;
   fa_copy_addr_t                   copy_q;
+  logic           [ SlotAddrW-1:0] prev_addr_q;
+  logic                            next_valid_q;
+  logic                            prev_valid_q;
+  logic           [ SlotAddrW-1:0] prev_q;
   logic                            link_ok_q;
   logic           [CopyCountW-1:0] copies_q;
   logic           [CopyCountW-1:0] visited_q;
@@ -134,9 +142,10 @@ module fa_copy_walk
   logic                            copy_is_tcam;
   logic                            addr_bad;
   logic                            link_bad;
+  logic                            head_copy;
+  logic                            last_copy;
+  logic                            form_bad;
   logic                            checks_content;
-  logic                            lowest_slot;
-  logic                            first_wins;
   logic                            record_slot;
   logic           [ SlotAddrW-1:0] record_addr;
   logic                            record_stop;
@@ -144,10 +153,8 @@ module fa_copy_walk
   logic                            match;
   logic           [    Halves-1:0] slot_bad;
 
-  // Decide per mode what is checked and which error is kept
+  // Decide per mode whether the copy's contents are compared
   assign checks_content = !(mode_q inside {WALK_VERIFY, WALK_VALID});
-  assign lowest_slot = mode_q inside {WALK_CHECK, WALK_DELETE, WALK_MODIFY, WALK_VERIFY};
-  assign first_wins = mode_q inside {WALK_CLEAN, WALK_ROLLBACK, WALK_VALID};
 
   // Locate the copy
   assign copy_is_tcam = copy_q.is_tcam;
@@ -157,6 +164,12 @@ module fa_copy_walk
       (copy_is_tcam && copy_q.addr[SlotAddrW-1:TcamIdxW] != '0);
 
   assign link_bad = !copy_is_tcam && !link_ok_q;
+
+  // Check the list's form on a good link word
+  assign head_copy = visited_q == CopyCountW'(1);
+  assign last_copy = visited_q == copies_q;
+  assign form_bad = !link_bad && ((head_copy ? prev_valid_q : (!prev_valid_q || prev_q != prev_addr_q))
+      || (next_valid_q == last_copy));
 
   // Compare each half as stored, whatever its parity
   function automatic logic state_ok(fa_walk_e mode, fa_slot_state_e state);
@@ -253,10 +266,10 @@ module fa_copy_walk
         end
       end
 
-      // Check the address, then read the copy; a copy that is not the rule's reports that first
+      // Check the address and the list's form, then read the copy
       ST_LOCATE: begin
         half_d = 1'b0;
-        if (addr_bad) begin
+        if (addr_bad || form_bad) begin
           record_stop = 1'b1;
           record_kind = ERR_MISMATCH;
           state_d     = ST_DONE;
@@ -420,12 +433,9 @@ module fa_copy_walk
         end
         if (record_stop) begin
           stopped_q <= 1'b1;
-          if (!(first_wins && err_q.valid)) begin
-            err_q <= '{valid: 1'b1, kind: record_kind, addr: copy_q.addr};
-          end
-        end else if (record_slot && (!err_q.valid || (lowest_slot && err_q.kind == ERR_SLOT &&
-                                                       record_addr < err_q.addr))) begin
-          err_q <= '{valid: 1'b1, kind: ERR_SLOT, addr: record_addr};
+          err_q     <= err_merge(err_q, '{valid: 1'b1, kind: record_kind, addr: copy_q.addr});
+        end else if (record_slot) begin
+          err_q <= err_merge(err_q, '{valid: 1'b1, kind: ERR_SLOT, addr: record_addr});
         end
       end
     end
@@ -449,8 +459,12 @@ module fa_copy_walk
       if (dir_op_q == DIR_OP_FIRST) begin
         copies_q <= dir_copies_i;
       end else begin
-        copy_q    <= walk_addr_q;
-        link_ok_q <= dir_link_ok_i;
+        copy_q       <= walk_addr_q;
+        prev_addr_q  <= copy_q.addr;
+        next_valid_q <= dir_link_i.next_valid;
+        prev_valid_q <= dir_link_i.prev_valid;
+        prev_q       <= dir_link_i.prev;
+        link_ok_q    <= dir_link_ok_i;
       end
     end
   end
@@ -554,6 +568,8 @@ module fa_copy_walk
              state_q == ST_ACT && checks_content && !match_q |=> !place_req_valid_o && !op_valid_o,
              clk_i, rst_ni)
   `FA_ASSERT(WalkWithinCopies, busy_o && !start_i |-> visited_q <= copies_q, clk_i, rst_ni)
+  `FA_ASSERT(WalkEndsAtCount, state_q == ST_STEP && !walk_valid_q && visited_q != '0 |-> visited_q
+                              == copies_q, clk_i, rst_ni)
   `FA_ASSERT(WalkOpsOnly, place_req_valid_o |-> place_op_q != PLACE_COPY, clk_i, rst_ni)
   `FA_ASSERT(WalkDirOpsOnly, dir_req_valid_o |-> dir_req_op_o inside {DIR_OP_FIRST, DIR_OP_NEXT},
              clk_i, rst_ni)
@@ -569,6 +585,9 @@ module fa_copy_walk
   `FA_COVER(PairPatched, state_q == ST_PATCH && pair_q, clk_i, rst_ni)
   `FA_COVER(LinkFailed, record_stop && record_kind == ERR_LINK, clk_i, rst_ni)
   `FA_COVER(CopyMismatched, record_stop && record_kind == ERR_MISMATCH, clk_i, rst_ni)
+  `FA_COVER(FormFailed, state_q == ST_LOCATE && !addr_bad && form_bad, clk_i, rst_ni)
+  `FA_COVER(FormFailedMidList, state_q == ST_LOCATE && form_bad && !head_copy && !last_copy, clk_i,
+            rst_ni)
   `FA_COVER(SlotFailed, record_slot, clk_i, rst_ni)
 
 endmodule

@@ -24,6 +24,7 @@ module fa_insert_seq
     output fa_copy_addr_t                   dir_req_addr_o,
     output logic           [ SlotAddrW-1:0] dir_req_from_o,
     input  logic                            dir_done_i,
+    input  logic                            dir_entry_ok_i,
     // Copy list walks
     output logic                            walk_start_o,
     output fa_walk_e                        walk_mode_o,
@@ -134,7 +135,12 @@ module fa_insert_seq
   logic                            retried_d;
   logic                            planner_capture_q;
   logic                            planner_capture_d;
+  logic                            entry_lost_q;
+  logic                            entry_lost_d;
   fa_engine_err_t                  err_q;
+  fa_engine_err_t                  err_d;
+  fa_engine_err_t                  walk_err;
+  fa_engine_err_t                  entry_err;
 
   // Held answers
   fa_range_plan_t                  plan_q;
@@ -165,13 +171,21 @@ module fa_insert_seq
   logic           [           7:0] op_mask_d;
   logic           [           7:0] op_mask_q;
   logic                            wdata_load;
-  logic                            keep_err;
+  logic                            own_entry_read;
   logic                            pair;
   logic                            tcam_room;
 
   assign pair = profile_i == PROFILE_IPV6;
   assign tcam_room = pair ? free_pairs_i >= TcamOccW'(combos_i) :
       free_entries_i >= TcamOccW'(combos_i);
+
+  // Errors of the walks so far, and the error of a failing own entry
+  assign walk_err = err_merge(err_q, walk_err_i);
+  assign entry_err = '{valid: 1'b1, kind: ERR_DIRECTORY, addr: SlotAddrW'(rule_i)};
+
+  // A prepend reads the rule's own entry, and so does a move of one of its copies
+  assign own_entry_read = dir_op_q == DIR_OP_PREPEND ||
+      (dir_op_q == DIR_OP_MOVE && dir_rule_q == rule_i);
 
   // Sequence the insert
   always_comb begin
@@ -181,7 +195,8 @@ module fa_insert_seq
     status_d          = status_q;
     retried_d         = retried_q;
     planner_capture_d = planner_capture_q;
-    keep_err          = 1'b0;
+    entry_lost_d      = entry_lost_q;
+    err_d             = err_q;
     dir_load          = 1'b0;
     dir_op_d          = DIR_OP_WRITE;
     entry_sel         = ENTRY_FREE;
@@ -208,9 +223,11 @@ module fa_insert_seq
     unique case (state_q)
       ST_IDLE: begin
         if (start_i) begin
-          status_d  = STATUS_DONE;
-          retried_d = 1'b0;
-          state_d   = ST_PLAN;
+          status_d     = STATUS_DONE;
+          retried_d    = 1'b0;
+          entry_lost_d = 1'b0;
+          err_d        = '0;
+          state_d      = ST_PLAN;
         end
       end
 
@@ -250,9 +267,20 @@ module fa_insert_seq
         end
       end
 
+      // Stop at a failing own entry, which the checkers and the pending copies are left to; a
+      // move is still acknowledged so that the placer can end its path
       ST_DIR_WAIT: begin
         if (dir_done_i) begin
-          state_d = ret_q;
+          if (own_entry_read && !dir_entry_ok_i) begin
+            entry_lost_d = 1'b1;
+            err_d        = entry_err;
+          end
+          if (own_entry_read && !dir_entry_ok_i && dir_op_q == DIR_OP_PREPEND) begin
+            status_d = STATUS_PARITY;
+            state_d  = ST_DONE;
+          end else begin
+            state_d = ret_q;
+          end
         end
       end
 
@@ -321,7 +349,10 @@ module fa_insert_seq
       end
 
       ST_PLACED: begin
-        if (place_ok_q) begin
+        if (entry_lost_q) begin
+          status_d = STATUS_PARITY;
+          state_d  = ST_DONE;
+        end else if (place_ok_q) begin
           dir_load   = 1'b1;
           dir_op_d   = DIR_OP_PREPEND;
           dir_addr_d = '{is_tcam: 1'b0, addr: place_addr_q};
@@ -409,12 +440,12 @@ module fa_insert_seq
         end
       end
 
-      // The first error met decides the status, the walks after it only clean up
+      // Keep the errors of every walk; a clean-up after a failed check always ends the insert
       ST_WALK_END: begin
-        keep_err = walk_err_i.valid && !err_q.valid;
+        err_d = walk_err;
         unique case (walk_q)
           WALK_CLEAN: begin
-            if (walk_err_i.valid) begin
+            if (walk_err.valid) begin
               status_d = STATUS_PARITY;
               state_d  = ST_RELEASE;
             end else begin
@@ -426,7 +457,7 @@ module fa_insert_seq
           end
           WALK_VERIFY: begin
             if (walk_err_i.valid) begin
-              walk_d  = WALK_ROLLBACK;
+              walk_d  = WALK_CLEAN;
               state_d = ST_WALK_START;
             end else begin
               op_load    = 1'b1;
@@ -487,6 +518,7 @@ module fa_insert_seq
       status_q          <= STATUS_DONE;
       retried_q         <= 1'b0;
       planner_capture_q <= 1'b0;
+      entry_lost_q      <= 1'b0;
       err_q             <= '0;
       dir_op_q          <= DIR_OP_WRITE;
       op_kind_q         <= OP_NONE;
@@ -497,11 +529,8 @@ module fa_insert_seq
       status_q          <= status_d;
       retried_q         <= retried_d;
       planner_capture_q <= planner_capture_d;
-      if (start_i) begin
-        err_q <= '0;
-      end else if (keep_err) begin
-        err_q <= walk_err_i;
-      end
+      entry_lost_q      <= entry_lost_d;
+      err_q             <= err_d;
       if (dir_load) begin
         dir_op_q <= dir_op_d;
       end
@@ -626,12 +655,20 @@ module fa_insert_seq
              clk_i, rst_ni)
   `FA_ASSERT(PairAtEvenEntry, op_valid_o && op_kind_q == OP_TCAM_WRITE && pair |-> !op_index_q[0],
              clk_i, rst_ni)
+  `FA_ASSERT(EntryLostEndsInsert, state_q == ST_PLACED && entry_lost_q |=> state_q == ST_DONE, clk_i,
+             rst_ni)
+  `FA_ASSERT(EntryLostKeepsCheckers, entry_lost_q |-> !release_o && !(dir_req_valid_o &&
+                                     dir_req_op_o == DIR_OP_WRITE), clk_i, rst_ni)
   `FA_COVER(InsertToTcam, state_q == ST_TCAM_LINK, clk_i, rst_ni)
   `FA_COVER(InsertRetried, state_q == ST_RETRIED && planner_ok_q, clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_o, clk_i, rst_ni)
   `FA_COVER(CleanWalkFailed, state_q == ST_WALK_END && walk_q == WALK_CLEAN && walk_err_i.valid,
             clk_i, rst_ni)
   `FA_COVER(InsertRolledBack, state_q == ST_WALK_END && walk_q == WALK_ROLLBACK, clk_i, rst_ni)
+  `FA_COVER(OwnEntryLostAtPrepend, state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_PREPEND
+                                  && !dir_entry_ok_i, clk_i, rst_ni)
+  `FA_COVER(OwnEntryLostAtMove, state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_MOVE &&
+                               own_entry_read && !dir_entry_ok_i, clk_i, rst_ni)
   `FA_COVER(MakeValidParity, state_q == ST_WALK_END && walk_q == WALK_VALID && walk_err_i.valid,
             clk_i, rst_ni)
 

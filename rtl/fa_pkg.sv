@@ -378,6 +378,17 @@ package fa_pkg;
 
   localparam int unsigned ErrKindLsb = 16;
 
+  // Keep the first list error met, else the slot error at the lowest address
+  function automatic fa_engine_err_t err_merge(fa_engine_err_t kept, fa_engine_err_t met);
+    if (!met.valid || (kept.valid && kept.kind != ERR_SLOT)) begin
+      return kept;
+    end
+    if (!kept.valid || met.kind != ERR_SLOT || met.addr < kept.addr) begin
+      return met;
+    end
+    return kept;
+  endfunction
+
   // Walks of a rule's copy list
   typedef enum logic [2:0] {
     WALK_CHECK    = 3'd0,

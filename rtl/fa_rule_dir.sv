@@ -358,7 +358,8 @@ module fa_rule_dir
   );
 
   // Link RAM port, indexed by slot address
-  // A failing moved link is not carried, so the list keeps naming the old place.
+  // A failing moved link is copied bit for bit and followed no further, so the neighbours and the
+  // head keep naming the old place.
   always_comb begin
     link_req   = 1'b0;
     link_we    = 1'b0;
@@ -376,7 +377,7 @@ module fa_rule_dir
         link_wdata = new_link;
       end
       ST_MOVE: begin
-        link_req   = moved_link_ok;
+        link_req   = 1'b1;
         link_we    = 1'b1;
         link_addr  = addr_q.addr;
         link_wdata = moved_link_q;
@@ -433,7 +434,11 @@ module fa_rule_dir
   `FA_ASSERT(NoPrependOverBadEntryA, dir_we && state_q == ST_PREPEND |-> entry_ok, clk_i, rst_ni)
   `FA_ASSERT(NoMoveOverBadEntryA, dir_we && state_q == ST_MOVE |-> entry_ok, clk_i, rst_ni)
   `FA_ASSERT(NoListChangeOnBadMoveA,
-             state_q == ST_MOVE && !moved_link_ok |-> !dir_req && !link_req, clk_i, rst_ni)
+             state_q == ST_MOVE && !moved_link_ok |-> !dir_req && link_addr == addr_q.addr, clk_i,
+             rst_ni)
+  `FA_ASSERT(MovedLinkAsReadA, state_q == ST_MOVE |-> link_wdata == moved_link_q, clk_i, rst_ni)
+  `FA_ASSERT(NoFollowAfterBadMoveA, state_q == ST_MOVE && !moved_link_ok |=> state_q == ST_DONE,
+             clk_i, rst_ni)
   `FA_ASSERT(NoPatchOverBadLinkA,
              link_req && link_we && state_q == ST_NEIGHBOUR_WRITE |-> neighbour_ok, clk_i, rst_ni)
   `FA_ASSERT(NoFollowBadLinkA,

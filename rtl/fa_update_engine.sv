@@ -305,6 +305,7 @@ module fa_update_engine
       .dir_done_i        (dir_done && seq_busy),
       .dir_entry_i       (dir_entry),
       .dir_entry_ok_i    (dir_entry_ok),
+      .dir_link_i        (dir_link),
       .dir_link_ok_i     (dir_link_ok),
       .dir_walk_valid_i  (dir_walk_valid),
       .dir_walk_addr_i   (dir_walk_addr),
