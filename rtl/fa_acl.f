@@ -36,6 +36,8 @@ fa_host_if.sv
 
 // Update engine
 fa_init_walker.sv
+fa_table_cmd.sv
+fa_meter_cmd.sv
 fa_cmd_exec.sv
 fa_tcam_space.sv
 fa_rule_dir.sv

@@ -1,0 +1,596 @@
+// Table and raw commands
+
+`include "fa_assert.svh"
+
+module fa_table_cmd
+  import fa_pkg::*;
+#(
+    localparam int unsigned WordW = 128
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Command and completion
+    input  logic                            start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Argument bits outside a command's defined fields are ignored by definition.
+    input  fa_cmd_t                         cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            busy_o,
+    output logic                            cpl_valid_o,
+    output fa_cpl_t                         cpl_o,
+    input  logic                            cpl_ready_i,
+    // Pipeline operations
+    output logic                            op_valid_o,
+    output fa_op_t                          op_o,
+    input  logic                            op_ready_i,
+    output logic            [  BucketW-1:0] op_wdata_o,
+    output logic signed     [          3:0] op_occ_delta_o,
+    input  logic                            settling_i,
+    // Read returns
+    input  logic                            bank_rd_valid_i,
+    input  logic            [  BucketW-1:0] bank_rdata_i     [ NumBanks],
+    input  logic                            tcam_rd_valid_i,
+    input  logic            [    WordW-1:0] tcam_rdata_i,
+    input  logic                            action_rd_valid_i,
+    input  fa_action_word_t                 action_rdata_i,
+    // Range checkers and their reference counts
+    input  fa_range_cfg_t                   range_cfg_i      [NumRanges],
+    input  logic            [RefCountW-1:0] ref_count_i      [NumRanges],
+    output logic                            raw_count_we_o,
+    output logic            [RangeIdxW-1:0] raw_index_o,
+    output logic            [RefCountW-1:0] raw_count_o,
+    // Occupancy
+    input  logic            [     OccW-1:0] bank_occ_i       [ NumBanks],
+    // Rule directory
+    output logic                            dir_req_valid_o,
+    input  logic                            dir_req_ready_i,
+    output fa_dir_op_e                      dir_req_op_o,
+    output logic            [    RuleW-1:0] dir_req_rule_o,
+    output fa_dir_entry_t                   dir_req_entry_o,
+    output logic                            dir_req_flip_o,
+    output fa_link_t                        dir_req_link_o,
+    output fa_copy_addr_t                   dir_req_addr_o,
+    input  logic                            dir_done_i,
+    input  fa_dir_entry_t                   dir_entry_i,
+    input  logic                            dir_entry_ok_i,
+    input  fa_link_t                        dir_link_i,
+    input  logic                            dir_link_ok_i
+);
+
+  localparam int unsigned LowW = $bits(fa_part_cfg_t);
+  localparam int unsigned TcamWords = 4;
+  localparam logic [PosW-1:0] LastPos = PosW'(GatherSpaceW - 1);
+  localparam logic [1:0] LastSlotWord = 2'd2;
+  localparam int unsigned HighHalfLsb = 16;
+  localparam int unsigned FieldW = $bits(fa_range_field_e);
+  localparam int unsigned DefaultSelW = 2;
+
+  // Held command fields
+  typedef struct packed {
+    logic [BankIdxW-1:0]   bank;
+    logic [BucketIdxW-1:0] bucket;
+    logic [SlotIdxW-1:0]   slot;
+  } slot_addr_t;
+
+  typedef struct packed {
+    logic       link_tcam;
+    logic       slot_flip;
+    logic       action_flip;
+    logic [1:0] word;
+    slot_addr_t addr;
+  } held_arg_t;
+
+  typedef struct packed {
+    held_arg_t  arg0;
+    fa_opcode_e opcode;
+  } held_cmd_t;
+
+  localparam int unsigned WordLsb = 16;
+  localparam int unsigned SlotFlipBit = 24;
+  localparam int unsigned ActionFlipBit = 16;
+  localparam int unsigned PartEnableBit = 8;
+  localparam int unsigned PartProfileBit = 9;
+  localparam int unsigned LinkTcamBit = 15;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_PREP,
+    ST_ISSUE,
+    ST_WAIT_READ,
+    ST_PATCH,
+    ST_PARITY,
+    ST_EXTRACT,
+    ST_DIR_REQ,
+    ST_DIR_WAIT,
+    ST_DONE
+  } state_e;
+
+  typedef enum logic [2:0] {
+    IMG_HOLD,
+    IMG_LOW,
+    IMG_BANK,
+    IMG_SLOT,
+    IMG_PARITY,
+    IMG_TCAM
+  } image_load_e;
+
+  function automatic logic table_opcode(fa_opcode_e opcode);
+    return opcode inside {OPC_NOP, OPC_SETUP_PARTITION, OPC_WRITE_ACTION, OPC_WRITE_DEFAULT,
+                          OPC_READ_ACTION, OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE,
+                          OPC_RAW_TCAM_READ, OPC_RAW_TCAM_WRITE, OPC_RAW_RANGE_READ,
+                          OPC_RAW_RANGE_WRITE, OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE,
+                          OPC_RAW_LINK_READ, OPC_RAW_LINK_WRITE};
+  endfunction
+
+  // This reads one field of a whole struct, so the other bits are unused by design.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic part_pos_out_of_range(fa_part_cfg_t cfg);
+    logic bad = 1'b0;
+    for (int j = 0; j < GatherBits; j++) begin
+      bad |= cfg.pos[j] > LastPos;
+    end
+    return bad;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic op_is_read(fa_op_kind_e kind);
+    return kind inside {OP_BANK_READ, OP_TCAM_READ, OP_ACTION_READ};
+  endfunction
+
+  function automatic logic [RuleW-1:0] op_index_mask(fa_op_kind_e kind);
+    case (kind)
+      OP_ACTION_READ, OP_ACTION_WRITE: return RuleW'((1 << ActionIdxW) - 1);
+      OP_TCAM_READ, OP_TCAM_WRITE:     return RuleW'((1 << TcamIdxW) - 1);
+      OP_RANGE_WRITE:                  return RuleW'((1 << RangeIdxW) - 1);
+      OP_PART_WRITE:                   return RuleW'((1 << PartIdxW) - 1);
+      OP_DEFAULT_WRITE:                return RuleW'((1 << DefaultSelW) - 1);
+      default:                         return '0;
+    endcase
+  endfunction
+
+  state_e                              state_q;
+  state_e                              state_d;
+  held_cmd_t                           cmd_q;
+  logic          [                7:0] cmd_tag_q;
+  logic          [          WordW-1:0] cmd_data_q;
+  fa_op_kind_e                         op_kind_q;
+  fa_op_kind_e                         op_kind_d;
+  fa_status_e                          status_q;
+  fa_status_e                          status_d;
+  logic                                parity_bad_q;
+  logic                                parity_bad_d;
+  logic                                op_waits_read;
+  logic                                data_en_q;
+  logic                                data_en_d;
+  logic          [        BucketW-1:0] image_q;
+  logic          [        BucketW-1:0] image_d;
+  image_load_e                         image_load;
+  logic          [           LowW-1:0] image_low;
+  logic                                occ_inc_q;
+  logic                                occ_inc_d;
+  logic                                occ_dec_q;
+  logic                                occ_dec_d;
+  logic                                op_accept;
+  fa_bucket_t                          image_bucket;
+  fa_bucket_t                          patched_bucket;
+  fa_bucket_t                          parity_bucket;
+  fa_slot_t                            sel_slot;
+  fa_slot_t                            new_slot;
+  logic          [          SlotW-1:0] patched_bits;
+  logic                                slot_odd;
+  logic          [ SlotsPerBucket-1:0] odd_by_slot;
+  logic          [          WordW-1:0] sel_word;
+  fa_part_cfg_t                        cmd_part_cfg;
+  fa_part_cfg_t                        held_part_cfg;
+  logic                                part_pos_bad;
+  logic                                part_occupied;
+  logic          [        ActionW-1:0] arg1;
+  logic          [       ApbDataW-1:0] arg2;
+  logic          [       ApbDataW-1:0] range_word1;
+  fa_action_t                          cmd_action;
+  fa_range_cfg_t                       cmd_range_cfg;
+  logic          [TcamWords*WordW-1:0] tcam_words;
+  logic          [      RangeIdxW-1:0] range_idx;
+  logic          [       PartIdxW-1:0] part_idx;
+
+  // Decode the arguments
+  assign range_idx = cmd_q.arg0.addr[RangeIdxW-1:0];
+  assign part_idx = cmd_q.arg0.addr[PartIdxW-1:0];
+
+  always_comb begin
+    cmd_part_cfg.enable  = cmd_i.args[0][PartEnableBit];
+    cmd_part_cfg.profile = fa_profile_e'(cmd_i.args[0][PartProfileBit]);
+    for (int k = 0; k < GatherBits / 2; k++) begin
+      cmd_part_cfg.pos[2*k]   = cmd_i.args[1+k][PosW-1:0];
+      cmd_part_cfg.pos[2*k+1] = cmd_i.args[1+k][HighHalfLsb+:PosW];
+    end
+  end
+
+  assign held_part_cfg = fa_part_cfg_t'(image_q[LowW-1:0]);
+
+  assign part_pos_bad = part_pos_out_of_range(held_part_cfg);
+
+  assign part_occupied = (bank_occ_i[{part_idx, 1'b0}] != '0) ||
+      (bank_occ_i[{part_idx, 1'b1}] != '0);
+
+  assign arg1 = cmd_data_q[0+:ActionW];
+  assign arg2 = cmd_data_q[ApbDataW+:ApbDataW];
+  assign cmd_action = fa_action_t'(arg1);
+  assign cmd_range_cfg = '{
+          high: arg2[HighHalfLsb+:PortW],
+          low: arg2[PortW-1:0],
+          field: fa_range_field_e'(arg1[FieldW-1:0])
+      };
+  assign range_word1 = ApbDataW'({
+    ref_count_i[range_idx], {(HighHalfLsb - FieldW) {1'b0}}, range_cfg_i[range_idx].field
+  });
+
+  // Select the addressed slot
+  assign image_bucket = fa_bucket_t'(image_q);
+  assign sel_slot = image_bucket[cmd_q.arg0.addr.slot];
+
+  // Fold each slot before the select to keep the slot index off the XOR tree
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      odd_by_slot[s] = ^image_bucket[s][SlotW-2:0];
+    end
+  end
+
+  assign slot_odd = odd_by_slot[cmd_q.arg0.addr.slot];
+
+  // Patch the addressed word
+  // The parity bit is set one cycle later in ST_PARITY, from the registered image, so the
+  // XOR tree and the 1,280-bit bucket load never share a cycle. Word 3 of a slot is refused
+  // before the bank read, so the default arm serves word 2.
+  always_comb begin
+    patched_bits = sel_slot;
+    case (cmd_q.arg0.word)
+      2'd0: patched_bits[WordW-1:0] = cmd_data_q;
+      2'd1: patched_bits[2*WordW-1:WordW] = cmd_data_q;
+      default: patched_bits[SlotW-2:2*WordW] = cmd_data_q[SlotW-2-2*WordW:0];
+    endcase
+    new_slot = fa_slot_t'(patched_bits);
+  end
+
+  always_comb begin
+    case (cmd_q.arg0.word)
+      2'd0: sel_word = sel_slot[WordW-1:0];
+      2'd1: sel_word = sel_slot[2*WordW-1:WordW];
+      default: sel_word = WordW'(sel_slot[SlotW-1:2*WordW]);
+    endcase
+  end
+
+  // Decide whether the op returns data
+  assign op_waits_read = op_is_read(op_kind_q);
+
+  // Repeat the raw TCAM word for each word position
+  assign tcam_words = {TcamWords{cmd_data_q}};
+
+  // Sequence one command at a time
+  always_comb begin
+    state_d       = state_q;
+    op_kind_d     = op_kind_q;
+    status_d      = status_q;
+    parity_bad_d  = parity_bad_q;
+    data_en_d     = data_en_q;
+    occ_inc_d     = occ_inc_q;
+    occ_dec_d     = occ_dec_q;
+    image_load    = IMG_HOLD;
+    image_low     = '0;
+
+    unique case (state_q)
+      ST_IDLE: begin
+        if (start_i) begin
+          state_d       = ST_PREP;
+          status_d      = STATUS_DONE;
+          parity_bad_d  = 1'b0;
+          data_en_d     = 1'b0;
+          // Latch the partition set-up now, as only ARG0 to ARG4 are held.
+          image_load    = IMG_LOW;
+          image_low     = cmd_part_cfg;
+        end
+      end
+
+      ST_PREP: begin
+        state_d = ST_DONE;
+        if (!table_opcode(cmd_q.opcode)) begin
+          status_d = STATUS_BAD_ARG;
+        end else begin
+          case (cmd_q.opcode)
+            OPC_SETUP_PARTITION: begin
+              if (part_pos_bad) begin
+                status_d = STATUS_BAD_ARG;
+              end else if (part_occupied) begin
+                status_d = STATUS_PART_NOT_EMPTY;
+              end else begin
+                op_kind_d = OP_PART_WRITE;
+                state_d   = ST_ISSUE;
+              end
+            end
+            OPC_WRITE_ACTION: begin
+              image_load = IMG_LOW;
+              image_low  = LowW'({^cmd_action ^ cmd_q.arg0.action_flip, cmd_action});
+              op_kind_d  = OP_ACTION_WRITE;
+              state_d    = ST_ISSUE;
+            end
+            OPC_WRITE_DEFAULT: begin
+              image_load = IMG_LOW;
+              image_low  = LowW'(cmd_action);
+              op_kind_d  = OP_DEFAULT_WRITE;
+              state_d    = ST_ISSUE;
+            end
+            OPC_READ_ACTION: begin
+              op_kind_d = OP_ACTION_READ;
+              state_d   = ST_ISSUE;
+            end
+            OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE: begin
+              if (cmd_q.arg0.word > LastSlotWord) begin
+                status_d = STATUS_BAD_ARG;
+              end else begin
+                op_kind_d = OP_BANK_READ;
+                state_d   = ST_ISSUE;
+              end
+            end
+            OPC_RAW_TCAM_READ: begin
+              op_kind_d = OP_TCAM_READ;
+              state_d   = ST_ISSUE;
+            end
+            OPC_RAW_TCAM_WRITE: begin
+              image_load = IMG_TCAM;
+              op_kind_d  = OP_TCAM_WRITE;
+              state_d    = ST_ISSUE;
+            end
+            OPC_RAW_RANGE_READ: begin
+              image_load = IMG_LOW;
+              image_low = LowW'({
+                range_word1, range_cfg_i[range_idx].high, range_cfg_i[range_idx].low
+              });
+              data_en_d = 1'b1;
+            end
+            OPC_RAW_RANGE_WRITE: begin
+              image_load = IMG_LOW;
+              image_low  = LowW'(cmd_range_cfg);
+              op_kind_d  = OP_RANGE_WRITE;
+              state_d    = ST_ISSUE;
+            end
+            OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE, OPC_RAW_LINK_READ, OPC_RAW_LINK_WRITE: begin
+              state_d = ST_DIR_REQ;
+            end
+            default: ;
+          endcase
+        end
+      end
+
+      ST_ISSUE: begin
+        if (op_accept) begin
+          op_kind_d = OP_NONE;
+          state_d   = op_waits_read ? ST_WAIT_READ : ST_DONE;
+        end
+      end
+
+      ST_WAIT_READ: begin
+        if (cmd_q.opcode == OPC_READ_ACTION && action_rd_valid_i) begin
+          image_load   = IMG_LOW;
+          image_low    = LowW'(action_rdata_i);
+          parity_bad_d = !action_parity_ok(action_rdata_i);
+          data_en_d    = 1'b1;
+          state_d      = ST_DONE;
+        end else if (cmd_q.opcode == OPC_RAW_TCAM_READ && tcam_rd_valid_i) begin
+          image_load = IMG_LOW;
+          image_low  = LowW'(tcam_rdata_i);
+          data_en_d  = 1'b1;
+          state_d    = ST_DONE;
+        end else if (bank_rd_valid_i && cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
+          image_load = IMG_BANK;
+          state_d    = (cmd_q.opcode == OPC_RAW_SLOT_WRITE) ? ST_PATCH : ST_EXTRACT;
+        end
+      end
+
+      ST_PATCH: begin
+        image_load = IMG_SLOT;
+        occ_inc_d  = (sel_slot.state == SLOT_EMPTY) && (new_slot.state != SLOT_EMPTY);
+        occ_dec_d  = (sel_slot.state != SLOT_EMPTY) && (new_slot.state == SLOT_EMPTY);
+        state_d    = ST_PARITY;
+      end
+
+      ST_PARITY: begin
+        image_load = IMG_PARITY;
+        op_kind_d  = OP_BANK_WRITE;
+        state_d    = ST_ISSUE;
+      end
+
+      ST_EXTRACT: begin
+        image_load   = IMG_LOW;
+        image_low    = LowW'(sel_word);
+        parity_bad_d = slot_odd ^ sel_slot.parity;
+        data_en_d    = 1'b1;
+        state_d      = ST_DONE;
+      end
+
+      ST_DIR_REQ: begin
+        if (dir_req_ready_i) begin
+          state_d = ST_DIR_WAIT;
+        end
+      end
+
+      ST_DIR_WAIT: begin
+        if (dir_done_i) begin
+          if (cmd_q.opcode == OPC_RAW_DIR_READ) begin
+            image_load   = IMG_LOW;
+            image_low    = LowW'(dir_entry_i);
+            parity_bad_d = !dir_entry_ok_i;
+            data_en_d    = 1'b1;
+          end else if (cmd_q.opcode == OPC_RAW_LINK_READ) begin
+            image_load   = IMG_LOW;
+            image_low    = LowW'(dir_link_i);
+            parity_bad_d = !dir_link_ok_i;
+            data_en_d    = 1'b1;
+          end
+          state_d = ST_DONE;
+        end
+      end
+
+      ST_DONE: begin
+        if (cpl_ready_i) begin
+          state_d = ST_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      op_kind_q     <= OP_NONE;
+      status_q      <= STATUS_DONE;
+      parity_bad_q  <= 1'b0;
+      data_en_q     <= 1'b0;
+      occ_inc_q     <= 1'b0;
+      occ_dec_q     <= 1'b0;
+    end else begin
+      state_q       <= state_d;
+      op_kind_q     <= op_kind_d;
+      status_q      <= status_d;
+      parity_bad_q  <= parity_bad_d;
+      data_en_q     <= data_en_d;
+      occ_inc_q     <= occ_inc_d;
+      occ_dec_q     <= occ_dec_d;
+    end
+  end
+
+  // Hold the command fields
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q.opcode <= OPC_NOP;
+      cmd_q.arg0   <= '0;
+    end else if (start_i) begin
+      cmd_q.opcode               <= cmd_i.opcode;
+      cmd_q.arg0.link_tcam       <= cmd_i.args[0][LinkTcamBit];
+      cmd_q.arg0.slot_flip       <= cmd_i.args[0][SlotFlipBit];
+      cmd_q.arg0.action_flip     <= cmd_i.args[0][ActionFlipBit];
+      cmd_q.arg0.word            <= cmd_i.args[0][WordLsb+:2];
+      cmd_q.arg0.addr            <= cmd_i.args[0][SlotAddrW-1:0];
+    end
+  end
+
+  // Hold the command data
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      cmd_tag_q  <= cmd_i.tag;
+      cmd_data_q <= cmd_i.args[4:1];
+    end
+  end
+
+  // Load the image register
+  always_comb begin
+    patched_bucket = image_bucket;
+    patched_bucket[cmd_q.arg0.addr.slot] = new_slot;
+
+    parity_bucket = image_bucket;
+    parity_bucket[cmd_q.arg0.addr.slot].parity = slot_odd ^ cmd_q.arg0.slot_flip;
+
+    image_d = image_q;
+    case (image_load)
+      IMG_LOW:    image_d[LowW-1:0] = image_low;
+      IMG_BANK:   image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_SLOT:   image_d = patched_bucket;
+      IMG_PARITY: image_d = parity_bucket;
+      IMG_TCAM:   image_d[TcamWords*WordW-1:0] = tcam_words;
+      default:    ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    image_q <= image_d;
+  end
+
+  assign op_wdata_o = image_q;
+
+  // Build the op
+  assign op_valid_o = state_q == ST_ISSUE;
+  assign op_accept  = op_valid_o && op_ready_i;
+
+  always_comb begin
+    op_o = '0;
+    if (op_valid_o) begin
+      op_o.kind  = op_kind_q;
+      op_o.index = RuleW'(cmd_q.arg0.addr) & op_index_mask(op_kind_q);
+      if (op_kind_q inside {OP_BANK_READ, OP_BANK_WRITE}) begin
+        op_o.bank_mask[cmd_q.arg0.addr.bank] = 1'b1;
+        op_o.bucket = {NumBanks{cmd_q.arg0.addr.bucket}};
+      end
+      if (op_kind_q inside {OP_TCAM_READ, OP_TCAM_WRITE}) begin
+        op_o.word_mask[3'(cmd_q.arg0.word)] = 1'b1;
+      end
+    end
+  end
+
+  // Report the occupancy change of a slot write
+  always_comb begin
+    op_occ_delta_o = '0;
+    if (op_kind_q == OP_BANK_WRITE && occ_inc_q) begin
+      op_occ_delta_o = 4'sd1;
+    end else if (op_kind_q == OP_BANK_WRITE && occ_dec_q) begin
+      op_occ_delta_o = -4'sd1;
+    end
+  end
+
+  // Set a reference count with the checker write
+  assign raw_count_we_o = op_accept && op_kind_q == OP_RANGE_WRITE;
+  assign raw_index_o = range_idx;
+  assign raw_count_o = arg1[HighHalfLsb+:RefCountW];
+
+  // Read or write a directory entry or a link word
+  // ARG0 bit 24 is the parity flip of both raw writes, and the directory computes the parity.
+  always_comb begin
+    unique case (cmd_q.opcode)
+      OPC_RAW_DIR_WRITE:  dir_req_op_o = DIR_OP_WRITE;
+      OPC_RAW_LINK_READ:  dir_req_op_o = DIR_OP_LINK_READ;
+      OPC_RAW_LINK_WRITE: dir_req_op_o = DIR_OP_LINK_WRITE;
+      default:            dir_req_op_o = DIR_OP_READ;
+    endcase
+  end
+
+  assign dir_req_valid_o = state_q == ST_DIR_REQ;
+  assign dir_req_rule_o = cmd_q.arg0.addr;
+  assign dir_req_entry_o = fa_dir_entry_t'({
+    arg2[CopyCountW-1:0], 1'b0, arg1[DirEntryW-CopyCountW-2:0]
+  });
+  assign dir_req_flip_o = cmd_q.arg0.slot_flip;
+  assign dir_req_link_o = fa_link_t'({1'b0, arg1[LinkW-2:0]});
+  assign dir_req_addr_o = '{
+          is_tcam: cmd_q.arg0.link_tcam,
+          addr: cmd_q.arg0.link_tcam ? SlotAddrW'(cmd_q.arg0.addr[TcamIdxW-1:0]) : cmd_q.arg0.addr
+      };
+
+  // Drive status and completion
+  assign busy_o = state_q != ST_IDLE;
+
+  assign cpl_valid_o = state_q == ST_DONE;
+  always_comb begin
+    cpl_o                   = '0;
+    cpl_o.opcode            = cmd_q.opcode;
+    cpl_o.tag               = cmd_tag_q;
+    cpl_o.status            = status_q;
+    cpl_o.flags.parity      = parity_bad_q;
+    cpl_o.data              = data_en_q ? image_q[WordW-1:0] : '0;
+  end
+
+  // Assertions
+  `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
+  `FA_ASSERT(TableOpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
+                          (op_wdata_o), clk_i, rst_ni)
+  `FA_ASSERT(TableOpKinds, op_valid_o |-> !(op_kind_q inside {OP_COUNTER, OP_POLICER, OP_DSCP_MAP}),
+             clk_i, rst_ni)
+  `FA_ASSERT(PatchedParity, state_q == ST_PARITY |=> ^sel_slot == cmd_q.arg0.slot_flip, clk_i,
+             rst_ni)
+  // Bank, TCAM and action reads return inside the settle window
+  `FA_ASSERT(ReadReturnsInWindow, state_q == ST_WAIT_READ |-> settling_i, clk_i, rst_ni)
+  `FA_ASSERT(DirDoneOnlyWhenAsked, dir_done_i && busy_o |-> state_q == ST_DIR_WAIT, clk_i, rst_ni)
+  `FA_ASSERT(TableCplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i,
+             rst_ni)
+  `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
+  `FA_COVER(SlotWriteDone, cpl_valid_o && cpl_o.opcode == OPC_RAW_SLOT_WRITE, clk_i, rst_ni)
+  `FA_COVER(UnknownOpcode, cpl_valid_o && !table_opcode(cmd_q.opcode), clk_i, rst_ni)
+
+endmodule
