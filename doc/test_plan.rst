@@ -353,6 +353,11 @@ Tests
      - The fourth copy of a rule finds both buckets blocked by slots in state 3, so the partition is cleaned up. The pending second copy is upset through the bank macro memory as soon as it is written. The clean-up walk clears every copy, and the insert completes with PARITY, kind SLOT and that address without trying the TCAM, frees its entry and releases its checker. Inserted again, the rule goes to the TCAM.
      - Upset of a pending copy, clean-up walk, no TCAM after the error
      - Partitions and copies (clean-up walk)
+   * - t_cleanup_mismatch
+     - 410
+     - As in ``t_cleanup_parity``, but the upset changes the rule number of the pending second copy from 20 to 16. The clean-up walk clears the third copy, stops at the second with PARITY, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
+     - Walk stopped by a mismatch, pending copy left behind
+     - Partitions and copies (clean-up walk)
    * - t_move_bad_link
      - 406
      - A resident whose link word has bad parity is moved by an insert while keys hit it in every cycle. The move is made and the list is not written, so DELETE and MODIFY_ACTION of the moved rule complete with PARITY, kind MISMATCH at the old slot. After the head and link are rewritten the delete goes through.
@@ -494,6 +499,12 @@ top-level tests do not cover them. PR-2, PR-5 and PR-6 are not fixed and have
 no test. The second parity check of an insert (PR-1) is reached only by the
 model's self-test, because the window between the two checks is a few cycles
 long and the top-level test injects its upset before the first check.
+
+The write pass of DELETE and MODIFY_ACTION reads each bucket again and stops
+when a copy no longer passes the check of the first pass. Only an upset between
+the two passes can cause that, and neither the model nor the top-level tests
+inject one there, so the stop is not covered. A move whose target bucket or
+resident turns bad after the search is likewise not covered by these tests.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the

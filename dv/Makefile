@@ -52,7 +52,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_place_parity_modify:309 t_place_parity_insert:310 t_place_status:311 t_place_random:312 \
   t_place_reset:313 t_place_churn:314 t_place_count_max:315 t_place_counter_clear:316 \
   t_link_parity:401 t_link_mismatch:402 t_dir_parity:403 t_delete_slot_parity:404 \
-  t_cleanup_parity:405 t_move_bad_link:406 t_checker_tie:407 t_link_read:408 t_cpl_backpressure:409
+  t_cleanup_parity:405 t_move_bad_link:406 t_checker_tie:407 t_link_read:408 t_cpl_backpressure:409 \
+  t_cleanup_mismatch:410
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 

@@ -100,6 +100,64 @@ std::vector<fa::SlotBits> slotImages(const fa::Model& model, const std::vector<u
   return images;
 }
 
+// Find the macro bit that holds one bit of a slot, by two raw writes of the bit's word. The
+// first write changes the bit and the parity bit, the second the bit below and the parity bit.
+place::BankBackdoor::Location locateBit(Env& env, place::BankBackdoor& backdoor, unsigned address,
+                                        unsigned slotBit) {
+  unsigned word = slotBit / 128;
+  unsigned bit = slotBit % 128;
+  auto single = [](unsigned position, uint64_t value) {
+    return position < 64 ? fa::Word128{value << position, 0} : fa::Word128{0, value << (position - 64)};
+  };
+  std::vector<uint32_t> clean = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit, 1)));
+  std::vector<uint32_t> one = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit - 1, 3)));
+  std::vector<uint32_t> two = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::Word128{}));
+  std::vector<place::BankBackdoor::Location> firstChange = backdoor.changes(clean, one);
+  std::vector<place::BankBackdoor::Location> secondChange = backdoor.changes(one, two);
+  if (firstChange.size() != 2 || secondChange.size() != 2) {
+    env.abort("backdoor: raw writes changed %zu and %zu macro bits, expected 2 and 2",
+              firstChange.size(), secondChange.size());
+  }
+  auto same = [](const place::BankBackdoor::Location& a, const place::BankBackdoor::Location& b) {
+    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
+  };
+  place::BankBackdoor::Location target = firstChange[0];
+  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) {
+    target = firstChange[1];
+  }
+  env.progress("slot 0x%04x bit %u is macro %u row %u bit %u", address, slotBit, target.memory,
+               target.row, target.bit);
+  return target;
+}
+
+// Flip a macro bit as soon as a write sets it
+void upsetWhenWritten(Env& env, place::BankBackdoor& backdoor,
+                      const place::BankBackdoor::Location& target, unsigned address) {
+  for (unsigned waited = 0; waited < 40000; ++waited) {
+    env.tick();
+    if (!backdoor.read(target)) continue;
+    backdoor.flip(target);
+    env.progress("upset slot 0x%04x after %u cycles", address, waited);
+    return;
+  }
+  env.fail("the pending write of slot 0x%04x was never seen", address);
+}
+
+// Block both buckets of the fourth copy with slots that are neither free nor movable
+void blockLastCopy(Env& env) {
+  unsigned lastGathered = (kFourDst & 0xffff) | 3;
+  fa::Slot blocker;
+  blocker.state = fa::kBadState;
+  for (unsigned slot = 0; slot < fa::kSlotsPerBucket; ++slot) {
+    pushSlot(env, fa::slot_address(0, fa::hash_h0(lastGathered), slot), blocker);
+    pushSlot(env, fa::slot_address(1, fa::hash_h1(lastGathered), slot), blocker);
+    env.host.drain();
+  }
+}
+
 }  // namespace
 
 TB_TEST(t_link_parity, 401) {
@@ -285,18 +343,11 @@ TB_TEST(t_cleanup_parity, 405) {
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
 
-  // Block both buckets of the fourth copy with slots that are neither free nor movable
+  // Block both buckets of the fourth copy
   fa::Rule rule = fourCopies(20, 21);
   rule.frame_len_low = 64;
   fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81240, 32);
-  unsigned lastGathered = (kFourDst & 0xffff) | 3;
-  fa::Slot blocker;
-  blocker.state = fa::kBadState;
-  for (unsigned slot = 0; slot < fa::kSlotsPerBucket; ++slot) {
-    pushSlot(env, fa::slot_address(0, fa::hash_h0(lastGathered), slot), blocker);
-    pushSlot(env, fa::slot_address(1, fa::hash_h1(lastGathered), slot), blocker);
-    env.host.drain();
-  }
+  blockLastCopy(env);
   keys.set(keysOf(env, {rule, neighbour}, 12));
   keys.start(KeyMode::kFull);
   place::insert(env, neighbour);
@@ -318,44 +369,14 @@ TB_TEST(t_cleanup_parity, 405) {
               fa::to_string(planned).c_str());
   }
 
-  // Locate destination bit 31 of that slot in the macros by two raw writes
   const unsigned bit = 31;
-  std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, 0, fa::Word128{1ull << bit, 0}));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, 0, fa::Word128{3ull << (bit - 1), 0}));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, 0, fa::Word128{}));
-  std::vector<place::BankBackdoor::Location> firstChange = backdoor.changes(clean, one);
-  std::vector<place::BankBackdoor::Location> secondChange = backdoor.changes(one, two);
-  if (firstChange.size() != 2 || secondChange.size() != 2) {
-    env.abort("backdoor: raw writes changed %zu and %zu macro bits, expected 2 and 2",
-              firstChange.size(), secondChange.size());
-  }
-  auto same = [](const place::BankBackdoor::Location& a, const place::BankBackdoor::Location& b) {
-    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
-  };
-  place::BankBackdoor::Location target = firstChange[0];
-  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) {
-    target = firstChange[1];
-  }
-  env.progress("slot 0x%04x bit %u is macro %u row %u bit %u", address, bit, target.memory,
-               target.row, target.bit);
+  place::BankBackdoor::Location target = locateBit(env, backdoor, address, bit);
 
   // Insert, and upset the pending second copy as soon as it lands
   env.reference.current().arm_insert_upset(1, bit);
   env.host.push(fa::cmd_insert(rule));
   fa::InsertTrace trace = env.reference.current().last_insert();
-  bool flipped = false;
-  for (unsigned waited = 0; waited < 40000 && !flipped; ++waited) {
-    env.tick();
-    if (backdoor.read(target)) {
-      backdoor.flip(target);
-      flipped = true;
-      env.progress("upset slot 0x%04x after %u cycles", address, waited);
-    }
-  }
-  env.check(flipped, "the pending write of slot 0x%04x was never seen", address);
+  upsetWhenWritten(env, backdoor, target, address);
   env.host.drain();
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s (model: %s)", fa::to_string(completion).c_str(), traceText(trace).c_str());
@@ -380,6 +401,69 @@ TB_TEST(t_cleanup_parity, 405) {
   keys.stop();
   place::checkTables(env, "after the second insert", {rule.number});
   readLinks(env, rule.number);
+}
+
+TB_TEST(t_cleanup_mismatch, 410) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+  fa::Rule rule = fourCopies(20, 21);
+  rule.frame_len_low = 64;
+  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81240, 32);
+  blockLastCopy(env);
+  keys.set(keysOf(env, {rule, neighbour}, 12));
+  keys.start(KeyMode::kFull);
+  place::insert(env, neighbour);
+
+  // An upset of rule number bit 2 turns the pending second copy into a copy of rule 16, which the
+  // walk meets as a mismatch. A state bit is left alone because the occupancy registers follow
+  // writes and would not see the upset.
+  const unsigned bit = 274;
+  unsigned first = fa::slot_address(0, fa::hash_h0(kFourDst & 0xffff), 0);
+  unsigned second = fa::slot_address(0, fa::hash_h0((kFourDst & 0xffff) | 1), 0);
+  fa::Model upset = env.reference.current();
+  upset.arm_insert_upset(1, bit);
+  fa::Completion planned = upset.execute(fa::cmd_insert(rule));
+  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrMismatch << 16 | second) ||
+      fa::Slot::unpack(upset.slot_at(first)).state != fa::kPending) {
+    env.abort("scenario: the walk should stop at slot 0x%04x, model gives %s", second,
+              fa::to_string(planned).c_str());
+  }
+  place::BankBackdoor::Location target = locateBit(env, backdoor, second, bit);
+
+  env.reference.current().arm_insert_upset(1, bit);
+  env.host.push(fa::cmd_insert(rule));
+  upsetWhenWritten(env, backdoor, target, second);
+  env.host.drain();
+  const fa::Completion& completion = env.host.history().back();
+  env.progress("insert: %s", fa::to_string(completion).c_str());
+  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrMismatch << 16 | second),
+            "insert: expected PARITY kind MISMATCH at 0x%04x", second);
+  env.tick(300);
+  keys.stop();
+
+  // The third copy is cleared, the first two stay pending behind the stop, the entry is free
+  place::checkTables(env, "after the failed insert", {rule.number, neighbour.number});
+  for (unsigned copy = 0; copy < 3; ++copy) {
+    place::readBucket(env, 0, fa::hash_h0((kFourDst & 0xffff) | copy));
+    place::readBucket(env, 1, fa::hash_h1((kFourDst & 0xffff) | copy));
+  }
+  place::readRanges(env);
+
+  // Clear the two slots left behind, then the rule goes to the TCAM
+  for (unsigned address : {first, second}) {
+    for (unsigned word = 0; word < 3; ++word) {
+      env.host.push(fa::cmd_raw_slot_write(address, word, fa::Word128{}));
+    }
+  }
+  env.host.drain();
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, rule);
+  env.progress("rule %u again: %s", rule.number, traceText(trace).c_str());
+  env.tick(200);
+  keys.stop();
+  place::checkTables(env, "after the second insert", {rule.number});
 }
 
 TB_TEST(t_move_bad_link, 406) {
