@@ -1436,6 +1436,25 @@ void test_clean_up() {
             Slot::unpack(model.slot_at(new_address)).rule == 40,
         "delete: PARITY, kind MISMATCH at the old slot, nothing changed");
 
+  // A directory entry with bad parity is not pointed at the new slot, the link still moves
+  Model stale;
+  run(stale, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  fill_bucket(stale, 1, 40);
+  fill_bucket(stale, 1, 20);
+  run(stale, cmd_insert(mover));
+  for (unsigned i = 0; i < 3; ++i) run(stale, cmd_insert(host_at(41 + i, gathered_for(10, 40))));
+  uint64_t entry_bits = stale.directory(40);
+  run(stale, cmd_raw_dir_write(40, entry_bits, true));
+  run(stale, cmd_insert(host_at(50, gathered_for(10, 20))));
+  completion = run(stale, cmd_delete(40));
+  check(stale.directory(40) == (entry_bits ^ 0x80000000ull) && stale.link({false, new_address}) == word &&
+            completion.status == kParity && completion.data[0] == (kErrDirectory << 16 | 40),
+        "bad directory entry: left as it was, link carried, delete reports DIRECTORY");
+  DirEntry repaired = DirEntry::unpack(entry_bits);
+  repaired.head = new_address;
+  run(stale, cmd_raw_dir_write(40, repaired.pack()));
+  check(run(stale, cmd_delete(40)).status == kDone, "after the head is rewritten the delete goes through");
+
   // A good move carries the link and points the head at the new slot
   Model good;
   run(good, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
@@ -1477,6 +1496,24 @@ void test_checker_tie() {
   entry = DirEntry::unpack(model.directory(61));
   check(completion.status == kDone && entry.sport_range == (0x10 | 4) && entry.dport_range == 0,
         "with checker 4 free the source range takes it");
+
+  // The retry moves the destination range when the source range cannot get a checker
+  Model retry;
+  for (unsigned i = 0; i < kNumRanges; ++i) {
+    RangeCfg cfg{kRangeFrameLen, static_cast<uint16_t>(i + 1), 2000, 1};
+    if (i == 3) cfg = {kRangeDport, 101, 102, 1};
+    run(retry, cmd_raw_range_write(i, cfg));
+  }
+  Rule two_by_two = host_at(63, 0x4321);
+  two_by_two.sport_low = 201;
+  two_by_two.sport_high = 202;
+  two_by_two.dport_low = 101;
+  two_by_two.dport_high = 102;
+  completion = run(retry, cmd_insert(two_by_two));
+  entry = DirEntry::unpack(retry.directory(63));
+  check(completion.status == kDone && retry.last_insert().retried && entry.sport_range == 0 &&
+            entry.dport_range == (0x10 | 3) && retry.tcam_occupancy() == 2 && retry.range(3).ref_count == 2,
+        "retry on a tie with no checker for the source: the destination shares checker 3, two TCAM entries");
 
   // Neither range can get a checker
   run(model, cmd_raw_range_write(9, {kRangeDport, 1, 2, 1}));
