@@ -44,6 +44,7 @@ fa_rule_image.sv
 fa_copy_gen.sv
 fa_bucket_summary.sv
 fa_place_search.sv
+fa_place_move.sv
 fa_slot_placer.sv
 fa_copy_walk.sv
 fa_rule_seq.sv

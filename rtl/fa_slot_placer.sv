@@ -7,10 +7,7 @@ module fa_slot_placer
 #(
     localparam int unsigned Sides          = 2,
     localparam int unsigned PairsPerBucket = SlotsPerBucket / 2,
-    localparam int unsigned LevelW         = $clog2(MaxMoves + 1),
-    localparam int unsigned PathLen        = MaxMoves + 1,
-    localparam int unsigned DeltaW         = 4,
-    localparam int unsigned MoveIdxW       = $clog2(MaxMoves)
+    localparam int unsigned DeltaW         = 4
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -45,77 +42,33 @@ module fa_slot_placer
     ST_READ,
     ST_WAIT,
     ST_SEARCH,
-    ST_PLAN,
-    ST_BUILD,
-    ST_WRITE,
-    ST_MOVE
+    ST_EXEC
   } state_e;
-
-  typedef enum logic [1:0] {
-    PHASE_CHOICE,
-    PHASE_EXEC,
-    PHASE_SINGLE
-  } phase_e;
-
-  typedef enum logic [2:0] {
-    SEL_KEEP,
-    SEL_ZERO,
-    SEL_FIRST,
-    SEL_SECOND,
-    SEL_PATCH
-  } slot_sel_e;
-
-  typedef struct packed {
-    logic [BankIdxW-1:0]   bank;
-    logic [BucketIdxW-1:0] bucket;
-    logic [SlotIdxW-1:0]   slot;
-  } slot_addr_t;
-
-  localparam int unsigned CountW = $clog2(SlotsPerBucket + 1);
 
   // Request and state
   state_e                                                                state_q;
-  phase_e                                                                phase_q;
-  fa_place_op_e                                                          req_op_q;
-  slot_addr_t                                                            req_addr_q;
-  logic                                                                  req_pair_q;
-  logic         [    ActionIdxW-1:0]                                     req_action_q;
   logic         [      PartIdxW-1:0]                                     part_q;
   logic         [    BucketIdxW-1:0]                                     bucket0_q;
   logic         [    BucketIdxW-1:0]                                     bucket1_q;
   logic                                                                  copy_pair_q;
-  logic         [        LevelW-1:0]                                     step_q;
-  logic                                                                  abort_q;
-  logic                                                                  put_moved_q;
-  slot_addr_t                                                            new_addr_q;
+  logic                                                                  done_q;
 
-  // Operation port
+  // Own bank reads
   logic                                                                  op_valid_q;
   fa_op_t                                                                op_q;
-  logic signed  [        DeltaW-1:0]                                     occ_delta_q;
   logic                                                                  rd_pending_q;
   logic                                                                  op_accept;
   logic                                                                  capture;
 
-  // Write image and the copy carried into it
-  fa_bucket_t                                                            image_q;
-  fa_slot_t     [         Sides-1:0]                                     carry_q;
-  slot_sel_e    [SlotsPerBucket-1:0]                                     sel_q;
-
-  // Moves and completion
-  logic                                                                  move_valid_q;
-  logic         [         RuleW-1:0]                                     move_rule_q;
-  slot_addr_t                                                            move_from_q;
-  slot_addr_t                                                            move_to_q;
-  logic                                                                  done_q;
-  logic                                                                  ok_q;
-  slot_addr_t                                                            addr_q;
-
   // Summaries
+  // The search needs no slot images, parity or used bits, which the bucket writes take from
+  // their own summary.
+  /* verilator lint_off UNUSEDSIGNAL */
   fa_bucket_t                                                            side_bucket      [Sides];
-  logic                                                                  sum_valid;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                                  sum_valid;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
   logic         [         Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
@@ -128,94 +81,22 @@ module fa_slot_placer
   logic         [         Sides-1:0][    BucketIdxW-1:0]                 search_rd_bucket;
   logic                                                                  search_done;
   logic                                                                  search_found;
-  logic         [        LevelW-1:0]                                     path_moves;
-  logic                                                                  path_first_side;
-  logic         [       PathLen-1:0][    BucketIdxW-1:0]                 path_bucket;
-  logic         [      MaxMoves-1:0][      SlotIdxW-1:0]                 path_slot;
-  logic         [      MaxMoves-1:0]                                     path_pair;
+  fa_place_path_t                                                        path;
 
-  // Path step
-  logic                                                                  cur_side;
-  logic                                                                  prev_side;
-  logic         [    BucketIdxW-1:0]                                     cur_bucket;
-  logic         [    BucketIdxW-1:0]                                     prev_bucket;
-  logic         [      SlotIdxW-1:0]                                     in_slot;
-  logic                                                                  in_pair;
-  logic         [      SlotIdxW-1:0]                                     out_slot;
-  logic                                                                  out_pair;
-  logic                                                                  has_in;
-  logic         [      MoveIdxW-1:0]                                     in_move;
-  logic         [      MoveIdxW-1:0]                                     out_move;
-  logic                                                                  has_out;
-  fa_op_t                                                                read_op;
+  // Bucket writes
+  logic                                                                  exec_valid;
+  fa_place_op_e                                                          exec_req_op;
+  logic                                                                  exec_ready;
+  logic                                                                  exec_done;
+  logic                                                                  exec_ok;
+  logic         [     SlotAddrW-1:0]                                     exec_addr;
+  logic                                                                  exec_op_valid;
+  fa_op_t                                                                exec_op;
+  logic                                                                  exec_op_ready;
+  logic         [       BucketW-1:0]                                     exec_wdata;
+  logic signed  [        DeltaW-1:0]                                     exec_occ_delta;
 
-  // Plan of one write
-  logic                                                                  plan_side;
-  logic         [SlotsPerBucket-1:0]                                     out_mask;
-  logic                                                                  out_ok;
-  logic                                                                  in_ok;
-  logic         [SlotsPerBucket-1:0]                                     free_after;
-  logic                                                                  put_pair;
-  logic                                                                  put_ok;
-  logic         [      SlotIdxW-1:0]                                     put_slot;
-  logic         [SlotsPerBucket-1:0]                                     single_mask;
-  logic         [SlotsPerBucket-1:0]                                     single_bad;
-  logic         [      SlotIdxW-1:0]                                     fail_slot;
-  logic                                                                  plan_write;
-  logic                                                                  plan_abort;
-  slot_sel_e    [SlotsPerBucket-1:0]                                     sel_d;
-  logic         [SlotsPerBucket-1:0]                                     new_used;
-  logic signed  [        DeltaW-1:0]                                     delta_d;
-  logic         [    BucketIdxW-1:0]                                     new_alt;
-  fa_slot_t     [         Sides-1:0]                                     carry_alt;
-  fa_bucket_t                                                            image_d;
-
-  // Room of one bucket
-  function automatic logic has_room(logic [SlotsPerBucket-1:0] free, logic pair);
-    return pair ? ((free[0] && free[1]) || (free[2] && free[3])) : (free != '0);
-  endfunction
-
-  function automatic logic [SlotIdxW-1:0] lowest_place(logic [SlotsPerBucket-1:0] free, logic pair);
-    logic [SlotIdxW-1:0] slot;
-    slot = '0;
-    if (pair) begin
-      slot = (free[0] && free[1]) ? SlotIdxW'(0) : SlotIdxW'(2);
-    end else begin
-      for (int s = SlotsPerBucket - 1; s >= 0; s--) begin
-        if (free[s]) begin
-          slot = SlotIdxW'(s);
-        end
-      end
-    end
-    return slot;
-  endfunction
-
-  function automatic logic [SlotsPerBucket-1:0] copy_slots(logic [SlotIdxW-1:0] slot, logic pair);
-    logic [SlotsPerBucket-1:0] slots;
-    slots = '0;
-    slots[slot] = 1'b1;
-    if (pair) begin
-      slots[slot|SlotIdxW'(1)] = 1'b1;
-    end
-    return slots;
-  endfunction
-
-  // Turn a copy valid or give it a new action, correcting the parity for the changed bits
-  function automatic fa_slot_t patch_slot(fa_slot_t slot, logic make_valid,
-                                          logic [ActionIdxW-1:0] action);
-    fa_slot_t patched;
-    patched = slot;
-    if (make_valid) begin
-      patched.state = SLOT_VALID;
-    end else begin
-      patched.action = action;
-    end
-    patched.parity = slot.parity ^ (^(slot.state ^ patched.state)) ^
-        (^(slot.action ^ patched.action));
-    return patched;
-  endfunction
-
-  // Summarize each bucket read
+  // Summarize the buckets of the choice and the search
   assign capture = bank_rd_valid_i && rd_pending_q;
 
   fa_bucket_summary u_summary (
@@ -235,7 +116,7 @@ module fa_slot_placer
   );
 
   // Search for a place
-  assign search_start = (state_q == ST_WAIT) && (phase_q == PHASE_CHOICE) && sum_valid;
+  assign search_start = (state_q == ST_WAIT) && sum_valid;
 
   fa_place_search u_search (
       .clk_i        (clk_i),
@@ -254,173 +135,46 @@ module fa_slot_placer
       .alt_i        (sum_alt),
       .done_o       (search_done),
       .found_o      (search_found),
-      .moves_o      (path_moves),
-      .first_side_o (path_first_side),
-      .path_bucket_o(path_bucket),
-      .path_slot_o  (path_slot),
-      .path_pair_o  (path_pair)
+      .moves_o      (path.moves),
+      .first_side_o (path.first_side),
+      .path_bucket_o(path.bucket),
+      .path_slot_o  (path.slot),
+      .path_pair_o  (path.pair)
   );
 
-  // Select a bucket of the path; a step never passes the last bucket
-  function automatic logic [BucketIdxW-1:0] path_bucket_at(
-      logic [PathLen-1:0][BucketIdxW-1:0] buckets, logic [LevelW-1:0] step);
-    logic [BucketIdxW-1:0] bucket;
-    bucket = buckets[PathLen-1];
-    for (int i = 0; i < PathLen - 1; i++) begin
-      if (step == LevelW'(i)) begin
-        bucket = buckets[i];
-      end
-    end
-    return bucket;
-  endfunction
+  // Carry out the path, or change one slot or pair
+  // A slot change starts at once, and a copy once its path is known
+  assign exec_valid = (state_q == ST_IDLE && req_valid_i && req_op_i != PLACE_COPY) ||
+      (state_q == ST_SEARCH && search_done && search_found);
+  assign exec_req_op = state_q == ST_IDLE ? req_op_i : PLACE_COPY;
 
-  // Locate the current step of the path
-  // Step j writes bucket j of the path. It takes in the copy that leaves bucket j - 1 and
-  // takes out the resident that left for bucket j + 1 in the step before.
-  assign cur_side    = path_first_side ^ step_q[0];
-  assign prev_side   = !cur_side;
-  assign cur_bucket  = path_bucket_at(path_bucket, step_q);
-  assign prev_bucket = path_bucket_at(path_bucket, step_q - 1'b1);
-  assign in_move     = MoveIdxW'(step_q - 1'b1);
-  assign out_move    = MoveIdxW'(step_q);
-  assign in_slot     = path_slot[in_move];
-  assign in_pair     = path_pair[in_move];
-  assign out_slot    = path_slot[out_move];
-  assign out_pair    = path_pair[out_move];
-  assign has_in      = step_q != '0;
-  assign has_out     = step_q != path_moves;
-
-  // Form the read of the next operation
-  always_comb begin
-    read_op = '0;
-    read_op.kind = OP_BANK_READ;
-    case (phase_q)
-      PHASE_CHOICE: begin
-        read_op.bank_mask[{part_q, 1'b0}] = 1'b1;
-        read_op.bank_mask[{part_q, 1'b1}] = 1'b1;
-        read_op.bucket[{part_q, 1'b0}]    = bucket0_q;
-        read_op.bucket[{part_q, 1'b1}]    = bucket1_q;
-      end
-      PHASE_EXEC: begin
-        read_op.bank_mask[{part_q, cur_side}] = 1'b1;
-        read_op.bucket[{part_q, cur_side}]    = cur_bucket;
-        if (has_in) begin
-          read_op.bank_mask[{part_q, prev_side}] = 1'b1;
-          read_op.bucket[{part_q, prev_side}]    = prev_bucket;
-        end
-      end
-      default: begin
-        read_op.bank_mask[req_addr_q.bank] = 1'b1;
-        read_op.bucket[req_addr_q.bank]    = req_addr_q.bucket;
-      end
-    endcase
-  end
-
-  // Plan the write of a path step
-  assign out_mask = has_out ? copy_slots(out_slot, out_pair) : '0;
-  assign out_ok = !has_out ||
-      (out_pair ? sum_pair[cur_side][out_slot[SlotIdxW-1]] : sum_single[cur_side][out_slot]);
-  assign in_ok = !has_in ||
-      (in_pair ? sum_pair[prev_side][in_slot[SlotIdxW-1]] : sum_single[prev_side][in_slot]);
-  assign free_after = sum_free[cur_side] | out_mask;
-  assign put_pair = has_in ? in_pair : copy_pair_q;
-  assign put_ok = out_ok && in_ok && has_room(free_after, put_pair);
-  assign put_slot = lowest_place(free_after, put_pair);
-
-  // Check the slots of a single-copy request
-  assign single_mask = copy_slots(req_addr_q.slot, req_pair_q);
-  assign single_bad = single_mask & ~sum_parity_ok[req_addr_q.bank[0]];
-  assign fail_slot = single_bad[req_addr_q.slot] ? req_addr_q.slot :
-      (req_addr_q.slot | SlotIdxW'(1));
-
-  always_comb begin
-    plan_side  = cur_side;
-    plan_write = 1'b0;
-    plan_abort = 1'b0;
-    sel_d      = {SlotsPerBucket{SEL_KEEP}};
-    if (phase_q == PHASE_EXEC) begin
-      // A resident that is no longer in place is left alone and the path stops here
-      plan_write = out_ok && (put_ok || has_out);
-      plan_abort = !put_ok;
-      for (int s = 0; s < SlotsPerBucket; s++) begin
-        if (out_ok && out_mask[s]) begin
-          sel_d[s] = SEL_ZERO;
-        end
-      end
-      if (put_ok) begin
-        sel_d[put_slot] = SEL_FIRST;
-        if (put_pair) begin
-          sel_d[put_slot|SlotIdxW'(1)] = SEL_SECOND;
-        end
-      end
-    end else begin
-      plan_side = req_addr_q.bank[0];
-      case (req_op_q)
-        PLACE_CLEAR: begin
-          plan_write = 1'b1;
-          for (int s = 0; s < SlotsPerBucket; s++) begin
-            if (single_mask[s]) begin
-              sel_d[s] = SEL_ZERO;
-            end
-          end
-        end
-        PLACE_MAKE_VALID, PLACE_SET_ACTION: begin
-          plan_write = single_bad == '0;
-          for (int s = 0; s < SlotsPerBucket; s++) begin
-            if (single_mask[s]) begin
-              sel_d[s] = SEL_PATCH;
-            end
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Count the change of used slots
-  always_comb begin
-    for (int s = 0; s < SlotsPerBucket; s++) begin
-      case (sel_d[s])
-        SEL_ZERO:   new_used[s] = 1'b0;
-        SEL_FIRST:  new_used[s] = carry_q[0].state != SLOT_EMPTY;
-        SEL_SECOND: new_used[s] = carry_q[1].state != SLOT_EMPTY;
-        SEL_PATCH:  new_used[s] = (req_op_q == PLACE_MAKE_VALID) || sum_used[plan_side][s];
-        default:    new_used[s] = sum_used[plan_side][s];
-      endcase
-    end
-    delta_d = DeltaW'($signed({1'b0, CountW'($countones(new_used))}) -
-                      $signed({1'b0, CountW'($countones(sum_used[plan_side]))}));
-  end
-
-  // Give the carried copy its alternate bucket and parity
-  // A moved copy keeps its stored parity corrected for the changed bits, which equals the
-  // parity computed anew because only residents with good parity move.
-  assign new_alt = has_in ? prev_bucket : (cur_side ? bucket0_q : bucket1_q);
-
-  always_comb begin
-    for (int h = 0; h < Sides; h++) begin
-      carry_alt[h] = carry_q[h];
-      carry_alt[h].alt_bucket = new_alt;
-      if (has_in) begin
-        carry_alt[h].parity = carry_q[h].parity ^ (^(carry_q[h].alt_bucket ^ new_alt));
-      end else begin
-        carry_alt[h].parity = ^carry_alt[h][SlotW-2:0];
-      end
-    end
-  end
-
-  // Build the write image
-  always_comb begin
-    for (int s = 0; s < SlotsPerBucket; s++) begin
-      case (sel_q[s])
-        SEL_ZERO:   image_d[s] = '0;
-        SEL_FIRST:  image_d[s] = carry_q[0];
-        SEL_SECOND: image_d[s] = carry_q[1];
-        SEL_PATCH:  image_d[s] = patch_slot(image_q[s], req_op_q == PLACE_MAKE_VALID, req_action_q);
-        default:    image_d[s] = image_q[s];
-      endcase
-    end
-  end
+  fa_place_move u_move (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_valid_i    (exec_valid),
+      .req_ready_o    (exec_ready),
+      .req_op_i       (exec_req_op),
+      .req_path_i     (path),
+      .req_copy_i     (req_copy_i),
+      .req_addr_i     (req_addr_i),
+      .req_pair_i     (req_pair_i),
+      .req_action_i   (req_action_i),
+      .done_o         (exec_done),
+      .ok_o           (exec_ok),
+      .addr_o         (exec_addr),
+      .move_valid_o   (move_valid_o),
+      .move_ready_i   (move_ready_i),
+      .move_rule_o    (move_rule_o),
+      .move_from_o    (move_from_o),
+      .move_to_o      (move_to_o),
+      .op_valid_o     (exec_op_valid),
+      .op_o           (exec_op),
+      .op_ready_i     (exec_op_ready),
+      .op_wdata_o     (exec_wdata),
+      .op_occ_delta_o (exec_occ_delta),
+      .bank_rd_valid_i(bank_rd_valid_i),
+      .bank_rdata_i   (bank_rdata_i)
+  );
 
   // Sequence the request
   assign op_accept = op_valid_q && op_ready_i;
@@ -428,37 +182,20 @@ module fa_slot_placer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= ST_IDLE;
-      phase_q      <= PHASE_CHOICE;
-      req_op_q     <= PLACE_COPY;
-      req_addr_q   <= '0;
-      req_pair_q   <= 1'b0;
-      req_action_q <= '0;
       part_q       <= '0;
       bucket0_q    <= '0;
       bucket1_q    <= '0;
       copy_pair_q  <= 1'b0;
-      step_q       <= '0;
-      abort_q      <= 1'b0;
-      put_moved_q  <= 1'b0;
-      new_addr_q   <= '0;
+      done_q       <= 1'b0;
       op_valid_q   <= 1'b0;
       op_q         <= '0;
-      occ_delta_q  <= '0;
       rd_pending_q <= 1'b0;
-      sel_q        <= {SlotsPerBucket{SEL_KEEP}};
-      move_valid_q <= 1'b0;
-      move_rule_q  <= '0;
-      move_from_q  <= '0;
-      move_to_q    <= '0;
-      done_q       <= 1'b0;
-      ok_q         <= 1'b0;
-      addr_q       <= '0;
     end else begin
       done_q <= 1'b0;
       if (op_accept) begin
         op_valid_q <= 1'b0;
       end
-      if (op_accept && op_q.kind == OP_BANK_READ) begin
+      if (op_accept) begin
         rd_pending_q <= 1'b1;
       end else if (capture) begin
         rd_pending_q <= 1'b0;
@@ -467,30 +204,27 @@ module fa_slot_placer
       case (state_q)
         ST_IDLE: begin
           if (req_valid_i) begin
-            req_op_q     <= req_op_i;
-            req_addr_q   <= slot_addr_t'(req_addr_i);
-            req_pair_q   <= req_pair_i;
-            req_action_q <= req_action_i;
-            abort_q      <= 1'b0;
             if (req_op_i == PLACE_COPY) begin
-              phase_q     <= PHASE_CHOICE;
               part_q      <= req_copy_i.part;
               bucket0_q   <= req_copy_i.bucket0;
               bucket1_q   <= req_copy_i.bucket1;
               copy_pair_q <= req_copy_i.pair;
+              state_q     <= ST_READ;
             end else begin
-              phase_q <= PHASE_SINGLE;
-              part_q  <= req_addr_i[SlotAddrW-1-:PartIdxW];
+              state_q <= ST_EXEC;
             end
-            state_q <= ST_READ;
           end
         end
 
         ST_READ: begin
           if (!op_valid_q && !rd_pending_q) begin
-            op_valid_q  <= 1'b1;
-            op_q        <= read_op;
-            occ_delta_q <= '0;
+            op_valid_q <= 1'b1;
+            op_q <= '0;
+            op_q.kind <= OP_BANK_READ;
+            op_q.bank_mask[{part_q, 1'b0}] <= 1'b1;
+            op_q.bank_mask[{part_q, 1'b1}] <= 1'b1;
+            op_q.bucket[{part_q, 1'b0}] <= bucket0_q;
+            op_q.bucket[{part_q, 1'b1}] <= bucket1_q;
           end
           if (op_accept) begin
             state_q <= ST_WAIT;
@@ -499,16 +233,15 @@ module fa_slot_placer
 
         ST_WAIT: begin
           if (sum_valid) begin
-            state_q <= phase_q == PHASE_CHOICE ? ST_SEARCH : ST_PLAN;
+            state_q <= ST_SEARCH;
           end
         end
 
         ST_SEARCH: begin
           if (search_rd_req) begin
-            op_valid_q  <= 1'b1;
-            op_q        <= '0;
-            op_q.kind   <= OP_BANK_READ;
-            occ_delta_q <= '0;
+            op_valid_q <= 1'b1;
+            op_q       <= '0;
+            op_q.kind  <= OP_BANK_READ;
             for (int side = 0; side < Sides; side++) begin
               op_q.bank_mask[{part_q, side[0]}] <= search_rd_side[side];
               op_q.bucket[{part_q, side[0]}] <= search_rd_side[side] ? search_rd_bucket[side] : '0;
@@ -516,90 +249,17 @@ module fa_slot_placer
           end
           if (search_done) begin
             if (search_found) begin
-              phase_q <= PHASE_EXEC;
-              step_q  <= path_moves;
-              state_q <= ST_READ;
+              state_q <= ST_EXEC;
             end else begin
               done_q  <= 1'b1;
-              ok_q    <= 1'b0;
-              addr_q  <= '0;
               state_q <= ST_IDLE;
             end
           end
         end
 
-        ST_PLAN: begin
-          sel_q       <= sel_d;
-          occ_delta_q <= delta_d;
-          if (phase_q == PHASE_EXEC) begin
-            abort_q     <= plan_abort;
-            put_moved_q <= put_ok && has_in;
-            move_rule_q <= carry_q[0].rule;
-            move_from_q <= '{bank: {part_q, prev_side}, bucket: prev_bucket, slot: in_slot};
-            move_to_q   <= '{bank: {part_q, cur_side}, bucket: cur_bucket, slot: put_slot};
-            new_addr_q  <= '{bank: {part_q, cur_side}, bucket: cur_bucket, slot: put_slot};
-          end
-          if (plan_write) begin
-            state_q <= ST_BUILD;
-          end else begin
-            done_q <= 1'b1;
-            ok_q   <= phase_q == PHASE_SINGLE && single_bad == '0;
-            if (phase_q == PHASE_EXEC) begin
-              addr_q <= '0;
-            end else if (single_bad == '0) begin
-              addr_q <= req_addr_q;
-            end else begin
-              addr_q <= '{bank: req_addr_q.bank, bucket: req_addr_q.bucket, slot: fail_slot};
-            end
+        ST_EXEC: begin
+          if (exec_done) begin
             state_q <= ST_IDLE;
-          end
-        end
-
-        ST_BUILD: begin
-          op_valid_q <= 1'b1;
-          op_q       <= '0;
-          op_q.kind  <= OP_BANK_WRITE;
-          if (phase_q == PHASE_EXEC) begin
-            op_q.bank_mask[{part_q, cur_side}] <= 1'b1;
-            op_q.bucket[{part_q, cur_side}]    <= cur_bucket;
-          end else begin
-            op_q.bank_mask[req_addr_q.bank] <= 1'b1;
-            op_q.bucket[req_addr_q.bank]    <= req_addr_q.bucket;
-          end
-          state_q <= ST_WRITE;
-        end
-
-        ST_WRITE: begin
-          if (op_accept) begin
-            if (phase_q == PHASE_SINGLE) begin
-              done_q  <= 1'b1;
-              ok_q    <= 1'b1;
-              addr_q  <= req_addr_q;
-              state_q <= ST_IDLE;
-            end else if (put_moved_q) begin
-              move_valid_q <= 1'b1;
-              state_q      <= ST_MOVE;
-            end else begin
-              done_q  <= 1'b1;
-              ok_q    <= !abort_q;
-              addr_q  <= abort_q ? '0 : new_addr_q;
-              state_q <= ST_IDLE;
-            end
-          end
-        end
-
-        ST_MOVE: begin
-          if (move_ready_i) begin
-            move_valid_q <= 1'b0;
-            if (abort_q) begin
-              done_q  <= 1'b1;
-              ok_q    <= 1'b0;
-              addr_q  <= '0;
-              state_q <= ST_IDLE;
-            end else begin
-              step_q  <= step_q - 1'b1;
-              state_q <= ST_READ;
-            end
           end
         end
 
@@ -608,176 +268,37 @@ module fa_slot_placer
     end
   end
 
-  // Load the write image and the carried copy
-  always_ff @(posedge clk_i) begin
-    if (capture && phase_q != PHASE_CHOICE) begin
-      image_q <= side_bucket[phase_q==PHASE_EXEC?cur_side : req_addr_q.bank[0]];
-      if (has_in) begin
-        carry_q[0] <= side_bucket[prev_side][in_slot];
-        carry_q[1] <= side_bucket[prev_side][in_slot|SlotIdxW'(1)];
-      end else begin
-        carry_q[0] <= req_copy_i.first;
-        carry_q[1] <= req_copy_i.second;
-      end
-    end else if (state_q == ST_PLAN && phase_q == PHASE_EXEC) begin
-      carry_q <= carry_alt;
-    end else if (state_q == ST_BUILD) begin
-      image_q <= image_d;
-    end
-  end
+  // Share the operation port with the bucket writes
+  assign exec_op_ready  = op_ready_i && state_q == ST_EXEC;
+  assign op_valid_o     = state_q == ST_EXEC ? exec_op_valid : op_valid_q;
+  assign op_o           = state_q == ST_EXEC ? exec_op : op_q;
+  assign op_wdata_o     = exec_wdata;
+  assign op_occ_delta_o = state_q == ST_EXEC ? exec_occ_delta : '0;
 
   // Drive the outputs
-  assign req_ready_o    = state_q == ST_IDLE;
-  assign done_o         = done_q;
-  assign ok_o           = ok_q;
-  assign addr_o         = addr_q;
-  assign move_valid_o   = move_valid_q;
-  assign move_rule_o    = move_rule_q;
-  assign move_from_o    = move_from_q;
-  assign move_to_o      = move_to_q;
-  assign op_valid_o     = op_valid_q;
-  assign op_o           = op_q;
-  assign op_wdata_o     = image_q;
-  assign op_occ_delta_o = occ_delta_q;
-
-  // Checks of every bank write against the bucket read before it
-`ifndef SYNTHESIS
-  localparam int unsigned SettleW = $clog2(OpSettleCycles + 1);
-
-  fa_bucket_t                   read_image_q;
-  logic                         moved_seen_q;
-  logic                         moved_pair_q;
-  logic        [     RuleW-1:0] moved_rule_q;
-  slot_addr_t                   moved_from_q;
-  logic        [   SettleW-1:0] settle_q;
-  logic                         write_accept;
-  fa_bucket_t                   written;
-  logic        [  BankIdxW-1:0] write_bank;
-  logic        [BucketIdxW-1:0] write_bucket;
-  logic                         kept_ok;
-  logic                         bad_kept;
-  logic                         fresh_parity_ok;
-  logic                         break_after_make;
-  logic                         new_copy_pending;
-  logic signed [    DeltaW-1:0] seen_delta;
-
-  always_ff @(posedge clk_i) begin
-    if (capture && phase_q != PHASE_CHOICE) begin
-      read_image_q <= side_bucket[phase_q==PHASE_EXEC?cur_side : req_addr_q.bank[0]];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      moved_seen_q <= 1'b0;
-      moved_pair_q <= 1'b0;
-      moved_rule_q <= '0;
-      moved_from_q <= '0;
-      settle_q     <= '0;
-    end else begin
-      if (req_valid_i && req_ready_o) begin
-        moved_seen_q <= 1'b0;
-      end else if (write_accept && put_moved_q) begin
-        moved_seen_q <= 1'b1;
-        moved_pair_q <= sel_q[move_to_q.slot|SlotIdxW'(1)] == SEL_SECOND;
-        moved_rule_q <= move_rule_q;
-        moved_from_q <= move_from_q;
-      end
-      if (write_accept) begin
-        settle_q <= SettleW'(OpSettleCycles);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
-      end
-    end
-  end
-
-  assign write_accept = op_accept && op_q.kind == OP_BANK_WRITE;
-  assign written = fa_bucket_t'(op_wdata_o);
-  assign write_bank = phase_q == PHASE_EXEC ? {part_q, cur_side} : req_addr_q.bank;
-  assign write_bucket = phase_q == PHASE_EXEC ? cur_bucket : req_addr_q.bucket;
-
-  always_comb begin
-    int used_before;
-    int used_after;
-    kept_ok = 1'b1;
-    bad_kept = 1'b1;
-    fresh_parity_ok = 1'b1;
-    break_after_make = 1'b1;
-    new_copy_pending = 1'b1;
-    used_before = 0;
-    used_after = 0;
-    for (int s = 0; s < SlotsPerBucket; s++) begin
-      used_before += int'(read_image_q[s].state != SLOT_EMPTY);
-      used_after += int'(written[s].state != SLOT_EMPTY);
-      if (sel_q[s] == SEL_KEEP && written[s] != read_image_q[s]) begin
-        kept_ok = 1'b0;
-      end
-      if (written[s] != read_image_q[s]) begin
-        // A slot with bad parity is never rewritten, only cleared by a delete
-        if (!slot_parity_ok(
-                read_image_q[s]
-            ) && !(phase_q == PHASE_SINGLE && req_op_q == PLACE_CLEAR && written[s] == '0)) begin
-          bad_kept = 1'b0;
-        end
-        if (written[s] != '0 && !slot_parity_ok(written[s])) begin
-          fresh_parity_ok = 1'b0;
-        end
-        // A resident leaves its slot only after its new place was written
-        if (phase_q == PHASE_EXEC && read_image_q[s].state != SLOT_EMPTY &&
-            !(moved_seen_q && moved_from_q.bank == write_bank &&
-              moved_from_q.bucket == write_bucket &&
-              (moved_from_q.slot == SlotIdxW'(s) ||
-               (moved_pair_q && (moved_from_q.slot | SlotIdxW'(1)) == SlotIdxW'(s))) &&
-              read_image_q[s].rule == moved_rule_q)) begin
-          break_after_make = 1'b0;
-        end
-        // The new copy is written pending
-        if (phase_q == PHASE_EXEC && step_q == '0 && written[s] != '0 &&
-            (written[s].state != SLOT_PENDING || written[s].rule != req_copy_i.first.rule)) begin
-          new_copy_pending = 1'b0;
-        end
-      end
-    end
-    seen_delta = DeltaW'(used_after - used_before);
-  end
-
-  `FA_ASSERT(WdataSettled, settle_q != '0 |-> $stable(op_wdata_o), clk_i, rst_ni)
-  `FA_ASSERT(UntouchedSlotsKept, write_accept |-> kept_ok, clk_i, rst_ni)
-  `FA_ASSERT(BadParityNeverRewritten, write_accept |-> bad_kept, clk_i, rst_ni)
-  `FA_ASSERT(ChangedSlotParityGood, write_accept |-> fresh_parity_ok, clk_i, rst_ni)
-  `FA_ASSERT(MakeBeforeBreak, write_accept |-> break_after_make, clk_i, rst_ni)
-  `FA_ASSERT(NewCopyPending, write_accept |-> new_copy_pending, clk_i, rst_ni)
-  `FA_ASSERT(OccDeltaMatches, write_accept |-> seen_delta == op_occ_delta_o, clk_i, rst_ni)
-`endif
+  assign req_ready_o = state_q == ST_IDLE;
+  assign done_o      = done_q || exec_done;
+  assign ok_o        = exec_done && exec_ok;
+  assign addr_o      = exec_done ? exec_addr : '0;
 
   `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
                      (op_wdata_o) && $stable(op_occ_delta_o), clk_i, rst_ni)
-  `FA_ASSERT(OneBankWritten, op_valid_o && op_o.kind == OP_BANK_WRITE |-> $onehot(op_o.bank_mask),
-             clk_i, rst_ni)
   `FA_ASSERT(OnlyBankOps, op_valid_o |-> op_o.kind inside {OP_BANK_READ, OP_BANK_WRITE}, clk_i,
              rst_ni)
-  `FA_ASSERT(MoveHeld, move_valid_o && !move_ready_i |=> move_valid_o && $stable
-                       ({move_rule_o, move_from_o, move_to_o}), clk_i, rst_ni)
-  `FA_ASSERT(CopyHeld, state_q != ST_IDLE && req_op_q == PLACE_COPY |-> $stable(req_copy_i), clk_i,
+  `FA_ASSERT(SearchOnlyReads, op_valid_q |-> op_q.kind == OP_BANK_READ && state_q != ST_EXEC,
+             clk_i, rst_ni)
+  `FA_ASSERT(ExecOpsInExec, exec_op_valid |-> state_q == ST_EXEC, clk_i, rst_ni)
+  `FA_ASSERT(ExecStartsIdle, exec_valid |-> exec_ready, clk_i, rst_ni)
+  `FA_ASSERT(CopyHeld, state_q inside {ST_READ, ST_WAIT, ST_SEARCH} |-> $stable(req_copy_i), clk_i,
              rst_ni)
-  `FA_ASSERT(ReadOnlyWhenAsked, bank_rd_valid_i && state_q != ST_IDLE |-> rd_pending_q, clk_i,
-             rst_ni)
+  `FA_ASSERT(ReadOnlyWhenAsked, bank_rd_valid_i && state_q inside {ST_READ, ST_WAIT, ST_SEARCH}
+                                |-> rd_pending_q, clk_i, rst_ni)
   `FA_ASSERT(ReadsApart, op_accept |-> !rd_pending_q, clk_i, rst_ni)
   `FA_ASSERT(DoneOnce, done_o |=> !done_o, clk_i, rst_ni)
-  `FA_ASSERT(DoneWhenIdle, done_o |-> state_q == ST_IDLE, clk_i, rst_ni)
-  `FA_ASSERT(
-      PathDistinct,
-      state_q == ST_PLAN && phase_q == PHASE_EXEC && has_in |-> prev_bucket != cur_bucket || prev_side != cur_side,
-      clk_i, rst_ni)
+  `FA_ASSERT(OneDone, !(done_q && exec_done), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ReadyKnown, req_ready_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
-  `FA_ASSERT_KNOWN(MoveValidKnown, move_valid_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
-  `FA_ASSERT(OpKnown, op_valid_o |-> !$isunknown({op_o, op_occ_delta_o}), clk_i, rst_ni)
-  `FA_ASSERT(WdataKnown, op_valid_o && op_o.kind == OP_BANK_WRITE |-> !$isunknown(op_wdata_o),
-             clk_i, rst_ni)
-  `FA_COVER(MovedPair, move_valid_o && move_ready_i && in_pair, clk_i, rst_ni)
-  `FA_COVER(PathAborted, state_q == ST_PLAN && phase_q == PHASE_EXEC && plan_abort, clk_i, rst_ni)
-  `FA_COVER(FourMovesDone, done_o && ok_o && path_moves == LevelW'(MaxMoves), clk_i, rst_ni)
+  `FA_COVER(SearchFailed, done_q, clk_i, rst_ni)
 
 endmodule

@@ -1,0 +1,742 @@
+// Placement bucket writes
+
+`include "fa_assert.svh"
+
+module fa_place_move
+  import fa_pkg::*;
+#(
+    localparam int unsigned Sides          = 2,
+    localparam int unsigned PairsPerBucket = SlotsPerBucket / 2,
+    localparam int unsigned LevelW         = $clog2(MaxMoves + 1),
+    localparam int unsigned PathLen        = MaxMoves + 1,
+    localparam int unsigned DeltaW         = 4,
+    localparam int unsigned MoveIdxW       = $clog2(MaxMoves)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Path of a copy, or one slot or pair to change
+    input  logic                          req_valid_i,
+    output logic                          req_ready_o,
+    input  fa_place_op_e                  req_op_i,
+    input  fa_place_path_t                req_path_i,
+    input  fa_copy_t                      req_copy_i,
+    input  logic         [ SlotAddrW-1:0] req_addr_i,
+    input  logic                          req_pair_i,
+    input  logic         [ActionIdxW-1:0] req_action_i,
+    output logic                          done_o,
+    output logic                          ok_o,
+    output logic         [ SlotAddrW-1:0] addr_o,
+    // Moves of resident copies
+    output logic                          move_valid_o,
+    input  logic                          move_ready_i,
+    output logic         [     RuleW-1:0] move_rule_o,
+    output logic         [ SlotAddrW-1:0] move_from_o,
+    output logic         [ SlotAddrW-1:0] move_to_o,
+    // Bank reads and writes
+    output logic                          op_valid_o,
+    output fa_op_t                        op_o,
+    input  logic                          op_ready_i,
+    output logic         [   BucketW-1:0] op_wdata_o,
+    output logic signed  [    DeltaW-1:0] op_occ_delta_o,
+    input  logic                          bank_rd_valid_i,
+    input  logic         [   BucketW-1:0] bank_rdata_i   [NumBanks]
+);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_WAIT,
+    ST_PLAN,
+    ST_BUILD,
+    ST_WRITE,
+    ST_MOVE
+  } state_e;
+
+  typedef enum logic {
+    PHASE_EXEC,
+    PHASE_SINGLE
+  } phase_e;
+
+  typedef enum logic [2:0] {
+    SEL_KEEP,
+    SEL_ZERO,
+    SEL_FIRST,
+    SEL_SECOND,
+    SEL_PATCH
+  } slot_sel_e;
+
+  typedef struct packed {
+    logic [BankIdxW-1:0]   bank;
+    logic [BucketIdxW-1:0] bucket;
+    logic [SlotIdxW-1:0]   slot;
+  } slot_addr_t;
+
+  localparam int unsigned CountW = $clog2(SlotsPerBucket + 1);
+
+  // Request and state
+  state_e                                                                state_q;
+  phase_e                                                                phase_q;
+  fa_place_op_e                                                          req_op_q;
+  slot_addr_t                                                            req_addr_q;
+  logic                                                                  req_pair_q;
+  logic           [    ActionIdxW-1:0]                                   req_action_q;
+  logic           [      PartIdxW-1:0]                                   part_q;
+  logic           [    BucketIdxW-1:0]                                   bucket0_q;
+  logic           [    BucketIdxW-1:0]                                   bucket1_q;
+  logic                                                                  copy_pair_q;
+  fa_place_path_t                                                        path_q;
+  logic           [        LevelW-1:0]                                   step_q;
+  logic                                                                  abort_q;
+  logic                                                                  put_moved_q;
+  slot_addr_t                                                            new_addr_q;
+
+  // Operation port
+  logic                                                                  op_valid_q;
+  fa_op_t                                                                op_q;
+  logic signed    [        DeltaW-1:0]                                   occ_delta_q;
+  logic                                                                  rd_pending_q;
+  logic                                                                  op_accept;
+  logic                                                                  capture;
+
+  // Write image and the copy carried into it
+  fa_bucket_t                                                            image_q;
+  fa_slot_t       [         Sides-1:0]                                   carry_q;
+  slot_sel_e      [SlotsPerBucket-1:0]                                   sel_q;
+
+  // Moves and completion
+  logic                                                                  move_valid_q;
+  logic           [         RuleW-1:0]                                   move_rule_q;
+  slot_addr_t                                                            move_from_q;
+  slot_addr_t                                                            move_to_q;
+  logic                                                                  done_q;
+  logic                                                                  ok_q;
+  slot_addr_t                                                            addr_q;
+
+  // Summaries
+  fa_bucket_t                                                            side_bucket      [Sides];
+  logic                                                                  sum_valid;
+  logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
+  logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
+  logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
+  logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
+  logic           [         Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
+  // The alternate buckets matter only to the search.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [         Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Path step
+  logic                                                                  cur_side;
+  logic                                                                  prev_side;
+  logic           [    BucketIdxW-1:0]                                   cur_bucket;
+  logic           [    BucketIdxW-1:0]                                   prev_bucket;
+  logic           [      SlotIdxW-1:0]                                   in_slot;
+  logic                                                                  in_pair;
+  logic           [      SlotIdxW-1:0]                                   out_slot;
+  logic                                                                  out_pair;
+  logic                                                                  has_in;
+  logic           [      MoveIdxW-1:0]                                   in_move;
+  logic           [      MoveIdxW-1:0]                                   out_move;
+  logic                                                                  has_out;
+  fa_op_t                                                                read_op;
+
+  // Plan of one write
+  logic                                                                  plan_side;
+  logic           [SlotsPerBucket-1:0]                                   out_mask;
+  logic                                                                  out_ok;
+  logic                                                                  in_ok;
+  logic           [SlotsPerBucket-1:0]                                   free_after;
+  logic                                                                  put_pair;
+  logic                                                                  put_ok;
+  logic           [      SlotIdxW-1:0]                                   put_slot;
+  logic           [SlotsPerBucket-1:0]                                   single_mask;
+  logic           [SlotsPerBucket-1:0]                                   single_bad;
+  logic           [      SlotIdxW-1:0]                                   fail_slot;
+  logic                                                                  plan_write;
+  logic                                                                  plan_abort;
+  slot_sel_e      [SlotsPerBucket-1:0]                                   sel_d;
+  logic           [SlotsPerBucket-1:0]                                   new_used;
+  logic signed    [        DeltaW-1:0]                                   delta_d;
+  logic           [    BucketIdxW-1:0]                                   new_alt;
+  fa_slot_t       [         Sides-1:0]                                   carry_alt;
+  fa_bucket_t                                                            image_d;
+
+  // Room of one bucket
+  function automatic logic has_room(logic [SlotsPerBucket-1:0] free, logic pair);
+    return pair ? ((free[0] && free[1]) || (free[2] && free[3])) : (free != '0);
+  endfunction
+
+  function automatic logic [SlotIdxW-1:0] lowest_place(logic [SlotsPerBucket-1:0] free, logic pair);
+    logic [SlotIdxW-1:0] slot;
+    slot = '0;
+    if (pair) begin
+      slot = (free[0] && free[1]) ? SlotIdxW'(0) : SlotIdxW'(2);
+    end else begin
+      for (int s = SlotsPerBucket - 1; s >= 0; s--) begin
+        if (free[s]) begin
+          slot = SlotIdxW'(s);
+        end
+      end
+    end
+    return slot;
+  endfunction
+
+  function automatic logic [SlotsPerBucket-1:0] copy_slots(logic [SlotIdxW-1:0] slot, logic pair);
+    logic [SlotsPerBucket-1:0] slots;
+    slots = '0;
+    slots[slot] = 1'b1;
+    if (pair) begin
+      slots[slot|SlotIdxW'(1)] = 1'b1;
+    end
+    return slots;
+  endfunction
+
+  // Turn a copy valid or give it a new action, correcting the parity for the changed bits
+  function automatic fa_slot_t patch_slot(fa_slot_t slot, logic make_valid,
+                                          logic [ActionIdxW-1:0] action);
+    fa_slot_t patched;
+    patched = slot;
+    if (make_valid) begin
+      patched.state = SLOT_VALID;
+    end else begin
+      patched.action = action;
+    end
+    patched.parity = slot.parity ^ (^(slot.state ^ patched.state)) ^
+        (^(slot.action ^ patched.action));
+    return patched;
+  endfunction
+
+  // Summarize each bucket read
+  assign capture = bank_rd_valid_i && rd_pending_q;
+
+  fa_bucket_summary u_summary (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .capture_i    (capture),
+      .part_i       (part_q),
+      .bank_rdata_i (bank_rdata_i),
+      .side_bucket_o(side_bucket),
+      .valid_o      (sum_valid),
+      .parity_ok_o  (sum_parity_ok),
+      .used_o       (sum_used),
+      .free_o       (sum_free),
+      .single_o     (sum_single),
+      .pair_o       (sum_pair),
+      .alt_o        (sum_alt)
+  );
+
+  // Select a bucket of the path; a step never passes the last bucket
+  function automatic logic [BucketIdxW-1:0] path_bucket_at(
+      logic [PathLen-1:0][BucketIdxW-1:0] buckets, logic [LevelW-1:0] step);
+    logic [BucketIdxW-1:0] bucket;
+    bucket = buckets[PathLen-1];
+    for (int i = 0; i < PathLen - 1; i++) begin
+      if (step == LevelW'(i)) begin
+        bucket = buckets[i];
+      end
+    end
+    return bucket;
+  endfunction
+
+  // Locate the current step of the path
+  // Step j writes bucket j of the path. It takes in the copy that leaves bucket j - 1 and
+  // takes out the resident that left for bucket j + 1 in the step before.
+  assign cur_side    = path_q.first_side ^ step_q[0];
+  assign prev_side   = !cur_side;
+  assign cur_bucket  = path_bucket_at(path_q.bucket, step_q);
+  assign prev_bucket = path_bucket_at(path_q.bucket, step_q - 1'b1);
+  assign in_move     = MoveIdxW'(step_q - 1'b1);
+  assign out_move    = MoveIdxW'(step_q);
+  assign in_slot     = path_q.slot[in_move];
+  assign in_pair     = path_q.pair[in_move];
+  assign out_slot    = path_q.slot[out_move];
+  assign out_pair    = path_q.pair[out_move];
+  assign has_in      = step_q != '0;
+  assign has_out     = step_q != path_q.moves;
+
+  // Form the read of the next operation
+  always_comb begin
+    read_op = '0;
+    read_op.kind = OP_BANK_READ;
+    if (phase_q == PHASE_EXEC) begin
+      read_op.bank_mask[{part_q, cur_side}] = 1'b1;
+      read_op.bucket[{part_q, cur_side}]    = cur_bucket;
+      if (has_in) begin
+        read_op.bank_mask[{part_q, prev_side}] = 1'b1;
+        read_op.bucket[{part_q, prev_side}]    = prev_bucket;
+      end
+    end else begin
+      read_op.bank_mask[req_addr_q.bank] = 1'b1;
+      read_op.bucket[req_addr_q.bank]    = req_addr_q.bucket;
+    end
+  end
+
+  // Plan the write of a path step
+  assign out_mask = has_out ? copy_slots(out_slot, out_pair) : '0;
+  assign out_ok = !has_out ||
+      (out_pair ? sum_pair[cur_side][out_slot[SlotIdxW-1]] : sum_single[cur_side][out_slot]);
+  assign in_ok = !has_in ||
+      (in_pair ? sum_pair[prev_side][in_slot[SlotIdxW-1]] : sum_single[prev_side][in_slot]);
+  assign free_after = sum_free[cur_side] | out_mask;
+  assign put_pair = has_in ? in_pair : copy_pair_q;
+  assign put_ok = out_ok && in_ok && has_room(free_after, put_pair);
+  assign put_slot = lowest_place(free_after, put_pair);
+
+  // Check the slots of a single-copy request
+  assign single_mask = copy_slots(req_addr_q.slot, req_pair_q);
+  assign single_bad = single_mask & ~sum_parity_ok[req_addr_q.bank[0]];
+  assign fail_slot = single_bad[req_addr_q.slot] ? req_addr_q.slot :
+      (req_addr_q.slot | SlotIdxW'(1));
+
+  always_comb begin
+    plan_side  = cur_side;
+    plan_write = 1'b0;
+    plan_abort = 1'b0;
+    sel_d      = {SlotsPerBucket{SEL_KEEP}};
+    if (phase_q == PHASE_EXEC) begin
+      // A resident that is no longer in place is left alone and the path stops here
+      plan_write = out_ok && (put_ok || has_out);
+      plan_abort = !put_ok;
+      for (int s = 0; s < SlotsPerBucket; s++) begin
+        if (out_ok && out_mask[s]) begin
+          sel_d[s] = SEL_ZERO;
+        end
+      end
+      if (put_ok) begin
+        sel_d[put_slot] = SEL_FIRST;
+        if (put_pair) begin
+          sel_d[put_slot|SlotIdxW'(1)] = SEL_SECOND;
+        end
+      end
+    end else begin
+      plan_side = req_addr_q.bank[0];
+      case (req_op_q)
+        PLACE_CLEAR: begin
+          plan_write = 1'b1;
+          for (int s = 0; s < SlotsPerBucket; s++) begin
+            if (single_mask[s]) begin
+              sel_d[s] = SEL_ZERO;
+            end
+          end
+        end
+        PLACE_MAKE_VALID, PLACE_SET_ACTION: begin
+          plan_write = single_bad == '0;
+          for (int s = 0; s < SlotsPerBucket; s++) begin
+            if (single_mask[s]) begin
+              sel_d[s] = SEL_PATCH;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Count the change of used slots
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      case (sel_d[s])
+        SEL_ZERO:   new_used[s] = 1'b0;
+        SEL_FIRST:  new_used[s] = carry_q[0].state != SLOT_EMPTY;
+        SEL_SECOND: new_used[s] = carry_q[1].state != SLOT_EMPTY;
+        SEL_PATCH:  new_used[s] = (req_op_q == PLACE_MAKE_VALID) || sum_used[plan_side][s];
+        default:    new_used[s] = sum_used[plan_side][s];
+      endcase
+    end
+    delta_d = DeltaW'($signed({1'b0, CountW'($countones(new_used))}) -
+                      $signed({1'b0, CountW'($countones(sum_used[plan_side]))}));
+  end
+
+  // Give the carried copy its alternate bucket and parity
+  // A moved copy keeps its stored parity corrected for the changed bits, which equals the
+  // parity computed anew because only residents with good parity move.
+  assign new_alt = has_in ? prev_bucket : (cur_side ? bucket0_q : bucket1_q);
+
+  always_comb begin
+    for (int h = 0; h < Sides; h++) begin
+      carry_alt[h] = carry_q[h];
+      carry_alt[h].alt_bucket = new_alt;
+      if (has_in) begin
+        carry_alt[h].parity = carry_q[h].parity ^ (^(carry_q[h].alt_bucket ^ new_alt));
+      end else begin
+        carry_alt[h].parity = ^carry_alt[h][SlotW-2:0];
+      end
+    end
+  end
+
+  // Build the write image
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      case (sel_q[s])
+        SEL_ZERO:   image_d[s] = '0;
+        SEL_FIRST:  image_d[s] = carry_q[0];
+        SEL_SECOND: image_d[s] = carry_q[1];
+        SEL_PATCH:  image_d[s] = patch_slot(image_q[s], req_op_q == PLACE_MAKE_VALID, req_action_q);
+        default:    image_d[s] = image_q[s];
+      endcase
+    end
+  end
+
+  // Sequence the request
+  assign op_accept = op_valid_q && op_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q      <= ST_IDLE;
+      phase_q      <= PHASE_EXEC;
+      req_op_q     <= PLACE_COPY;
+      req_addr_q   <= '0;
+      req_pair_q   <= 1'b0;
+      req_action_q <= '0;
+      part_q       <= '0;
+      bucket0_q    <= '0;
+      bucket1_q    <= '0;
+      copy_pair_q  <= 1'b0;
+      path_q       <= '0;
+      step_q       <= '0;
+      abort_q      <= 1'b0;
+      put_moved_q  <= 1'b0;
+      new_addr_q   <= '0;
+      op_valid_q   <= 1'b0;
+      op_q         <= '0;
+      occ_delta_q  <= '0;
+      rd_pending_q <= 1'b0;
+      sel_q        <= {SlotsPerBucket{SEL_KEEP}};
+      move_valid_q <= 1'b0;
+      move_rule_q  <= '0;
+      move_from_q  <= '0;
+      move_to_q    <= '0;
+      done_q       <= 1'b0;
+      ok_q         <= 1'b0;
+      addr_q       <= '0;
+    end else begin
+      done_q <= 1'b0;
+      if (op_accept) begin
+        op_valid_q <= 1'b0;
+      end
+      if (op_accept && op_q.kind == OP_BANK_READ) begin
+        rd_pending_q <= 1'b1;
+      end else if (capture) begin
+        rd_pending_q <= 1'b0;
+      end
+
+      case (state_q)
+        ST_IDLE: begin
+          if (req_valid_i) begin
+            req_op_q     <= req_op_i;
+            req_addr_q   <= slot_addr_t'(req_addr_i);
+            req_pair_q   <= req_pair_i;
+            req_action_q <= req_action_i;
+            abort_q      <= 1'b0;
+            if (req_op_i == PLACE_COPY) begin
+              phase_q     <= PHASE_EXEC;
+              part_q      <= req_copy_i.part;
+              bucket0_q   <= req_copy_i.bucket0;
+              bucket1_q   <= req_copy_i.bucket1;
+              copy_pair_q <= req_copy_i.pair;
+              path_q      <= req_path_i;
+              step_q      <= req_path_i.moves;
+            end else begin
+              phase_q <= PHASE_SINGLE;
+              part_q  <= req_addr_i[SlotAddrW-1-:PartIdxW];
+            end
+            state_q <= ST_READ;
+          end
+        end
+
+        ST_READ: begin
+          if (!op_valid_q && !rd_pending_q) begin
+            op_valid_q  <= 1'b1;
+            op_q        <= read_op;
+            occ_delta_q <= '0;
+          end
+          if (op_accept) begin
+            state_q <= ST_WAIT;
+          end
+        end
+
+        ST_WAIT: begin
+          if (sum_valid) begin
+            state_q <= ST_PLAN;
+          end
+        end
+
+        ST_PLAN: begin
+          sel_q       <= sel_d;
+          occ_delta_q <= delta_d;
+          if (phase_q == PHASE_EXEC) begin
+            abort_q     <= plan_abort;
+            put_moved_q <= put_ok && has_in;
+            move_rule_q <= carry_q[0].rule;
+            move_from_q <= '{bank: {part_q, prev_side}, bucket: prev_bucket, slot: in_slot};
+            move_to_q   <= '{bank: {part_q, cur_side}, bucket: cur_bucket, slot: put_slot};
+            new_addr_q  <= '{bank: {part_q, cur_side}, bucket: cur_bucket, slot: put_slot};
+          end
+          if (plan_write) begin
+            state_q <= ST_BUILD;
+          end else begin
+            done_q <= 1'b1;
+            ok_q   <= phase_q == PHASE_SINGLE && single_bad == '0;
+            if (phase_q == PHASE_EXEC) begin
+              addr_q <= '0;
+            end else if (single_bad == '0) begin
+              addr_q <= req_addr_q;
+            end else begin
+              addr_q <= '{bank: req_addr_q.bank, bucket: req_addr_q.bucket, slot: fail_slot};
+            end
+            state_q <= ST_IDLE;
+          end
+        end
+
+        ST_BUILD: begin
+          op_valid_q <= 1'b1;
+          op_q       <= '0;
+          op_q.kind  <= OP_BANK_WRITE;
+          if (phase_q == PHASE_EXEC) begin
+            op_q.bank_mask[{part_q, cur_side}] <= 1'b1;
+            op_q.bucket[{part_q, cur_side}]    <= cur_bucket;
+          end else begin
+            op_q.bank_mask[req_addr_q.bank] <= 1'b1;
+            op_q.bucket[req_addr_q.bank]    <= req_addr_q.bucket;
+          end
+          state_q <= ST_WRITE;
+        end
+
+        ST_WRITE: begin
+          if (op_accept) begin
+            if (phase_q == PHASE_SINGLE) begin
+              done_q  <= 1'b1;
+              ok_q    <= 1'b1;
+              addr_q  <= req_addr_q;
+              state_q <= ST_IDLE;
+            end else if (put_moved_q) begin
+              move_valid_q <= 1'b1;
+              state_q      <= ST_MOVE;
+            end else begin
+              done_q  <= 1'b1;
+              ok_q    <= !abort_q;
+              addr_q  <= abort_q ? '0 : new_addr_q;
+              state_q <= ST_IDLE;
+            end
+          end
+        end
+
+        ST_MOVE: begin
+          if (move_ready_i) begin
+            move_valid_q <= 1'b0;
+            if (abort_q) begin
+              done_q  <= 1'b1;
+              ok_q    <= 1'b0;
+              addr_q  <= '0;
+              state_q <= ST_IDLE;
+            end else begin
+              step_q  <= step_q - 1'b1;
+              state_q <= ST_READ;
+            end
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Load the write image and the carried copy
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      image_q <= side_bucket[phase_q==PHASE_EXEC?cur_side : req_addr_q.bank[0]];
+      if (has_in) begin
+        carry_q[0] <= side_bucket[prev_side][in_slot];
+        carry_q[1] <= side_bucket[prev_side][in_slot|SlotIdxW'(1)];
+      end else begin
+        carry_q[0] <= req_copy_i.first;
+        carry_q[1] <= req_copy_i.second;
+      end
+    end else if (state_q == ST_PLAN && phase_q == PHASE_EXEC) begin
+      carry_q <= carry_alt;
+    end else if (state_q == ST_BUILD) begin
+      image_q <= image_d;
+    end
+  end
+
+  // Drive the outputs
+  assign req_ready_o    = state_q == ST_IDLE;
+  assign done_o         = done_q;
+  assign ok_o           = ok_q;
+  assign addr_o         = addr_q;
+  assign move_valid_o   = move_valid_q;
+  assign move_rule_o    = move_rule_q;
+  assign move_from_o    = move_from_q;
+  assign move_to_o      = move_to_q;
+  assign op_valid_o     = op_valid_q;
+  assign op_o           = op_q;
+  assign op_wdata_o     = image_q;
+  assign op_occ_delta_o = occ_delta_q;
+
+  // Checks of every bank write against the bucket read before it
+`ifndef SYNTHESIS
+  localparam int unsigned SettleW = $clog2(OpSettleCycles + 1);
+
+  fa_bucket_t                   read_image_q;
+  logic                         moved_seen_q;
+  logic                         moved_pair_q;
+  logic        [     RuleW-1:0] moved_rule_q;
+  slot_addr_t                   moved_from_q;
+  logic        [   SettleW-1:0] settle_q;
+  logic        [   PathLen-1:0] written_q;
+  logic                         write_accept;
+  fa_bucket_t                   written;
+  logic        [  BankIdxW-1:0] write_bank;
+  logic        [BucketIdxW-1:0] write_bucket;
+  logic                         kept_ok;
+  logic                         bad_kept;
+  logic                         fresh_parity_ok;
+  logic                         break_after_make;
+  logic                         new_copy_pending;
+  logic                         path_distinct;
+  logic signed [    DeltaW-1:0] seen_delta;
+
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      read_image_q <= side_bucket[phase_q==PHASE_EXEC?cur_side : req_addr_q.bank[0]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_seen_q <= 1'b0;
+      moved_pair_q <= 1'b0;
+      moved_rule_q <= '0;
+      moved_from_q <= '0;
+      settle_q     <= '0;
+      written_q    <= '0;
+    end else begin
+      if (req_valid_i && req_ready_o) begin
+        moved_seen_q <= 1'b0;
+        written_q    <= '0;
+      end else if (write_accept && put_moved_q) begin
+        moved_seen_q <= 1'b1;
+        moved_pair_q <= sel_q[move_to_q.slot|SlotIdxW'(1)] == SEL_SECOND;
+        moved_rule_q <= move_rule_q;
+        moved_from_q <= move_from_q;
+      end
+      if (write_accept && phase_q == PHASE_EXEC) begin
+        written_q <= written_q | (PathLen'(1) << step_q);
+      end
+      if (write_accept) begin
+        settle_q <= SettleW'(OpSettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  assign write_accept = op_accept && op_q.kind == OP_BANK_WRITE;
+  assign written = fa_bucket_t'(op_wdata_o);
+  assign write_bank = phase_q == PHASE_EXEC ? {part_q, cur_side} : req_addr_q.bank;
+  assign write_bucket = phase_q == PHASE_EXEC ? cur_bucket : req_addr_q.bucket;
+
+  always_comb begin
+    int used_before;
+    int used_after;
+    kept_ok = 1'b1;
+    bad_kept = 1'b1;
+    fresh_parity_ok = 1'b1;
+    break_after_make = 1'b1;
+    new_copy_pending = 1'b1;
+    used_before = 0;
+    used_after = 0;
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      used_before += int'(read_image_q[s].state != SLOT_EMPTY);
+      used_after += int'(written[s].state != SLOT_EMPTY);
+      if (sel_q[s] == SEL_KEEP && written[s] != read_image_q[s]) begin
+        kept_ok = 1'b0;
+      end
+      if (written[s] != read_image_q[s]) begin
+        // A slot with bad parity is never rewritten, only cleared by a delete
+        if (!slot_parity_ok(
+                read_image_q[s]
+            ) && !(phase_q == PHASE_SINGLE && req_op_q == PLACE_CLEAR && written[s] == '0)) begin
+          bad_kept = 1'b0;
+        end
+        if (written[s] != '0 && !slot_parity_ok(written[s])) begin
+          fresh_parity_ok = 1'b0;
+        end
+        // A resident leaves its slot only after its new place was written
+        if (phase_q == PHASE_EXEC && read_image_q[s].state != SLOT_EMPTY &&
+            !(moved_seen_q && moved_from_q.bank == write_bank &&
+              moved_from_q.bucket == write_bucket &&
+              (moved_from_q.slot == SlotIdxW'(s) ||
+               (moved_pair_q && (moved_from_q.slot | SlotIdxW'(1)) == SlotIdxW'(s))) &&
+              read_image_q[s].rule == moved_rule_q)) begin
+          break_after_make = 1'b0;
+        end
+        // The new copy is written pending
+        if (phase_q == PHASE_EXEC && step_q == '0 && written[s] != '0 &&
+            (written[s].state != SLOT_PENDING || written[s].rule != req_copy_i.first.rule)) begin
+          new_copy_pending = 1'b0;
+        end
+      end
+    end
+    seen_delta = DeltaW'(used_after - used_before);
+  end
+
+  // Buckets of a path differ on each side
+  always_comb begin
+    path_distinct = 1'b1;
+    for (int i = 0; i < PathLen; i++) begin
+      for (int j = i + 2; j < PathLen; j += 2) begin
+        if (j <= int'(path_q.moves) && path_q.bucket[i] == path_q.bucket[j]) begin
+          path_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  `FA_ASSERT(WdataSettled, settle_q != '0 |-> $stable(op_wdata_o), clk_i, rst_ni)
+  `FA_ASSERT(UntouchedSlotsKept, write_accept |-> kept_ok, clk_i, rst_ni)
+  `FA_ASSERT(BadParityNeverRewritten, write_accept |-> bad_kept, clk_i, rst_ni)
+  `FA_ASSERT(ChangedSlotParityGood, write_accept |-> fresh_parity_ok, clk_i, rst_ni)
+  `FA_ASSERT(MakeBeforeBreak, write_accept |-> break_after_make, clk_i, rst_ni)
+  `FA_ASSERT(NewCopyPending, write_accept |-> new_copy_pending, clk_i, rst_ni)
+  `FA_ASSERT(OccDeltaMatches, write_accept |-> seen_delta == op_occ_delta_o, clk_i, rst_ni)
+  `FA_ASSERT(PathBucketWrittenOnce, write_accept && phase_q == PHASE_EXEC |->
+             (written_q & (PathLen'(1) << step_q)) == '0,
+             clk_i, rst_ni)
+  `FA_ASSERT(PathBucketsDistinct, state_q != ST_IDLE && phase_q == PHASE_EXEC |-> path_distinct,
+             clk_i, rst_ni)
+`endif
+
+  `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
+                     (op_wdata_o) && $stable(op_occ_delta_o), clk_i, rst_ni)
+  `FA_ASSERT(OneBankWritten, op_valid_o && op_o.kind == OP_BANK_WRITE |-> $onehot(op_o.bank_mask),
+             clk_i, rst_ni)
+  `FA_ASSERT(OnlyBankOps, op_valid_o |-> op_o.kind inside {OP_BANK_READ, OP_BANK_WRITE}, clk_i,
+             rst_ni)
+  `FA_ASSERT(MoveHeld, move_valid_o && !move_ready_i |=> move_valid_o && $stable
+                       ({move_rule_o, move_from_o, move_to_o}), clk_i, rst_ni)
+  `FA_ASSERT(CopyHeld, state_q != ST_IDLE && req_op_q == PLACE_COPY |-> $stable(req_copy_i), clk_i,
+             rst_ni)
+  `FA_ASSERT(ReadOnlyWhenAsked, bank_rd_valid_i && state_q != ST_IDLE |-> rd_pending_q, clk_i,
+             rst_ni)
+  `FA_ASSERT(ReadsApart, op_accept |-> !rd_pending_q, clk_i, rst_ni)
+  `FA_ASSERT(DoneOnce, done_o |=> !done_o, clk_i, rst_ni)
+  `FA_ASSERT(DoneWhenIdle, done_o |-> state_q == ST_IDLE, clk_i, rst_ni)
+  `FA_ASSERT(StepsDescend, state_q != ST_IDLE && phase_q == PHASE_EXEC |-> step_q <= path_q.moves,
+             clk_i, rst_ni)
+  `FA_ASSERT(
+      PathDistinct,
+      state_q == ST_PLAN && phase_q == PHASE_EXEC && has_in |-> prev_bucket != cur_bucket || prev_side != cur_side,
+      clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(ReadyKnown, req_ready_o, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(MoveValidKnown, move_valid_o, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
+  `FA_ASSERT(OpKnown, op_valid_o |-> !$isunknown({op_o, op_occ_delta_o}), clk_i, rst_ni)
+  `FA_ASSERT(WdataKnown, op_valid_o && op_o.kind == OP_BANK_WRITE |-> !$isunknown(op_wdata_o),
+             clk_i, rst_ni)
+  `FA_COVER(MovedPair, move_valid_o && move_ready_i && in_pair, clk_i, rst_ni)
+  `FA_COVER(PathAborted, state_q == ST_PLAN && phase_q == PHASE_EXEC && plan_abort, clk_i, rst_ni)
+  `FA_COVER(FourMovesDone, done_o && ok_o && path_q.moves == LevelW'(MaxMoves), clk_i, rst_ni)
+
+endmodule
