@@ -43,9 +43,11 @@ Module                   Instantiated in       Function                         
 ``fa_range_planner``     ``fa_update_engine``  Range expansion and checker reference counts         ``rtl/fa_range_planner.sv``
 ``fa_copy_gen``          ``fa_update_engine``  Partition ranking, copies and TCAM entries           ``rtl/fa_copy_gen.sv``
 ``fa_rule_image``        ``fa_copy_gen``       Gather image and slot and TCAM contents of a rule    ``rtl/fa_rule_image.sv``
-``fa_slot_placer``       ``fa_update_engine``  Bucket read-modify-writes of placement               ``rtl/fa_slot_placer.sv``
-``fa_place_search``      ``fa_slot_placer``    Bucket choice and relocation path search             ``rtl/fa_place_search.sv``
-``fa_bucket_summary``    ``fa_slot_placer``    Free, movable and alternate slots of two buckets     ``rtl/fa_bucket_summary.sv``
+``fa_slot_placer``       ``fa_update_engine``  Placement requests, bucket choice, search reads      ``rtl/fa_slot_placer.sv``
+``fa_place_search``      ``fa_slot_placer``    Depth-first relocation path search                   ``rtl/fa_place_search.sv``
+``fa_place_move``        ``fa_slot_placer``    Path execution and single-slot bucket writes         ``rtl/fa_place_move.sv``
+``fa_bucket_summary``    ``fa_slot_placer``,   Free, movable and alternate slots of two buckets     ``rtl/fa_bucket_summary.sv``
+                         ``fa_place_move``
 ``fa_tcam_space``        ``fa_update_engine``  TCAM occupancy and lowest free entry and pair        ``rtl/fa_tcam_space.sv``
 ``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S4                                      ``rtl/fa_lookup_front.sv``
 ``fa_slot_arbiter``      ``fa_lookup_front``   Key handshake, credits, guard, S1 selection          ``rtl/fa_slot_arbiter.sv``
@@ -632,7 +634,8 @@ Module                   Function
 ``fa_copy_gen``          Partition ranking, the copies of a partition and the TCAM entries,
                          with ``fa_rule_image``
 ``fa_slot_placer``       Every bucket read-modify-write of placement, with
-                         ``fa_place_search`` and ``fa_bucket_summary``
+                         ``fa_place_search``, ``fa_place_move`` and
+                         ``fa_bucket_summary`` (see `Placing a copy`_)
 ``fa_tcam_space``        TCAM used-entry bitmap, TCAM_OCC, lowest free entry and pair
 ``fa_init_walker``       Clears the tables and the directory after reset
 ======================== ====================================================================
@@ -745,6 +748,150 @@ walk finds a failing slot, a rollback walk clears every copy, valid ones
 included, the checkers are released, the entry is freed and the insert
 completes with PARITY. ``data0[12:0]`` then holds the lowest failing slot
 address of the walk that failed.
+
+Placing a copy
+~~~~~~~~~~~~~~
+
+``fa_slot_placer`` serves one request at a time from ``fa_rule_seq`` or
+``fa_copy_walk``. For ``PLACE_COPY`` it reads the candidate buckets A and B in
+one operation, starts ``fa_place_search`` on their summaries and hands the path
+that the search returns (``fa_place_path_t``) to ``fa_place_move``. A path of
+no moves is the plain choice of A or B. The other requests (``PLACE_CLEAR``,
+``PLACE_VERIFY``, ``PLACE_MAKE_VALID``, ``PLACE_SET_ACTION``) go straight to
+``fa_place_move``, which reads the bucket, changes the slot or pair and writes
+the bucket back. The placer offers the operations of the search and passes on
+those of ``fa_place_move``, so the engine sees one requester.
+
+Each of the two units condenses the buckets it reads in its own
+``fa_bucket_summary``: free slots, movable IPv4 residents and IPv6 pairs, and
+the alternate bucket and rule number of every slot. The parity trees and the
+bank select end in flops there, so no decision of the search or of a write
+shares a cycle with the macro outputs.
+
+Search
+^^^^^^
+
+The search is the depth-first search of the interface specification ("Placing a
+copy"). It keeps the levels it has entered on a stack, which replaces a
+frontier memory.
+
+========= ================================================================= ======
+Level     Held                                                              Flops
+========= ================================================================= ======
+1         Buckets A and B, and for each of the 8 candidates its alternate   96
+          bucket, its pair bit and a bit that is set until it is descended
+          through
+2 to 4    The bucket entered and its bank, and for each of the 4            49
+          candidates its alternate bucket, its pair bit and the same bit
+Path      For each move the slot, pair bit and rule number, the 5 buckets   108
+          of the path, its first bank and its length
+========= ================================================================= ======
+
+With the look mask, the candidate being read and the state, the search holds
+about 390 flops.
+
+A level is worked in two phases. In the look phase the search takes the
+candidates in order. For each one it reads the candidate's own bucket and its
+alternate bucket in one operation, since the two sit in the two banks of the
+partition, and it ends the search at the first alternate with room for the
+candidate. In the descend phase it takes the candidates in order once more and
+reads the same two buckets again. The residents of the alternate that make
+room for the candidate and whose own alternate is not on the path become the
+next level, which starts with its look phase. When none qualifies, or when the
+deeper levels fail, the search goes on with the next candidate. A level whose
+candidates are used up is popped, and the copy cannot be placed when level 1 is
+popped. The own bucket of each read supplies the rule number of the candidate
+for the path.
+
+The alternate is read again for the descent rather than kept from the look
+phase. Keeping the layouts of four alternates per level would cost about 170
+flops per level, and the engine has no throughput target. A new candidate is
+compared with the path buckets of its bank (A or B and the entered buckets of
+that bank), one 8-bit comparison each, and the result is registered with the
+level. Every step uses registered summary bits and the stack, one decision per
+cycle.
+
+Reads and time
+^^^^^^^^^^^^^^
+
+Every read of the search is one ``OP_BANK_READ`` of one bucket in each bank
+of the partition, taken in an idle S1 slot like every engine operation. The
+worst case per copy is:
+
+================================================ =========== ===================
+Reads                                            Operations  Bound
+================================================ =========== ===================
+A and B                                          1
+Look phase, alternates of levels 1 to 4          680         8 + 32 + 128 + 512
+Descend phase, levels 1 to 3                     168         8 + 32 + 128
+Execution, one read and one write per bucket     10          5 buckets
+================================================ =========== ===================
+
+The search therefore makes at most 849 reads for one copy. The assertion
+``ReadsBounded`` of ``fa_place_search`` checks the 848 reads after A and B in
+every test of ``make test``.
+
+An operation is followed by the settle window of ``OpSettleCycles`` (8), and
+the summary of a read is ready before the window ends, so the search offers one
+read every 9 cycles when no key is waiting (MEASURED). The worst case is then
+about 849 × 9 = 7,641 cycles for the search and 90 more for the execution, or
+13.4 µs at 575 MHz. At full key load the engine gets one slot in 64, and the
+worst case becomes 859 × 64 = 54,976 cycles (95.6 µs) per copy. These figures
+are computed from the bound. A full search occurs only when every bucket
+reached is full and no alternate four moves deep has room.
+
+Execution
+^^^^^^^^^
+
+``fa_place_move`` carries a path out from its far end, make before break. Step
+*j* (from the path length down to 0) reads bucket *j* and bucket *j* − 1 of
+the path in one operation, then writes bucket *j* once: the resident of move
+*j*, already written into bucket *j* + 1 by the step before, is taken out, and
+the resident of move *j* − 1 (or the new copy in step 0) is put in at the lowest
+free slot or pair. After the write the unit reports the move on ``move_*`` and
+waits for ``move_ready_i``, which ``fa_rule_seq`` gives after the directory's
+MOVE. The bucket image is loaded from the read of the same step, so no write is
+built from an image older than the last write to that bucket.
+
+================== === ====================================================================
+Port               Dir Function
+================== === ====================================================================
+``req_*``          in  Request: placement operation, path and copy, or slot address, pair
+                       bit and action
+``done_o``         out One cycle at the end, with ``ok_o`` and the new copy's ``addr_o``
+``move_*``         out One relocation, held until ``move_ready_i``
+``op_*``           out One bank read or write, held until ``op_ready_i``, with write data
+                       and occupancy change
+``bank_rd_*``      in  Read data of the eight banks
+================== === ====================================================================
+
+The read of each step checks both residents against the search. The resident
+that leaves bucket *j* − 1 and the one that is taken out of bucket *j* must
+still be movable residents of their kind with good parity and the rule number
+that the search saw, and bucket *j* must have room once its own resident is
+out. When the resident that moves in fails, bucket *j* is still written
+without its own resident, which completes the move begun by the step before,
+and the path is abandoned there. When the resident that is taken out fails,
+nothing is written. In both cases ``done_o`` comes with ``ok_o`` low, and
+``fa_rule_seq`` treats the copy as not placed.
+
+The assertions of ``fa_place_move`` check every bank write against the bucket
+read before it.
+
+=========================== ==================================================================
+Assertion                   Property
+=========================== ==================================================================
+``MakeBeforeBreak``         A slot that held a copy changes only when that copy was written
+                            into its new bucket by the previous step
+``UntouchedSlotsKept``      Every slot that the step does not change is written back bit for
+                            bit
+``PathBucketWrittenOnce``   Each bucket of a path is written at most once
+``PathBucketsDistinct``     The buckets of a path differ within each bank
+``BadParityNeverRewritten`` A slot with bad parity is only ever cleared
+``ChangedSlotParityGood``   Every changed slot that is not cleared has good parity
+``NewCopyPending``          The new copy is written pending
+``OccDeltaMatches``         The occupancy change equals the change of used slots
+=========================== ==================================================================
 
 Delete and modify action
 ~~~~~~~~~~~~~~~~~~~~~~~~

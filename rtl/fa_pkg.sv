@@ -417,10 +417,11 @@ package fa_pkg;
     PLACE_SET_ACTION = 3'd4
   } fa_place_op_e;
 
-  // Relocation path: move m takes the resident at slot[m] of bucket m to bucket m + 1. Bucket 0
-  // is A or B, named by first_side, and the sides alternate along the path.
+  // Relocation path: move m takes the resident at slot[m] of bucket m, rule number rule[m], to
+  // bucket m + 1. Bucket 0 is A or B, named by first_side, and the sides alternate along the path.
   typedef struct packed {
     logic [MaxMoves:0][BucketIdxW-1:0]  bucket;
+    logic [MaxMoves-1:0][RuleW-1:0]     rule;
     logic [MaxMoves-1:0][SlotIdxW-1:0]  slot;
     logic [MaxMoves-1:0]                pair;
     logic                               first_side;

@@ -120,6 +120,7 @@ module fa_place_move
   logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
   logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
   logic           [         Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
+  logic           [         Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] sum_rule;
   // The alternate buckets matter only to the search.
   /* verilator lint_off UNUSEDSIGNAL */
   logic           [         Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt;
@@ -222,7 +223,8 @@ module fa_place_move
       .free_o       (sum_free),
       .single_o     (sum_single),
       .pair_o       (sum_pair),
-      .alt_o        (sum_alt)
+      .alt_o        (sum_alt),
+      .rule_o       (sum_rule)
   );
 
   // Select a bucket of the path; a step never passes the last bucket
@@ -271,12 +273,18 @@ module fa_place_move
     end
   end
 
-  // Plan the write of a path step
+  // Check both residents of the step against the search
+  // The bucket that a resident leaves and the one it enters were read again for this step. A
+  // resident still qualifies when it keeps its state, kind, parity and rule number.
   assign out_mask = has_out ? copy_slots(out_slot, out_pair) : '0;
   assign out_ok = !has_out ||
-      (out_pair ? sum_pair[cur_side][out_slot[SlotIdxW-1]] : sum_single[cur_side][out_slot]);
+      ((out_pair ? sum_pair[cur_side][out_slot[SlotIdxW-1]] : sum_single[cur_side][out_slot]) &&
+       sum_rule[cur_side][out_slot] == path_q.rule[out_move]);
   assign in_ok = !has_in ||
-      (in_pair ? sum_pair[prev_side][in_slot[SlotIdxW-1]] : sum_single[prev_side][in_slot]);
+      ((in_pair ? sum_pair[prev_side][in_slot[SlotIdxW-1]] : sum_single[prev_side][in_slot]) &&
+       sum_rule[prev_side][in_slot] == path_q.rule[in_move]);
+
+  // Plan the write of a path step
   assign free_after = sum_free[cur_side] | out_mask;
   assign put_pair = has_in ? in_pair : copy_pair_q;
   assign put_ok = out_ok && in_ok && has_room(free_after, put_pair);

@@ -8,36 +8,30 @@ module fa_place_search
     localparam int unsigned Sides          = 2,
     localparam int unsigned PairsPerBucket = SlotsPerBucket / 2,
     localparam int unsigned LevelW         = $clog2(MaxMoves + 1),
-    localparam int unsigned PathLen        = MaxMoves + 1,
     localparam int unsigned NumCands       = Sides * SlotsPerBucket,
     localparam int unsigned CandIdxW       = $clog2(NumCands),
-    localparam int unsigned MoveIdxW       = $clog2(MaxMoves)
+    localparam int unsigned DeepLevels     = MaxMoves - 1
 ) (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
     // Start with the summaries of A (side 0) and B (side 1) on the summary inputs
     input  logic                                                      start_i,
     input  logic                                                      copy_pair_i,
-    input  logic [BucketIdxW-1:0]                                     bucket_a_i,
-    input  logic [BucketIdxW-1:0]                                     bucket_b_i,
-    // Reads of alternate buckets, one bucket per side
+    input  logic           [BucketIdxW-1:0]                           bucket_a_i,
+    input  logic           [BucketIdxW-1:0]                           bucket_b_i,
+    // Read of a candidate's own bucket and its alternate, one per side
     output logic                                                      rd_req_o,
-    output logic [     Sides-1:0]                                     rd_side_o,
-    output logic [     Sides-1:0][    BucketIdxW-1:0]                 rd_bucket_o,
+    output logic           [     Sides-1:0][BucketIdxW-1:0]           rd_bucket_o,
     // Bucket summaries
     input  logic                                                      sum_valid_i,
-    input  logic [     Sides-1:0][SlotsPerBucket-1:0]                 free_i,
-    input  logic [     Sides-1:0][SlotsPerBucket-1:0]                 single_i,
-    input  logic [     Sides-1:0][PairsPerBucket-1:0]                 pair_i,
-    input  logic [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_i,
-    // Path: move m takes the resident at path_slot_o[m] of bucket m to bucket m + 1
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0]       free_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0]       single_i,
+    input  logic           [     Sides-1:0][PairsPerBucket-1:0]       pair_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] rule_i,
     output logic                                                      done_o,
     output logic                                                      found_o,
-    output logic [    LevelW-1:0]                                     moves_o,
-    output logic                                                      first_side_o,
-    output logic [   PathLen-1:0][    BucketIdxW-1:0]                 path_bucket_o,
-    output logic [  MaxMoves-1:0][      SlotIdxW-1:0]                 path_slot_o,
-    output logic [  MaxMoves-1:0]                                     path_pair_o
+    output fa_place_path_t                                            path_o
 );
 
   localparam logic [LevelW-1:0] FirstLevel = LevelW'(1);
@@ -46,419 +40,392 @@ module fa_place_search
   typedef enum logic [2:0] {
     SR_IDLE,
     SR_PICK,
+    SR_ISSUE,
     SR_WAIT,
-    SR_DECIDE,
-    SR_NEXT
+    SR_POP
   } state_e;
 
-  // Resident layout of one bucket
-  typedef struct packed {
-    logic [SlotsPerBucket-1:0]                 free;
-    logic [SlotsPerBucket-1:0]                 single;
-    logic [PairsPerBucket-1:0]                 pair;
-    logic [SlotsPerBucket-1:0][BucketIdxW-1:0] alt;
-  } layout_t;
+  // A level first looks at the alternate of each candidate, then descends through each in turn
+  typedef enum logic {
+    PH_LOOK,
+    PH_DESCEND
+  } phase_e;
 
-  state_e                                       state_q;
-  state_e                                       state_d;
-  logic    [        LevelW-1:0]                 level_q;
-  logic    [      NumCands-1:0]                 cand_q;
-  logic    [      NumCands-1:0]                 todo_q;
-  logic    [      NumCands-1:0]                 cand_pair_q;
-  logic    [      NumCands-1:0][BucketIdxW-1:0] cand_alt_q;
-  logic    [      NumCands-1:0]                 room_q;
-  logic    [      NumCands-1:0]                 descend_q;
-  logic    [         Sides-1:0]                 level_side_q;
-  logic    [      SlotIdxW-1:0]                 read_slot_q;
-  logic                                         saved_valid_q;
-  logic    [      CandIdxW-1:0]                 saved_idx_q;
-  layout_t                                      saved_q;
-  logic    [    BucketIdxW-1:0]                 bucket_a_q;
-  logic    [    BucketIdxW-1:0]                 bucket_b_q;
-  logic    [       PathLen-1:0]                 visited_q;
-  logic                                         first_side_q;
-  logic    [       PathLen-1:0][BucketIdxW-1:0] path_bucket_q;
-  logic    [      MaxMoves-1:0][  SlotIdxW-1:0] path_slot_q;
-  logic    [      MaxMoves-1:0]                 path_pair_q;
-  logic    [        LevelW-1:0]                 moves_q;
-  logic                                         found_q;
-  logic                                         done_q;
+  state_e                                                         state_q;
+  phase_e                                                         phase_q;
+  logic           [        LevelW-1:0]                            level_q;
+  logic           [      NumCands-1:0]                            look_todo_q;
+  logic                                                           done_q;
+  logic                                                           found_q;
+  fa_place_path_t                                                 path_q;
 
-  layout_t [         Sides-1:0]                 incoming;
-  logic    [      NumCands-1:0]                 start_cand;
-  logic    [      NumCands-1:0]                 start_pair;
-  logic    [      NumCands-1:0][BucketIdxW-1:0] start_alt;
-  logic    [         Sides-1:0]                 start_room;
-  logic                                         start_take_b;
-  logic    [SlotsPerBucket-1:0]                 next_cand;
-  logic    [SlotsPerBucket-1:0]                 next_pair;
-  logic    [      SlotIdxW-1:0]                 pick_slot;
-  logic    [      NumCands-1:0]                 pick_mask;
-  logic    [         Sides-1:0]                 eval_room;
-  logic    [         Sides-1:0]                 eval_descend;
-  logic    [      CandIdxW-1:0]                 first_room;
-  logic    [      CandIdxW-1:0]                 chosen;
-  logic                                         chosen_side;
-  logic    [    BucketIdxW-1:0]                 chosen_bucket;
-  logic    [      MoveIdxW-1:0]                 move_idx;
+  // Level 1: candidates of A (0 to 3) and B (4 to 7)
+  logic           [    BucketIdxW-1:0]                            bucket_a_q;
+  logic           [    BucketIdxW-1:0]                            bucket_b_q;
+  logic           [      NumCands-1:0]                            top_todo_q;
+  logic           [      NumCands-1:0]                            top_pair_q;
+  logic           [      NumCands-1:0][BucketIdxW-1:0]            top_alt_q;
+
+  // Levels 2 to 4: the bucket descended into and its candidates
+  logic           [    DeepLevels-1:0][BucketIdxW-1:0]            deep_bucket_q;
+  logic           [    DeepLevels-1:0]                            deep_side_q;
+  logic           [    DeepLevels-1:0][SlotsPerBucket-1:0]        deep_todo_q;
+  logic           [    DeepLevels-1:0][SlotsPerBucket-1:0]        deep_pair_q;
+  logic           [    DeepLevels-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] deep_alt_q;
+
+  // Candidate being read
+  logic           [      CandIdxW-1:0]                            cur_idx_q;
+  logic                                                           cur_side_q;
+  logic                                                           cur_pair_q;
+  logic           [    BucketIdxW-1:0]                            cur_own_q;
+  logic           [    BucketIdxW-1:0]                            cur_alt_q;
+
+  logic           [         Sides-1:0]                            start_room;
+  logic                                                           start_take_b;
+  logic           [      NumCands-1:0]                            start_cand;
+  logic           [      NumCands-1:0]                            start_pair;
+  logic           [      NumCands-1:0][BucketIdxW-1:0]            start_alt;
+  logic           [      NumCands-1:0]                            level_todo;
+  logic           [      NumCands-1:0]                            pick_todo;
+  logic           [      CandIdxW-1:0]                            pick_idx;
+  logic                                                           pick_side;
+  logic                                                           pick_pair;
+  logic           [    BucketIdxW-1:0]                            pick_own;
+  logic           [    BucketIdxW-1:0]                            pick_alt;
+  logic                                                           alt_side;
+  logic           [SlotsPerBucket-1:0]                            alt_free;
+  logic                                                           eval_room;
+  logic           [     RuleW-1:0]                                eval_rule;
+  logic           [SlotsPerBucket-1:0]                            next_cand;
+  logic           [SlotsPerBucket-1:0]                            next_pair;
+  logic           [      NumCands-1:0]                            cur_bit;
+  logic           [      NumCands-1:0]                            todo_left;
+  logic           [        LevelW-1:0]                            pop_level;
+  logic           [      NumCands-1:0]                            pop_todo;
 
   // Room and residents of one bucket
   function automatic logic has_room(logic [SlotsPerBucket-1:0] free, logic pair);
     return pair ? ((free[0] && free[1]) || (free[2] && free[3])) : (free != '0);
   endfunction
 
-  function automatic logic [SlotsPerBucket-1:0] resident_at(logic [SlotsPerBucket-1:0] single,
-                                                            logic [PairsPerBucket-1:0] pair);
-    logic [SlotsPerBucket-1:0] starts;
-    starts = single;
-    for (int p = 0; p < PairsPerBucket; p++) begin
-      starts[2*p] = starts[2*p] || pair[p];
-    end
-    return starts;
-  endfunction
-
   function automatic logic resident_pair(logic [PairsPerBucket-1:0] pair, int unsigned s);
     return (s % 2 == 0) && pair[s/2];
-  endfunction
-
-  function automatic logic [SlotsPerBucket-1:0] resident_slots(logic [PairsPerBucket-1:0] pair,
-                                                               int unsigned s);
-    logic [SlotsPerBucket-1:0] slots;
-    slots = '0;
-    slots[s] = 1'b1;
-    if (resident_pair(pair, s)) begin
-      slots[s+1] = 1'b1;
-    end
-    return slots;
   endfunction
 
   // A resident makes room when the bucket has room once it is taken out
   function automatic logic [SlotsPerBucket-1:0] makes_room(
       logic [SlotsPerBucket-1:0] free, logic [SlotsPerBucket-1:0] single,
       logic [PairsPerBucket-1:0] pair, logic copy_pair);
-    logic [SlotsPerBucket-1:0] starts;
     logic [SlotsPerBucket-1:0] room;
-    starts = resident_at(single, pair);
     for (int s = 0; s < SlotsPerBucket; s++) begin
-      room[s] = starts[s] && has_room(free | resident_slots(pair, s), copy_pair);
+      logic [SlotsPerBucket-1:0] out;
+      out = '0;
+      out[s] = 1'b1;
+      if (resident_pair(pair, s)) begin
+        out[s+1] = 1'b1;
+      end
+      room[s] = (single[s] || resident_pair(pair, s)) && has_room(free | out, copy_pair);
     end
     return room;
   endfunction
 
-  // A bucket is visited when it is A, B or a bucket the path descended into
-  function automatic logic is_visited(logic side, logic [BucketIdxW-1:0] bucket);
+  // A bucket is on the path when it is A, B or a bucket descended into above the next level
+  function automatic logic on_path(logic side, logic [BucketIdxW-1:0] bucket);
     logic hit;
     hit = side ? (bucket == bucket_b_q) : (bucket == bucket_a_q);
-    for (int i = 1; i < PathLen; i++) begin
-      if (visited_q[i] && (first_side_q ^ i[0]) == side && path_bucket_q[i] == bucket) begin
+    for (int d = 0; d < DeepLevels; d++) begin
+      if (LevelW'(d + 2) <= level_q && deep_side_q[d] == side && deep_bucket_q[d] == bucket) begin
         hit = 1'b1;
       end
     end
     return hit;
   endfunction
 
-  // Gather the incoming summaries
-  always_comb begin
-    for (int side = 0; side < Sides; side++) begin
-      incoming[side].free   = free_i[side];
-      incoming[side].single = single_i[side];
-      incoming[side].pair   = pair_i[side];
-      incoming[side].alt    = alt_i[side];
-    end
-  end
-
   // Choose A or B, or list the level-1 candidates
   always_comb begin
     for (int side = 0; side < Sides; side++) begin
       logic [SlotsPerBucket-1:0] room;
       logic [BucketIdxW-1:0] other;
-      start_room[side] = has_room(incoming[side].free, copy_pair_i);
-      room =
-          makes_room(incoming[side].free, incoming[side].single, incoming[side].pair, copy_pair_i);
+      start_room[side] = has_room(free_i[side], copy_pair_i);
+      room = makes_room(free_i[side], single_i[side], pair_i[side], copy_pair_i);
       other = side == 0 ? bucket_b_i : bucket_a_i;
       for (int s = 0; s < SlotsPerBucket; s++) begin
-        start_cand[side*SlotsPerBucket+s] = room[s] && (incoming[side].alt[s] != other);
-        start_pair[side*SlotsPerBucket+s] = resident_pair(incoming[side].pair, s);
-        start_alt[side*SlotsPerBucket+s]  = incoming[side].alt[s];
+        start_cand[side*SlotsPerBucket+s] = room[s] && (alt_i[side][s] != other);
+        start_pair[side*SlotsPerBucket+s] = resident_pair(pair_i[side], s);
+        start_alt[side*SlotsPerBucket+s]  = alt_i[side][s];
       end
     end
     start_take_b = start_room[1] &&
         (!start_room[0] || ($countones(free_i[1]) > $countones(free_i[0])));
   end
 
-  // List the candidates of the bucket descended into
+  // Pick the lowest candidate left at the level
+  always_comb begin
+    level_todo = top_todo_q;
+    for (int d = 0; d < DeepLevels; d++) begin
+      if (level_q == LevelW'(d + 2)) begin
+        level_todo = NumCands'(deep_todo_q[d]);
+      end
+    end
+    pick_todo = phase_q == PH_LOOK ? look_todo_q : level_todo;
+    pick_idx = '0;
+    for (int i = NumCands - 1; i >= 0; i--) begin
+      if (pick_todo[i]) begin
+        pick_idx = CandIdxW'(i);
+      end
+    end
+    pick_side = pick_idx[CandIdxW-1];
+    pick_own  = pick_side ? bucket_b_q : bucket_a_q;
+    pick_pair = top_pair_q[pick_idx];
+    pick_alt  = top_alt_q[pick_idx];
+    for (int d = 0; d < DeepLevels; d++) begin
+      if (level_q == LevelW'(d + 2)) begin
+        pick_side = deep_side_q[d];
+        pick_own  = deep_bucket_q[d];
+        pick_pair = deep_pair_q[d][pick_idx[SlotIdxW-1:0]];
+        pick_alt  = deep_alt_q[d][pick_idx[SlotIdxW-1:0]];
+      end
+    end
+  end
+
+  // Judge the alternate just read, and list the residents that could make room in it
+  assign alt_side  = !cur_side_q;
+  assign alt_free  = free_i[alt_side];
+  assign eval_room = has_room(alt_free, cur_pair_q);
+  assign eval_rule = rule_i[cur_side_q][cur_idx_q[SlotIdxW-1:0]];
+
   always_comb begin
     logic [SlotsPerBucket-1:0] room;
-    logic side;
-    room = makes_room(saved_q.free, saved_q.single, saved_q.pair, path_pair_q[move_idx]);
-    side = first_side_q ^ move_idx[0];
+    room = makes_room(alt_free, single_i[alt_side], pair_i[alt_side], cur_pair_q);
     for (int s = 0; s < SlotsPerBucket; s++) begin
-      next_cand[s] = room[s] && !is_visited(side, saved_q.alt[s]);
-      next_pair[s] = resident_pair(saved_q.pair, s);
+      next_cand[s] = room[s] && !on_path(cur_side_q, alt_i[alt_side][s]);
+      next_pair[s] = resident_pair(pair_i[alt_side], s);
     end
   end
 
-  // Pick the next slot position to read, one candidate per side
-  always_comb begin
-    pick_slot = '0;
-    for (int s = SlotsPerBucket - 1; s >= 0; s--) begin
-      if (todo_q[s] || todo_q[SlotsPerBucket+s]) begin
-        pick_slot = SlotIdxW'(s);
-      end
-    end
-    pick_mask = '0;
-    for (int b = 0; b < Sides; b++) begin
-      pick_mask[{b[0], pick_slot}] = todo_q[{b[0], pick_slot}];
-    end
-  end
+  assign cur_bit   = NumCands'(1) << cur_idx_q;
+  assign todo_left = level_todo & ~cur_bit;
 
-  // Judge the alternate bucket of each candidate read
-  // Descent needs a resident that makes room and whose own alternate is not visited, so the
-  // next level always has a candidate.
+  // Find the level to go back to
   always_comb begin
-    for (int b = 0; b < Sides; b++) begin
-      logic alt_side;
-      logic pair;
-      logic [SlotsPerBucket-1:0] onward;
-      alt_side = !level_side_q[b];
-      pair = cand_pair_q[{b[0], read_slot_q}];
-      for (int s = 0; s < SlotsPerBucket; s++) begin
-        onward[s] = !is_visited(level_side_q[b], incoming[alt_side].alt[s]);
-      end
-      eval_room[b] = has_room(incoming[alt_side].free, pair);
-      eval_descend[b] = (makes_room(incoming[alt_side].free, incoming[alt_side].single,
-                                    incoming[alt_side].pair, pair) & onward) != '0;
-    end
-  end
-
-  // Find the first candidate with room, and the one to descend through
-  always_comb begin
-    first_room = '0;
-    for (int i = NumCands - 1; i >= 0; i--) begin
-      if (room_q[i]) begin
-        first_room = CandIdxW'(i);
+    pop_level = level_q - 1'b1;
+    pop_todo  = top_todo_q;
+    for (int d = 0; d < DeepLevels; d++) begin
+      if (pop_level == LevelW'(d + 2)) begin
+        pop_todo = NumCands'(deep_todo_q[d]);
       end
     end
-    chosen = room_q != '0 ? first_room : saved_idx_q;
-    chosen_side = level_q == FirstLevel ? chosen[CandIdxW-1] : level_side_q[0];
-    chosen_bucket = chosen[CandIdxW-1] ? bucket_b_q : bucket_a_q;
-    move_idx = MoveIdxW'(level_q - 1'b1);
   end
 
   // Step through the levels
-  always_comb begin
-    state_d = state_q;
-    case (state_q)
-      SR_IDLE: begin
-        if (start_i && start_room == '0 && start_cand != '0) begin
-          state_d = SR_PICK;
-        end
-      end
-      SR_PICK: state_d = SR_WAIT;
-      SR_WAIT: begin
-        if (sum_valid_i) begin
-          state_d = (todo_q & ~pick_mask) == '0 ? SR_DECIDE : SR_PICK;
-        end
-      end
-      SR_DECIDE: begin
-        if (room_q != '0 || level_q == LastLevel || descend_q == '0) begin
-          state_d = SR_IDLE;
-        end else begin
-          state_d = SR_NEXT;
-        end
-      end
-      SR_NEXT: state_d = next_cand == '0 ? SR_IDLE : SR_PICK;
-      default: state_d = SR_IDLE;
-    endcase
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= SR_IDLE;
-      done_q  <= 1'b0;
-      found_q <= 1'b0;
-    end else begin
-      state_q <= state_d;
-      done_q  <= 1'b0;
-      case (state_q)
-        SR_IDLE: begin
-          if (start_i && (start_room != '0 || start_cand == '0)) begin
-            done_q  <= 1'b1;
-            found_q <= start_room != '0;
-          end
-        end
-        SR_DECIDE: begin
-          if (room_q != '0 || level_q == LastLevel || descend_q == '0) begin
-            done_q  <= 1'b1;
-            found_q <= room_q != '0;
-          end
-        end
-        SR_NEXT: begin
-          if (next_cand == '0) begin
-            done_q  <= 1'b1;
-            found_q <= 1'b0;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  // Keep the candidates, their results and the path
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+      state_q       <= SR_IDLE;
+      phase_q       <= PH_LOOK;
+      level_q       <= FirstLevel;
+      look_todo_q   <= '0;
+      done_q        <= 1'b0;
+      found_q       <= 1'b0;
+      path_q        <= '0;
       bucket_a_q    <= '0;
       bucket_b_q    <= '0;
-      visited_q     <= '0;
-      level_q       <= FirstLevel;
-      level_side_q  <= '0;
-      cand_q        <= '0;
-      todo_q        <= '0;
-      cand_pair_q   <= '0;
-      cand_alt_q    <= '0;
-      room_q        <= '0;
-      descend_q     <= '0;
-      read_slot_q   <= '0;
-      saved_valid_q <= 1'b0;
-      saved_idx_q   <= '0;
-      saved_q       <= '0;
-      moves_q       <= '0;
-      first_side_q  <= 1'b0;
-      path_bucket_q <= '0;
-      path_slot_q   <= '0;
-      path_pair_q   <= '0;
+      top_todo_q    <= '0;
+      top_pair_q    <= '0;
+      top_alt_q     <= '0;
+      deep_bucket_q <= '0;
+      deep_side_q   <= '0;
+      deep_todo_q   <= '0;
+      deep_pair_q   <= '0;
+      deep_alt_q    <= '0;
+      cur_idx_q     <= '0;
+      cur_side_q    <= 1'b0;
+      cur_pair_q    <= 1'b0;
+      cur_own_q     <= '0;
+      cur_alt_q     <= '0;
     end else begin
+      done_q <= 1'b0;
       case (state_q)
         SR_IDLE: begin
           if (start_i) begin
-            bucket_a_q       <= bucket_a_i;
-            bucket_b_q       <= bucket_b_i;
-            visited_q        <= '0;
-            level_q          <= FirstLevel;
-            level_side_q     <= 2'b10;
-            cand_q           <= start_cand;
-            todo_q           <= start_cand;
-            cand_pair_q      <= start_pair;
-            cand_alt_q       <= start_alt;
-            room_q           <= '0;
-            descend_q        <= '0;
-            saved_valid_q    <= 1'b0;
-            moves_q          <= '0;
-            first_side_q     <= start_take_b;
-            path_bucket_q[0] <= start_take_b ? bucket_b_i : bucket_a_i;
+            bucket_a_q  <= bucket_a_i;
+            bucket_b_q  <= bucket_b_i;
+            level_q     <= FirstLevel;
+            phase_q     <= PH_LOOK;
+            look_todo_q <= start_cand;
+            top_todo_q  <= start_cand;
+            top_pair_q  <= start_pair;
+            top_alt_q   <= start_alt;
+            path_q      <= '0;
+            path_q.first_side <= start_take_b;
+            path_q.bucket[0]  <= start_take_b ? bucket_b_i : bucket_a_i;
+            if (start_room != '0 || start_cand == '0) begin
+              done_q  <= 1'b1;
+              found_q <= start_room != '0;
+            end else begin
+              state_q <= SR_PICK;
+            end
           end
         end
+
         SR_PICK: begin
-          read_slot_q <= pick_slot;
+          cur_idx_q  <= pick_idx;
+          cur_side_q <= pick_side;
+          cur_pair_q <= pick_pair;
+          cur_own_q  <= pick_own;
+          cur_alt_q  <= pick_alt;
+          state_q    <= SR_ISSUE;
         end
+
+        SR_ISSUE: state_q <= SR_WAIT;
+
         SR_WAIT: begin
           if (sum_valid_i) begin
-            todo_q <= todo_q & ~pick_mask;
-            for (int b = 0; b < Sides; b++) begin
-              if (pick_mask[{b[0], read_slot_q}]) begin
-                room_q[{b[0], read_slot_q}]    <= eval_room[b];
-                descend_q[{b[0], read_slot_q}] <= eval_descend[b];
+            // Take the candidate as the move of this level when it ends or extends the path
+            if (phase_q == PH_DESCEND || eval_room) begin
+              for (int m = 0; m < MaxMoves; m++) begin
+                if (level_q == LevelW'(m + 1)) begin
+                  path_q.slot[m]       <= cur_idx_q[SlotIdxW-1:0];
+                  path_q.pair[m]       <= cur_pair_q;
+                  path_q.rule[m]       <= eval_rule;
+                  path_q.bucket[m+1]   <= cur_alt_q;
+                end
+              end
+              if (level_q == FirstLevel) begin
+                path_q.first_side <= cur_side_q;
+                path_q.bucket[0]  <= cur_own_q;
               end
             end
-            // Keep the layout of the first alternate that can be descended into
-            for (int b = Sides - 1; b >= 0; b--) begin
-              if (pick_mask[{b[0], read_slot_q}] && eval_descend[b] &&
-                (!saved_valid_q || {b[0], read_slot_q} < saved_idx_q)) begin
-                saved_valid_q <= 1'b1;
-                saved_idx_q   <= {b[0], read_slot_q};
-                saved_q       <= incoming[!level_side_q[b]];
+
+            if (phase_q == PH_LOOK) begin
+              look_todo_q <= look_todo_q & ~cur_bit;
+              if (eval_room) begin
+                path_q.moves <= level_q;
+                done_q       <= 1'b1;
+                found_q      <= 1'b1;
+                state_q      <= SR_IDLE;
+              end else if ((look_todo_q & ~cur_bit) != '0) begin
+                state_q <= SR_PICK;
+              end else if (level_q != LastLevel) begin
+                phase_q <= PH_DESCEND;
+                state_q <= SR_PICK;
+              end else begin
+                state_q <= SR_POP;
+              end
+            end else begin
+              // Use up the candidate, then enter its alternate when that lists any candidate
+              if (level_q == FirstLevel) begin
+                top_todo_q <= top_todo_q & ~cur_bit;
+              end
+              for (int d = 0; d < DeepLevels; d++) begin
+                if (level_q == LevelW'(d + 2)) begin
+                  deep_todo_q[d] <= deep_todo_q[d] & ~cur_bit[SlotsPerBucket-1:0];
+                end
+              end
+              if (next_cand != '0) begin
+                for (int d = 0; d < DeepLevels; d++) begin
+                  if (level_q == LevelW'(d + 1)) begin
+                    deep_bucket_q[d] <= cur_alt_q;
+                    deep_side_q[d]   <= alt_side;
+                    deep_todo_q[d]   <= next_cand;
+                    deep_pair_q[d]   <= next_pair;
+                    deep_alt_q[d]    <= alt_i[alt_side];
+                  end
+                end
+                level_q     <= level_q + 1'b1;
+                phase_q     <= PH_LOOK;
+                look_todo_q <= NumCands'(next_cand);
+                state_q     <= SR_PICK;
+              end else if (todo_left != '0) begin
+                state_q <= SR_PICK;
+              end else begin
+                state_q <= SR_POP;
               end
             end
           end
         end
-        SR_DECIDE: begin
-          if (room_q != '0 || (level_q != LastLevel && descend_q != '0)) begin
-            path_slot_q[move_idx]  <= chosen[SlotIdxW-1:0];
-            path_pair_q[move_idx]  <= cand_pair_q[chosen];
-            path_bucket_q[level_q] <= cand_alt_q[chosen];
-            if (level_q == FirstLevel) begin
-              first_side_q     <= chosen_side;
-              path_bucket_q[0] <= chosen_bucket;
-            end
-          end
-          if (room_q != '0) begin
-            moves_q <= level_q;
+
+        SR_POP: begin
+          if (level_q == FirstLevel) begin
+            done_q  <= 1'b1;
+            found_q <= 1'b0;
+            state_q <= SR_IDLE;
           end else begin
-            visited_q[level_q] <= 1'b1;
+            level_q <= pop_level;
+            phase_q <= PH_DESCEND;
+            state_q <= pop_todo != '0 ? SR_PICK : SR_POP;
           end
         end
-        SR_NEXT: begin
-          level_q       <= level_q + 1'b1;
-          level_side_q  <= {1'b0, first_side_q ^ level_q[0]};
-          cand_q        <= {{SlotsPerBucket{1'b0}}, next_cand};
-          todo_q        <= {{SlotsPerBucket{1'b0}}, next_cand};
-          cand_pair_q   <= {{SlotsPerBucket{1'b0}}, next_pair};
-          cand_alt_q    <= {{SlotsPerBucket * BucketIdxW{1'b0}}, saved_q.alt};
-          room_q        <= '0;
-          descend_q     <= '0;
-          saved_valid_q <= 1'b0;
-        end
-        default: ;
+
+        default: state_q <= SR_IDLE;
       endcase
     end
   end
 
-  // Ask for the alternates of the picked candidates
-  assign rd_req_o = state_q == SR_PICK;
+  // Ask for the candidate's own bucket and its alternate
+  assign rd_req_o = state_q == SR_ISSUE;
   always_comb begin
-    rd_side_o   = '0;
     rd_bucket_o = '0;
-    for (int b = 0; b < Sides; b++) begin
-      if (pick_mask[{b[0], pick_slot}]) begin
-        rd_side_o[!level_side_q[b]]   = 1'b1;
-        rd_bucket_o[!level_side_q[b]] = cand_alt_q[{b[0], pick_slot}];
-      end
-    end
+    rd_bucket_o[cur_side_q] = cur_own_q;
+    rd_bucket_o[!cur_side_q] = cur_alt_q;
   end
 
-  assign done_o        = done_q;
-  assign found_o       = found_q;
-  assign moves_o       = moves_q;
-  assign first_side_o  = first_side_q;
-  assign path_bucket_o = path_bucket_q;
-  assign path_slot_o   = path_slot_q;
-  assign path_pair_o   = path_pair_q;
+  assign done_o  = done_q;
+  assign found_o = found_q;
+  assign path_o  = path_q;
 
 `ifndef SYNTHESIS
-  logic read_visited;
+  localparam int unsigned MaxReads = 848;
 
-  always_comb begin
-    read_visited = 1'b0;
-    for (int side = 0; side < Sides; side++) begin
-      if (rd_side_o[side] && is_visited(side[0], rd_bucket_o[side])) begin
-        read_visited = 1'b1;
-      end
+  int unsigned reads_q;
+  logic        alt_on_path;
+  logic        path_repeats;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q <= 0;
+    end else if (start_i) begin
+      reads_q <= 0;
+    end else if (rd_req_o) begin
+      reads_q <= reads_q + 1;
     end
   end
+
+  assign alt_on_path = on_path(!cur_side_q, cur_alt_q);
+
+  always_comb begin
+    path_repeats = 1'b0;
+    for (int i = 0; i <= MaxMoves; i++) begin
+      for (int j = i + 2; j <= MaxMoves; j += 2) begin
+        if (j <= int'(path_o.moves) && path_o.bucket[i] == path_o.bucket[j]) begin
+          path_repeats = 1'b1;
+        end
+      end
+    end
+    if (path_o.moves != '0 && path_o.bucket[1] == (path_o.first_side ? bucket_a_q : bucket_b_q)) begin
+      path_repeats = 1'b1;
+    end
+  end
+
+  `FA_ASSERT(ReadsBounded, rd_req_o |-> reads_q < MaxReads, clk_i, rst_ni)
+  `FA_ASSERT(AlternateOffPath, rd_req_o |-> !alt_on_path, clk_i, rst_ni)
+  `FA_ASSERT(FoundPathDistinct, done_o && found_o |-> !path_repeats, clk_i, rst_ni)
 `endif
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == SR_IDLE, clk_i, rst_ni)
-  `FA_ASSERT(ReadNeverVisited, rd_req_o |-> !read_visited, clk_i, rst_ni)
-  `FA_ASSERT(ReadSomething, rd_req_o |-> rd_side_o != '0, clk_i, rst_ni)
-  `FA_ASSERT(CandsListed, state_q inside {SR_PICK, SR_WAIT} |-> (todo_q & ~cand_q) == '0, clk_i,
-             rst_ni)
-  // A bucket descended into lists at most four candidates, and the other four hold no alternate
-  `FA_ASSERT(
-      CandsBeyondBucketClear,
-      level_q != FirstLevel |-> cand_q[NumCands-1:SlotsPerBucket] == '0 && cand_alt_q[NumCands-1:SlotsPerBucket] == '0,
-      clk_i, rst_ni)
+  `FA_ASSERT(PickHasCandidate, state_q == SR_PICK |-> pick_todo != '0, clk_i, rst_ni)
+  `FA_ASSERT(LookWithinLevel, state_q != SR_IDLE && phase_q == PH_LOOK |-> (look_todo_q & ~level_todo) == '0,
+             clk_i, rst_ni)
   `FA_ASSERT(LevelInRange, state_q != SR_IDLE |-> level_q >= FirstLevel && level_q <= LastLevel,
              clk_i, rst_ni)
-  `FA_ASSERT(
-      SavedIsFirst,
-      state_q == SR_DECIDE && descend_q != '0 |-> saved_valid_q && descend_q[saved_idx_q] && (descend_q & ((NumCands'(1) << saved_idx_q) - 1'b1)) == '0,
-      clk_i, rst_ni)
-  `FA_ASSERT(DescentHasCandidates, state_q == SR_NEXT |-> next_cand != '0, clk_i, rst_ni)
-  `FA_ASSERT(FoundMovesBounded, done_o && found_o |-> moves_o <= LastLevel, clk_i, rst_ni)
+  `FA_ASSERT(DeepCandsInBucket, state_q != SR_IDLE && level_q != FirstLevel |-> pick_todo[NumCands-1:SlotsPerBucket] == '0,
+             clk_i, rst_ni)
+  `FA_ASSERT(FoundMovesBounded, done_o && found_o |-> path_o.moves <= LastLevel, clk_i, rst_ni)
+  `FA_ASSERT(NoReadWhileWaiting, state_q == SR_WAIT |-> !rd_req_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ReadKnown, rd_req_o, clk_i, rst_ni)
-  `FA_COVER(DirectChoice, done_o && found_o && moves_o == '0, clk_i, rst_ni)
-  `FA_COVER(FourMoves, done_o && found_o && moves_o == LastLevel, clk_i, rst_ni)
+  `FA_COVER(DirectChoice, done_o && found_o && path_o.moves == '0, clk_i, rst_ni)
+  `FA_COVER(FourMoves, done_o && found_o && path_o.moves == LastLevel, clk_i, rst_ni)
+  `FA_COVER(Backtracked, state_q == SR_POP && level_q != FirstLevel, clk_i, rst_ni)
   `FA_COVER(SearchFails, done_o && !found_o, clk_i, rst_ni)
 
 endmodule

@@ -73,11 +73,11 @@ module fa_slot_placer
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
   logic         [         Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
   logic         [         Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt;
+  logic         [         Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] sum_rule;
 
   // Search
   logic                                                                  search_start;
   logic                                                                  search_rd_req;
-  logic         [         Sides-1:0]                                     search_rd_side;
   logic         [         Sides-1:0][    BucketIdxW-1:0]                 search_rd_bucket;
   logic                                                                  search_done;
   logic                                                                  search_found;
@@ -112,7 +112,8 @@ module fa_slot_placer
       .free_o       (sum_free),
       .single_o     (sum_single),
       .pair_o       (sum_pair),
-      .alt_o        (sum_alt)
+      .alt_o        (sum_alt),
+      .rule_o       (sum_rule)
   );
 
   // Search for a place
@@ -126,20 +127,16 @@ module fa_slot_placer
       .bucket_a_i   (bucket0_q),
       .bucket_b_i   (bucket1_q),
       .rd_req_o     (search_rd_req),
-      .rd_side_o    (search_rd_side),
       .rd_bucket_o  (search_rd_bucket),
       .sum_valid_i  (sum_valid),
       .free_i       (sum_free),
       .single_i     (sum_single),
       .pair_i       (sum_pair),
       .alt_i        (sum_alt),
+      .rule_i       (sum_rule),
       .done_o       (search_done),
       .found_o      (search_found),
-      .moves_o      (path.moves),
-      .first_side_o (path.first_side),
-      .path_bucket_o(path.bucket),
-      .path_slot_o  (path.slot),
-      .path_pair_o  (path.pair)
+      .path_o       (path)
   );
 
   // Carry out the path, or change one slot or pair
@@ -243,8 +240,8 @@ module fa_slot_placer
             op_q       <= '0;
             op_q.kind  <= OP_BANK_READ;
             for (int side = 0; side < Sides; side++) begin
-              op_q.bank_mask[{part_q, side[0]}] <= search_rd_side[side];
-              op_q.bucket[{part_q, side[0]}] <= search_rd_side[side] ? search_rd_bucket[side] : '0;
+              op_q.bank_mask[{part_q, side[0]}] <= 1'b1;
+              op_q.bucket[{part_q, side[0]}]    <= search_rd_bucket[side];
             end
           end
           if (search_done) begin
