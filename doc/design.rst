@@ -831,9 +831,10 @@ The search therefore makes at most 849 reads for one copy. The assertion
 ``ReadsBounded`` of ``fa_place_search`` checks the 848 reads after A and B in
 every test of ``make test``.
 
-An operation is followed by the settle window of ``OpSettleCycles`` (8), and
-the summary of a read is ready before the window ends, so the search offers one
-read every 9 cycles when no key is waiting (MEASURED). The worst case is then
+An operation is followed by the settle window of ``OpSettleCycles`` (8). The
+bank data returns in S3 and its summary two cycles later, and the search picks
+and offers its next read within the window, so it makes one read every 9
+cycles when no key is waiting. The worst case is then
 about 849 × 9 = 7,641 cycles for the search and 90 more for the execution, or
 13.4 µs at 575 MHz. At full key load the engine gets one slot in 64, and the
 worst case becomes 859 × 64 = 54,976 cycles (95.6 µs) per copy. These figures
