@@ -419,70 +419,128 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
     return true;
   }
 
-  // Search for a relocation path one level at a time
-  std::vector<std::pair<unsigned, unsigned>> visited = {{bank_a, bucket_a}, {bank_b, bucket_b}};
-  auto is_visited = [&](unsigned bank, unsigned bucket) {
-    return std::find(visited.begin(), visited.end(), std::make_pair(bank, bucket)) != visited.end();
-  };
-  auto makes_room = [&](const Resident& resident, bool for_pair) {
-    return has_room(free_mask(resident.bank, resident.bucket) | resident.slots(), for_pair);
-  };
-
-  std::vector<Resident> candidates;
-  for (const Resident& resident : residents(bank_a, bucket_a))
-    if (makes_room(resident, pair) && !is_visited(resident.bank ^ 1, resident.alt)) candidates.push_back(resident);
-  for (const Resident& resident : residents(bank_b, bucket_b))
-    if (makes_room(resident, pair) && !is_visited(resident.bank ^ 1, resident.alt)) candidates.push_back(resident);
-
+  // Search for a relocation path, then carry it out and put the new copy where the first
+  // resident was
   std::vector<Resident> path;
-  for (unsigned level = 1;; ++level) {
-    if (candidates.empty()) return false;
+  if (!find_path(bank_a, bucket_a, bank_b, bucket_b, pair, path)) return false;
+  if (!carry_out_path(path, job)) return false;
+  const Resident& first = path.front();
+  unsigned alt = first.bank == bank_a ? bucket_b : bucket_a;
+  unsigned free_slots = free_mask(first.bank, first.bucket);
+  if (!has_room(free_slots, pair)) return false;
+  write_new(first.bank, first.bucket, free_slots, alt);
+  return true;
+}
 
-    // End the path at the first candidate whose alternate bucket has room
-    auto last = std::find_if(candidates.begin(), candidates.end(), [&](const Resident& candidate) {
-      return has_room(free_mask(candidate.bank ^ 1, candidate.alt), candidate.pair);
-    });
-    if (last != candidates.end()) {
-      path.push_back(*last);
-      break;
+// Relocation search
+
+bool Model::find_path(unsigned bank_a, unsigned bucket_a, unsigned bank_b, unsigned bucket_b, bool pair,
+                      std::vector<Resident>& path) const {
+  std::vector<std::pair<unsigned, unsigned>> buckets = {{bank_a, bucket_a}, {bank_b, bucket_b}};
+  std::vector<Resident> candidates;
+  for (const auto& bucket : {buckets[0], buckets[1]}) {
+    unsigned free_slots = free_mask(bucket.first, bucket.second);
+    for (const Resident& resident : residents(bucket.first, bucket.second)) {
+      bool onward = std::find(buckets.begin(), buckets.end(), std::make_pair(resident.bank ^ 1, resident.alt)) ==
+                    buckets.end();
+      if (onward && has_room(free_slots | resident.slots(), pair)) candidates.push_back(resident);
     }
-    if (level == kMaxMoves) return false;
-
-    // Descend into the first alternate bucket with a resident that would be a candidate there
-    auto descend = std::find_if(candidates.begin(), candidates.end(), [&](const Resident& candidate) {
-      for (const Resident& resident : residents(candidate.bank ^ 1, candidate.alt)) {
-        bool onward = !is_visited(resident.bank ^ 1, resident.alt) &&
-                      !((resident.bank ^ 1) == (candidate.bank ^ 1) && resident.alt == candidate.alt);
-        if (makes_room(resident, candidate.pair) && onward) return true;
-      }
-      return false;
-    });
-    if (descend == candidates.end()) return false;
-    Resident through = *descend;
-    path.push_back(through);
-    visited.push_back({through.bank ^ 1, through.alt});
-    candidates.clear();
-    for (const Resident& resident : residents(through.bank ^ 1, through.alt))
-      if (makes_room(resident, through.pair) && !is_visited(resident.bank ^ 1, resident.alt))
-        candidates.push_back(resident);
   }
+  path.clear();
+  return search_level(1, candidates, buckets, path);
+}
 
-  // Carry the path out from its far end, each copy written before its old slots are cleared
-  InsertTrace& trace = *job.trace;
-  trace.max_moves = std::max<unsigned>(trace.max_moves, static_cast<unsigned>(path.size()));
-  trace.total_moves += static_cast<unsigned>(path.size());
-  move_resident(path.back(), path.back().alt, job);
-  for (size_t i = path.size(); i-- > 0;) {
-    const Resident& out = path[i];
-    clear_copy({false, out.address()}, out.pair);
-    if (i > 0) {
-      move_resident(path[i - 1], out.bucket, job);
-    } else {
-      unsigned alt = out.bank == bank_a ? bucket_b : bucket_a;
-      write_new(out.bank, out.bucket, free_mask(out.bank, out.bucket), alt);
+// Depth first with a look-ahead of one level. The path holds the residents descended through,
+// and on success ends with the one whose alternate bucket has room.
+bool Model::search_level(unsigned level, const std::vector<Resident>& candidates,
+                         std::vector<std::pair<unsigned, unsigned>>& buckets, std::vector<Resident>& path) const {
+  // Look at every alternate bucket of the level first
+  for (const Resident& candidate : candidates) {
+    if (has_room(free_mask(candidate.bank ^ 1, candidate.alt), candidate.pair)) {
+      path.push_back(candidate);
+      return true;
     }
+  }
+  if (level == kMaxMoves) return false;
+
+  // Descend through each candidate in turn
+  for (const Resident& candidate : candidates) {
+    std::pair<unsigned, unsigned> entered = {candidate.bank ^ 1, candidate.alt};
+    buckets.push_back(entered);
+    path.push_back(candidate);
+    unsigned free_slots = free_mask(entered.first, entered.second);
+    std::vector<Resident> next;
+    for (const Resident& resident : residents(entered.first, entered.second)) {
+      bool onward = std::find(buckets.begin(), buckets.end(), std::make_pair(resident.bank ^ 1, resident.alt)) ==
+                    buckets.end();
+      if (onward && has_room(free_slots | resident.slots(), candidate.pair)) next.push_back(resident);
+    }
+    if (search_level(level + 1, next, buckets, path)) return true;
+    path.pop_back();
+    buckets.pop_back();
+  }
+  return false;
+}
+
+// Path execution
+
+bool Model::resident_intact(const Resident& resident) const {
+  unsigned base = resident.address();
+  for (unsigned half = 0; half < (resident.pair ? 2u : 1u); ++half) {
+    const Slot& slot = slot_fields_[base + half];
+    unsigned kind = resident.pair ? (half ? kKindIpv6Second : kKindIpv6First) : kKindIpv4;
+    bool live = slot.state == kPending || slot.state == kValid;
+    if (!live || !slot_ok_[base + half] || slot.kind != kind || slot.rule != resident.rule) return false;
   }
   return true;
+}
+
+// Write the path from its far end, one bucket at a time, each with its own resident taken out
+// and the next one put in. A failed check before a move ends the path there. The bucket that
+// the last moved resident left is still written without it, so that every move made is whole.
+bool Model::carry_out_path(const std::vector<Resident>& path, InsertJob& job) {
+  InsertTrace& trace = *job.trace;
+  unsigned written = 0;
+  for (size_t i = path.size(); i-- > 0;) {
+    const Resident& mover = path[i];
+    unsigned to_bank = mover.bank ^ 1;
+    unsigned to_bucket = mover.alt;
+    const Resident* leaving = i + 1 < path.size() ? &path[i + 1] : nullptr;
+
+    // Apply an armed upset once its number of moves is written
+    if (move_upset_armed_ && written == move_upset_after_) {
+      move_upset_armed_ = false;
+      SlotBits bits = banks_[move_upset_address_ & 0x1FFF];
+      bits.set_bit(move_upset_bit_, !bits.bit(move_upset_bit_));
+      store_slot(move_upset_address_ & 0x1FFF, bits);
+    }
+
+    // Read both buckets again before the move
+    unsigned free_slots = free_mask(to_bank, to_bucket) | (leaving ? leaving->slots() : 0u);
+    if (!resident_intact(mover) || !has_room(free_slots, mover.pair)) {
+      if (leaving) clear_copy({false, leaving->address()}, leaving->pair);
+      ++trace.abandoned_paths;
+      return false;
+    }
+
+    if (leaving) clear_copy({false, leaving->address()}, leaving->pair);
+    move_resident(mover, to_bucket, job);
+    ++written;
+    ++trace.total_moves;
+    trace.max_moves = std::max(trace.max_moves, written);
+  }
+
+  // Take the first resident out of A or B
+  const Resident& first = path.front();
+  clear_copy({false, first.address()}, first.pair);
+  return true;
+}
+
+void Model::arm_move_upset(unsigned moves_written, unsigned address, unsigned slot_bit) {
+  move_upset_armed_ = true;
+  move_upset_after_ = moves_written;
+  move_upset_address_ = address & 0x1FFF;
+  move_upset_bit_ = slot_bit % kSlotW;
 }
 
 // Partitions and copies
@@ -635,6 +693,7 @@ Completion Model::do_insert(const Command& command) {
   copies_written_ = 0;
   auto finish = [&](unsigned status, InsertCause refusal) {
     upset_armed_ = false;
+    move_upset_armed_ = false;
     completion.status = status;
     trace.status = status;
     trace.refusal = refusal;

@@ -534,6 +534,8 @@ struct InsertTrace {
   bool retried = false;
   unsigned max_moves = 0;
   unsigned total_moves = 0;
+  // Paths given up at the check before a move
+  unsigned abandoned_paths = 0;
   std::vector<Move> moves;
   std::vector<CopyAddr> copy_addresses;
   std::vector<unsigned> checkers;
@@ -591,6 +593,10 @@ class Model {
   // copy_index-th copy of the final placement is inverted after the first check and before
   // any copy turns valid, so the second check finds it (a TCAM copy is left alone).
   void arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool between_checks = false);
+  // Upset for the next relocation path that an INSERT carries out: bit slot_bit of the slot at
+  // address is inverted once moves_written moves of the path are written, before the check of
+  // the next move. With 0 it falls between the search and the first move.
+  void arm_move_upset(unsigned moves_written, unsigned address, unsigned slot_bit);
   uint64_t directory(unsigned rule) const { return directory_[rule & 0x1FFF]; }
 
   // Registers
@@ -646,6 +652,12 @@ class Model {
   void put_copy(unsigned bank, unsigned bucket, unsigned free_slots, const SlotBits& first, const SlotBits* second,
                 unsigned* slot);
   void move_resident(const Resident& resident, unsigned to_bucket, InsertJob& job);
+  bool find_path(unsigned bank_a, unsigned bucket_a, unsigned bank_b, unsigned bucket_b, bool pair,
+                 std::vector<Resident>& path) const;
+  bool search_level(unsigned level, const std::vector<Resident>& candidates,
+                    std::vector<std::pair<unsigned, unsigned>>& buckets, std::vector<Resident>& path) const;
+  bool resident_intact(const Resident& resident) const;
+  bool carry_out_path(const std::vector<Resident>& path, InsertJob& job);
   void follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to);
   void clear_copy(const CopyAddr& copy, bool pair);
   void after_engine_command() const;
@@ -688,6 +700,10 @@ class Model {
   unsigned upset_copy_ = 0;
   unsigned upset_bit_ = 0;
   unsigned copies_written_ = 0;
+  bool move_upset_armed_ = false;
+  unsigned move_upset_after_ = 0;
+  unsigned move_upset_address_ = 0;
+  unsigned move_upset_bit_ = 0;
   unsigned range_limit_ = kRangeLimitDefault;
   bool par_valid_ = false;
   bool par_more_ = false;

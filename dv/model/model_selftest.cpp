@@ -3,6 +3,7 @@
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <random>
 #include <stdexcept>
 #include <string>
@@ -1002,6 +1003,157 @@ void test_chain(unsigned length) {
   }
 }
 
+// Relocations that the depth-first search finds only by backtracking. Partition 0 gathers
+// destination bits 0 to 15, so 0.0.0.0/32 has A = bank 0 bucket 0 and B = bank 1 bucket 0. The
+// first resident of A leads into a dead end that still has a resident one level further on, which
+// is the branch that a search committing to one descent per level would take.
+Model backtrack_start() {
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+
+  // Fill A with two leads and two residents bound for B, and B with residents bound for A
+  write_resident(model, 0, 0x00, 0, 301, 0x10);
+  write_resident(model, 0, 0x00, 1, 302, 0x11);
+  write_resident(model, 0, 0x00, 2, 303, 0x00);
+  write_resident(model, 0, 0x00, 3, 304, 0x00);
+  for (unsigned s = 0; s < 4; ++s) write_resident(model, 1, 0x00, s, 305 + s, 0x00);
+  return model;
+}
+
+void test_backtrack() {
+  std::printf("relocation with backtracking\n");
+
+  // Dead end at level 2: 311 leads to bank 0 bucket 0x20, whose residents all return to 0x10
+  Model model = backtrack_start();
+  write_resident(model, 1, 0x10, 0, 311, 0x20);
+  fill_bucket(model, 1, 0x10, 1);
+  for (unsigned s = 0; s < 4; ++s) write_resident(model, 0, 0x20, s, 321 + s, 0x10);
+  write_resident(model, 1, 0x11, 0, 312, 0x21);
+  fill_bucket(model, 1, 0x11, 1);
+  Rule rule = any_rule(50, 9);
+  rule.dst_len = 32;
+  check(run(model, cmd_insert(rule)).status == kDone, "backtrack: insert 0.0.0.0/32");
+  InsertTrace trace = model.last_insert();
+  check(trace.where == InsertWhere::kPartition && trace.total_moves == 2 && trace.moves.size() == 2 &&
+            trace.moves[0].rule == 312 && trace.moves[0].to == slot_address(0, 0x21, 0) &&
+            trace.moves[1].rule == 302 && trace.moves[1].from == slot_address(0, 0x00, 1) &&
+            trace.moves[1].to == slot_address(1, 0x11, 0),
+        "backtrack: 301's branch fails at level 3, then 312 and 302 move");
+  check(Slot::unpack(model.slot_at(slot_address(0, 0x00, 1))).rule == 50 &&
+            Slot::unpack(model.slot_at(slot_address(1, 0x10, 0))).rule == 311 &&
+            Slot::unpack(model.slot_at(slot_address(0, 0x00, 0))).rule == 301,
+        "backtrack: the new copy takes 302's slot and the dead branch is left as it was");
+
+  // Dead end at level 4 in the first branch, and a path of four moves in the second
+  model = backtrack_start();
+  write_resident(model, 1, 0x10, 0, 311, 0x20);
+  fill_bucket(model, 1, 0x10, 1);
+  write_resident(model, 0, 0x20, 0, 321, 0x30);
+  fill_bucket(model, 0, 0x20, 1);
+  for (unsigned s = 0; s < 4; ++s) write_resident(model, 1, 0x30, s, 331 + s, 0x20);
+  write_resident(model, 1, 0x11, 0, 312, 0x22);
+  fill_bucket(model, 1, 0x11, 1);
+  write_resident(model, 0, 0x22, 0, 322, 0x32);
+  fill_bucket(model, 0, 0x22, 1);
+  write_resident(model, 1, 0x32, 0, 332, 0x42);
+  fill_bucket(model, 1, 0x32, 1);
+  check(run(model, cmd_insert(rule)).status == kDone, "deep backtrack: insert 0.0.0.0/32");
+  trace = model.last_insert();
+  std::vector<unsigned> order;
+  for (const Move& move : trace.moves) order.push_back(move.rule);
+  check(trace.where == InsertWhere::kPartition && trace.max_moves == 4 &&
+            order == std::vector<unsigned>{332, 322, 312, 302} &&
+            trace.moves[0].to == slot_address(0, 0x42, 0),
+        "deep backtrack: four moves through 302 after 301's branch fails at level 4");
+
+  // Without the second branch the search fails and nothing moves
+  model = backtrack_start();
+  write_resident(model, 1, 0x10, 0, 311, 0x20);
+  fill_bucket(model, 1, 0x10, 1);
+  for (unsigned s = 0; s < 4; ++s) write_resident(model, 0, 0x20, s, 321 + s, 0x10);
+  fill_bucket(model, 1, 0x11);
+  check(run(model, cmd_insert(rule)).status == kDone, "no path: insert 0.0.0.0/32");
+  trace = model.last_insert();
+  check(trace.where == InsertWhere::kTcam && trace.moves.empty() && trace.spill == InsertCause::kBucketsFull,
+        "no path: every branch fails, nothing moves and the rule goes to the TCAM");
+}
+
+// A resident or a bucket that turns bad between the search and a move abandons the path. The
+// chain is that of test_chain with four moves, 201 in A leading to 204, whose alternate bank 0
+// bucket 4 is empty.
+Model upset_chain() {
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  fill_bucket(model, 1, 0x00);
+  for (unsigned k = 0; k < 4; ++k) {
+    write_resident(model, k % 2, k, 0, 201 + k, k + 1);
+    fill_bucket(model, k % 2, k, 1);
+  }
+  return model;
+}
+
+void test_move_upset() {
+  std::printf("relocation upsets\n");
+  Rule rule = any_rule(50);
+  rule.dst_len = 32;
+
+  // Upset 201 once 204 has moved: 203 and 202 follow, then the path stops at 201
+  Model model = upset_chain();
+  unsigned first = slot_address(0, 0, 0);
+  model.arm_move_upset(1, first, 17);
+  check(run(model, cmd_insert(rule)).status == kDone, "upset after one move: insert completes");
+  InsertTrace trace = model.last_insert();
+  std::vector<unsigned> order;
+  for (const Move& move : trace.moves) order.push_back(move.rule);
+  check(trace.where == InsertWhere::kTcam && trace.abandoned_paths == 1 && trace.total_moves == 3 &&
+            order == std::vector<unsigned>{204, 203, 202} && trace.spill == InsertCause::kBucketsFull,
+        "upset after one move: three moves stay and the rule goes to the TCAM");
+  check(Slot::unpack(model.slot_at(slot_address(0, 4, 0))).rule == 204 &&
+            Slot::unpack(model.slot_at(slot_address(1, 3, 0))).rule == 203 &&
+            Slot::unpack(model.slot_at(slot_address(0, 2, 0))).rule == 202 &&
+            model.slot_at(slot_address(1, 1, 0)) == SlotBits() && !slot_parity_ok(model.slot_at(first)) &&
+            Slot::unpack(model.slot_at(first)).rule == 201,
+        "upset after one move: 202 leaves bank 1 bucket 1, 201 stays with bad parity");
+
+  // Upset the far resident before the first move: nothing moves
+  model = upset_chain();
+  model.arm_move_upset(0, slot_address(1, 3, 0), 300);
+  run(model, cmd_insert(rule));
+  trace = model.last_insert();
+  check(trace.where == InsertWhere::kTcam && trace.abandoned_paths == 1 && trace.moves.empty() &&
+            Slot::unpack(model.slot_at(slot_address(1, 3, 0))).rule == 204 &&
+            Slot::unpack(model.slot_at(slot_address(0, 4, 0))).state == kEmpty,
+        "upset before the first move: nothing moves and the rule goes to the TCAM");
+
+  // Upset the last free slot of the far bucket: no room there any more
+  model = upset_chain();
+  fill_bucket(model, 0, 4, 1);
+  model.arm_move_upset(0, slot_address(0, 4, 0), 3);
+  run(model, cmd_insert(rule));
+  trace = model.last_insert();
+  check(trace.where == InsertWhere::kTcam && trace.abandoned_paths == 1 && trace.moves.empty() &&
+            Slot::unpack(model.slot_at(slot_address(1, 3, 0))).rule == 204,
+        "far bucket turned full: nothing moves and the rule goes to the TCAM");
+
+  // Upset 202 after two moves: 204 and 203 stay, 203's old slot is cleared
+  model = upset_chain();
+  model.arm_move_upset(2, slot_address(1, 1, 0), 40);
+  run(model, cmd_insert(rule));
+  trace = model.last_insert();
+  check(trace.where == InsertWhere::kTcam && trace.total_moves == 2 &&
+            Slot::unpack(model.slot_at(slot_address(1, 3, 0))).rule == 203 &&
+            model.slot_at(slot_address(0, 2, 0)) == SlotBits() &&
+            Slot::unpack(model.slot_at(slot_address(0, 0, 0))).rule == 201,
+        "upset after two moves: the bucket that 203 left is written without it");
+
+  // With no upset the same chain places the copy
+  model = upset_chain();
+  run(model, cmd_insert(rule));
+  check(model.last_insert().where == InsertWhere::kPartition && model.last_insert().abandoned_paths == 0 &&
+            model.last_insert().total_moves == 4,
+        "no upset: four moves place the copy");
+}
+
 // TCAM spill, entry contents and TABLE_FULL
 void test_tcam() {
   std::printf("overflow TCAM\n");
@@ -1443,25 +1595,37 @@ void test_placement(RuleStyle style, unsigned count, uint64_t seed, double ipv6_
   check(mismatches == 0, name + ": " + std::to_string(mismatches) + " lookups differ from linear search");
   check(hits > keys / 2, name + ": most drawn keys hit");
 
-  // Corrupt one placed slot and expect the comparison to notice
+  // Corrupt every copy of one placed rule that wins some of its own keys, and expect the
+  // comparison to notice. A rule shadowed by a lower number would hide the change.
   if (style == RuleStyle::kAcl && placement.slots_used > 0) {
-    unsigned victim = 0;
-    while (victim < 8192 && Slot::unpack(model.slot_at(victim)).state != kValid) ++victim;
-    Slot slot = Slot::unpack(model.slot_at(victim));
-    unsigned victim_rule = slot.rule;
-    slot.action = (slot.action + 1) % kNumActions;
-    SlotBits bits = with_good_parity(slot.pack());
-    model.execute(cmd_raw_slot_write(victim, 2, slot_raw_word(bits, 2)));
+    std::map<unsigned, const Rule*> by_number;
+    for (const Rule& rule : placed) by_number[rule.number] = &rule;
     const Rule* target = nullptr;
-    for (const Rule& rule : placed)
-      if (rule.number == victim_rule) target = &rule;
-    unsigned noticed = 0;
-    for (unsigned i = 0; target && i < 2000; ++i) {
-      Key key = generator.hit(*target);
-      Result expected = linear_search(placed, key, set.actions);
-      if (model.lookup(key).result != expected) ++noticed;
+    std::vector<Key> winning;
+    for (unsigned address = 0; address < 8192 && !target; ++address) {
+      Slot slot = Slot::unpack(model.slot_at(address));
+      if (slot.state != kValid || slot.kind == kKindIpv6Second || !by_number.count(slot.rule)) continue;
+      const Rule* rule = by_number[slot.rule];
+      for (unsigned i = 0; i < 50; ++i) {
+        Key key = generator.hit(*rule);
+        Result expected = linear_search(placed, key, set.actions);
+        if (expected.hit && expected.rule == rule->number) winning.push_back(key);
+      }
+      if (!winning.empty()) target = rule;
     }
-    check(noticed > 0 || set.actions.table[slot.action] == set.actions.table[(slot.action + kNumActions - 1) % kNumActions],
+    unsigned old_action = target ? target->action : 0;
+    unsigned new_action = (old_action + 1) % kNumActions;
+    for (unsigned address = 0; target && address < 8192; ++address) {
+      Slot slot = Slot::unpack(model.slot_at(address));
+      if (slot.state == kEmpty || slot.rule != target->number) continue;
+      slot.action = new_action;
+      SlotBits bits = with_good_parity(slot.pack());
+      model.execute(cmd_raw_slot_write(address, 2, slot_raw_word(bits, 2)));
+    }
+    unsigned noticed = 0;
+    for (const Key& key : winning)
+      if (model.lookup(key).result != linear_search(placed, key, set.actions)) ++noticed;
+    check(target && (noticed > 0 || set.actions.table[new_action] == set.actions.table[old_action]),
           name + ": a corrupted slot is noticed");
   }
 }
@@ -1522,6 +1686,8 @@ int main(int argc, char** argv) {
   test_relocation();
   std::printf("relocation bound\n");
   for (unsigned length = 1; length <= kMaxMoves + 1; ++length) test_chain(length);
+  test_backtrack();
+  test_move_upset();
   test_tcam();
   test_delete_modify();
   test_insert_upset();
