@@ -50,7 +50,9 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_place_ranges:301 t_place_range_limit:302 t_place_wildcards:303 t_place_v6_ports:304 \
   t_place_four_moves:305 t_place_five_moves:306 t_place_delete_moved:307 t_place_v6_moves:308 \
   t_place_parity_modify:309 t_place_parity_insert:310 t_place_status:311 t_place_random:312 \
-  t_place_reset:313 t_place_churn:314 t_place_count_max:315 t_place_counter_clear:316
+  t_place_reset:313 t_place_churn:314 t_place_count_max:315 t_place_counter_clear:316 \
+  t_place_backtrack:317 t_place_move_upset:318 t_insert_time:126 \
+  t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 
@@ -190,11 +192,11 @@ mutant-run:
 	tail -n 3 $(WORK_DIR)/$(TEST).log; \
 	[ $$status -eq 0 ] && grep -q "^PASS $(TEST)" $(WORK_DIR)/$(TEST).log
 
-# Table fill: the model's figures, then the fill test, on three ACL sets and one set of each
-# other style. The fill test runs for minutes per set, so it is not in the test list.
+# Table fill: the model's figures for every set, then the fill test of the firewall and
+# IP-chain sets. The ACL sets run in the test list.
 FILL_SEEDS ?= 1 2 3
-FILL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:t_fill:$(seed)) firewall:t_fill_firewall:1 \
-  ipchain:t_fill_ipchain:1
+FILL_MODEL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:$(seed)) firewall:1 ipchain:1
+FILL_RUNS := firewall:t_fill_firewall:1 ipchain:t_fill_ipchain:1
 
 $(BUILD)/fa_fill: $(ROOT)/dv/gen/fa_fill_main.cpp $(MODEL_SRCS) $(TB_HDRS)
 	@mkdir -p $(BUILD)
@@ -204,8 +206,8 @@ fill:
 	@$(MAKE) --no-print-directory build || { echo "Testbench build failed"; rm -f $(BUILD)/fa_tb; }
 	@$(MAKE) --no-print-directory $(BUILD)/fa_fill || { echo "Fill tool build failed"; rm -f $(BUILD)/fa_fill; }
 	@pass=0; fail=0; mkdir -p $(LOGS); \
-	for run in $(FILL_RUNS); do \
-	  style=$${run%%:*}; rest=$${run#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
+	for run in $(FILL_MODEL_RUNS); do \
+	  style=$${run%%:*}; seed=$${run##*:}; \
 	  echo "Filling the model with the $$style set of seed $$seed"; \
 	  if [ -x $(BUILD)/fa_fill ] && $(BUILD)/fa_fill --style $$style --seed $$seed > $(LOGS)/fa_fill_$${style}_$$seed.log 2>&1; then \
 	    pass=$$((pass + 1)); tail -n 1 $(LOGS)/fa_fill_$${style}_$$seed.log; \

@@ -49,18 +49,18 @@ void describeFirstDifference(Env& env, std::deque<InsertRecord>& records, bool& 
   }
 }
 
-void fill(Env& env, fa::RuleStyle style) {
+void fill(Env& env, fa::RuleStyle style, uint64_t setSeed) {
   env.startUp();
 
   // Generate and plan the set
   fa::GenOptions options;
   options.style = style;
   options.count = fa::kNumRules;
-  options.seed = env.seed();
+  options.seed = setSeed;
   fa::RuleSet set = fa::generate_rules(options);
   const char* name = fa::style_name(style);
   env.progress("%s set of %zu rules, seed %llu: planning the table", name, set.rules.size(),
-               (unsigned long long)env.seed());
+               (unsigned long long)setSeed);
   fa::TablePlan plan = fa::plan_table(set.rules);
   env.progress("RANGE_LIMIT %u", plan.range_limit);
   for (unsigned p = 0; p < fa::kNumPartitions; ++p) {
@@ -124,7 +124,7 @@ void fill(Env& env, fa::RuleStyle style) {
   for (const std::string& line : fa::fill_report_lines(report)) env.progress("%s", line.c_str());
   double percent = 100.0 * slots / (fa::kNumBanks * fa::kNumBuckets * fa::kSlotsPerBucket);
   env.progress("%s seed %llu: BANK_OCC sums to %u, %.1f%% of the slots in use %s", name,
-               (unsigned long long)env.seed(), slots, percent,
+               (unsigned long long)setSeed, slots, percent,
                report.refused ? "before the first refused insert" : "with no insert refused");
 
   // Look up keys around the installed rules
@@ -150,10 +150,17 @@ void fill(Env& env, fa::RuleStyle style) {
 
 }  // namespace
 
-TB_TEST(t_fill, 1) { fill(env, fa::RuleStyle::kAcl); }
+// The set follows the test seed here, and is fixed by the name below
+TB_TEST(t_fill, 1) { fill(env, fa::RuleStyle::kAcl, env.seed()); }
 
-TB_TEST(t_fill_firewall, 1) { fill(env, fa::RuleStyle::kFirewall); }
+TB_TEST(t_fill_acl_1, 1) { fill(env, fa::RuleStyle::kAcl, 1); }
 
-TB_TEST(t_fill_ipchain, 1) { fill(env, fa::RuleStyle::kIpChain); }
+TB_TEST(t_fill_acl_2, 2) { fill(env, fa::RuleStyle::kAcl, 2); }
+
+TB_TEST(t_fill_acl_3, 3) { fill(env, fa::RuleStyle::kAcl, 3); }
+
+TB_TEST(t_fill_firewall, 1) { fill(env, fa::RuleStyle::kFirewall, env.seed()); }
+
+TB_TEST(t_fill_ipchain, 1) { fill(env, fa::RuleStyle::kIpChain, env.seed()); }
 
 }  // namespace tb

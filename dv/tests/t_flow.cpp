@@ -2,6 +2,7 @@
 
 #include <algorithm>
 
+#include "Vfa_acl_top.h"
 #include "common.h"
 #include "fa_plan.h"
 
@@ -179,6 +180,77 @@ void reportUpdates(Env& env, const char* phase, const UpdateStats& stats) {
             phase);
 }
 
+
+// Insert time from the push to the completion, one insert in flight at a time
+struct InsertTimes {
+  unsigned inserts = 0;
+  unsigned refused = 0;
+  unsigned relocating = 0;
+  unsigned moves = 0;
+  uint64_t total = 0;
+  uint64_t worst = 0;
+  unsigned worstRule = 0;
+  unsigned worstMoves = 0;
+};
+
+// Time inserts of waiting rules while the keys run. Deletes, which are not timed, hold the table
+// at its share of the slots.
+InsertTimes timeInserts(Env& env, UpdateTable& table, double share, unsigned count) {
+  Rng& rng = env.rng();
+  const unsigned target = unsigned(share * fa::kNumBanks * fa::kNumBuckets * fa::kSlotsPerBucket);
+  InsertTimes times;
+  while (times.inserts < count && !table.waiting.empty()) {
+    while (slotsInUse(env.reference.current()) >= target && !table.installed.empty()) {
+      size_t pick = rng.below(uint32_t(table.installed.size()));
+      fa::Rule rule = table.installed[pick];
+      env.host.run(fa::cmd_delete(rule.number));
+      table.installed[pick] = table.installed.back();
+      table.installed.pop_back();
+      table.waiting.push_back(rule);
+    }
+
+    // Push one insert and wait for irq_o, which follows the completion queue a cycle later
+    size_t pick = rng.below(uint32_t(table.waiting.size()));
+    fa::Rule rule = table.waiting[pick];
+    env.host.push(fa::cmd_insert(rule));
+    fa::InsertTrace trace = env.reference.current().last_insert();
+    uint64_t pushed = env.host.lastPushCycle();
+    uint64_t limit = env.cycle() + 2000000;
+    while (!env.dut().irq_o && env.cycle() < limit) env.tick();
+    if (!env.dut().irq_o) env.abort("insert of rule %u not completed within 2,000,000 cycles", rule.number);
+    uint64_t cycles = env.cycle() - pushed - 1;
+    env.host.poll();
+    while (env.dut().irq_o && env.cycle() < limit) env.tick();
+
+    // Tally the insert
+    ++times.inserts;
+    times.total += cycles;
+    times.relocating += trace.total_moves > 0;
+    times.moves += trace.total_moves;
+    if (cycles > times.worst) {
+      times.worst = cycles;
+      times.worstRule = rule.number;
+      times.worstMoves = trace.total_moves;
+    }
+    if (trace.status == fa::kDone) {
+      table.waiting[pick] = table.waiting.back();
+      table.waiting.pop_back();
+      table.installed.push_back(rule);
+    } else {
+      ++times.refused;
+    }
+  }
+  return times;
+}
+
+void reportTimes(Env& env, const char* phase, const InsertTimes& times) {
+  env.progress("%s: %u inserts (%u relocating with %u moves, %u refused), insert time mean %.1f "
+               "cycles, worst %llu cycles (rule %u, %u moves)",
+               phase, times.inserts, times.relocating, times.moves, times.refused,
+               times.inserts ? double(times.total) / times.inserts : 0.0,
+               (unsigned long long)times.worst, times.worstRule, times.worstMoves);
+  env.check(times.inserts > 0 && times.relocating > 0, "%s: no relocating insert was timed", phase);
+}
 }  // namespace
 
 TB_TEST(t_latency, 111) {
@@ -310,6 +382,42 @@ TB_TEST(t_throughput, 112) {
   }
   env.check(histogram.size() == 1 && histogram.begin()->first == kLatency,
             "latency not fixed at %u cycles", kLatency);
+}
+
+TB_TEST(t_insert_time, 126) {
+  const unsigned inserts = 100;
+  env.startUp();
+  UpdateTable table = loadByInsert(env, 12, kLoadShare);
+  drawKeys(env, table.set.rules, 2626);
+  env.apb.write(reg::kIrqEnable, reg::kIrqCpl);
+
+  // 57 % Bernoulli load
+  KeyTraffic partial;
+  partial.mode = KeyMode::kBernoulli;
+  partial.load = 0.57;
+  env.progress("57%% load, %u timed inserts", inserts);
+  env.keys.clearStats();
+  env.keys.setTraffic(partial);
+  env.keys.setBudget(uint64_t(1) << 40);
+  InsertTimes times = timeInserts(env, table, kLoadShare, inserts);
+  env.keys.stop();
+  waitResults(env);
+  reportTimes(env, "57% load", times);
+  env.check(env.keys.stallCycles() == 0, "%llu key cycles waited at 57%% load",
+            (unsigned long long)env.keys.stallCycles());
+
+  // Full load
+  KeyTraffic full;
+  full.mode = KeyMode::kFull;
+  env.progress("full load, %u timed inserts", inserts);
+  env.keys.clearStats();
+  env.keys.setTraffic(full);
+  env.keys.setBudget(uint64_t(1) << 40);
+  times = timeInserts(env, table, kLoadShare, inserts);
+  env.keys.stop();
+  waitResults(env);
+  reportTimes(env, "full load", times);
+  env.host.checkOccupancy("after the timed inserts");
 }
 
 TB_TEST(t_guard, 113) {

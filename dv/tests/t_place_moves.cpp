@@ -1,4 +1,4 @@
-// Relocation paths, their bound, and deletes and IPv6 pairs on the move
+// Relocation paths, their bound, backtracking and upsets, and deletes and IPv6 pairs on the move
 
 #include <algorithm>
 
@@ -80,6 +80,102 @@ void startIpv4(Env& env) {
   env.startUp();
   place::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
+}
+
+std::vector<unsigned> movedRules(const fa::InsertTrace& trace) {
+  std::vector<unsigned> rules;
+  for (const fa::Move& move : trace.moves) rules.push_back(move.rule);
+  return rules;
+}
+
+// Buckets of the two branches below a0 and b0. The first branch a0 -> b1 -> a3 -> b4 ends in a
+// bucket whose residents all lead back to a3, the second a0 -> b2 -> a5 -> b6 -> a7 ends in an
+// empty bucket.
+constexpr unsigned kDeadB1 = 31;
+constexpr unsigned kDeadA3 = 33;
+constexpr unsigned kDeadB4 = 34;
+constexpr unsigned kLiveB2 = 42;
+constexpr unsigned kLiveA5 = 45;
+constexpr unsigned kLiveB6 = 46;
+constexpr unsigned kLiveA7 = 47;
+
+struct Branches {
+  std::vector<unsigned> dead;
+  std::vector<unsigned> live;
+};
+
+// Every full bucket holds one resident that leads on, in its lowest slot, and residents whose
+// alternate bucket is already on the path. A search that commits to the first branch whose next
+// bucket has a resident to move finds nothing, so the copy is placed only by backtracking.
+Branches buildBranches(place::Layout& layout) {
+  Branches branches;
+
+  // Fill the dead branch from its end
+  for (unsigned i = 0; i < 4; ++i) layout.put(kDeadA3, kDeadB4, 1);
+  branches.dead.push_back(layout.put(kDeadA3, kDeadB4, 0).number);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kDeadA3, kDeadB1, 0);
+  branches.dead.push_back(layout.put(kDeadA3, kDeadB1, 1).number);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kA0, kDeadB1, 1);
+
+  // Fill the live branch from its end, leaving a7 empty
+  branches.live.push_back(layout.put(kLiveA7, kLiveB6, 1).number);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kLiveA5, kLiveB6, 1);
+  branches.live.push_back(layout.put(kLiveA5, kLiveB6, 0).number);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kLiveA5, kLiveB2, 0);
+  branches.live.push_back(layout.put(kLiveA5, kLiveB2, 1).number);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kA0, kLiveB2, 1);
+
+  // Lead into the dead branch first from a0, and fill b0 with residents bound for a0
+  branches.dead.push_back(layout.put(kA0, kDeadB1, 0).number);
+  branches.live.push_back(layout.put(kA0, kLiveB2, 0).number);
+  for (unsigned i = 0; i < 2; ++i) layout.put(kA0, kB0, 0);
+  for (unsigned i = 0; i < 4; ++i) layout.put(kA0, kB0, 1);
+  return branches;
+}
+
+void readBranches(Env& env, unsigned partition) {
+  for (unsigned bucket : {kA0, kDeadA3, kLiveA5, kLiveA7}) place::readBucket(env, 2 * partition, bucket);
+  for (unsigned bucket : {kB0, kDeadB1, kDeadB4, kLiveB2, kLiveB6}) {
+    place::readBucket(env, 2 * partition + 1, bucket);
+  }
+}
+
+// Macro bit of one slot bit, found by two raw writes of the empty slot's word 0
+place::BankBackdoor::Location locateBit(Env& env, place::BankBackdoor& backdoor, unsigned address,
+                                        unsigned bit) {
+  std::vector<uint32_t> before = backdoor.snapshot();
+  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{1ull << bit, 0}));
+  std::vector<uint32_t> one = backdoor.snapshot();
+  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{3ull << (bit - 1), 0}));
+  std::vector<uint32_t> two = backdoor.snapshot();
+  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{}));
+  std::vector<place::BankBackdoor::Location> first = backdoor.changes(before, one);
+  std::vector<place::BankBackdoor::Location> second = backdoor.changes(one, two);
+  std::vector<place::BankBackdoor::Location> left = backdoor.changes(before, backdoor.snapshot());
+  if (first.size() != 2 || second.size() != 2 || !left.empty()) {
+    env.abort("backdoor: raw writes of slot 0x%04x changed %zu, %zu and %zu macro bits, expected 2, "
+              "2 and 0",
+              address, first.size(), second.size(), left.size());
+  }
+
+  // The parity bit changes in both writes, the data bit only in the first
+  auto same = [](const place::BankBackdoor::Location& a, const place::BankBackdoor::Location& b) {
+    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
+  };
+  place::BankBackdoor::Location data = first[0];
+  if (same(first[0], second[0]) || same(first[0], second[1])) data = first[1];
+  env.progress("slot 0x%04x bit %u is macro %u row %u bit %u", address, bit, data.memory, data.row,
+               data.bit);
+  return data;
+}
+
+// Lowest set bit of word 0 from bit 1 up, which a raw write pair can locate
+unsigned setBit(const fa::SlotBits& bits) {
+  fa::Word128 word = fa::slot_raw_word(bits, 0);
+  for (unsigned bit = 1; bit < 64; ++bit) {
+    if ((word.lo >> bit) & 1) return bit;
+  }
+  return 0;
 }
 
 }  // namespace
@@ -289,6 +385,129 @@ TB_TEST(t_place_v6_moves, 308) {
   std::vector<unsigned> numbers = numbersOf(layout.rules());
   for (unsigned number : {single.number, wide.number, incoming.number}) numbers.push_back(number);
   place::checkTables(env, "after the IPv6 moves", numbers);
+  readChain(env, 0);
+}
+
+TB_TEST(t_place_backtrack, 317) {
+  startIpv4(env);
+  place::KeyPool keys(env);
+  keys.start(KeyMode::kGaps);
+
+  // Build both branches and check that only the second one places the copy
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  Branches branches = buildBranches(layout);
+  fa::Rule incoming = layout.rule(10, kA0, kB0, 33);
+  fa::InsertTrace expected = trial(layout.model(), incoming);
+  env.progress("branches built on the model: %s", traceText(expected).c_str());
+  env.check(expected.status == fa::kDone && expected.where == fa::InsertWhere::kPartition &&
+                expected.max_moves == 4 && movedRules(expected) == branches.live,
+            "scenario: the new copy should move the four residents of the second branch");
+
+  // Replay it, then insert at full rate with keys on every rule
+  keys.set(keysOf(env, layout.rules(), 4));
+  layout.replay(env, "backtrack");
+  readBranches(env, 0);
+  keys.add(keysOf(env, {incoming}, 8));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, incoming);
+  env.progress("rule %u: %s", incoming.number, traceText(trace).c_str());
+  env.tick(200);
+  keys.stop();
+
+  // Read back both branches, every rule and the occupancy
+  std::vector<unsigned> numbers = numbersOf(layout.rules());
+  numbers.push_back(incoming.number);
+  place::checkTables(env, "after the backtracking insert", numbers);
+  readBranches(env, 0);
+}
+
+TB_TEST(t_place_move_upset, 318) {
+  startIpv4(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+  keys.start(KeyMode::kGaps);
+
+  // Plan the four-move chain, and find the far end's new slot and the first resident's slot
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  Chain chain = buildChain(layout, false);
+  fa::Rule incoming = layout.rule(10, kA0, kB0, 33);
+  fa::Model planned = layout.model();
+  planned.execute(fa::cmd_insert(incoming));
+  const fa::InsertTrace& path = planned.last_insert();
+  if (path.status != fa::kDone || path.moves.size() != 4 || path.where != fa::InsertWhere::kPartition) {
+    env.abort("scenario: the new copy should take four moves (%s)", traceText(path).c_str());
+  }
+  unsigned farSlot = path.moves[0].to;
+  unsigned farBit = setBit(planned.slot_at(farSlot));
+  unsigned firstSlot = path.moves[3].from;
+  unsigned firstRule = path.moves[3].rule;
+  const unsigned upsetBit = 5;
+  if (farBit == 0) env.abort("scenario: the far end's copy has no set bit in word 0");
+
+  // Upset rule firstRule's slot once the far end is written: two more moves, then the path stops
+  fa::Model upset = layout.model();
+  upset.arm_move_upset(1, firstSlot, upsetBit);
+  upset.execute(fa::cmd_insert(incoming));
+  fa::InsertTrace expected = upset.last_insert();
+  std::vector<unsigned> threeMoves(chain.movers.begin(), chain.movers.begin() + 3);
+  env.progress("upset on the model: %s", traceText(expected).c_str());
+  env.check(expected.status == fa::kDone && expected.where == fa::InsertWhere::kTcam &&
+                expected.abandoned_paths == 1 && expected.total_moves == 3 &&
+                movedRules(expected) == threeMoves && firstRule == chain.movers.back(),
+            "scenario: three moves should stay and the rule should go to the TCAM");
+
+  // Locate both bits in the bank macros while their slots are still empty
+  place::BankBackdoor::Location farLocation = locateBit(env, backdoor, farSlot, farBit);
+  place::BankBackdoor::Location firstLocation = locateBit(env, backdoor, firstSlot, upsetBit);
+
+  // Replay the chain, with keys on every rule but the one to be upset
+  std::vector<fa::Rule> checked;
+  fa::Rule upsetRule;
+  for (const fa::Rule& rule : layout.rules()) {
+    if (rule.number == firstRule) {
+      upsetRule = rule;
+    } else {
+      checked.push_back(rule);
+    }
+  }
+  keys.set(keysOf(env, checked, 4));
+  layout.replay(env, "move upset");
+  readChain(env, 0);
+
+  // Insert at full rate, and flip the bit as soon as the far end's write lands
+  keys.add(keysOf(env, {incoming}, 8));
+  keys.start(KeyMode::kFull);
+  env.reference.current().arm_move_upset(1, firstSlot, upsetBit);
+  env.host.push(fa::cmd_insert(incoming));
+  fa::InsertTrace trace = env.reference.current().last_insert();
+  bool flipped = false;
+  for (unsigned waited = 0; waited < 100000 && !flipped; ++waited) {
+    env.tick();
+    if (backdoor.read(farLocation)) {
+      backdoor.flip(firstLocation);
+      flipped = true;
+      env.progress("far end written after %u cycles, slot 0x%04x of rule %u upset", waited,
+                   firstSlot, firstRule);
+    }
+  }
+  env.check(flipped, "the far end's write to slot 0x%04x was never seen", farSlot);
+  env.host.drain();
+  env.progress("rule %u: %s, completion %s", incoming.number, traceText(trace).c_str(),
+               fa::to_string(env.host.history().back()).c_str());
+  env.check(trace.where == fa::InsertWhere::kTcam && trace.abandoned_paths == 1,
+            "model: the path should have been abandoned");
+  env.tick(400);
+
+  // Keys on the upset rule now take the fail-safe action, which the model predicts
+  keys.add(keysOf(env, {upsetRule}, 4));
+  env.tick(400);
+  keys.stop();
+
+  // Read back the chain, every rule and the occupancy
+  std::vector<unsigned> numbers = numbersOf(layout.rules());
+  numbers.push_back(incoming.number);
+  place::checkTables(env, "after the abandoned path", numbers);
   readChain(env, 0);
 }
 
