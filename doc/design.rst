@@ -866,15 +866,15 @@ Port               Dir Function
 ``bank_rd_*``      in  Read data of the eight banks
 ================== === ====================================================================
 
-The read of each step checks both residents against the search. The resident
-that leaves bucket *j* − 1 and the one that is taken out of bucket *j* must
-still be movable residents of their kind with good parity and the rule number
-that the search saw, and bucket *j* must have room once its own resident is
-out. When the resident that moves in fails, bucket *j* is still written
-without its own resident, which completes the move begun by the step before,
-and the path is abandoned there. When the resident that is taken out fails,
-nothing is written. In both cases ``done_o`` comes with ``ok_o`` low, and
-``fa_rule_seq`` treats the copy as not placed.
+The read of each step checks the resident that moves in against the search.
+It must still be a movable resident of its kind with good parity and the rule
+number that the search saw, and bucket *j* must have room for it once its own
+resident is out. When the check fails, bucket *j* is still written without its
+own resident, which completes the move begun by the step before, and the path
+is abandoned there. The resident taken out is cleared without a check, because
+its copy already stands in its new bucket and the copy list names that one.
+``done_o`` then comes with ``ok_o`` low, and ``fa_rule_seq`` treats the copy as
+not placed.
 
 The assertions of ``fa_place_move`` check every bank write against the bucket
 read before it.
@@ -888,7 +888,8 @@ Assertion                   Property
                             bit
 ``PathBucketWrittenOnce``   Each bucket of a path is written at most once
 ``PathBucketsDistinct``     The buckets of a path differ within each bank
-``BadParityNeverRewritten`` A slot with bad parity is only ever cleared
+``BadParityNeverRewritten`` A slot with bad parity is only cleared, by a delete or as a
+                            resident taken out
 ``ChangedSlotParityGood``   Every changed slot that is not cleared has good parity
 ``NewCopyPending``          The new copy is written pending
 ``OccDeltaMatches``         The occupancy change equals the change of used slots

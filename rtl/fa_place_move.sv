@@ -144,7 +144,6 @@ module fa_place_move
   // Plan of one write
   logic                                                                  plan_side;
   logic           [SlotsPerBucket-1:0]                                   out_mask;
-  logic                                                                  out_ok;
   logic                                                                  in_ok;
   logic           [SlotsPerBucket-1:0]                                   free_after;
   logic                                                                  put_pair;
@@ -273,13 +272,11 @@ module fa_place_move
     end
   end
 
-  // Check both residents of the step against the search
-  // The bucket that a resident leaves and the one it enters were read again for this step. A
-  // resident still qualifies when it keeps its state, kind, parity and rule number.
+  // Check the resident that moves in against the search
+  // The bucket that it leaves and the one it enters were read again for this step. It still
+  // qualifies when it keeps its state, kind, parity and rule number. The resident taken out
+  // was written into its new bucket by the step before, so it leaves whatever it now holds.
   assign out_mask = has_out ? copy_slots(out_slot, out_pair) : '0;
-  assign out_ok = !has_out ||
-      ((out_pair ? sum_pair[cur_side][out_slot[SlotIdxW-1]] : sum_single[cur_side][out_slot]) &&
-       sum_rule[cur_side][out_slot] == path_q.rule[out_move]);
   assign in_ok = !has_in ||
       ((in_pair ? sum_pair[prev_side][in_slot[SlotIdxW-1]] : sum_single[prev_side][in_slot]) &&
        sum_rule[prev_side][in_slot] == path_q.rule[in_move]);
@@ -287,7 +284,7 @@ module fa_place_move
   // Plan the write of a path step
   assign free_after = sum_free[cur_side] | out_mask;
   assign put_pair = has_in ? in_pair : copy_pair_q;
-  assign put_ok = out_ok && in_ok && has_room(free_after, put_pair);
+  assign put_ok = in_ok && has_room(free_after, put_pair);
   assign put_slot = lowest_place(free_after, put_pair);
 
   // Check the slots of a single-copy request
@@ -302,11 +299,11 @@ module fa_place_move
     plan_abort = 1'b0;
     sel_d      = {SlotsPerBucket{SEL_KEEP}};
     if (phase_q == PHASE_EXEC) begin
-      // A resident that is no longer in place is left alone and the path stops here
-      plan_write = out_ok && (put_ok || has_out);
+      // Complete the move of the step before even when this one is abandoned
+      plan_write = put_ok || has_out;
       plan_abort = !put_ok;
       for (int s = 0; s < SlotsPerBucket; s++) begin
-        if (out_ok && out_mask[s]) begin
+        if (out_mask[s]) begin
           sel_d[s] = SEL_ZERO;
         end
       end
@@ -661,10 +658,12 @@ module fa_place_move
         kept_ok = 1'b0;
       end
       if (written[s] != read_image_q[s]) begin
-        // A slot with bad parity is never rewritten, only cleared by a delete
+        // A slot with bad parity is never rewritten, only cleared by a delete or as the
+        // resident taken out of a path step
         if (!slot_parity_ok(
                 read_image_q[s]
-            ) && !(phase_q == PHASE_SINGLE && req_op_q == PLACE_CLEAR && written[s] == '0)) begin
+            ) && !(written[s] == '0 && sel_q[s] == SEL_ZERO &&
+                   (phase_q == PHASE_EXEC || req_op_q == PLACE_CLEAR))) begin
           bad_kept = 1'b0;
         end
         if (written[s] != '0 && !slot_parity_ok(written[s])) begin
@@ -676,7 +675,7 @@ module fa_place_move
               moved_from_q.bucket == write_bucket &&
               (moved_from_q.slot == SlotIdxW'(s) ||
                (moved_pair_q && (moved_from_q.slot | SlotIdxW'(1)) == SlotIdxW'(s))) &&
-              read_image_q[s].rule == moved_rule_q)) begin
+              (read_image_q[s].rule == moved_rule_q || !slot_parity_ok(read_image_q[s])))) begin
           break_after_make = 1'b0;
         end
         // The new copy is written pending
