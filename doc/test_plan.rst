@@ -183,6 +183,11 @@ Tests
      - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Every result comes exactly 20 cycles after its key.
      - Full load, full load with updates, 57 % load with updates, inserts that relocate, read-and-clear while keys flow
      - Throughput and latency targets with updates
+   * - t_insert_time
+     - 126
+     - The table of ``t_throughput`` is loaded by INSERT to 70 % of the slots. One hundred inserts of waiting rules are timed at 57 % Bernoulli load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set, and the test prints its mean and worst. No key waits at 57 %, and every completion, result and the final occupancy equal the model's.
+     - Inserts with and without relocation at 57 % and full load, refused inserts
+     - Insert time (no target), no waits at 57 % load
    * - t_guard
      - 113
      - A key accepted just before a guard slot keeps latency 20, lost cycles are never adjacent, and GUARD_COUNT counts them.
@@ -278,6 +283,16 @@ Tests
      - The same chain with a full last bucket would need a fifth move, so the rule spills to the TCAM. With the TCAM then filled, the same insert completes with TABLE_FULL, releases its checker and changes no result.
      - Move bound, spill to the TCAM, TABLE_FULL with keys on every rule
      - Relocation bound, requirements corner case
+   * - t_place_backtrack
+     - 317
+     - Below a0 and b0 two branches are built from the fixed hash functions. The first resident of a0 leads through b1 and a3 to a bucket whose residents all lead back to a3, and the second through b2, a5 and b6 to an empty bucket. Every bucket has a resident to move at the next level, so a search that commits to one descent per level fails. The depth-first search leaves the first branch at level 4 and places the copy with four moves through the second, while keys hit every rule at full rate.
+     - Backtracking from level 4, four moves in the second branch, dead ends whose residents lead back onto the path
+     - Relocation search
+   * - t_place_move_upset
+     - 318
+     - The four-move chain of ``t_place_four_moves`` is built, and the bit of the far end's new slot is found in the bank macros by raw writes. While the insert runs at full key rate, the testbench inverts one bit of the first resident of a0 in the macro as soon as the far end's write lands. The engine must make the two next moves, find the resident failing before its own move, clear the resident that the last move took out of b1 and send the rule to the TCAM. Keys on every other rule are checked throughout, then keys on the upset rule take the fail-safe action.
+     - Upset after the first move, abandoned path, moves that stay, TCAM spill after an abandoned path
+     - Placing a copy, errors met by the engine
    * - t_place_delete_moved
      - 307
      - A delete queued behind an insert that moves a copy of the deleted rule, while keys hit that rule in every cycle, gives results of the rule list before or after each command.
@@ -345,12 +360,13 @@ relocated copies, and the latency histogram.
 Table fill
 ----------
 
-The fill target is measured on the generator's 8,192-rule sets by ``make
-fill`` in ``dv/``. For each set it runs the model's fill tool
-(``build/harness/fa_fill``, source ``dv/gen/fa_fill_main.cpp``) and then the
-top-level test of the same set. Three ACL sets (seeds 1, 2 and 3) and one
-firewall and one IP-chain set (seed 1) are run. The top-level test takes about
-two minutes per set, so it is not in ``make test``.
+The fill target is measured on the generator's 8,192-rule sets. The three ACL
+sets (seeds 1, 2 and 3) run in ``make test`` as ``t_fill_acl_1``, ``t_fill_acl_2``
+and ``t_fill_acl_3``, which take two to three minutes each. ``make fill`` in
+``dv/`` runs the model's fill tool (``build/harness/fa_fill``, source
+``dv/gen/fa_fill_main.cpp``) on the three ACL sets and on one firewall and one
+IP-chain set (seed 1), and then the top-level tests ``t_fill_firewall`` and
+``t_fill_ipchain``, which have no target.
 
 In the ACL style 90 % of the rules are IPv4. Source prefixes are /32, /28,
 /24, /16 or /0 and destination prefixes /32, /24, /20, /16 or /8, below 48
@@ -376,17 +392,20 @@ Software plans the table before it inserts, as the model's planner does
   placement fits the most rules of the list before the first refused insert.
   Each partition is chosen in turn against the others until no change helps.
 
-``t_fill`` (ACL), ``t_fill_firewall`` and ``t_fill_ipchain`` program
-RANGE_LIMIT, the four partitions, the actions and the defaults, and then push
-INSERT commands in list order until the first insert that is refused. Every
-completion is compared with the model, including its status. At the end
-BANK_OCC and TCAM_OCC must equal the model's, the figure is taken from
-BANK_OCC, and 3,000 keys around the installed rules are checked on the full
-table. ``t_fill`` fails when less than 75 % of the slots are in use. Both the
-tool and the test print the refused rule and its cause, the TCAM entries and
+The fill tests program RANGE_LIMIT, the four partitions, the actions and the
+defaults, and then push INSERT commands in list order until the first insert
+that is refused. Every completion is compared with the model, including its
+status. At the end BANK_OCC and TCAM_OCC must equal the model's, the figure is
+taken from BANK_OCC, and 3,000 keys around the installed rules are checked on
+the full table. An ACL fill test fails when less than 75 % of the slots are in
+use. ``t_fill`` runs the ACL set of its own seed with the same check. Both the
+tool and the tests print the refused rule and its cause, the TCAM entries and
 checkers, the rules per partition and the largest block (copies that share one
 bucket pair) of each partition, the rules that went to the TCAM by cause, and
 the copies per rule.
+
+The figures below come from the fill tool with the depth-first relocation
+search of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -400,46 +419,43 @@ the copies per rule.
      - Rules in the TCAM
    * - ACL, seed 1
      - 1
-     - 5,199
-     - 6,964 (85.0 %)
+     - 5,398
+     - 7,251 (88.5 %)
      - 128
-     - 67 fit no partition, 33 met full bucket pairs
+     - 72 fit no partition, 29 met full bucket pairs
    * - ACL, seed 2
      - 1
-     - 5,075
-     - 6,635 (81.0 %)
+     - 5,304
+     - 6,938 (84.7 %)
      - 128
-     - 48 fit no partition, 50 met full bucket pairs
+     - 52 fit no partition, 51 met full bucket pairs
    * - ACL, seed 3
      - 1
-     - 4,620
-     - 6,090 (74.3 %)
-     - 127
-     - 79 fit no partition, 18 met full bucket pairs
+     - 4,790
+     - 6,314 (77.1 %)
+     - 128
+     - 85 fit no partition, 11 met full bucket pairs
    * - Firewall, seed 1
      - 4
-     - 1,406
-     - 2,854 (34.8 %)
+     - 1,392
+     - 2,830 (34.5 %)
      - 128
      - 80 fit no partition, 20 met full bucket pairs
    * - IP-chain, seed 1
      - 1
-     - 5,463
-     - 7,214 (88.1 %)
+     - 5,587
+     - 7,402 (90.4 %)
      - 128
-     - 48 fit no partition, 47 met full bucket pairs
+     - 51 fit no partition, 44 met full bucket pairs
 
-Every first refusal is TABLE_FULL with the TCAM full, and the RTL's occupancy
-equals the model's in every run. The ACL set of seed 3 misses the target of
-75 %. Most of its TCAM holds rules that no partition can take, IPv4 rules with
-a source /0 and a destination /8 to /20 and IPv6 rules with a source /0, which
-take an entry pair each. With RANGE_LIMIT left at 8 the same planner reaches
-76.9 %, 74.7 % and 74.8 % on the three ACL sets with about a third fewer rules
-in, because the six prefixes of 1024-65535 then take six copies in one bucket
-pair. Because copies count, the share of slots in use also depends on how many
-copies a plan gives each rule, and plans that fit about as many rules can
-differ by several points. The planner therefore maximizes the rules that fit,
-not the slots in use.
+Every first refusal is TABLE_FULL with the TCAM full. All three ACL sets meet
+the target of 75 %, seed 3 by the smallest margin. Most of its TCAM holds rules
+that no partition can take, IPv4 rules with a source /0 and a destination /8 to
+/20 and IPv6 rules with a source /0, which take an entry pair each. Because
+copies count, the share of slots in use also depends on how many copies a plan
+gives each rule, and plans that fit about as many rules can differ by several
+points. The planner therefore maximizes the rules that fit, not the slots in
+use.
 
 Not covered yet
 ---------------

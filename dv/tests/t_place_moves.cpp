@@ -452,6 +452,9 @@ TB_TEST(t_place_move_upset, 318) {
   fa::InsertTrace expected = upset.last_insert();
   std::vector<unsigned> threeMoves(chain.movers.begin(), chain.movers.begin() + 3);
   env.progress("upset on the model: %s", traceText(expected).c_str());
+  for (const fa::Move& move : path.moves) {
+    env.progress("planned move of rule %u from slot 0x%04x to 0x%04x", move.rule, move.from, move.to);
+  }
   env.check(expected.status == fa::kDone && expected.where == fa::InsertWhere::kTcam &&
                 expected.abandoned_paths == 1 && expected.total_moves == 3 &&
                 movedRules(expected) == threeMoves && firstRule == chain.movers.back(),
