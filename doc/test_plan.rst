@@ -180,14 +180,9 @@ Tests
      - Latency target
    * - t_throughput
      - 112
-     - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Every result comes exactly 20 cycles after its key.
-     - Full load, full load with updates, 57 % load with updates, inserts that relocate, read-and-clear while keys flow
-     - Throughput and latency targets with updates
-   * - t_insert_time
-     - 126
-     - The table of ``t_throughput`` is loaded by INSERT to 70 % of the slots. One hundred inserts of waiting rules are timed at 57 % Bernoulli load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set, and the test prints its mean and worst. No key waits at 57 %, and every completion, result and the final occupancy equal the model's.
-     - Inserts with and without relocation at 57 % and full load, refused inserts
-     - Insert time (no target), no waits at 57 % load
+     - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 20 cycles after its key.
+     - Full load, full load with updates, 57 % load with updates, inserts that relocate, read-and-clear while keys flow, timed inserts at 57 % and full load
+     - Throughput and latency targets with updates, insert time
    * - t_guard
      - 113
      - A key accepted just before a guard slot keeps latency 20, lost cycles are never adjacent, and GUARD_COUNT counts them.
@@ -355,7 +350,8 @@ Figures measured
 loaded table, the keys per offered cycle at full load, the lost cycles, guard
 slots and closest spacing of lost cycles under the update stream, the number of
 waiting keys at 57 % load, the commands of each kind with the inserts that
-relocated copies, and the latency histogram.
+relocated copies, the mean and worst insert time at 57 % and at full load, and
+the latency histogram. The requirements set no target for the insert time.
 
 Table fill
 ----------

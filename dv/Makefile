@@ -51,7 +51,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_place_four_moves:305 t_place_five_moves:306 t_place_delete_moved:307 t_place_v6_moves:308 \
   t_place_parity_modify:309 t_place_parity_insert:310 t_place_status:311 t_place_random:312 \
   t_place_reset:313 t_place_churn:314 t_place_count_max:315 t_place_counter_clear:316 \
-  t_place_backtrack:317 t_place_move_upset:318 t_insert_time:126 \
+  t_place_backtrack:317 t_place_move_upset:318 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)

@@ -374,6 +374,28 @@ TB_TEST(t_throughput, 112) {
             (unsigned long long)env.keys.stallCycles());
   env.host.checkOccupancy("after the 57% load updates");
 
+  // Insert time at 57 % and full load, one insert in flight at a time
+  const unsigned timed = 100;
+  env.apb.write(reg::kIrqEnable, reg::kIrqCpl);
+  KeyTraffic loads[2] = {partial, full};
+  const char* phases[2] = {"57% load", "full load"};
+  for (unsigned phase = 0; phase < 2; ++phase) {
+    env.progress("%s, %u timed inserts", phases[phase], timed);
+    env.keys.clearStats();
+    env.keys.setTraffic(loads[phase]);
+    env.keys.setBudget(uint64_t(1) << 40);
+    InsertTimes times = timeInserts(env, table, kLoadShare, timed);
+    env.keys.stop();
+    waitResults(env);
+    reportTimes(env, phases[phase], times);
+    if (phase == 0) {
+      env.check(env.keys.stallCycles() == 0, "%llu key cycles waited at 57%% load with timed inserts",
+                (unsigned long long)env.keys.stallCycles());
+    }
+  }
+  env.apb.write(reg::kIrqEnable, 0);
+  env.host.checkOccupancy("after the timed inserts");
+
   // Every result came at the fixed latency
   const auto& histogram = env.results.latencyHistogram();
   for (const auto& item : histogram) {
@@ -382,42 +404,6 @@ TB_TEST(t_throughput, 112) {
   }
   env.check(histogram.size() == 1 && histogram.begin()->first == kLatency,
             "latency not fixed at %u cycles", kLatency);
-}
-
-TB_TEST(t_insert_time, 126) {
-  const unsigned inserts = 100;
-  env.startUp();
-  UpdateTable table = loadByInsert(env, 12, kLoadShare);
-  drawKeys(env, table.set.rules, 2626);
-  env.apb.write(reg::kIrqEnable, reg::kIrqCpl);
-
-  // 57 % Bernoulli load
-  KeyTraffic partial;
-  partial.mode = KeyMode::kBernoulli;
-  partial.load = 0.57;
-  env.progress("57%% load, %u timed inserts", inserts);
-  env.keys.clearStats();
-  env.keys.setTraffic(partial);
-  env.keys.setBudget(uint64_t(1) << 40);
-  InsertTimes times = timeInserts(env, table, kLoadShare, inserts);
-  env.keys.stop();
-  waitResults(env);
-  reportTimes(env, "57% load", times);
-  env.check(env.keys.stallCycles() == 0, "%llu key cycles waited at 57%% load",
-            (unsigned long long)env.keys.stallCycles());
-
-  // Full load
-  KeyTraffic full;
-  full.mode = KeyMode::kFull;
-  env.progress("full load, %u timed inserts", inserts);
-  env.keys.clearStats();
-  env.keys.setTraffic(full);
-  env.keys.setBudget(uint64_t(1) << 40);
-  times = timeInserts(env, table, kLoadShare, inserts);
-  env.keys.stop();
-  waitResults(env);
-  reportTimes(env, "full load", times);
-  env.host.checkOccupancy("after the timed inserts");
 }
 
 TB_TEST(t_guard, 113) {
