@@ -462,6 +462,12 @@ no test. The second parity check of an insert (PR-1) is reached only by the
 model's self-test, because the window between the two checks is a few cycles
 long and the top-level test injects its upset before the first check.
 
+A path abandoned because the bucket that a resident enters turned full, or
+because the resident of the very next move turned bad, is checked by the
+model's self-test only. ``t_place_move_upset`` upsets a resident two moves
+ahead, because the interface specification does not say how soon after a bucket
+write the engine reads the buckets of the next move again.
+
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the
 top level, where the time counter cannot be preset. The policer unit
