@@ -420,12 +420,12 @@ package fa_pkg;
   // Relocation path: move m takes the resident at slot[m] of bucket m, rule number rule[m], to
   // bucket m + 1. Bucket 0 is A or B, named by first_side, and the sides alternate along the path.
   typedef struct packed {
-    logic [MaxMoves:0][BucketIdxW-1:0]  bucket;
-    logic [MaxMoves-1:0][RuleW-1:0]     rule;
-    logic [MaxMoves-1:0][SlotIdxW-1:0]  slot;
-    logic [MaxMoves-1:0]                pair;
-    logic                               first_side;
-    logic [$clog2(MaxMoves + 1)-1:0]    moves;
+    logic [MaxMoves:0][BucketIdxW-1:0] bucket;
+    logic [MaxMoves-1:0][RuleW-1:0]    rule;
+    logic [MaxMoves-1:0][SlotIdxW-1:0] slot;
+    logic [MaxMoves-1:0]               pair;
+    logic                              first_side;
+    logic [$clog2(MaxMoves + 1)-1:0]   moves;
   } fa_place_path_t;
 
   typedef enum logic [2:0] {

@@ -12,34 +12,34 @@ module fa_place_move
     localparam int unsigned DeltaW         = 4,
     localparam int unsigned MoveIdxW       = $clog2(MaxMoves)
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Path of a copy, or one slot or pair to change
-    input  logic                          req_valid_i,
-    output logic                          req_ready_o,
-    input  fa_place_op_e                  req_op_i,
-    input  fa_place_path_t                req_path_i,
-    input  fa_copy_t                      req_copy_i,
-    input  logic         [ SlotAddrW-1:0] req_addr_i,
-    input  logic                          req_pair_i,
-    input  logic         [ActionIdxW-1:0] req_action_i,
-    output logic                          done_o,
-    output logic                          ok_o,
-    output logic         [ SlotAddrW-1:0] addr_o,
+    input  logic                            req_valid_i,
+    output logic                            req_ready_o,
+    input  fa_place_op_e                    req_op_i,
+    input  fa_place_path_t                  req_path_i,
+    input  fa_copy_t                        req_copy_i,
+    input  logic           [ SlotAddrW-1:0] req_addr_i,
+    input  logic                            req_pair_i,
+    input  logic           [ActionIdxW-1:0] req_action_i,
+    output logic                            done_o,
+    output logic                            ok_o,
+    output logic           [ SlotAddrW-1:0] addr_o,
     // Moves of resident copies
-    output logic                          move_valid_o,
-    input  logic                          move_ready_i,
-    output logic         [     RuleW-1:0] move_rule_o,
-    output logic         [ SlotAddrW-1:0] move_from_o,
-    output logic         [ SlotAddrW-1:0] move_to_o,
+    output logic                            move_valid_o,
+    input  logic                            move_ready_i,
+    output logic           [     RuleW-1:0] move_rule_o,
+    output logic           [ SlotAddrW-1:0] move_from_o,
+    output logic           [ SlotAddrW-1:0] move_to_o,
     // Bank reads and writes
-    output logic                          op_valid_o,
-    output fa_op_t                        op_o,
-    input  logic                          op_ready_i,
-    output logic         [   BucketW-1:0] op_wdata_o,
-    output logic signed  [    DeltaW-1:0] op_occ_delta_o,
-    input  logic                          bank_rd_valid_i,
-    input  logic         [   BucketW-1:0] bank_rdata_i   [NumBanks]
+    output logic                            op_valid_o,
+    output fa_op_t                          op_o,
+    input  logic                            op_ready_i,
+    output logic           [   BucketW-1:0] op_wdata_o,
+    output logic signed    [    DeltaW-1:0] op_occ_delta_o,
+    input  logic                            bank_rd_valid_i,
+    input  logic           [   BucketW-1:0] bank_rdata_i   [NumBanks]
 );
 
   typedef enum logic [2:0] {
@@ -74,47 +74,47 @@ module fa_place_move
   localparam int unsigned CountW = $clog2(SlotsPerBucket + 1);
 
   // Request and state
-  state_e                                                                state_q;
-  phase_e                                                                phase_q;
-  fa_place_op_e                                                          req_op_q;
-  slot_addr_t                                                            req_addr_q;
-  logic                                                                  req_pair_q;
-  logic           [    ActionIdxW-1:0]                                   req_action_q;
-  logic           [      PartIdxW-1:0]                                   part_q;
-  logic           [    BucketIdxW-1:0]                                   bucket0_q;
-  logic           [    BucketIdxW-1:0]                                   bucket1_q;
-  logic                                                                  copy_pair_q;
-  fa_place_path_t                                                        path_q;
-  logic           [        LevelW-1:0]                                   step_q;
-  logic                                                                  abort_q;
-  logic                                                                  put_moved_q;
-  slot_addr_t                                                            new_addr_q;
+  state_e                                                                  state_q;
+  phase_e                                                                  phase_q;
+  fa_place_op_e                                                            req_op_q;
+  slot_addr_t                                                              req_addr_q;
+  logic                                                                    req_pair_q;
+  logic           [    ActionIdxW-1:0]                                     req_action_q;
+  logic           [      PartIdxW-1:0]                                     part_q;
+  logic           [    BucketIdxW-1:0]                                     bucket0_q;
+  logic           [    BucketIdxW-1:0]                                     bucket1_q;
+  logic                                                                    copy_pair_q;
+  fa_place_path_t                                                          path_q;
+  logic           [        LevelW-1:0]                                     step_q;
+  logic                                                                    abort_q;
+  logic                                                                    put_moved_q;
+  slot_addr_t                                                              new_addr_q;
 
   // Operation port
-  logic                                                                  op_valid_q;
-  fa_op_t                                                                op_q;
-  logic signed    [        DeltaW-1:0]                                   occ_delta_q;
-  logic                                                                  rd_pending_q;
-  logic                                                                  op_accept;
-  logic                                                                  capture;
+  logic                                                                    op_valid_q;
+  fa_op_t                                                                  op_q;
+  logic signed    [        DeltaW-1:0]                                     occ_delta_q;
+  logic                                                                    rd_pending_q;
+  logic                                                                    op_accept;
+  logic                                                                    capture;
 
   // Write image and the copy carried into it
-  fa_bucket_t                                                            image_q;
-  fa_slot_t       [         Sides-1:0]                                   carry_q;
-  slot_sel_e      [SlotsPerBucket-1:0]                                   sel_q;
+  fa_bucket_t                                                              image_q;
+  fa_slot_t       [         Sides-1:0]                                     carry_q;
+  slot_sel_e      [SlotsPerBucket-1:0]                                     sel_q;
 
   // Moves and completion
-  logic                                                                  move_valid_q;
-  logic           [         RuleW-1:0]                                   move_rule_q;
-  slot_addr_t                                                            move_from_q;
-  slot_addr_t                                                            move_to_q;
-  logic                                                                  done_q;
-  logic                                                                  ok_q;
-  slot_addr_t                                                            addr_q;
+  logic                                                                    move_valid_q;
+  logic           [         RuleW-1:0]                                     move_rule_q;
+  slot_addr_t                                                              move_from_q;
+  slot_addr_t                                                              move_to_q;
+  logic                                                                    done_q;
+  logic                                                                    ok_q;
+  slot_addr_t                                                              addr_q;
 
   // Summaries
-  fa_bucket_t                                                            side_bucket      [Sides];
-  logic                                                                  sum_valid;
+  fa_bucket_t                                                              side_bucket   [Sides];
+  logic                                                                    sum_valid;
   logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
   logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
   logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
@@ -127,39 +127,39 @@ module fa_place_move
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Path step
-  logic                                                                  cur_side;
-  logic                                                                  prev_side;
-  logic           [    BucketIdxW-1:0]                                   cur_bucket;
-  logic           [    BucketIdxW-1:0]                                   prev_bucket;
-  logic           [      SlotIdxW-1:0]                                   in_slot;
-  logic                                                                  in_pair;
-  logic           [      SlotIdxW-1:0]                                   out_slot;
-  logic                                                                  out_pair;
-  logic                                                                  has_in;
-  logic           [      MoveIdxW-1:0]                                   in_move;
-  logic           [      MoveIdxW-1:0]                                   out_move;
-  logic                                                                  has_out;
-  fa_op_t                                                                read_op;
+  logic                                                                    cur_side;
+  logic                                                                    prev_side;
+  logic           [    BucketIdxW-1:0]                                     cur_bucket;
+  logic           [    BucketIdxW-1:0]                                     prev_bucket;
+  logic           [      SlotIdxW-1:0]                                     in_slot;
+  logic                                                                    in_pair;
+  logic           [      SlotIdxW-1:0]                                     out_slot;
+  logic                                                                    out_pair;
+  logic                                                                    has_in;
+  logic           [      MoveIdxW-1:0]                                     in_move;
+  logic           [      MoveIdxW-1:0]                                     out_move;
+  logic                                                                    has_out;
+  fa_op_t                                                                  read_op;
 
   // Plan of one write
-  logic                                                                  plan_side;
-  logic           [SlotsPerBucket-1:0]                                   out_mask;
-  logic                                                                  in_ok;
-  logic           [SlotsPerBucket-1:0]                                   free_after;
-  logic                                                                  put_pair;
-  logic                                                                  put_ok;
-  logic           [      SlotIdxW-1:0]                                   put_slot;
-  logic           [SlotsPerBucket-1:0]                                   single_mask;
-  logic           [SlotsPerBucket-1:0]                                   single_bad;
-  logic           [      SlotIdxW-1:0]                                   fail_slot;
-  logic                                                                  plan_write;
-  logic                                                                  plan_abort;
-  slot_sel_e      [SlotsPerBucket-1:0]                                   sel_d;
-  logic           [SlotsPerBucket-1:0]                                   new_used;
-  logic signed    [        DeltaW-1:0]                                   delta_d;
-  logic           [    BucketIdxW-1:0]                                   new_alt;
-  fa_slot_t       [         Sides-1:0]                                   carry_alt;
-  fa_bucket_t                                                            image_d;
+  logic                                                                    plan_side;
+  logic           [SlotsPerBucket-1:0]                                     out_mask;
+  logic                                                                    in_ok;
+  logic           [SlotsPerBucket-1:0]                                     free_after;
+  logic                                                                    put_pair;
+  logic                                                                    put_ok;
+  logic           [      SlotIdxW-1:0]                                     put_slot;
+  logic           [SlotsPerBucket-1:0]                                     single_mask;
+  logic           [SlotsPerBucket-1:0]                                     single_bad;
+  logic           [      SlotIdxW-1:0]                                     fail_slot;
+  logic                                                                    plan_write;
+  logic                                                                    plan_abort;
+  slot_sel_e      [SlotsPerBucket-1:0]                                     sel_d;
+  logic           [SlotsPerBucket-1:0]                                     new_used;
+  logic signed    [        DeltaW-1:0]                                     delta_d;
+  logic           [    BucketIdxW-1:0]                                     new_alt;
+  fa_slot_t       [         Sides-1:0]                                     carry_alt;
+  fa_bucket_t                                                              image_d;
 
   // Room of one bucket
   function automatic logic has_room(logic [SlotsPerBucket-1:0] free, logic pair);
@@ -675,7 +675,9 @@ module fa_place_move
               moved_from_q.bucket == write_bucket &&
               (moved_from_q.slot == SlotIdxW'(s) ||
                (moved_pair_q && (moved_from_q.slot | SlotIdxW'(1)) == SlotIdxW'(s))) &&
-              (read_image_q[s].rule == moved_rule_q || !slot_parity_ok(read_image_q[s])))) begin
+              (read_image_q[s].rule == moved_rule_q || !slot_parity_ok(
+                read_image_q[s]
+            )))) begin
           break_after_make = 1'b0;
         end
         // The new copy is written pending
@@ -707,8 +709,8 @@ module fa_place_move
   `FA_ASSERT(MakeBeforeBreak, write_accept |-> break_after_make, clk_i, rst_ni)
   `FA_ASSERT(NewCopyPending, write_accept |-> new_copy_pending, clk_i, rst_ni)
   `FA_ASSERT(OccDeltaMatches, write_accept |-> seen_delta == op_occ_delta_o, clk_i, rst_ni)
-  `FA_ASSERT(PathBucketWrittenOnce, write_accept && phase_q == PHASE_EXEC |->
-             (written_q & (PathLen'(1) << step_q)) == '0,
+  `FA_ASSERT(PathBucketWrittenOnce,
+             write_accept && phase_q == PHASE_EXEC |-> (written_q & (PathLen'(1) << step_q)) == '0,
              clk_i, rst_ni)
   `FA_ASSERT(PathBucketsDistinct, state_q != ST_IDLE && phase_q == PHASE_EXEC |-> path_distinct,
              clk_i, rst_ni)

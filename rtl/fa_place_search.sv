@@ -12,26 +12,26 @@ module fa_place_search
     localparam int unsigned CandIdxW       = $clog2(NumCands),
     localparam int unsigned DeepLevels     = MaxMoves - 1
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
+    input  logic                                                                clk_i,
+    input  logic                                                                rst_ni,
     // Start with the summaries of A (side 0) and B (side 1) on the summary inputs
-    input  logic                                                      start_i,
-    input  logic                                                      copy_pair_i,
-    input  logic           [BucketIdxW-1:0]                           bucket_a_i,
-    input  logic           [BucketIdxW-1:0]                           bucket_b_i,
+    input  logic                                                                start_i,
+    input  logic                                                                copy_pair_i,
+    input  logic           [BucketIdxW-1:0]                                     bucket_a_i,
+    input  logic           [BucketIdxW-1:0]                                     bucket_b_i,
     // Read of a candidate's own bucket and its alternate, one per side
-    output logic                                                      rd_req_o,
-    output logic           [     Sides-1:0][BucketIdxW-1:0]           rd_bucket_o,
+    output logic                                                                rd_req_o,
+    output logic           [     Sides-1:0][    BucketIdxW-1:0]                 rd_bucket_o,
     // Bucket summaries
-    input  logic                                                      sum_valid_i,
-    input  logic           [     Sides-1:0][SlotsPerBucket-1:0]       free_i,
-    input  logic           [     Sides-1:0][SlotsPerBucket-1:0]       single_i,
-    input  logic           [     Sides-1:0][PairsPerBucket-1:0]       pair_i,
+    input  logic                                                                sum_valid_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 free_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 single_i,
+    input  logic           [     Sides-1:0][PairsPerBucket-1:0]                 pair_i,
     input  logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_i,
     input  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] rule_i,
-    output logic                                                      done_o,
-    output logic                                                      found_o,
-    output fa_place_path_t                                            path_o
+    output logic                                                                done_o,
+    output logic                                                                found_o,
+    output fa_place_path_t                                                      path_o
 );
 
   localparam logic [LevelW-1:0] FirstLevel = LevelW'(1);
@@ -51,57 +51,57 @@ module fa_place_search
     PH_DESCEND
   } phase_e;
 
-  state_e                                                         state_q;
-  phase_e                                                         phase_q;
-  logic           [        LevelW-1:0]                            level_q;
-  logic           [      NumCands-1:0]                            look_todo_q;
-  logic                                                           done_q;
-  logic                                                           found_q;
-  fa_place_path_t                                                 path_q;
+  state_e                                                                  state_q;
+  phase_e                                                                  phase_q;
+  logic           [        LevelW-1:0]                                     level_q;
+  logic           [      NumCands-1:0]                                     look_todo_q;
+  logic                                                                    done_q;
+  logic                                                                    found_q;
+  fa_place_path_t                                                          path_q;
 
   // Level 1: candidates of A (0 to 3) and B (4 to 7)
-  logic           [    BucketIdxW-1:0]                            bucket_a_q;
-  logic           [    BucketIdxW-1:0]                            bucket_b_q;
-  logic           [      NumCands-1:0]                            top_todo_q;
-  logic           [      NumCands-1:0]                            top_pair_q;
-  logic           [      NumCands-1:0][BucketIdxW-1:0]            top_alt_q;
+  logic           [    BucketIdxW-1:0]                                     bucket_a_q;
+  logic           [    BucketIdxW-1:0]                                     bucket_b_q;
+  logic           [      NumCands-1:0]                                     top_todo_q;
+  logic           [      NumCands-1:0]                                     top_pair_q;
+  logic           [      NumCands-1:0][    BucketIdxW-1:0]                 top_alt_q;
 
   // Levels 2 to 4: the bucket descended into and its candidates
-  logic           [    DeepLevels-1:0][BucketIdxW-1:0]            deep_bucket_q;
-  logic           [    DeepLevels-1:0]                            deep_side_q;
-  logic           [    DeepLevels-1:0][SlotsPerBucket-1:0]        deep_todo_q;
-  logic           [    DeepLevels-1:0][SlotsPerBucket-1:0]        deep_pair_q;
+  logic           [    DeepLevels-1:0][    BucketIdxW-1:0]                 deep_bucket_q;
+  logic           [    DeepLevels-1:0]                                     deep_side_q;
+  logic           [    DeepLevels-1:0][SlotsPerBucket-1:0]                 deep_todo_q;
+  logic           [    DeepLevels-1:0][SlotsPerBucket-1:0]                 deep_pair_q;
   logic           [    DeepLevels-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] deep_alt_q;
 
   // Candidate being read
-  logic           [      CandIdxW-1:0]                            cur_idx_q;
-  logic                                                           cur_side_q;
-  logic                                                           cur_pair_q;
-  logic           [    BucketIdxW-1:0]                            cur_own_q;
-  logic           [    BucketIdxW-1:0]                            cur_alt_q;
+  logic           [      CandIdxW-1:0]                                     cur_idx_q;
+  logic                                                                    cur_side_q;
+  logic                                                                    cur_pair_q;
+  logic           [    BucketIdxW-1:0]                                     cur_own_q;
+  logic           [    BucketIdxW-1:0]                                     cur_alt_q;
 
-  logic           [         Sides-1:0]                            start_room;
-  logic                                                           start_take_b;
-  logic           [      NumCands-1:0]                            start_cand;
-  logic           [      NumCands-1:0]                            start_pair;
-  logic           [      NumCands-1:0][BucketIdxW-1:0]            start_alt;
-  logic           [      NumCands-1:0]                            level_todo;
-  logic           [      NumCands-1:0]                            pick_todo;
-  logic           [      CandIdxW-1:0]                            pick_idx;
-  logic                                                           pick_side;
-  logic                                                           pick_pair;
-  logic           [    BucketIdxW-1:0]                            pick_own;
-  logic           [    BucketIdxW-1:0]                            pick_alt;
-  logic                                                           alt_side;
-  logic           [SlotsPerBucket-1:0]                            alt_free;
-  logic                                                           eval_room;
-  logic           [     RuleW-1:0]                                eval_rule;
-  logic           [SlotsPerBucket-1:0]                            next_cand;
-  logic           [SlotsPerBucket-1:0]                            next_pair;
-  logic           [      NumCands-1:0]                            cur_bit;
-  logic           [      NumCands-1:0]                            todo_left;
-  logic           [        LevelW-1:0]                            pop_level;
-  logic           [      NumCands-1:0]                            pop_todo;
+  logic           [         Sides-1:0]                                     start_room;
+  logic                                                                    start_take_b;
+  logic           [      NumCands-1:0]                                     start_cand;
+  logic           [      NumCands-1:0]                                     start_pair;
+  logic           [      NumCands-1:0][    BucketIdxW-1:0]                 start_alt;
+  logic           [      NumCands-1:0]                                     level_todo;
+  logic           [      NumCands-1:0]                                     pick_todo;
+  logic           [      CandIdxW-1:0]                                     pick_idx;
+  logic                                                                    pick_side;
+  logic                                                                    pick_pair;
+  logic           [    BucketIdxW-1:0]                                     pick_own;
+  logic           [    BucketIdxW-1:0]                                     pick_alt;
+  logic                                                                    alt_side;
+  logic           [SlotsPerBucket-1:0]                                     alt_free;
+  logic                                                                    eval_room;
+  logic           [         RuleW-1:0]                                     eval_rule;
+  logic           [SlotsPerBucket-1:0]                                     next_cand;
+  logic           [SlotsPerBucket-1:0]                                     next_pair;
+  logic           [      NumCands-1:0]                                     cur_bit;
+  logic           [      NumCands-1:0]                                     todo_left;
+  logic           [        LevelW-1:0]                                     pop_level;
+  logic           [      NumCands-1:0]                                     pop_todo;
 
   // Room and residents of one bucket
   function automatic logic has_room(logic [SlotsPerBucket-1:0] free, logic pair);
@@ -168,7 +168,7 @@ module fa_place_search
       end
     end
     pick_todo = phase_q == PH_LOOK ? look_todo_q : level_todo;
-    pick_idx = '0;
+    pick_idx  = '0;
     for (int i = NumCands - 1; i >= 0; i--) begin
       if (pick_todo[i]) begin
         pick_idx = CandIdxW'(i);
@@ -247,15 +247,15 @@ module fa_place_search
       case (state_q)
         SR_IDLE: begin
           if (start_i) begin
-            bucket_a_q  <= bucket_a_i;
-            bucket_b_q  <= bucket_b_i;
-            level_q     <= FirstLevel;
-            phase_q     <= PH_LOOK;
-            look_todo_q <= start_cand;
-            top_todo_q  <= start_cand;
-            top_pair_q  <= start_pair;
-            top_alt_q   <= start_alt;
-            path_q      <= '0;
+            bucket_a_q        <= bucket_a_i;
+            bucket_b_q        <= bucket_b_i;
+            level_q           <= FirstLevel;
+            phase_q           <= PH_LOOK;
+            look_todo_q       <= start_cand;
+            top_todo_q        <= start_cand;
+            top_pair_q        <= start_pair;
+            top_alt_q         <= start_alt;
+            path_q            <= '0;
             path_q.first_side <= start_take_b;
             path_q.bucket[0]  <= start_take_b ? bucket_b_i : bucket_a_i;
             if (start_room != '0 || start_cand == '0) begin
@@ -284,10 +284,10 @@ module fa_place_search
             if (phase_q == PH_DESCEND || eval_room) begin
               for (int m = 0; m < MaxMoves; m++) begin
                 if (level_q == LevelW'(m + 1)) begin
-                  path_q.slot[m]       <= cur_idx_q[SlotIdxW-1:0];
-                  path_q.pair[m]       <= cur_pair_q;
-                  path_q.rule[m]       <= eval_rule;
-                  path_q.bucket[m+1]   <= cur_alt_q;
+                  path_q.slot[m]     <= cur_idx_q[SlotIdxW-1:0];
+                  path_q.pair[m]     <= cur_pair_q;
+                  path_q.rule[m]     <= eval_rule;
+                  path_q.bucket[m+1] <= cur_alt_q;
                 end
               end
               if (level_q == FirstLevel) begin
@@ -413,12 +413,15 @@ module fa_place_search
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == SR_IDLE, clk_i, rst_ni)
   `FA_ASSERT(PickHasCandidate, state_q == SR_PICK |-> pick_todo != '0, clk_i, rst_ni)
-  `FA_ASSERT(LookWithinLevel, state_q != SR_IDLE && phase_q == PH_LOOK |-> (look_todo_q & ~level_todo) == '0,
-             clk_i, rst_ni)
+  `FA_ASSERT(LookWithinLevel,
+             state_q != SR_IDLE && phase_q == PH_LOOK |-> (look_todo_q & ~level_todo) == '0, clk_i,
+             rst_ni)
   `FA_ASSERT(LevelInRange, state_q != SR_IDLE |-> level_q >= FirstLevel && level_q <= LastLevel,
              clk_i, rst_ni)
-  `FA_ASSERT(DeepCandsInBucket, state_q != SR_IDLE && level_q != FirstLevel |-> pick_todo[NumCands-1:SlotsPerBucket] == '0,
-             clk_i, rst_ni)
+  `FA_ASSERT(
+      DeepCandsInBucket,
+      state_q != SR_IDLE && level_q != FirstLevel |-> pick_todo[NumCands-1:SlotsPerBucket] == '0,
+      clk_i, rst_ni)
   `FA_ASSERT(FoundMovesBounded, done_o && found_o |-> path_o.moves <= LastLevel, clk_i, rst_ni)
   `FA_ASSERT(NoReadWhileWaiting, state_q == SR_WAIT |-> !rd_req_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)

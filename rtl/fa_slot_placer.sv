@@ -46,55 +46,55 @@ module fa_slot_placer
   } state_e;
 
   // Request and state
-  state_e                                                                state_q;
-  logic         [      PartIdxW-1:0]                                     part_q;
-  logic         [    BucketIdxW-1:0]                                     bucket0_q;
-  logic         [    BucketIdxW-1:0]                                     bucket1_q;
-  logic                                                                  copy_pair_q;
-  logic                                                                  done_q;
+  state_e                                                              state_q;
+  logic           [  PartIdxW-1:0]                                     part_q;
+  logic           [BucketIdxW-1:0]                                     bucket0_q;
+  logic           [BucketIdxW-1:0]                                     bucket1_q;
+  logic                                                                copy_pair_q;
+  logic                                                                done_q;
 
   // Own bank reads
-  logic                                                                  op_valid_q;
-  fa_op_t                                                                op_q;
-  logic                                                                  rd_pending_q;
-  logic                                                                  op_accept;
-  logic                                                                  capture;
+  logic                                                                op_valid_q;
+  fa_op_t                                                              op_q;
+  logic                                                                rd_pending_q;
+  logic                                                                op_accept;
+  logic                                                                capture;
 
   // Summaries
   // The search needs no slot images, parity or used bits, which the bucket writes take from
   // their own summary.
   /* verilator lint_off UNUSEDSIGNAL */
-  fa_bucket_t                                                            side_bucket      [Sides];
-  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
-  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
+  fa_bucket_t                                                          side_bucket      [Sides];
+  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
+  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                                  sum_valid;
-  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
-  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
-  logic         [         Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
-  logic         [         Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt;
-  logic         [         Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] sum_rule;
+  logic                                                                sum_valid;
+  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
+  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
+  logic           [     Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
+  logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt;
+  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] sum_rule;
 
   // Search
-  logic                                                                  search_start;
-  logic                                                                  search_rd_req;
-  logic         [         Sides-1:0][    BucketIdxW-1:0]                 search_rd_bucket;
-  logic                                                                  search_done;
-  logic                                                                  search_found;
-  fa_place_path_t                                                        path;
+  logic                                                                search_start;
+  logic                                                                search_rd_req;
+  logic           [     Sides-1:0][    BucketIdxW-1:0]                 search_rd_bucket;
+  logic                                                                search_done;
+  logic                                                                search_found;
+  fa_place_path_t                                                      path;
 
   // Bucket writes
-  logic                                                                  exec_valid;
-  fa_place_op_e                                                          exec_req_op;
-  logic                                                                  exec_ready;
-  logic                                                                  exec_done;
-  logic                                                                  exec_ok;
-  logic         [     SlotAddrW-1:0]                                     exec_addr;
-  logic                                                                  exec_op_valid;
-  fa_op_t                                                                exec_op;
-  logic                                                                  exec_op_ready;
-  logic         [       BucketW-1:0]                                     exec_wdata;
-  logic signed  [        DeltaW-1:0]                                     exec_occ_delta;
+  logic                                                                exec_valid;
+  fa_place_op_e                                                        exec_req_op;
+  logic                                                                exec_ready;
+  logic                                                                exec_done;
+  logic                                                                exec_ok;
+  logic           [ SlotAddrW-1:0]                                     exec_addr;
+  logic                                                                exec_op_valid;
+  fa_op_t                                                              exec_op;
+  logic                                                                exec_op_ready;
+  logic           [   BucketW-1:0]                                     exec_wdata;
+  logic signed    [    DeltaW-1:0]                                     exec_occ_delta;
 
   // Summarize the buckets of the choice and the search
   assign capture = bank_rd_valid_i && rd_pending_q;
@@ -120,23 +120,23 @@ module fa_slot_placer
   assign search_start = (state_q == ST_WAIT) && sum_valid;
 
   fa_place_search u_search (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (search_start),
-      .copy_pair_i  (copy_pair_q),
-      .bucket_a_i   (bucket0_q),
-      .bucket_b_i   (bucket1_q),
-      .rd_req_o     (search_rd_req),
-      .rd_bucket_o  (search_rd_bucket),
-      .sum_valid_i  (sum_valid),
-      .free_i       (sum_free),
-      .single_i     (sum_single),
-      .pair_i       (sum_pair),
-      .alt_i        (sum_alt),
-      .rule_i       (sum_rule),
-      .done_o       (search_done),
-      .found_o      (search_found),
-      .path_o       (path)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (search_start),
+      .copy_pair_i(copy_pair_q),
+      .bucket_a_i (bucket0_q),
+      .bucket_b_i (bucket1_q),
+      .rd_req_o   (search_rd_req),
+      .rd_bucket_o(search_rd_bucket),
+      .sum_valid_i(sum_valid),
+      .free_i     (sum_free),
+      .single_i   (sum_single),
+      .pair_i     (sum_pair),
+      .alt_i      (sum_alt),
+      .rule_i     (sum_rule),
+      .done_o     (search_done),
+      .found_o    (search_found),
+      .path_o     (path)
   );
 
   // Carry out the path, or change one slot or pair
@@ -273,10 +273,10 @@ module fa_slot_placer
   assign op_occ_delta_o = state_q == ST_EXEC ? exec_occ_delta : '0;
 
   // Drive the outputs
-  assign req_ready_o = state_q == ST_IDLE;
-  assign done_o      = done_q || exec_done;
-  assign ok_o        = exec_done && exec_ok;
-  assign addr_o      = exec_done ? exec_addr : '0;
+  assign req_ready_o    = state_q == ST_IDLE;
+  assign done_o         = done_q || exec_done;
+  assign ok_o           = exec_done && exec_ok;
+  assign addr_o         = exec_done ? exec_addr : '0;
 
   `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
                      (op_wdata_o) && $stable(op_occ_delta_o), clk_i, rst_ni)
@@ -288,8 +288,9 @@ module fa_slot_placer
   `FA_ASSERT(ExecStartsIdle, exec_valid |-> exec_ready, clk_i, rst_ni)
   `FA_ASSERT(CopyHeld, state_q inside {ST_READ, ST_WAIT, ST_SEARCH} |-> $stable(req_copy_i), clk_i,
              rst_ni)
-  `FA_ASSERT(ReadOnlyWhenAsked, bank_rd_valid_i && state_q inside {ST_READ, ST_WAIT, ST_SEARCH}
-                                |-> rd_pending_q, clk_i, rst_ni)
+  `FA_ASSERT(ReadOnlyWhenAsked,
+             bank_rd_valid_i && state_q inside {ST_READ, ST_WAIT, ST_SEARCH} |-> rd_pending_q,
+             clk_i, rst_ni)
   `FA_ASSERT(ReadsApart, op_accept |-> !rd_pending_q, clk_i, rst_ni)
   `FA_ASSERT(DoneOnce, done_o |=> !done_o, clk_i, rst_ni)
   `FA_ASSERT(OneDone, !(done_q && exec_done), clk_i, rst_ni)
