@@ -352,6 +352,18 @@ slots and closest spacing of lost cycles under the update stream, the number of
 waiting keys at 57 % load, the commands of each kind with the inserts that
 relocated copies, the mean and worst insert time at 57 % and at full load, and
 the latency histogram. The requirements set no target for the insert time.
+With the depth-first search in the RTL, ``t_throughput`` in ``make test``
+measured these insert times on the table at 70 %:
+
+========== =============== ===============
+Key load   Mean (cycles)   Worst (cycles)
+========== =============== ===============
+57 %       234.6           581
+100 %      838.1           5,478
+========== =============== ===============
+
+At full load the engine gets only the guard slot, one cycle in 64, so an insert
+takes several times longer than at 57 %.
 
 Table fill
 ----------
