@@ -211,11 +211,13 @@ module fa_lookup_back
   );
 
   // Policer, fed in S8 by the keys whose action meters and by the policer operations
-  logic        pol_req_valid;
-  fa_pol_req_t pol_req;
-  fa_pol_op_e  s8_pol_op;
-  logic        s8_init_policer;
-  fa_color_e   pol_color;
+  logic           pol_req_valid;
+  fa_pol_req_t    pol_req;
+  fa_pol_op_e     s8_pol_op;
+  logic           s8_init_policer;
+  fa_color_e      pol_color;
+  logic           pol_rd_valid;
+  fa_pol_tokens_t pol_rdata;
 
   assign s8_pol_op = fa_pol_op_e'(s8_item_q.sub_op);
   assign s8_init_policer = s8_item_q.index < RuleW'(NumPolicers);
@@ -254,9 +256,32 @@ module fa_lookup_back
       .req_i      (pol_req),
       .wdata_i    (fa_pol_cfg_t'(op_wdata_i[$bits(fa_pol_cfg_t)-1:0])),
       .color_o    (pol_color),
-      .rd_valid_o (pol_rd_valid_o),
-      .rdata_o    (pol_rdata_o)
+      .rd_valid_o (pol_rd_valid),
+      .rdata_o    (pol_rdata)
   );
+
+  // Register the policer read data before it leaves for the engine
+  // The tokens come from the policer's write-stage adders, which would otherwise drive the
+  // command executor's image register in the same cycle.
+  logic           pol_rd_valid_q;
+  fa_pol_tokens_t pol_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pol_rd_valid_q <= 1'b0;
+    end else begin
+      pol_rd_valid_q <= pol_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pol_rd_valid) begin
+      pol_rdata_q <= pol_rdata;
+    end
+  end
+
+  assign pol_rd_valid_o = pol_rd_valid_q;
+  assign pol_rdata_o    = pol_rdata_q;
 
   // Delay line for the rest of the fixed latency
   logic       delay_valid_q [DelayDepth];

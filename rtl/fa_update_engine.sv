@@ -219,12 +219,15 @@ module fa_update_engine
   owner_e                            owner_q;
   owner_e                            owner_d;
   owner_e                            pick;
-  owner_e                            sel_owner;
   logic           [     SettleW-1:0] settle_q;
   logic                              settle_wdata_q;
-  logic                              sel_valid;
-  fa_op_t                            sel_op;
-  logic           [     BucketW-1:0] sel_wdata;
+  logic                              owner_valid;
+  fa_op_t                            owner_op;
+  logic           [     BucketW-1:0] owner_wdata;
+  logic                              port_load;
+  logic                              port_valid_q;
+  fa_op_t                            port_op_q;
+  logic           [     BucketW-1:0] port_wdata_q;
   logic                              op_accept;
 
   // Table, raw, counter and policer commands
@@ -495,7 +498,7 @@ module fa_update_engine
 
   assign planner_op_wdata = BucketW'({range_buf_cfg_q});
 
-  // Grant the operation port to one unit at a time
+  // Pick the next owner of the operation port
   always_comb begin
     if (placer_op_valid) begin
       pick = OWN_PLACER;
@@ -510,58 +513,13 @@ module fa_update_engine
     end
   end
 
-  assign sel_owner = (owner_q != OWN_NONE) ? owner_q : pick;
-
-  always_comb begin
-    sel_valid = 1'b0;
-    sel_op    = '0;
-    sel_wdata = exec_op_wdata;
-    unique case (sel_owner)
-      OWN_EXEC: begin
-        sel_valid = exec_op_valid;
-        sel_op    = exec_op;
-        sel_wdata = exec_op_wdata;
-      end
-      OWN_SEQ: begin
-        sel_valid = seq_op_valid;
-        sel_op    = seq_op;
-        sel_wdata = seq_op_wdata;
-      end
-      OWN_PLACER: begin
-        sel_valid = placer_op_valid;
-        sel_op    = placer_op;
-        sel_wdata = placer_op_wdata;
-      end
-      OWN_PLANNER: begin
-        sel_valid = planner_op_valid;
-        sel_op    = planner_op;
-        sel_wdata = planner_op_wdata;
-      end
-      default: ;
-    endcase
-  end
-
-  assign settle_idle      = settle_q == '0;
-
-  assign op_valid_o       = init_busy_o ? walk_op_valid : sel_valid && settle_idle;
-  assign op_o             = init_busy_o ? walk_op : (settle_idle ? sel_op : '0);
-  assign op_wdata_o       = sel_wdata;
-  assign op_accept        = !init_busy_o && sel_valid && settle_idle && op_ready_i;
-
-  assign exec_op_ready    = op_accept && sel_owner == OWN_EXEC;
-  assign seq_op_ready     = op_accept && sel_owner == OWN_SEQ;
-  assign placer_op_ready  = op_accept && sel_owner == OWN_PLACER;
-  assign planner_op_ready = op_accept && sel_owner == OWN_PLANNER;
-
-  // Keep the owner from its first offer to the end of the settle window
+  // Take an owner while the port is free and keep it to the end of the settle window
   always_comb begin
     owner_d = owner_q;
-    if (op_accept) begin
-      owner_d = sel_owner;
-    end else if (settle_q == SettleW'(1)) begin
+    if (settle_q == SettleW'(1)) begin
       owner_d = OWN_NONE;
-    end else if (settle_idle) begin
-      owner_d = sel_valid ? sel_owner : OWN_NONE;
+    end else if (owner_q == OWN_NONE && settle_idle) begin
+      owner_d = pick;
     end
   end
 
@@ -573,6 +531,71 @@ module fa_update_engine
     end
   end
 
+  // Select the request of the owner
+  always_comb begin
+    owner_valid = 1'b0;
+    owner_op    = '0;
+    owner_wdata = exec_op_wdata;
+    unique case (owner_q)
+      OWN_EXEC: begin
+        owner_valid = exec_op_valid;
+        owner_op    = exec_op;
+        owner_wdata = exec_op_wdata;
+      end
+      OWN_SEQ: begin
+        owner_valid = seq_op_valid;
+        owner_op    = seq_op;
+        owner_wdata = seq_op_wdata;
+      end
+      OWN_PLACER: begin
+        owner_valid = placer_op_valid;
+        owner_op    = placer_op;
+        owner_wdata = placer_op_wdata;
+      end
+      OWN_PLANNER: begin
+        owner_valid = planner_op_valid;
+        owner_op    = planner_op;
+        owner_wdata = planner_op_wdata;
+      end
+      default: ;
+    endcase
+  end
+
+  // Present the owner's operation from registers
+  // A request reaches the pipeline a cycle after it is latched, so no requester state drives the
+  // S1 select or the configuration writes behind it. The requester keeps its operation and write
+  // data until acceptance and through the settle window, so the copies here equal its own, and
+  // its acceptance is still the cycle in which the operation enters S1.
+  assign settle_idle = settle_q == '0;
+  assign port_load   = owner_valid && !port_valid_q && settle_idle;
+  assign op_accept   = !init_busy_o && port_valid_q && op_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+    end else if (op_accept) begin
+      port_valid_q <= 1'b0;
+    end else if (port_load) begin
+      port_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port_load) begin
+      port_op_q <= owner_op;
+    end
+    port_wdata_q <= owner_wdata;
+  end
+
+  assign op_valid_o       = init_busy_o ? walk_op_valid : port_valid_q;
+  assign op_o             = init_busy_o ? walk_op : port_op_q;
+  assign op_wdata_o       = port_wdata_q;
+
+  assign exec_op_ready    = op_accept && owner_q == OWN_EXEC;
+  assign seq_op_ready     = op_accept && owner_q == OWN_SEQ;
+  assign placer_op_ready  = op_accept && owner_q == OWN_PLACER;
+  assign planner_op_ready = op_accept && owner_q == OWN_PLANNER;
+
   // Hold off the next op while one settles
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -580,7 +603,7 @@ module fa_update_engine
       settle_wdata_q <= 1'b0;
     end else if (op_accept) begin
       settle_q       <= SettleLoad;
-      settle_wdata_q <= op_has_wdata(sel_op.kind);
+      settle_wdata_q <= op_has_wdata(port_op_q.kind);
     end else if (settle_q != '0) begin
       settle_q <= settle_q - 1'b1;
       if (settle_q == SettleW'(1)) begin
@@ -590,7 +613,7 @@ module fa_update_engine
   end
 
   assign op_pending = exec_op_valid || seq_op_valid || placer_op_valid || planner_op_valid ||
-      range_wr_valid;
+      range_wr_valid || port_valid_q;
 
   // Route read data to the owner of the read
   assign exec_bank_rd_valid = bank_rd_valid_i && owner_q == OWN_EXEC;
@@ -605,10 +628,10 @@ module fa_update_engine
 
   always_comb begin
     occ_delta = '0;
-    if (sel_op.kind == OP_BANK_WRITE) begin
-      if (sel_owner == OWN_EXEC) begin
+    if (port_op_q.kind == OP_BANK_WRITE) begin
+      if (owner_q == OWN_EXEC) begin
         occ_delta = exec_occ_delta;
-      end else if (sel_owner == OWN_PLACER) begin
+      end else if (owner_q == OWN_PLACER) begin
         occ_delta = placer_occ_delta;
       end
     end
@@ -630,7 +653,7 @@ module fa_update_engine
 
   always_ff @(posedge clk_i) begin
     if (op_accept) begin
-      occ_banks_q <= sel_op.bank_mask;
+      occ_banks_q <= port_op_q.bank_mask;
       occ_delta_q <= occ_delta;
     end
   end
@@ -659,16 +682,16 @@ module fa_update_engine
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign tcam_write = op_accept && sel_op.kind == OP_TCAM_WRITE;
+  assign tcam_write = op_accept && port_op_q.kind == OP_TCAM_WRITE;
 
   fa_tcam_space u_tcam_space (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_i       (tcam_write),
-      .index_i       (sel_op.index[TcamIdxW-1:0]),
-      .word_mask_i   (sel_op.word_mask),
-      .first_state_i (entry_state(sel_wdata[TcamEntryW-1:0])),
-      .second_state_i(entry_state(sel_wdata[TcamRawW+:TcamEntryW])),
+      .index_i       (port_op_q.index[TcamIdxW-1:0]),
+      .word_mask_i   (port_op_q.word_mask),
+      .first_state_i (entry_state(port_wdata_q[TcamEntryW-1:0])),
+      .second_state_i(entry_state(port_wdata_q[TcamRawW+:TcamEntryW])),
       .tcam_occ_o    (tcam_occ_o),
       .space_valid_o (space_valid),
       .free_entries_o(free_entries),
@@ -687,7 +710,7 @@ module fa_update_engine
   logic [NumBanks-1:0] sel_bank_mask;
   logic                seq_dir_seen;
 
-  assign sel_bank_mask = sel_op.bank_mask;
+  assign sel_bank_mask = port_op_q.bank_mask;
   assign seq_dir_seen  = seq_busy && dir_done;
 
 `ifndef SYNTHESIS
@@ -747,15 +770,17 @@ module fa_update_engine
   `FA_ASSERT(OneOpAtATime, op_valid_o && !init_busy_o |-> settle_q == '0, clk_i, rst_ni)
   `FA_ASSERT(OneOwner, $onehot0({exec_op_valid, seq_op_valid, placer_op_valid, planner_op_valid}),
              clk_i, rst_ni)
-  `FA_ASSERT(OwnerKeepsPort, owner_q != OWN_NONE && settle_idle |-> sel_valid, clk_i, rst_ni)
-  `FA_ASSERT(AcceptFromOwner, op_accept |-> sel_owner != OWN_NONE, clk_i, rst_ni)
+  `FA_ASSERT(OwnerKeepsPort, owner_q != OWN_NONE && settle_idle |-> owner_valid, clk_i, rst_ni)
+  `FA_ASSERT(AcceptFromOwner, op_accept |-> owner_q != OWN_NONE, clk_i, rst_ni)
+  `FA_ASSERT(PortHoldsOwnerOp,
+             port_valid_q |-> port_op_q == owner_op && port_wdata_q == owner_wdata, clk_i, rst_ni)
   `FA_ASSERT(ReadsWithinOwner,
              (bank_rd_valid_i || tcam_rd_valid_i || action_rd_valid_i) |-> owner_q != OWN_NONE,
              clk_i, rst_ni)
   `FA_ASSERT(OneUnitBusy, !(exec_busy && seq_busy), clk_i, rst_ni)
-  `FA_ASSERT(OneBankWritten, op_accept && sel_op.kind == OP_BANK_WRITE |-> $onehot(sel_bank_mask),
-             clk_i, rst_ni)
-  `FA_ASSERT(OccDeltaOnlyOnWrite, op_accept && occ_delta != '0 |-> sel_op.kind == OP_BANK_WRITE,
+  `FA_ASSERT(OneBankWritten,
+             op_accept && port_op_q.kind == OP_BANK_WRITE |-> $onehot(sel_bank_mask), clk_i, rst_ni)
+  `FA_ASSERT(OccDeltaOnlyOnWrite, op_accept && occ_delta != '0 |-> port_op_q.kind == OP_BANK_WRITE,
              clk_i, rst_ni)
   `FA_ASSERT(InitOpsOnly, init_busy_o && op_valid_o |-> op_o.kind == OP_INIT, clk_i, rst_ni)
   `FA_ASSERT(NoInitOpAfterWalk, !init_busy_o && op_valid_o |-> op_o.kind != OP_INIT, clk_i, rst_ni)
