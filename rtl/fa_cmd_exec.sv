@@ -61,26 +61,26 @@ module fa_cmd_exec
     input  logic                            dir_link_ok_i
 );
 
-  logic                 meter_cmd;
-  logic                 meter_owner_q;
+  logic                  meter_cmd;
+  logic                  meter_owner_q;
 
   // Table unit
-  logic                 table_start;
-  logic                 table_busy;
-  logic                 table_cpl_valid;
-  fa_cpl_t              table_cpl;
-  logic                 table_op_valid;
-  fa_op_t               table_op;
-  logic [  BucketW-1:0] table_op_wdata;
+  logic                  table_start;
+  logic                  table_busy;
+  logic                  table_cpl_valid;
+  fa_cpl_t               table_cpl;
+  logic                  table_op_valid;
+  fa_op_t                table_op;
+  logic    [BucketW-1:0] table_op_wdata;
 
   // Counter and policer unit
-  logic                 meter_start;
-  logic                 meter_busy;
-  logic                 meter_cpl_valid;
-  fa_cpl_t              meter_cpl;
-  logic                 meter_op_valid;
-  fa_op_t               meter_op;
-  logic [  BucketW-1:0] meter_op_wdata;
+  logic                  meter_start;
+  logic                  meter_busy;
+  logic                  meter_cpl_valid;
+  fa_cpl_t               meter_cpl;
+  logic                  meter_op_valid;
+  fa_op_t                meter_op;
+  logic    [BucketW-1:0] meter_op_wdata;
 
   // Route each command to its unit
   assign meter_cmd = cmd_i.opcode inside {OPC_READ_CLEAR_CNT, OPC_READ_CNT, OPC_RAW_CNT_WRITE,

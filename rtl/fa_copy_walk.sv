@@ -568,8 +568,9 @@ module fa_copy_walk
              state_q == ST_ACT && checks_content && !match_q |=> !place_req_valid_o && !op_valid_o,
              clk_i, rst_ni)
   `FA_ASSERT(WalkWithinCopies, busy_o && !start_i |-> visited_q <= copies_q, clk_i, rst_ni)
-  `FA_ASSERT(WalkEndsAtCount, state_q == ST_STEP && !walk_valid_q && visited_q != '0 |-> visited_q
-                              == copies_q, clk_i, rst_ni)
+  `FA_ASSERT(WalkEndsAtCount,
+             state_q == ST_STEP && !walk_valid_q && visited_q != '0 |-> visited_q == copies_q,
+             clk_i, rst_ni)
   `FA_ASSERT(WalkOpsOnly, place_req_valid_o |-> place_op_q != PLACE_COPY, clk_i, rst_ni)
   `FA_ASSERT(WalkDirOpsOnly, dir_req_valid_o |-> dir_req_op_o inside {DIR_OP_FIRST, DIR_OP_NEXT},
              clk_i, rst_ni)

@@ -655,20 +655,24 @@ module fa_insert_seq
              clk_i, rst_ni)
   `FA_ASSERT(PairAtEvenEntry, op_valid_o && op_kind_q == OP_TCAM_WRITE && pair |-> !op_index_q[0],
              clk_i, rst_ni)
-  `FA_ASSERT(EntryLostEndsInsert, state_q == ST_PLACED && entry_lost_q |=> state_q == ST_DONE, clk_i,
-             rst_ni)
-  `FA_ASSERT(EntryLostKeepsCheckers, entry_lost_q |-> !release_o && !(dir_req_valid_o &&
-                                     dir_req_op_o == DIR_OP_WRITE), clk_i, rst_ni)
+  `FA_ASSERT(EntryLostEndsInsert, state_q == ST_PLACED && entry_lost_q |=> state_q == ST_DONE,
+             clk_i, rst_ni)
+  `FA_ASSERT(EntryLostKeepsCheckers,
+             entry_lost_q |-> !release_o && !(dir_req_valid_o && dir_req_op_o == DIR_OP_WRITE),
+             clk_i, rst_ni)
   `FA_COVER(InsertToTcam, state_q == ST_TCAM_LINK, clk_i, rst_ni)
   `FA_COVER(InsertRetried, state_q == ST_RETRIED && planner_ok_q, clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_o, clk_i, rst_ni)
   `FA_COVER(CleanWalkFailed, state_q == ST_WALK_END && walk_q == WALK_CLEAN && walk_err_i.valid,
             clk_i, rst_ni)
   `FA_COVER(InsertRolledBack, state_q == ST_WALK_END && walk_q == WALK_ROLLBACK, clk_i, rst_ni)
-  `FA_COVER(OwnEntryLostAtPrepend, state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_PREPEND
-                                  && !dir_entry_ok_i, clk_i, rst_ni)
-  `FA_COVER(OwnEntryLostAtMove, state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_MOVE &&
-                               own_entry_read && !dir_entry_ok_i, clk_i, rst_ni)
+  `FA_COVER(OwnEntryLostAtPrepend,
+            state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_PREPEND && !dir_entry_ok_i,
+            clk_i, rst_ni)
+  `FA_COVER(
+      OwnEntryLostAtMove,
+      state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_MOVE && own_entry_read && !dir_entry_ok_i,
+      clk_i, rst_ni)
   `FA_COVER(MakeValidParity, state_q == ST_WALK_END && walk_q == WALK_VALID && walk_err_i.valid,
             clk_i, rst_ni)
 

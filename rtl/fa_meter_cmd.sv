@@ -7,28 +7,28 @@ module fa_meter_cmd
 #(
     localparam int unsigned WordW = 128
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Command and completion
-    input  logic                           start_i,
+    input  logic                         start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Argument bits outside a command's defined fields are ignored by definition.
-    input  fa_cmd_t                        cmd_i,
+    input  fa_cmd_t                      cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                           busy_o,
-    output logic                           cpl_valid_o,
-    output fa_cpl_t                        cpl_o,
-    input  logic                           cpl_ready_i,
+    output logic                         busy_o,
+    output logic                         cpl_valid_o,
+    output fa_cpl_t                      cpl_o,
+    input  logic                         cpl_ready_i,
     // Pipeline operations
-    output logic                           op_valid_o,
-    output fa_op_t                         op_o,
-    input  logic                           op_ready_i,
-    output logic           [  BucketW-1:0] op_wdata_o,
+    output logic                         op_valid_o,
+    output fa_op_t                       op_o,
+    input  logic                         op_ready_i,
+    output logic           [BucketW-1:0] op_wdata_o,
     // Read returns
-    input  logic                           cnt_rd_valid_i,
-    input  fa_cnt_pair_t                   cnt_rdata_i,
-    input  logic                           pol_rd_valid_i,
-    input  fa_pol_tokens_t                 pol_rdata_i
+    input  logic                         cnt_rd_valid_i,
+    input  fa_cnt_pair_t                 cnt_rdata_i,
+    input  logic                         pol_rd_valid_i,
+    input  fa_pol_tokens_t               pol_rdata_i
 );
 
   localparam int unsigned DataW = $bits(fa_cnt_pair_t);
@@ -75,32 +75,32 @@ module fa_meter_cmd
         (RateW + RateShift)'(pbs) >= {pir, RateShift'(0)};
   endfunction
 
-  state_e                    state_q;
-  state_e                    state_d;
-  held_cmd_t                 cmd_q;
-  logic      [        7:0]   cmd_tag_q;
-  logic      [  WordW-1:0]   cmd_data_q;
-  logic                      pol_cfg_bad_q;
-  fa_op_kind_e               op_kind_q;
-  fa_op_kind_e               op_kind_d;
-  fa_status_e                status_q;
-  fa_status_e                status_d;
-  logic                      parity_bad_q;
-  logic                      parity_bad_d;
-  logic                      sat_packets_q;
-  logic                      sat_packets_d;
-  logic                      sat_bytes_q;
-  logic                      sat_bytes_d;
-  logic                      data_en_q;
-  logic                      data_en_d;
-  logic                      data_load;
-  logic      [  DataW-1:0]   data_d;
-  logic      [  DataW-1:0]   data_q;
-  logic                      op_accept;
-  logic                      op_waits_read;
-  fa_cnt_pair_t              cmd_cnt_pair;
-  fa_pol_cfg_t               cmd_pol_cfg;
-  fa_color_e                 cmd_precolor;
+  state_e                   state_q;
+  state_e                   state_d;
+  held_cmd_t                cmd_q;
+  logic         [      7:0] cmd_tag_q;
+  logic         [WordW-1:0] cmd_data_q;
+  logic                     pol_cfg_bad_q;
+  fa_op_kind_e              op_kind_q;
+  fa_op_kind_e              op_kind_d;
+  fa_status_e               status_q;
+  fa_status_e               status_d;
+  logic                     parity_bad_q;
+  logic                     parity_bad_d;
+  logic                     sat_packets_q;
+  logic                     sat_packets_d;
+  logic                     sat_bytes_q;
+  logic                     sat_bytes_d;
+  logic                     data_en_q;
+  logic                     data_en_d;
+  logic                     data_load;
+  logic         [DataW-1:0] data_d;
+  logic         [DataW-1:0] data_q;
+  logic                     op_accept;
+  logic                     op_waits_read;
+  fa_cnt_pair_t             cmd_cnt_pair;
+  fa_pol_cfg_t              cmd_pol_cfg;
+  fa_color_e                cmd_precolor;
 
   // Build the write data of a raw counter write and of a policer write
   // ARG0 bit 16 is the parity flip of a raw counter write and the color-aware bit of a policer
@@ -232,8 +232,9 @@ module fa_meter_cmd
       sat_bytes_q   <= sat_bytes_d;
       data_en_q     <= data_en_d;
       if (start_i) begin
-        pol_cfg_bad_q <= policer_cfg_bad(cmd_i.args[1], cmd_i.args[2], cmd_i.args[3][BurstW-1:0],
-                                         cmd_i.args[4][BurstW-1:0]);
+        pol_cfg_bad_q <= policer_cfg_bad(
+            cmd_i.args[1], cmd_i.args[2], cmd_i.args[3][BurstW-1:0], cmd_i.args[4][BurstW-1:0]
+        );
         cmd_q <= '{
             sat_bytes: cmd_i.args[0][SatBytesBit],
             sat_packets: cmd_i.args[0][SatPacketsBit],
@@ -317,14 +318,17 @@ module fa_meter_cmd
   `FA_ASSERT(PolicerReadOnlyWhenAsked,
              pol_rd_valid_i |-> state_q == ST_WAIT_READ && cmd_q.opcode == OPC_READ_POLICER, clk_i,
              rst_ni)
-  `FA_ASSERT(PolicerWriteChecked,
-             op_accept && op_kind_q == OP_POLICER && cmd_q.opcode == OPC_WRITE_POLICER |->
-             !pol_cfg_bad_q, clk_i, rst_ni)
+  `FA_ASSERT(
+      PolicerWriteChecked,
+      op_accept && op_kind_q == OP_POLICER && cmd_q.opcode == OPC_WRITE_POLICER |-> !pol_cfg_bad_q,
+      clk_i, rst_ni)
   `FA_ASSERT(MeterCplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i,
              rst_ni)
   `FA_ASSERT_KNOWN(MeterControlKnown, {busy_o, cpl_valid_o, op_valid_o}, clk_i, rst_ni)
-  `FA_COVER(PolicerWriteRefused, cpl_valid_o && cmd_q.opcode == OPC_WRITE_POLICER &&
-                                 status_q == STATUS_BAD_ARG, clk_i, rst_ni)
-  `FA_COVER(CounterReadBackpressure, cpl_valid_o && !cpl_ready_i && data_en_q, clk_i, rst_ni)
+  `FA_COVER(PolicerWriteRefused,
+            cpl_valid_o && cmd_q.opcode == OPC_WRITE_POLICER && status_q == STATUS_BAD_ARG, clk_i,
+            rst_ni)
+  `FA_COVER(SaturatedPairRead, cpl_valid_o && data_en_q && (sat_packets_q || sat_bytes_q), clk_i,
+            rst_ni)
 
 endmodule

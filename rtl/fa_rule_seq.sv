@@ -196,6 +196,7 @@ module fa_rule_seq
   logic                             insert_walk_start;
   fa_walk_e                         insert_walk_mode;
   logic                             insert_release;
+  logic                             delete_release;
   fa_range_plan_t                   insert_plan;
   logic                             insert_place_valid;
   logic                             insert_op_valid;
@@ -235,16 +236,16 @@ module fa_rule_seq
 
   // Sequence the command
   always_comb begin
-    state_d      = state_q;
-    dir_ret_d    = dir_ret_q;
-    walk_d       = walk_q;
-    status_d     = status_q;
-    err_d        = err_q;
-    dir_load     = 1'b0;
-    dir_op_d     = DIR_OP_READ;
-    insert_start = 1'b0;
-    walk_start   = 1'b0;
-    release_o    = insert_release;
+    state_d        = state_q;
+    dir_ret_d      = dir_ret_q;
+    walk_d         = walk_q;
+    status_d       = status_q;
+    err_d          = err_q;
+    dir_load       = 1'b0;
+    dir_op_d       = DIR_OP_READ;
+    insert_start   = 1'b0;
+    walk_start     = 1'b0;
+    delete_release = 1'b0;
 
     unique case (state_q)
       ST_IDLE: begin
@@ -346,8 +347,8 @@ module fa_rule_seq
 
       // Release the checkers named by the deleted entry
       ST_RELEASE: begin
-        release_o = 1'b1;
-        state_d   = ST_RELEASE_WAIT;
+        delete_release = 1'b1;
+        state_d        = ST_RELEASE_WAIT;
       end
 
       ST_RELEASE_WAIT: begin
@@ -541,6 +542,10 @@ module fa_rule_seq
   end
 
   // Release the checkers of the insert's plan, or of the deleted rule's entry
+  // The release is merged outside the sequencing block, so the insert's start and its release do
+  // not form a false combinational loop through one block.
+  assign release_o = insert_release || delete_release;
+
   assign release_plan_o = is_insert ? insert_plan : '{
           len_range: entry_q.len_range,
           dport_range: entry_q.dport_range,

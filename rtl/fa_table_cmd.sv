@@ -195,7 +195,7 @@ module fa_table_cmd
 
   // Decode the arguments
   assign range_idx = cmd_q.arg0.addr[RangeIdxW-1:0];
-  assign part_idx = cmd_q.arg0.addr[PartIdxW-1:0];
+  assign part_idx  = cmd_q.arg0.addr[PartIdxW-1:0];
 
   always_comb begin
     cmd_part_cfg.enable  = cmd_i.args[0][PartEnableBit];
@@ -268,26 +268,26 @@ module fa_table_cmd
 
   // Sequence one command at a time
   always_comb begin
-    state_d       = state_q;
-    op_kind_d     = op_kind_q;
-    status_d      = status_q;
-    parity_bad_d  = parity_bad_q;
-    data_en_d     = data_en_q;
-    occ_inc_d     = occ_inc_q;
-    occ_dec_d     = occ_dec_q;
-    image_load    = IMG_HOLD;
-    image_low     = '0;
+    state_d      = state_q;
+    op_kind_d    = op_kind_q;
+    status_d     = status_q;
+    parity_bad_d = parity_bad_q;
+    data_en_d    = data_en_q;
+    occ_inc_d    = occ_inc_q;
+    occ_dec_d    = occ_dec_q;
+    image_load   = IMG_HOLD;
+    image_low    = '0;
 
     unique case (state_q)
       ST_IDLE: begin
         if (start_i) begin
-          state_d       = ST_PREP;
-          status_d      = STATUS_DONE;
-          parity_bad_d  = 1'b0;
-          data_en_d     = 1'b0;
+          state_d      = ST_PREP;
+          status_d     = STATUS_DONE;
+          parity_bad_d = 1'b0;
+          data_en_d    = 1'b0;
           // Latch the partition set-up now, as only ARG0 to ARG4 are held.
-          image_load    = IMG_LOW;
-          image_low     = cmd_part_cfg;
+          image_load   = IMG_LOW;
+          image_low    = cmd_part_cfg;
         end
       end
 
@@ -440,21 +440,21 @@ module fa_table_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      op_kind_q     <= OP_NONE;
-      status_q      <= STATUS_DONE;
-      parity_bad_q  <= 1'b0;
-      data_en_q     <= 1'b0;
-      occ_inc_q     <= 1'b0;
-      occ_dec_q     <= 1'b0;
+      state_q      <= ST_IDLE;
+      op_kind_q    <= OP_NONE;
+      status_q     <= STATUS_DONE;
+      parity_bad_q <= 1'b0;
+      data_en_q    <= 1'b0;
+      occ_inc_q    <= 1'b0;
+      occ_dec_q    <= 1'b0;
     end else begin
-      state_q       <= state_d;
-      op_kind_q     <= op_kind_d;
-      status_q      <= status_d;
-      parity_bad_q  <= parity_bad_d;
-      data_en_q     <= data_en_d;
-      occ_inc_q     <= occ_inc_d;
-      occ_dec_q     <= occ_dec_d;
+      state_q      <= state_d;
+      op_kind_q    <= op_kind_d;
+      status_q     <= status_d;
+      parity_bad_q <= parity_bad_d;
+      data_en_q    <= data_en_d;
+      occ_inc_q    <= occ_inc_d;
+      occ_dec_q    <= occ_dec_d;
     end
   end
 
@@ -464,12 +464,12 @@ module fa_table_cmd
       cmd_q.opcode <= OPC_NOP;
       cmd_q.arg0   <= '0;
     end else if (start_i) begin
-      cmd_q.opcode               <= cmd_i.opcode;
-      cmd_q.arg0.link_tcam       <= cmd_i.args[0][LinkTcamBit];
-      cmd_q.arg0.slot_flip       <= cmd_i.args[0][SlotFlipBit];
-      cmd_q.arg0.action_flip     <= cmd_i.args[0][ActionFlipBit];
-      cmd_q.arg0.word            <= cmd_i.args[0][WordLsb+:2];
-      cmd_q.arg0.addr            <= cmd_i.args[0][SlotAddrW-1:0];
+      cmd_q.opcode           <= cmd_i.opcode;
+      cmd_q.arg0.link_tcam   <= cmd_i.args[0][LinkTcamBit];
+      cmd_q.arg0.slot_flip   <= cmd_i.args[0][SlotFlipBit];
+      cmd_q.arg0.action_flip <= cmd_i.args[0][ActionFlipBit];
+      cmd_q.arg0.word        <= cmd_i.args[0][WordLsb+:2];
+      cmd_q.arg0.addr        <= cmd_i.args[0][SlotAddrW-1:0];
     end
   end
 
@@ -568,12 +568,12 @@ module fa_table_cmd
 
   assign cpl_valid_o = state_q == ST_DONE;
   always_comb begin
-    cpl_o                   = '0;
-    cpl_o.opcode            = cmd_q.opcode;
-    cpl_o.tag               = cmd_tag_q;
-    cpl_o.status            = status_q;
-    cpl_o.flags.parity      = parity_bad_q;
-    cpl_o.data              = data_en_q ? image_q[WordW-1:0] : '0;
+    cpl_o              = '0;
+    cpl_o.opcode       = cmd_q.opcode;
+    cpl_o.tag          = cmd_tag_q;
+    cpl_o.status       = status_q;
+    cpl_o.flags.parity = parity_bad_q;
+    cpl_o.data         = data_en_q ? image_q[WordW-1:0] : '0;
   end
 
   // Assertions
