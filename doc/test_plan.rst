@@ -335,8 +335,8 @@ Tests
      - Errors met by the engine, check pass
    * - t_link_mismatch
      - 402
-     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with PARITY, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were.
-     - Link to another rule, to an empty slot, to an odd half, restore
+     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with PARITY, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were. A head link with a previous copy and a directory count one short break the list's form and give MISMATCH at the head and at the third copy.
+     - Link to another rule, to an empty slot, to an odd half, list of the wrong form, restore
      - Check pass
    * - t_dir_parity
      - 403
@@ -504,7 +504,11 @@ The write pass of DELETE and MODIFY_ACTION reads each bucket again and stops
 when a copy no longer passes the check of the first pass. Only an upset between
 the two passes can cause that, and neither the model nor the top-level tests
 inject one there, so the stop is not covered. A move whose target bucket or
-resident turns bad after the search is likewise not covered by these tests.
+resident turns bad after the search is likewise not covered by these tests, and
+neither is an insert that finds its own directory entry failing in the middle of
+its placement. The clean-up walk meets one injected upset per insert, so the
+choice between several errors in one walk is checked only in the model's
+self-test for delete.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the

@@ -700,19 +700,15 @@ Completion Model::do_insert(const Command& command) {
   std::vector<CopyAddr>& list = copy_lists_[rule.number];
   trace.copy_addresses = list;
 
-  // Check every slot copy before any turns valid
-  unsigned failing = kNoChecker;
-  for (const CopyAddr& copy : list) {
-    if (copy.tcam) continue;
-    for (unsigned half = 0; half < (job.pair() ? 2u : 1u); ++half)
-      if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
-  }
-  if (failing != kNoChecker) {
-    clean_up_copies(rule.number, job.pair(), 1u << kPending);
-    return refuse(kParity, InsertCause::kParity, EngineError{true, kErrSlot, failing});
+  // Check the list and every slot copy before any turns valid
+  std::vector<CopyAddr> order;
+  EngineError checked = check_placed(rule.number, job.pair(), &order);
+  if (checked.met) {
+    EngineError cleaned = clean_up_copies(rule.number, job.pair(), 1u << kPending);
+    return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : checked);
   }
 
-  // Clear the counter pair, then turn the copies valid, checking each slot copy again
+  // Clear the counter pair, then turn the copies valid from the head, checking each slot again
   counters_[rule.number] = CounterPair();
   if (upset_armed_ && upset_between_checks_ && upset_copy_ < list.size() && !list[upset_copy_].tcam) {
     unsigned target = list[upset_copy_].addr + (upset_bit_ >= kSlotW && job.pair() ? 1 : 0);
@@ -720,7 +716,8 @@ Completion Model::do_insert(const Command& command) {
     bits.set_bit(upset_bit_ % kSlotW, !bits.bit(upset_bit_ % kSlotW));
     store_slot(target, bits);
   }
-  for (const CopyAddr& copy : list) {
+  unsigned failing = kNoChecker;
+  for (const CopyAddr& copy : order) {
     unsigned halves = job.pair() ? 2u : 1u;
     if (!copy.tcam) {
       for (unsigned half = 0; half < halves; ++half)
@@ -742,8 +739,9 @@ Completion Model::do_insert(const Command& command) {
 
   // Roll back after a failed second check, valid copies included
   if (failing != kNoChecker) {
-    clean_up_copies(rule.number, job.pair(), 1u << kPending | 1u << kValid);
-    return refuse(kParity, InsertCause::kParity, EngineError{true, kErrSlot, failing});
+    EngineError cleaned = clean_up_copies(rule.number, job.pair(), 1u << kPending | 1u << kValid);
+    EngineError slot{true, kErrSlot, failing};
+    return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : slot);
   }
 
   DirEntry entry = DirEntry::unpack(directory_[rule.number]);

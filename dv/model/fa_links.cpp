@@ -144,11 +144,19 @@ Model::ListWalk Model::walk_list(unsigned rule, const DirEntry& entry, unsigned 
       walk.error = {true, kErrLink, copy.addr};
       return walk;
     }
-    walk.copies.push_back(copy);
 
-    Link next = Link::unpack(word);
-    if (!next.next_valid) break;
-    copy.addr = next.next;
+    // Check the list's form: no previous copy at the head, each later one pointing back, and
+    // a next copy exactly up to the entry's count
+    Link found = Link::unpack(word);
+    bool last = visited + 1 == entry.copies;
+    bool back = visited == 0 ? !found.prev_valid : found.prev_valid && found.prev == walk.copies.back().addr;
+    if (!back || found.next_valid == last) {
+      walk.error = {true, kErrMismatch, copy.addr};
+      return walk;
+    }
+    walk.copies.push_back(copy);
+    if (last) break;
+    copy.addr = found.next;
   }
   return walk;
 }
@@ -192,7 +200,8 @@ void Model::link_new_copy(unsigned rule, const CopyAddr& copy) {
 }
 
 // Point the list at a copy's new place. A failing word is left as it is, and a failing moved
-// word stops every list write, since its neighbours cannot be trusted.
+// word is carried bit for bit but stops every other list write, since its neighbours cannot be
+// trusted.
 void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to) {
   for (CopyAddr& copy : copy_lists_[rule & 0x1FFF]) {
     if (copy != from) continue;
@@ -201,15 +210,12 @@ void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to)
   }
 
   uint32_t moved = link(from);
-  if (!link_known(from)) {
-    store_link(to, 0, false);
-    return;
-  }
+  store_link(to, moved, link_known(from));
+  if (!link_known(from)) return;
   if (!link_parity_ok(moved)) {
     engine_only_ = false;
     return;
   }
-  store_link(to, moved);
 
   Link carried = Link::unpack(moved);
   if (carried.prev_valid) {
@@ -246,23 +252,24 @@ void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to)
 }
 
 // Clear the copies of the list from the head. A copy that fails only its slot parity is
-// cleared too, and the walk stops at a copy that fails the link or mismatch check.
+// cleared too, and the walk stops at a copy that fails the link or mismatch check. A LINK or
+// MISMATCH error is reported before the lowest failing slot.
 EngineError Model::clean_up_copies(unsigned rule, bool pair, unsigned states) {
-  EngineError first;
   DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
   ListWalk walk = walk_list(rule, entry, states);
+  unsigned failing = kNone;
   for (const CopyAddr& copy : walk.copies) {
     if (!copy.tcam) {
-      for (unsigned half = 0; half < (pair ? 2u : 1u); ++half) {
-        if (!slot_ok_[copy.addr + half] && !first.met) first = {true, kErrSlot, copy.addr + half};
-      }
+      for (unsigned half = 0; half < (pair ? 2u : 1u); ++half)
+        if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
     }
     clear_copy(copy, pair);
   }
-  if (walk.error.met) {
-    if (!first.met) first = walk.error;
+  EngineError error = walk.error;
+  if (error.met)
     engine_only_ = false;
-  }
+  else if (failing != kNone)
+    error = {true, kErrSlot, failing};
 
   // Keep in the engine's view only what the walk left behind
   std::vector<CopyAddr>& list = copy_lists_[rule & 0x1FFF];
@@ -273,7 +280,22 @@ EngineError Model::clean_up_copies(unsigned rule, bool pair, unsigned states) {
   entry.copies = walk.error.met ? entry.copies : 0;
   entry.head = walk.error.met ? entry.head : 0;
   store_directory(rule, entry);
-  return first;
+  return error;
+}
+
+// Check the list of a placed rule before any copy turns valid, and give the copies in list
+// order from the head
+EngineError Model::check_placed(unsigned rule, bool pair, std::vector<CopyAddr>* order) const {
+  ListWalk walk = walk_list(rule, DirEntry::unpack(directory_[rule & 0x1FFF]), 1u << kPending);
+  *order = walk.copies;
+  if (walk.error.met) return walk.error;
+  unsigned failing = kNone;
+  for (const CopyAddr& copy : walk.copies) {
+    if (copy.tcam) continue;
+    for (unsigned half = 0; half < (pair ? 2u : 1u); ++half)
+      if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+  }
+  return failing == kNone ? EngineError() : EngineError{true, kErrSlot, failing};
 }
 
 // Range checkers

@@ -705,6 +705,7 @@ class Model {
   void open_directory(unsigned rule, unsigned profile);
   void link_new_copy(unsigned rule, const CopyAddr& copy);
   EngineError clean_up_copies(unsigned rule, bool pair, unsigned states);
+  EngineError check_placed(unsigned rule, bool pair, std::vector<CopyAddr>* order) const;
   bool checker_available(unsigned field, uint16_t low, uint16_t high) const;
   Completion do_raw_dir_write(const Command& command);
   Completion do_raw_link_read(const Command& command) const;

@@ -1349,6 +1349,50 @@ void test_links() {
   }
   run(model, cmd_raw_link_write(placed[3].addr, false, redirected.pack()));
 
+  // A list of the wrong form is a mismatch at the copy where the form breaks
+  auto broken_form = [&](unsigned address, const Link& forged, const std::string& what) {
+    uint32_t kept = model.link({false, address});
+    run(model, cmd_raw_link_write(address, false, forged.pack()));
+    Completion deleted = run(model, cmd_delete(20));
+    Completion changed = run(model, cmd_modify_action(20, 7));
+    uint32_t mismatch = kErrMismatch << 16 | address;
+    check(deleted.status == kParity && deleted.data[0] == mismatch && changed.status == kParity &&
+              changed.data[0] == mismatch && model.directory(20) == saved,
+          what + ": PARITY, kind MISMATCH at " + hex(address));
+    run(model, cmd_raw_link_write(address, false, kept));
+  };
+  Link head_link = Link::unpack(model.link({false, placed[3].addr}));
+  Link forged = head_link;
+  forged.prev_valid = true;
+  broken_form(placed[3].addr, forged, "head with a previous copy");
+  forged = Link::unpack(model.link({false, placed[2].addr}));
+  forged.prev = placed[0].addr;
+  broken_form(placed[2].addr, forged, "second copy pointing back elsewhere");
+  forged = Link::unpack(model.link({false, placed[1].addr}));
+  forged.next_valid = false;
+  broken_form(placed[1].addr, forged, "list ending before the count");
+  forged = Link::unpack(model.link({false, placed[0].addr}));
+  forged.next_valid = true;
+  forged.next = placed[3].addr;
+  broken_form(placed[0].addr, forged, "list looping at the last copy");
+  DirEntry short_entry = DirEntry::unpack(saved);
+  short_entry.copies = 3;
+  run(model, cmd_raw_dir_write(20, short_entry.pack()));
+  removed = run(model, cmd_delete(20));
+  check(removed.status == kParity && removed.data[0] == (kErrMismatch << 16 | placed[1].addr),
+        "count one short: MISMATCH at the third copy, which has a next copy");
+  run(model, cmd_raw_dir_write(20, saved));
+
+  // A LINK error of the check pass wins over a failing slot of the write pass
+  run(model, cmd_raw_slot_write(placed[3].addr, 0, slot_raw_word(model.slot_at(placed[3].addr), 0), true));
+  run(model, cmd_raw_link_write(placed[1].addr, false, model.link({false, placed[1].addr}), true));
+  removed = run(model, cmd_delete(20));
+  check(removed.status == kParity && removed.data[0] == (kErrLink << 16 | placed[1].addr) &&
+            Slot::unpack(model.slot_at(placed[0].addr)).rule == 20,
+        "LINK at the third copy is reported before the failing head slot, nothing cleared");
+  run(model, cmd_raw_link_write(placed[1].addr, false, model.link({false, placed[1].addr})));
+  run(model, cmd_raw_slot_write(placed[3].addr, 0, slot_raw_word(model.slot_at(placed[3].addr), 0)));
+
   // The write pass of a delete reports the lowest failing slot and still removes the rule
   unsigned high = std::max(placed[0].addr, placed[1].addr);
   unsigned low = std::min(placed[0].addr, placed[1].addr);
@@ -1429,8 +1473,9 @@ void test_clean_up() {
   check(model.last_insert().moves.size() == 1 && model.last_insert().moves[0].to == new_address &&
             Slot::unpack(model.slot_at(new_address)).rule == 40,
         "rule 40 moves to bank 1 bucket 41");
-  check(DirEntry::unpack(model.directory(40)).head == old_address && !model.link_known({false, new_address}),
-        "head still names the old slot, the new link is not written");
+  check(DirEntry::unpack(model.directory(40)).head == old_address &&
+            model.link({false, new_address}) == (word ^ 0x10000000u),
+        "head still names the old slot, the failing link is carried bit for bit");
   completion = run(model, cmd_delete(40));
   check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | old_address) &&
             Slot::unpack(model.slot_at(new_address)).rule == 40,

@@ -247,6 +247,21 @@ TB_TEST(t_link_mismatch, 402) {
     place::checkTables(env, "after the failed commands", {rule.number, other.number, pair.number});
   }
 
+  // A head with a previous copy, and a count one short, break the list's form
+  fa::Link forged = saved;
+  forged.prev_valid = true;
+  runDone(env, fa::cmd_raw_link_write(head, false, forged.pack()));
+  expectError(env, fa::cmd_delete(rule.number), fa::kErrMismatch, head, "delete, head with a previous copy");
+  runDone(env, fa::cmd_raw_link_write(head, false, saved.pack()));
+  uint64_t entryBits = env.reference.current().directory(rule.number);
+  fa::DirEntry shortEntry = fa::DirEntry::unpack(entryBits);
+  shortEntry.copies -= 1;
+  runDone(env, fa::cmd_raw_dir_write(rule.number, shortEntry.pack()));
+  expectError(env, fa::cmd_modify_action(rule.number, 31), fa::kErrMismatch, trace.copy_addresses[1].addr,
+              "modify action, count one short");
+  runDone(env, fa::cmd_raw_dir_write(rule.number, entryBits));
+  env.check(sameSlots(env, before, slots), "the model changed a slot on a failed check");
+
   // Restore the link, after which the commands reach every copy
   runDone(env, fa::cmd_raw_link_write(head, false, saved.pack()));
   env.check(place::modify(env, rule.number, 31) == fa::kDone, "modify action after the repair");
