@@ -335,8 +335,8 @@ Tests
      - Errors met by the engine, check pass
    * - t_link_mismatch
      - 402
-     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with PARITY, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were.
-     - Link to another rule, to an empty slot, to an odd half, restore
+     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with PARITY, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were. A head link with a previous copy and a directory count one short break the list's form and give MISMATCH at the head and at the third copy.
+     - Link to another rule, to an empty slot, to an odd half, list of the wrong form, restore
      - Check pass
    * - t_dir_parity
      - 403
@@ -352,6 +352,11 @@ Tests
      - 405
      - The fourth copy of a rule finds both buckets blocked by slots in state 3, so the partition is cleaned up. The pending second copy is upset through the bank macro memory as soon as it is written. The clean-up walk clears every copy, and the insert completes with PARITY, kind SLOT and that address without trying the TCAM, frees its entry and releases its checker. Inserted again, the rule goes to the TCAM.
      - Upset of a pending copy, clean-up walk, no TCAM after the error
+     - Partitions and copies (clean-up walk)
+   * - t_cleanup_mismatch
+     - 410
+     - As in ``t_cleanup_parity``, but the upset changes the rule number of the pending second copy from 20 to 16. The clean-up walk clears the third copy, stops at the second with PARITY, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
+     - Walk stopped by a mismatch, pending copy left behind
      - Partitions and copies (clean-up walk)
    * - t_move_bad_link
      - 406
@@ -494,6 +499,16 @@ top-level tests do not cover them. PR-2, PR-5 and PR-6 are not fixed and have
 no test. The second parity check of an insert (PR-1) is reached only by the
 model's self-test, because the window between the two checks is a few cycles
 long and the top-level test injects its upset before the first check.
+
+The write pass of DELETE and MODIFY_ACTION reads each bucket again and stops
+when a copy no longer passes the check of the first pass. Only an upset between
+the two passes can cause that, and neither the model nor the top-level tests
+inject one there, so the stop is not covered. A move whose target bucket or
+resident turns bad after the search is likewise not covered by these tests, and
+neither is an insert that finds its own directory entry failing in the middle of
+its placement. The clean-up walk meets one injected upset per insert, so the
+choice between several errors in one walk is checked only in the model's
+self-test for delete.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the
