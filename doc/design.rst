@@ -36,7 +36,9 @@ Module                   Instantiated in       Function                         
 ``fa_scrubber``          ``fa_host_if``        Bucket counter for scrub reads                       ``rtl/fa_scrubber.sv``
 ``fa_update_engine``     ``fa_acl_top``        Command dispatch, operation port, occupancy          ``rtl/fa_update_engine.sv``
 ``fa_init_walker``       ``fa_update_engine``  Clears the tables after reset                        ``rtl/fa_init_walker.sv``
-``fa_cmd_exec``          ``fa_update_engine``  Table, raw, counter and policer commands             ``rtl/fa_cmd_exec.sv``
+``fa_cmd_exec``          ``fa_update_engine``  Routes the commands that are not rule commands       ``rtl/fa_cmd_exec.sv``
+``fa_table_cmd``         ``fa_cmd_exec``       Table and raw commands, unknown opcodes              ``rtl/fa_table_cmd.sv``
+``fa_meter_cmd``         ``fa_cmd_exec``       Counter, policer and DSCP map commands               ``rtl/fa_meter_cmd.sv``
 ``fa_rule_seq``          ``fa_update_engine``  Insert, delete and modify action                     ``rtl/fa_rule_seq.sv``
 ``fa_insert_seq``        ``fa_rule_seq``       Steps of an insert from the plan to its status       ``rtl/fa_insert_seq.sv``
 ``fa_copy_walk``         ``fa_rule_seq``       Checks and changes the copies of one rule            ``rtl/fa_copy_walk.sv``
@@ -627,7 +629,8 @@ engine holds the operation port, the occupancy counts and the init walker.
 ======================== ====================================================================
 Module                   Function
 ======================== ====================================================================
-``fa_cmd_exec``          Table, raw, counter and policer commands
+``fa_cmd_exec``          Table, raw, counter and policer commands, in ``fa_table_cmd`` and
+                         ``fa_meter_cmd``
 ``fa_rule_seq``          Command front of INSERT, DELETE and MODIFY_ACTION: directory lookup,
                          check and write passes, completion
 ``fa_insert_seq``        Insert steps from the plan to the status, with the clean-up walks
@@ -727,17 +730,17 @@ Step Work                                                           Ends with
 4    Directory WRITE with ``used`` set, the plan's checkers and no
      copies
 5    Copy generator rank
-6    For each copy of the best untried partition: placer
+6    For each copy of the best untried partition: placer            PARITY (DIRECTORY)
      PLACE_COPY, then directory PREPEND of the new slot
-7    A copy not placed: clean-up walk, then step 4 again and the    PARITY (first error)
+7    A copy not placed: clean-up walk, then step 4 again and the    PARITY
      next partition
 8    No partition left: one planner retry, and when a range moved,
      steps 4 to 7 again
-9    TCAM: one entry or even and odd pair per combination, written  TABLE_FULL
-     pending at the lowest free place, then PREPEND
-10   Verify walk over the slot copies                               PARITY (SLOT, lowest)
+9    TCAM: one entry or even and odd pair per combination, written  TABLE_FULL,
+     pending at the lowest free place, then PREPEND                 PARITY (DIRECTORY)
+10   Verify walk from ``head``, then a clean-up walk when it fails  PARITY
 11   ``OP_COUNTER`` with ``CNT_CLEAR`` for the rule
-12   Valid walk: slot copies and TCAM copies turned valid           PARITY (SLOT, first)
+12   Valid walk from ``head``, then a rollback walk when it fails   PARITY
 ==== ============================================================== =========================
 
 While the placer carries out a relocation it reports each move before its
@@ -751,10 +754,19 @@ TABLE_FULL is decided before any TCAM write: an IPv4 rule needs as many free
 entries as it has combinations, an IPv6 rule as many free pairs. The checkers
 are then released and the entry is freed. When the clean-up walk of step 7
 meets any error, no further partition and no TCAM is tried. When the verify
-walk or the valid walk fails, a rollback walk clears every copy, valid ones
-included. In all three cases the checkers are released, the entry is freed and
-the insert completes with PARITY and the first error met, so the error of a
-rollback walk never replaces the one that started it.
+walk fails, a clean-up walk clears the pending copies, and when the valid walk
+fails, a rollback walk clears every copy, valid ones included. In all three
+cases the checkers are released, the entry is freed and the insert completes
+with PARITY. The sequencer merges the errors of all walks of the insert: the
+first LINK or MISMATCH error met wins, and otherwise the SLOT error with the
+lowest address is reported.
+
+The PREPEND of step 6 or 9 and the MOVE of one of the rule's own copies read
+the rule's entry again. When that entry fails its parity, which only an upset
+during the insert can cause, the insert completes with PARITY, kind DIRECTORY
+and the rule number. A failing MOVE is still acknowledged and the placer ends
+its path first. The entry, the pending copies and the checkers are left as
+they are, because the entry that names the checkers cannot be trusted.
 
 Delete and modify action
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -768,7 +780,8 @@ write walk stops, which only an upset between the two walks can cause, the
 command completes with that error, and the directory entry and the checkers
 are left as they are. Otherwise delete writes the entry to 0 and releases the
 checkers named by the entry. Both complete with PARITY and the lowest failing
-slot when any slot copy failed its parity, and with DONE otherwise.
+slot when any slot copy failed its parity, and with DONE otherwise. Modify
+action leaves an IPv6 pair with a failing half unwritten, both halves.
 
 Copy list walks
 ~~~~~~~~~~~~~~~
@@ -783,29 +796,41 @@ compares rule number, kind and state as stored, whatever the slot's parity.
 The checks run in a registered cycle of their own after the capture, so the
 320-bit parity trees and the 32-to-1 slot select never share a cycle.
 
-================ ===================== ============================================ =============================
-Walk             Slot copy             TCAM copy                                    Errors kept
-================ ===================== ============================================ =============================
-Check            Read only             Read only                                    Stop at LINK or MISMATCH,
-                                                                                    lowest SLOT
-Delete           ``PLACE_CLEAR``       All-zero write of the entry or pair          As check
-New action       ``PLACE_SET_ACTION``  Word 2 patched with the action, written      As check
-                 unless a half fails   back
-Clean-up         ``PLACE_CLEAR``       All-zero write of the entry or pair          First error, stop at LINK or
-                                                                                    MISMATCH
-Rollback         ``PLACE_CLEAR``       All-zero write of the entry or pair          As clean-up
-Verify           Read only             None                                         Lowest SLOT
-Turn valid       ``PLACE_MAKE_VALID``  Word 2 patched with state valid, written     First SLOT, stop there
-                                       back
-================ ===================== ============================================ =============================
+Every walk checks the list's form on each link word with good parity, before
+the copy is read. The walker keeps the address of the copy before and the
+number of copies visited. The copy at ``head`` must have ``prev_valid`` 0,
+every later one ``prev_valid`` 1 and ``prev`` equal to the address before, and
+``next_valid`` must be 0 exactly at copy number ``copies``. A list of the
+wrong form stops the walk with MISMATCH. Because the directory also ends the
+walk after ``copies`` steps, a walk that was not stopped has visited exactly
+``copies`` copies.
 
-The check, delete and new action walks expect the state valid, the clean-up
-walk expects pending and the rollback walk accepts either. An odd address of
-an IPv6 copy and an address above 127 in a TCAM list are mismatches. A copy
-that fails the content check reports MISMATCH even when its link word also
-fails, because the link is only trusted once the copy is the rule's. The
-verify and turn-valid walks check only the link and the address and leave the
-content to the placer's own parity check.
+================ ===================== ============================================ ===========================
+Walk             Slot copy             TCAM copy                                    Stops at
+================ ===================== ============================================ ===========================
+Check            Read only             Read only                                    LINK, MISMATCH
+Delete           ``PLACE_CLEAR``       All-zero write of the entry or pair          LINK, MISMATCH
+New action       ``PLACE_SET_ACTION``  Word 2 patched with the action, written      LINK, MISMATCH
+                 unless a half fails   back
+Clean-up         ``PLACE_CLEAR``       All-zero write of the entry or pair          LINK, MISMATCH
+Rollback         ``PLACE_CLEAR``       All-zero write of the entry or pair          LINK, MISMATCH
+Verify           Read only             None                                         LINK, MISMATCH
+Turn valid       ``PLACE_MAKE_VALID``  Word 2 patched with state valid, written     LINK, MISMATCH, SLOT
+                                       back
+================ ===================== ============================================ ===========================
+
+Every walk keeps its errors with ``err_merge`` of ``fa_pkg``: a LINK or
+MISMATCH error stops the walk and replaces any SLOT error, and of the SLOT
+errors the one at the lowest address is kept. The check, delete and new action
+walks expect the state valid, the clean-up walk expects pending and the
+rollback walk accepts either. An odd address of an IPv6 copy and an address
+above 127 in a TCAM list are mismatches. A copy that fails the content check
+reports MISMATCH even when its link word also fails, because the link is only
+trusted once the copy is the rule's. The verify and turn-valid walks check the
+address, the link parity and the list's form but not the contents. The verify
+walk checks the slot parity of each bank copy from its read, and the turn-valid
+walk relies on the placer, which refuses ``PLACE_MAKE_VALID`` on a failing
+half and returns it in ``addr_o``.
 
 Every write of a walk goes through the placer, which reads the bucket again
 and writes it whole, or is a TCAM write of the walker. Nothing else writes a
@@ -843,17 +868,27 @@ LINK_WRITE  RAW_LINK_WRITE
 
 A PREPEND over a failing entry writes nothing, and the old head's link is
 patched only when it passes its parity. A MOVE reads the entry and the moved
-copy's link word. When that link fails, nothing of the list is written, and the
-placer's move goes on. Otherwise the link is carried to the new slot, the
-neighbours that pass their parity are pointed at it, and ``head`` follows when
-the entry passes. Neighbours are followed only for an installed entry with a
+copy's link word and writes that word to the new slot as it was read. When the
+word fails its parity, it keeps its bad parity there and nothing else of the
+list is written, and the placer's move goes on. Otherwise the neighbours that
+pass their parity are pointed at the new slot, and ``head`` follows when the
+entry passes. Both PREPEND and MOVE return the entry's parity in
+``entry_ok_o``. Neighbours are followed only for an installed entry with a
 bank list, because the link RAM is never initialized and a freed copy leaves
 its stale link behind.
 
 Table, raw, counter and policer commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``fa_cmd_exec`` runs one command through a small sequencer. A 1,280-bit image
+``fa_cmd_exec`` hands each command to one of two units and merges their
+operations and completions. ``fa_meter_cmd`` takes READ_CNT, READ_CLEAR_CNT,
+RAW_CNT_WRITE, READ_POLICER, WRITE_POLICER and WRITE_DSCP_COLOR, and
+``fa_table_cmd`` takes every other opcode and answers an unknown one with
+BAD_ARG. The operation, its write data and the completion are taken from the
+unit that received the last command, so the write data stays on the port
+through the settle window after that unit has gone idle.
+
+``fa_table_cmd`` runs one command through a small sequencer. A 1,280-bit image
 register holds the data of the command in flight. It serves as the held bucket
 of a read-modify-write, as the write data and, in its low 128 bits, as the
 completion data.
@@ -863,11 +898,10 @@ State                     Work
 ========================= ==========================================================================
 ``ST_IDLE``               Waits for its start
 ``ST_PREP``               Checks arguments, picks the operation kind or serves a direct read,
-                          and loads the pair of a raw counter write or the setup of a policer
-                          write into the image register
+                          and loads the write data of an action, default or checker write
+                          into the image register
 ``ST_ISSUE``              Presents the operation, goes on when the engine accepts it
-``ST_WAIT_READ``          Loads the returning read data into the image register, the counter
-                          flags into the completion flags
+``ST_WAIT_READ``          Loads the returning read data into the image register
 ``ST_PATCH``              Writes the new word into the held slot
 ``ST_PARITY``             Sets the slot's parity bit from the registered image and issues the
                           bucket write
@@ -887,9 +921,12 @@ and the written slot gets parity over its new 320 bits, inverted when the flip
 bit is set. No other command can write the bank in between, because the engine
 runs one command at a time.
 
-The counter commands issue one ``OP_COUNTER`` operation each, with the rule
+``fa_meter_cmd`` runs the same sequence without the patch and directory states
+(``ST_PREP``, ``ST_ISSUE``, ``ST_WAIT_READ``, ``ST_DONE``). Its 131-bit data
+register holds the write data and then the read data of the command. The
+counter commands issue one ``OP_COUNTER`` operation each, with the rule
 number in ``index`` and the counter operation in ``word_mask``. RAW_CNT_WRITE
-places ``fa_cnt_pair_t`` in the low 131 bits of the image register: the packet
+places ``fa_cnt_pair_t`` in the data register: the packet
 count from ARG1 and ARG2, the byte count from ARG3 and ARG4, and ARG0 bits 17,
 18 and 16 as the two saturation flags and the parity flip. READ_CNT and
 READ_CLEAR_CNT wait for the pair and complete with it in the data words and
@@ -903,7 +940,7 @@ bucket cannot fill within the elapsed clamp. Because CBS is below
 2\ :sup:`24`, CBS·2\ :sup:`24` > CIR·(2\ :sup:`32`-1) holds exactly when CBS
 ≥ CIR·2\ :sup:`8`, so each bucket needs one 40-bit compare. Otherwise it places
 ``fa_pol_cfg_t`` (ARG1 to ARG4 and the color-aware bit ARG0[16]) in the low 113
-bits of the image register and sends ``OP_POLICER`` with ``POL_WRITE``.
+bits of the data register and sends ``OP_POLICER`` with ``POL_WRITE``.
 WRITE_DSCP_COLOR sends ``OP_DSCP_MAP`` with the DSCP value in ``index`` and the
 pre-color in ``word_mask``.
 
@@ -937,26 +974,29 @@ only the owner's operation is accepted, that the owner keeps its request until
 acceptance, that the write data holds through the settle window, and that
 every bank write names one bank. It asserts that each popped command ends in
 exactly one completion from one sequencer, posted only when no operation is
-pending. Each walk counts the copies it visits and compares the count with the
-entry's ``copies`` when it ends, except after a RAW_DIR_WRITE or
-RAW_LINK_WRITE, which may leave a list that does not match its count.
-``fa_rule_seq`` asserts one completion per command, a write walk only after a
-check walk that passed and nothing after a failed one. ``fa_copy_walk``
-asserts that a check or verify walk never writes, that nothing is written
-after a LINK or MISMATCH error, and that a walk visits no more copies than the
-entry's ``copies``. ``fa_insert_seq`` checks that the copies placed in a
-partition match ``part_copies`` and belong to the ranked partition, that a
-placer move never meets its done, and that PARITY always carries an error.
-``fa_rule_dir`` asserts that a failing entry or link word is never written
-over and that a failing moved link changes nothing. ``fa_tcam_space``
-checks TCAM_OCC against its bitmap and that every reported free entry and pair
-is free.
+pending. ``fa_rule_seq`` asserts one completion per command, a write walk only
+after a check walk that passed and nothing after a failed one.
+``fa_copy_walk`` asserts that a check or verify walk never writes, that
+nothing is written after a LINK or MISMATCH error, that a walk visits no more
+copies than the entry's ``copies``, and that a walk that was not stopped has
+visited exactly ``copies`` copies. ``fa_insert_seq`` checks that the copies
+placed in a partition match ``part_copies`` and belong to the ranked
+partition, that a placer move never meets its done, that PARITY always carries
+an error, and that an insert that found its own entry failing ends without
+releasing a checker or writing the entry. ``fa_rule_dir`` asserts that a
+failing entry or link word is never written over and that a failing moved
+link is copied as read and followed no further. ``fa_cmd_exec`` asserts that
+at most one of its units is busy and that the port and the completion follow
+the unit that received the command. ``fa_tcam_space`` checks TCAM_OCC against
+its bitmap and that every reported free entry and pair is free.
 
 Extending the block
 -------------------
 
-A new command goes into ``fa_cmd_exec`` when it needs a few operations of its
-own, and into ``fa_rule_seq`` when it works on the copies of a rule. A unit
+A new command goes into ``fa_table_cmd`` or ``fa_meter_cmd`` when it needs a
+few operations of its own, with its opcode added to the routing in
+``fa_cmd_exec``, and into ``fa_rule_seq`` when it works on the copies of a
+rule. A unit
 that issues operations becomes one more requester of the operation port in
 ``fa_update_engine``. It must keep its request and write data stable until the
 operation is accepted, keep the write data for the settle window, and take read
