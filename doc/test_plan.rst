@@ -376,7 +376,7 @@ Tests
    * - t_cpl_backpressure
      - 409
      - Commands are pushed without popping until both queues hold 16. The engine then waits, CMD_COUNT and STATUS stay still and a further push is refused. Completions are then popped one at a time, far apart, while pushes go on, and every completion arrives in order with the model's status and data.
-     - Both queues full, engine waiting, push on a full queue, slow pops; CplBackpressure
+     - Both queues full, engine waiting, push on a full queue, slow pops
      - Command queue, no completion lost
 
 The reference model's own self-test (``model_selftest``) runs first in
@@ -509,6 +509,10 @@ neither is an insert that finds its own directory entry failing in the middle of
 its placement. The clean-up walk meets one injected upset per insert, so the
 choice between several errors in one walk is checked only in the model's
 self-test for delete.
+
+No cover point in the RTL counts a command that waits on a full completion
+queue, so ``t_cpl_backpressure`` shows that case only through STATUS, CMD_COUNT
+and the completions.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the
