@@ -1500,6 +1500,34 @@ void test_clean_up() {
   run(stale, cmd_raw_dir_write(40, repaired.pack()));
   check(run(stale, cmd_delete(40)).status == kDone, "after the head is rewritten the delete goes through");
 
+  // A neighbour whose link is bad is not pointed at the moved copy, the moved link is carried
+  unsigned pair_base = 0;
+  for (unsigned g = 0; g < (1u << 16) && !pair_base; g += 2)
+    if (hash_h0(g) == 10 && hash_h1(g) != 40 && hash_h1(g) != 20 && hash_h1(g + 1) != 40 && hash_h1(g + 1) != 20)
+      pair_base = g;
+  Model neighbour;
+  run(neighbour, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  fill_bucket(neighbour, 1, 40);
+  fill_bucket(neighbour, 1, 20);
+  Rule two = any_rule(45, 1);
+  two.dst = {0x0B000000u | pair_base, 0};
+  two.dst_len = 31;
+  run(neighbour, cmd_insert(two));
+  std::vector<CopyAddr> two_copies = neighbour.copies_of(45);
+  for (unsigned i = 0; i < 3; ++i) run(neighbour, cmd_insert(host_at(41 + i, gathered_for(10, 40))));
+  uint32_t tail_word = neighbour.link(two_copies[0]);
+  run(neighbour, cmd_raw_link_write(two_copies[1].addr, false, neighbour.link(two_copies[1]), true));
+  uint32_t head_word = neighbour.link(two_copies[1]);
+  run(neighbour, cmd_insert(host_at(50, gathered_for(10, 20))));
+  const InsertTrace& moved = neighbour.last_insert();
+  bool tail_moved = moved.moves.size() == 1 && moved.moves[0].from == two_copies[0].addr;
+  check(two_copies.size() == 2 && two_copies[0].addr == slot_address(0, 10, 0) && tail_moved &&
+            neighbour.link({false, moved.moves[0].to}) == tail_word && neighbour.link(two_copies[1]) == head_word,
+        "tail copy moves, its link is carried, the failing head link is left as it was");
+  completion = run(neighbour, cmd_delete(45));
+  check(completion.status == kParity && completion.data[0] == (kErrLink << 16 | two_copies[1].addr),
+        "delete then stops at the head with LINK");
+
   // A good move carries the link and points the head at the new slot
   Model good;
   run(good, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
