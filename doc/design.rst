@@ -762,11 +762,13 @@ no moves is the plain choice of A or B. The other requests (``PLACE_CLEAR``,
 the bucket back. The placer offers the operations of the search and passes on
 those of ``fa_place_move``, so the engine sees one requester.
 
-Each of the two units condenses the buckets it reads in its own
-``fa_bucket_summary``: free slots, movable IPv4 residents and IPv6 pairs, and
-the alternate bucket and rule number of every slot. The parity trees and the
-bank select end in flops there, so no decision of the search or of a write
-shares a cycle with the macro outputs.
+One ``fa_bucket_summary`` inside ``fa_place_move`` condenses every bucket that
+either unit reads: free slots, movable IPv4 residents and IPv6 pairs, and the
+alternate bucket of every slot. While ``fa_place_move`` is idle it summarizes
+the reads of the search, for the partition that the placer names. The bank
+select and the parity trees end in flops there, so no decision of the search or
+of a write shares a cycle with the macro outputs. They are also the largest
+logic of placement, which is why the two units share them.
 
 Search
 ^^^^^^
@@ -784,7 +786,8 @@ Level     Held                                                              Flop
 2 to 4    The bucket entered and its bank, and for each of the 4            49
           candidates its alternate bucket, its pair bit and the same bit
 Path      For each move the slot, pair bit and rule number, the 5 buckets   108
-          of the path, its first bank and its length
+          of the path, its first bank and its length. ``fa_place_move``
+          uses it in place, so the search keeps it until its next start.
 ========= ================================================================= ======
 
 With the look mask, the candidate being read and the state, the search holds
@@ -800,8 +803,9 @@ room for the candidate and whose own alternate is not on the path become the
 next level, which starts with its look phase. When none qualifies, or when the
 deeper levels fail, the search goes on with the next candidate. A level whose
 candidates are used up is popped, and the copy cannot be placed when level 1 is
-popped. The own bucket of each read supplies the rule number of the candidate
-for the path.
+popped. The rule number of the candidate is taken for the path from its own
+bucket as the read data arrives, through a select on registered side and slot
+indices.
 
 The alternate is read again for the descent rather than kept from the look
 phase. Keeping the layouts of four alternates per level would cost about 170
@@ -827,9 +831,10 @@ Descend phase, levels 1 to 3                     168         8 + 32 + 128
 Execution, one read and one write per bucket     10          5 buckets
 ================================================ =========== ===================
 
-The search therefore makes at most 849 reads for one copy. The assertion
-``ReadsBounded`` of ``fa_place_search`` checks the 848 reads after A and B in
-every test of ``make test``.
+The search therefore makes at most 849 read operations for one copy, which
+read 1,698 buckets, and the execution adds 5 reads of 9 buckets and 5 writes.
+The assertion ``ReadsBounded`` of ``fa_place_search`` checks the 848 reads
+after A and B in every test of ``make test``.
 
 An operation is followed by the settle window of ``OpSettleCycles`` (8). The
 bank data returns in S3 and its summary two cycles later, and the search picks
@@ -840,6 +845,17 @@ about 849 × 9 = 7,641 cycles for the search and 90 more for the execution, or
 worst case becomes 859 × 64 = 54,976 cycles (95.6 µs) per copy. These figures
 are computed from the bound. A full search occurs only when every bucket
 reached is full and no alternate four moves deep has room.
+
+The insert times measured by ``t_throughput`` in ``make test`` (seed 112,
+table at 70 % of the slots, 100 inserts each, one in flight) are:
+
+============== ============ ============= ====================
+Key load       Mean         Worst         Inserts relocating
+============== ============ ============= ====================
+57 %           234.6 cycles 581 cycles    22, with 31 moves
+Full           838.1 cycles 5,478 cycles  20, with 22 moves
+============== ============ ============= ====================
+
 
 Execution
 ^^^^^^^^^
@@ -866,8 +882,8 @@ Port               Dir Function
 ``bank_rd_*``      in  Read data of the eight banks
 ================== === ====================================================================
 
-The read of each step checks the resident that moves in against the search.
-It must still be a movable resident of its kind with good parity and the rule
+The read of each step checks the resident that moves in against the search,
+using the copy carried from the bucket it leaves. It must still be a movable resident of its kind with good parity and the rule
 number that the search saw, and bucket *j* must have room for it once its own
 resident is out. When the check fails, bucket *j* is still written without its
 own resident, which completes the move begun by the step before, and the path

@@ -22,8 +22,7 @@ module fa_bucket_summary
     output logic       [   Sides-1:0][SlotsPerBucket-1:0]                 free_o,
     output logic       [   Sides-1:0][SlotsPerBucket-1:0]                 single_o,
     output logic       [   Sides-1:0][PairsPerBucket-1:0]                 pair_o,
-    output logic       [   Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_o,
-    output logic       [   Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] rule_o
+    output logic       [   Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_o
 );
 
   logic                                                           raw_valid_q;
@@ -32,7 +31,6 @@ module fa_bucket_summary
   fa_slot_kind_e  [Sides-1:0][SlotsPerBucket-1:0]                 raw_kind_q;
   logic           [Sides-1:0][PairsPerBucket-1:0]                 raw_same_rule_q;
   logic           [Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] raw_alt_q;
-  logic           [Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] raw_rule_q;
 
   logic                                                           sum_valid_q;
   logic           [Sides-1:0][SlotsPerBucket-1:0]                 used_q;
@@ -72,7 +70,6 @@ module fa_bucket_summary
           raw_state_q[side][s]     <= side_bucket_o[side][s].state;
           raw_kind_q[side][s]      <= side_bucket_o[side][s].kind;
           raw_alt_q[side][s]       <= side_bucket_o[side][s].alt_bucket;
-          raw_rule_q[side][s]      <= side_bucket_o[side][s].rule;
         end
         for (int p = 0; p < PairsPerBucket; p++) begin
           raw_same_rule_q[side][p] <= side_bucket_o[side][2*p].rule ==
@@ -125,7 +122,6 @@ module fa_bucket_summary
   assign single_o    = single_q;
   assign pair_o      = pair_q;
   assign alt_o       = raw_alt_q;
-  assign rule_o      = raw_rule_q;
 
   // The fields stay in place for the cycle in which the summary is formed
   `FA_ASSERT(NoBackToBackCapture, raw_valid_q |-> !capture_i, clk_i, rst_ni)

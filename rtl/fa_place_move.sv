@@ -12,34 +12,43 @@ module fa_place_move
     localparam int unsigned DeltaW         = 4,
     localparam int unsigned MoveIdxW       = $clog2(MaxMoves)
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // Path of a copy, or one slot or pair to change
-    input  logic                            req_valid_i,
-    output logic                            req_ready_o,
-    input  fa_place_op_e                    req_op_i,
-    input  fa_place_path_t                  req_path_i,
-    input  fa_copy_t                        req_copy_i,
-    input  logic           [ SlotAddrW-1:0] req_addr_i,
-    input  logic                            req_pair_i,
-    input  logic           [ActionIdxW-1:0] req_action_i,
-    output logic                            done_o,
-    output logic                            ok_o,
-    output logic           [ SlotAddrW-1:0] addr_o,
+    input logic req_valid_i,
+    output logic req_ready_o,
+    input fa_place_op_e req_op_i,
+    input fa_place_path_t req_path_i,
+    input fa_copy_t req_copy_i,
+    input logic [SlotAddrW-1:0] req_addr_i,
+    input logic req_pair_i,
+    input logic [ActionIdxW-1:0] req_action_i,
+    output logic done_o,
+    output logic ok_o,
+    output logic [SlotAddrW-1:0] addr_o,
     // Moves of resident copies
-    output logic                            move_valid_o,
-    input  logic                            move_ready_i,
-    output logic           [     RuleW-1:0] move_rule_o,
-    output logic           [ SlotAddrW-1:0] move_from_o,
-    output logic           [ SlotAddrW-1:0] move_to_o,
+    output logic move_valid_o,
+    input logic move_ready_i,
+    output logic [RuleW-1:0] move_rule_o,
+    output logic [SlotAddrW-1:0] move_from_o,
+    output logic [SlotAddrW-1:0] move_to_o,
     // Bank reads and writes
-    output logic                            op_valid_o,
-    output fa_op_t                          op_o,
-    input  logic                            op_ready_i,
-    output logic           [   BucketW-1:0] op_wdata_o,
-    output logic signed    [    DeltaW-1:0] op_occ_delta_o,
-    input  logic                            bank_rd_valid_i,
-    input  logic           [   BucketW-1:0] bank_rdata_i   [NumBanks]
+    output logic op_valid_o,
+    output fa_op_t op_o,
+    input logic op_ready_i,
+    output logic [BucketW-1:0] op_wdata_o,
+    output logic signed [DeltaW-1:0] op_occ_delta_o,
+    input logic bank_rd_valid_i,
+    input logic [BucketW-1:0] bank_rdata_i[NumBanks],
+    // Reads of the search, summarized here while the unit is idle
+    input logic search_capture_i,
+    input logic [PartIdxW-1:0] search_part_i,
+    output fa_bucket_t bucket_o[Sides],
+    output logic sum_valid_o,
+    output logic [Sides-1:0][SlotsPerBucket-1:0] sum_free_o,
+    output logic [Sides-1:0][SlotsPerBucket-1:0] sum_single_o,
+    output logic [Sides-1:0][PairsPerBucket-1:0] sum_pair_o,
+    output logic [Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt_o
 );
 
   typedef enum logic [2:0] {
@@ -74,92 +83,88 @@ module fa_place_move
   localparam int unsigned CountW = $clog2(SlotsPerBucket + 1);
 
   // Request and state
-  state_e                                                                  state_q;
-  phase_e                                                                  phase_q;
-  fa_place_op_e                                                            req_op_q;
-  slot_addr_t                                                              req_addr_q;
-  logic                                                                    req_pair_q;
-  logic           [    ActionIdxW-1:0]                                     req_action_q;
-  logic           [      PartIdxW-1:0]                                     part_q;
-  logic           [    BucketIdxW-1:0]                                     bucket0_q;
-  logic           [    BucketIdxW-1:0]                                     bucket1_q;
-  logic                                                                    copy_pair_q;
-  fa_place_path_t                                                          path_q;
-  logic           [        LevelW-1:0]                                     step_q;
-  logic                                                                    abort_q;
-  logic                                                                    put_moved_q;
-  slot_addr_t                                                              new_addr_q;
+  state_e                                                                state_q;
+  phase_e                                                                phase_q;
+  fa_place_op_e                                                          req_op_q;
+  slot_addr_t                                                            req_addr_q;
+  logic                                                                  req_pair_q;
+  logic         [    ActionIdxW-1:0]                                     req_action_q;
+  logic         [      PartIdxW-1:0]                                     part_q;
+  logic         [    BucketIdxW-1:0]                                     bucket0_q;
+  logic         [    BucketIdxW-1:0]                                     bucket1_q;
+  logic                                                                  copy_pair_q;
+  logic         [        LevelW-1:0]                                     step_q;
+  logic                                                                  abort_q;
+  logic                                                                  put_moved_q;
+  slot_addr_t                                                            new_addr_q;
 
   // Operation port
-  logic                                                                    op_valid_q;
-  fa_op_t                                                                  op_q;
-  logic signed    [        DeltaW-1:0]                                     occ_delta_q;
-  logic                                                                    rd_pending_q;
-  logic                                                                    op_accept;
-  logic                                                                    capture;
+  logic                                                                  op_valid_q;
+  fa_op_t                                                                op_q;
+  logic signed  [        DeltaW-1:0]                                     occ_delta_q;
+  logic                                                                  rd_pending_q;
+  logic                                                                  op_accept;
+  logic                                                                  capture;
 
   // Write image and the copy carried into it
-  fa_bucket_t                                                              image_q;
-  fa_slot_t       [         Sides-1:0]                                     carry_q;
-  slot_sel_e      [SlotsPerBucket-1:0]                                     sel_q;
+  fa_bucket_t                                                            image_q;
+  fa_slot_t     [         Sides-1:0]                                     carry_q;
+  slot_sel_e    [SlotsPerBucket-1:0]                                     sel_q;
 
   // Moves and completion
-  logic                                                                    move_valid_q;
-  logic           [         RuleW-1:0]                                     move_rule_q;
-  slot_addr_t                                                              move_from_q;
-  slot_addr_t                                                              move_to_q;
-  logic                                                                    done_q;
-  logic                                                                    ok_q;
-  slot_addr_t                                                              addr_q;
+  logic                                                                  move_valid_q;
+  logic         [         RuleW-1:0]                                     move_rule_q;
+  slot_addr_t                                                            move_from_q;
+  slot_addr_t                                                            move_to_q;
+  logic                                                                  done_q;
+  logic                                                                  ok_q;
+  slot_addr_t                                                            addr_q;
 
   // Summaries
-  fa_bucket_t                                                              side_bucket   [Sides];
-  logic                                                                    sum_valid;
-  logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
-  logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
-  logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
-  logic           [         Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
-  logic           [         Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
-  logic           [         Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] sum_rule;
-  // The alternate buckets matter only to the search.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic           [         Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt;
-  /* verilator lint_on UNUSEDSIGNAL */
+  fa_bucket_t                                                            side_bucket   [Sides];
+  logic                                                                  sum_valid;
+  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
+  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
+  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
+  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
+  logic         [         Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
+  logic         [         Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt;
+  logic         [      PartIdxW-1:0]                                     sum_part;
 
   // Path step
-  logic                                                                    cur_side;
-  logic                                                                    prev_side;
-  logic           [    BucketIdxW-1:0]                                     cur_bucket;
-  logic           [    BucketIdxW-1:0]                                     prev_bucket;
-  logic           [      SlotIdxW-1:0]                                     in_slot;
-  logic                                                                    in_pair;
-  logic           [      SlotIdxW-1:0]                                     out_slot;
-  logic                                                                    out_pair;
-  logic                                                                    has_in;
-  logic           [      MoveIdxW-1:0]                                     in_move;
-  logic           [      MoveIdxW-1:0]                                     out_move;
-  logic                                                                    has_out;
-  fa_op_t                                                                  read_op;
+  logic                                                                  cur_side;
+  logic                                                                  prev_side;
+  logic         [    BucketIdxW-1:0]                                     cur_bucket;
+  logic         [    BucketIdxW-1:0]                                     prev_bucket;
+  logic         [      SlotIdxW-1:0]                                     in_slot;
+  logic                                                                  in_pair;
+  logic         [      SlotIdxW-1:0]                                     out_slot;
+  logic                                                                  out_pair;
+  logic                                                                  has_in;
+  logic         [      MoveIdxW-1:0]                                     in_move;
+  logic         [      MoveIdxW-1:0]                                     out_move;
+  logic                                                                  has_out;
+  fa_op_t                                                                read_op;
 
   // Plan of one write
-  logic                                                                    plan_side;
-  logic           [SlotsPerBucket-1:0]                                     out_mask;
-  logic                                                                    in_ok;
-  logic           [SlotsPerBucket-1:0]                                     free_after;
-  logic                                                                    put_pair;
-  logic                                                                    put_ok;
-  logic           [      SlotIdxW-1:0]                                     put_slot;
-  logic           [SlotsPerBucket-1:0]                                     single_mask;
-  logic           [SlotsPerBucket-1:0]                                     single_bad;
-  logic           [      SlotIdxW-1:0]                                     fail_slot;
-  logic                                                                    plan_write;
-  logic                                                                    plan_abort;
-  slot_sel_e      [SlotsPerBucket-1:0]                                     sel_d;
-  logic           [SlotsPerBucket-1:0]                                     new_used;
-  logic signed    [        DeltaW-1:0]                                     delta_d;
-  logic           [    BucketIdxW-1:0]                                     new_alt;
-  fa_slot_t       [         Sides-1:0]                                     carry_alt;
-  fa_bucket_t                                                              image_d;
+  logic                                                                  plan_side;
+  logic         [SlotsPerBucket-1:0]                                     out_mask;
+  logic                                                                  in_ok;
+  logic         [SlotsPerBucket-1:0]                                     free_after;
+  logic                                                                  put_pair;
+  logic                                                                  put_ok;
+  logic         [      SlotIdxW-1:0]                                     put_slot;
+  logic         [SlotsPerBucket-1:0]                                     single_mask;
+  logic         [SlotsPerBucket-1:0]                                     single_bad;
+  logic         [      SlotIdxW-1:0]                                     fail_slot;
+  logic                                                                  plan_write;
+  logic                                                                  plan_abort;
+  slot_sel_e    [SlotsPerBucket-1:0]                                     sel_d;
+  logic         [SlotsPerBucket-1:0]                                     new_used;
+  logic signed  [        DeltaW-1:0]                                     delta_d;
+  logic         [    BucketIdxW-1:0]                                     new_alt;
+  fa_slot_t     [         Sides-1:0]                                     carry_alt;
+  fa_bucket_t                                                            image_d;
 
   // Room of one bucket
   function automatic logic has_room(logic [SlotsPerBucket-1:0] free, logic pair);
@@ -207,13 +212,17 @@ module fa_place_move
   endfunction
 
   // Summarize each bucket read
-  assign capture = bank_rd_valid_i && rd_pending_q;
+  // Summarize each bucket read, the search's included
+  // One summary serves both units, because its bank select and parity trees are the largest
+  // logic of placement. The search reads only while this unit is idle.
+  assign capture  = bank_rd_valid_i && rd_pending_q;
+  assign sum_part = state_q == ST_IDLE ? search_part_i : part_q;
 
   fa_bucket_summary u_summary (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .capture_i    (capture),
-      .part_i       (part_q),
+      .capture_i    (capture || search_capture_i),
+      .part_i       (sum_part),
       .bank_rdata_i (bank_rdata_i),
       .side_bucket_o(side_bucket),
       .valid_o      (sum_valid),
@@ -222,8 +231,7 @@ module fa_place_move
       .free_o       (sum_free),
       .single_o     (sum_single),
       .pair_o       (sum_pair),
-      .alt_o        (sum_alt),
-      .rule_o       (sum_rule)
+      .alt_o        (sum_alt)
   );
 
   // Select a bucket of the path; a step never passes the last bucket
@@ -242,18 +250,18 @@ module fa_place_move
   // Locate the current step of the path
   // Step j writes bucket j of the path. It takes in the copy that leaves bucket j - 1 and
   // takes out the resident that left for bucket j + 1 in the step before.
-  assign cur_side    = path_q.first_side ^ step_q[0];
+  assign cur_side    = req_path_i.first_side ^ step_q[0];
   assign prev_side   = !cur_side;
-  assign cur_bucket  = path_bucket_at(path_q.bucket, step_q);
-  assign prev_bucket = path_bucket_at(path_q.bucket, step_q - 1'b1);
+  assign cur_bucket  = path_bucket_at(req_path_i.bucket, step_q);
+  assign prev_bucket = path_bucket_at(req_path_i.bucket, step_q - 1'b1);
   assign in_move     = MoveIdxW'(step_q - 1'b1);
   assign out_move    = MoveIdxW'(step_q);
-  assign in_slot     = path_q.slot[in_move];
-  assign in_pair     = path_q.pair[in_move];
-  assign out_slot    = path_q.slot[out_move];
-  assign out_pair    = path_q.pair[out_move];
+  assign in_slot     = req_path_i.slot[in_move];
+  assign in_pair     = req_path_i.pair[in_move];
+  assign out_slot    = req_path_i.slot[out_move];
+  assign out_pair    = req_path_i.pair[out_move];
   assign has_in      = step_q != '0;
-  assign has_out     = step_q != path_q.moves;
+  assign has_out     = step_q != req_path_i.moves;
 
   // Form the read of the next operation
   always_comb begin
@@ -273,13 +281,14 @@ module fa_place_move
   end
 
   // Check the resident that moves in against the search
-  // The bucket that it leaves and the one it enters were read again for this step. It still
-  // qualifies when it keeps its state, kind, parity and rule number. The resident taken out
-  // was written into its new bucket by the step before, so it leaves whatever it now holds.
+  // The bucket that it leaves and the one it enters were read again for this step, and the
+  // carried copy holds its first slot as read. It still qualifies when it keeps its state, kind,
+  // parity and rule number. The resident taken out was written into its new bucket by the step
+  // before, so it leaves whatever it now holds.
   assign out_mask = has_out ? copy_slots(out_slot, out_pair) : '0;
   assign in_ok = !has_in ||
       ((in_pair ? sum_pair[prev_side][in_slot[SlotIdxW-1]] : sum_single[prev_side][in_slot]) &&
-       sum_rule[prev_side][in_slot] == path_q.rule[in_move]);
+       carry_q[0].rule == req_path_i.rule[in_move]);
 
   // Plan the write of a path step
   assign free_after = sum_free[cur_side] | out_mask;
@@ -397,7 +406,6 @@ module fa_place_move
       bucket0_q    <= '0;
       bucket1_q    <= '0;
       copy_pair_q  <= 1'b0;
-      path_q       <= '0;
       step_q       <= '0;
       abort_q      <= 1'b0;
       put_moved_q  <= 1'b0;
@@ -439,7 +447,6 @@ module fa_place_move
               bucket0_q   <= req_copy_i.bucket0;
               bucket1_q   <= req_copy_i.bucket1;
               copy_pair_q <= req_copy_i.pair;
-              path_q      <= req_path_i;
               step_q      <= req_path_i.moves;
             end else begin
               phase_q <= PHASE_SINGLE;
@@ -577,6 +584,12 @@ module fa_place_move
   assign op_o           = op_q;
   assign op_wdata_o     = image_q;
   assign op_occ_delta_o = occ_delta_q;
+  assign bucket_o       = side_bucket;
+  assign sum_valid_o    = sum_valid;
+  assign sum_free_o     = sum_free;
+  assign sum_single_o   = sum_single;
+  assign sum_pair_o     = sum_pair;
+  assign sum_alt_o      = sum_alt;
 
   // Checks of every bank write against the bucket read before it
 `ifndef SYNTHESIS
@@ -695,7 +708,7 @@ module fa_place_move
     path_distinct = 1'b1;
     for (int i = 0; i < PathLen; i++) begin
       for (int j = i + 2; j < PathLen; j += 2) begin
-        if (j <= int'(path_q.moves) && path_q.bucket[i] == path_q.bucket[j]) begin
+        if (j <= int'(req_path_i.moves) && req_path_i.bucket[i] == req_path_i.bucket[j]) begin
           path_distinct = 1'b0;
         end
       end
@@ -724,15 +737,20 @@ module fa_place_move
              rst_ni)
   `FA_ASSERT(MoveHeld, move_valid_o && !move_ready_i |=> move_valid_o && $stable
                        ({move_rule_o, move_from_o, move_to_o}), clk_i, rst_ni)
+  `FA_ASSERT(PathHeld, state_q != ST_IDLE && phase_q == PHASE_EXEC |-> $stable(req_path_i), clk_i,
+             rst_ni)
   `FA_ASSERT(CopyHeld, state_q != ST_IDLE && req_op_q == PLACE_COPY |-> $stable(req_copy_i), clk_i,
              rst_ni)
   `FA_ASSERT(ReadOnlyWhenAsked, bank_rd_valid_i && state_q != ST_IDLE |-> rd_pending_q, clk_i,
              rst_ni)
   `FA_ASSERT(ReadsApart, op_accept |-> !rd_pending_q, clk_i, rst_ni)
+  `FA_ASSERT(SearchReadsWhenIdle, search_capture_i |-> state_q == ST_IDLE && !rd_pending_q, clk_i,
+             rst_ni)
   `FA_ASSERT(DoneOnce, done_o |=> !done_o, clk_i, rst_ni)
   `FA_ASSERT(DoneWhenIdle, done_o |-> state_q == ST_IDLE, clk_i, rst_ni)
-  `FA_ASSERT(StepsDescend, state_q != ST_IDLE && phase_q == PHASE_EXEC |-> step_q <= path_q.moves,
-             clk_i, rst_ni)
+  `FA_ASSERT(StepsDescend,
+             state_q != ST_IDLE && phase_q == PHASE_EXEC |-> step_q <= req_path_i.moves, clk_i,
+             rst_ni)
   `FA_ASSERT(
       PathDistinct,
       state_q == ST_PLAN && phase_q == PHASE_EXEC && has_in |-> prev_bucket != cur_bucket || prev_side != cur_side,
@@ -746,6 +764,6 @@ module fa_place_move
              clk_i, rst_ni)
   `FA_COVER(MovedPair, move_valid_o && move_ready_i && in_pair, clk_i, rst_ni)
   `FA_COVER(PathAborted, state_q == ST_PLAN && phase_q == PHASE_EXEC && plan_abort, clk_i, rst_ni)
-  `FA_COVER(FourMovesDone, done_o && ok_o && path_q.moves == LevelW'(MaxMoves), clk_i, rst_ni)
+  `FA_COVER(FourMovesDone, done_o && ok_o && req_path_i.moves == LevelW'(MaxMoves), clk_i, rst_ni)
 
 endmodule

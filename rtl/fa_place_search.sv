@@ -28,7 +28,9 @@ module fa_place_search
     input  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 single_i,
     input  logic           [     Sides-1:0][PairsPerBucket-1:0]                 pair_i,
     input  logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_i,
-    input  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] rule_i,
+    // Buckets straight from the banks, for the rule number of the candidate
+    input  logic                                                                capture_i,
+    input  fa_bucket_t                                                          bucket_i   [Sides],
     output logic                                                                done_o,
     output logic                                                                found_o,
     output fa_place_path_t                                                      path_o
@@ -76,6 +78,8 @@ module fa_place_search
   // Candidate being read
   logic           [      CandIdxW-1:0]                                     cur_idx_q;
   logic                                                                    cur_side_q;
+  logic                                                                    alt_side_q;
+  logic           [         RuleW-1:0]                                     cur_rule_q;
   logic                                                                    cur_pair_q;
   logic           [    BucketIdxW-1:0]                                     cur_own_q;
   logic           [    BucketIdxW-1:0]                                     cur_alt_q;
@@ -92,10 +96,8 @@ module fa_place_search
   logic                                                                    pick_pair;
   logic           [    BucketIdxW-1:0]                                     pick_own;
   logic           [    BucketIdxW-1:0]                                     pick_alt;
-  logic                                                                    alt_side;
   logic           [SlotsPerBucket-1:0]                                     alt_free;
   logic                                                                    eval_room;
-  logic           [         RuleW-1:0]                                     eval_rule;
   logic           [SlotsPerBucket-1:0]                                     next_cand;
   logic           [SlotsPerBucket-1:0]                                     next_pair;
   logic           [      NumCands-1:0]                                     cur_bit;
@@ -189,17 +191,15 @@ module fa_place_search
   end
 
   // Judge the alternate just read, and list the residents that could make room in it
-  assign alt_side  = !cur_side_q;
-  assign alt_free  = free_i[alt_side];
+  assign alt_free  = free_i[alt_side_q];
   assign eval_room = has_room(alt_free, cur_pair_q);
-  assign eval_rule = rule_i[cur_side_q][cur_idx_q[SlotIdxW-1:0]];
 
   always_comb begin
     logic [SlotsPerBucket-1:0] room;
-    room = makes_room(alt_free, single_i[alt_side], pair_i[alt_side], cur_pair_q);
+    room = makes_room(alt_free, single_i[alt_side_q], pair_i[alt_side_q], cur_pair_q);
     for (int s = 0; s < SlotsPerBucket; s++) begin
-      next_cand[s] = room[s] && !on_path(cur_side_q, alt_i[alt_side][s]);
-      next_pair[s] = resident_pair(pair_i[alt_side], s);
+      next_cand[s] = room[s] && !on_path(cur_side_q, alt_i[alt_side_q][s]);
+      next_pair[s] = resident_pair(pair_i[alt_side_q], s);
     end
   end
 
@@ -239,6 +239,7 @@ module fa_place_search
       deep_alt_q    <= '0;
       cur_idx_q     <= '0;
       cur_side_q    <= 1'b0;
+      alt_side_q    <= 1'b1;
       cur_pair_q    <= 1'b0;
       cur_own_q     <= '0;
       cur_alt_q     <= '0;
@@ -270,6 +271,7 @@ module fa_place_search
         SR_PICK: begin
           cur_idx_q  <= pick_idx;
           cur_side_q <= pick_side;
+          alt_side_q <= !pick_side;
           cur_pair_q <= pick_pair;
           cur_own_q  <= pick_own;
           cur_alt_q  <= pick_alt;
@@ -286,7 +288,7 @@ module fa_place_search
                 if (level_q == LevelW'(m + 1)) begin
                   path_q.slot[m]     <= cur_idx_q[SlotIdxW-1:0];
                   path_q.pair[m]     <= cur_pair_q;
-                  path_q.rule[m]     <= eval_rule;
+                  path_q.rule[m]     <= cur_rule_q;
                   path_q.bucket[m+1] <= cur_alt_q;
                 end
               end
@@ -325,10 +327,10 @@ module fa_place_search
                 for (int d = 0; d < DeepLevels; d++) begin
                   if (level_q == LevelW'(d + 1)) begin
                     deep_bucket_q[d] <= cur_alt_q;
-                    deep_side_q[d]   <= alt_side;
+                    deep_side_q[d]   <= alt_side_q;
                     deep_todo_q[d]   <= next_cand;
                     deep_pair_q[d]   <= next_pair;
-                    deep_alt_q[d]    <= alt_i[alt_side];
+                    deep_alt_q[d]    <= alt_i[alt_side_q];
                   end
                 end
                 level_q     <= level_q + 1'b1;
@@ -358,6 +360,15 @@ module fa_place_search
 
         default: state_q <= SR_IDLE;
       endcase
+    end
+  end
+
+  // Take the candidate's rule number as its own bucket is read
+  // The side and slot selects come from flops, so only two small multiplexers follow the macro
+  // outputs.
+  always_ff @(posedge clk_i) begin
+    if (capture_i && state_q == SR_WAIT) begin
+      cur_rule_q <= bucket_i[cur_side_q][cur_idx_q[SlotIdxW-1:0]].rule;
     end
   end
 
@@ -423,6 +434,7 @@ module fa_place_search
       state_q != SR_IDLE && level_q != FirstLevel |-> pick_todo[NumCands-1:SlotsPerBucket] == '0,
       clk_i, rst_ni)
   `FA_ASSERT(FoundMovesBounded, done_o && found_o |-> path_o.moves <= LastLevel, clk_i, rst_ni)
+  `FA_ASSERT(SidesApart, state_q != SR_IDLE |-> alt_side_q != cur_side_q, clk_i, rst_ni)
   `FA_ASSERT(NoReadWhileWaiting, state_q == SR_WAIT |-> !rd_req_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ReadKnown, rd_req_o, clk_i, rst_ni)

@@ -55,25 +55,18 @@ module fa_slot_placer
 
   // Own bank reads
   logic                                                                op_valid_q;
-  fa_op_t                                                              op_q;
+  fa_op_t                                                              read_op;
   logic                                                                rd_pending_q;
   logic                                                                op_accept;
   logic                                                                capture;
 
   // Summaries
-  // The search needs no slot images, parity or used bits, which the bucket writes take from
-  // their own summary.
-  /* verilator lint_off UNUSEDSIGNAL */
   fa_bucket_t                                                          side_bucket      [Sides];
-  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
-  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                                sum_valid;
   logic           [     Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
   logic           [     Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
   logic           [     Sides-1:0][PairsPerBucket-1:0]                 sum_pair;
   logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] sum_alt;
-  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] sum_rule;
 
   // Search
   logic                                                                search_start;
@@ -96,25 +89,8 @@ module fa_slot_placer
   logic           [   BucketW-1:0]                                     exec_wdata;
   logic signed    [    DeltaW-1:0]                                     exec_occ_delta;
 
-  // Summarize the buckets of the choice and the search
+  // Summarize the buckets of the choice and the search in the shared summary
   assign capture = bank_rd_valid_i && rd_pending_q;
-
-  fa_bucket_summary u_summary (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .capture_i    (capture),
-      .part_i       (part_q),
-      .bank_rdata_i (bank_rdata_i),
-      .side_bucket_o(side_bucket),
-      .valid_o      (sum_valid),
-      .parity_ok_o  (sum_parity_ok),
-      .used_o       (sum_used),
-      .free_o       (sum_free),
-      .single_o     (sum_single),
-      .pair_o       (sum_pair),
-      .alt_o        (sum_alt),
-      .rule_o       (sum_rule)
-  );
 
   // Search for a place
   assign search_start = (state_q == ST_WAIT) && sum_valid;
@@ -133,7 +109,8 @@ module fa_slot_placer
       .single_i   (sum_single),
       .pair_i     (sum_pair),
       .alt_i      (sum_alt),
-      .rule_i     (sum_rule),
+      .capture_i  (capture),
+      .bucket_i   (side_bucket),
       .done_o     (search_done),
       .found_o    (search_found),
       .path_o     (path)
@@ -146,31 +123,39 @@ module fa_slot_placer
   assign exec_req_op = state_q == ST_IDLE ? req_op_i : PLACE_COPY;
 
   fa_place_move u_move (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (exec_valid),
-      .req_ready_o    (exec_ready),
-      .req_op_i       (exec_req_op),
-      .req_path_i     (path),
-      .req_copy_i     (req_copy_i),
-      .req_addr_i     (req_addr_i),
-      .req_pair_i     (req_pair_i),
-      .req_action_i   (req_action_i),
-      .done_o         (exec_done),
-      .ok_o           (exec_ok),
-      .addr_o         (exec_addr),
-      .move_valid_o   (move_valid_o),
-      .move_ready_i   (move_ready_i),
-      .move_rule_o    (move_rule_o),
-      .move_from_o    (move_from_o),
-      .move_to_o      (move_to_o),
-      .op_valid_o     (exec_op_valid),
-      .op_o           (exec_op),
-      .op_ready_i     (exec_op_ready),
-      .op_wdata_o     (exec_wdata),
-      .op_occ_delta_o (exec_occ_delta),
-      .bank_rd_valid_i(bank_rd_valid_i),
-      .bank_rdata_i   (bank_rdata_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .req_valid_i     (exec_valid),
+      .req_ready_o     (exec_ready),
+      .req_op_i        (exec_req_op),
+      .req_path_i      (path),
+      .req_copy_i      (req_copy_i),
+      .req_addr_i      (req_addr_i),
+      .req_pair_i      (req_pair_i),
+      .req_action_i    (req_action_i),
+      .done_o          (exec_done),
+      .ok_o            (exec_ok),
+      .addr_o          (exec_addr),
+      .move_valid_o    (move_valid_o),
+      .move_ready_i    (move_ready_i),
+      .move_rule_o     (move_rule_o),
+      .move_from_o     (move_from_o),
+      .move_to_o       (move_to_o),
+      .op_valid_o      (exec_op_valid),
+      .op_o            (exec_op),
+      .op_ready_i      (exec_op_ready),
+      .op_wdata_o      (exec_wdata),
+      .op_occ_delta_o  (exec_occ_delta),
+      .bank_rd_valid_i (bank_rd_valid_i),
+      .bank_rdata_i    (bank_rdata_i),
+      .search_capture_i(capture),
+      .search_part_i   (part_q),
+      .bucket_o        (side_bucket),
+      .sum_valid_o     (sum_valid),
+      .sum_free_o      (sum_free),
+      .sum_single_o    (sum_single),
+      .sum_pair_o      (sum_pair),
+      .sum_alt_o       (sum_alt)
   );
 
   // Sequence the request
@@ -185,7 +170,6 @@ module fa_slot_placer
       copy_pair_q  <= 1'b0;
       done_q       <= 1'b0;
       op_valid_q   <= 1'b0;
-      op_q         <= '0;
       rd_pending_q <= 1'b0;
     end else begin
       done_q <= 1'b0;
@@ -216,12 +200,6 @@ module fa_slot_placer
         ST_READ: begin
           if (!op_valid_q && !rd_pending_q) begin
             op_valid_q <= 1'b1;
-            op_q <= '0;
-            op_q.kind <= OP_BANK_READ;
-            op_q.bank_mask[{part_q, 1'b0}] <= 1'b1;
-            op_q.bank_mask[{part_q, 1'b1}] <= 1'b1;
-            op_q.bucket[{part_q, 1'b0}] <= bucket0_q;
-            op_q.bucket[{part_q, 1'b1}] <= bucket1_q;
           end
           if (op_accept) begin
             state_q <= ST_WAIT;
@@ -237,12 +215,6 @@ module fa_slot_placer
         ST_SEARCH: begin
           if (search_rd_req) begin
             op_valid_q <= 1'b1;
-            op_q       <= '0;
-            op_q.kind  <= OP_BANK_READ;
-            for (int side = 0; side < Sides; side++) begin
-              op_q.bank_mask[{part_q, side[0]}] <= 1'b1;
-              op_q.bucket[{part_q, side[0]}]    <= search_rd_bucket[side];
-            end
           end
           if (search_done) begin
             if (search_found) begin
@@ -265,10 +237,26 @@ module fa_slot_placer
     end
   end
 
+  // Form the own reads from held registers
+  // Both banks of the partition are read: A and B first, then a candidate's own bucket with
+  // its alternate. The search holds its read buckets until the read data has returned.
+  always_comb begin
+    read_op = '0;
+    read_op.kind = OP_BANK_READ;
+    for (int side = 0; side < Sides; side++) begin
+      read_op.bank_mask[{part_q, side[0]}] = 1'b1;
+      if (state_q == ST_SEARCH) begin
+        read_op.bucket[{part_q, side[0]}] = search_rd_bucket[side];
+      end else begin
+        read_op.bucket[{part_q, side[0]}] = side == 0 ? bucket0_q : bucket1_q;
+      end
+    end
+  end
+
   // Share the operation port with the bucket writes
   assign exec_op_ready  = op_ready_i && state_q == ST_EXEC;
   assign op_valid_o     = state_q == ST_EXEC ? exec_op_valid : op_valid_q;
-  assign op_o           = state_q == ST_EXEC ? exec_op : op_q;
+  assign op_o           = state_q == ST_EXEC ? exec_op : read_op;
   assign op_wdata_o     = exec_wdata;
   assign op_occ_delta_o = state_q == ST_EXEC ? exec_occ_delta : '0;
 
@@ -282,8 +270,7 @@ module fa_slot_placer
                      (op_wdata_o) && $stable(op_occ_delta_o), clk_i, rst_ni)
   `FA_ASSERT(OnlyBankOps, op_valid_o |-> op_o.kind inside {OP_BANK_READ, OP_BANK_WRITE}, clk_i,
              rst_ni)
-  `FA_ASSERT(SearchOnlyReads, op_valid_q |-> op_q.kind == OP_BANK_READ && state_q != ST_EXEC,
-             clk_i, rst_ni)
+  `FA_ASSERT(SearchOnlyReads, op_valid_q |-> state_q inside {ST_READ, ST_SEARCH}, clk_i, rst_ni)
   `FA_ASSERT(ExecOpsInExec, exec_op_valid |-> state_q == ST_EXEC, clk_i, rst_ni)
   `FA_ASSERT(ExecStartsIdle, exec_valid |-> exec_ready, clk_i, rst_ni)
   `FA_ASSERT(CopyHeld, state_q inside {ST_READ, ST_WAIT, ST_SEARCH} |-> $stable(req_copy_i), clk_i,
