@@ -791,7 +791,9 @@ Path      For each move the slot, pair bit and rule number, the 5 buckets   108
 ========= ================================================================= ======
 
 With the look mask, the candidate being read and the state, the search holds
-about 390 flops.
+about 390 flops. Synthesis of the placer with both units and the summary
+(``make synth-fa_slot_placer``) gives 2,975 µm² of standard cells, 2,676 flops
+and a worst setup slack of 143 ps at the slow corner and 575 MHz.
 
 A level is worked in two phases. In the look phase the search takes the
 candidates in order. For each one it reads the candidate's own bucket and its
