@@ -295,7 +295,7 @@ Tests
      - Errors met by the engine
    * - t_place_parity_insert
      - 310
-     - A stored bit of the third of four copies is flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with PARITY and the address, leaves no copy, and the same insert then succeeds. The bit is located by raw writes of the slot (``dv/tests/backdoor.vlt`` makes the macro memories visible).
+     - A stored bit of the third of four copies is flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with PARITY and the address, leaves no copy, and the same insert then succeeds. The bit is located by raw writes of the slot (``dv/tests/backdoor.sv`` binds a read and a flip function into each bank macro model, which works on both simulators).
      - Upset of a pending copy, failed insert with no copy left, scrubber silent, insert again
      - Completing an insert
    * - t_place_status

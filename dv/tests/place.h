@@ -109,7 +109,7 @@ class BankBackdoor {
     unsigned bit = 0;
   };
 
-  // Find every public macro memory of 256 rows by 256 bits, and fail when there is none
+  // Find every bank macro model that carries the backdoor, and fail when there is none
   bool attach(Env& env);
   size_t memories() const { return memories_.size(); }
 
@@ -120,7 +120,10 @@ class BankBackdoor {
   void flip(const Location& location);
 
  private:
-  std::vector<uint32_t*> memories_;
+  static constexpr unsigned kRows = 256;
+  static constexpr unsigned kWords = 8;
+
+  std::vector<void*> memories_;
 };
 
 }  // namespace place

@@ -1,17 +1,30 @@
 // Rule placement test support
 
 #include <cstdio>
+#include <map>
 #include <stdexcept>
+#include <string>
 
 #include "Vfa_acl_top.h"
+#include "Vfa_acl_top__Dpi.h"
 #include "place.h"
+#include "svdpi.h"
 #include "verilated.h"
 
-// The scope table that the bank backdoor needs is not offered by every simulator
-#if __has_include("verilated_syms.h")
-#include "verilated_syms.h"
-#define FA_HAS_SCOPE_TABLE 1
-#endif
+namespace {
+
+// Scopes of the backdoor instances bound into the bank macro models, by name
+std::map<std::string, svScope>& backdoorScopes() {
+  static std::map<std::string, svScope> scopes;
+  return scopes;
+}
+
+}  // namespace
+
+void fa_bank_backdoor_register() {
+  svScope scope = svGetScope();
+  backdoorScopes()[svGetNameFromScope(scope)] = scope;
+}
 
 namespace tb {
 namespace place {
@@ -298,31 +311,23 @@ void Layout::replay(Env& env, const char* what) {
 }
 
 bool BankBackdoor::attach(Env& env) {
-  memories_.clear();
-#ifndef FA_HAS_SCOPE_TABLE
-  // Report no memories, so a test that needs the backdoor fails here
   (void)env;
-  return false;
-#else
-  const VerilatedScopeNameMap* scopes = env.dut().contextp()->scopeNameMap();
-  if (!scopes) return false;
-  for (const auto& entry : *scopes) {
-    const VerilatedScope* scope = entry.second;
-    if (!scope || !scope->varsp()) continue;
-    VerilatedVar* memory = scope->varFind("mem");
-    if (!memory || memory->udims() != 1 || memory->elements(1) != 256 || memory->entBits() != 256) {
-      continue;
-    }
-    memories_.push_back(static_cast<uint32_t*>(memory->datap()));
-  }
+  memories_.clear();
+  for (const auto& entry : backdoorScopes()) memories_.push_back(entry.second);
   return !memories_.empty();
-#endif
 }
 
 std::vector<uint32_t> BankBackdoor::snapshot() const {
   std::vector<uint32_t> words;
-  words.reserve(memories_.size() * 256 * 8);
-  for (const uint32_t* memory : memories_) words.insert(words.end(), memory, memory + 256 * 8);
+  words.reserve(memories_.size() * kRows * kWords);
+  for (void* scope : memories_) {
+    svSetScope(scope);
+    for (unsigned row = 0; row < kRows; ++row) {
+      for (unsigned word = 0; word < kWords; ++word) {
+        words.push_back(fa_bank_backdoor_read(row, word));
+      }
+    }
+  }
   return words;
 }
 
@@ -333,21 +338,21 @@ std::vector<BankBackdoor::Location> BankBackdoor::changes(const std::vector<uint
     uint32_t differ = before[index] ^ after[index];
     for (unsigned bit = 0; differ; ++bit, differ >>= 1) {
       if (!(differ & 1)) continue;
-      unsigned word = unsigned(index % (256 * 8));
-      found.push_back({unsigned(index / (256 * 8)), word / 8, (word % 8) * 32 + bit});
+      unsigned word = unsigned(index % (kRows * kWords));
+      found.push_back({unsigned(index / (kRows * kWords)), word / kWords, (word % kWords) * 32 + bit});
     }
   }
   return found;
 }
 
 bool BankBackdoor::read(const Location& location) const {
-  const uint32_t* row = memories_.at(location.memory) + location.row * 8;
-  return (row[location.bit / 32] >> (location.bit % 32)) & 1;
+  svSetScope(memories_.at(location.memory));
+  return (fa_bank_backdoor_read(location.row, location.bit / 32) >> (location.bit % 32)) & 1;
 }
 
 void BankBackdoor::flip(const Location& location) {
-  uint32_t* row = memories_.at(location.memory) + location.row * 8;
-  row[location.bit / 32] ^= 1u << (location.bit % 32);
+  svSetScope(memories_.at(location.memory));
+  fa_bank_backdoor_flip(location.row, location.bit);
 }
 
 }  // namespace place
