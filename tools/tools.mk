@@ -49,5 +49,8 @@ SIM_RUN      = $(POPPY) sim
 SIM_VERILATE = $(POPPY) verilate
 SIM_RANDOM_START = --two-state=random:$(SEED) --two-state-module
 
+# Netlist runs: four states from unknown values with the cell models' timing left out
+GATE_SIM_RUN = $(POPPY) sim --seed 1 -nospecify
+
 # Simulator run of one formal testbench: top, seed, include folders, sources
 formal_sim = $(POPPY) sim --top $(1) --seed $(2) $(addprefix -I,$(3)) $(4)
