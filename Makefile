@@ -28,13 +28,17 @@ MACRO_MODELS := $(call list_entries,$(MACRO_LIST))
 
 STEP_TIMEOUT ?= 900
 
-.PHONY: help lint lint-verilator lint-slang elab test formal mutants synth clean lists check-tools check-synth-tools
+.PHONY: help lint lint-verilator lint-slang elab test coverage sim gate formal mutants synth clean lists \
+  check-tools check-synth-tools
 
 help:
 	@echo "Targets:"
 	@echo "  lint        Verilator -Wall and slang on the shipped file lists (TOP=$(TOP))"
 	@echo "  elab        synthesis elaboration check: no latch, loop, undriven or multiply driven net"
-	@echo "  test        unit and top-level tests"
+	@echo "  test        unit and top-level tests on both simulators, with coverage counts"
+	@echo "  coverage    line, branch and cover point figures of the last test run"
+	@echo "  sim         every top-level test on the second simulator"
+	@echo "  gate        the synthesized netlist: reset from unknown state and t_smoke"
 	@echo "  formal      counter and relocation proofs, and their properties in the simulator"
 	@echo "  mutants     mutant table in dv/mutants/mutants.tsv"
 	@echo "  synth       full-size synthesis and the TCAM alone, report in build/synth/report.txt"
@@ -105,6 +109,25 @@ elab: lists
 test:
 	@echo "test: unit and top-level tests"
 	$(MAKE) -C $(ROOT)/dv test
+
+coverage:
+	@echo "coverage: figures of the test run"
+	$(MAKE) -C $(ROOT)/dv coverage
+
+sim:
+	@echo "sim: top-level tests on the second simulator"
+	$(MAKE) -C $(ROOT)/dv sim
+
+# Gate-level runs of the full-size netlist, synthesized first when it is missing or older
+# than the design
+NETLIST := $(SYNTH_DIR)/$(TOP)/$(TOP).v
+
+$(NETLIST): $(DESIGN_FILES) $(DESIGN_LIST)
+	$(MAKE) --no-print-directory synth-$(TOP)
+
+gate: $(NETLIST)
+	@echo "gate: the synthesized netlist in the simulator"
+	$(MAKE) -C $(ROOT)/dv gate NETLIST=$(NETLIST)
 
 # Formal proofs at small sizes, bounded where the README of dv/formal says so
 # FORMAL_FULL=1 adds the unbounded counter proof and the deep relocation runs, which take longer.

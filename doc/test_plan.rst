@@ -12,24 +12,47 @@ Running the tests
 -----------------
 
 From ``dv/`` you run the whole suite with ``make test``. It builds the
-top-level testbench, runs the reference model's self-test, the counter and
-policer units' own testbenches, ``t_smoke`` built with the second simulator
-(``make sim``), and then every test below on its own seed. Each test prints its
-progress and ends with a ``PASS`` or ``FAIL`` line, and the run ends with the
-line ``N passed, M failed``, which counts every one of these. The make target
-exits non-zero when any test fails, cannot be built, crashes or times out (600 s
-per test). Logs are written to ``build/harness/logs``.
+top-level testbench twice, once with Verilator and once with the second
+simulator's Verilator-compatible front end, and then runs the reference model's
+self-test, the counter and policer units' own testbenches, every test below on
+its own seed on Verilator, and every test except ``t_throughput`` and
+``t_random`` on the second simulator. Up to ``JOBS`` of these run at a time
+(the number of cores unless you set it). Each test prints its progress and ends
+with a ``PASS`` or ``FAIL`` line, and the run ends with the run time of each
+and the line ``N passed, M failed``, which counts every one of these. The make
+target exits non-zero when any test fails, cannot be built, crashes or times
+out (600 s per test). Logs are written to ``build/harness/logs``, with the
+suffix ``.second`` for the second simulator.
 
 To run one test, or to repeat a failure with another seed, call the binary
 directly::
 
    build/harness/fa_tb --test t_parity_two --seed 109
 
-``make coverage`` builds a second copy with line and user coverage, runs the
-same list and prints the line and branch figures of the merged data. It does
-not run in CI yet. ``make sim`` builds the testbench with the second
-simulator's Verilator-compatible front end (see ``tools/README.rst``) and runs
-``t_smoke``.
+The Verilator build carries line, branch and cover point counters, and each
+test writes its counts to ``build/harness/coverage``. ``make coverage`` merges
+them and checks the figures below. It reruns the tests only when no run of the
+current build has been made. ``make sim`` runs every test, the two long ones
+included, on the second simulator.
+
+Coverage
+--------
+
+``make coverage`` fails unless all of the following hold:
+
+* At least 90 % of the lines and 90 % of the branches of ``rtl/`` are hit,
+  counted over the merged data of every Verilator test of the run.
+* Every ``FA_COVER`` point of the RTL is hit at least once, summed over the
+  instances of its module.
+* Every test in the table below passed in the same run, so that the cover
+  points that the table lists for it were exercised.
+
+Exclusions are kept in ``dv/coverage/exclusions.tsv``, one to a line with its
+reason. A line exclusion names the code of the line, so it fails when that line
+changes or is gone. The only exclusions are the simulation models of the
+memory macros, which synthesis keeps as black boxes. The report is written to
+``build/harness/coverage.txt`` and lists the lines and branches that were not
+hit and the count of every cover point.
 
 Stimulus
 --------

@@ -15,12 +15,17 @@ JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
 
 BUILD := $(ROOT)/build/harness
-COV_BUILD := $(ROOT)/build/harness-cov
 SIM_BUILD := $(ROOT)/build/harness-sim
 LOGS := $(BUILD)/logs
+SIM_LOGS := $(SIM_BUILD)/logs
+COVERAGE_DATA := $(BUILD)/coverage
+COVERAGE_EXCLUSIONS := $(DV_DIR)/coverage/exclusions.tsv
+COVERAGE_LIMIT ?= 90
+TEST_PLAN := $(ROOT)/doc/test_plan.rst
 
 # Design sources
 RTL_DIR ?= $(ROOT)/rtl
+list_files = $(addprefix $(dir $(1)),$(shell sed -e 's://.*$$::' -e '/^[[:space:]]*$$/d' -e '/^[[:space:]]*[-+]/d' $(1)))
 RTL_ARGS := -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f $(ROOT)/dv/tests/backdoor.sv
 RTL_DEPS := $(RTL_DIR)/fa_acl.f $(RTL_DIR)/fa_macros_sim.f $(ROOT)/dv/tests/backdoor.sv \
   $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh $(RTL_DIR)/macros/*.sv)
@@ -40,6 +45,13 @@ VERILATE_FLAGS := --cc --exe --build -j $(JOBS) --top-module fa_acl_top \
   -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
   -o fa_tb
 
+# Build the test binary with line, branch and cover point counts, so that one run of the
+# suite gives both the verdicts and the coverage figures. Mutant copies build without them.
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+COVERAGE_FLAGS := --coverage-line --coverage-user
+endif
+
 # Test list, name:seed
 TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ranges:106 t_backpressure_cmds:107 t_parity_slot:108 t_parity_two:109 \
@@ -52,88 +64,111 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_place_parity_modify:309 t_place_parity_insert:310 t_place_status:311 t_place_random:312 \
   t_place_reset:313 t_place_churn:314 t_place_count_max:315 t_place_counter_clear:316
 
-SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
+# Every test also runs on the second simulator, in make test all but the slowest there,
+# which run only in make sim
+SIM_SLOW_TESTS ?= t_throughput t_random
+SIM_TESTS_IN_TEST ?= $(filter-out $(addsuffix :%,$(SIM_SLOW_TESTS)),$(TESTS))
 
-.PHONY: build test coverage sim clean mutant-build mutant-run unit-counter unit-policer fill
+SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
+RUN_TESTS := bash $(DV_DIR)/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT)
+
+.PHONY: build test coverage sim sim-build gate gate-build gate-reset gate-inputs clean mutant-build \
+  mutant-run unit-counter unit-policer selftest fill FORCE
 
 build: $(BUILD)/fa_tb
 
-$(BUILD)/fa_tb: $(RTL_DEPS) $(TB_SRCS) $(TB_HDRS)
+# Rebuild when the options change, since a mutant or plain build may have used the folder
+$(BUILD)/verilate.options: FORCE
+	@mkdir -p $(BUILD)
+	@echo '$(VERILATE_FLAGS) $(COVERAGE_FLAGS)' | cmp -s - $@ || echo '$(VERILATE_FLAGS) $(COVERAGE_FLAGS)' > $@
+
+$(BUILD)/fa_tb: $(RTL_DEPS) $(TB_SRCS) $(TB_HDRS) $(BUILD)/verilate.options
 	@echo "Building the testbench in $(BUILD)"
 	@mkdir -p $(BUILD)
-	$(VERILATOR) $(VERILATE_FLAGS) --Mdir $(BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
+	$(VERILATOR) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) --Mdir $(BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
 	cp $(BUILD)/obj/fa_tb $@
 
 $(BUILD)/model_selftest: $(SELFTEST_SRC) $(MODEL_SRCS) $(TB_HDRS)
 	@mkdir -p $(BUILD)
 	$(CXX) -std=c++17 -O2 -Wall $(TB_INCS) -o $@ $(SELFTEST_SRC) $(MODEL_SRCS)
 
-# Run one list of tests with one binary, counting a missing binary as failures
-define run_tests
-	pass=0; fail=0; mkdir -p $(3); \
-	if [ -n "$(SELFTEST_SRC)" ] && $(MAKE) --no-print-directory $(BUILD)/model_selftest; then \
-	  if timeout $(TEST_TIMEOUT) $(BUILD)/model_selftest > $(3)/model_selftest.log 2>&1; then \
-	    pass=$$((pass + 1)); echo "PASS model_selftest"; \
-	  else fail=$$((fail + 1)); tail -n 20 $(3)/model_selftest.log; echo "FAIL model_selftest"; fi; \
-	else fail=$$((fail + 1)); echo "FAIL model_selftest (not built)"; fi; \
-	if [ -n "$(4)" ]; then \
-	  for unit in counter policer; do \
-	    if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory unit-$$unit; then \
-	      pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
-	  done; \
-	  echo "Running t_smoke with seed 101 on the second simulator"; \
-	  if timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory sim > $(3)/sim_t_smoke.log 2>&1 \
-	     && grep -q "^PASS t_smoke" $(3)/sim_t_smoke.log; then \
-	    pass=$$((pass + 1)); echo "PASS t_smoke on the second simulator"; \
-	  else fail=$$((fail + 1)); tail -n 20 $(3)/sim_t_smoke.log; echo "FAIL t_smoke on the second simulator"; fi; \
-	fi; \
-	for entry in $(TESTS); do \
-	  name=$${entry%%:*}; seed=$${entry##*:}; log=$(3)/$$name.log; \
-	  echo "Running $$name with seed $$seed"; \
-	  if [ ! -x $(1) ]; then fail=$$((fail + 1)); echo "FAIL $$name (testbench not built)"; continue; fi; \
-	  if timeout $(TEST_TIMEOUT) $(1) --test $$name --seed $$seed $(2) > $$log 2>&1 \
-	     && grep -q "^PASS $$name" $$log; then \
-	    pass=$$((pass + 1)); tail -n 1 $$log; \
-	  else \
-	    fail=$$((fail + 1)); grep -E "^(ERROR|%Error)" $$log | head -n 10; \
-	    grep -E "^FAIL" $$log || echo "FAIL $$name (no verdict, see $$log)"; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
-endef
+selftest: $(BUILD)/model_selftest
+	@$(BUILD)/model_selftest
 
+# Build everything first, then run the self-test, the unit testbenches, the top-level tests and
+# the tests on the second simulator side by side. A binary that fails to build fails its tests.
 test:
-	@$(MAKE) --no-print-directory build || { echo "Testbench build failed"; rm -f $(BUILD)/fa_tb; }
-	@$(call run_tests,$(BUILD)/fa_tb,,$(LOGS),sim)
+	@$(MAKE) --no-print-directory -k build sim-build $(if $(SELFTEST_SRC),$(BUILD)/model_selftest) \
+	  || echo "A testbench build failed"
+	@$(RUN_TESTS) -b $(BUILD)/fa_tb -s $(SIM_BUILD)/fa_tb -l $(LOGS) -c $(COVERAGE_DATA) \
+	  $(if $(SELFTEST_SRC),make:selftest) make:unit-counter make:unit-policer \
+	  $(TESTS) $(addprefix second:,$(SIM_TESTS_IN_TEST))
 
+# Coverage of the last test run, or of a new one when there is none for the current build
 coverage:
-	@mkdir -p $(COV_BUILD)
-	@rm -f $(COV_BUILD)/fa_tb
-	@$(VERILATOR) $(VERILATE_FLAGS) --coverage-line --coverage-user --Mdir $(COV_BUILD)/obj \
-	  $(RTL_ARGS) $(TB_SRCS) && cp $(COV_BUILD)/obj/fa_tb $(COV_BUILD)/fa_tb \
-	  || echo "Coverage build failed"
-	@rm -f $(COV_BUILD)/logs/*.dat
-	@$(call run_tests,$(COV_BUILD)/fa_tb,--coverage-file $(COV_BUILD)/logs/$$name.dat,$(COV_BUILD)/logs); \
-	status=$$?; \
-	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $(COV_BUILD)/logs/*.dat && \
-	$(VERILATOR_COVERAGE) --write-info $(COV_BUILD)/merged.info $(COV_BUILD)/merged.dat && \
-	awk -F'[:,]' '/^DA:/ {lines++; if ($$3 > 0) hit++} \
-	  /^BRDA:/ {branches++; if ($$5 != "-" && $$5 > 0) taken++} \
-	  END { if (lines == 0 || branches == 0) { print "No line or branch coverage data"; exit 1 } \
-	        printf "Lines %d of %d (%.1f%%)\n", hit, lines, 100 * hit / lines; \
-	        printf "Branches %d of %d (%.1f%%)\n", taken, branches, 100 * taken / branches }' \
-	  $(COV_BUILD)/merged.info || status=1; \
-	echo "Cover points:"; \
-	grep v_user $(COV_BUILD)/merged.dat | tr '\001\002' '|=' | \
-	  sed -E "s/.*\|h=([^']*)' ([0-9]+)$$/  \1 \2/"; \
-	exit $$status
+	@if [ ! -f $(LOGS)/passed.txt ] || [ $(BUILD)/fa_tb -nt $(LOGS)/passed.txt ]; then \
+	  echo "coverage: no test run of the current build, running the tests"; \
+	  $(MAKE) --no-print-directory test || true; \
+	fi
+	@rm -f $(BUILD)/coverage.dat $(BUILD)/coverage.info
+	@ls $(COVERAGE_DATA)/*.dat > /dev/null 2>&1 || { echo "coverage: FAIL: no coverage data in $(COVERAGE_DATA)"; exit 1; }
+	@$(VERILATOR_COVERAGE) --write $(BUILD)/coverage.dat $(COVERAGE_DATA)/*.dat \
+	  || { echo "coverage: FAIL: the coverage data cannot be merged"; exit 1; }
+	@$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage.info $(BUILD)/coverage.dat > /dev/null \
+	  || { echo "coverage: FAIL: no line report"; exit 1; }
+	@$(PYTHON) $(DV_DIR)/coverage/check.py --data $(BUILD)/coverage.dat --rtl $(RTL_DIR) \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --plan $(TEST_PLAN) --passed $(LOGS)/passed.txt \
+	  --limit $(COVERAGE_LIMIT) --report $(BUILD)/coverage.txt
 
-sim:
-	@rm -rf $(SIM_BUILD)
+# Second simulator, through its Verilator-compatible front end
+$(SIM_BUILD)/fa_tb: $(RTL_DEPS) $(TB_SRCS) $(TB_HDRS)
+	@echo "Building the testbench for the second simulator in $(SIM_BUILD)"
+	@rm -rf $(SIM_BUILD)/obj
 	@mkdir -p $(SIM_BUILD)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(SIM_BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
-	$(SIM_BUILD)/obj/fa_tb --test t_smoke --seed 101
+	cp $(SIM_BUILD)/obj/fa_tb $@
+
+sim-build: $(SIM_BUILD)/fa_tb
+
+sim:
+	@$(MAKE) --no-print-directory sim-build || echo "Second simulator build failed"
+	@$(RUN_TESTS) -s $(SIM_BUILD)/fa_tb -l $(SIM_LOGS) $(addprefix second:,$(TESTS))
+
+# Gate level: the synthesized netlist with the kit's cell models and the macro models
+NETLIST ?= $(ROOT)/build/synth/fa_acl_top/fa_acl_top.v
+GATE_BUILD := $(ROOT)/build/gate
+GATE_TESTS ?= t_smoke:101
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*_RVT_*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_SOURCES = -I$(RTL_DIR) $(GATE_CELLS) $(call list_files,$(RTL_DIR)/fa_macros_sim.f) $(NETLIST)
+
+gate-inputs:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FAIL: FLOW_HOME is not set, so the cell models cannot be found"; exit 1; }
+	@test -f $(GATE_CELL_DIR)/empty.v || { echo "gate: FAIL: no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@test -f $(NETLIST) || { echo "gate: FAIL: no netlist at $(NETLIST), run make synth first"; exit 1; }
+
+$(GATE_BUILD)/fa_tb: $(NETLIST) $(TB_SRCS) $(TB_HDRS) $(ROOT)/dv/tests/backdoor.sv | gate-inputs
+	@echo "Building the testbench on the netlist in $(GATE_BUILD)"
+	@rm -rf $(GATE_BUILD)/obj
+	@mkdir -p $(GATE_BUILD)
+	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(GATE_BUILD)/obj $(GATE_SOURCES) \
+	  $(ROOT)/dv/tests/backdoor.sv $(TB_SRCS)
+	cp $(GATE_BUILD)/obj/fa_tb $@
+
+gate-build: $(GATE_BUILD)/fa_tb
+
+# Reset of the netlist from unknown state: every control output must be known
+gate-reset: gate-inputs
+	@mkdir -p $(GATE_BUILD)
+	@echo "Resetting the netlist from unknown state"
+	@$(GATE_SIM_RUN) --top tb_gate_reset $(GATE_SOURCES) $(DV_DIR)/gate/tb_gate_reset.sv \
+	  > $(GATE_BUILD)/tb_gate_reset.log 2>&1; status=$$?; \
+	  grep -E "^(ERROR|Reset|STATUS|PASS|FAIL)" $(GATE_BUILD)/tb_gate_reset.log | head -n 30; \
+	  [ $$status -eq 0 ] && grep -q "^PASS tb_gate_reset" $(GATE_BUILD)/tb_gate_reset.log
+
+gate:
+	@$(MAKE) --no-print-directory gate-build || echo "Gate-level testbench build failed"
+	@$(RUN_TESTS) -b $(GATE_BUILD)/fa_tb -l $(GATE_BUILD)/logs make:gate-reset $(GATE_TESTS)
 
 # Counter unit testbench
 UNIT_COUNTER_BUILD := $(BUILD)/unit-counter
@@ -181,7 +216,7 @@ unit-policer:
 # Build and run one test on a mutated copy of the design
 mutant-build:
 	@test -n "$(WORK_DIR)" || { echo "WORK_DIR must be set"; exit 2; }
-	@$(MAKE) --no-print-directory $(WORK_DIR)/fa_tb BUILD=$(WORK_DIR)
+	@$(MAKE) --no-print-directory $(WORK_DIR)/fa_tb BUILD=$(WORK_DIR) COVERAGE=0
 
 mutant-run:
 	@seed=""; for entry in $(TESTS); do [ "$${entry%%:*}" = "$(TEST)" ] && seed=$${entry##*:}; done; \
@@ -227,4 +262,4 @@ fill:
 	[ $$fail -eq 0 ]
 
 clean:
-	rm -rf $(BUILD) $(COV_BUILD) $(SIM_BUILD)
+	rm -rf $(BUILD) $(SIM_BUILD)
