@@ -13,7 +13,7 @@ PYTHON    ?= python3
 SBY       ?= sby
 
 # Programs that the CI steps need, and those of synthesis
-TOOLS_CI    = $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(PYTHON) $(SBY) yosys
+TOOLS_CI    = $(VERILATOR) verilator_coverage $(SLANG) $(GATESYN) $(POPPY) $(PYTHON) $(SBY) yosys
 TOOLS_SYNTH = $(GATESYN) $(PYTHON)
 
 # Lint
