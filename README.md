@@ -87,7 +87,10 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 | Fill, firewall and IP-chain sets (no target) | none | 34.8% (firewall seed 1), 88.1% (IP-chain seed 1) | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 61,843 um2, 1.61 x the TCAM's 38,530 um2 | `make synth` |
 | Setup slack at the slow corner | no negative slack | +59 ps by the layout estimate, -61 ps with an ideal clock before repair (missed) | `make synth` |
-| Line and branch coverage | 90% | 98.5% of lines, 98.0% of branches (top-level tests) | `make -C dv coverage` |
+| Line and branch coverage | 90% | 98.4% of lines, 97.7% of branches of `rtl/` without the macro models (top-level tests) | `make coverage` |
+| Cover points hit | every `FA_COVER` point | 36 of 40 (missed) | `make coverage` |
+| Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
+| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, over 8,298 cycles, with STATUS read back and keys taken after CTRL.ENABLE | `make gate` |
 
 ## Using the repository
 
@@ -97,15 +100,17 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: runs the model self-test, the counter and policer testbenches, one test on the second simulator and every top-level test, and prints `N passed, M failed` |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches, every top-level test, and every top-level test but `t_throughput` and `t_random` on the second simulator, up to `JOBS` at a time, and prints `N passed, M failed` |
+| `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
+| `make sim` | every top-level test on the second simulator |
+| `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
 | `make formal` | the counter and relocation proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
-| `make -C dv coverage` | the tests with line and branch coverage |
 | `make -C dv fill` | the fill tool and the fill tests on three ACL sets and one firewall and one IP-chain set (minutes per set) |
-| `bash .ci/run` | what CI runs: lint, test, elab, formal and mutants |
+| `bash .ci/run` | what CI runs: lint, test, elab, coverage, formal and mutants |
 
 One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 
@@ -147,9 +152,9 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   The deeper proof (`FORMAL_FULL=1`) had not finished after nine minutes.
 - The second parity check of an insert is reached only by the model's
   self-test, because the window between the two checks is a few cycles long.
-- The insert test with an upset (`t_place_parity_insert`) needs the simulator's
-  scope table to reach the bank memories, so only `t_smoke` runs on the second
-  simulator.
+- `t_throughput` and `t_random` run on the second simulator only in `make sim`,
+  not in `make test`, because they take several times longer there than the
+  rest of the suite.
 - The clock is missed with an ideal clock before repair: the last `make synth`
   gives -61 ps on the path from the command executor's state to a range
   checker's configuration, while its layout estimate gives +59 ps. The figure
@@ -158,9 +163,14 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   range planner's counts, the range checker configuration). Two rounds of
   pipelining those paths did not make every run non-negative.
 - Place and route and the equivalence check of the netlist are not run, so the
-  clock is shown only by synthesis.
-- Coverage is measured by `make -C dv coverage` but is not a CI step yet, and
-  the cover point CplBackpressure never fires.
+  clock is shown only by synthesis. The gate-level runs (`make gate`) use the
+  synthesized netlist without timing, and they are not part of CI.
+- The coverage step fails because four cover points are never hit:
+  CplBackpressure (a completion held by a full completion queue),
+  MakeValidParity (the second parity check of an insert, see above),
+  PathAborted (a relocation path given up after a resident turned bad, see
+  above) and WalkEndsAtLinkC (a directory walk that captures a bank copy with
+  no next link). Line and branch coverage meet the target.
 - The surviving mutant M051 is equivalent at the ports; it is killed only by an
   assertion that the unused candidates of the relocation search stay clear.
 - Surviving mutants are proved equivalent with the proof tool's own
