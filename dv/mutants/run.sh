@@ -196,13 +196,38 @@ report_case() {
   log "$ident: $(cat "$out/$ident/status"), $test, $where"
 }
 
-# Check each named test on the unchanged design first
+# Check each named test on one build of the unchanged design first
 cut -f7 "$rows" | sort -u > "$out/tests.txt"
+base="$out/base"
+rm -rf "$base"
+mkdir -p "$base"
+cp -r "$root/rtl" "$base/rtl"
+log "building the unchanged design"
+set +e
+timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
+  RTL_DIR="$base/rtl" WORK_DIR="$base/work" JOBS="$(( jobs * threads ))" > "$base/build.log" 2>&1
+base_build=$?
+set -e
 running=0
 while read -r test; do
-  run_case "base-$test" - 0 - - "$test" &
+  mkdir -p "$out/base-$test"
+  (
+    if [ "$base_build" -ne 0 ]; then
+      echo "nobuild" > "$out/base-$test/status"
+      exit 0
+    fi
+    set +e
+    timeout "$run_timeout" make --no-print-directory -C "$dv_dir" mutant-run \
+      TEST="$test" RTL_DIR="$base/rtl" WORK_DIR="$base/work" > "$out/base-$test/run.log" 2>&1
+    status=$?
+    case $status in
+      0) echo "survived" > "$out/base-$test/status" ;;
+      124 | 137) echo "timeout" > "$out/base-$test/status" ;;
+      *) echo "killed" > "$out/base-$test/status" ;;
+    esac
+  ) &
   running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
+  if [ "$running" -ge "$(( jobs * threads ))" ]; then
     wait -n || true
     running=$((running - 1))
   fi
