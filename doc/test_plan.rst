@@ -467,6 +467,14 @@ not the slots in use.
 Not covered yet
 ---------------
 
+Four cover points of the RTL are not hit by any test, so ``make coverage``
+fails: ``CplBackpressure`` of the command executor (a completion held because
+the completion queue cannot take it), ``MakeValidParity`` of the rule sequencer
+(the second parity check of an insert, PR-1 below), ``PathAborted`` of the slot
+placer (a relocation path given up because a resident turned bad) and
+``WalkEndsAtLinkC`` of the rule directory (a walk that captures a bank copy
+with no next link).
+
 Design review findings DR-3 and DR-12 are checked by synthesis, so the
 top-level tests do not cover them. PR-2, PR-5 and PR-6 are not fixed and have
 no test. The second parity check of an insert (PR-1) is reached only by the

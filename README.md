@@ -166,7 +166,8 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   clock is shown only by synthesis. The gate-level runs (`make gate`) use the
   synthesized netlist without timing, and they are not part of CI.
 - The coverage step fails because four cover points are never hit:
-  CplBackpressure (a completion held by a full completion queue),
+  CplBackpressure (a completion held because the completion queue cannot take
+  it),
   MakeValidParity (the second parity check of an insert, see above),
   PathAborted (a relocation path given up after a resident turned bad, see
   above) and WalkEndsAtLinkC (a directory walk that captures a bank copy with
