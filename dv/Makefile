@@ -262,4 +262,4 @@ fill:
 	[ $$fail -eq 0 ]
 
 clean:
-	rm -rf $(BUILD) $(SIM_BUILD)
+	rm -rf $(BUILD) $(SIM_BUILD) $(GATE_BUILD)
