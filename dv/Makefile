@@ -77,18 +77,21 @@ RUN_TESTS := bash $(DV_DIR)/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT)
 
 build: $(BUILD)/fa_tb
 
-# Rebuild when the options change, since a mutant or plain build may have used the folder
-$(BUILD)/verilate.options: FORCE
+# Rebuild when the coverage setting changes
+$(BUILD)/coverage.setting: FORCE
 	@mkdir -p $(BUILD)
-	@echo '$(VERILATE_FLAGS) $(COVERAGE_FLAGS)' | cmp -s - $@ || echo '$(VERILATE_FLAGS) $(COVERAGE_FLAGS)' > $@
+	@echo '$(COVERAGE_FLAGS)' | cmp -s - $@ || echo '$(COVERAGE_FLAGS)' > $@
 
-$(BUILD)/fa_tb: $(RTL_DEPS) $(TB_SRCS) $(TB_HDRS) $(BUILD)/verilate.options
+# Each binary is removed before it is built, so that a failed build leaves none to run
+$(BUILD)/fa_tb: $(RTL_DEPS) $(TB_SRCS) $(TB_HDRS) $(BUILD)/coverage.setting
 	@echo "Building the testbench in $(BUILD)"
+	@rm -f $@
 	@mkdir -p $(BUILD)
 	$(VERILATOR) $(VERILATE_FLAGS) $(COVERAGE_FLAGS) --Mdir $(BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
 	cp $(BUILD)/obj/fa_tb $@
 
 $(BUILD)/model_selftest: $(SELFTEST_SRC) $(MODEL_SRCS) $(TB_HDRS)
+	@rm -f $@
 	@mkdir -p $(BUILD)
 	$(CXX) -std=c++17 -O2 -Wall $(TB_INCS) -o $@ $(SELFTEST_SRC) $(MODEL_SRCS)
 
@@ -123,7 +126,7 @@ coverage:
 # Second simulator, through its Verilator-compatible front end
 $(SIM_BUILD)/fa_tb: $(RTL_DEPS) $(TB_SRCS) $(TB_HDRS)
 	@echo "Building the testbench for the second simulator in $(SIM_BUILD)"
-	@rm -rf $(SIM_BUILD)/obj
+	@rm -rf $@ $(SIM_BUILD)/obj
 	@mkdir -p $(SIM_BUILD)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(SIM_BUILD)/obj $(RTL_ARGS) $(TB_SRCS)
 	cp $(SIM_BUILD)/obj/fa_tb $@
@@ -149,7 +152,7 @@ gate-inputs:
 
 $(GATE_BUILD)/fa_tb: $(NETLIST) $(TB_SRCS) $(TB_HDRS) $(ROOT)/dv/tests/backdoor.sv | gate-inputs
 	@echo "Building the testbench on the netlist in $(GATE_BUILD)"
-	@rm -rf $(GATE_BUILD)/obj
+	@rm -rf $@ $(GATE_BUILD)/obj
 	@mkdir -p $(GATE_BUILD)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(GATE_BUILD)/obj $(GATE_SOURCES) \
 	  $(ROOT)/dv/tests/backdoor.sv $(TB_SRCS)
