@@ -35,6 +35,15 @@ them and checks the figures below. It reruns the tests only when no run of the
 current build has been made. ``make sim`` runs every test, the two long ones
 included, on the second simulator.
 
+``make gate`` runs ``t_smoke`` on the netlist of ``make synth`` with the ASAP7
+cell models and the macro models, and the netlist testbench
+``dv/gate/tb_gate_reset.sv`` in four states. That testbench starts the netlist
+from unknown state, resets it and fails when ``key_ready_o``,
+``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o`` or ``irq_o`` is unknown
+in any cycle from the assertion of ``rst_ni`` on, or when ``apb_prdata_o`` is
+unknown in reset. It then reads STATUS until INIT_BUSY clears and checks that
+``key_ready_o`` is high once CTRL.ENABLE is set. Neither run is part of CI.
+
 Coverage
 --------
 

@@ -90,7 +90,7 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 | Line and branch coverage | 90% | 98.4% of lines, 97.7% of branches of `rtl/` without the macro models (top-level tests) | `make coverage` |
 | Cover points hit | every `FA_COVER` point | 36 of 40 (missed) | `make coverage` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
-| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, over 8,298 cycles, with STATUS read back and keys taken after CTRL.ENABLE | `make gate` |
+| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, over 8,298 cycles, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
 
 ## Using the repository
 
