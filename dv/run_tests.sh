@@ -62,7 +62,9 @@ run_entry() {
   if [[ $entry == make:* ]]; then
     name=${entry#make:}
     echo "Running $name"
-    timeout --foreground "$limit" make --no-print-directory -C "$dv_dir" "$name" > "$log" 2>&1
+
+    # Time out the make call with all that it started
+    timeout "$limit" make --no-print-directory -C "$dv_dir" "$name" > "$log" 2>&1
     status=$?
     if [ "$status" -eq 0 ]; then
       verdict="PASS $name"
@@ -78,6 +80,8 @@ run_entry() {
     else
       local extra=()
       [ -n "$coverage" ] && [ -z "$where" ] && extra=(--coverage-file "$coverage/$name.dat")
+
+      # Keep the test in this process group, so that stopping the run stops it too
       timeout --foreground "$limit" "$program" --test "$name" --seed "$seed" "${extra[@]}" > "$log" 2>&1
       status=$?
       if [ "$status" -eq 0 ] && grep -q "^PASS $name" "$log"; then
