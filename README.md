@@ -153,8 +153,9 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 - The second parity check of an insert is reached only by the model's
   self-test, because the window between the two checks is a few cycles long.
 - `t_throughput` and `t_random` run on the second simulator only in `make sim`,
-  not in `make test`, because they take several times longer there than the
-  rest of the suite.
+  not in `make test`, because they take far longer there than any other test
+  (918 s and 525 s on a busy machine, against at most 182 s for the rest). Both
+  pass there.
 - The clock is missed with an ideal clock before repair: the last `make synth`
   gives -61 ps on the path from the command executor's state to a range
   checker's configuration, while its layout estimate gives +59 ps. The figure
