@@ -12,24 +12,56 @@ Running the tests
 -----------------
 
 From ``dv/`` you run the whole suite with ``make test``. It builds the
-top-level testbench, runs the reference model's self-test, the counter and
-policer units' own testbenches, ``t_smoke`` built with the second simulator
-(``make sim``), and then every test below on its own seed. Each test prints its
-progress and ends with a ``PASS`` or ``FAIL`` line, and the run ends with the
-line ``N passed, M failed``, which counts every one of these. The make target
-exits non-zero when any test fails, cannot be built, crashes or times out (600 s
-per test). Logs are written to ``build/harness/logs``.
+top-level testbench twice, once with Verilator and once with the second
+simulator's Verilator-compatible front end, and then runs the reference model's
+self-test, the counter and policer units' own testbenches, every test below on
+its own seed on Verilator, and every test except ``t_throughput`` and
+``t_random`` on the second simulator. Up to ``JOBS`` of these run at a time
+(the number of cores unless you set it). Each test prints its progress and ends
+with a ``PASS`` or ``FAIL`` line, and the run ends with the run time of each
+and the line ``N passed, M failed``, which counts every one of these. The make
+target exits non-zero when any test fails, cannot be built, crashes or times
+out (600 s per test). Logs are written to ``build/harness/logs``, with the
+suffix ``.second`` for the second simulator.
 
 To run one test, or to repeat a failure with another seed, call the binary
 directly::
 
    build/harness/fa_tb --test t_parity_two --seed 109
 
-``make coverage`` builds a second copy with line and user coverage, runs the
-same list and prints the line and branch figures of the merged data. It does
-not run in CI yet. ``make sim`` builds the testbench with the second
-simulator's Verilator-compatible front end (see ``tools/README.rst``) and runs
-``t_smoke``.
+The Verilator build carries line, branch and cover point counters, and each
+test writes its counts to ``build/harness/coverage``. ``make coverage`` merges
+them and checks the figures below. It reruns the tests only when no run of the
+current build has been made. ``make sim`` runs every test, the two long ones
+included, on the second simulator.
+
+``make gate`` runs ``t_smoke`` on the netlist of ``make synth`` with the ASAP7
+cell models and the macro models, and the netlist testbench
+``dv/gate/tb_gate_reset.sv`` in four states. That testbench starts the netlist
+from unknown state, resets it and fails when ``key_ready_o``,
+``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o`` or ``irq_o`` is unknown
+in any cycle from the assertion of ``rst_ni`` on, or when ``apb_prdata_o`` is
+unknown in reset. It then reads STATUS until INIT_BUSY clears and checks that
+``key_ready_o`` is high once CTRL.ENABLE is set. Neither run is part of CI.
+
+Coverage
+--------
+
+``make coverage`` fails unless all of the following hold:
+
+* At least 90 % of the lines and 90 % of the branches of ``rtl/`` are hit,
+  counted over the merged data of every Verilator test of the run.
+* Every ``FA_COVER`` point of the RTL is hit at least once, summed over the
+  instances of its module.
+* Every test in the table below passed in the same run, so that the cover
+  points that the table lists for it were exercised.
+
+Exclusions are kept in ``dv/coverage/exclusions.tsv``, one to a line with its
+reason. A line exclusion names the code of the line, so it fails when that line
+changes or is gone. The only exclusions are the simulation models of the
+memory macros, which synthesis keeps as black boxes. The report is written to
+``build/harness/coverage.txt`` and lists the lines and branches that were not
+hit and the count of every cover point.
 
 Stimulus
 --------
@@ -305,7 +337,7 @@ Tests
      - Errors met by the engine
    * - t_place_parity_insert
      - 310
-     - A stored bit of the third of four copies is flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with PARITY and the address, leaves no copy, and the same insert then succeeds. The bit is located by raw writes of the slot (``dv/tests/backdoor.vlt`` makes the macro memories visible).
+     - A stored bit of the third of four copies is flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with PARITY and the address, leaves no copy, and the same insert then succeeds. The bit is located by raw writes of the slot (``dv/tests/backdoor.sv`` binds a read and a flip function into each bank macro model, which works on both simulators).
      - Upset of a pending copy, failed insert with no copy left, scrubber silent, insert again
      - Completing an insert
    * - t_place_status
@@ -517,6 +549,14 @@ use.
 
 Not covered yet
 ---------------
+
+Four cover points of the RTL are not hit by any test, so ``make coverage``
+fails: ``CplBackpressure`` of the command executor (a completion held because
+the completion queue cannot take it), ``MakeValidParity`` of the rule sequencer
+(the second parity check of an insert, PR-1 below), ``PathAborted`` of the slot
+placer (a relocation path given up because a resident turned bad) and
+``WalkEndsAtLinkC`` of the rule directory (a walk that captures a bank copy
+with no next link).
 
 Design review findings DR-3 and DR-12 are checked by synthesis, so the
 top-level tests do not cover them. PR-2, PR-5 and PR-6 are not fixed and have

@@ -13,7 +13,7 @@ PYTHON    ?= python3
 SBY       ?= sby
 
 # Programs that the CI steps need, and those of synthesis
-TOOLS_CI    = $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(PYTHON) $(SBY) yosys
+TOOLS_CI    = $(VERILATOR) verilator_coverage $(SLANG) $(GATESYN) $(POPPY) $(PYTHON) $(SBY) yosys
 TOOLS_SYNTH = $(GATESYN) $(PYTHON)
 
 # Lint
@@ -48,6 +48,9 @@ SYNTH_SUMMARY_CMD = $(PYTHON) $(TOOLS_DIR)/synth_summary.py
 SIM_RUN      = $(POPPY) sim
 SIM_VERILATE = $(POPPY) verilate
 SIM_RANDOM_START = --two-state=random:$(SEED) --two-state-module
+
+# Netlist runs: four states from unknown values with the cell models' timing left out
+GATE_SIM_RUN = $(POPPY) sim --seed 1 -nospecify
 
 # Simulator run of one formal testbench: top, seed, include folders, sources
 formal_sim = $(POPPY) sim --top $(1) --seed $(2) $(addprefix -I,$(3)) $(4)
