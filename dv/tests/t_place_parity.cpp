@@ -92,7 +92,8 @@ TB_TEST(t_place_parity_modify, 309) {
 
   // Delete the failing copy too, after which the scrubber finds nothing
   keys.start(KeyMode::kFull);
-  env.check(place::remove(env, rule.number) == fa::kDone, "delete of rule %u failed", rule.number);
+  env.check(place::remove(env, rule.number) == fa::kParity,
+            "delete of rule %u with a failing copy did not complete with PARITY", rule.number);
   keys.stop();
   place::checkTables(env, "after the delete", {rule.number});
   place::readBucket(env, address >> 10, (address >> 2) & 0xff);
