@@ -5,9 +5,11 @@ The architecture plan was reviewed before design work by working concrete cases
 through it by hand: operations meeting on the same state, full queues, errors
 and resets in mid-operation, and the timing and area budgets. Rows DR-1 to
 DR-13 come from the review of the first plan, rows SR-1 to SR-3 from a
-second review of the fixed plan, and rows PR-1 to PR-10 from a review of the
-rule placement once the specification fixed it completely. Every fix is part of
-the interface specification. A row whose fault was left open says why, and the
+second review of the fixed plan, rows PR-1 to PR-10 from a review of the
+rule placement once the specification fixed it completely, and rows ER-1 to
+ER-8 from a review of the parity on directory entries and copy links, the
+checks made before a delete or modify action writes, and the depth-first
+relocation search. Every fix is part of the interface specification. A row whose fault was left open says why, and the
 fault is also listed in the known issues of the README.
 
 .. list-table::
@@ -168,11 +170,12 @@ fault is also listed in the known issues of the README.
        makes a delete follow a link into another rule's copy. The deleted rule
        keeps matching and the other rule loses a copy, with no report.
      - Serious
-     - Not fixed. The requirements protect slots, action words and counter
-       words only. The proposed fix (check the rule number of every slot on a
-       copy list before a delete or modify writes it, and parity on the link
-       word) is listed in the known issues.
-     - None
+     - Directory entries and slot link words carry parity. Delete and modify
+       action run a check pass over the copy list (link parity, and the rule
+       number, kind and state of every copy) and write nothing when it fails,
+       then a write pass. The error kind and address are given in the
+       completion.
+     - t_link_parity, t_link_mismatch, t_dir_parity, t_link_read
    * - PR-3
      - The descent of the relocation search could enter a bucket whose
        residents all point back to visited buckets, and then refuse a copy that
@@ -197,16 +200,17 @@ fault is also listed in the known issues of the README.
        count gets NO_RANGE because the source range cannot get a checker,
        although the destination range could share one.
      - Minor
-     - Not fixed. The order stays source first, so that the outcome is simple
-       to predict. Listed in the known issues.
-     - None
+     - On a tie, the destination range takes the checker when the source range
+       cannot get one, in the first plan and in the one retry.
+     - t_checker_tie
    * - PR-6
      - A delete, or the clean-up of a failed partition, clears a copy that an
        upset had hit, and the upset is never reported.
      - Minor
-     - Not fixed. The copy is removed with its rule, so no result depends on
-       it. Listed in the known issues.
-     - None
+     - Both report it. A delete completes with PARITY, kind SLOT, and still
+       removes the rule. A clean-up that meets a failing copy clears it and
+       ends the insert with PARITY.
+     - t_delete_slot_parity, t_cleanup_parity
    * - PR-7
      - A refused insert can leave relocations behind, so raw reads and the
        split of BANK_OCC between the two banks of a partition change.
@@ -231,3 +235,80 @@ fault is also listed in the known issues of the README.
      - Minor
      - The directory is 8,192 words of 39 bits in four fakeram7_2048x39.
      - ``make synth`` macro list
+   * - ER-1
+     - A copy fails the second check after copies ahead of it were turned
+       valid. The roll-back walk, which expects pending copies, stops at the
+       first valid one, so a rule that is no longer installed keeps matching
+       keys and cannot be deleted.
+     - Serious
+     - The roll-back after the second check accepts valid as well as pending
+       copies. Both completing passes walk the list from its head, and copies
+       turn valid in list order.
+     - model_selftest (upset between the two checks)
+   * - ER-2
+     - A path is abandoned at a move after the far end was written. The
+       resident of the next move is then valid in both its old and its new
+       bucket, and only one of them is on its rule's list, so a later delete
+       leaves a copy that keeps matching.
+     - Serious
+     - The bucket that the abandoned move would have entered is still written,
+       with its own resident taken out, so every move written is whole. Room
+       in the re-check is counted once that resident is out.
+     - t_place_move_upset, model_selftest (upsets after 0, 1 and 2 moves and a
+       target bucket turned full)
+   * - ER-3
+     - A copy whose own link word failed is moved. The new address keeps a
+       stale word with good parity, which hides the upset, and a later move
+       of the copy patches another rule's list through it.
+     - Serious
+     - A failing moved link word is copied to the new address bit for bit,
+       with its bad parity, and nothing else of the list is written.
+     - t_move_bad_link
+   * - ER-4
+     - A link whose next-valid bit is cleared by an upset, or that points back
+       to one of the rule's own copies, passes the check pass. Delete then
+       leaves copies installed behind the end of the list, or half deletes the
+       rule.
+     - Serious
+     - The check pass also checks the list's form: the head has no previous
+       copy, each copy names the one before it, and the list ends exactly at
+       the directory's copy count.
+     - t_link_mismatch (two list-form cases), model_selftest
+   * - ER-5
+     - The inserting rule's own directory entry takes an upset in the middle of
+       the insert, and the rules for a failing entry contradict each other, so
+       the outcome is not defined.
+     - Minor
+     - The insert stops with PARITY, kind DIRECTORY, and leaves the entry, its
+       pending copies and its checker counts as they are.
+     - None at the top level, because the backdoor reaches only the bank
+       memories. Listed in the known issues
+   * - ER-6
+     - With several errors in one command, "the first one met" and "the lowest
+       failing slot" give different reports.
+     - Minor
+     - One precedence: the first LINK or MISMATCH of the command's own rule in
+       list order, otherwise the SLOT error with the lowest address. Errors in
+       other rules' words met during relocation are not reported.
+     - model_selftest, t_delete_slot_parity
+   * - ER-7
+     - The retry's tie rule could be read as applying when the two ranges have
+       different prefix counts.
+     - Minor
+     - The destination range takes the source range's place only on a tie.
+     - t_checker_tie, model_selftest
+   * - ER-8
+     - It was not said whether modify action writes the good half of an IPv6
+       pair whose other half fails.
+     - Minor
+     - Neither half is written.
+     - model_selftest (IPv6 halves, modify action and delete)
+
+The same review checked these cases and found them sound: a neighbour link or
+directory entry failing during a move, a directory entry failing at the start
+of a command, an IPv6 pair whose halves disagree, a rule with all its copies in
+the TCAM, an upset between the two passes of a delete (reported, and every
+result stays before or after the command), the bound on delete and modify
+walks, pending copies left behind a clean-up error (they never match), buckets
+repeated across branches of the search (a path still names each bucket once),
+and the bound of 680 alternate buckets looked at for one copy.
