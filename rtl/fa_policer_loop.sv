@@ -120,24 +120,6 @@ module fa_policer_loop
     return '{carry: upper[BlockW], sum: {upper[BlockW-1:0], low[BlockW-1:0]}};
   endfunction
 
-  // Add 48 bits in 8-bit blocks, each built for both carries in and picked by the one below
-  function automatic tokens_t add_tokens(tokens_t tokens, int_t operand, int_t fraction);
-    tokens_t           addend;
-    tokens_t           sum;
-    logic    [LookW:0] block0;
-    logic    [LookW:0] block1;
-    logic              carry;
-    addend = {operand, fraction};
-    carry  = 1'b0;
-    for (int k = 0; k < NumLooks; k++) begin
-      block0 = {1'b0, tokens[k*LookW+:LookW]} + {1'b0, addend[k*LookW+:LookW]};
-      block1 = {1'b0, tokens[k*LookW+:LookW]} + {1'b0, addend[k*LookW+:LookW]} + 1'b1;
-      sum[k*LookW+:LookW] = carry ? block1[LookW-1:0] : block0[LookW-1:0];
-      carry = carry ? block1[LookW] : block0[LookW];
-    end
-    return sum;
-  endfunction
-
   // Find the carry out of 48 bits from the generate and pass of 8-bit blocks
   function automatic logic carry_out(tokens_t a, tokens_t b);
     logic [LookW:0] block;
@@ -233,15 +215,24 @@ module fa_policer_loop
   endfunction
 
   // Add up the tokens that an outcome leaves
+  // Both sums are formed from the held operands alone and the outcome picks one afterwards, so
+  // the outcome registers drive only the selects behind the adders. The two sums have the same
+  // fraction.
   function automatic tokens_t held_tokens(held_t held, write_pick_t pick);
-    int_t whole;
-    int_t operand;
-    whole   = pick.whole_pick ? held.burst_minus_len : held.burst;
-    operand = select_int(pick.sum_len, held.refill_minus_len, held.refill[TokenW-1:TokenFracW]);
+    int_t                whole;
+    logic [TokenFracW:0] fraction;
+    int_t                with_refill;
+    int_t                with_len;
+    whole = pick.whole_pick ? held.burst_minus_len : held.burst;
+    fraction = {1'b0, held.tokens[TokenFracW-1:0]} + {1'b0, held.refill[TokenFracW-1:0]};
+    with_refill = held.tokens[TokenW-1:TokenFracW] + held.refill[TokenW-1:TokenFracW] +
+        int_t'(fraction[TokenFracW]);
+    with_len = held.tokens[TokenW-1:TokenFracW] + held.refill_minus_len +
+        int_t'(fraction[TokenFracW]);
     if (pick.full) begin
       return {whole, {TokenFracW{1'b0}}};
     end
-    return add_tokens(held.tokens, operand, held.refill[TokenFracW-1:0]);
+    return {select_int(pick.sum_len, with_len, with_refill), fraction[TokenFracW-1:0]};
   endfunction
 
   // Test the tokens that an outcome leaves without adding them up
