@@ -548,7 +548,10 @@ clamped, and whether it covers the frame. It colors the frame and keeps the
 outcome in registers: the tokens it started from, the refill, the refill minus
 the length, the burst, the burst minus the length, a clamp bit and a charge
 bit. P11 adds up the new count from these registers for the read data, the
-forwarding copies and the RAM.
+forwarding copies and the RAM. It forms both sums, the tokens plus the refill
+and the tokens plus the refill minus the length, and the charge bit picks one
+of them afterwards, so the outcome registers drive only the selects behind the
+adders. The two sums share their fraction.
 
 Both decisions are carries. The tokens plus (refill minus burst) mod
 2\ :sup:`48` carry out of bit 47 exactly when the tokens reach the burst minus
@@ -663,11 +666,22 @@ Range planner        ``OP_RANGE_WRITE`` through a one-entry buffer  None
 ==================== ============================================== =========================
 
 When the settle counter is 0 and no unit holds the port, the engine takes the
-first requester in the order of the table. That unit then owns the port until
-its operation is accepted and the settle window has passed, and the write data
-bus follows the owner throughout. The bank, TCAM and action reads return inside
+first requester in the order of the table as the owner. That unit then owns the
+port until its operation is accepted and the settle window has passed. The
+operation reaches the pipeline from registers: in the cycle after the owner is
+taken, the engine copies its operation into ``port_op_q``, and from the next
+cycle on it offers that copy on ``op_o``. The write data bus is a register that
+follows the owner's write data one cycle behind. The owner keeps its request
+and write data unchanged until acceptance and through the settle window, so
+both copies equal its own (assertion ``PortHoldsOwnerOp``), and the owner's
+ready is the acceptance, the cycle in which the operation enters S1. An
+operation therefore enters S1 two cycles after it is first requested at the
+earliest, and no requester's state reaches the S1 select or the writes that
+land in S1 in the same cycle. The bank, TCAM and action reads return inside
 the settle window, so a read valid goes only to the owner. Counter and policer
-reads return after it, and only ``fa_cmd_exec`` makes them.
+reads return after it, and only ``fa_cmd_exec`` makes them. The policer read
+data is registered once more in ``fa_lookup_back`` before it leaves for the
+engine.
 
 The planner's checker writes are held in a buffer of one entry. Its ready
 follows the acceptance of the buffered write by the pipeline, so the planner
@@ -691,13 +705,15 @@ next cycle, which keeps the grant and the pipeline's ready off the adders.
 ``fa_tcam_space`` follows the state in word 2 of every accepted TCAM write, raw
 or from the engine, for the first entry (``word_mask`` bit 2) and the entry
 after it (bit 6), likewise one cycle after the acceptance. It keeps a used bit
-per entry and TCAM_OCC, and from the bitmap it finds the lowest free entry, the
-lowest free even and odd pair and the number of free pairs in two registered
-cycles, one per group of 16 entries and one across the groups. The free entry
-count is 128 minus TCAM_OCC. Its outputs are marked stale from the acceptance
-of a TCAM write until both cycles have seen it, and the sequencer waits for
-them. Both counts are up to date before the completion of the writing
-command can be read.
+per entry and TCAM_OCC. The old used bits of both entries are sampled with the
+write, which is safe because TCAM writes are a settle window apart, so the count
+update does not wait for a read of the bitmap. From the bitmap it finds the
+lowest free entry, the lowest free even and odd pair and the number of free
+pairs in two registered cycles, one per group of 16 entries and one across the
+groups. The free entry count is 128 minus TCAM_OCC. Its outputs are marked
+stale from the acceptance of a TCAM write until both cycles have seen it, and
+the sequencer waits for them. Both counts are up to date before the completion
+of the writing command can be read.
 
 Insert
 ~~~~~~
@@ -912,3 +928,103 @@ therefore lengthen the pipeline as a whole.
 Writes that land after S9 cannot rely on the sideband bus, because the settle
 window ends there. You can capture the data into the pipeline by S9 or raise
 ``OpSettleCycles``, which slows every command.
+
+Timing
+------
+
+The block runs on one clock of 575 MHz (1,739 ps). The constraints in
+``syn/fa_acl.sdc`` set 40 ps of setup uncertainty, time the data ports against
+a virtual copy of the clock and declare every path from the asynchronous reset
+false. They hold no other exception. ``make synth`` synthesizes the full-size
+``fa_acl_top`` and the TCAM on its own at the slow corner and writes
+``build/synth/report.txt``. The Tools document (section "Synthesis") describes
+the synthesis script, its settings and what makes its figure move between runs
+of nearly the same RTL.
+
+Update paths
+~~~~~~~~~~~~
+
+The specification times lookups, not commands, so the update paths take a
+register wherever a late request met wide logic. Each register below is off
+the lookup path and leaves the order in which items enter S1 as it was.
+
+========================================= ====================== ===============================================
+Register                                  Module                 Path it cuts
+========================================= ====================== ===============================================
+``port_valid_q``, ``port_op_q``,          ``fa_update_engine``   Requester state through the grant into the S1
+``port_wdata_q``                                                 select, the range checker configuration and
+                                                                 every write that the operation carries
+``pol_rd_valid_q``, ``pol_rdata_q``       ``fa_lookup_back``     Policer write-stage adders into the image
+                                                                 register of ``fa_cmd_exec``
+``first_was_used_q``,                     ``fa_tcam_space``      Read of the used bitmap into the TCAM_OCC
+``second_was_used_q``                                            adder
+========================================= ====================== ===============================================
+
+The policer loop keeps its registers. P11 forms both candidate sums from the
+held operands and picks one after the adders, as described in section "Loop
+stage", which takes the outcome registers off the front of the adders.
+
+Results
+~~~~~~~
+
+Synthesis builds to its layout estimate with paths between registers
+lengthened by 5%, and the estimate figures below include that margin. The
+slacks with an ideal clock are timed against the clock of the constraints
+alone. The same sources give the same netlist on every run, and seeds 1 and 2
+draw the cells anew, as an edit of the text does.
+
+===== ==== ================ ================ ============== ============== =======
+Run   Seed Ideal clock (ps) Estimate (ps)    Cell area      TCAM area      Ratio
+                                             (um2)          (um2)
+===== ==== ================ ================ ============== ============== =======
+1     0    +96.1            +42              62,113.7       38,575.1       1.61
+2     0    +96.1            +42              62,113.7       38,575.1       1.61
+3     0    +96.1            +42              62,113.7       38,575.1       1.61
+4     1    +95.6            +49              62,195.8       38,648.7       1.61
+5     2    +96.1            +73              62,182.5       38,736.8       1.61
+===== ==== ================ ================ ============== ============== =======
+
+The cell area excludes the macros, and the ratio is to the TCAM synthesized on
+its own, whose limit is 4. On the TCAM run alone the estimate leaves +2 ps and
+the ideal clock +195.4 ps in runs 1 to 3. Before these changes the same target
+gave -61.0 ps with an ideal clock, +59 ps by the estimate and 61,842.9 um2.
+
+The worst path of each unit in run 1, with an ideal clock:
+
+======================================= ====== ==========================================================================================================================================================================
+Unit                                    Slack  Path
+                                        (ps)
+======================================= ====== ==========================================================================================================================================================================
+u_lookup_back.u_policer                 +96.1  ``u_lookup_back.u_policer.p1_cfg_addr_q[0]`` to ``u_lookup_back.u_policer.p1_cfg_addr_q[0]``
+u_update_engine.u_range_planner         +128.3 ``u_update_engine.u_range_planner.count_index_q[1]`` to ``u_update_engine.u_range_planner.ref_count_q[14][12]``
+u_lookup_back.u_policer.u_loop          +162.4 ``u_lookup_back.u_policer.u_refill_p.f_refill_q[24]`` to ``u_lookup_back.u_policer.u_loop.pre_p_q[98]``
+u_update_engine.u_copy_gen              +181.6 ``u_update_engine.u_copy_gen.cursor_q[2]`` to ``u_update_engine.u_copy_gen.span_q[16]``
+u_lookup_back.u_tcam                    +208.0 ``u_lookup_front.s3_kind_q[0]`` to ``u_lookup_back.u_tcam.high_q[82][384]``
+u_host_if.u_regs                        +209.1 ``u_host_if.u_regs.par_event_q[16]`` to ``u_host_if.u_regs.par_count_q[13]``
+u_update_engine.u_slot_placer           +223.0 ``u_update_engine.u_slot_placer.step_q[0]`` to ``u_update_engine.u_slot_placer.occ_delta_q[1]``
+u_lookup_back.u_policer.u_refill_c      +232.4 ``u_lookup_back.u_policer.u_refill_c.b_rate_q[31]`` to ``u_lookup_back.u_policer.u_refill_c.c_sum_q[31]``
+u_lookup_back.u_policer.u_refill_p      +237.2 ``u_lookup_back.u_policer.u_refill_p.b_elapsed_q[12]`` to ``u_lookup_back.u_policer.u_refill_p.c_sum_q[25]``
+u_lookup_back                           +240.3 ``u_lookup_back.u_policer.u_loop.held_c_q[120]`` to ``u_lookup_back.pol_rdata_q[46]``
+u_update_engine.u_slot_placer.u_search  +270.3 ``u_update_engine.u_slot_placer.u_search.level_side_q[0]`` to ``u_update_engine.u_slot_placer.u_search.saved_q[0]``
+u_lookup_back.u_counter                 +272.3 ``u_lookup_back.u_counter.c2_same2_q`` to ``u_lookup_back.u_counter.c3_lo_bytes_q[31]``
+u_lookup_front.u_rule_bank.u_ram        +312.3 ``u_lookup_front.u_partition_index.cfg_q[2][65]`` to ``u_lookup_front.g_bank[5].u_rule_bank.u_ram.g_macros.g_row[0].g_col[0].g_256x256.u_macro/addr_in[2]``
+u_lookup_back.u_action_table.u_ram      +324.3 ``u_lookup_back.u_tcam.cand_q[0][13]`` to ``u_lookup_back.u_action_table.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_macro/addr_in[0]``
+u_host_if.u_cpl_queue                   +325.5 ``u_update_engine.u_range_planner.state_q[0]`` to ``u_host_if.u_cpl_queue.entry_q[9][147]``
+u_host_if.u_cmd_queue                   +328.6 ``apb_psel_i`` to ``u_host_if.u_cmd_queue.rd_ptr_q[3]``
+u_update_engine.u_slot_placer.u_summary +359.6 ``u_update_engine.u_slot_placer.part_q[1]`` to ``u_update_engine.u_slot_placer.u_summary.raw_parity_ok_q[1]``
+u_update_engine.u_cmd_exec              +368.4 ``u_host_if.u_cpl_queue.wr_ptr_q[0]`` to ``u_update_engine.u_cmd_exec.image_q[893]``
+u_lookup_back.u_merge                   +377.6 ``u_lookup_front.cand_rule_q[30][2]`` to ``u_lookup_back.u_merge.group_q[79]``
+top                                     +379.0 ``u_lookup_back.u_result_fifo.rd_ptr_q[4]`` to ``result_o[10]``
+u_lookup_front.u_slot_compare           +382.7 ``u_lookup_front.g_bank[2].u_rule_bank.u_ram.g_macros.g_row[0].g_col[3].g_256x256.u_macro/clk`` to ``u_lookup_front.g_bank_compare[2].g_slot[2].u_slot_compare.addr_ok_q``
+======================================= ====== ==========================================================================================================================================================================
+
+Every other unit has more than 400 ps. The worst figure is a structural one.
+``p1_cfg_addr_q`` of ``fa_policer`` drives the address pins of the
+configuration RAM and its own hold multiplexer, and the ideal timing leaves
+that net unbuffered. It does not move with the seed. The registers that close
+the policer loop (``pick_c_q``, ``pick_p_q``, ``base_q``, ``held_c_q`` and
+``held_p_q``) keep at least 187 ps in run 1, 107 ps in run 4 and 179 ps in
+run 5. The loop showed -35.6 ps before these changes.
+
+Layout has not been run on these netlists, so the release check at both
+corners is still open.
