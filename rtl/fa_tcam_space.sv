@@ -40,6 +40,8 @@ module fa_tcam_space
   logic           [               7:0] word_mask_q;
   fa_slot_state_e                      first_state_q;
   fa_slot_state_e                      second_state_q;
+  logic                                first_was_used_q;
+  logic                                second_was_used_q;
   logic           [NumTcamEntries-1:0] used_q;
   logic           [      TcamOccW-1:0] occ_q;
   logic           [        StaleW-1:0] stale_q;
@@ -59,12 +61,16 @@ module fa_tcam_space
     end
   end
 
+  // Take the old state of both entries with the write, so the count does not wait for the bitmap
+  // read. Writes are a settle window apart, so the bitmap already holds the one before.
   always_ff @(posedge clk_i) begin
     if (write_i) begin
-      index_q        <= index_i;
-      word_mask_q    <= word_mask_i;
-      first_state_q  <= first_state_i;
-      second_state_q <= second_state_i;
+      index_q           <= index_i;
+      word_mask_q       <= word_mask_i;
+      first_state_q     <= first_state_i;
+      second_state_q    <= second_state_i;
+      first_was_used_q  <= used_q[index_i];
+      second_was_used_q <= used_q[index_i+1'b1];
     end
   end
 
@@ -91,9 +97,8 @@ module fa_tcam_space
       occ_q  <= '0;
     end else if (write_q) begin
       used_q <= used_d;
-      occ_q <= occ_q + TcamOccW'(used_d[index_q]) - TcamOccW'(used_q[index_q]) +
-          TcamOccW'(used_d[second_index] && second_we) -
-          TcamOccW'(used_q[second_index] && second_we);
+      occ_q <= occ_q + TcamOccW'(first_we && first_used) - TcamOccW'(first_we && first_was_used_q) +
+          TcamOccW'(second_we && second_used) - TcamOccW'(second_we && second_was_used_q);
     end
   end
 
@@ -195,6 +200,7 @@ module fa_tcam_space
   assign lowest_pair_o  = lowest_pair_q;
 
   // Invariants
+  `FA_ASSERT(WritesApart, write_i |-> !write_q, clk_i, rst_ni)
   `FA_ASSERT(OccBound, occ_q <= TcamOccW'(NumTcamEntries), clk_i, rst_ni)
   `FA_ASSERT(OccMatchesBitmap, occ_q == TcamOccW'($countones(used_q)), clk_i, rst_ni)
   `FA_ASSERT(FreeEntryIsFree, space_valid_o && entry_found_o |-> !used_q[lowest_entry_o], clk_i,
