@@ -705,13 +705,15 @@ next cycle, which keeps the grant and the pipeline's ready off the adders.
 ``fa_tcam_space`` follows the state in word 2 of every accepted TCAM write, raw
 or from the engine, for the first entry (``word_mask`` bit 2) and the entry
 after it (bit 6), likewise one cycle after the acceptance. It keeps a used bit
-per entry and TCAM_OCC, and from the bitmap it finds the lowest free entry, the
-lowest free even and odd pair and the number of free pairs in two registered
-cycles, one per group of 16 entries and one across the groups. The free entry
-count is 128 minus TCAM_OCC. Its outputs are marked stale from the acceptance
-of a TCAM write until both cycles have seen it, and the sequencer waits for
-them. Both counts are up to date before the completion of the writing
-command can be read.
+per entry and TCAM_OCC. The old used bits of both entries are sampled with the
+write, which is safe because TCAM writes are a settle window apart, so the count
+update does not wait for a read of the bitmap. From the bitmap it finds the
+lowest free entry, the lowest free even and odd pair and the number of free
+pairs in two registered cycles, one per group of 16 entries and one across the
+groups. The free entry count is 128 minus TCAM_OCC. Its outputs are marked
+stale from the acceptance of a TCAM write until both cycles have seen it, and
+the sequencer waits for them. Both counts are up to date before the completion
+of the writing command can be read.
 
 Insert
 ~~~~~~
@@ -954,6 +956,8 @@ Register                                  Module                 Path it cuts
                                                                  every write that the operation carries
 ``pol_rd_valid_q``, ``pol_rdata_q``       ``fa_lookup_back``     Policer write-stage adders into the image
                                                                  register of ``fa_cmd_exec``
+``first_was_used_q``,                     ``fa_tcam_space``      Read of the used bitmap into the TCAM_OCC
+``second_was_used_q``                                            adder
 ========================================= ====================== ===============================================
 
 The policer loop keeps its registers. P11 forms both candidate sums from the
