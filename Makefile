@@ -35,7 +35,7 @@ help:
 	@echo "  lint        Verilator -Wall and slang on the shipped file lists (TOP=$(TOP))"
 	@echo "  elab        synthesis elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  test        unit and top-level tests"
-	@echo "  formal      counter and relocation proofs, and their properties in the simulator"
+	@echo "  formal      key flow, counter and relocation proofs, and their properties in the simulator"
 	@echo "  mutants     mutant table in dv/mutants/mutants.tsv"
 	@echo "  synth       full-size synthesis and the TCAM alone, report in build/synth/report.txt"
 	@echo "  synth-UNIT  synthesis of one unit on its own"
@@ -112,8 +112,9 @@ FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_OUT := $(BUILD_DIR)/formal
 FORMAL_FULL ?= 0
 FORMAL_SEED ?= 401
-FORMAL_JOBS := counter.sby:bmc counter.sby:cover search.sby:prove search.sby:cover \
-  placer.sby:bmc placer.sby:cover
+FORMAL_PARALLEL ?= 2
+FORMAL_JOBS := flow.sby:prove flow.sby:cover counter.sby:bmc counter.sby:cover \
+  search.sby:prove search.sby:cover placer.sby:bmc placer.sby:cover
 ifeq ($(FORMAL_FULL),1)
 FORMAL_JOBS += counter.sby:prove placer.sby:deep
 endif
@@ -121,13 +122,16 @@ FORMAL_COUNTER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_ram_1r1w.sv macros/f
   fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
 FORMAL_PLACER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_search.sv \
   fa_slot_placer.sv) $(addprefix $(FORMAL_DIR)/,fv_placer.sv fv_placer_sva.sv tb_fv_placer.sv)
+FORMAL_FLOW_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_slot_arbiter.sv fa_result_fifo.sv) \
+  $(addprefix $(FORMAL_DIR)/,fv_flow.sv fv_flow_sva.sv tb_fv_flow.sv)
+FORMAL_FLOW_SIM := $(call formal_sim,tb_fv_flow,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_FLOW_SRCS))
 FORMAL_COUNTER_SIM := $(call formal_sim,tb_fv_counter,$(FORMAL_SEED),$(RTL_DIR),$(FORMAL_COUNTER_SRCS))
 FORMAL_PLACER_SIM := $(call formal_sim,tb_fv_placer,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_PLACER_SRCS))
 
 formal:
 	@echo "formal: proofs $(FORMAL_JOBS), then the properties in the simulator with seed $(FORMAL_SEED)"
-	@FORMAL_OUT=$(FORMAL_OUT) SBY=$(SBY) bash $(FORMAL_DIR)/run.sh "$(FORMAL_JOBS)" \
-	  counter "$(FORMAL_COUNTER_SIM)" placer "$(FORMAL_PLACER_SIM)"
+	@FORMAL_OUT=$(FORMAL_OUT) FORMAL_PARALLEL=$(FORMAL_PARALLEL) SBY=$(SBY) bash $(FORMAL_DIR)/run.sh "$(FORMAL_JOBS)" \
+	  flow "$(FORMAL_FLOW_SIM)" counter "$(FORMAL_COUNTER_SIM)" placer "$(FORMAL_PLACER_SIM)"
 
 mutants:
 	@echo "mutants: running the mutant table"

@@ -8,6 +8,7 @@ jobs="$1"
 shift
 out="${FORMAL_OUT:?FORMAL_OUT is not set}"
 sby="${SBY:-sby}"
+parallel="${FORMAL_PARALLEL:-2}"
 here="$(cd "$(dirname "$0")" && pwd)"
 passed=0
 failed=0
@@ -15,8 +16,9 @@ summary=()
 
 mkdir -p "$out"
 
-# Run each proof and take only PASS from its status file
-for job in $jobs; do
+# Run one proof and take only PASS from its status file
+run_proof() {
+  local job=$1 file task name start code status seconds
   file="${job%%:*}"
   task="${job##*:}"
   name="${file%.sby}_${task}"
@@ -27,14 +29,36 @@ for job in $jobs; do
   status=$(awk 'NR == 1 {print $1}' "$out/$name/status" 2>/dev/null)
   seconds=$(($(date +%s) - start))
   if [ "$code" -eq 0 ] && [ "$status" = PASS ]; then
-    passed=$((passed + 1))
-    line="PASS ${name} (${seconds} s)"
+    echo "PASS ${name} (${seconds} s)" > "$out/$name.result"
   else
-    failed=$((failed + 1))
     grep -E "failed assertion|summary:.*(FAIL|UNKNOWN|ERROR)|Unreached cover|ERROR" "$out/$name.log" | head -n 10
-    line="FAIL ${name} (status ${status:-none}, exit ${code}, ${seconds} s, see $out/$name.log)"
+    echo "FAIL ${name} (status ${status:-none}, exit ${code}, ${seconds} s, see $out/$name.log)" > "$out/$name.result"
   fi
-  echo "formal: ${line}"
+  echo "formal: $(cat "$out/$name.result")"
+}
+
+# Run the proofs, a few at a time
+running=0
+for job in $jobs; do
+  file="${job%%:*}"
+  rm -f "$out/${file%.sby}_${job##*:}.result"
+  run_proof "$job" &
+  running=$((running + 1))
+  if [ "$running" -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+for job in $jobs; do
+  file="${job%%:*}"
+  name="${file%.sby}_${job##*:}"
+  line=$(cat "$out/$name.result" 2>/dev/null || echo "FAIL ${name} (no result)")
+  case $line in
+    PASS*) passed=$((passed + 1)) ;;
+    *) failed=$((failed + 1)) ;;
+  esac
   summary+=("$line")
 done
 
