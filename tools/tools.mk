@@ -11,9 +11,10 @@ EQCHECK   ?= eqcheck
 LAYPNR    ?= laypnr
 PYTHON    ?= python3
 SBY       ?= sby
+EQY       ?= eqy
 
 # Programs that the CI steps need, and those of synthesis
-TOOLS_CI    = $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(PYTHON) $(SBY) yosys
+TOOLS_CI    = $(VERILATOR) $(SLANG) $(GATESYN) $(POPPY) $(PYTHON) $(SBY) $(EQY) yosys
 TOOLS_SYNTH = $(GATESYN) $(PYTHON)
 
 # Lint
