@@ -2,44 +2,82 @@
 # Mutant equivalence proof
 set -euo pipefail
 
-# Prove that a mutated RTL file is sequentially equivalent to the original by induction
 usage() {
   echo "usage: $0 RTL_DIR ORIGINAL MUTATED TOP WORK_DIR" >&2
   exit 2
 }
 [ $# -eq 5 ] || usage
-rtl_dir=$1
-original=$2
-mutated=$3
+rtl_dir=$(cd "$1" && pwd)
+original=$(cd "$(dirname "$2")" && pwd)/$(basename "$2")
+mutated=$(cd "$(dirname "$3")" && pwd)/$(basename "$3")
 top=$4
 work=$5
-command -v yosys > /dev/null || { echo "equiv: FAIL: yosys is not installed" >&2; exit 1; }
-mkdir -p "$work"
+limit=${EQUIV_TIMEOUT:-600}
+step_limit=${EQUIV_STEP_TIMEOUT:-300}
+eqy=${EQY:-eqy}
 
-# Read both versions with the package, then match, simplify and prove the pairs of cells
-cat > "$work/equiv.ys" << EOF2
-read_slang -DSYNTHESIS -I $rtl_dir $rtl_dir/fa_pkg.sv $original --top $top
+for program in "$eqy" yosys timeout; do
+  command -v "$program" > /dev/null || { echo "equiv: FAIL: $program is not installed" >&2; exit 1; }
+done
+for file in "$rtl_dir/fa_acl.f" "$rtl_dir/fa_macros_sim.f" "$original" "$mutated"; do
+  [ -f "$file" ] || { echo "equiv: FAIL: $file is missing" >&2; exit 1; }
+done
+mkdir -p "$work"
+work=$(cd "$work" && pwd)
+
+# List the design files, with the mutated file in place of the original on the gate side
+sources() {
+  local replace=$1 list entry path
+  for list in fa_acl.f fa_macros_sim.f; do
+    while read -r entry; do
+      case $entry in "" | "//"* | +*) continue ;; esac
+      path="$rtl_dir/$entry"
+      if [ "$replace" = yes ] && [ "$path" -ef "$original" ]; then
+        path=$mutated
+      fi
+      printf ' %s' "$path"
+    done < "$rtl_dir/$list"
+  done
+}
+gold_sources=$(sources no)
+gate_sources=$(sources yes)
+[ "$gold_sources" != "$gate_sources" ] || { echo "equiv: FAIL: $original is not in the file lists"; exit 1; }
+
+# Cut at the registers, which keep their names, and prove each module as one partition.
+# The default partitioning makes thousands of small proofs, so every module is collected
+# into one partition, which the SAT strategy proves by induction within its time limit.
+cat > "$work/mutant.eqy" << EOF
+[gold]
+read_slang -DSYNTHESIS -I $rtl_dir$gold_sources --top $top
 prep -top $top
-rename $top gold
-design -stash gold
-read_slang -DSYNTHESIS -I $rtl_dir $rtl_dir/fa_pkg.sv $mutated --top $top
-prep -top $top
-rename $top gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
 async2sync
-equiv_make gold gate equiv
-hierarchy -top equiv
-equiv_simple -seq 2
-equiv_induct -seq 2
-equiv_status -assert
-EOF2
-echo "equiv: proving $top in $(basename "$mutated") equal to the original"
-if yosys -q -l "$work/equiv.log" "$work/equiv.ys" > /dev/null 2>&1 &&
-  grep -q "Equivalence successfully proven" "$work/equiv.log"; then
-  echo "equiv: proven"
+
+[gate]
+read_slang -DSYNTHESIS -I $rtl_dir$gate_sources --top $top
+prep -top $top
+async2sync
+
+[collect *]
+group *
+
+[strategy induction]
+use sat
+depth 1
+timeout $step_limit
+EOF
+
+echo "equiv: proving $top in $(basename "$mutated") equal to the original, at most $limit s"
+start=$(date +%s)
+status=0
+(cd "$work" && timeout "$limit" "$eqy" -f -j 1 -d eqy mutant.eqy) > "$work/eqy.log" 2>&1 || status=$?
+seconds=$(($(date +%s) - start))
+grep -E "Proved equivalence|Could not prove|Skipping" "$work/eqy.log" | sed 's/^.*\] run: /equiv: /' || true
+if [ "$status" -eq 0 ] && [ -f "$work/eqy/PASS" ]; then
+  echo "equiv: proven in $seconds s"
+elif [ "$status" -eq 124 ]; then
+  echo "equiv: FAIL: no answer within $limit s, see $work/eqy.log"
+  exit 1
 else
-  echo "equiv: FAIL: not proven, see $work/equiv.log"
+  echo "equiv: FAIL: not proven (exit $status, $seconds s), see $work/eqy.log"
   exit 1
 fi
