@@ -46,11 +46,11 @@ module tb_fv_flow;
     op_taken <= op_valid && u_fv.op_ready;
     if (rst_n) begin
       accepted += u_fv.key_fire;
-      results  += u_fv.pop;
-      tracked  += u_fv.pop && u_fv.head_tag;
-      ops      += op_valid && u_fv.op_ready;
-      guards   += u_fv.guard_taken;
-      full     += u_fv.in_flight_q == 6'(ResultFifoDepth);
+      results += u_fv.pop;
+      tracked += u_fv.pop && u_fv.head_tag;
+      ops += op_valid && u_fv.op_ready;
+      guards += u_fv.guard_taken;
+      full += u_fv.in_flight_q == 6'(ResultFifoDepth);
     end
   end
 
@@ -125,8 +125,9 @@ module tb_fv_flow;
     if (results != accepted) begin
       $error("tb_fv_flow: %0d keys accepted but %0d results taken", accepted, results);
     end
-    $display("END tb_fv_flow (%0d keys, %0d results, %0d tracked, %0d ops, %0d guard slots, %0d full cycles)",
-             accepted, results, tracked, ops, guards, full);
+    $display(
+        "END tb_fv_flow (%0d keys, %0d results, %0d tracked, %0d ops, %0d guard slots, %0d full cycles)",
+        accepted, results, tracked, ops, guards, full);
     $finish;
   end
 
