@@ -107,20 +107,21 @@ test:
 	$(MAKE) -C $(ROOT)/dv test
 
 # Formal proofs at small sizes, bounded where the README of dv/formal says so
-# FORMAL_FULL=1 adds the unbounded counter proof and the deep relocation runs, which take longer.
+# FORMAL_FULL=1 adds the unbounded counter proof and the placement runs, which take far longer.
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_OUT := $(BUILD_DIR)/formal
 FORMAL_FULL ?= 0
 FORMAL_SEED ?= 401
 FORMAL_PARALLEL ?= 2
 FORMAL_JOBS := flow.sby:prove flow.sby:cover counter.sby:bmc counter.sby:cover \
-  search.sby:prove search.sby:cover placer.sby:bmc placer.sby:cover
+  search.sby:prove search.sby:cover move.sby:cover placer.sby:bmc placer.sby:cover
 ifeq ($(FORMAL_FULL),1)
-FORMAL_JOBS += counter.sby:prove placer.sby:deep
+FORMAL_JOBS += counter.sby:prove move.sby:bmc move.sby:deep move.sby:cover_full placer.sby:deep \
+  placer.sby:cover_full
 endif
 FORMAL_COUNTER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_ram_1r1w.sv macros/fakeregfile_128x64.sv \
   fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
-FORMAL_PLACER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_search.sv \
+FORMAL_PLACER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_search.sv fa_place_move.sv \
   fa_slot_placer.sv) $(addprefix $(FORMAL_DIR)/,fv_placer.sv fv_placer_sva.sv tb_fv_placer.sv)
 FORMAL_FLOW_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_slot_arbiter.sv fa_result_fifo.sv) \
   $(addprefix $(FORMAL_DIR)/,fv_flow.sv fv_flow_sva.sv tb_fv_flow.sv)

@@ -27,7 +27,11 @@ module fv_placer
     input logic                            req_action_i,
     // Handshakes of the engine
     input logic                            move_ready_i,
-    input logic                            op_ready_i
+    input logic                            op_ready_i,
+    // Resident followed through a placement, picked at its start
+    input logic                            track_side_i,
+    input logic         [SmallBucketW-1:0] track_bucket_i,
+    input logic         [    SlotIdxW-1:0] track_slot_i
 );
 
   // Reduced slot: the fields that placement reads or changes, two payload bits and a marker
@@ -426,10 +430,10 @@ module fv_placer
     moves_to_alt = 1'b1;
     for (int m = 0; m < MaxMoves; m++) begin
       logic side;
-      side = u_dut.path_first_side ^ m[0];
-      if (m < int'(u_dut.path_moves) &&
-          BucketIdxW'(mem_q[side][u_dut.path_bucket[m][SmallBucketW-1:0]][u_dut.path_slot[m]].alt)
-          != u_dut.path_bucket[m+1]) begin
+      side = u_dut.path.first_side ^ m[0];
+      if (m < int'(u_dut.path.moves) &&
+          BucketIdxW'(mem_q[side][u_dut.path.bucket[m][SmallBucketW-1:0]][u_dut.path.slot[m]].alt)
+          != u_dut.path.bucket[m+1]) begin
         moves_to_alt = 1'b0;
       end
     end
@@ -438,9 +442,9 @@ module fv_placer
   EnvSearchPath :
   assume property (@(posedge clk_i) !u_dut.search_done || fv_path_ok(
       u_dut.search_found,
-      u_dut.path_moves,
-      u_dut.path_first_side,
-      u_dut.path_bucket,
+      u_dut.path.moves,
+      u_dut.path.first_side,
+      u_dut.path.bucket,
       u_dut.bucket0_q,
       u_dut.bucket1_q,
       SmallBucketW
@@ -451,6 +455,79 @@ module fv_placer
   assert property (@(posedge clk_i)
       !u_dut.search_start || (!u_dut.u_search.busy_q && !u_dut.search_done));
 `endif
+
+  // Follow one resident through a placement: a live copy of it stays in the banks
+  // Single-copy requests change their own slots on purpose, so only placements are followed.
+  logic                      track_side;
+  logic   [SmallBucketW-1:0] track_bucket;
+  logic   [    SlotIdxW-1:0] track_slot;
+  logic                      tracked_side_q;
+  logic   [SmallBucketW-1:0] tracked_bucket_q;
+  logic   [    SlotIdxW-1:0] tracked_slot_q;
+  logic                      tracked_q;
+  small_t                    tracked_copy_q;
+  logic                      tracked_present;
+
+`ifdef SYNTHESIS
+  // Pick the side and slot in the reset cycle and keep them for the whole proof, because a new
+  // pick in every cycle slows the solver many times over. The bucket is 0: bucket numbers are
+  // only compared with each other and every request, path and alternate names any bucket, so
+  // bucket 0 stands for each of them.
+  logic                    const_side_q;
+  logic [SmallBucketW-1:0] const_bucket_q;
+  logic [    SlotIdxW-1:0] const_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!started_q) begin
+      const_side_q   <= track_side_i;
+      const_bucket_q <= '0;
+      const_slot_q   <= track_slot_i;
+    end
+  end
+
+  assign track_side   = const_side_q;
+  assign track_bucket = const_bucket_q;
+  assign track_slot   = const_slot_q;
+`else
+  assign track_side   = track_side_i;
+  assign track_bucket = track_bucket_i;
+  assign track_slot   = track_slot_i;
+`endif
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_q <= 1'b0;
+    end else if (start) begin
+      tracked_q <= req_op_i == PLACE_COPY && live(mem_q[track_side][track_bucket][track_slot]);
+    end else if (done) begin
+      tracked_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      tracked_side_q   <= track_side;
+      tracked_bucket_q <= track_bucket;
+      tracked_slot_q   <= track_slot;
+      tracked_copy_q   <= mem_q[track_side][track_bucket][track_slot];
+    end
+  end
+
+  always_comb begin
+    tracked_present = 1'b0;
+    for (int side = 0; side < Sides; side++) begin
+      for (int b = 0; b < NumSmall; b++) begin
+        for (int s = 0; s < SlotsPerBucket; s++) begin
+          if (live(mem_q[side][b][s]) && same_copy(mem_q[side][b][s], tracked_copy_q)) begin
+            tracked_present = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  ResidentKept :
+  assert property (@(posedge clk_i) !(rst_ni && tracked_q) || tracked_present);
 
   // Check every bank write
   WriteInPartition :
@@ -483,6 +560,13 @@ module fv_placer
     end
   end
 
+  // Reach a search start and a single-copy write within the default bound
+  SearchStarted :
+  cover property (@(posedge clk_i) rst_ni && u_dut.search_start);
+  SingleWrite :
+  cover property (@(posedge clk_i) write_accept && cur_op_q != PLACE_COPY && cur_op_q != PLACE_VERIFY);
+
+`ifdef FV_PLACER_COVER_FULL
   // Cover the writes that the deep bound reaches, one placement and one move
   localparam int unsigned CoveredWrites = 2;
 
@@ -490,5 +574,6 @@ module fv_placer
     PathOfWrites :
     cover property (@(posedge clk_i) done && ok && cur_op_q == PLACE_COPY && writes_q == 3'(n));
   end
+`endif
 
 endmodule

@@ -11,7 +11,9 @@ module fv_placer_sva (
     input logic make_ok_i,
     input logic single_ok_i,
     input logic written_before_i,
-    input logic verify_i
+    input logic verify_i,
+    input logic tracked_i,
+    input logic tracked_present_i
 );
 
   default clocking cb @(posedge clk_i);
@@ -41,19 +43,24 @@ module fv_placer_sva (
   NoWriteOnVerify :
   assert property (write_accept_i |-> !verify_i)
   else $error("NoWriteOnVerify failed");
+  ResidentKept :
+  assert property (tracked_i |-> tracked_present_i)
+  else $error("ResidentKept failed");
 
 endmodule
 
 bind fv_placer fv_placer_sva u_sva (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .write_accept_i  (write_accept),
-    .in_partition_i  (in_partition),
-    .abstract_zero_i (abstract_zero),
-    .kept_ok_i       (kept_ok),
-    .break_ok_i      (break_ok),
-    .make_ok_i       (make_ok),
-    .single_ok_i     (single_ok),
-    .written_before_i(written_before),
-    .verify_i        (cur_op_q == fa_pkg::PLACE_VERIFY)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .write_accept_i   (write_accept),
+    .in_partition_i   (in_partition),
+    .abstract_zero_i  (abstract_zero),
+    .kept_ok_i        (kept_ok),
+    .break_ok_i       (break_ok),
+    .make_ok_i        (make_ok),
+    .single_ok_i      (single_ok),
+    .written_before_i (written_before),
+    .verify_i         (cur_op_q == fa_pkg::PLACE_VERIFY),
+    .tracked_i        (tracked_q),
+    .tracked_present_i(tracked_present)
 );

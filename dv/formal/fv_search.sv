@@ -21,29 +21,32 @@ module fv_search
     input logic [       Sides-1:0][SlotsPerBucket-1:0]                   free_i,
     input logic [       Sides-1:0][SlotsPerBucket-1:0]                   single_i,
     input logic [       Sides-1:0][PairsPerBucket-1:0]                   pair_i,
-    input logic [       Sides-1:0][SlotsPerBucket-1:0][SmallBucketW-1:0] alt_i
+    input logic [       Sides-1:0][SlotsPerBucket-1:0][SmallBucketW-1:0] alt_i,
+    input logic [       Sides-1:0][SlotsPerBucket-1:0][             1:0] rule_i
 );
 
-  logic                                                      started_q = 1'b0;
-  logic [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt;
-  logic                                                      rd_req;
-  logic [     Sides-1:0]                                     rd_side;
-  logic [     Sides-1:0][    BucketIdxW-1:0]                 rd_bucket;
-  logic                                                      done;
-  logic                                                      found;
-  logic [    LevelW-1:0]                                     moves;
-  logic                                                      first_side;
-  logic [   PathLen-1:0][    BucketIdxW-1:0]                 path_bucket;
-  logic [  MaxMoves-1:0][      SlotIdxW-1:0]                 path_slot;
-  logic [  MaxMoves-1:0]                                     path_pair;
-  logic [BucketIdxW-1:0]                                     bucket_a;
-  logic [BucketIdxW-1:0]                                     bucket_b;
+  logic                                                                started_q = 1'b0;
+  logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt;
+  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] rule;
+  logic                                                                rd_req;
+  logic           [     Sides-1:0][    BucketIdxW-1:0]                 rd_bucket;
+  logic                                                                done;
+  logic                                                                found;
+  fa_place_path_t                                                      path;
+  logic           [    LevelW-1:0]                                     moves;
+  logic                                                                first_side;
+  logic           [   PathLen-1:0][    BucketIdxW-1:0]                 path_bucket;
+  logic           [  MaxMoves-1:0][      SlotIdxW-1:0]                 path_slot;
+  logic           [  MaxMoves-1:0]                                     path_pair;
+  logic           [BucketIdxW-1:0]                                     bucket_a;
+  logic           [BucketIdxW-1:0]                                     bucket_b;
 
   // Widen the reduced bucket numbers
   always_comb begin
     for (int side = 0; side < Sides; side++) begin
       for (int s = 0; s < SlotsPerBucket; s++) begin
-        alt[side][s] = BucketIdxW'(alt_i[side][s]);
+        alt[side][s]  = BucketIdxW'(alt_i[side][s]);
+        rule[side][s] = RuleW'(rule_i[side][s]);
       end
     end
   end
@@ -52,28 +55,30 @@ module fv_search
   assign bucket_b = BucketIdxW'(bucket_b_i);
 
   fa_place_search u_dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .copy_pair_i  (copy_pair_i),
-      .bucket_a_i   (bucket_a),
-      .bucket_b_i   (bucket_b),
-      .rd_req_o     (rd_req),
-      .rd_side_o    (rd_side),
-      .rd_bucket_o  (rd_bucket),
-      .sum_valid_i  (sum_valid_i),
-      .free_i       (free_i),
-      .single_i     (single_i),
-      .pair_i       (pair_i),
-      .alt_i        (alt),
-      .done_o       (done),
-      .found_o      (found),
-      .moves_o      (moves),
-      .first_side_o (first_side),
-      .path_bucket_o(path_bucket),
-      .path_slot_o  (path_slot),
-      .path_pair_o  (path_pair)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start_i),
+      .copy_pair_i(copy_pair_i),
+      .bucket_a_i (bucket_a),
+      .bucket_b_i (bucket_b),
+      .rd_req_o   (rd_req),
+      .rd_bucket_o(rd_bucket),
+      .sum_valid_i(sum_valid_i),
+      .free_i     (free_i),
+      .single_i   (single_i),
+      .pair_i     (pair_i),
+      .alt_i      (alt),
+      .rule_i     (rule),
+      .done_o     (done),
+      .found_o    (found),
+      .path_o     (path)
   );
+
+  assign moves       = path.moves;
+  assign first_side  = path.first_side;
+  assign path_bucket = path.bucket;
+  assign path_slot   = path.slot;
+  assign path_pair   = path.pair;
 
   // Keep the start buckets and the answer until the next start
   logic                                  idle_q;

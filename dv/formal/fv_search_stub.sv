@@ -8,27 +8,23 @@ module fa_place_search
     localparam int unsigned LevelW         = $clog2(MaxMoves + 1),
     localparam int unsigned PathLen        = MaxMoves + 1
 ) (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
-    input  logic                                                      start_i,
-    input  logic                                                      copy_pair_i,
-    input  logic [BucketIdxW-1:0]                                     bucket_a_i,
-    input  logic [BucketIdxW-1:0]                                     bucket_b_i,
-    output logic                                                      rd_req_o,
-    output logic [     Sides-1:0]                                     rd_side_o,
-    output logic [     Sides-1:0][    BucketIdxW-1:0]                 rd_bucket_o,
-    input  logic                                                      sum_valid_i,
-    input  logic [     Sides-1:0][SlotsPerBucket-1:0]                 free_i,
-    input  logic [     Sides-1:0][SlotsPerBucket-1:0]                 single_i,
-    input  logic [     Sides-1:0][PairsPerBucket-1:0]                 pair_i,
-    input  logic [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_i,
-    output logic                                                      done_o,
-    output logic                                                      found_o,
-    output logic [    LevelW-1:0]                                     moves_o,
-    output logic                                                      first_side_o,
-    output logic [   PathLen-1:0][    BucketIdxW-1:0]                 path_bucket_o,
-    output logic [  MaxMoves-1:0][      SlotIdxW-1:0]                 path_slot_o,
-    output logic [  MaxMoves-1:0]                                     path_pair_o
+    input  logic                                                                clk_i,
+    input  logic                                                                rst_ni,
+    input  logic                                                                start_i,
+    input  logic                                                                copy_pair_i,
+    input  logic           [BucketIdxW-1:0]                                     bucket_a_i,
+    input  logic           [BucketIdxW-1:0]                                     bucket_b_i,
+    output logic                                                                rd_req_o,
+    output logic           [     Sides-1:0][    BucketIdxW-1:0]                 rd_bucket_o,
+    input  logic                                                                sum_valid_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 free_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 single_i,
+    input  logic           [     Sides-1:0][PairsPerBucket-1:0]                 pair_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_i,
+    input  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] rule_i,
+    output logic                                                                done_o,
+    output logic                                                                found_o,
+    output fa_place_path_t                                                      path_o
 );
 
   // Answer each start with any path, after any delay, and hold it until the next start
@@ -41,12 +37,14 @@ module fa_place_search
   logic [   PathLen-1:0][BucketIdxW-1:0] any_bucket;
   logic [  MaxMoves-1:0][  SlotIdxW-1:0] any_slot;
   logic [  MaxMoves-1:0]                 any_pair;
+  logic [  MaxMoves-1:0][     RuleW-1:0] any_rule;
   logic                                  found_q;
   logic [    LevelW-1:0]                 moves_q;
   logic                                  first_side_q;
   logic [   PathLen-1:0][BucketIdxW-1:0] bucket_q;
   logic [  MaxMoves-1:0][  SlotIdxW-1:0] slot_q;
   logic [  MaxMoves-1:0]                 pair_q;
+  logic [  MaxMoves-1:0][     RuleW-1:0] rule_q;
   logic                                  done_q;
   logic [BucketIdxW-1:0]                 bucket_a_q;
   logic [BucketIdxW-1:0]                 bucket_b_q;
@@ -77,18 +75,23 @@ module fa_place_search
       bucket_q     <= any_bucket;
       slot_q       <= any_slot;
       pair_q       <= any_pair;
+      rule_q       <= any_rule;
     end
   end
 
-  assign rd_req_o      = 1'b0;
-  assign rd_side_o     = '0;
-  assign rd_bucket_o   = '0;
-  assign done_o        = done_q;
-  assign found_o       = found_q;
-  assign moves_o       = moves_q;
-  assign first_side_o  = first_side_q;
-  assign path_bucket_o = bucket_q;
-  assign path_slot_o   = slot_q;
-  assign path_pair_o   = pair_q;
+  assign rd_req_o    = 1'b0;
+  assign rd_bucket_o = '0;
+  assign done_o      = done_q;
+  assign found_o     = found_q;
+
+  always_comb begin
+    path_o            = '0;
+    path_o.moves      = moves_q;
+    path_o.first_side = first_side_q;
+    path_o.bucket     = bucket_q;
+    path_o.slot       = slot_q;
+    path_o.pair       = pair_q;
+    path_o.rule       = rule_q;
+  end
 
 endmodule

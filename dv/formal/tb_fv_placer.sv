@@ -3,7 +3,7 @@
 module tb_fv_placer;
   import fa_pkg::*;
 
-  localparam int unsigned Cycles = 60000;
+  localparam int unsigned Cycles = 200000;
   localparam int unsigned SmallBucketW = 2;
   localparam int unsigned NumSmall = 2 ** SmallBucketW;
 
@@ -23,6 +23,9 @@ module tb_fv_placer;
   logic                            req_action;
   logic                            move_ready;
   logic                            op_ready;
+  logic                            track_side;
+  logic         [SmallBucketW-1:0] track_bucket;
+  logic         [    SlotIdxW-1:0] track_slot;
   int unsigned                     placed;
   int unsigned                     refused;
   int unsigned                     writes;
@@ -47,7 +50,10 @@ module tb_fv_placer;
       .req_pair_i    (req_pair),
       .req_action_i  (req_action),
       .move_ready_i  (move_ready),
-      .op_ready_i    (op_ready)
+      .op_ready_i    (op_ready),
+      .track_side_i  (track_side),
+      .track_bucket_i(track_bucket),
+      .track_slot_i  (track_slot)
   );
 
   // Fill a bucket with live IPv4 and IPv6 residents, free slots and now and then a bad slot
@@ -118,6 +124,7 @@ module tb_fv_placer;
     {addr_side, addr_bucket, addr_slot, req_pair, req_action} = '0;
     move_ready = 1'b0;
     op_ready = 1'b0;
+    {track_side, track_bucket, track_slot} = '0;
     for (int side = 0; side < 2; side++) begin
       for (int bucket = 0; bucket < NumSmall; bucket++) begin
         fill_bucket(side, bucket);
@@ -138,7 +145,10 @@ module tb_fv_placer;
       if (u_fv.op_valid && op_ready) begin
         settle = OpSettleCycles + 1;
       end
-      move_ready = $urandom_range(1) != 0;
+      move_ready   = $urandom_range(1) != 0;
+      track_side   = 1'($urandom);
+      track_bucket = SmallBucketW'($urandom);
+      track_slot   = SlotIdxW'($urandom);
       if (u_fv.req_ready) begin
         int unsigned pick;
         logic pair;
