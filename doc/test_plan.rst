@@ -441,6 +441,46 @@ copies a plan gives each rule, and plans that fit about as many rules can
 differ by several points. The planner therefore maximizes the rules that fit,
 not the slots in use.
 
+Formal proofs
+-------------
+
+``make formal`` runs the proofs below at small sizes and then the same
+properties as concurrent assertions in the simulator. The document "Formal
+proofs" gives each wrapper, its assumptions and the reason for each bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 44 22
+
+   * - Job
+     - Unit
+     - What it shows
+     - Bound
+   * - flow_prove
+     - fa_slot_arbiter, fa_result_fifo
+     - No key is dropped, duplicated or reordered under any backpressure, each result leaves at latency 20 once the earlier ones are taken, credits follow N(t), no key waits for a credit at full rate, and an operation gets S1 within 64 cycles.
+     - Unbounded (k-induction)
+   * - counter_bmc
+     - fa_counter
+     - Reads, parity events and saturation match a shadow pair of one rule over every forwarding distance.
+     - 12 cycles
+   * - search_prove
+     - fa_place_search
+     - A found path has at most four moves, starts in A or B and names each bucket once per bank.
+     - Unbounded (PDR)
+   * - placer_bmc
+     - fa_slot_placer, fa_place_move
+     - Single-copy requests change only their own slots, and the search is started only when idle.
+     - 12 cycles
+   * - move_cover
+     - fa_place_move
+     - Placements with no move and with one move complete, and a resident is moved and kept.
+     - 24 cycles
+   * - move_bmc, move_deep
+     - fa_place_move
+     - Make-before-break, untouched slots written back, a live copy of every resident in every cycle. Run only with ``FORMAL_FULL=1``.
+     - 13 and 54 cycles
+
 Not covered yet
 ---------------
 

@@ -100,7 +100,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make test` | the test command: runs the model self-test, the counter and policer testbenches, one test on the second simulator and every top-level test, and prints `N passed, M failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
-| `make formal` | the counter and relocation proofs at small sizes, and the same properties in the simulator |
+| `make formal` | the key flow, counter and relocation proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make -C dv coverage` | the tests with line and branch coverage |
@@ -141,10 +141,11 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 - When a resident on a relocation path turns bad between the search and its
   write (an upset), the slot placer stops with the moves already written, and
   the outcome is neither specified nor tested.
-- The make-before-break property of the slot placer is proved only to a depth
-  of 16 cycles, which reaches no placement write (the first comes at cycle 20).
-  It is checked on every write by the placer's assertions in all simulations.
-  The deeper proof (`FORMAL_FULL=1`) had not finished after nine minutes.
+- The make-before-break property of the relocation move unit is proved only to
+  13 cycles (`FORMAL_FULL=1`), which covers single-copy requests and placements
+  with no move. The run to 54 cycles, which covers a path of four moves, had
+  passed 16 cycles after 11 minutes and has not finished. Moves are checked on
+  every write by the assertions in all simulations.
 - The second parity check of an insert is reached only by the model's
   self-test, because the window between the two checks is a few cycles long.
 - The insert test with an upset (`t_place_parity_insert`) needs the simulator's
@@ -161,10 +162,8 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   clock is shown only by synthesis.
 - Coverage is measured by `make -C dv coverage` but is not a CI step yet, and
   the cover point CplBackpressure never fires.
-- The surviving mutant M051 is equivalent at the ports; it is killed only by an
-  assertion that the unused candidates of the relocation search stay clear.
-- Surviving mutants are proved equivalent with the proof tool's own
-  equivalence passes (induction over matched registers, `dv/mutants/equiv.sh`)
-  rather than eqy, whose partitioned run took over five minutes on one module.
+- The mutant M051 changes no port of the relocation search and is killed in
+  `t_place_churn` by the assertion that the unused candidates of the search
+  stay clear, so it counts as killed.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
