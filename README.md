@@ -144,7 +144,7 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 - The make-before-break property of the relocation move unit is proved only to
   13 cycles (`FORMAL_FULL=1`), which covers single-copy requests and placements
   with no move. The run to 54 cycles, which covers a path of four moves, had
-  passed 16 cycles after 11 minutes and has not finished. Moves are checked on
+  passed 18 cycles after 19 minutes and has not finished. Moves are checked on
   every write by the assertions in all simulations.
 - The second parity check of an insert is reached only by the model's
   self-test, because the window between the two checks is a few cycles long.
