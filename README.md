@@ -106,7 +106,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
 | `make lint` | Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
-| `make formal` | the counter and relocation proofs at small sizes, and the same properties in the simulator |
+| `make formal` | the key flow, counter and relocation proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make -C dv fill` | the fill tool and the fill tests on three ACL sets and one firewall and one IP-chain set (minutes per set) |
@@ -146,10 +146,11 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 - When a resident on a relocation path turns bad between the search and its
   write (an upset), the slot placer stops with the moves already written, and
   the outcome is neither specified nor tested.
-- The make-before-break property of the slot placer is proved only to a depth
-  of 16 cycles, which reaches no placement write (the first comes at cycle 20).
-  It is checked on every write by the placer's assertions in all simulations.
-  The deeper proof (`FORMAL_FULL=1`) had not finished after nine minutes.
+- The make-before-break property of the relocation move unit is proved only to
+  13 cycles (`FORMAL_FULL=1`), which covers single-copy requests and placements
+  with no move. The run to 54 cycles, which covers a path of four moves, had
+  passed 18 cycles after 19 minutes and has not finished. Moves are checked on
+  every write by the assertions in all simulations.
 - The second parity check of an insert is reached only by the model's
   self-test, because the window between the two checks is a few cycles long.
 - `t_throughput` and `t_random` run on the second simulator only in `make sim`,
