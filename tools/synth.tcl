@@ -55,7 +55,13 @@ set_thread_count $threads
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
 read_sdc $::env(SYNTH_SDC)
-synthesize
+
+# Keep the inner stages for eqcheck when asked
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # Write the netlist and reports
 write_netlist $out/$top.v
