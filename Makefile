@@ -3,6 +3,7 @@
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/tools/pnr.mk
 include $(ROOT)/syn/asap7.mk
 
 TOP  ?= fa_acl_top
@@ -28,7 +29,13 @@ MACRO_MODELS := $(call list_entries,$(MACRO_LIST))
 
 STEP_TIMEOUT ?= 900
 
-.PHONY: help lint lint-verilator lint-slang elab test formal mutants synth clean lists check-tools check-synth-tools
+.PHONY: help lint lint-verilator lint-slang elab test formal mutants synth pnr equiv clean lists check-tools check-synth-tools
+
+# Units laid out one by one, because the whole block is past 40,000 cells.
+# fa_lookup_back and fa_acl_top hold no logic of their own beyond their
+# children and a few wires, apart from fa_rst_sync.
+PNR_UNITS ?= fa_lookup_front fa_tcam fa_merge fa_action_table fa_result_fifo fa_counter \
+  fa_policer fa_update_engine fa_host_if fa_rst_sync
 
 help:
 	@echo "Targets:"
@@ -39,6 +46,8 @@ help:
 	@echo "  mutants     mutant table in dv/mutants/mutants.tsv"
 	@echo "  synth       full-size synthesis and the TCAM alone, report in build/synth/report.txt"
 	@echo "  synth-UNIT  synthesis of one unit on its own"
+	@echo "  pnr         layout of every unit at both corners, outside CI (pnr-UNIT for one)"
+	@echo "  equiv       equivalence of every routed unit with its RTL, after pnr (equiv-UNIT for one)"
 	@echo "  check-tools the programs that CI needs"
 	@echo "  clean       remove build/"
 	@echo "Tools and their versions are listed in tools/README.rst."
@@ -146,6 +155,23 @@ synth-%: lists check-synth-tools
 	  SYNTH_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_DONT_USE="$(ASAP7_DONT_USE)" \
 	  SYNTH_THREADS=$(JOBS) timeout $(STEP_TIMEOUT) $(SYNTH_CMD) > $(SYNTH_RUN_DIR)/synth.log 2>&1; status=$$?; \
 	  $(SYNTH_CHECK_CMD) --exit-code $$status --warnings report
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(PYTHON) $(ROOT)/syn/pnr/summary.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/summary.json) \
+	  > $(PNR_DIR)/summary.txt || status=1; \
+	cat $(PNR_DIR)/summary.txt; \
+	exit $$status
+
+equiv:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-$$unit || status=1; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,37 @@
+# Corner and wiring report of a finished layout
+
+set report_name $::env(REPORTS_DIR)/6_checks.rpt
+set report [open $report_name w]
+
+# Report the worst setup and hold slack of each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set ends [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack -group_path_count 1]
+    if {[llength $ends] == 0} {
+      puts $report "slack $corner $check none"
+    } else {
+      set slack [sta::format_time [[lindex $ends 0] slack] 2]
+      puts $report "slack $corner $check $slack"
+    }
+  }
+}
+
+# Count signal nets with two or more pins and no wire
+set unrouted 0
+set signal_nets 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "nets $signal_nets"
+puts $report "unrouted $unrouted"
+puts $report "routed [design_is_routed]"
+close $report

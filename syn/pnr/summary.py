@@ -1,0 +1,47 @@
+#!/usr/bin/env python3
+# Table of the layout results of all units
+
+import json
+import sys
+from pathlib import Path
+
+COLUMNS = (
+    ("unit", "Unit", "{}"),
+    ("cells", "Cells", "{:,}"),
+    ("macros", "Macros", "{}"),
+    ("stdcell_area", "Cell area um2", "{:,.0f}"),
+    ("die_area", "Die um2", "{:,.0f}"),
+    ("WC_setup", "WC setup ps", "{:+.1f}"),
+    ("WC_hold", "WC hold ps", "{:+.1f}"),
+    ("BC_setup", "BC setup ps", "{:+.1f}"),
+    ("BC_hold", "BC hold ps", "{:+.1f}"),
+    ("drc", "DRC", "{}"),
+    ("unrouted", "Unrouted", "{}"),
+    ("runtime_s", "Flow s", "{}"),
+    ("result", "Result", "{}"),
+)
+
+
+def row_of(path):
+    if not path.is_file():
+        return {"unit": path.parent.name, "result": "not run"}, False
+    figures = json.loads(path.read_text())
+    return figures, figures.get("result") == "pass"
+
+
+def main():
+    rows = []
+    passed = True
+    for name in sys.argv[1:]:
+        figures, ok = row_of(Path(name))
+        passed = passed and ok
+        rows.append([fmt.format(figures[key]) if key in figures else "-" for key, _, fmt in COLUMNS])
+    print("| " + " | ".join(title for _, title, _ in COLUMNS) + " |")
+    print("|" + "---|" * len(COLUMNS))
+    for row in rows:
+        print("| " + " | ".join(row) + " |")
+    return 0 if passed and rows else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
