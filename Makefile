@@ -32,10 +32,8 @@ STEP_TIMEOUT ?= 900
 .PHONY: help lint lint-verilator lint-slang elab test formal mutants synth pnr equiv clean lists check-tools check-synth-tools
 
 # Units laid out one by one, because the whole block is past 40,000 cells.
-# fa_lookup_back and fa_acl_top hold no logic of their own beyond their
-# children and a few wires, apart from fa_rst_sync.
-PNR_UNITS ?= fa_lookup_front fa_tcam fa_merge fa_action_table fa_result_fifo fa_counter \
-  fa_policer fa_update_engine fa_host_if fa_rst_sync
+# fa_rst_sync stands for the top level, whose only other logic is one gate.
+PNR_UNITS ?= fa_lookup_front fa_lookup_back fa_update_engine fa_host_if fa_rst_sync
 
 help:
 	@echo "Targets:"

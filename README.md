@@ -103,11 +103,51 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make formal` | the counter and relocation proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
+| `make pnr` | layout of each unit at the WC and BC corners, outside CI (see Layout) |
+| `make equiv` | equivalence of each routed unit with its RTL, after `make pnr`, outside CI |
 | `make -C dv coverage` | the tests with line and branch coverage |
 | `make -C dv fill` | the fill tool and the fill tests on three ACL sets and one firewall and one IP-chain set (minutes per set) |
 | `bash .ci/run` | what CI runs: lint, test, elab, formal and mutants |
 
 One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
+
+## Layout
+
+The whole block is synthesized by `make synth` and is past 40,000 cells, so it
+is laid out unit by unit. Each unit goes from synthesis to a routed layout
+through the stock OpenROAD-flow-scripts on the ASAP7 platform, with one config
+(`syn/pnr/config.mk`) and the synthesis constraints (`syn/fa_acl.sdc`), at
+575 MHz. The constraints give every data port its own minimum and maximum
+delay against a virtual copy of the clock and take `rst_ni` out of timing, so
+only data pins are timed while the resets are still unbuffered.
+
+| Unit | Why it is laid out on its own |
+|---|---|
+| `fa_lookup_front` | key builder, range checkers, partition index, the eight rule banks (40 macros) and the slot compares |
+| `fa_lookup_back` | overflow TCAM, merge, action table, counters, policers, result FIFO and the stage registers between them |
+| `fa_update_engine` | all of rule placement, with the directory and copy link macros |
+| `fa_host_if` | registers, command and completion queues and the scrubber |
+| `fa_rst_sync` | the only logic of `fa_acl_top` apart from one gate and the wiring between the units |
+
+`fa_lookup_back` is laid out whole, although it is past 40,000 cells, because
+its own stage registers and operation decode sit between its units and would
+otherwise be left out. The TCAM is most of it, and the RTL has no parameter
+that reduces the number of TCAM entries (`NumTcamEntries` is fixed in
+`fa_pkg`), so the TCAM is laid out at full size.
+
+`make pnr` runs the units one after another, with four cores for each.
+`make pnr-UNIT` runs one, and `make -j2 pnr-A pnr-B` runs two at once. A unit
+passes when every net is routed, the router reports no DRC violation, and no
+setup or hold slack is negative at WC or BC. `syn/pnr/check_layout.py` reads
+this from the flow's reports and fails on a report or a line that is missing
+or that it cannot read. Everything of a unit is in `build/pnr/UNIT/`, and the
+table of all units in `build/pnr/summary.txt`.
+
+`make equiv-UNIT` proves the routed netlist of a unit (`6_final.v`) equal to
+its RTL, with the memory macros compared at their pins, and `make equiv` does
+it for every unit. The step fails unless the equivalence checker finds the two
+equal, and an unfinished proof is a failure. `tools/README.rst` gives the
+options of both steps.
 
 ## Repository
 
