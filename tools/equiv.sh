@@ -27,14 +27,14 @@ mkdir -p "$out/in" "$out/out"
 cp "$EQUIV_NETLIST" "$out/in/net.v"
 cp -r "$EQUIV_STAGES" "$out/in/stages"
 
-# Write the reference with the macros as black boxes
+# Write the reference with the macros as black boxes, declared by their models
 echo "equiv: $top reference from the RTL"
 boxes=()
-for box in ${EQUIV_BOXES:-}; do
-  boxes+=(--blackbox "$box")
+for model in ${EQUIV_MODELS:-}; do
+  boxes+=(--blackbox "$(basename "$model" .sv)")
 done
 if ! "$GATESYN" ref --top "$top" --ignore-assertions "${boxes[@]}" \
-    --findings "$out/in/findings.txt" -o "$out/in/ref.v" -F "$EQUIV_FILELIST" \
+    --findings "$out/in/findings.txt" -o "$out/in/ref.v" -F "$EQUIV_FILELIST" ${EQUIV_MODELS:-} \
     > "$out/out/ref.log" 2>&1; then
   cat "$out/out/ref.log"
   echo "equiv: FAIL: $top: the reference was not written"

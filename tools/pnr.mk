@@ -59,5 +59,5 @@ pnr-%: lists check-pnr-tools
 equiv-%: check-pnr-tools
 	@EQUIV_TOP=$* EQUIV_FILELIST=$(DESIGN_LIST) EQUIV_NETLIST=$(call pnr_netlist,$*) \
 	  EQUIV_STAGES=$(PNR_DIR)/$*/synth/stages EQUIV_OUT=$(EQUIV_DIR)/$* EQUIV_WALL=$(EQUIV_WALL) \
-	  EQUIV_LIBS="$(ASAP7_CELL_LIBS)" EQUIV_BOXES="$(basename $(notdir $(MACRO_MODELS)))" \
+	  EQUIV_LIBS="$(ASAP7_CELL_LIBS)" EQUIV_MODELS="$(MACRO_MODELS)" \
 	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQUIV_THREADS=$(PNR_CORES) $(EQUIV_CMD)
