@@ -21,10 +21,20 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Floorplan
-export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY    ?= 0.60
+export PLACE_DENSITY     = 0.60
+
+# Leave room on the die edge for the 13,895 port bits of the update engine,
+# and give the two flops of the reset synchronizer a die that the grid fits
+ifeq ($(DESIGN_NAME),fa_update_engine)
+  export CORE_UTILIZATION = 30
+else ifeq ($(DESIGN_NAME),fa_rst_sync)
+  export DIE_AREA  = 0 0 30 30
+  export CORE_AREA = 2 2 28 28
+else
+  export CORE_UTILIZATION = 50
+endif
 
 # Per-corner slack and wiring, written beside the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl
