@@ -33,6 +33,7 @@ STEP_TIMEOUT ?= 900
 
 # Units laid out one by one, because the whole block is past 40,000 cells.
 # fa_rst_sync stands for the top level, whose only other logic is one gate.
+# The units inside fa_lookup_back can also be laid out alone by pnr-UNIT.
 PNR_UNITS ?= fa_lookup_front fa_lookup_back fa_update_engine fa_host_if fa_rst_sync
 
 help:

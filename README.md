@@ -87,6 +87,8 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 | Fill, firewall and IP-chain sets (no target) | none | 34.8% (firewall seed 1), 88.1% (IP-chain seed 1) | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 61,843 um2, 1.61 x the TCAM's 38,530 um2 | `make synth` |
 | Setup slack at the slow corner | no negative slack | +59 ps by the layout estimate, -61 ps with an ideal clock before repair (missed) | `make synth` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass for every unit | pass for `fa_host_if` and `fa_rst_sync`, and for `fa_merge`, `fa_action_table` and `fa_result_fifo` alone; fail for `fa_lookup_front` (hold), `fa_update_engine` (hold at BC) and `fa_policer` (DRC); `fa_lookup_back` not finished (see Layout results) | `make pnr-UNIT` |
+| Routed netlist equal to the RTL | every unit | equal for every routed unit that was checked (see Layout results) | `make equiv-UNIT` |
 | Line and branch coverage | 90% | 98.5% of lines, 98.0% of branches (top-level tests) | `make -C dv coverage` |
 
 ## Using the repository
@@ -143,6 +145,35 @@ this from the flow's reports and fails on a report or a line that is missing
 or that it cannot read. Everything of a unit is in `build/pnr/UNIT/`, and the
 table of all units in `build/pnr/summary.txt`.
 
+### Layout results
+
+Measured by `make pnr-UNIT` and `make equiv-UNIT` on four cores of a loaded
+machine. Cells are the standard cells of the layout, with buffers, taps and
+hold cells and without fillers. Flow time is the sum of the flow's own steps.
+
+| Unit | Cells | Macros | Cell area um2 | Die um2 | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | Unrouted | Equivalence | Flow s | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fa_lookup_front | 152,832 | 40 | 14,137 | 242,301 | +5.9 (both corners) | -167.5 | | | not routed | not routed | not run | stopped in global routing, 2,150 s of wall time | fail, hold |
+| fa_lookup_back | 433,284 | 233 | 53,926 | 228,818 | -134.7 | +0.7 (both corners) | | | not routed | not routed | not run | stopped after the clock tree, 3,212 s | not finished |
+| fa_update_engine | 147,975 | 8 | 14,826 | 121,497 | +38.4 | +16.7 | +239.3 | -29.1 | 0 | 0 | equal (x of the RTL as don't care) | 1,200 | fail, hold at BC |
+| fa_host_if | 20,034 | 2 | 2,545 | 11,180 | +237.8 | +28.5 | +461.1 | +3.5 | 0 | 0 | equal | 97 | pass |
+| fa_rst_sync | 248 | 0 | 8 | 900 | +1,032.2 | +58.0 | +1,117.9 | +21.0 | 0 | 0 | equal | 39 | pass |
+| fa_merge | 4,886 | 0 | 520 | 1,105 | +48.4 | +53.2 | +346.7 | +16.3 | 0 | 0 | equal | 65 | pass |
+| fa_action_table | 5,062 | 1 | 316 | 18,761 | +757.3 | +36.5 | +899.8 | +23.5 | 0 | 0 | equal | 38 | pass |
+| fa_result_fifo | 3,691 | 0 | 505 | 1,213 | +564.2 | +35.3 | +900.5 | +18.9 | 0 | 0 | equal | 53 | pass |
+| fa_policer | 27,748 | 40 | 3,073 | 47,473 | +0.3 (both corners, before routing) | +1.7 (both corners, before routing) | | | 5,362 (4,575 at 50% utilization) | not reported | not run | 383 | fail, DRC |
+
+The figures of `fa_lookup_front` and `fa_lookup_back` are those after the
+clock tree (`4_cts_final.rpt`), where the runs were stopped, and give the
+worst slack over both corners where one column holds it. `fa_policer` routed
+with thousands of spacing violations and shorts around its register file
+macros at both 50% and 30% utilization, so the flow's extraction refused the
+layout and no final timing was reported.
+
+Four units of `fa_lookup_back` were also laid out alone (`make pnr-fa_merge`
+and so on), to show which of them meet the targets on their own.
+`fa_counter` and `fa_tcam` were not.
+
 `make equiv-UNIT` proves the routed netlist of a unit (`6_final.v`) equal to
 its RTL, with the memory macros compared at their pins, and `make equiv` does
 it for every unit. The step fails unless the equivalence checker finds the two
@@ -157,7 +188,7 @@ options of both steps.
 | `dv/` | reference model, rule-set generator, harness, tests, mutant table and scripts |
 | `doc/` | `interface.rst` (specification), `design.rst` (microarchitecture), `test_plan.rst`, `design_review.rst` |
 | `include/` | register header for software |
-| `syn/` | timing constraints and library settings |
+| `syn/` | timing constraints, library settings, and the layout config, hook and report scripts (`syn/pnr/`) |
 | `tools/` | tool-specific make include and scripts |
 
 ## Known issues
@@ -197,8 +228,30 @@ options of both steps.
   engine path is worst in each run (the copy generator's prefix cursor, the
   range planner's counts, the range checker configuration). Two rounds of
   pipelining those paths did not make every run non-negative.
-- Place and route and the equivalence check of the netlist are not run, so the
-  clock is shown only by synthesis.
+- `fa_lookup_front` misses hold at WC after layout. The port clock follows
+  the clock tree, but the router gives it the earliest arrival of the tree
+  (325 ps, at BC) as its early latency at both corners, while the tree reaches
+  the registers at about 551 ps at WC. Every input bit then needs about
+  170 ps of hold padding at WC. Hold repair stopped at its buffer limit after
+  25,473 buffers with 1,521 endpoints still failing (worst -167.5 ps), and the
+  padded unit did not global route (an overflow of 9,629 tracks after 30 extra
+  iterations), where the run was stopped. Without the alignment 24,305 hold
+  buffers were not enough either. The tree is long because the 40 bank macros
+  spread the unit over 242,000 um2.
+- `fa_lookup_back` was stopped after its clock tree, 54 minutes into the flow:
+  hold was met, and setup missed by 134.7 ps at WC on 282 endpoints, the
+  worst from the input `slot_cand_i` to the group registers of `fa_merge`
+  across a 478 um die. It was neither routed nor checked for equivalence.
+- `fa_update_engine` misses hold at BC by 29.1 ps after routing, with 0 DRC
+  violations and setup met at both corners.
+- `fa_policer`, laid out alone, does not route clean: 4,575 router violations
+  at 50% utilization and 5,362 at 30%, mostly metal spacing, end-of-line
+  spacing and shorts near its 40 register file macros.
+- `fa_counter` (192 register file macros) and `fa_tcam` have not been laid
+  out alone. The RTL has no parameter that reduces the TCAM.
+- The reset tree is not timed by any layout: `rst_ni` is a false path in every
+  unit, and the top level, where the synchronizer drives the resets, is not
+  laid out whole.
 - Coverage is measured by `make -C dv coverage` but is not a CI step yet, and
   the cover point CplBackpressure never fires.
 - The surviving mutant M051 is equivalent at the ports; it is killed only by an
