@@ -59,7 +59,13 @@ set_layout_estimate -figures [list derate $derate]
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
 read_sdc $::env(SYNTH_SDC)
-synthesize -seed $seed
+
+# Keep the inner stages for eqcheck when asked
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -seed $seed -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize -seed $seed
+}
 
 # Write the netlist and reports
 write_netlist $out/$top.v

@@ -91,6 +91,8 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 | Cover points hit | every `FA_COVER` point | 36 of 40 (missed) | `make coverage` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, over 8,298 cycles, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass for every unit | pass for `fa_host_if` and `fa_rst_sync`, and for `fa_merge`, `fa_action_table` and `fa_result_fifo` alone; fail for `fa_lookup_front` (hold), `fa_update_engine` (hold at BC) and `fa_policer` (DRC); `fa_lookup_back` not finished (see Layout results) | `make pnr-UNIT` |
+| Routed netlist equal to the RTL | every unit | equal for every routed unit that was checked (see Layout results) | `make equiv-UNIT` |
 
 ## Using the repository
 
@@ -109,10 +111,79 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make formal` | the key flow, counter and relocation proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
+| `make pnr` | layout of each unit at the WC and BC corners, outside CI (see Layout) |
+| `make equiv` | equivalence of each routed unit with its RTL, after `make pnr`, outside CI |
 | `make -C dv fill` | the fill tool and the fill tests on three ACL sets and one firewall and one IP-chain set (minutes per set) |
 | `bash .ci/run` | what CI runs: lint, test, elab, coverage, formal and mutants |
 
 One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
+
+## Layout
+
+The whole block is synthesized by `make synth` and is past 40,000 cells, so it
+is laid out unit by unit. Each unit goes from synthesis to a routed layout
+through the stock OpenROAD-flow-scripts on the ASAP7 platform, with one config
+(`syn/pnr/config.mk`) and the synthesis constraints (`syn/fa_acl.sdc`), at
+575 MHz. The constraints give every data port its own minimum and maximum
+delay against a virtual copy of the clock and take `rst_ni` out of timing, so
+only data pins are timed while the resets are still unbuffered.
+
+| Unit | Why it is laid out on its own |
+|---|---|
+| `fa_lookup_front` | key builder, range checkers, partition index, the eight rule banks (40 macros) and the slot compares |
+| `fa_lookup_back` | overflow TCAM, merge, action table, counters, policers, result FIFO and the stage registers between them |
+| `fa_update_engine` | all of rule placement, with the directory and copy link macros |
+| `fa_host_if` | registers, command and completion queues and the scrubber |
+| `fa_rst_sync` | the only logic of `fa_acl_top` apart from one gate and the wiring between the units |
+
+`fa_lookup_back` is laid out whole, although it is past 40,000 cells, because
+its own stage registers and operation decode sit between its units and would
+otherwise be left out. The TCAM is most of it, and the RTL has no parameter
+that reduces the number of TCAM entries (`NumTcamEntries` is fixed in
+`fa_pkg`), so the TCAM is laid out at full size.
+
+`make pnr` runs the units one after another, with four cores for each.
+`make pnr-UNIT` runs one, and `make -j2 pnr-A pnr-B` runs two at once. A unit
+passes when every net is routed, the router reports no DRC violation, and no
+setup or hold slack is negative at WC or BC. `syn/pnr/check_layout.py` reads
+this from the flow's reports and fails on a report or a line that is missing
+or that it cannot read. Everything of a unit is in `build/pnr/UNIT/`, and the
+table of all units in `build/pnr/summary.txt`.
+
+### Layout results
+
+Measured by `make pnr-UNIT` and `make equiv-UNIT` on four cores of a loaded
+machine. Cells are the standard cells of the layout, with buffers, taps and
+hold cells and without fillers. Flow time is the sum of the flow's own steps.
+
+| Unit | Cells | Macros | Cell area um2 | Die um2 | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | Unrouted | Equivalence | Flow s | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fa_lookup_front | 152,832 | 40 | 14,137 | 242,301 | +5.9 (both corners) | -167.5 | | | not routed | not routed | not run | stopped in global routing, 2,150 s of wall time | fail, hold |
+| fa_lookup_back | 433,284 | 233 | 53,926 | 228,818 | -134.7 | +0.7 (both corners) | | | not routed | not routed | not run | stopped after the clock tree, 3,212 s | not finished |
+| fa_update_engine | 147,975 | 8 | 14,826 | 121,497 | +38.4 | +16.7 | +239.3 | -29.1 | 0 | 0 | equal (x of the RTL as don't care) | 1,200 | fail, hold at BC |
+| fa_host_if | 20,034 | 2 | 2,545 | 11,180 | +237.8 | +28.5 | +461.1 | +3.5 | 0 | 0 | equal | 97 | pass |
+| fa_rst_sync | 248 | 0 | 8 | 900 | +1,032.2 | +58.0 | +1,117.9 | +21.0 | 0 | 0 | equal | 39 | pass |
+| fa_merge | 4,886 | 0 | 520 | 1,105 | +48.4 | +53.2 | +346.7 | +16.3 | 0 | 0 | equal | 65 | pass |
+| fa_action_table | 5,062 | 1 | 316 | 18,761 | +757.3 | +36.5 | +899.8 | +23.5 | 0 | 0 | equal | 38 | pass |
+| fa_result_fifo | 3,691 | 0 | 505 | 1,213 | +564.2 | +35.3 | +900.5 | +18.9 | 0 | 0 | equal | 53 | pass |
+| fa_policer | 27,748 | 40 | 3,073 | 47,473 | +0.3 (both corners, before routing) | +1.7 (both corners, before routing) | | | 5,362 (4,575 at 50% utilization) | not reported | not run | 383 | fail, DRC |
+
+The figures of `fa_lookup_front` and `fa_lookup_back` are those after the
+clock tree (`4_cts_final.rpt`), where the runs were stopped, and give the
+worst slack over both corners where one column holds it. `fa_policer` routed
+with thousands of spacing violations and shorts around its register file
+macros at both 50% and 30% utilization, so the flow's extraction refused the
+layout and no final timing was reported.
+
+Four units of `fa_lookup_back` were also laid out alone (`make pnr-fa_merge`
+and so on), to show which of them meet the targets on their own.
+`fa_counter` and `fa_tcam` were not.
+
+`make equiv-UNIT` proves the routed netlist of a unit (`6_final.v`) equal to
+its RTL, with the memory macros compared at their pins, and `make equiv` does
+it for every unit. The step fails unless the equivalence checker finds the two
+equal, and an unfinished proof is a failure. `tools/README.rst` gives the
+options of both steps.
 
 ## Repository
 
@@ -122,7 +193,7 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 | `dv/` | reference model, rule-set generator, harness, tests, mutant table and scripts |
 | `doc/` | `interface.rst` (specification), `design.rst` (microarchitecture), `test_plan.rst`, `design_review.rst` |
 | `include/` | register header for software |
-| `syn/` | timing constraints and library settings |
+| `syn/` | timing constraints, library settings, and the layout config, hook and report scripts (`syn/pnr/`) |
 | `tools/` | tool-specific make include and scripts |
 
 ## Known issues
@@ -164,9 +235,8 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   engine path is worst in each run (the copy generator's prefix cursor, the
   range planner's counts, the range checker configuration). Two rounds of
   pipelining those paths did not make every run non-negative.
-- Place and route and the equivalence check of the netlist are not run, so the
-  clock is shown only by synthesis. The gate-level runs (`make gate`) use the
-  synthesized netlist without timing, and they are not part of CI.
+- The gate-level runs (`make gate`) use the synthesized netlist without timing,
+  and they are not part of CI.
 - The coverage step fails because four cover points are never hit:
   CplBackpressure (a completion held because the completion queue cannot take
   it),
@@ -174,6 +244,30 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   PathAborted (a relocation path given up after a resident turned bad, see
   above) and WalkEndsAtLinkC (a directory walk that captures a bank copy with
   no next link). Line and branch coverage meet the target.
+- `fa_lookup_front` misses hold at WC after layout. The port clock follows
+  the clock tree, but the router gives it the earliest arrival of the tree
+  (325 ps, at BC) as its early latency at both corners, while the tree reaches
+  the registers at about 551 ps at WC. Every input bit then needs about
+  170 ps of hold padding at WC. Hold repair stopped at its buffer limit after
+  25,473 buffers with 1,521 endpoints still failing (worst -167.5 ps), and the
+  padded unit did not global route (an overflow of 9,629 tracks after 30 extra
+  iterations), where the run was stopped. Without the alignment 24,305 hold
+  buffers were not enough either. The tree is long because the 40 bank macros
+  spread the unit over 242,000 um2.
+- `fa_lookup_back` was stopped after its clock tree, 54 minutes into the flow:
+  hold was met, and setup missed by 134.7 ps at WC on 282 endpoints, the
+  worst from the input `slot_cand_i` to the group registers of `fa_merge`
+  across a 478 um die. It was neither routed nor checked for equivalence.
+- `fa_update_engine` misses hold at BC by 29.1 ps after routing, with 0 DRC
+  violations and setup met at both corners.
+- `fa_policer`, laid out alone, does not route clean: 4,575 router violations
+  at 50% utilization and 5,362 at 30%, mostly metal spacing, end-of-line
+  spacing and shorts near its 40 register file macros.
+- `fa_counter` (192 register file macros) and `fa_tcam` have not been laid
+  out alone. The RTL has no parameter that reduces the TCAM.
+- The reset tree is not timed by any layout: `rst_ni` is a false path in every
+  unit, and the top level, where the synchronizer drives the resets, is not
+  laid out whole.
 - The surviving mutant M051 is equivalent at the ports; it is killed only by an
   assertion that the unused candidates of the relocation search stay clear.
 - Surviving mutants are proved equivalent with the proof tool's own
