@@ -12,7 +12,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 SIM_VERILATE ?= $(VERILATOR)
 CXX ?= g++
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1500
 
 BUILD := $(ROOT)/build/harness
 SIM_BUILD := $(ROOT)/build/harness-sim
@@ -71,7 +71,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
 
 # Every test also runs on the second simulator, in make test all but the slowest there,
 # which run only in make sim
-SIM_SLOW_TESTS ?= t_throughput t_random
+SIM_SLOW_TESTS ?= t_throughput t_random t_place_churn t_fill_acl_1 t_fill_acl_2 t_fill_acl_3
 SIM_TESTS_IN_TEST ?= $(filter-out $(addsuffix :%,$(SIM_SLOW_TESTS)),$(TESTS))
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)

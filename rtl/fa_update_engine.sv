@@ -824,6 +824,7 @@ module fa_update_engine
   `FA_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_o, clk_i, rst_ni)
   `FA_ASSERT(OpKnownWhenValid, op_valid_o |-> !$isunknown(op_o), clk_i, rst_ni)
   `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
+  `FA_COVER(CplBackpressure, cmd_valid_i && !init_busy_o && !cpl_ready_i, clk_i, rst_ni)
   `FA_COVER(TcamPairFree, space_valid && pair_found, clk_i, rst_ni)
   `FA_COVER(TcamFull, space_valid && !entry_found, clk_i, rst_ni)
 
