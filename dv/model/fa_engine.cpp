@@ -529,7 +529,9 @@ bool Model::place_in_partition(InsertJob& job, unsigned partition) {
     for (unsigned copy = 0; copy < (1u << wildcards.size()); ++copy) {
       unsigned gathered = exact_bits;
       for (unsigned t = 0; t < wildcards.size(); ++t) gathered |= ((copy >> t) & 1u) << wildcards[t];
-      if (place_copy(job, partition, gathered, combination.first, combination.second)) continue;
+      bool placed = place_copy(job, partition, gathered, combination.first, combination.second);
+      if (dir_failed_) return false;
+      if (placed) continue;
 
       // Clear what this partition took, wherever relocation has moved it since
       walk_error_ = clean_up_copies(job.rule.number, job.pair(), 1u << kPending);
@@ -581,7 +583,7 @@ bool Model::try_partitions(InsertJob& job) {
       return true;
     }
     trace.partitions_failed.push_back(choice.partition);
-    if (walk_error_.met) return false;
+    if (walk_error_.met || dir_failed_) return false;
   }
   trace.spill = InsertCause::kBucketsFull;
   return false;
@@ -657,9 +659,11 @@ Completion Model::do_insert(const Command& command) {
   job.rule = decode_insert(command);
   const Rule& rule = job.rule;
   copies_written_ = 0;
+  dir_failed_ = false;
   auto finish = [&](unsigned status, InsertCause refusal) {
     upset_armed_ = false;
     move_upset_armed_ = false;
+    dir_upset_armed_ = false;
     completion.status = status;
     trace.status = status;
     trace.refusal = refusal;
@@ -717,17 +721,28 @@ Completion Model::do_insert(const Command& command) {
 
   // Try the partitions, then once more with one more range on a checker
   for (unsigned p = 0; p < kNumPartitions; ++p) job.occupancy[p] = bank_occ_[2 * p] + bank_occ_[2 * p + 1];
+  // Name the checkers in the entry from the start, so that an insert stopped by its own entry
+  // leaves them named
+  auto name_checkers = [&]() {
+    DirEntry opened = DirEntry::unpack(directory_[rule.number]);
+    opened.sport_range = range_ref(job.sport_checker);
+    opened.dport_range = range_ref(job.dport_checker);
+    opened.len_range = range_ref(job.len_checker);
+    store_directory(rule.number, opened);
+  };
   open_directory(rule.number, rule.profile);
+  name_checkers();
   walk_error_ = EngineError();
   build_combinations(job);
   bool placed = try_partitions(job);
-  if (!placed && !walk_error_.met && job.combinations.size() > 1) {
+  if (!placed && !walk_error_.met && !dir_failed_ && job.combinations.size() > 1) {
     bool sport_moves = job.sport.size() > job.dport.size() ||
                        (job.sport.size() == job.dport.size() &&
                         checker_available(kRangeSport, rule.sport_low, rule.sport_high));
     bool taken = sport_moves ? take_checker(kRangeSport, rule.sport_low, rule.sport_high, &job.sport_checker)
                              : take_checker(kRangeDport, rule.dport_low, rule.dport_high, &job.dport_checker);
     if (taken) {
+      name_checkers();
       trace.retried = true;
       build_combinations(job);
       placed = try_partitions(job);
@@ -743,6 +758,14 @@ Completion Model::do_insert(const Command& command) {
     if (error.met) completion.data[0] = error.data();
     return finish(status, cause);
   };
+
+  // A failing entry of its own ends the insert where it stands, with the entry, the copies and
+  // the checkers kept
+  if (dir_failed_) {
+    trace.where = InsertWhere::kNone;
+    completion.data[0] = EngineError{true, kErrDirectory, rule.number}.data();
+    return finish(kParity, InsertCause::kParity);
+  }
 
   // A clean-up walk that met an error ends the insert before the TCAM
   if (walk_error_.met) return refuse(kParity, InsertCause::kParity, walk_error_);
@@ -821,6 +844,12 @@ void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool betwee
   upset_between_checks_ = between_checks;
   upset_copy_ = copy_index;
   upset_bit_ = slot_bit % (2 * kSlotW);
+}
+
+void Model::arm_directory_upset(unsigned copies_linked, unsigned entry_bit) {
+  dir_upset_armed_ = true;
+  dir_upset_after_ = copies_linked;
+  dir_upset_bit_ = entry_bit % 39;
 }
 
 void Model::after_engine_command() const {

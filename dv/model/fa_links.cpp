@@ -179,8 +179,14 @@ void Model::open_directory(unsigned rule, unsigned profile) {
   copy_lists_[rule & 0x1FFF].clear();
 }
 
-// Put a placed copy at the head of the list
+// Put a placed copy at the head of the list. A failing entry stops the insert and leaves the
+// copy where it was written, with no link word.
 void Model::link_new_copy(unsigned rule, const CopyAddr& copy) {
+  if (!dir_parity_ok(directory_[rule & 0x1FFF])) {
+    dir_failed_ = true;
+    engine_only_ = false;
+    return;
+  }
   copy_lists_[rule & 0x1FFF].push_back(copy);
   DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
   Link fresh;
@@ -197,6 +203,12 @@ void Model::link_new_copy(unsigned rule, const CopyAddr& copy) {
   entry.head = copy.encode();
   entry.copies += 1;
   store_directory(rule, entry);
+
+  // Apply an armed upset to the entry
+  if (dir_upset_armed_ && entry.copies == dir_upset_after_) {
+    dir_upset_armed_ = false;
+    directory_[rule & 0x1FFF] ^= uint64_t{1} << dir_upset_bit_;
+  }
 }
 
 // Point the list at a copy's new place. A failing word is left as it is, and a failing moved

@@ -631,6 +631,10 @@ class Model {
   // address is inverted once moves_written moves of the path are written, before the check of
   // the next move. With 0 it falls between the search and the first move.
   void arm_move_upset(unsigned moves_written, unsigned address, unsigned slot_bit);
+  // Upset for the next INSERT: bit entry_bit of the rule's own directory entry is inverted once
+  // the entry counts copies_linked copies. The insert meets it when it links the next copy,
+  // which is then left pending off the list.
+  void arm_directory_upset(unsigned copies_linked, unsigned entry_bit);
   uint64_t directory(unsigned rule) const { return directory_[rule & 0x1FFF]; }
   // Stored link word of a slot address or TCAM entry, and whether a command has written it
   uint32_t link(const CopyAddr& copy) const;
@@ -770,6 +774,10 @@ class Model {
   unsigned move_upset_after_ = 0;
   unsigned move_upset_address_ = 0;
   unsigned move_upset_bit_ = 0;
+  bool dir_upset_armed_ = false;
+  unsigned dir_upset_after_ = 0;
+  unsigned dir_upset_bit_ = 0;
+  bool dir_failed_ = false;
   unsigned range_limit_ = kRangeLimitDefault;
   bool par_valid_ = false;
   bool par_more_ = false;

@@ -1403,6 +1403,38 @@ Rule host_at(unsigned number, unsigned gathered, unsigned action = 1) {
   return rule;
 }
 
+// An upset of the inserting rule's own entry stops the insert where it stands
+void test_directory_upset() {
+  std::printf("directory upset during an insert\n");
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  Rule four = any_rule(20, 2);
+  four.dst = {0x0A000000, 0};
+  four.dst_len = 30;
+  four.frame_len_low = 64;
+  Model plain = model;
+  check(run(plain, cmd_insert(four)).status == kDone && plain.copies_of(20).size() == 4, "rule 20 in four copies");
+  std::vector<CopyAddr> planned = plain.copies_of(20);
+
+  model.arm_directory_upset(1, 38);
+  Completion completion = run(model, cmd_insert(four));
+  check(completion.status == kParity && completion.data[0] == (kErrDirectory << 16 | 20),
+        "PARITY, kind DIRECTORY, the rule number");
+  uint64_t word = model.directory(20);
+  DirEntry entry = DirEntry::unpack(word ^ uint64_t{1} << 38);
+  check(!dir_parity_ok(word) && entry.used && entry.copies == 1 && entry.head == planned[0].encode(),
+        "the entry keeps the upset and names the first copy");
+  auto state = [&](unsigned copy) { return Slot::unpack(model.slot_at(planned[copy].addr)).state; };
+  check(state(0) == kPending && state(1) == kPending && state(2) == kEmpty && state(3) == kEmpty,
+        "the copy that met the entry stays pending and no further copy is placed");
+  check(model.copies_of(20).size() == 1 && model.link_known({false, planned[0].addr}) &&
+            !model.link_known({false, planned[1].addr}),
+        "only the first copy is on the list");
+  check(((run(model, cmd_raw_range_read(0)).data[1] >> 16) & 0x3FFF) == 1 && entry.len_range == 0x10,
+        "the checker stays counted and named");
+  check(run(model, cmd_delete(20)).status == kParity, "delete meets the failing entry");
+}
+
 // Directory parity, link words, the two passes of delete and modify, and the clean-up walk
 void test_links() {
   std::printf("directory and copy links\n");
@@ -2065,6 +2097,7 @@ int main(int argc, char** argv) {
   test_delete_modify();
   test_insert_upset();
   test_links();
+  test_directory_upset();
   test_clean_up();
   test_checker_tie();
   test_engine_debug_check();
