@@ -1390,7 +1390,8 @@ Field               Bits       Description
 =================== ========== =========================================================
 
 A rule number is installed when ``used`` is 1. An insert sets it before it
-places the first copy and clears it when it fails. A copy's address is its slot
+places the first copy, together with the range fields of the checkers it has
+taken, and clears it when it fails. A copy's address is its slot
 address, or the even slot of an IPv6 pair, and for a TCAM copy its entry number
 (the even entry of a pair) in the low 7 bits. Each placed copy is put at the
 head of the list, so after an insert ``head`` is the copy placed last. When a
