@@ -126,5 +126,27 @@ class BankBackdoor {
   std::vector<void*> memories_;
 };
 
+// The same for the directory macro models. The link memory may use the same macro, so a test
+// finds the directory's bits by raw directory writes.
+class DirBackdoor {
+ public:
+  using Location = BankBackdoor::Location;
+
+  bool attach(Env& env);
+  size_t memories() const { return memories_.size(); }
+
+  std::vector<uint32_t> snapshot() const;
+  std::vector<Location> changes(const std::vector<uint32_t>& before,
+                                const std::vector<uint32_t>& after) const;
+  bool read(const Location& location) const;
+  void flip(const Location& location);
+
+ private:
+  static constexpr unsigned kRows = 2048;
+  static constexpr unsigned kWords = 2;
+
+  std::vector<void*> memories_;
+};
+
 }  // namespace place
 }  // namespace tb

@@ -19,11 +19,22 @@ std::map<std::string, svScope>& backdoorScopes() {
   return scopes;
 }
 
+// The same for the directory macro models
+std::map<std::string, svScope>& dirScopes() {
+  static std::map<std::string, svScope> scopes;
+  return scopes;
+}
+
 }  // namespace
 
 void fa_bank_backdoor_register() {
   svScope scope = svGetScope();
   backdoorScopes()[svGetNameFromScope(scope)] = scope;
+}
+
+void fa_dir_backdoor_register() {
+  svScope scope = svGetScope();
+  dirScopes()[svGetNameFromScope(scope)] = scope;
 }
 
 namespace tb {
@@ -353,6 +364,51 @@ bool BankBackdoor::read(const Location& location) const {
 void BankBackdoor::flip(const Location& location) {
   svSetScope(memories_.at(location.memory));
   fa_bank_backdoor_flip(location.row, location.bit);
+}
+
+bool DirBackdoor::attach(Env& env) {
+  (void)env;
+  memories_.clear();
+  for (const auto& entry : dirScopes()) memories_.push_back(entry.second);
+  return !memories_.empty();
+}
+
+std::vector<uint32_t> DirBackdoor::snapshot() const {
+  std::vector<uint32_t> words;
+  words.reserve(memories_.size() * kRows * kWords);
+  for (void* scope : memories_) {
+    svSetScope(scope);
+    for (unsigned row = 0; row < kRows; ++row) {
+      for (unsigned word = 0; word < kWords; ++word) {
+        words.push_back(fa_dir_backdoor_read(row, word));
+      }
+    }
+  }
+  return words;
+}
+
+std::vector<DirBackdoor::Location> DirBackdoor::changes(const std::vector<uint32_t>& before,
+                                                       const std::vector<uint32_t>& after) const {
+  std::vector<Location> found;
+  for (size_t index = 0; index < before.size() && index < after.size(); ++index) {
+    uint32_t differ = before[index] ^ after[index];
+    for (unsigned bit = 0; differ; ++bit, differ >>= 1) {
+      if (!(differ & 1)) continue;
+      unsigned word = unsigned(index % (kRows * kWords));
+      found.push_back({unsigned(index / (kRows * kWords)), word / kWords, (word % kWords) * 32 + bit});
+    }
+  }
+  return found;
+}
+
+bool DirBackdoor::read(const Location& location) const {
+  svSetScope(memories_.at(location.memory));
+  return (fa_dir_backdoor_read(location.row, location.bit / 32) >> (location.bit % 32)) & 1;
+}
+
+void DirBackdoor::flip(const Location& location) {
+  svSetScope(memories_.at(location.memory));
+  fa_dir_backdoor_flip(location.row, location.bit);
 }
 
 }  // namespace place
