@@ -1,4 +1,4 @@
-// Directory and copy link errors, the checker tie and completion backpressure
+// Directory, copy link and slot errors met by the engine, the checker tie and completion backpressure
 
 #include <algorithm>
 
@@ -794,6 +794,289 @@ TB_TEST(t_cpl_backpressure, 409) {
             (unsigned long long)(env.reference.pushed() - pushedBefore));
   keys.stop();
   env.host.checkOccupancy("after the stream");
+}
+
+namespace {
+
+// Action index stored in each half of a slot copy
+std::vector<unsigned> pairActions(const fa::Model& model, unsigned address) {
+  return {fa::Slot::unpack(model.slot_at(address)).action,
+          fa::Slot::unpack(model.slot_at(address + 1)).action};
+}
+
+// Check on the model that only the pair at skipped kept its old action
+bool modifiedExcept(const fa::Model& model, const std::vector<fa::CopyAddr>& copies, unsigned skipped,
+                    unsigned oldAction, unsigned newAction) {
+  for (const fa::CopyAddr& copy : copies) {
+    unsigned expected = copy.addr == skipped ? oldAction : newAction;
+    for (unsigned action : pairActions(model, copy.addr)) {
+      if (action != expected) return false;
+    }
+  }
+  return true;
+}
+
+// Find the macro bit that holds one bit of a directory entry (not the parity bit 31), by two raw
+// writes of the entry. The first changes the bit and the parity bit, the second a neighbour bit
+// and the parity bit.
+place::DirBackdoor::Location locateEntryBit(Env& env, place::DirBackdoor& backdoor, unsigned rule,
+                                            unsigned entryBit) {
+  unsigned neighbourBit = entryBit == 38 || entryBit + 1 == 31 ? entryBit - 1 : entryBit + 1;
+  uint64_t saved = env.reference.current().directory(rule);
+  std::vector<uint32_t> clean = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_dir_write(rule, uint64_t{1} << entryBit));
+  std::vector<uint32_t> one = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_dir_write(rule, uint64_t{1} << entryBit | uint64_t{1} << neighbourBit));
+  std::vector<uint32_t> two = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_dir_write(rule, saved));
+  std::vector<place::DirBackdoor::Location> firstChange = backdoor.changes(clean, one);
+  std::vector<place::DirBackdoor::Location> secondChange = backdoor.changes(one, two);
+  std::vector<place::DirBackdoor::Location> left = backdoor.changes(clean, backdoor.snapshot());
+  if (firstChange.size() != 2 || secondChange.size() != 2 || !left.empty()) {
+    env.abort("backdoor: raw directory writes changed %zu, %zu and %zu macro bits, expected 2, 2 and 0",
+              firstChange.size(), secondChange.size(), left.size());
+  }
+  auto same = [](const place::DirBackdoor::Location& a, const place::DirBackdoor::Location& b) {
+    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
+  };
+  place::DirBackdoor::Location target = firstChange[0];
+  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) {
+    target = firstChange[1];
+  }
+  env.progress("entry %u bit %u is macro %u row %u bit %u", rule, entryBit, target.memory, target.row,
+               target.bit);
+  return target;
+}
+
+}  // namespace
+
+TB_TEST(t_make_valid_parity, 501) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+
+  // Rule 20 lies under rule 10 in the TCAM, so keys that reach a copy of rule 20 while it is
+  // valid for a while still give the same result before and after the failed insert.
+  fa::Rule rule = fourCopies(20, 21);
+  rule.frame_len_low = 64;
+  fa::Rule cover = place::ipv4Rule(10, 11, kFourDst & 0xffffff00u, 24);
+  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81340, 32);
+  runDone(env, fa::cmd_raw_cnt_write(rule.number, 5, 500, false, false));
+  keys.set(keysOf(env, {rule, cover, neighbour}, 16));
+  keys.start(KeyMode::kFull);
+  place::insert(env, cover);
+  place::insert(env, neighbour);
+  if (env.reference.current().copies_of(cover.number).size() != 1 ||
+      !env.reference.current().copies_of(cover.number)[0].tcam) {
+    env.abort("scenario: rule %u should take one TCAM entry", cover.number);
+  }
+
+  // Plan the insert with and without an upset of the oldest copy, the last to turn valid
+  fa::InsertTrace plain = trial(env.reference.current(), rule);
+  env.progress("without an upset: %s", traceText(plain).c_str());
+  if (plain.status != fa::kDone || plain.copy_addresses.size() != 4 || plain.total_moves ||
+      plain.where != fa::InsertWhere::kPartition) {
+    env.abort("scenario: rule %u should take four bank copies without moves", rule.number);
+  }
+  unsigned head = plain.copy_addresses.back().addr;
+  unsigned tail = plain.copy_addresses.front().addr;
+  const unsigned bit = 31;
+  fa::Model upset = env.reference.current();
+  upset.arm_insert_upset(0, bit, true);
+  fa::Completion planned = upset.execute(fa::cmd_insert(rule));
+  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrSlot << 16 | tail)) {
+    env.abort("scenario: the second check should fail at slot 0x%04x, model gives %s", tail,
+              fa::to_string(planned).c_str());
+  }
+  env.progress("head copy at 0x%04x, oldest copy at 0x%04x", head, tail);
+
+  // Locate the high state bit of the head and of the oldest copy, and the bit to upset
+  place::BankBackdoor::Location headValid = locateBit(env, backdoor, head, 297);
+  place::BankBackdoor::Location tailValid = locateBit(env, backdoor, tail, 297);
+  place::BankBackdoor::Location target = locateBit(env, backdoor, tail, bit);
+
+  // Insert, and upset the oldest copy as soon as the head turns valid
+  env.reference.current().arm_insert_upset(0, bit, true);
+  env.host.push(fa::cmd_insert(rule));
+  bool flipped = false;
+  for (unsigned waited = 0; waited < 200000 && !flipped; ++waited) {
+    env.tick();
+    if (!backdoor.read(headValid)) continue;
+    env.check(!backdoor.read(tailValid), "slot 0x%04x turned valid before the head 0x%04x", tail, head);
+    env.check(backdoor.read(target), "slot 0x%04x bit %u is not set in its pending copy", tail, bit);
+    backdoor.flip(target);
+    flipped = true;
+    env.progress("head valid after %u cycles, slot 0x%04x upset", waited, tail);
+  }
+  env.check(flipped, "the head copy at 0x%04x never turned valid", head);
+  env.host.drain();
+  const fa::Completion& completion = env.host.history().back();
+  env.progress("insert: %s", fa::to_string(completion).c_str());
+  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrSlot << 16 | tail),
+            "insert: expected PARITY kind SLOT at 0x%04x", tail);
+  env.tick(300);
+  keys.stop();
+
+  // Every copy cleared, the entry free, the checker released and the counter pair cleared
+  place::checkTables(env, "after the failed insert", {rule.number, cover.number, neighbour.number});
+  for (const fa::CopyAddr& copy : plain.copy_addresses) {
+    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
+  }
+  place::readRanges(env);
+  env.host.run(fa::cmd_read_counter(rule.number, false));
+
+  // Without the cover the keys of rule 20 miss, until the rule is inserted again
+  keys.start(KeyMode::kFull);
+  env.check(place::remove(env, cover.number) == fa::kDone, "delete of rule %u", cover.number);
+  env.tick(400);
+  fa::InsertTrace again = place::insert(env, rule);
+  env.progress("rule %u again: %s", rule.number, traceText(again).c_str());
+  env.check(again.status == fa::kDone, "second insert of rule %u", rule.number);
+  env.tick(400);
+  keys.stop();
+  place::checkTables(env, "after the second insert", {rule.number, cover.number});
+  readLinks(env, rule.number);
+}
+
+TB_TEST(t_modify_pair_parity, 502) {
+  startBanks(env);
+  place::KeyPool keys(env);
+
+  // An IPv6 rule of four slot pairs, from two wildcard source bits, and a neighbour
+  fa::Rule pair = place::ipv6Rule(22, 23, word128(0x20010db800000000ull, 0x5670), 126);
+  fa::Rule neighbour = place::ipv6Rule(23, 24, word128(0x20010db800000000ull, 0x5680), 128);
+  keys.set(keysOf(env, {pair, neighbour}, 16));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, pair);
+  env.progress("rule %u: %s", pair.number, traceText(trace).c_str());
+  place::insert(env, neighbour);
+  if (trace.copy_addresses.size() != 4 || trace.where != fa::InsertWhere::kPartition) {
+    env.abort("scenario: rule %u should take four slot pairs", pair.number);
+  }
+  std::vector<fa::CopyAddr> copies = env.reference.current().copies_of(pair.number);
+
+  // Odd half of the second pair failing
+  unsigned odd = trace.copy_addresses[1].addr + 1;
+  setSlotParity(env, odd, 1, true);
+  env.progress("slot parity flipped on the odd half 0x%04x", odd);
+  env.tick(300);
+  expectError(env, fa::cmd_modify_action(pair.number, 30), fa::kErrSlot, odd, "modify action, odd half");
+  env.check(modifiedExcept(env.reference.current(), copies, odd - 1, pair.action, 30),
+            "the model wrote a half of the failing pair or missed another pair");
+  env.tick(300);
+  place::checkTables(env, "after the first modify", {pair.number, neighbour.number});
+
+  // Repair it, then the even half of the fourth pair failing
+  setSlotParity(env, odd, 1, false);
+  unsigned even = trace.copy_addresses[3].addr;
+  setSlotParity(env, even, 0, true);
+  env.progress("odd half repaired, slot parity flipped on the even half 0x%04x", even);
+  env.tick(300);
+  expectError(env, fa::cmd_modify_action(pair.number, 31), fa::kErrSlot, even, "modify action, even half");
+  env.check(modifiedExcept(env.reference.current(), copies, even, 30, 31),
+            "the model wrote a half of the failing pair or missed another pair");
+  env.tick(300);
+  place::checkTables(env, "after the second modify", {pair.number, neighbour.number});
+
+  // Delete reports the failing half and still removes the rule
+  expectError(env, fa::cmd_delete(pair.number), fa::kErrSlot, even, "delete");
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the delete", {pair.number, neighbour.number});
+  for (const fa::CopyAddr& copy : copies) {
+    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
+  }
+}
+
+TB_TEST(t_insert_dir_upset, 503) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::DirBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no directory macro memory is visible to the testbench");
+  env.progress("%zu directory macro memories visible", backdoor.memories());
+
+  fa::Rule rule = fourCopies(20, 21);
+  rule.frame_len_low = 64;
+  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81240, 32);
+  keys.set(keysOf(env, {rule, neighbour}, 12));
+  keys.start(KeyMode::kFull);
+  place::insert(env, neighbour);
+
+  // Plan the insert with and without an upset of the entry once it names the first copy
+  fa::InsertTrace plain = trial(env.reference.current(), rule);
+  env.progress("without an upset: %s", traceText(plain).c_str());
+  if (plain.status != fa::kDone || plain.copy_addresses.size() != 4 || plain.total_moves ||
+      plain.checkers.size() != 1 || plain.where != fa::InsertWhere::kPartition) {
+    env.abort("scenario: rule %u should take four bank copies and one checker without moves", rule.number);
+  }
+  const unsigned bit = 38;
+  fa::Model upset = env.reference.current();
+  upset.arm_directory_upset(1, bit);
+  fa::Completion planned = upset.execute(fa::cmd_insert(rule));
+  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrDirectory << 16 | rule.number)) {
+    env.abort("scenario: the insert should stop at its entry, model gives %s", fa::to_string(planned).c_str());
+  }
+
+  // Watch the low bit of the entry's copy count, which the first copy sets
+  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, 32);
+  place::DirBackdoor::Location target = locateEntryBit(env, backdoor, rule.number, bit);
+
+  // Insert, and upset the entry as soon as it counts the first copy
+  env.reference.current().arm_directory_upset(1, bit);
+  env.host.push(fa::cmd_insert(rule));
+  bool flipped = false;
+  for (unsigned waited = 0; waited < 200000 && !flipped; ++waited) {
+    env.tick();
+    if (!backdoor.read(counted)) continue;
+    backdoor.flip(target);
+    flipped = true;
+    env.progress("entry %u counts its first copy after %u cycles, bit %u upset", rule.number, waited, bit);
+  }
+  env.check(flipped, "the entry of rule %u never counted a copy", rule.number);
+  env.host.drain();
+  const fa::Completion& completion = env.host.history().back();
+  env.progress("insert: %s", fa::to_string(completion).c_str());
+  env.check(completion.status == fa::kParity &&
+                completion.data[0] == (fa::kErrDirectory << 16 | rule.number),
+            "insert: expected PARITY kind DIRECTORY for rule %u", rule.number);
+  env.tick(300);
+  keys.stop();
+
+  // The failing entry, the pending copies and the checker count stay
+  place::checkTables(env, "after the stopped insert", {rule.number, neighbour.number});
+  for (const fa::CopyAddr& copy : plain.copy_addresses) {
+    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
+  }
+  place::readRanges(env);
+  for (const fa::CopyAddr& copy : env.reference.current().copies_of(rule.number)) {
+    env.host.run(fa::cmd_raw_link_read(copy.addr, copy.tcam));
+  }
+  keys.start(KeyMode::kFull);
+  expectError(env, fa::cmd_delete(rule.number), fa::kErrDirectory, rule.number, "delete");
+  expectError(env, fa::cmd_insert(rule), fa::kErrDirectory, rule.number, "insert again");
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the refused commands", {rule.number});
+
+  // Clear the entry, the pending copies and the checker by raw writes, then insert again
+  runDone(env, fa::cmd_raw_dir_write(rule.number, 0));
+  for (const fa::CopyAddr& copy : plain.copy_addresses) {
+    unsigned state = fa::Slot::unpack(env.reference.current().slot_at(copy.addr)).state;
+    if (state == fa::kEmpty) continue;
+    for (unsigned word = 0; word < 3; ++word) {
+      runDone(env, fa::cmd_raw_slot_write(copy.addr, word, fa::Word128{}));
+    }
+  }
+  runDone(env, fa::cmd_raw_range_write(plain.checkers[0], fa::RangeCfg()));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace again = place::insert(env, rule);
+  env.progress("rule %u again: %s", rule.number, traceText(again).c_str());
+  env.check(again.status == fa::kDone, "insert of rule %u after the repair", rule.number);
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the repair", {rule.number, neighbour.number});
+  readLinks(env, rule.number);
 }
 
 }  // namespace tb
