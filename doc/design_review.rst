@@ -162,9 +162,8 @@ fault is also listed in the known issues of the README.
      - A failed second check rolls the insert back like the first: all copies
        are cleared, valid ones included, the checkers and the directory entry
        are released, and the insert completes with PARITY.
-     - model_selftest (upset between the checks). The top-level tests inject
-       only before the first check (t_place_parity_insert), because the window
-       between the checks is a few cycles long
+     - t_make_valid_parity, t_place_parity_insert (upset before the first
+       check), model_selftest
    * - PR-2
      - An upset in the copy link RAM or the directory, which carry no parity,
        makes a delete follow a link into another rule's copy. The deleted rule
@@ -244,7 +243,7 @@ fault is also listed in the known issues of the README.
      - The roll-back after the second check accepts valid as well as pending
        copies. Both completing passes walk the list from its head, and copies
        turn valid in list order.
-     - model_selftest (upset between the two checks)
+     - t_make_valid_parity, model_selftest (upset between the two checks)
    * - ER-2
      - A path is abandoned at a move after the far end was written. The
        resident of the next move is then valid in both its old and its new
@@ -281,8 +280,8 @@ fault is also listed in the known issues of the README.
      - Minor
      - The insert stops with PARITY, kind DIRECTORY, and leaves the entry, its
        pending copies and its checker counts as they are.
-     - None at the top level, because the backdoor reaches only the bank
-       memories. Listed in the known issues
+     - t_insert_dir_upset (upset while the next copy is placed),
+       model_selftest. An upset met when a copy moves is not covered
    * - ER-6
      - With several errors in one command, "the first one met" and "the lowest
        failing slot" give different reports.
@@ -302,7 +301,8 @@ fault is also listed in the known issues of the README.
        pair whose other half fails.
      - Minor
      - Neither half is written.
-     - model_selftest (IPv6 halves, modify action and delete)
+     - t_modify_pair_parity, model_selftest (IPv6 halves, modify action and
+       delete)
 
 The same review checked these cases and found them sound: a neighbour link or
 directory entry failing during a move, a directory entry failing at the start

@@ -420,6 +420,21 @@ Tests
      - Commands are pushed without popping until both queues hold 16. The engine then waits, CMD_COUNT and STATUS stay still and a further push is refused. Completions are then popped one at a time, far apart, while pushes go on, and every completion arrives in order with the model's status and data.
      - Both queues full, engine waiting, push on a full queue, slow pops
      - Command queue, no completion lost
+   * - t_make_valid_parity
+     - 501
+     - A four-copy rule with a length checker is inserted under a TCAM rule that wins every key of it, so keys at full rate that meet a copy while it is valid still give the rule list before or after the insert. The testbench watches the state of the head copy in the bank macro, and as soon as the head turns valid it inverts a bit of the oldest copy, which turns valid last. The insert completes with PARITY, kind SLOT and the oldest copy's address. Every copy is cleared, valid ones included, the entry is free, the checker is released and the counter pair, preset before the insert, reads zero. With the TCAM rule deleted, the rule is inserted again.
+     - ``MakeValidParity``, roll-back of valid copies
+     - Completing an insert (second check), PR-1, ER-1
+   * - t_modify_pair_parity
+     - 502
+     - An IPv6 rule of four slot pairs gets bad parity in the odd half of its second pair, and after a repair in the even half of its fourth pair. Each MODIFY_ACTION writes every other pair and neither half of the failing one, and completes with PARITY, kind SLOT and the failing half's address, while keys hit the rule and a neighbour at full rate. DELETE then reports the even half and removes the rule.
+     - Odd half failing, even half failing, repair, delete of a failing pair
+     - Delete and modify action, ER-8
+   * - t_insert_dir_upset
+     - 503
+     - The rule's directory entry is found in the directory macros by raw directory writes (``dv/tests/backdoor.sv`` binds a read and a flip function into that macro model as well). As soon as the entry counts the first copy of a four-copy insert, bit 38 is inverted. The insert completes with PARITY, kind DIRECTORY, and leaves the entry with its upset and its checker named, the checker counted, the first copy on the list and the second copy pending. DELETE and INSERT of the rule are then refused. After raw writes clear the entry, the copies and the checker, the rule is inserted again.
+     - Own entry failing during placement, pending copies left, checker kept
+     - Errors met by the engine, ER-5
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -550,25 +565,23 @@ use.
 Not covered yet
 ---------------
 
-Four cover points of the RTL are not hit by any test, so ``make coverage``
+Three cover points of the RTL are not hit by any test, so ``make coverage``
 fails: ``CplBackpressure`` of the command executor (a completion held because
-the completion queue cannot take it), ``MakeValidParity`` of the rule sequencer
-(the second parity check of an insert, PR-1 below), ``PathAborted`` of the slot
+the completion queue cannot take it), ``PathAborted`` of the slot
 placer (a relocation path given up because a resident turned bad) and
 ``WalkEndsAtLinkC`` of the rule directory (a walk that captures a bank copy
 with no next link).
 
 Design review findings DR-3 and DR-12 are checked by synthesis, so the
-top-level tests do not cover them. PR-2, PR-5 and PR-6 are not fixed and have
-no test. The second parity check of an insert (PR-1) is reached only by the
-model's self-test, because the window between the two checks is a few cycles
-long and the top-level test injects its upset before the first check.
+top-level tests do not cover them.
 
 The write pass of DELETE and MODIFY_ACTION reads each bucket again and stops
 when a copy no longer passes the check of the first pass. Only an upset between
 the two passes can cause that, and neither the model nor the top-level tests
-inject one there, so the stop is not covered. Neither is an insert that finds
-its own directory entry failing in the middle of its placement. The clean-up
+inject one there, so the stop is not covered. An insert whose own directory
+entry fails when one of its copies moves is not covered either.
+``t_insert_dir_upset`` upsets the entry when no copy moves, and the model
+stops an insert at its entry only when it links a new copy. The clean-up
 walk meets one injected upset per insert, so the choice between several errors
 in one walk is checked only in the model's self-test for delete. A path
 abandoned because the bucket that a resident enters turned full, or because the

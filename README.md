@@ -150,8 +150,6 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   of 16 cycles, which reaches no placement write (the first comes at cycle 20).
   It is checked on every write by the placer's assertions in all simulations.
   The deeper proof (`FORMAL_FULL=1`) had not finished after nine minutes.
-- The second parity check of an insert is reached only by the model's
-  self-test, because the window between the two checks is a few cycles long.
 - `t_throughput` and `t_random` run on the second simulator only in `make sim`,
   not in `make test`, because they take far longer there than any other test
   (918 s and 525 s on a busy machine, against at most 182 s for the rest). Both
@@ -166,10 +164,9 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 - Place and route and the equivalence check of the netlist are not run, so the
   clock is shown only by synthesis. The gate-level runs (`make gate`) use the
   synthesized netlist without timing, and they are not part of CI.
-- The coverage step fails because four cover points are never hit:
+- The coverage step fails because three cover points are never hit:
   CplBackpressure (a completion held because the completion queue cannot take
   it),
-  MakeValidParity (the second parity check of an insert, see above),
   PathAborted (a relocation path given up after a resident turned bad, see
   above) and WalkEndsAtLinkC (a directory walk that captures a bank copy with
   no next link). Line and branch coverage meet the target.
