@@ -566,11 +566,10 @@ Not covered yet
 ---------------
 
 Three cover points of the RTL are not hit by any test, so ``make coverage``
-fails: ``CplBackpressure`` of the command executor (a completion held because
-the completion queue cannot take it), ``PathAborted`` of the slot
-placer (a relocation path given up because a resident turned bad) and
-``WalkEndsAtLinkC`` of the rule directory (a walk that captures a bank copy
-with no next link).
+fails: ``OwnEntryLostAtMove`` of the insert sequencer (an insert that finds its
+own directory entry failing when one of its copies moves, see below),
+``MoveOverBadEntryC`` of the rule directory and ``UnknownOpcode`` of the table
+command unit.
 
 Design review findings DR-3 and DR-12 are checked by synthesis, so the
 top-level tests do not cover them.

@@ -154,6 +154,10 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   not in `make test`, because they take far longer there than any other test
   (918 s and 525 s on a busy machine, against at most 182 s for the rest). Both
   pass there.
+- The ACL fill tests are near the 600 s test limit on the second simulator. In
+  the last `make test`, on a machine loaded by other jobs, `t_fill_acl_1` and
+  `t_fill_acl_2` were stopped there by the limit, and `t_fill_acl_3` passed in
+  517 s. All three pass on Verilator in at most 328 s.
 - The clock is missed with an ideal clock before repair: the last `make synth`
   gives -61 ps on the path from the command executor's state to a range
   checker's configuration, while its layout estimate gives +59 ps. The figure
@@ -165,11 +169,10 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
   clock is shown only by synthesis. The gate-level runs (`make gate`) use the
   synthesized netlist without timing, and they are not part of CI.
 - The coverage step fails because three cover points are never hit:
-  CplBackpressure (a completion held because the completion queue cannot take
-  it),
-  PathAborted (a relocation path given up after a resident turned bad, see
-  above) and WalkEndsAtLinkC (a directory walk that captures a bank copy with
-  no next link). Line and branch coverage meet the target.
+  OwnEntryLostAtMove (an insert that finds its own directory entry failing when
+  one of its copies moves), MoveOverBadEntryC of the rule directory and
+  UnknownOpcode of the table command unit. Line and branch coverage meet the
+  target.
 - The surviving mutant M051 is equivalent at the ports; it is killed only by an
   assertion that the unused candidates of the relocation search stay clear.
 - Surviving mutants are proved equivalent with the proof tool's own
