@@ -430,6 +430,11 @@ module fa_rule_dir
              rst_ni)
   `FA_ASSERT(DonePulseA, done_o |=> !done_o, clk_i, rst_ni)
 
+  // Enable the directory RAM only for the steps that use it, to avoid stray reads
+  `FA_ASSERT(DirAccessOnlyWhenUsedA,
+             dir_req |-> init_we_i || state_q inside {ST_DIR_READ, ST_DIR_WRITE, ST_PREPEND, ST_MOVE},
+             clk_i, rst_ni)
+
   // Failing words are never given fresh parity
   `FA_ASSERT(NoPrependOverBadEntryA, dir_we && state_q == ST_PREPEND |-> entry_ok, clk_i, rst_ni)
   `FA_ASSERT(NoMoveOverBadEntryA, dir_we && state_q == ST_MOVE |-> entry_ok, clk_i, rst_ni)
