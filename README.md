@@ -10,6 +10,9 @@ Every table write travels down the lookup pipeline and lands at the stage where
 lookups read that table, so each result sees the tables either before or after
 any command.
 
+This is release 1.0. It has every feature of the specification. The targets it
+misses, with their best figures, are listed under Known issues.
+
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
 generator and Verilator harness (`dv/`). The behaviour at the ports and
 registers is specified in `doc/interface.rst`, and the microarchitecture is
@@ -21,13 +24,15 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
                  APB4 --> fa_host_if ---- registers, command queue, completion queue,
                               |            parity status, scrubber, irq_o
                               v
-                        fa_update_engine -- command dispatch, operation port, occupancy
-                          fa_cmd_exec       table, raw, counter and policer commands
-                          fa_rule_seq       insert, delete, modify action (fa_copy_walk)
+                        fa_update_engine -- command dispatch, registered operation port, occupancy
+                          fa_cmd_exec       fa_table_cmd (table and raw commands), fa_meter_cmd
+                          fa_rule_seq       delete and modify action (check and write passes)
+                          fa_insert_seq     insert steps, clean-up and roll-back (fa_copy_walk)
                           fa_range_planner  prefix counts, range checkers and their counts
                           fa_copy_gen       partition ranking, copies, slot and TCAM contents
-                          fa_slot_placer    bucket choice, relocation search and path
-                          fa_rule_dir       rule directory and copy lists (SRAM)
+                          fa_slot_placer    bucket choice, depth-first relocation search,
+                                            path execution (fa_place_move)
+                          fa_rule_dir       rule directory and copy links with parity (SRAM)
                               | operations
                               v
  key_i --> fa_slot_arbiter --> S1  fa_key_builder, fa_range_check (16 checkers)
@@ -52,8 +57,11 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   bits, and 16 programmable port or frame-length range checkers.
 - Four partitions, each gathering 16 key bits by its own mask vector and hashing
   them into two banks.
-- Default and fail-safe actions per profile. Parity on every slot, action and
-  counter word, with the failing address reported and the fail-safe action taken.
+- Default and fail-safe actions per profile. Parity on every slot, action,
+  counter, directory and copy link word, with the failing address reported and
+  the fail-safe action taken. Delete and modify action check every copy of a
+  rule against the directory before they write, so an upset in a link never
+  makes them write another rule's copy.
 - 8,192 saturating 64-bit packet and byte counter pairs, updated by every hit
   in pipeline order with read-and-clear in the same stream, so no hit is lost or
   counted twice.
@@ -65,33 +73,40 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   prefix set, moves ranges to shared, reference-counted range checkers by the
   RANGE_LIMIT rule, replicates a rule wildcarded on at most two of a
   partition's gathered bits, places each copy in the less loaded of its two
-  buckets with a relocation search of at most four moves, and spills to the
-  overflow TCAM. DELETE and MODIFY_ACTION visit a rule's copies through the
+  buckets with a depth-first relocation search of at most four moves, and spills
+  to the overflow TCAM. DELETE and MODIFY_ACTION visit a rule's copies through the
   rule directory. Keys run at full rate throughout, and every result equals the
   linear search over the rule list before or after the command.
 - All host commands of the specification: insert, delete, modify action, set up
   partition, write and read action, write default and fail-safe action, read
   counter, read-and-clear counter, read and write policer, write DSCP-to-color
   map, and raw read and write of slot words, TCAM words, range checkers,
-  directory entries and counter pairs (with parity flip for fault injection).
+  directory entries, copy link words and counter pairs (with parity flip for
+  fault injection).
 
 ## Measured results
 
+Every figure below was measured on this release's RTL, except where the row
+says otherwise.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys | `make test` (t_throughput) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1 in 82.6 lost, every one a guard slot, on a table loaded to 70% by INSERT with relocating inserts, deletes, modify actions and read-and-clears | `make test` (t_throughput) |
-| Key wait cycles at 57% load with rule updates | 0 | 0 | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | 20 for every result | `make test` (t_latency, t_throughput) |
-| Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 85.0%, 81.0% and 74.3% for seeds 1, 2 and 3 (missed on seed 3) | `make -C dv fill` |
-| Fill, firewall and IP-chain sets (no target) | none | 34.8% (firewall seed 1), 88.1% (IP-chain seed 1) | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 61,843 um2, 1.61 x the TCAM's 38,530 um2 | `make synth` |
-| Setup slack at the slow corner | no negative slack | +59 ps by the layout estimate, -61 ps with an ideal clock before repair (missed) | `make synth` |
-| Line and branch coverage | 90% | 98.4% of lines, 97.7% of branches of `rtl/` without the macro models (top-level tests) | `make coverage` |
-| Cover points hit | every `FA_COVER` point | 36 of 40 (missed) | `make coverage` |
+| Keys per cycle at full load, no commands | 1 | THROUGHPUT_FULL | `make test` (t_throughput) |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | THROUGHPUT_UPD | `make test` (t_throughput) |
+| Key wait cycles at 57% load with rule updates | 0 | THROUGHPUT_WAIT | `make test` (t_throughput) |
+| Latency | fixed, at most 24 | THROUGHPUT_LAT | `make test` (t_latency, t_throughput) |
+| Insert time on a table at 70% (no target) | none | INSERT_TIME | `make test` (t_throughput) |
+| Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
+| Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1) | `make -C dv fill` |
+| Standard-cell area without macros | at most 4 x TCAM area | 65,332.8 um2, 1.69 x the TCAM's 38,575.1 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +70.4 ps with an ideal clock before repair and +56 ps by the layout estimate, the same on three consecutive runs | `make synth` |
+| Line and branch coverage | 90% | COVERAGE_LB | `make coverage` |
+| Cover points hit | every `FA_COVER` point | COVER_POINTS | `make coverage` |
+| Formal proofs | every default job proved | FORMAL_RESULT | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANT_RESULT | `make mutants` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
-| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, over 8,298 cycles, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
-| Layout of every unit: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass for every unit | pass for `fa_host_if` and `fa_rst_sync`, and for `fa_merge`, `fa_action_table` and `fa_result_fifo` alone; fail for `fa_lookup_front` (hold), `fa_update_engine` (hold at BC) and `fa_policer` (DRC); `fa_lookup_back` not finished (see Layout results) | `make pnr-UNIT` |
+| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass for every unit | missed: see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for every routed unit that was checked (see Layout results) | `make equiv-UNIT` |
 
 ## Using the repository
@@ -198,80 +213,74 @@ options of both steps.
 
 ## Known issues
 
-- The fill target is missed on one of the three ACL sets: seed 3 reaches 74.3%
-  of the slots at its first refused insert (74.8% with RANGE_LIMIT left at 8),
-  so `t_fill` fails on seed 3 in `make -C dv fill`, which is not part of CI.
-  Every first refusal is TABLE_FULL with the TCAM full, mostly of IPv4 rules
-  with a /0 source and a /8 to /20 destination and IPv6 rules with a /0 source
-  that no partition can take. In the model, a relocation search that expands
-  every candidate of each level, still within four moves, reaches 77.9% on
-  seed 3, at the cost of many more bank reads per insert.
-- The directory and the copy link RAM carry no parity. An upset in a link can
-  make a delete or modify action write another rule's copy. The engine does not
-  check the rule number of a slot before it clears or rewrites it.
-- With all range checkers in use, a rule whose two port ranges have the same
-  prefix count gets NO_RANGE when the source range cannot get a checker, even
-  if the destination range could share one.
-- A delete, or the clean-up of a failed partition, clears a copy hit by an
-  upset without reporting the upset.
-- When a resident on a relocation path turns bad between the search and its
-  write (an upset), the slot placer stops with the moves already written, and
-  the outcome is neither specified nor tested.
-- The make-before-break property of the relocation move unit is proved only to
-  13 cycles (`FORMAL_FULL=1`), which covers single-copy requests and placements
-  with no move. The run to 54 cycles, which covers a path of four moves, had
-  passed 18 cycles after 19 minutes and has not finished. Moves are checked on
-  every write by the assertions in all simulations.
-- The second parity check of an insert is reached only by the model's
-  self-test, because the window between the two checks is a few cycles long.
-- `t_throughput` and `t_random` run on the second simulator only in `make sim`,
-  not in `make test`, because they take far longer there than any other test
-  (918 s and 525 s on a busy machine, against at most 182 s for the rest). Both
-  pass there.
-- The clock is missed with an ideal clock before repair: the last `make synth`
-  gives -61 ps on the path from the command executor's state to a range
-  checker's configuration, while its layout estimate gives +59 ps. The figure
-  moves by up to 200 ps between runs of nearly the same RTL, and a different
-  engine path is worst in each run (the copy generator's prefix cursor, the
-  range planner's counts, the range checker configuration). Two rounds of
-  pipelining those paths did not make every run non-negative.
-- The gate-level runs (`make gate`) use the synthesized netlist without timing,
-  and they are not part of CI.
-- The coverage step fails because four cover points are never hit:
-  CplBackpressure (a completion held because the completion queue cannot take
-  it),
-  MakeValidParity (the second parity check of an insert, see above),
-  PathAborted (a relocation path given up after a resident turned bad, see
-  above) and WalkEndsAtLinkC (a directory walk that captures a bank copy with
-  no next link). Line and branch coverage meet the target.
-- `fa_lookup_front` misses hold at WC after layout. The port clock follows
-  the clock tree, but the router gives it the earliest arrival of the tree
-  (325 ps, at BC) as its early latency at both corners, while the tree reaches
-  the registers at about 551 ps at WC. Every input bit then needs about
-  170 ps of hold padding at WC. Hold repair stopped at its buffer limit after
-  25,473 buffers with 1,521 endpoints still failing (worst -167.5 ps), and the
-  padded unit did not global route (an overflow of 9,629 tracks after 30 extra
-  iterations), where the run was stopped. Without the alignment 24,305 hold
-  buffers were not enough either. The tree is long because the 40 bank macros
-  spread the unit over 242,000 um2.
+Layout and sign-off:
+
+- `make pnr` does not pass. `fa_lookup_front` misses hold at WC after layout.
+  The port clock follows the clock tree, but the router gives it the earliest
+  arrival of the tree (325 ps, at BC) as its early latency at both corners,
+  while the tree reaches the registers at about 551 ps at WC. Every input bit
+  then needs about 170 ps of hold padding at WC. Hold repair stopped at its
+  buffer limit after 25,473 buffers with 1,521 endpoints still failing (worst
+  -167.5 ps), and the padded unit did not global route (an overflow of 9,629
+  tracks), where the run was stopped. The tree is long because the 40 bank
+  macros spread the unit over 242,000 um2. Two attempts were made.
 - `fa_lookup_back` was stopped after its clock tree, 54 minutes into the flow:
-  hold was met, and setup missed by 134.7 ps at WC on 282 endpoints, the
-  worst from the input `slot_cand_i` to the group registers of `fa_merge`
-  across a 478 um die. It was neither routed nor checked for equivalence.
-- `fa_update_engine` misses hold at BC by 29.1 ps after routing, with 0 DRC
-  violations and setup met at both corners.
+  hold was met, and setup missed by 134.7 ps at WC on 282 endpoints, the worst
+  from the input `slot_cand_i` to the group registers of `fa_merge` across a
+  478 um die. It was neither routed nor checked for equivalence.
+- UE_LAYOUT
 - `fa_policer`, laid out alone, does not route clean: 4,575 router violations
   at 50% utilization and 5,362 at 30%, mostly metal spacing, end-of-line
   spacing and shorts near its 40 register file macros.
-- `fa_counter` (192 register file macros) and `fa_tcam` have not been laid
-  out alone. The RTL has no parameter that reduces the TCAM.
+- `fa_counter` (192 register file macros) and `fa_tcam` have not been laid out
+  alone. `fa_lookup_back` (433,284 cells) and `fa_tcam` (260,605 cells) are past
+  40,000 cells, and the RTL has no parameter that reduces the TCAM, so neither
+  can be laid out at a reduced size.
+- The layouts of `fa_lookup_front`, `fa_lookup_back`, `fa_policer`, `fa_host_if`
+  and the small units were made on the RTL before the directory parity, the
+  depth-first search and the timing changes of this release. Of these, the
+  changes touch the lookup units only through the registered operation port and
+  the policer's read data. They have not been laid out again.
 - The reset tree is not timed by any layout: `rst_ni` is a false path in every
   unit, and the top level, where the synchronizer drives the resets, is not
   laid out whole.
-- The surviving mutant M051 is equivalent at the ports; it is killed only by an
-  assertion that the unused candidates of the relocation search stay clear.
-- Surviving mutants are proved equivalent with the proof tool's own
-  equivalence passes (induction over matched registers, `dv/mutants/equiv.sh`)
-  rather than eqy, whose partitioned run took over five minutes on one module.
+- The gate-level runs (`make gate`) use the synthesized netlist without timing,
+  and they are not part of CI.
+
+Proofs and coverage:
+
+- The make-before-break property of the relocation move unit is proved only to
+  13 cycles (`FORMAL_FULL=1`), which covers single-slot requests and placements
+  with no move. The bounded run to 54 cycles, which covers a path of four
+  moves, had not finished after 19 minutes, and neither had a run of the PDR
+  engine or of a bounded model check to 54 cycles in 50 minutes. Moves are
+  checked on every write by the move unit's assertions in every simulation,
+  and `make formal` proves the search (every path names each bucket once).
+- That a started command completes within a bound is not proved. The engine,
+  the directory, the placer and the pipeline read-backs need more cycles than
+  the proof tools reach.
+- COVER_GAP
+- Mutant M054 (an extra enable of the directory RAM in idle steps) changes no
+  port of the directory unit. eqy could not prove it equivalent, and it is
+  killed in `t_link_read` by the assertion that the directory RAM is enabled
+  only in the steps that use it. M012 and M015 are the two waived mutants, with
+  their reasons in `dv/mutants/waived.tsv`. eqy gave no answer on them within
+  600 s.
+- The equivalence checker of the team takes Verilog modules only and refuses
+  the RTL package, so surviving mutants are proved with eqy.
+
+Tests:
+
+- The write pass of DELETE and MODIFY_ACTION stops when a copy no longer passes
+  the check of the first pass. Only an upset between the two passes can cause
+  that, and no test injects one there.
+- A relocation path abandoned because the bucket that a resident enters turned
+  full, or because the resident of the very next move turned bad, is checked by
+  the model's self-test only. `t_place_move_upset` upsets a resident two moves
+  ahead.
+- `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
+  on the second simulator only in `make sim`, not in `make test`, because they
+  take far longer there than any other test (up to about 15 minutes each on a
+  busy machine).
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
