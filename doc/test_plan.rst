@@ -435,6 +435,11 @@ Tests
      - The rule's directory entry is found in the directory macros by raw directory writes (``dv/tests/backdoor.sv`` binds a read and a flip function into that macro model as well). As soon as the entry counts the first copy of a four-copy insert, bit 38 is inverted. The insert completes with PARITY, kind DIRECTORY, and leaves the entry with its upset and its checker named, the checker counted, the first copy on the list and the second copy pending. DELETE and INSERT of the rule are then refused. After raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - Own entry failing during placement, pending copies left, checker kept
      - Errors met by the engine, ER-5
+   * - t_unknown_opcode
+     - 510
+     - Ten opcodes that the specification does not define (0x18, 0x19, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
+     - ``UnknownOpcode``, opcodes with the low bits of defined ones, arguments ignored
+     - Commands (unknown opcode)
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
