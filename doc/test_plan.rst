@@ -440,6 +440,11 @@ Tests
      - Ten opcodes that the specification does not define (0x18, 0x19, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
      - ``UnknownOpcode``, opcodes with the low bits of defined ones, arguments ignored
      - Commands (unknown opcode)
+   * - t_move_bad_entry
+     - 511
+     - The layout of ``t_move_bad_link`` is built, and the mover's directory entry is rewritten with its own fields and the parity flip. The insert moves the mover, which is the head of its list, while keys hit it in every cycle. The copy and its link word are found at the new slot, and the entry still names the old slot with bad parity. DELETE and MODIFY_ACTION of the mover complete with PARITY, kind DIRECTORY. After the entry is rewritten with the new head, both go through.
+     - ``MoveOverBadEntryC``, head left in a failing entry
+     - Placing a copy (list follows a move)
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.

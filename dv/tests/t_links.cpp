@@ -544,6 +544,84 @@ TB_TEST(t_move_bad_link, 406) {
   place::checkTables(env, "after the delete", {mover.number, incoming.number});
 }
 
+TB_TEST(t_move_bad_entry, 511) {
+  startBanks(env);
+  place::KeyPool keys(env);
+
+  // Same layout as t_move_bad_link: a new copy for a0 and b0 can only move the mover out of a0
+  constexpr unsigned kAnchor = 200;
+  constexpr unsigned kA0 = 10;
+  constexpr unsigned kB0 = 20;
+  constexpr unsigned kMoverAlt = 41;
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  fa::Rule mover = layout.put(kA0, kMoverAlt, 0, 40);
+  for (unsigned i = 0; i < 3; ++i) layout.put(kA0, kAnchor, 0);
+  for (unsigned i = 0; i < 4; ++i) layout.put(kAnchor, kB0, 1);
+  fa::Rule incoming = layout.rule(50, kA0, kB0, 33);
+  fa::InsertTrace expected = trial(layout.model(), incoming);
+  if (expected.status != fa::kDone || expected.moves.size() != 1 ||
+      expected.moves[0].rule != mover.number) {
+    env.abort("scenario: rule %u should move rule %u (%s)", incoming.number, mover.number,
+              traceText(expected).c_str());
+  }
+  unsigned from = expected.moves[0].from;
+  unsigned to = expected.moves[0].to;
+  keys.set(keysOf(env, layout.rules(), 4));
+  keys.add(keysOf(env, {incoming}, 8));
+  keys.start(KeyMode::kGaps);
+  layout.replay(env, "bad entry move");
+  readLinks(env, mover.number);
+
+  // Rewrite the mover's entry with its own fields and the parity flipped
+  uint64_t entry = env.reference.current().directory(mover.number);
+  runDone(env, fa::cmd_raw_dir_write(mover.number, entry, true));
+  fa::Completion read = env.host.run(fa::cmd_raw_dir_read(mover.number));
+  env.check(read.parity && ((read.data[0] >> 2) & 0x1fff) == from,
+            "entry of rule %u: parity flag %u and head 0x%04x, expected a failing entry at 0x%04x",
+            mover.number, read.parity, (read.data[0] >> 2) & 0x1fff, from);
+
+  // Insert with keys on the mover in every cycle, so both copies are looked up during the move
+  keys.set(keysOf(env, {mover, incoming}, 16));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace trace = place::insert(env, incoming);
+  env.progress("rule %u: %s, rule %u moved from 0x%04x to 0x%04x", incoming.number,
+               traceText(trace).c_str(), mover.number, from, to);
+  env.check(trace.status == fa::kDone && trace.moves.size() == 1 && trace.moves[0].to == to,
+            "insert of rule %u should move rule %u to 0x%04x", incoming.number, mover.number, to);
+  env.tick(200);
+
+  // The copy and its link moved, the failing entry still names the old slot
+  place::readBucket(env, from >> 10, (from >> 2) & 0xff);
+  place::readBucket(env, to >> 10, (to >> 2) & 0xff);
+  env.host.run(fa::cmd_raw_link_read(to, false));
+  env.host.run(fa::cmd_raw_link_read(from, false));
+  read = env.host.run(fa::cmd_raw_dir_read(mover.number));
+  env.check(read.parity && ((read.data[0] >> 2) & 0x1fff) == from,
+            "entry of rule %u after the move: parity flag %u and head 0x%04x, expected 1 and 0x%04x",
+            mover.number, read.parity, (read.data[0] >> 2) & 0x1fff, from);
+
+  // The entry itself fails, so both commands stop at their start
+  expectError(env, fa::cmd_delete(mover.number), fa::kErrDirectory, mover.number, "delete of the mover");
+  expectError(env, fa::cmd_modify_action(mover.number, 34), fa::kErrDirectory, mover.number,
+              "modify action of the mover");
+  env.tick(200);
+  keys.stop();
+  place::checkTables(env, "after the move", {mover.number, incoming.number});
+
+  // Point the head at the new slot with good parity, then modify and delete go through
+  fa::DirEntry repaired = fa::DirEntry::unpack(entry);
+  repaired.head = to;
+  runDone(env, fa::cmd_raw_dir_write(mover.number, repaired.pack()));
+  readLinks(env, mover.number);
+  keys.start(KeyMode::kFull);
+  env.check(place::modify(env, mover.number, 35) == fa::kDone, "modify action after the repair");
+  env.check(place::remove(env, mover.number) == fa::kDone, "delete after the repair");
+  env.check(place::remove(env, incoming.number) == fa::kDone, "delete of rule %u", incoming.number);
+  env.tick(200);
+  keys.stop();
+  place::checkTables(env, "after the deletes", {mover.number, incoming.number});
+}
+
 TB_TEST(t_checker_tie, 407) {
   startBanks(env);
   place::KeyPool keys(env);
