@@ -445,6 +445,11 @@ Tests
      - The layout of ``t_move_bad_link`` is built, and the mover's directory entry is rewritten with its own fields and the parity flip. The insert moves the mover, which is the head of its list, while keys hit it in every cycle. The copy and its link word are found at the new slot, and the entry still names the old slot with bad parity. DELETE and MODIFY_ACTION of the mover complete with PARITY, kind DIRECTORY. After the entry is rewritten with the new head, both go through.
      - ``MoveOverBadEntryC``, head left in a failing entry
      - Placing a copy (list follows a move)
+   * - t_move_own_entry_upset
+     - 512
+     - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 38 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with PARITY, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
+     - ``OwnEntryLostAtMove``, own entry failing at a move, bucket left with the copy taken out
+     - Errors met by the engine, ER-5
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -615,22 +620,16 @@ proofs" gives each wrapper, its assumptions and the reason for each bound.
 Not covered yet
 ---------------
 
-Three cover points of the RTL are not hit by any test, so ``make coverage``
-fails: ``OwnEntryLostAtMove`` of the insert sequencer (an insert that finds its
-own directory entry failing when one of its copies moves, see below),
-``MoveOverBadEntryC`` of the rule directory and ``UnknownOpcode`` of the table
-command unit.
-
 Design review findings DR-3 and DR-12 are checked by synthesis, so the
 top-level tests do not cover them.
 
 The write pass of DELETE and MODIFY_ACTION reads each bucket again and stops
 when a copy no longer passes the check of the first pass. Only an upset between
 the two passes can cause that, and neither the model nor the top-level tests
-inject one there, so the stop is not covered. An insert whose own directory
-entry fails when one of its copies moves is not covered either.
-``t_insert_dir_upset`` upsets the entry when no copy moves, and the model
-stops an insert at its entry only when it links a new copy. The clean-up
+inject one there, so the stop is not covered. An insert whose own entry fails
+at a move is covered only when the moved copy is the head of the list
+(``t_move_own_entry_upset``). When that happens, the model makes the move whole
+and puts nothing in the bucket the copy left. The clean-up
 walk meets one injected upset per insert, so the choice between several errors
 in one walk is checked only in the model's self-test for delete. A path
 abandoned because the bucket that a resident enters turned full, or because the

@@ -68,7 +68,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_cleanup_mismatch:410 \
   t_place_backtrack:317 t_place_move_upset:318 \
   t_make_valid_parity:501 t_modify_pair_parity:502 t_insert_dir_upset:503 \
-  t_unknown_opcode:510 t_move_bad_entry:511 \
+  t_unknown_opcode:510 t_move_bad_entry:511 t_move_own_entry_upset:512 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # Every test also runs on the second simulator, in make test all but the slowest there,

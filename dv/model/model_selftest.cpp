@@ -1435,6 +1435,73 @@ void test_directory_upset() {
   check(run(model, cmd_delete(20)).status == kParity, "delete meets the failing entry");
 }
 
+// Positions that put destination bits 0 and 1 at gathered bits 0 and 8, which h0 folds together
+std::vector<uint16_t> folded_positions() {
+  std::vector<uint16_t> positions = {0, 2, 3, 4, 5, 6, 7, 8, 1};
+  for (uint16_t p = 9; p < 16; ++p) positions.push_back(p);
+  return positions;
+}
+
+// Destination address whose gathered value on folded_positions() is g
+uint32_t folded_dst(unsigned g) {
+  uint32_t dst = 0x0A000000u | (g & 0xFE00);
+  dst |= g & 1;
+  dst |= (g >> 8 & 1) << 1;
+  dst |= (g & 0xFE) << 1;
+  return dst;
+}
+
+Rule folded_host(unsigned number, unsigned bucket0, unsigned bucket1) {
+  Rule rule = any_rule(number, 1);
+  rule.dst = {folded_dst(gathered_for(bucket0, bucket1)) | (number & 0xFF) << 16, 0};
+  rule.dst_len = 32;
+  return rule;
+}
+
+// An upset of the inserting rule's own entry met when its head copy is relocated
+void test_directory_upset_at_move() {
+  std::printf("directory upset met by a move of the inserting rule's copy\n");
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, folded_positions())));
+
+  // Copies 1 and 2 of rule 20 (g = 0x1235 and 0x1334) share bucket 0x27 of bank 0
+  constexpr unsigned kAnchor = 200;
+  for (unsigned i = 0; i < 8; ++i) run(model, cmd_insert(folded_host(900 + i, kAnchor, kAnchor)));
+  for (unsigned i = 0; i < 3; ++i) run(model, cmd_insert(folded_host(910 + i, 0x27, kAnchor)));
+  for (unsigned i = 0; i < 3; ++i) run(model, cmd_insert(folded_host(920 + i, kAnchor, 0x78)));
+  for (unsigned i = 0; i < 4; ++i) run(model, cmd_insert(folded_host(930 + i, kAnchor, 0x7B)));
+  Rule four = any_rule(20, 2);
+  four.dst = {folded_dst(0x1234), 0};
+  four.dst_len = 30;
+  four.frame_len_low = 64;
+
+  Model plain = model;
+  check(run(plain, cmd_insert(four)).status == kDone && plain.last_insert().moves.size() == 1 &&
+            plain.last_insert().moves[0].rule == 20,
+        "without an upset the third copy moves the second");
+  Move moved = plain.last_insert().moves[0];
+
+  model.arm_directory_upset(2, 38);
+  Completion completion = run(model, cmd_insert(four));
+  check(completion.status == kParity && completion.data[0] == (kErrDirectory << 16 | 20),
+        "PARITY, kind DIRECTORY, the rule number");
+  check(model.last_insert().moves.size() == 1 && model.last_insert().moves[0].to == moved.to,
+        "the move is made");
+  uint64_t word = model.directory(20);
+  DirEntry entry = DirEntry::unpack(word ^ uint64_t{1} << 38);
+  check(!dir_parity_ok(word) && entry.used && entry.copies == 2 && entry.head == moved.from,
+        "the entry keeps the upset and still names the old place");
+  auto state = [&](unsigned address) { return Slot::unpack(model.slot_at(address)).state; };
+  check(state(moved.to) == kPending && state(moved.from) == kEmpty, "the moved copy is pending at its new place");
+  check(Slot::unpack(model.slot(0, 0x27, 0)).rule == 910 && Slot::unpack(model.slot(0, 0x27, 3)).state == kEmpty,
+        "the third copy is not put in");
+  check(model.link_known({false, moved.to}) && link_parity_ok(model.link({false, moved.to})),
+        "the link word moved with the copy");
+  check(((run(model, cmd_raw_range_read(0)).data[1] >> 16) & 0x3FFF) == 1, "the checker stays counted");
+  Completion removed = run(model, cmd_delete(20));
+  check(removed.status == kParity && removed.data[0] == (kErrDirectory << 16 | 20), "delete meets the failing entry");
+}
+
 // Directory parity, link words, the two passes of delete and modify, and the clean-up walk
 void test_links() {
   std::printf("directory and copy links\n");
@@ -2098,6 +2165,7 @@ int main(int argc, char** argv) {
   test_insert_upset();
   test_links();
   test_directory_upset();
+  test_directory_upset_at_move();
   test_clean_up();
   test_checker_tie();
   test_engine_debug_check();

@@ -1157,4 +1157,115 @@ TB_TEST(t_insert_dir_upset, 503) {
   readLinks(env, rule.number);
 }
 
+TB_TEST(t_move_own_entry_upset, 512) {
+  env.startUp();
+  place::writeActions(env);
+  place::KeyPool keys(env);
+  place::DirBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no directory macro memory is visible to the testbench");
+
+  // Gather destination bits 0 and 1 as bits 0 and 8, which h0 folds together, so copies 1 and 2
+  // of a /30 (g = 0x1235 and 0x1334) share bucket 0x27 of bank 0
+  Positions positions{};
+  for (unsigned j = 0; j < 16; ++j) positions[j] = uint16_t(j == 0 ? 0 : j == 8 ? 1 : j < 8 ? j + 1 : j);
+  setupPartition(env, 0, fa::kIpv4, positions);
+  auto dstFor = [](unsigned g) {
+    return (g & 0xFE00) | (g & 1) | (g >> 8 & 1) << 1 | (g & 0xFE) << 1;
+  };
+  unsigned serial = 0;
+  auto host = [&](unsigned number, unsigned bucket0, unsigned bucket1) {
+    ++serial;
+    return place::ipv4Rule(number, 1 + serial % 60, 0xc0000000u | serial << 16 | dstFor(place::gatheredFor(bucket0, bucket1)));
+  };
+
+  // Fill the anchors, three slots of 0x27 in bank 0, three of 0x78 and all of 0x7B in bank 1
+  constexpr unsigned kAnchor = 200;
+  std::vector<fa::Rule> fillers;
+  for (unsigned i = 0; i < 8; ++i) fillers.push_back(host(900 + i, kAnchor, kAnchor));
+  for (unsigned i = 0; i < 3; ++i) fillers.push_back(host(910 + i, 0x27, kAnchor));
+  for (unsigned i = 0; i < 3; ++i) fillers.push_back(host(920 + i, kAnchor, 0x78));
+  for (unsigned i = 0; i < 4; ++i) fillers.push_back(host(930 + i, kAnchor, 0x7B));
+  fa::Rule rule = place::ipv4Rule(20, 21, 0xc0a80000u | dstFor(0x1234), 30);
+  rule.frame_len_low = 64;
+  keys.set(keysOf(env, fillers, 2));
+  keys.add(keysOf(env, {rule}, 16));
+  keys.start(KeyMode::kGaps);
+  for (const fa::Rule& filler : fillers) place::insert(env, filler);
+
+  // Plan the insert with and without an upset once the entry counts two copies
+  fa::InsertTrace plain = trial(env.reference.current(), rule);
+  env.progress("without an upset: %s", traceText(plain).c_str());
+  if (plain.status != fa::kDone || plain.moves.size() != 1 || plain.moves[0].rule != rule.number) {
+    env.abort("scenario: the third copy of rule %u should move the second", rule.number);
+  }
+  fa::Move moved = plain.moves[0];
+  const unsigned bit = 38;
+  fa::Model upset = env.reference.current();
+  upset.arm_directory_upset(2, bit);
+  fa::Completion planned = upset.execute(fa::cmd_insert(rule));
+  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrDirectory << 16 | rule.number)) {
+    env.abort("scenario: the insert should stop at the move, model gives %s", fa::to_string(planned).c_str());
+  }
+
+  // Watch bit 1 of the copy count, which the second copy sets
+  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, 33);
+  place::DirBackdoor::Location target = locateEntryBit(env, backdoor, rule.number, bit);
+
+  // Insert at full key rate, and upset the entry as soon as it counts the second copy
+  keys.start(KeyMode::kFull);
+  env.reference.current().arm_directory_upset(2, bit);
+  env.host.push(fa::cmd_insert(rule));
+  bool flipped = false;
+  for (unsigned waited = 0; waited < 200000 && !flipped; ++waited) {
+    env.tick();
+    if (!backdoor.read(counted)) continue;
+    backdoor.flip(target);
+    flipped = true;
+    env.progress("entry %u counts two copies after %u cycles, bit %u upset", rule.number, waited, bit);
+  }
+  env.check(flipped, "the entry of rule %u never counted two copies", rule.number);
+  env.host.drain();
+  const fa::Completion& completion = env.host.history().back();
+  env.progress("insert: %s, second copy moved from 0x%04x to 0x%04x", fa::to_string(completion).c_str(),
+               moved.from, moved.to);
+  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrDirectory << 16 | rule.number),
+            "insert: expected PARITY kind DIRECTORY for rule %u", rule.number);
+  env.tick(300);
+  keys.stop();
+
+  // Entry, moved copy, its link word and the checker stay as the move left them
+  place::checkTables(env, "after the stopped insert", {rule.number});
+  for (unsigned bucket : {0x26u, 0x27u}) place::readBucket(env, 0, bucket);
+  for (unsigned bucket : {0x78u, 0x7Au, 0x7Bu}) place::readBucket(env, 1, bucket);
+  place::readRanges(env);
+  env.host.run(fa::cmd_raw_link_read(moved.to, false));
+  fa::Completion read = env.host.run(fa::cmd_raw_dir_read(rule.number));
+  env.check(read.parity && ((read.data[0] >> 2) & 0x1fff) == moved.from,
+            "entry of rule %u: parity flag %u and head 0x%04x, expected 1 and 0x%04x", rule.number, read.parity,
+            (read.data[0] >> 2) & 0x1fff, moved.from);
+  keys.start(KeyMode::kFull);
+  expectError(env, fa::cmd_delete(rule.number), fa::kErrDirectory, rule.number, "delete");
+  expectError(env, fa::cmd_insert(rule), fa::kErrDirectory, rule.number, "insert again");
+  env.tick(300);
+  keys.stop();
+
+  // Clear the entry, the pending copies and the checker by raw writes, then insert again
+  runDone(env, fa::cmd_raw_dir_write(rule.number, 0));
+  // Clear the old place too, in case the move left the copy there
+  std::vector<unsigned> pending = {moved.from};
+  for (const fa::CopyAddr& copy : env.reference.current().copies_of(rule.number)) pending.push_back(copy.addr);
+  for (unsigned address : pending) {
+    for (unsigned word = 0; word < 3; ++word) runDone(env, fa::cmd_raw_slot_write(address, word, fa::Word128{}));
+  }
+  for (unsigned checker : plain.checkers) runDone(env, fa::cmd_raw_range_write(checker, fa::RangeCfg()));
+  keys.start(KeyMode::kFull);
+  fa::InsertTrace again = place::insert(env, rule);
+  env.progress("rule %u again: %s", rule.number, traceText(again).c_str());
+  env.check(again.status == fa::kDone, "insert of rule %u after the repair", rule.number);
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the repair", {rule.number});
+  readLinks(env, rule.number);
+}
+
 }  // namespace tb
