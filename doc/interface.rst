@@ -917,7 +917,11 @@ the head of the list or when one of its copies moves), which only an upset in
 the middle of the insert can cause, it stops placing and completes with
 PARITY, kind DIRECTORY. It leaves the entry as it is and its copies pending,
 and its checkers stay counted, because the entry that names them cannot be
-trusted. RAW_DIR_READ and RAW_LINK_READ
+trusted. When the entry is found failing at a move of one of the insert's own
+copies, the placement stops right there: the copy has been written in its new
+slot, the bucket it left is not written again, and the copy being placed is
+not written. The moved copy is then pending in both slots, and neither matches
+a key. RAW_DIR_READ and RAW_LINK_READ
 return the stored word and its PARITY flag.
 
 Counters
