@@ -918,10 +918,9 @@ the middle of the insert can cause, it stops placing and completes with
 PARITY, kind DIRECTORY. It leaves the entry as it is and its copies pending,
 and its checkers stay counted, because the entry that names them cannot be
 trusted. When the entry is found failing at a move of one of the insert's own
-copies, the placement stops right there: the copy has been written in its new
-slot, the bucket it left is not written again, and the copy being placed is
-not written. The moved copy is then pending in both slots, and neither matches
-a key. RAW_DIR_READ and RAW_LINK_READ
+copies, the move is made whole, as when a path is abandoned: the bucket the
+copy left is written with the copy taken out and nothing put in. The copy being
+placed is not written, and the insert stops there. RAW_DIR_READ and RAW_LINK_READ
 return the stored word and its PARITY flag.
 
 Counters

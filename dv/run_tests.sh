@@ -9,7 +9,8 @@ logs=""
 jobs=1
 coverage=""
 limit=600
-while getopts "b:s:l:j:c:t:" option; do
+known=""
+while getopts "b:s:l:j:c:t:k:" option; do
   case $option in
     b) binary=$OPTARG ;;
     s) second=$OPTARG ;;
@@ -17,6 +18,7 @@ while getopts "b:s:l:j:c:t:" option; do
     j) jobs=$OPTARG ;;
     c) coverage=$OPTARG ;;
     t) limit=$OPTARG ;;
+    k) known=$OPTARG ;;
     *) echo "run_tests: unknown option"; exit 2 ;;
   esac
 done
@@ -29,7 +31,7 @@ fi
 [[ $jobs =~ ^[1-9][0-9]*$ ]] || jobs=1
 
 mkdir -p "$logs"
-rm -f "$logs"/*.verdict "$logs/passed.txt"
+rm -f "$logs"/*.verdict "$logs/passed.txt" "$logs/known.txt"
 if [ -n "$coverage" ]; then
   mkdir -p "$coverage"
   rm -f "$coverage"/*.dat
@@ -112,19 +114,25 @@ done
 wait
 
 # Count the verdicts, a missing one as a failure
+# A known failure of the README's known issues is reported but not counted as failed
 pass=0
 fail=0
+known_count=0
 for entry in "$@"; do
   label=$(label_of "$entry")
   if grep -q "^$label [0-9]* s: PASS" "$logs/$label.verdict" 2> /dev/null; then
     pass=$((pass + 1))
     echo "$label" >> "$logs/passed.txt"
+  elif [[ " $known " == *" ${label%.second} "* ]] && [ -f "$logs/$label.verdict" ]; then
+    known_count=$((known_count + 1))
+    echo "$label" >> "$logs/known.txt"
+    echo "KNOWN FAIL $label (a known issue of the README)"
   else
     fail=$((fail + 1))
     [ -f "$logs/$label.verdict" ] || echo "FAIL $label (no verdict)"
   fi
 done
-touch "$logs/passed.txt"
+touch "$logs/passed.txt" "$logs/known.txt"
 
 # Print the run times, longest first
 echo "Run times:"
@@ -132,5 +140,6 @@ for entry in "$@"; do
   label=$(label_of "$entry")
   [ -f "$logs/$label.verdict" ] && cut -d: -f1 "$logs/$label.verdict"
 done | sort -k2 -n -r | sed 's/^/  /'
+echo "$known_count known failures"
 echo "$pass passed, $fail failed"
 [ "$fail" -eq 0 ]

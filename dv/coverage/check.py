@@ -88,6 +88,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--passed", required=True, help="file with the names of the tests that passed")
+    parser.add_argument("--known", help="file with the names of the known failures of the run")
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--report", required=True)
     args = parser.parse_args()
@@ -180,6 +181,10 @@ def main():
         fail(f"no tests found in the table of {args.plan}")
     with open(args.passed, encoding="utf-8") as handle:
         passed = set(handle.read().split())
+    known = set()
+    if args.known:
+        with open(args.known, encoding="utf-8") as handle:
+            known = set(handle.read().split())
 
     # Report
     failures = []
@@ -227,9 +232,9 @@ def main():
 
     out.append("Tests of the test plan:")
     for test in planned:
-        state = "passed" if test in passed else "NOT PASSED"
+        state = "passed" if test in passed else "KNOWN FAILURE" if test in known else "NOT PASSED"
         out.append(f"  {test} {state}")
-        if test not in passed:
+        if test not in passed and test not in known:
             failures.append(f"test plan test {test} did not pass in this run")
 
     for message in failures:

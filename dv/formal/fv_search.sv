@@ -22,12 +22,13 @@ module fv_search
     input logic [       Sides-1:0][SlotsPerBucket-1:0]                   single_i,
     input logic [       Sides-1:0][PairsPerBucket-1:0]                   pair_i,
     input logic [       Sides-1:0][SlotsPerBucket-1:0][SmallBucketW-1:0] alt_i,
-    input logic [       Sides-1:0][SlotsPerBucket-1:0][             1:0] rule_i
+    input logic [       Sides-1:0][SlotsPerBucket-1:0][             1:0] rule_i,
+    input logic                                                          capture_i
 );
 
   logic                                                                started_q = 1'b0;
   logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt;
-  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] rule;
+  fa_bucket_t                                                          bucket   [Sides];
   logic                                                                rd_req;
   logic           [     Sides-1:0][    BucketIdxW-1:0]                 rd_bucket;
   logic                                                                done;
@@ -46,7 +47,8 @@ module fv_search
     for (int side = 0; side < Sides; side++) begin
       for (int s = 0; s < SlotsPerBucket; s++) begin
         alt[side][s]  = BucketIdxW'(alt_i[side][s]);
-        rule[side][s] = RuleW'(rule_i[side][s]);
+        bucket[side][s]      = '0;
+        bucket[side][s].rule = RuleW'(rule_i[side][s]);
       end
     end
   end
@@ -68,7 +70,8 @@ module fv_search
       .single_i   (single_i),
       .pair_i     (pair_i),
       .alt_i      (alt),
-      .rule_i     (rule),
+      .capture_i  (capture_i),
+      .bucket_i   (bucket),
       .done_o     (done),
       .found_o    (found),
       .path_o     (path)

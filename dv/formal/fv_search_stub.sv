@@ -21,7 +21,8 @@ module fa_place_search
     input  logic           [     Sides-1:0][SlotsPerBucket-1:0]                 single_i,
     input  logic           [     Sides-1:0][PairsPerBucket-1:0]                 pair_i,
     input  logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_i,
-    input  logic           [     Sides-1:0][SlotsPerBucket-1:0][     RuleW-1:0] rule_i,
+    input  logic                                                                capture_i,
+    input  fa_bucket_t                                                          bucket_i   [Sides],
     output logic                                                                done_o,
     output logic                                                                found_o,
     output fa_place_path_t                                                      path_o

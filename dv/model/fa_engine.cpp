@@ -497,10 +497,11 @@ bool Model::carry_out_path(const std::vector<Resident>& path, InsertJob& job) {
     trace.max_moves = std::max(trace.max_moves, written);
 
     // Stop at a move of the rule's own copy that finds its entry failing. The bucket it left is
-    // not written again, so the pending copy stays in both its old and its new slot.
+    // still written with the copy taken out, so the move is whole and nothing is put in.
     if (mover.rule == job.rule.number && !dir_parity_ok(directory_[mover.rule & 0x1FFF])) {
       dir_failed_ = true;
       engine_only_ = false;
+      clear_copy({false, mover.address()}, mover.pair);
       return false;
     }
   }

@@ -1492,8 +1492,7 @@ void test_directory_upset_at_move() {
   check(!dir_parity_ok(word) && entry.used && entry.copies == 2 && entry.head == moved.from,
         "the entry keeps the upset and still names the old place");
   auto state = [&](unsigned address) { return Slot::unpack(model.slot_at(address)).state; };
-  check(state(moved.to) == kPending && state(moved.from) == kPending,
-        "the moved copy is pending at its new place and still at its old one");
+  check(state(moved.to) == kPending && state(moved.from) == kEmpty, "the moved copy is pending at its new place");
   check(Slot::unpack(model.slot(0, 0x27, 0)).rule == 910 && Slot::unpack(model.slot(0, 0x27, 3)).state == kEmpty,
         "the third copy is not put in");
   check(model.link_known({false, moved.to}) && link_parity_ok(model.link({false, moved.to})),

@@ -1251,7 +1251,7 @@ TB_TEST(t_move_own_entry_upset, 512) {
 
   // Clear the entry, the pending copies and the checker by raw writes, then insert again
   runDone(env, fa::cmd_raw_dir_write(rule.number, 0));
-  // Clear the old place too, where the stopped move left the copy
+  // Clear the old place too, in case the move left the copy there
   std::vector<unsigned> pending = {moved.from};
   for (const fa::CopyAddr& copy : env.reference.current().copies_of(rule.number)) pending.push_back(copy.addr);
   for (unsigned address : pending) {
