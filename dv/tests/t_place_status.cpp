@@ -83,6 +83,16 @@ TB_TEST(t_place_status, 311) {
     env.check(completion.status == one.status, "%s: expected %s", one.what,
               fa::status_name(one.status));
   }
+
+  // Accept ranges whose bounds are equal, the edge of the low-above-high check
+  fa::Rule single = place::ipv4Rule(504, 7, 0x0a340002);
+  single.sport_low = single.sport_high = 80;
+  single.dport_low = single.dport_high = 443;
+  single.frame_len_low = single.frame_len_high = 64;
+  fa::Completion accepted = env.host.run(fa::cmd_insert(single));
+  env.progress("ranges of one value: %s", fa::status_name(accepted.status));
+  env.check(accepted.status == fa::kDone, "ranges of one value: expected DONE");
+  env.check(env.host.run(fa::cmd_delete(504)).status == fa::kDone, "delete of rule 504: expected DONE");
   place::readRanges(env);
   place::checkTables(env, "after refused commands", numbers);
 
