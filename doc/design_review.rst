@@ -281,7 +281,8 @@ fault is also listed in the known issues of the README.
      - The insert stops with PARITY, kind DIRECTORY, and leaves the entry, its
        pending copies and its checker counts as they are.
      - t_insert_dir_upset (upset while the next copy is placed),
-       model_selftest. An upset met when a copy moves is not covered
+       t_move_own_entry_upset (upset met when the head copy moves, a known
+       failure listed in the README), model_selftest
    * - ER-6
      - With several errors in one command, "the first one met" and "the lowest
        failing slot" give different reports.

@@ -628,9 +628,11 @@ when a copy no longer passes the check of the first pass. Only an upset between
 the two passes can cause that, and neither the model nor the top-level tests
 inject one there, so the stop is not covered. An insert whose own entry fails
 at a move is covered only when the moved copy is the head of the list
-(``t_move_own_entry_upset``). When that happens, the model makes the move whole
-and puts nothing in the bucket the copy left. The clean-up
-walk meets one injected upset per insert, so the choice between several errors
+(``t_move_own_entry_upset``). That test fails, because the RTL also writes the
+copy being placed where the specification stops before it, and it is listed in
+``KNOWN_FAILURES`` of ``dv/Makefile`` and in the known issues of the README,
+so ``make test`` reports it without failing. The clean-up walk meets one
+injected upset per insert, so the choice between several errors
 in one walk is checked only in the model's self-test for delete. A path
 abandoned because the bucket that a resident enters turned full, or because the
 resident of the very next move turned bad, is checked by the model's self-test
@@ -638,9 +640,8 @@ only. ``t_place_move_upset`` upsets a resident two moves ahead, because the
 interface specification does not say how soon after a bucket write the engine
 reads the buckets of the next move again.
 
-No cover point in the RTL counts a command that waits on a full completion
-queue, so ``t_cpl_backpressure`` shows that case only through STATUS, CMD_COUNT
-and the completions.
+The cover point ``CplBackpressure`` of the update engine counts a command that
+waits on a full completion queue, which ``t_cpl_backpressure`` brings about.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the

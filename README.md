@@ -91,11 +91,11 @@ says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Keys per cycle at full load, no commands | 1 | THROUGHPUT_FULL | `make test` (t_throughput) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | THROUGHPUT_UPD | `make test` (t_throughput) |
-| Key wait cycles at 57% load with rule updates | 0 | THROUGHPUT_WAIT | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | THROUGHPUT_LAT | `make test` (t_latency, t_throughput) |
-| Insert time on a table at 70% (no target) | none | INSERT_TIME | `make test` (t_throughput) |
+| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys | `make test` (t_throughput) |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,193 of 101,193 offered cycles lost (1 in 84.8), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT with relocating inserts, deletes, modify actions and read-and-clears | `make test` (t_throughput) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals with 1,306 commands | `make test` (t_throughput) |
+| Latency | fixed, at most 24 | 20 for every one of 457,369 results | `make test` (t_latency, t_throughput) |
+| Insert time on a table at 70% (no target) | none | mean 261.1 and worst 701 cycles at 57% load, mean 888.5 and worst 3,425 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1) | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 65,332.8 um2, 1.69 x the TCAM's 38,575.1 um2 | `make synth` |
@@ -167,15 +167,18 @@ table of all units in `build/pnr/summary.txt`.
 
 ### Layout results
 
-Measured by `make pnr-UNIT` and `make equiv-UNIT` on four cores of a loaded
-machine. Cells are the standard cells of the layout, with buffers, taps and
-hold cells and without fillers. Flow time is the sum of the flow's own steps.
+Measured by `make pnr-UNIT` and `make equiv-UNIT` on three or four cores of a
+loaded machine. The `fa_update_engine` row is from this release's RTL, and the
+other rows from the RTL before the directory parity, the depth-first search and
+the timing changes of this release. Cells are the standard cells of the layout,
+with buffers, taps and hold cells and without fillers. Flow time is the sum of
+the flow's own steps.
 
 | Unit | Cells | Macros | Cell area um2 | Die um2 | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | Unrouted | Equivalence | Flow s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | fa_lookup_front | 152,832 | 40 | 14,137 | 242,301 | +5.9 (both corners) | -167.5 | | | not routed | not routed | not run | stopped in global routing, 2,150 s of wall time | fail, hold |
 | fa_lookup_back | 433,284 | 233 | 53,926 | 228,818 | -134.7 | +0.7 (both corners) | | | not routed | not routed | not run | stopped after the clock tree, 3,212 s | not finished |
-| fa_update_engine | 147,975 | 8 | 14,826 | 121,497 | +38.4 | +16.7 | +239.3 | -29.1 | 0 | 0 | equal (x of the RTL as don't care) | 1,200 | fail, hold at BC |
+| fa_update_engine | 180,537 | 8 | 19,554 | 133,753 | +42.4 | -13.75 | +239.45 | -39.68 | 0 | 0 | equal (x of the RTL as don't care) | 904 | fail, hold |
 | fa_host_if | 20,034 | 2 | 2,545 | 11,180 | +237.8 | +28.5 | +461.1 | +3.5 | 0 | 0 | equal | 97 | pass |
 | fa_rst_sync | 248 | 0 | 8 | 900 | +1,032.2 | +58.0 | +1,117.9 | +21.0 | 0 | 0 | equal | 39 | pass |
 | fa_merge | 4,886 | 0 | 520 | 1,105 | +48.4 | +53.2 | +346.7 | +16.3 | 0 | 0 | equal | 65 | pass |
@@ -228,7 +231,11 @@ Layout and sign-off:
   hold was met, and setup missed by 134.7 ps at WC on 282 endpoints, the worst
   from the input `slot_cand_i` to the group registers of `fa_merge` across a
   478 um die. It was neither routed nor checked for equivalence.
-- UE_LAYOUT
+- `fa_update_engine`, laid out on this release's RTL, misses hold by
+  13.75 ps at WC and 39.68 ps at BC after routing, with 0 DRC violations, every
+  net routed, setup met at both corners (+42.4 ps at WC, +239.45 ps at BC), and
+  the routed netlist proved equal to the RTL. Its inputs are timed against the
+  port clock as in `fa_lookup_front`, so the cause is probably the same.
 - `fa_policer`, laid out alone, does not route clean: 4,575 router violations
   at 50% utilization and 5,362 at 30%, mostly metal spacing, end-of-line
   spacing and shorts near its 40 register file macros.
@@ -252,14 +259,22 @@ Proofs and coverage:
 - The make-before-break property of the relocation move unit is proved only to
   13 cycles (`FORMAL_FULL=1`), which covers single-slot requests and placements
   with no move. The bounded run to 54 cycles, which covers a path of four
-  moves, had not finished after 19 minutes, and neither had a run of the PDR
-  engine or of a bounded model check to 54 cycles in 50 minutes. Moves are
+  moves, had not finished after 19 minutes. A proof of the same unit by the PDR
+  engine ran out of its 50 minutes, and a bounded check by ABC reached 22 cycles
+  in 25 minutes. Moves are
   checked on every write by the move unit's assertions in every simulation,
   and `make formal` proves the search (every path names each bucket once).
 - That a started command completes within a bound is not proved. The engine,
   the directory, the placer and the pipeline read-backs need more cycles than
   the proof tools reach.
-- COVER_GAP
+- `t_move_own_entry_upset` fails, and it is listed in `KNOWN_FAILURES` of
+  `dv/Makefile`, so `make test` reports it without failing. When an insert's
+  own directory entry fails at a move of one of its own copies, the
+  specification makes that move whole and stops before the copy being placed
+  is written. The RTL finishes the path and also writes the copy being placed,
+  pending and on no list. No key matches a pending copy, but its slot stays in
+  use until software clears it. The case needs an upset in the middle of an
+  insert.
 - Mutant M054 (an extra enable of the directory RAM in idle steps) changes no
   port of the directory unit. eqy could not prove it equivalent, and it is
   killed in `t_link_read` by the assertion that the directory RAM is enabled
