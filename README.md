@@ -117,7 +117,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches, every top-level test, and every top-level test but `t_throughput` and `t_random` on the second simulator, up to `JOBS` at a time, and prints `N passed, M failed` |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches, every top-level test (the three ACL fill tests among them), and every top-level test but the six slowest (`SIM_SLOW_TESTS`) on the second simulator, up to `JOBS` at a time, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
@@ -128,7 +128,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make pnr` | layout of each unit at the WC and BC corners, outside CI (see Layout) |
 | `make equiv` | equivalence of each routed unit with its RTL, after `make pnr`, outside CI |
-| `make -C dv fill` | the fill tool and the fill tests on three ACL sets and one firewall and one IP-chain set (minutes per set) |
+| `make -C dv fill` | the model's fill tool on the three ACL sets and one firewall and one IP-chain set, and the fill tests of the firewall and IP-chain sets (minutes per set) |
 | `bash .ci/run` | what CI runs: lint, test, elab, coverage, formal and mutants |
 
 One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
