@@ -100,10 +100,10 @@ says otherwise.
 | Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1) | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 65,332.8 um2, 1.69 x the TCAM's 38,575.1 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | +70.4 ps with an ideal clock before repair and +56 ps by the layout estimate, the same on three consecutive runs | `make synth` |
-| Line and branch coverage | 90% | COVERAGE_LB | `make coverage` |
-| Cover points hit | every `FA_COVER` point | COVER_POINTS | `make coverage` |
-| Formal proofs | every default job proved | FORMAL_RESULT | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANT_RESULT | `make mutants` |
+| Line and branch coverage | 90% | 98.6% of lines (4,155 of 4,213) and 98.6% of branches (1,102 of 1,118) of `rtl/`, without the macro models | `make coverage` |
+| Cover points hit | every `FA_COVER` point | all 60 | `make coverage` |
+| Formal proofs | every default job proved | all 9 default jobs proved or covered (key flow by k-induction without bound, counter bounded at 12 cycles, search by PDR without bound, placer bounded at 12 cycles, covers), and their properties pass in the simulator; the move unit is proved only to 13 cycles (see Known issues) | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 43 rows: 41 killed, 2 waived (M012, M015) | `make mutants` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass for every unit | missed: see Layout results | `make pnr-UNIT` |
