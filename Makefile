@@ -5,6 +5,7 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 include $(ROOT)/tools/tools.mk
 include $(ROOT)/tools/pnr.mk
 include $(ROOT)/syn/asap7.mk
+include $(ROOT)/syn/pnr/sizes.mk
 
 TOP  ?= fa_acl_top
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)

@@ -20,28 +20,15 @@ export ADDITIONAL_LIBS  = $(foreach name,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Floorplan
-export CORE_MARGIN   = 2
-export PLACE_DENSITY = 0.60
+# Settings of one unit, where it has its own
+-include $(LAYOUT_DIR)/units/$(DESIGN_NAME).mk
 
-# Leave room on the die edge for the 13,895 port bits of the update engine,
-# spread the policer's 40 register file macros, which routed with 4,575
-# violations at 50%, make the action table's core taller than its 166.6 um
-# macro, and give the
-# two flops of the reset synchronizer a die that the grid fits
-export CORE_ASPECT_RATIO = 1
-ifeq ($(DESIGN_NAME),fa_update_engine)
-  export CORE_UTILIZATION = 30
-else ifeq ($(DESIGN_NAME),fa_policer)
-  export CORE_UTILIZATION = 30
-else ifeq ($(DESIGN_NAME),fa_action_table)
-  export CORE_UTILIZATION  = 20
-  export CORE_ASPECT_RATIO = 2
-else ifeq ($(DESIGN_NAME),fa_rst_sync)
-  export DIE_AREA  = 0 0 30 30
-  export CORE_AREA = 2 2 28 28
-else
-  export CORE_UTILIZATION = 50
+# Floorplan
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.60
+export CORE_ASPECT_RATIO ?= 1
+ifeq ($(strip $(DIE_AREA)),)
+  export CORE_UTILIZATION ?= 50
 endif
 
 # Per-corner slack and wiring, written beside the final report

@@ -1,0 +1,6 @@
+# Parameters of the units laid out at a reduced size
+#
+# A unit past 40,000 cells after synthesis is laid out with smaller arrays. Each
+# line gives the top parameters of one unit as NAME=VALUE words, used alike by
+# synthesis for layout and by the equivalence check. make synth keeps the full
+# size.
