@@ -30,6 +30,9 @@ cp -r "$EQUIV_STAGES" "$out/in/stages"
 # Write the reference with the macros as black boxes, declared by their models
 echo "equiv: $top reference from the RTL"
 boxes=()
+for setting in ${EQUIV_PARAMS:-}; do
+  boxes+=(-G "$setting")
+done
 for model in ${EQUIV_MODELS:-}; do
   boxes+=(--blackbox "$(basename "$model" .sv)")
 done

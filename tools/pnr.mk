@@ -15,7 +15,7 @@ LAYPNR_EXE = $(shell command -v $(LAYPNR))
 
 # Synthesis of one unit for layout, keeping the inner stages for eqcheck
 pnr_synth = SYNTH_TOP=$(1) SYNTH_FILELIST=$(DESIGN_LIST) SYNTH_SDC=$(SDC) SYNTH_OUT=$(PNR_DIR)/$(1)/synth \
-  SYNTH_STAGES=$(PNR_DIR)/$(1)/synth/stages \
+  SYNTH_STAGES=$(PNR_DIR)/$(1)/synth/stages SYNTH_PARAMS="$(PNR_PARAMS_$(1))" \
   SYNTH_LIBS="$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)" SYNTH_DONT_USE="$(ASAP7_DONT_USE)" \
   SYNTH_THREADS=$(PNR_CORES) timeout $(STEP_TIMEOUT) \
   $(GATESYN) --run-record $(PNR_DIR)/$(1)/synth/record.json $(SYNTH_SCRIPT)
@@ -46,7 +46,7 @@ check-pnr-tools:
 
 pnr-%: lists check-pnr-tools
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/$*/synth
-	@echo "pnr: $* synthesis at the slow corner"
+	@echo "pnr: $* synthesis at the slow corner$(if $(PNR_PARAMS_$*), with $(PNR_PARAMS_$*))"
 	@start=$$(date +%s); \
 	  $(call pnr_synth,$*) > $(PNR_DIR)/$*/synth/synth.log 2>&1; status=$$?; \
 	  $(call pnr_synth_check,$*) --exit-code $$status --warnings report || exit 1; \
@@ -57,7 +57,7 @@ pnr-%: lists check-pnr-tools
 	  $(PNR_CHECK) --unit $* --work $(PNR_DIR)/$* --summary $(PNR_DIR)/$*/summary.json && [ $$status -eq 0 ]
 
 equiv-%: check-pnr-tools
-	@EQUIV_TOP=$* EQUIV_FILELIST=$(DESIGN_LIST) EQUIV_NETLIST=$(call pnr_netlist,$*) \
+	@EQUIV_TOP=$* EQUIV_PARAMS="$(PNR_PARAMS_$*)" EQUIV_FILELIST=$(DESIGN_LIST) EQUIV_NETLIST=$(call pnr_netlist,$*) \
 	  EQUIV_STAGES=$(PNR_DIR)/$*/synth/stages EQUIV_OUT=$(EQUIV_DIR)/$* EQUIV_WALL=$(EQUIV_WALL) \
 	  EQUIV_LIBS="$(ASAP7_CELL_LIBS)" EQUIV_MODELS="$(MACRO_MODELS)" \
 	  GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQUIV_THREADS=$(PNR_CORES) $(EQUIV_CMD)

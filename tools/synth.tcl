@@ -47,6 +47,11 @@ foreach line [split [read $handle] "\n"] {
 close $handle
 
 set read_options [list -top $top -ignore_assertions]
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach setting $::env(SYNTH_PARAMS) {
+    lappend read_options -parameter $setting
+  }
+}
 foreach dir $includes {
   lappend read_options -include $dir
 }
