@@ -2,7 +2,10 @@
 
 module fa_lookup_front
   import fa_pkg::*;
-(
+#(
+  parameter  int unsigned Banks = NumBanks,
+  localparam int unsigned Slots = Banks * SlotsPerBucket
+) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
   input  logic                           enable_i,
@@ -21,13 +24,21 @@ module fa_lookup_front
   output fa_range_cfg_t                  range_cfg_o    [     NumRanges],
   output fa_part_cfg_t                   part_cfg_o     [ NumPartitions],
   output logic                           bank_rd_valid_o,
-  output logic          [   BucketW-1:0] bank_rdata_o   [      NumBanks],
+  output logic          [   BucketW-1:0] bank_rdata_o   [         Banks],
   output fa_pipe_t                       s3_pipe_o,
-  output fa_cand_t                       slot_cand_o    [NumSlotsProbed],
-  output logic                           slot_err_o     [NumSlotsProbed]
+  output fa_cand_t                       slot_cand_o    [         Slots],
+  output logic                           slot_err_o     [         Slots]
 );
 
   `include "fa_assert.svh"
+
+  // Banks come in pairs, one pair per partition
+  localparam int unsigned Partitions = Banks / 2;
+
+  // Check the number of banks built
+  if (Banks < 2 || Banks > NumBanks || (Banks % 2) != 0) begin : g_bad_banks
+    $error("fa_lookup_front: Banks must be even and lie in 2 to NumBanks");
+  end
 
   // S1 signals
   fa_stage_kind_e s1_kind;
@@ -55,24 +66,24 @@ module fa_lookup_front
   logic s3_ipv6_key;
   logic s3_scrub;
   logic [LaneW-1:0] s3_odd_lane;
-  logic [BucketW-1:0] s3_bank_rdata[NumBanks];
-  logic [NumBanks-1:0] s3_probed;
+  logic [BucketW-1:0] s3_bank_rdata[Banks];
+  logic [Banks-1:0] s3_probed;
 
   // S4 signals
   logic s4_ipv6_key_q;
   logic s4_scrub_q;
-  logic [NumSlotsProbed-1:0] s4_match;
-  logic [NumSlotsProbed-1:0] s4_parity_bad;
-  logic [RuleW-1:0] s4_rule[NumSlotsProbed];
-  logic [ActionIdxW-1:0] s4_action[NumSlotsProbed];
-  logic [NumSlotsProbed-1:0] s4_cand_valid;
-  logic [NumSlotsProbed-1:0] s4_err;
+  logic [Slots-1:0] s4_match;
+  logic [Slots-1:0] s4_parity_bad;
+  logic [RuleW-1:0] s4_rule[Slots];
+  logic [ActionIdxW-1:0] s4_action[Slots];
+  logic [Slots-1:0] s4_cand_valid;
+  logic [Slots-1:0] s4_err;
 
   // Registered S4 results
-  logic [NumSlotsProbed-1:0] cand_valid_q;
-  logic [RuleW-1:0] cand_rule_q[NumSlotsProbed];
-  logic [ActionIdxW-1:0] cand_action_q[NumSlotsProbed];
-  logic [NumSlotsProbed-1:0] err_q;
+  logic [Slots-1:0] cand_valid_q;
+  logic [RuleW-1:0] cand_rule_q[Slots];
+  logic [ActionIdxW-1:0] cand_action_q[Slots];
+  logic [Slots-1:0] err_q;
 
   // Arbitrate and build the key in S1
   fa_slot_arbiter u_slot_arbiter (
@@ -138,7 +149,9 @@ module fa_lookup_front
   assign s2_is_op = s2_kind_q == SLOT_IS_OP;
   assign s2_part_write = s2_is_op && (s2_op_q.kind == OP_PART_WRITE);
 
-  fa_partition_index u_partition_index (
+  fa_partition_index #(
+    .Partitions(Partitions)
+  ) u_partition_index (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .key_valid_i   (s2_is_key),
@@ -155,7 +168,7 @@ module fa_lookup_front
   // Clear the write data once for all banks on INIT
   assign s2_bank_wdata = (s2_op_q.kind == OP_INIT) ? '0 : op_wdata_i;
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
     fa_rule_bank u_rule_bank (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -206,7 +219,7 @@ module fa_lookup_front
   assign s3_odd_lane = s3_ipv6_key ? s3_lkey_q.lane1 : s3_lkey_q.lane0;
   assign s3_scrub = (s3_kind_q == SLOT_IS_OP) && (s3_op_q.kind == OP_SCRUB);
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank_compare
+  for (genvar b = 0; b < Banks; b++) begin : g_bank_compare
     for (genvar s = 0; s < SlotsPerBucket; s++) begin : g_slot
       localparam int unsigned Index = b * SlotsPerBucket + s;
       localparam bit OddSlot = (s % 2) == 1;
@@ -241,7 +254,7 @@ module fa_lookup_front
   end
 
   // Pair IPv6 halves and flag parity errors in S4
-  for (genvar pair = 0; pair < NumSlotsProbed / 2; pair++) begin : g_pair
+  for (genvar pair = 0; pair < Slots / 2; pair++) begin : g_pair
     localparam int unsigned Even = 2 * pair;
     localparam int unsigned Odd = 2 * pair + 1;
     logic pair_match;
@@ -284,7 +297,7 @@ module fa_lookup_front
     cand_action_q <= s4_action;
   end
 
-  for (genvar i = 0; i < NumSlotsProbed; i++) begin : g_out
+  for (genvar i = 0; i < Slots; i++) begin : g_out
     assign slot_cand_o[i].valid = cand_valid_q[i];
     assign slot_cand_o[i].rule = cand_rule_q[i];
     assign slot_cand_o[i].action = cand_action_q[i];
@@ -295,9 +308,8 @@ module fa_lookup_front
                clk_i, rst_ni)
   end
 
-  `FA_ASSERT(Ipv6NoOddCandA,
-             s4_ipv6_key_q |=> ((cand_valid_q & {(NumSlotsProbed / 2) {2'b10}}) == '0), clk_i,
-             rst_ni)
+  `FA_ASSERT(Ipv6NoOddCandA, s4_ipv6_key_q |=> ((cand_valid_q & {(Slots / 2) {2'b10}}) == '0),
+             clk_i, rst_ni)
   `FA_ASSERT(ScrubNoCandA, s4_scrub_q |=> (cand_valid_q == '0), clk_i, rst_ni)
   `FA_ASSERT(ScrubNotKeyA, !(s4_scrub_q && s4_ipv6_key_q), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnownA, s3_kind_q, clk_i, rst_ni)

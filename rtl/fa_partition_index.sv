@@ -4,7 +4,9 @@
 
 module fa_partition_index
   import fa_pkg::*;
-(
+#(
+    parameter int unsigned Partitions = NumPartitions
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic                            key_valid_i,
@@ -20,6 +22,11 @@ module fa_partition_index
 
   // Positions above the gather space read as zero
   localparam int unsigned PaddedW = 1 << PosW;
+
+  // Check the number of partitions built
+  if (Partitions < 1 || Partitions > NumPartitions) begin : g_bad_partitions
+    $error("fa_partition_index: Partitions must lie in 1 to NumPartitions");
+  end
 
   fa_part_cfg_t cfg_q[NumPartitions];
   logic [PaddedW-1:0] gather_space;
@@ -37,7 +44,7 @@ module fa_partition_index
 
   assign gather_space = PaddedW'(gather_space_i);
 
-  for (genvar p = 0; p < NumPartitions; p++) begin : g_partition
+  for (genvar p = 0; p < Partitions; p++) begin : g_partition
     logic [GatherBits-1:0] gathered;
     logic probed;
 
@@ -56,6 +63,14 @@ module fa_partition_index
 
     `FA_ASSERT(ProbeBucketKnownA, probed |-> !$isunknown({bucket_o[2*p], bucket_o[2*p+1]}), clk_i,
                rst_ni)
+  end
+
+  // Leave the banks of partitions that are not built idle
+  for (genvar p = Partitions; p < NumPartitions; p++) begin : g_absent
+    assign probe_o[2*p] = 1'b0;
+    assign probe_o[2*p+1] = 1'b0;
+    assign bucket_o[2*p] = '0;
+    assign bucket_o[2*p+1] = '0;
   end
 
   assign cfg_o = cfg_q;
