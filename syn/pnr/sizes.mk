@@ -4,3 +4,7 @@
 # line gives the top parameters of one unit as NAME=VALUE words, used alike by
 # synthesis for layout and by the equivalence check. make synth keeps the full
 # size.
+
+# Lookup front end with one partition, so two of the eight rule banks and 8 of
+# the 32 slot compares
+PNR_PARAMS_fa_lookup_front = Banks=2
