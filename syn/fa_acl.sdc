@@ -14,11 +14,15 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup $setup_margin [get_clocks clk]
 set_clock_uncertainty -hold $hold_margin [get_clocks clk]
 
-# Time the ports against a virtual copy of the clock, which has no insertion
-# delay, so the budgets outside the block are not stretched by the clock tree
-create_clock -name port_clk -period $clock_period
-set_clock_uncertainty -setup $setup_margin [get_clocks port_clk]
-set_clock_uncertainty -hold $hold_margin [get_clocks port_clk]
+# Pick the clock pin of one register as the port reference, the first by name.
+# The tree balances the register clock pins, so any of them stands for a
+# neighbour's.
+set reference_pin {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {$reference_pin eq "" || [get_full_name $pin] < [get_full_name $reference_pin]} {
+    set reference_pin $pin
+  }
+}
 
 # Collect the data ports of whichever top is read
 set reset_ports [get_ports rst_ni]
@@ -30,15 +34,26 @@ foreach port [all_inputs] {
   }
 }
 
+# Count the port delays from the clock's arrival at a register of the design,
+# as a neighbour on the same tree launches and captures the data. Behind the
+# clock tree each corner then times the ports against its own insertion delay,
+# and before the tree against the ideal clock. A virtual port clock would take
+# one latency for both corners and pad every input for hold. The minimum delays
+# time hold against the fastest path outside and the maximum delays setup
+# against the slowest, so they stay separate.
+set port_clock [list -clock clk -reference_pin $reference_pin]
+
 # Constrain inputs
-set_input_delay -max $input_max -clock port_clk $data_inputs
-set_input_delay -min $input_min -clock port_clk $data_inputs
-set_input_delay -max $input_max -clock port_clk $reset_ports
-set_input_delay -min $input_min -clock port_clk $reset_ports
+if {[llength $data_inputs] > 0} {
+  set_input_delay -max $input_max {*}$port_clock $data_inputs
+  set_input_delay -min $input_min {*}$port_clock $data_inputs
+}
+set_input_delay -max $input_max {*}$port_clock $reset_ports
+set_input_delay -min $input_min {*}$port_clock $reset_ports
 
 # Constrain outputs
-set_output_delay -max $output_max -clock port_clk [all_outputs]
-set_output_delay -min $output_min -clock port_clk [all_outputs]
+set_output_delay -max $output_max {*}$port_clock [all_outputs]
+set_output_delay -min $output_min {*}$port_clock [all_outputs]
 
 # Model the ports' surroundings
 set_load 2.0 [all_outputs]

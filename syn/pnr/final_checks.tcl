@@ -35,3 +35,21 @@ puts $report "nets $signal_nets"
 puts $report "unrouted $unrouted"
 puts $report "routed [design_is_routed]"
 close $report
+
+# Show the clock arrival that the port paths use at each corner
+set ports_name $::env(REPORTS_DIR)/6_ports.rpt
+close [open $ports_name w]
+set inputs {}
+foreach port [all_inputs] {
+  if {[get_name $port] ne "clk_i"} {
+    lappend inputs $port
+  }
+}
+foreach corner $::env(CORNERS) {
+  set handle [open $ports_name a]
+  puts $handle "Ports at $corner: worst input hold path and worst output setup path"
+  close $handle
+  report_checks -corner $corner -path_delay min -from $inputs -format full_clock_expanded >> $ports_name
+  report_checks -corner $corner -path_delay max -to [all_outputs] -format full_clock_expanded >> $ports_name
+  report_clock_latency -clock clk -corner $corner >> $ports_name
+}
