@@ -22,14 +22,11 @@ pnr_synth = SYNTH_TOP=$(1) SYNTH_FILELIST=$(DESIGN_LIST) SYNTH_SDC=$(SDC) SYNTH_
 pnr_synth_check = $(PYTHON) $(TOOLS_DIR)/run_record.py --step synthesis \
   $(PNR_DIR)/$(1)/synth/record.json $(PNR_DIR)/$(1)/synth/synth.log
 
-# The stock OpenROAD-flow-scripts with laypnr in place of openroad. The hook
-# aligns port_clk with the tree: without it every input needs hold padding as
-# long as the tree (over 24,000 hold buffers in fa_lookup_front, and hold still
-# missed).
+# The stock OpenROAD-flow-scripts with laypnr in place of openroad
 pnr_flow = env -u MAKEFLAGS -u MAKELEVEL timeout $(PNR_TIMEOUT) $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(PNR_DIR)/$(1) \
   SYNTH_NETLIST_FILES=$(PNR_DIR)/$(1)/synth/$(1).v \
-  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) POST_SYNTH_TCL=$(TOOLS_DIR)/pnr_hook.tcl
+  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES)
 
 # Routed netlist of one unit
 pnr_netlist = $(PNR_DIR)/$(1)/results/asap7/$(1)/base/6_final.v
