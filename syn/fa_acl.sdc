@@ -58,7 +58,11 @@ set_output_delay -min $output_min {*}$port_clock [all_outputs]
 # Model the ports' surroundings
 set_load 2.0 [all_outputs]
 
-# rst_ni is asynchronous to clk_i. It asserts every reset at once and is
-# released through the two-flop synchronizer, so no path from it has an edge
-# to meet. Its one combinational path holds apb_pready_o low during reset.
+# Leave rst_ni untimed here. At the top and in the synchronizer it is the
+# asynchronous chip reset, which asserts every reset at once and is released
+# through the two-flop synchronizer, so no path from it has an edge to meet. Its
+# one combinational path holds apb_pready_o low during reset. In the other units
+# rst_ni is the synchronized reset, released on the clock edge but not buffered
+# before placement. The layout takes this exception back for them after the
+# floorplan and times their recovery and removal from placement on.
 set_false_path -from $reset_ports

@@ -9,6 +9,8 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+RESET_CHECKS = ("recovery", "removal")
+COUNTS = ("nets", "unrouted", "routed", "reset_ends")
 
 
 class ReportError(Exception):
@@ -34,25 +36,41 @@ def metric(metrics, name, path):
     return metrics[name]
 
 
+# A reset check reads none only where no path is timed
 def read_checks(path):
     values = {}
     for number, line in enumerate(read_text(path).splitlines(), 1):
         words = line.split()
-        if len(words) == 4 and words[0] == "slack" and words[1] in CORNERS and words[2] in CHECKS:
+        if len(words) == 4 and words[0] == "slack" and words[1] in CORNERS and words[2] in CHECKS + RESET_CHECKS:
+            key = (words[1], words[2])
+            if words[3] == "none" and words[2] in RESET_CHECKS:
+                values[key] = None
+                continue
             try:
-                values[(words[1], words[2])] = float(words[3])
+                values[key] = float(words[3])
             except ValueError as error:
                 raise ReportError(f"{path}:{number}: no slack in '{line}'") from error
-        elif len(words) == 2 and words[0] in ("nets", "unrouted", "routed") and words[1].isdigit():
+        elif len(words) == 2 and words[0] in COUNTS and words[1].isdigit():
             values[words[0]] = int(words[1])
         else:
             raise ReportError(f"{path}:{number}: cannot read '{line}'")
-    wanted = [(corner, check) for corner in CORNERS for check in CHECKS]
-    wanted += ["nets", "unrouted", "routed"]
+    wanted = [(corner, check) for corner in CORNERS for check in CHECKS + RESET_CHECKS]
+    wanted += list(COUNTS)
     for key in wanted:
         if key not in values:
             raise ReportError(f"{path} has no line for {key}")
     return values
+
+
+# The floorplan step notes whether the unit reset is timed or is the chip reset
+def read_reset_mode(path):
+    lines = read_text(path).split("\n")
+    words = lines[0].split()
+    if len(words) != 2 or words[0] != "reset" or words[1] not in ("timed", "asynchronous"):
+        raise ReportError(f"{path}:1: cannot read '{lines[0]}'")
+    if any(line.strip() for line in lines[1:]):
+        raise ReportError(f"{path} has more than one line")
+    return words[1]
 
 
 # Each violation starts with its type line and goes on with sources and a box
@@ -89,6 +107,7 @@ def check(unit, work):
 
     print(f"check_layout: reading the reports of {unit}")
     checks = read_checks(reports / "6_checks.rpt")
+    reset_mode = read_reset_mode(reports / "2_1_reset_timing.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
     route_metrics = read_metrics(logs / "5_2_route.json")
     router_drc = metric(route_metrics, "detailedroute__route__drc_errors", logs / "5_2_route.json")
@@ -103,10 +122,12 @@ def check(unit, work):
         "die_area": metric(final, "finish__design__die__area", logs / "6_report.json"),
         "drc": drc,
         "unrouted": checks["unrouted"],
+        "reset": reset_mode,
+        "reset_ends": checks["reset_ends"],
         "runtime_s": round(flow_seconds(logs)),
     }
     for corner in CORNERS:
-        for kind in CHECKS:
+        for kind in CHECKS + RESET_CHECKS:
             figures[f"{corner}_{kind}"] = checks[(corner, kind)]
 
     failures = []
@@ -118,6 +139,18 @@ def check(unit, work):
         for kind in CHECKS:
             if checks[(corner, kind)] < 0:
                 failures.append(f"{kind} slack {checks[(corner, kind)]} ps at {corner}")
+
+    # A timed reset must reach its registers and meet both checks at both corners
+    if reset_mode == "timed":
+        if checks["reset_ends"] == 0:
+            failures.append("the reset is timed but reaches no recovery check")
+        for corner in CORNERS:
+            for kind in RESET_CHECKS:
+                slack = checks[(corner, kind)]
+                if slack is None:
+                    failures.append(f"no {kind} check at {corner}")
+                elif slack < 0:
+                    failures.append(f"{kind} slack {slack} ps at {corner}")
     figures["result"] = "pass" if not failures else "fail"
     return figures, failures
 
@@ -140,7 +173,9 @@ def main():
     print(
         "check_layout: {unit}: {cells} cells, {macros} macros, {stdcell_area:.0f} um2 of cells "
         "on {die_area:.0f} um2, setup WC {WC_setup} BC {BC_setup} ps, hold WC {WC_hold} "
-        "BC {BC_hold} ps, {drc} DRC, {unrouted} unrouted, {runtime_s} s".format(**figures)
+        "BC {BC_hold} ps, recovery WC {WC_recovery} BC {BC_recovery} ps, removal WC {WC_removal} "
+        "BC {BC_removal} ps ({reset} reset, {reset_ends} ends), {drc} DRC, {unrouted} unrouted, "
+        "{runtime_s} s".format(**figures)
     )
     for failure in failures:
         print(f"check_layout: FAIL: {args.unit}: {failure}")

@@ -31,5 +31,8 @@ ifeq ($(strip $(DIE_AREA)),)
   export CORE_UTILIZATION ?= 50
 endif
 
+# Time the unit resets from placement on
+export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/reset_timing.tcl
+
 # Per-corner slack and wiring, written beside the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/final_checks.tcl

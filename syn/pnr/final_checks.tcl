@@ -3,18 +3,26 @@
 set report_name $::env(REPORTS_DIR)/6_checks.rpt
 set report [open $report_name w]
 
-# Report the worst setup and hold slack of each corner
-foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set ends [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack -group_path_count 1]
-    if {[llength $ends] == 0} {
-      puts $report "slack $corner $check none"
-    } else {
-      set slack [sta::format_time [[lindex $ends 0] slack] 2]
-      puts $report "slack $corner $check $slack"
-    }
+# Report the worst slack of each corner and check
+proc worst_slack {corner delay args} {
+  set ends [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack -group_path_count 1 {*}$args]
+  if {[llength $ends] == 0} {
+    return none
   }
+  return [sta::format_time [[lindex $ends 0] slack] 2]
 }
+
+foreach corner $::env(CORNERS) {
+  puts $report "slack $corner setup [worst_slack $corner max]"
+  puts $report "slack $corner hold [worst_slack $corner min]"
+  puts $report "slack $corner recovery [worst_slack $corner max -path_group asynchronous]"
+  puts $report "slack $corner removal [worst_slack $corner min -path_group asynchronous]"
+}
+
+# Count the register pins that end a recovery check
+set reset_ends [find_timing_paths -path_group asynchronous -path_delay max \
+  -group_path_count 1000000 -endpoint_path_count 1]
+puts $report "reset_ends [llength $reset_ends]"
 
 # Count signal nets with two or more pins and no wire
 set unrouted 0

@@ -15,6 +15,11 @@ COLUMNS = (
     ("WC_hold", "WC hold ps", "{:+.1f}"),
     ("BC_setup", "BC setup ps", "{:+.1f}"),
     ("BC_hold", "BC hold ps", "{:+.1f}"),
+    ("WC_recovery", "WC recovery ps", "{:+.1f}"),
+    ("WC_removal", "WC removal ps", "{:+.1f}"),
+    ("BC_recovery", "BC recovery ps", "{:+.1f}"),
+    ("BC_removal", "BC removal ps", "{:+.1f}"),
+    ("reset", "Reset", "{}"),
     ("drc", "DRC", "{}"),
     ("unrouted", "Unrouted", "{}"),
     ("runtime_s", "Flow s", "{}"),
@@ -29,13 +34,22 @@ def row_of(path):
     return figures, figures.get("result") == "pass"
 
 
+# A reset check of the chip reset reads none
+def cell(figures, key, fmt):
+    if key not in figures:
+        return "-"
+    if figures[key] is None:
+        return "none"
+    return fmt.format(figures[key])
+
+
 def main():
     rows = []
     passed = True
     for name in sys.argv[1:]:
         figures, ok = row_of(Path(name))
         passed = passed and ok
-        rows.append([fmt.format(figures[key]) if key in figures else "-" for key, _, fmt in COLUMNS])
+        rows.append([cell(figures, key, fmt) for key, _, fmt in COLUMNS])
     print("| " + " | ".join(title for _, title, _ in COLUMNS) + " |")
     print("|" + "---|" * len(COLUMNS))
     for row in rows:
