@@ -30,8 +30,8 @@ MACRO_MODELS := $(call list_entries,$(MACRO_LIST))
 
 STEP_TIMEOUT ?= 900
 
-.PHONY: help lint lint-verilator lint-slang elab test coverage sim gate formal mutants synth pnr equiv \
-  clean lists check-tools check-synth-tools
+.PHONY: help lint lint-verilator lint-slang elab test coverage sim gate formal mutants synth pnr pnr-summary \
+  equiv clean lists check-tools check-synth-tools
 
 # Units laid out one by one, because the whole block is past 40,000 cells.
 # fa_rst_sync stands for the top level, whose only other logic is one gate.
@@ -184,13 +184,20 @@ synth-%: lists check-synth-tools
 	  SYNTH_THREADS=$(JOBS) timeout $(STEP_TIMEOUT) $(SYNTH_CMD) > $(SYNTH_RUN_DIR)/synth.log 2>&1; status=$$?; \
 	  $(SYNTH_CHECK_CMD) --exit-code $$status --warnings report
 
+# Lay out every unit even after one fails, then write the table. The table is a
+# target of its own, so make -n runs only the sub-makes and they only print.
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
 	done; \
-	$(PYTHON) $(ROOT)/syn/pnr/summary.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/summary.json) \
-	  > $(PNR_DIR)/summary.txt || status=1; \
+	$(MAKE) --no-print-directory pnr-summary || status=1; \
+	exit $$status
+
+pnr-summary:
+	@mkdir -p $(PNR_DIR)
+	@$(PYTHON) $(ROOT)/syn/pnr/summary.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/summary.json) \
+	  > $(PNR_DIR)/summary.txt; status=$$?; \
 	cat $(PNR_DIR)/summary.txt; \
 	exit $$status
 
