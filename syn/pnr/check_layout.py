@@ -170,12 +170,13 @@ def main():
         return 1
 
     args.summary.write_text(json.dumps(figures) + "\n")
+    shown = {key: "none" if value is None else value for key, value in figures.items()}
     print(
         "check_layout: {unit}: {cells} cells, {macros} macros, {stdcell_area:.0f} um2 of cells "
         "on {die_area:.0f} um2, setup WC {WC_setup} BC {BC_setup} ps, hold WC {WC_hold} "
         "BC {BC_hold} ps, recovery WC {WC_recovery} BC {BC_recovery} ps, removal WC {WC_removal} "
         "BC {BC_removal} ps ({reset} reset, {reset_ends} ends), {drc} DRC, {unrouted} unrouted, "
-        "{runtime_s} s".format(**figures)
+        "{runtime_s} s".format(**shown)
     )
     for failure in failures:
         print(f"check_layout: FAIL: {args.unit}: {failure}")
