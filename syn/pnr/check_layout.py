@@ -10,7 +10,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 RESET_CHECKS = ("recovery", "removal")
-COUNTS = ("nets", "unrouted", "routed", "reset_ends")
+COUNTS = ("nets", "unrouted", "routed", "reset_ends", "untimed_ports")
 
 
 class ReportError(Exception):
@@ -135,6 +135,8 @@ def check(unit, work):
         failures.append(f"{checks['unrouted']} of {checks['nets']} nets unrouted")
     if drc != 0:
         failures.append(f"{drc} router DRC violations")
+    if checks["untimed_ports"] != 0:
+        failures.append(f"{checks['untimed_ports']} ports lack a minimum or maximum delay")
     for corner in CORNERS:
         for kind in CHECKS:
             if checks[(corner, kind)] < 0:

@@ -24,6 +24,22 @@ set reset_ends [find_timing_paths -path_group asynchronous -path_delay max \
   -group_path_count 1000000 -endpoint_path_count 1]
 puts $report "reset_ends [llength $reset_ends]"
 
+# Count the ports that lack a minimum or maximum delay
+set delays_name $::env(REPORTS_DIR)/6_port_delays.rpt
+check_setup -verbose -no_input_delay -no_output_delay > $delays_name
+set handle [open $delays_name r]
+set untimed 0
+foreach line [split [read $handle] "\n"] {
+  if {[string match "  *" $line]} {
+    incr untimed
+  } elseif {$line ne "" && ![string match "Warning: *missing set_*_delay." $line]} {
+    set untimed unread
+    break
+  }
+}
+close $handle
+puts $report "untimed_ports $untimed"
+
 # Count signal nets with two or more pins and no wire
 set unrouted 0
 set signal_nets 0
