@@ -5,13 +5,13 @@
 module fa_tcam
   import fa_pkg::*;
 #(
+    parameter  int unsigned NumEntries    = NumTcamEntries,
     localparam int unsigned WordsPerEntry = 4,
     localparam int unsigned RawEntryW     = WordsPerEntry * LaneW,
     localparam int unsigned PairDataW     = 2 * RawEntryW,
     localparam int unsigned GroupSize     = 4,
-    localparam int unsigned NumGroups     = NumTcamEntries / GroupSize,
     localparam int unsigned GroupsPerCand = 8,
-    localparam int unsigned NumCands      = NumGroups / GroupsPerCand
+    localparam int unsigned NumCands      = NumTcamEntries / (GroupSize * GroupsPerCand)
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -27,6 +27,16 @@ module fa_tcam
 
   localparam int unsigned StateLo = ActionIdxW + RuleW + CommonW + 2 * LaneW;
   localparam int unsigned StateHi = StateLo + 1;
+  localparam int unsigned EntryIdxW = $clog2(NumEntries);
+  localparam int unsigned NumGroups = NumEntries / GroupSize;
+  localparam int unsigned NumLiveCands = (NumGroups + GroupsPerCand - 1) / GroupsPerCand;
+  localparam int unsigned NumTreeGroups = NumLiveCands * GroupsPerCand;
+
+  // A reduced TCAM keeps whole groups and the full candidate port
+  if (NumEntries < GroupSize || NumEntries > NumTcamEntries ||
+      (NumEntries & (NumEntries - 1)) != 0) begin : g_bad_size
+    $error("fa_tcam: NumEntries must be a power of two from %0d to %0d", GroupSize, NumTcamEntries);
+  end
 
   // Lower index wins a tie, so groups keep entry order
   function automatic logic keeps_lead(logic earlier_valid, logic [RuleW-1:0] earlier_rule,
@@ -61,36 +71,37 @@ module fa_tcam
   endfunction
 
   // Entry storage, only the state is reset
-  logic           [           StateLo-1:0] low_q  [NumTcamEntries];
-  logic           [TcamEntryW-1:StateHi+1] high_q [NumTcamEntries];
-  fa_slot_state_e                          state_q[NumTcamEntries];
-  fa_tcam_entry_t                          entry  [NumTcamEntries];
+  logic           [           StateLo-1:0] low_q  [NumEntries];
+  logic           [TcamEntryW-1:StateHi+1] high_q [NumEntries];
+  fa_slot_state_e                          state_q[NumEntries];
+  fa_tcam_entry_t                          entry  [NumEntries];
 
   always_comb begin
-    for (int e = 0; e < NumTcamEntries; e++) begin
+    for (int e = 0; e < NumEntries; e++) begin
       entry[e] = {high_q[e], state_q[e], low_q[e]};
     end
   end
 
   // Decode writes and init clears
-  logic                      is_op;
-  logic                      is_write;
-  logic                      is_init;
-  logic [      TcamIdxW-1:0] first_idx;
-  logic [    TcamEntryW-1:0] even_data;
-  logic [    TcamEntryW-1:0] odd_data;
-  logic [    TcamEntryW-1:0] pair_next    [             2];
-  logic [ WordsPerEntry-1:0] first_words;
-  logic [ WordsPerEntry-1:0] second_words;
-  logic [NumTcamEntries-1:0] first_sel;
-  logic [ WordsPerEntry-1:0] word_we      [NumTcamEntries];
+  logic                     is_op;
+  logic                     is_write;
+  logic                     is_init;
+  logic [    EntryIdxW-1:0] first_idx;
+  logic [   TcamEntryW-1:0] even_data;
+  logic [   TcamEntryW-1:0] odd_data;
+  logic [   TcamEntryW-1:0] pair_next    [         2];
+  logic [WordsPerEntry-1:0] first_words;
+  logic [WordsPerEntry-1:0] second_words;
+  logic [   NumEntries-1:0] first_sel;
+  logic [WordsPerEntry-1:0] word_we      [NumEntries];
 
   assign is_op = s3_pipe_i.kind == SLOT_IS_OP;
   assign is_write = is_op && s3_pipe_i.op.kind == OP_TCAM_WRITE;
-  // The init walk also clears the entry at its index, so every entry reads zero after init
+  // The init walk also clears the entry at its index, so every entry reads zero after init.
+  // A reduced TCAM takes the low index bits, so its entries alias the higher indexes.
   assign is_init = is_op && s3_pipe_i.op.kind == OP_INIT &&
       s3_pipe_i.op.index < RuleW'(NumTcamEntries);
-  assign first_idx = s3_pipe_i.op.index[TcamIdxW-1:0];
+  assign first_idx = s3_pipe_i.op.index[EntryIdxW-1:0];
 
   // An even entry is the first of the pair when the index is even, and odd ones the reverse
   assign even_data = first_idx[0] ? wdata_i[RawEntryW+:TcamEntryW] : wdata_i[TcamEntryW-1:0];
@@ -104,12 +115,12 @@ module fa_tcam
 
   // Decode the index once and take the entry after it as the second of the pair
   always_comb begin
-    for (int e = 0; e < NumTcamEntries; e++) begin
-      first_sel[e] = first_idx == TcamIdxW'(e);
+    for (int e = 0; e < NumEntries; e++) begin
+      first_sel[e] = first_idx == EntryIdxW'(e);
     end
-    for (int e = 0; e < NumTcamEntries; e++) begin
+    for (int e = 0; e < NumEntries; e++) begin
       word_we[e] = (first_words & {WordsPerEntry{first_sel[e]}}) |
-          (second_words & {WordsPerEntry{first_sel[(e+NumTcamEntries-1)%NumTcamEntries]}});
+          (second_words & {WordsPerEntry{first_sel[(e+NumEntries-1)%NumEntries]}});
     end
   end
 
@@ -120,7 +131,7 @@ module fa_tcam
   end
 
   always_ff @(posedge clk_i) begin
-    for (int e = 0; e < NumTcamEntries; e++) begin
+    for (int e = 0; e < NumEntries; e++) begin
       if (word_we[e][0]) begin
         low_q[e][LaneW-1:0] <= pair_next[e%2][LaneW-1:0];
       end
@@ -139,11 +150,11 @@ module fa_tcam
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int e = 0; e < NumTcamEntries; e++) begin
+      for (int e = 0; e < NumEntries; e++) begin
         state_q[e] <= SLOT_EMPTY;
       end
     end else begin
-      for (int e = 0; e < NumTcamEntries; e++) begin
+      for (int e = 0; e < NumEntries; e++) begin
         if (word_we[e][2]) begin
           state_q[e] <= fa_slot_state_e'(pair_next[e%2][StateHi:StateLo]);
         end
@@ -152,17 +163,17 @@ module fa_tcam
   end
 
   // Compare every entry against the S3 key
-  logic                      is_key;
-  logic                      is_ipv6;
-  logic [NumTcamEntries-1:0] own_match;
-  logic [NumTcamEntries-1:0] hit_d;
-  logic [NumTcamEntries-1:0] hit_q;
+  logic                  is_key;
+  logic                  is_ipv6;
+  logic [NumEntries-1:0] own_match;
+  logic [NumEntries-1:0] hit_d;
+  logic [NumEntries-1:0] hit_q;
 
   assign is_key  = s3_pipe_i.kind == SLOT_IS_KEY;
   assign is_ipv6 = s3_pipe_i.key.profile == PROFILE_IPV6;
 
   always_comb begin
-    for (int e = 0; e < NumTcamEntries; e++) begin
+    for (int e = 0; e < NumEntries; e++) begin
       logic [LaneW-1:0] lane;
       fa_slot_kind_e    want_kind;
       lane = (is_ipv6 && e % 2 == 1) ? s3_pipe_i.key.lane1 : s3_pipe_i.key.lane0;
@@ -179,7 +190,7 @@ module fa_tcam
     end
 
     // Fold IPv6 pairs onto their even entry
-    for (int e = 0; e < NumTcamEntries; e += 2) begin
+    for (int e = 0; e < NumEntries; e += 2) begin
       if (is_ipv6) begin
         hit_d[e]   = is_key && own_match[e] && own_match[e+1] && entry[e].rule == entry[e+1].rule;
         hit_d[e+1] = 1'b0;
@@ -199,12 +210,12 @@ module fa_tcam
   end
 
   // Reduce to one candidate per group of four in S4
-  fa_cand_t [NumTcamEntries-1:0] entry_cand;
-  fa_cand_t                      group_d    [NumGroups];
-  fa_cand_t                      group_q    [NumGroups];
+  fa_cand_t [NumEntries-1:0] entry_cand;
+  fa_cand_t                  group_d    [NumGroups];
+  fa_cand_t                  group_q    [NumGroups];
 
   always_comb begin
-    for (int e = 0; e < NumTcamEntries; e++) begin
+    for (int e = 0; e < NumEntries; e++) begin
       entry_cand[e] = '{valid: hit_q[e], rule: entry[e].rule, action: entry[e].action};
     end
     for (int g = 0; g < NumGroups; g++) begin
@@ -223,22 +234,25 @@ module fa_tcam
   end
 
   // Reduce eight groups to one candidate in S5
-  fa_cand_t [NumGroups-1:0] group_packed;
-  fa_cand_t                 cand_d       [NumCands];
-  fa_cand_t                 cand_q       [NumCands];
+  // A reduced TCAM pads its last tree with invalid groups and drives the candidates it lacks
+  // invalid, so the merge sees the same port at every size.
+  fa_cand_t [NumTreeGroups-1:0] group_packed;
+  fa_cand_t                     cand_d       [NumLiveCands];
+  fa_cand_t                     cand_q       [NumLiveCands];
 
   always_comb begin
+    group_packed = '0;
     for (int g = 0; g < NumGroups; g++) begin
       group_packed[g] = group_q[g];
     end
-    for (int c = 0; c < NumCands; c++) begin
+    for (int c = 0; c < NumLiveCands; c++) begin
       cand_d[c] = min_of_eight(group_packed[c*GroupsPerCand+:GroupsPerCand]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int c = 0; c < NumCands; c++) begin
+      for (int c = 0; c < NumLiveCands; c++) begin
         cand_q[c] <= '0;
       end
     end else begin
@@ -246,7 +260,13 @@ module fa_tcam
     end
   end
 
-  assign cand_o = cand_q;
+  for (genvar c = 0; c < NumCands; c++) begin : g_cand
+    if (c < NumLiveCands) begin : g_live
+      assign cand_o[c] = cand_q[c];
+    end else begin : g_absent
+      assign cand_o[c] = '0;
+    end
+  end
 
   // Read one word in S3
   logic                     is_read;
@@ -285,7 +305,7 @@ module fa_tcam
   assign rdata_o = rdata_q;
 
   // Invariants
-  `FA_ASSERT(PairOnlyAtEven, is_key && is_ipv6 |-> (hit_d & {(NumTcamEntries / 2) {2'b10}}) == '0,
+  `FA_ASSERT(PairOnlyAtEven, is_key && is_ipv6 |-> (hit_d & {(NumEntries / 2) {2'b10}}) == '0,
              clk_i, rst_ni)
   `FA_ASSERT(WriteHasWords, is_write |-> s3_pipe_i.op.word_mask != '0, clk_i, rst_ni)
   `FA_ASSERT(ReadOneWord, is_read |-> $onehot(read_mask), clk_i, rst_ni)
