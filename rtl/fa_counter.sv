@@ -4,7 +4,9 @@
 
 module fa_counter
   import fa_pkg::*;
-(
+#(
+    parameter int unsigned NumPairs = NumRules
+) (
     input  logic          clk_i,
     input  logic          rst_ni,
     input  logic          req_valid_i,
@@ -21,8 +23,9 @@ module fa_counter
   localparam int unsigned WordW = PairW + 1;
   localparam int unsigned NumRamBanks = 8;
   localparam int unsigned RamBankW = $clog2(NumRamBanks);
-  localparam int unsigned RamBankDepth = NumRules / NumRamBanks;
-  localparam int unsigned RamAddrW = RuleW - RamBankW;
+  localparam int unsigned PairIdxW = $clog2(NumPairs);
+  localparam int unsigned RamBankDepth = NumPairs / NumRamBanks;
+  localparam int unsigned RamAddrW = PairIdxW - RamBankW;
 
   typedef logic [HalfW-1:0] half_t;
 
@@ -32,8 +35,25 @@ module fa_counter
     logic parity;
   } flags_t;
 
+  // A reduced unit keeps whole banks and the full rule port
+  localparam bit SizeOk = NumPairs <= NumRules && NumPairs >= 2 * NumRamBanks &&
+      (NumPairs & (NumPairs - 1)) == 0;
+
+  if (!SizeOk) begin : g_bad_size
+    $error(
+        "fa_counter: NumPairs must be a power of two from %0d to %0d", 2 * NumRamBanks, NumRules
+    );
+  end
+
   function automatic logic uses_old(fa_cnt_op_e op);
     return op inside {CNT_HIT, CNT_READ, CNT_READ_CLEAR};
+  endfunction
+
+  // Rules that share the low index bits share a pair in a reduced unit
+  function automatic logic same_pair(logic [RuleW-1:0] first, logic [RuleW-1:0] second);
+    logic [RuleW-1:0] index_bits;
+    index_bits = RuleW'((33'd1 << PairIdxW) - 1);
+    return ((first ^ second) & index_bits) == '0;
   endfunction
 
   // Stage registers
@@ -99,9 +119,9 @@ module fa_counter
   logic         [      WordW-1:0] bank_wdata_q       [NumRamBanks];
 
   assign ram_re = req_valid_i && uses_old(req_i.op);
-  assign read_bank = req_i.rule[RuleW-1-:RamBankW];
-  assign write_bank = c4_rule_q[RuleW-1-:RamBankW];
-  assign c1_bank = c1_req_q.rule[RuleW-1-:RamBankW];
+  assign read_bank = req_i.rule[PairIdxW-1-:RamBankW];
+  assign write_bank = c4_rule_q[PairIdxW-1-:RamBankW];
+  assign c1_bank = c1_req_q.rule[PairIdxW-1-:RamBankW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,11 +177,11 @@ module fa_counter
   logic c1_same5;
   logic c1_same6;
 
-  assign c1_same2 = c2_valid_q && (c2_req_q.rule == c1_req_q.rule);
-  assign c1_same3 = c3_valid_q && (c3_rule_q == c1_req_q.rule);
-  assign c1_same4 = c4_valid_q && (c4_rule_q == c1_req_q.rule);
-  assign c1_same5 = c5_valid_q && (c5_rule_q == c1_req_q.rule);
-  assign c1_same6 = c6_valid_q && (c6_rule_q == c1_req_q.rule);
+  assign c1_same2 = c2_valid_q && same_pair(c2_req_q.rule, c1_req_q.rule);
+  assign c1_same3 = c3_valid_q && same_pair(c3_rule_q, c1_req_q.rule);
+  assign c1_same4 = c4_valid_q && same_pair(c4_rule_q, c1_req_q.rule);
+  assign c1_same5 = c5_valid_q && same_pair(c5_rule_q, c1_req_q.rule);
+  assign c1_same6 = c6_valid_q && same_pair(c6_rule_q, c1_req_q.rule);
 
   // Take the old pair from the RAM or from the three operations that have passed C3
   // The RAM word is stale when an operation of the same rule was in C1 to C5 at the read, and
@@ -432,8 +452,9 @@ module fa_counter
   // Invariants
 `ifndef SYNTHESIS
   // Keep the last pair written for each rule, to check that no operation works on a stale value
-  fa_cnt_pair_t                shadow_q       [NumRules];
-  logic         [NumRules-1:0] shadow_known_q;
+  fa_cnt_pair_t                shadow_q       [NumPairs];
+  logic         [NumPairs-1:0] shadow_known_q;
+  logic         [PairIdxW-1:0] c4_pair;
   fa_cnt_pair_t                shadow;
   logic                        c4_checked;
   logic                        c4_read;
@@ -447,21 +468,22 @@ module fa_counter
     if (!rst_ni) begin
       shadow_known_q <= '0;
     end else if (c4_valid_q) begin
-      shadow_known_q[c4_rule_q] <= 1'b1;
+      shadow_known_q[c4_pair] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (c4_valid_q) begin
-      shadow_q[c4_rule_q] <= c4_stored;
+      shadow_q[c4_pair] <= c4_stored;
     end
   end
 
-  assign shadow = shadow_q[c4_rule_q];
-  assign c4_checked = c4_valid_q && shadow_known_q[c4_rule_q];
+  assign c4_pair = c4_rule_q[PairIdxW-1:0];
+  assign shadow = shadow_q[c4_pair];
+  assign c4_checked = c4_valid_q && shadow_known_q[c4_pair];
   assign c4_read = c4_checked && (c4_op_q inside {CNT_READ, CNT_READ_CLEAR});
   assign c4_hit = c4_checked && c4_op_q == CNT_HIT;
-  assign c5_bank = c5_rule_q[RuleW-1-:RamBankW];
+  assign c5_bank = c5_rule_q[PairIdxW-1-:RamBankW];
 
   // A read returns the stored pair, and its parity flag also shows a bad word
   assign read_matches = c4_seen_q.packets == shadow.packets && c4_seen_q.bytes == shadow.bytes &&
@@ -481,8 +503,8 @@ module fa_counter
   `FA_ASSERT(HitAddsOnePacket, c4_hit |-> hit_packets_ok, clk_i, rst_ni)
   `FA_ASSERT(HitNeverLowersBytes, c4_hit |-> c4_seen_q.bytes >= shadow.bytes, clk_i, rst_ni)
   `FA_ASSERT(SaturationAtTopAndSticky, c4_hit |-> hit_flags_ok, clk_i, rst_ni)
-  `FA_ASSERT(CollisionForwarded, ram_re && c5_valid_q && req_i.rule == c5_rule_q |=> !c1_from_ram,
-             clk_i, rst_ni)
+  `FA_ASSERT(CollisionForwarded, ram_re && c5_valid_q && same_pair(req_i.rule, c5_rule_q
+                                 ) |=> !c1_from_ram, clk_i, rst_ni)
   `FA_ASSERT(NoStaleRamWord, c1_valid_q && (c1_same4 || c1_same5 || c1_same6) |-> !c1_from_ram,
              clk_i, rst_ni)
   `FA_ASSERT(ClearLeavesZero,

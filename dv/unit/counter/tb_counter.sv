@@ -1,7 +1,10 @@
 // Counter unit testbench
 
-module tb_counter;
+module tb_counter
   import fa_pkg::*;
+#(
+    parameter int unsigned NumPairs = NumRules
+);
 
   localparam int unsigned ReadLatency = 4;
   localparam int unsigned Slots = 16;
@@ -28,7 +31,9 @@ module tb_counter;
   logic          sat;
   fa_par_event_t par_event;
 
-  fa_counter dut (
+  fa_counter #(
+      .NumPairs(NumPairs)
+  ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .req_valid_i(req_valid),
@@ -41,12 +46,12 @@ module tb_counter;
   );
 
   // Reference state, plain saturating arithmetic
-  logic         [CounterW-1:0] ref_packets      [NumRules];
-  logic         [CounterW-1:0] ref_bytes        [NumRules];
-  bit                          ref_sat_packets  [NumRules];
-  bit                          ref_sat_bytes    [NumRules];
-  bit                          ref_parity       [NumRules];
-  bit                          ref_bad          [NumRules];
+  logic         [CounterW-1:0] ref_packets      [NumPairs];
+  logic         [CounterW-1:0] ref_bytes        [NumPairs];
+  bit                          ref_sat_packets  [NumPairs];
+  bit                          ref_sat_bytes    [NumPairs];
+  bit                          ref_parity       [NumPairs];
+  bit                          ref_bad          [NumPairs];
 
   expect_t                     expected         [   Slots];
   fa_cnt_pair_t                next_wdata;
@@ -73,9 +78,10 @@ module tb_counter;
     return reached ? '1 : sum[CounterW-1:0];
   endfunction
 
-  // Apply one operation to the reference and note what the unit must show
+  // Apply one operation to the reference and note what the unit must show.
+  // A reduced unit holds fewer pairs, and rules that share the low index bits share a pair.
   function automatic void model_op(fa_cnt_req_t r, fa_cnt_pair_t w, int unsigned slot);
-    int unsigned i = 32'(r.rule);
+    int unsigned i = 32'(r.rule) % NumPairs;
     bit          top_packets;
     bit          top_bytes;
     expected[slot] = '{rd_valid: 0, rdata: '0, sat: 0, par: 0, par_rule: '0};
@@ -291,7 +297,8 @@ module tb_counter;
     focus[0] = 13'd7;
     focus[1] = 13'd8;
     focus[2] = 13'd8191;
-    focus[3] = 13'd0;
+    // A reduced unit gets a rule that shares its pair with rule 7, to test forwarding between them
+    focus[3] = (NumPairs < NumRules) ? 13'(NumPairs + 7) : 13'd0;
 
     $display("unit_counter: seed %0d, reset", seed);
     rst_n = 1'b0;
@@ -301,8 +308,8 @@ module tb_counter;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    $display("unit_counter: clearing all %0d pairs", NumRules);
-    for (int i = 0; i < NumRules; i++) begin
+    $display("unit_counter: clearing all %0d pairs", NumPairs);
+    for (int i = 0; i < NumPairs; i++) begin
       step(1, CNT_CLEAR, 13'(i), '0, '0);
     end
     repeat (6) idle();
@@ -375,7 +382,8 @@ module tb_counter;
       repeat (6) idle();
     end
 
-    $display("unit_counter: %0d random cycles on rules 0, 7, 8 and 8191", RandomCycles);
+    $display("unit_counter: %0d random cycles on rules %0d, %0d, %0d and %0d", RandomCycles,
+             focus[0], focus[1], focus[2], focus[3]);
     for (int n = 0; n < RandomCycles; n++) begin
       random_op();
       if (n % 50000 == 49999) begin
