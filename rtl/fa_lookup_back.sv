@@ -4,7 +4,10 @@
 
 module fa_lookup_back
   import fa_pkg::*;
-(
+#(
+    parameter int unsigned TcamEntries  = NumTcamEntries,
+    parameter int unsigned CounterPairs = NumRules
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  fa_pipe_t                      s3_pipe_i,
@@ -103,7 +106,9 @@ module fa_lookup_back
   // Overflow TCAM
   fa_cand_t tcam_cand[NumTcamCands];
 
-  fa_tcam u_tcam (
+  fa_tcam #(
+      .NumEntries(TcamEntries)
+  ) u_tcam (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .s3_pipe_i (s3_pipe_i),
@@ -198,7 +203,9 @@ module fa_lookup_back
   end
 
   // The raw write data is taken from the sideband bus in S9, the last cycle of the settle window
-  fa_counter u_counter (
+  fa_counter #(
+      .NumPairs(CounterPairs)
+  ) u_counter (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_valid_i(cnt_req_valid),
