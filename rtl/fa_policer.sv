@@ -4,7 +4,9 @@
 
 module fa_policer
   import fa_pkg::*;
-(
+#(
+    parameter int unsigned NumMeters = NumPolicers
+) (
     input  logic           clk_i,
     input  logic           rst_ni,
     input  logic           req_valid_i,
@@ -22,24 +24,30 @@ module fa_policer
   localparam int unsigned NumDscp = 1 << DscpW;
   localparam int unsigned CfgW = $bits(fa_pol_cfg_t);
   localparam int unsigned Window = 4;
+  localparam int unsigned MeterIdxW = (NumMeters > 1) ? $clog2(NumMeters) : 1;
+
+  // The low index bits select a meter, so the size must be a power of two
+  if (NumMeters > NumPolicers || (NumMeters & (NumMeters - 1)) != 0) begin : g_bad_size
+    $error("fa_policer: NumMeters must be a power of two up to NumPolicers");
+  end
 
   // Item carried from P3 to P8
   typedef struct packed {
-    fa_pol_op_e             op;
-    logic [PolicerIdxW-1:0] index;
-    logic [FrameLenW-1:0]   frame_len;
-    fa_color_e              precolor;
-    logic                   aware;
-    logic [BurstW-1:0]      cbs;
-    logic [BurstW-1:0]      pbs;
+    fa_pol_op_e           op;
+    logic [MeterIdxW-1:0] index;
+    logic [FrameLenW-1:0] frame_len;
+    fa_color_e            precolor;
+    logic                 aware;
+    logic [BurstW-1:0]    cbs;
+    logic [BurstW-1:0]    pbs;
   } item_t;
 
   // Item carried from P9 on
   typedef struct packed {
-    fa_pol_op_e             op;
-    logic [PolicerIdxW-1:0] index;
-    fa_color_e              precolor;
-    logic                   aware;
+    fa_pol_op_e           op;
+    logic [MeterIdxW-1:0] index;
+    fa_color_e            precolor;
+    logic                 aware;
   } loop_item_t;
 
   function automatic logic uses_state(fa_pol_op_e op);
@@ -86,25 +94,27 @@ module fa_policer
   // The RAM addresses come from registers of their own, each loaded only for its own RAM, so
   // the request select does not drive the macro pins.
   typedef struct packed {
-    fa_pol_op_e             op;
-    logic [PolicerIdxW-1:0] index;
-    logic [FrameLenW-1:0]   frame_len;
-    fa_color_e              precolor;
+    fa_pol_op_e           op;
+    logic [MeterIdxW-1:0] index;
+    logic [FrameLenW-1:0] frame_len;
+    fa_color_e            precolor;
   } req_item_t;
 
-  fa_color_e                   dscp_map_q     [NumDscp];
-  logic                        p1_valid_q;
-  req_item_t                   p1_req_q;
-  logic                        p1_cfg_re_q;
-  logic                        p1_cfg_we_q;
-  logic                        p1_last_re_q;
-  logic      [PolicerIdxW-1:0] p1_cfg_addr_q;
-  logic      [PolicerIdxW-1:0] p1_last_addr_q;
-  logic                        cfg_access;
-  logic                        read_access;
+  fa_color_e                 dscp_map_q     [NumDscp];
+  logic                      p1_valid_q;
+  req_item_t                 p1_req_q;
+  logic                      p1_cfg_re_q;
+  logic                      p1_cfg_we_q;
+  logic                      p1_last_re_q;
+  logic      [MeterIdxW-1:0] p1_cfg_addr_q;
+  logic      [MeterIdxW-1:0] p1_last_addr_q;
+  logic                      cfg_access;
+  logic                      read_access;
+  logic      [MeterIdxW-1:0] req_meter;
 
   assign cfg_access  = req_valid_i && uses_state(req_i.op);
   assign read_access = req_valid_i && needs_tokens(req_i.op);
+  assign req_meter   = req_i.index[MeterIdxW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,7 +137,7 @@ module fa_policer
       p1_valid_q <= req_valid_i;
       p1_req_q <= '{
           op: req_i.op,
-          index: req_i.index,
+          index: req_meter,
           frame_len: req_i.frame_len,
           precolor: dscp_map_q[req_i.dscp]
       };
@@ -139,10 +149,10 @@ module fa_policer
 
   always_ff @(posedge clk_i) begin
     if (cfg_access) begin
-      p1_cfg_addr_q <= req_i.index;
+      p1_cfg_addr_q <= req_meter;
     end
     if (read_access) begin
-      p1_last_addr_q <= req_i.index;
+      p1_last_addr_q <= req_meter;
     end
   end
 
@@ -157,7 +167,7 @@ module fa_policer
   assign cfg_wdata = p1_req_q.op == POL_WRITE ? wdata_i : '0;
 
   fa_ram_1r1w #(
-      .Depth(NumPolicers),
+      .Depth(NumMeters),
       .Width(CfgW)
   ) u_cfg_ram (
       .clk_i  (clk_i),
@@ -250,7 +260,7 @@ module fa_policer
   assign p3_write = p3_valid_q && writes_state(p3_item_q.op);
 
   fa_ram_1r1w #(
-      .Depth(NumPolicers),
+      .Depth(NumMeters),
       .Width(TimeW)
   ) u_last_ram (
       .clk_i  (clk_i),
@@ -295,24 +305,24 @@ module fa_policer
   );
 
   // Carry the item along the refill
-  logic                         p4_valid_q;
-  logic                         p5_valid_q;
-  logic                         p6_valid_q;
-  logic                         p7_valid_q;
-  logic                         p8_valid_q;
-  logic                         p9_valid_q;
-  logic                         p10_valid_q;
-  item_t                        p4_item_q;
-  item_t                        p5_item_q;
-  item_t                        p6_item_q;
-  item_t                        p7_item_q;
-  item_t                        p8_item_q;
-  loop_item_t                   p9_item_q;
-  loop_item_t                   p10_item_q;
-  logic                         p11_we_q;
-  logic       [PolicerIdxW-1:0] p11_waddr_q;
-  logic                         p12_we_q;
-  logic       [PolicerIdxW-1:0] p12_waddr_q;
+  logic                       p4_valid_q;
+  logic                       p5_valid_q;
+  logic                       p6_valid_q;
+  logic                       p7_valid_q;
+  logic                       p8_valid_q;
+  logic                       p9_valid_q;
+  logic                       p10_valid_q;
+  item_t                      p4_item_q;
+  item_t                      p5_item_q;
+  item_t                      p6_item_q;
+  item_t                      p7_item_q;
+  item_t                      p8_item_q;
+  loop_item_t                 p9_item_q;
+  loop_item_t                 p10_item_q;
+  logic                       p11_we_q;
+  logic       [MeterIdxW-1:0] p11_waddr_q;
+  logic                       p12_we_q;
+  logic       [MeterIdxW-1:0] p12_waddr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,8 +370,8 @@ module fa_policer
   logic [Window-1:0] p7_same;
   logic [Window-1:0] p7_forward;
 
-  function automatic logic same_writer(logic valid, fa_pol_op_e op, logic [PolicerIdxW-1:0] index,
-                                       logic [PolicerIdxW-1:0] own_index);
+  function automatic logic same_writer(logic valid, fa_pol_op_e op, logic [MeterIdxW-1:0] index,
+                                       logic [MeterIdxW-1:0] own_index);
     return valid && writes_state(op) && index == own_index;
   endfunction
 
@@ -402,11 +412,11 @@ module fa_policer
   // P12 writes the tokens from a register, so the window is the four stages P9 to P12. The
   // read address has a register of its own, loaded only for reads, so that the macro pins do not
   // load the index that the forwarding compares use.
-  logic                             p8_token_re_q;
-  logic           [PolicerIdxW-1:0] p8_token_addr_q;
-  fa_pol_tokens_t                   p11_next;
-  fa_pol_tokens_t                   p11_wdata;
-  fa_pol_tokens_t                   token_rdata;
+  logic                           p8_token_re_q;
+  logic           [MeterIdxW-1:0] p8_token_addr_q;
+  fa_pol_tokens_t                 p11_next;
+  fa_pol_tokens_t                 p11_wdata;
+  fa_pol_tokens_t                 token_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -423,7 +433,7 @@ module fa_policer
   end
 
   fa_ram_1r1w #(
-      .Depth(NumPolicers),
+      .Depth(NumMeters),
       .Width($bits(fa_pol_tokens_t))
   ) u_token_ram (
       .clk_i  (clk_i),
@@ -499,19 +509,19 @@ module fa_policer
   // Invariants
 `ifndef SYNTHESIS
   // Keep the tokens and time last written for each policer
-  fa_pol_tokens_t                   shadow_tokens_q[NumPolicers];
-  logic           [      TimeW-1:0] shadow_time_q  [NumPolicers];
-  logic           [NumPolicers-1:0] shadow_known_q;
-  logic           [      TimeW-1:0] p4_gap_q;
-  logic           [      TimeW-1:0] p5_gap_q;
-  logic           [      TimeW-1:0] p6_gap_q;
-  logic           [      TimeW-1:0] p7_gap_q;
-  logic           [      TimeW-1:0] p8_gap_q;
-  logic                             p10_reads;
-  logic                             p10_behind;
-  logic                             p10_checked;
-  fa_pol_tokens_t                   p10_expected;
-  logic           [      TimeW-1:0] p8_distance;
+  fa_pol_tokens_t                 shadow_tokens_q[NumMeters];
+  logic           [    TimeW-1:0] shadow_time_q  [NumMeters];
+  logic           [NumMeters-1:0] shadow_known_q;
+  logic           [    TimeW-1:0] p4_gap_q;
+  logic           [    TimeW-1:0] p5_gap_q;
+  logic           [    TimeW-1:0] p6_gap_q;
+  logic           [    TimeW-1:0] p7_gap_q;
+  logic           [    TimeW-1:0] p8_gap_q;
+  logic                           p10_reads;
+  logic                           p10_behind;
+  logic                           p10_checked;
+  fa_pol_tokens_t                 p10_expected;
+  logic           [    TimeW-1:0] p8_distance;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
