@@ -6,7 +6,8 @@ module fa_lookup_back
   import fa_pkg::*;
 #(
     parameter int unsigned TcamEntries  = NumTcamEntries,
-    parameter int unsigned CounterPairs = NumRules
+    parameter int unsigned CounterPairs = NumRules,
+    parameter int unsigned NumMeters    = NumPolicers
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -256,7 +257,9 @@ module fa_lookup_back
   end
 
   // The configuration of a policer write is taken from the sideband bus in S9
-  fa_policer u_policer (
+  fa_policer #(
+      .NumMeters(NumMeters)
+  ) u_policer (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .req_valid_i(pol_req_valid),
