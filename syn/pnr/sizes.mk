@@ -4,3 +4,18 @@
 # line gives the top parameters of one unit as NAME=VALUE words, used alike by
 # synthesis for layout and by the equivalence check. make synth keeps the full
 # size.
+
+# Four groups of four entries feed one candidate tree, as each of the four trees
+# does at full size. Every entry has the full compare and write decode.
+PNR_PARAMS_fa_tcam = NumEntries=16
+
+# The counter is under 40,000 cells at full size, but its 192 macros would take
+# a die four times as large. Here eight banks have two macro rows of three
+# columns, where the full size has eight rows. The bank and row selects, the
+# forwarding and both adder stages are the full size's logic.
+PNR_PARAMS_fa_counter = NumPairs=2048
+
+# One group of TCAM entries, one row of counter macros per bank and one row of
+# policer macros. The units themselves are laid out at their own sizes, and this
+# layout covers the stage registers, the delay line and the paths between units.
+PNR_PARAMS_fa_lookup_back = TcamEntries=4 CounterPairs=1024 NumMeters=128
