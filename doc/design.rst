@@ -1201,9 +1201,12 @@ Timing
 ------
 
 The block runs on one clock of 575 MHz (1,739 ps). The constraints in
-``syn/fa_acl.sdc`` set 40 ps of setup uncertainty, time the data ports against
-a virtual copy of the clock and declare every path from the asynchronous reset
-false. They hold no other exception. ``make synth`` synthesizes the full-size
+``syn/fa_acl.sdc`` set 40 ps of setup uncertainty, time every port against the
+clock's arrival at one register clock pin of the design and declare the paths
+from ``rst_ni`` false. The layout takes that exception back for the
+synchronized reset of every unit after the floorplan, so the unit resets are
+timed for recovery and removal from placement on. Only the chip reset into the
+synchronizer stays untimed. The constraints hold no other exception. ``make synth`` synthesizes the full-size
 ``fa_acl_top`` and the TCAM on its own at the slow corner and writes
 ``build/synth/report.txt``. The Tools document (section "Synthesis") describes
 the synthesis script, its settings and what makes its figure move between runs
@@ -1294,5 +1297,5 @@ the policer loop (``pick_c_q``, ``pick_p_q``, ``base_q``, ``held_c_q`` and
 ``held_p_q``) keep at least 187 ps in run 1, 107 ps in run 4 and 179 ps in
 run 5. The loop showed -35.6 ps before these changes.
 
-Layout has not been run on these netlists, so the release check at both
-corners is still open.
+The layouts are made unit by unit, some at reduced sizes, and the README
+gives their results at both corners.
