@@ -1,2 +1,6 @@
-# Spread the 40 register file macros, which routed with 4,575 violations at 50%
-export CORE_UTILIZATION = 30
+# Place the 40 register file macros by script, each with a pin channel of its own
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/fa_policer_macros.tcl
+
+# Cut the rows out of the pin channels and the gaps between stacked macros
+export MACRO_ROWS_HALO_X = 6
+export MACRO_ROWS_HALO_Y = 2
