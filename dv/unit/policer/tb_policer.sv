@@ -1,7 +1,10 @@
 // Policer unit testbench
 
-module tb_policer;
+module tb_policer
   import fa_pkg::*;
+#(
+    parameter int unsigned NumMeters = NumPolicers
+);
 
   localparam int unsigned ResultDelay = 11;
   localparam int unsigned Slots = 16;
@@ -26,7 +29,9 @@ module tb_policer;
   logic           rd_valid;
   fa_pol_tokens_t rdata;
 
-  fa_policer dut (
+  fa_policer #(
+      .NumMeters(NumMeters)
+  ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .req_valid_i(req_valid),
@@ -43,17 +48,17 @@ module tb_policer;
   end
 
   // Reference state, in plain wide integers
-  fa_pol_cfg_t        ref_cfg          [NumPolicers];
-  logic        [47:0] ref_tc           [NumPolicers];
-  logic        [47:0] ref_tp           [NumPolicers];
-  logic        [63:0] ref_last         [NumPolicers];
-  logic        [ 1:0] ref_map          [         64];
+  fa_pol_cfg_t        ref_cfg          [NumMeters];
+  logic        [47:0] ref_tc           [NumMeters];
+  logic        [47:0] ref_tp           [NumMeters];
+  logic        [63:0] ref_last         [NumMeters];
+  logic        [ 1:0] ref_map          [       64];
 
-  expect_t            expected         [      Slots];
+  expect_t            expected         [    Slots];
   logic        [63:0] now;
   int unsigned        cycle;
   int unsigned        errors;
-  int unsigned        colors_seen      [          4];
+  int unsigned        colors_seen      [        4];
   int unsigned        reads_checked;
   int unsigned        last_write_cycle;
   bit                 check_time;
@@ -80,7 +85,7 @@ module tb_policer;
   // Apply one request to the reference and return what the unit must show
   function automatic expect_t model(fa_pol_req_t r, fa_pol_cfg_t w, logic [63:0] t);
     expect_t            e;
-    int unsigned        i = 32'(r.index);
+    int unsigned        i = 32'(r.index) % NumMeters;
     logic        [47:0] tc;
     logic        [47:0] tp;
     logic        [47:0] bytes;
@@ -361,8 +366,9 @@ module tb_policer;
     endcase
   endfunction
 
+  // At a reduced size the fourth policer shares the first one's meter
   task automatic random_traffic(int unsigned cycles);
-    int unsigned policers[4] = '{3, 4, 1023, 0};
+    int unsigned policers[4] = '{3, 4, 1023, NumMeters < NumPolicers ? NumMeters + 3 : 0};
     for (int n = 0; n < 4; n++) begin
       write_cfg(policers[n], random_cfg());
     end
@@ -419,7 +425,7 @@ module tb_policer;
     now = {dut.time_high_q, dut.time_low_q};
     check_time = 1'b1;
 
-    $display("clearing %0d policers", NumPolicers);
+    $display("clearing %0d policers on %0d meters", NumPolicers, NumMeters);
     for (int i = 0; i < NumPolicers; i++) begin
       step(1'b1, make_req(POL_CLEAR, i), '0);
     end
