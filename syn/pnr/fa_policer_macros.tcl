@@ -6,6 +6,8 @@
 # two M5 tracks. A via dropped on the pin itself breaks the spacing to the straps, so the
 # router must leave the pin on M4 and change layer in the channel. No M5 supply strap may
 # run close to a pin edge either, or the router puts the vias inside the macro.
+
+# Macro, channel and track sizes in microns
 set macro_width 8.36
 set macro_height 33.6
 set num_columns 10
@@ -24,6 +26,7 @@ set strap_width 0.312
 set strap_clear_channel 1.0
 set strap_clear_macro 0.8
 
+# Read the core box
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -110,11 +113,13 @@ dict set row_y bottom_inner [expr {[dict get $row_y bottom_outer] + $macro_heigh
 dict set row_y top_outer [track_y [expr {$core_uy - $edge_gap - $macro_height}] down]
 dict set row_y top_inner [expr {[dict get $row_y top_outer] - $macro_height - $stack_gap}]
 
+# Check that the cells keep a band
 set band [expr {[dict get $row_y top_inner] - [dict get $row_y bottom_inner] - $macro_height}]
 if {$band < 10.0} {
   utl::error FLW 902 "The cell band between the macro rows is $band um, under 10 um."
 }
 
+# Order the macros of each row by column, the last-update RAM at the right
 set order {
   bottom_outer {{cfg 1 0} {cfg 1 1} {cfg 1 2} {cfg 1 3} {cfg 1 4} {cfg 1 5} {cfg 1 6} {cfg 1 7} {last 0 6} {last 0 7}}
   bottom_inner {{cfg 0 0} {cfg 0 1} {cfg 0 2} {cfg 0 3} {cfg 0 4} {cfg 0 5} {cfg 0 6} {cfg 0 7} {last 0 4} {last 0 5}}
@@ -141,6 +146,7 @@ foreach {row_name keys} $order {
   }
 }
 
+# Check that every macro is placed and the cells keep a strip on the right
 if {$placed != [dict size $macros]} {
   utl::error FLW 904 "Placed $placed of [dict size $macros] policer macros."
 }
