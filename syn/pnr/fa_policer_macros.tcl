@@ -4,8 +4,7 @@
 # supply straps. Every macro is therefore turned the same way (R0, pins on the left) and
 # placed with a routing channel of its own on that side, and each pin is set halfway between
 # two M5 tracks. A via dropped on the pin itself breaks the spacing to the straps, so the
-# router must leave the pin on M4 and change layer in the channel. No M5 supply strap may
-# run close to a pin edge either, or the router puts the vias inside the macro.
+# router must leave the pin on M4 and change layer in the channel.
 
 # Macro, channel and track sizes in microns
 set macro_width 8.36
@@ -18,13 +17,6 @@ set m4_pitch 0.048
 set m5_pitch 0.048
 set m5_offset 0.012
 set pin_offset 0.012
-
-# M5 supply straps of the platform's grid, from the core's left edge
-set strap_offset 0.300
-set strap_pitch 5.4
-set strap_width 0.312
-set strap_clear_channel 1.0
-set strap_clear_macro 0.8
 
 # Read the core box
 set block [ord::get_db_block]
@@ -41,44 +33,6 @@ proc pin_column_x {x} {
   set base [expr {$m5_offset + $m5_pitch / 2.0 - $pin_offset}]
   set steps [expr {int(ceil(($x - $base) / $m5_pitch - 1e-9))}]
   return [expr {$base + $steps * $m5_pitch}]
-}
-
-# Tell whether an M5 strap pair runs within the clearance of a pin edge at x
-proc strap_near {x} {
-  global core_lx strap_offset strap_pitch strap_width strap_clear_channel strap_clear_macro
-  set low [expr {$x - $strap_clear_channel}]
-  set high [expr {$x + $strap_clear_macro}]
-  set first [expr {int(floor(($low - $core_lx - $strap_offset - $strap_width) / $strap_pitch))}]
-  for {set n $first} {$n <= $first + 2} {incr n} {
-    set left [expr {$core_lx + $strap_offset + $n * $strap_pitch}]
-    if {$left < $high && $left + $strap_width > $low} {
-      return 1
-    }
-  }
-  return 0
-}
-
-# Move a pin edge right, a track at a time, until no strap is near it
-proc clear_column_x {x} {
-  global m5_pitch strap_pitch
-  set x [pin_column_x $x]
-  set limit [expr {$x + $strap_pitch}]
-  while {[strap_near $x]} {
-    set x [expr {$x + $m5_pitch}]
-    if {$x > $limit} {
-      utl::error FLW 906 "No pin edge clear of the M5 straps near x = $x um."
-    }
-  }
-  return $x
-}
-
-# Give every column its channel, clear of the straps
-set column_x {}
-set next_x [expr {$core_lx + $channel}]
-for {set column 0} {$column < $num_columns} {incr column} {
-  set x [clear_column_x $next_x]
-  lappend column_x $x
-  set next_x [expr {$x + $macro_width + $channel}]
 }
 
 # Round y to the M4 pitch, which puts every pin on an M4 track
@@ -138,7 +92,7 @@ foreach {row_name keys} $order {
       utl::error FLW 903 "No policer macro for $key."
     }
     set inst [dict get $macros $key]
-    set x [lindex $column_x $column]
+    set x [pin_column_x [expr {$core_lx + $channel + $column * ($macro_width + $channel)}]]
     place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0 -exact
     $inst setPlacementStatus FIRM
     set array_ux [expr {max($array_ux, $x + $macro_width)}]
