@@ -893,10 +893,12 @@ as occupied and immovable.
 An error met by the engine appears only in the completion, with status PARITY,
 the error kind in ``data0[17:16]`` and its address in ``data0[12:0]``. It is not
 recorded in PAR_STATUS, since the lookups and the scrubber report failing slots
-themselves. When a command meets several errors of its own rule, the
-completion reports the first LINK or MISMATCH error met in list order, and
-otherwise the SLOT error with the lowest slot address. Errors met in the words
-of other rules, while their copies are relocated, are not reported.
+themselves. When one walk of a command meets several errors of its own rule,
+the completion reports the first LINK or MISMATCH error met in list order, and
+otherwise the SLOT error with the lowest slot address. An insert whose check
+fails and whose clean-up walk then meets another error reports as given in
+`Completing an insert`_. Errors met in the words of other rules, while their
+copies are relocated, are not reported.
 
 ====== ============= ========================= ==============================================================
 Kind   Name          Address                   Met when
@@ -1296,16 +1298,37 @@ Otherwise the engine clears the rule's counter pair, then turns the copies
 valid one at a time in list order from ``head``, and the insert completes with
 DONE. The two halves of an
 IPv6 rule are always written, and turned valid, in one bucket write or one TCAM
-pair write. The engine checks each slot again before it turns it valid. When a
-copy fails this second check, it is not turned valid, and the engine then
-clears all copies of the rule, valid ones included, releases the checkers and
-frees the directory entry, as after the first check. This clean-up walk accepts
-the state valid as well as pending, because the copies ahead of the failing one
-in the list are already valid. The insert completes with
-PARITY and the failing address, and the rule is not installed. Hits counted by
-copies that were valid for a while stay in the counter pair, as after a delete.
-Note that a key that met such a copy saw the rule installed, which only an
-upset between the two checks can cause.
+pair write. This walk follows the list again and makes a second check of each
+copy before it turns it valid: the parity of its link word and the list's form,
+as in the first check, and then the parity of each slot of a slot copy. When a
+copy fails this second check, it is not turned valid, the walk stops there and
+the copies after it stay pending. The engine then clears all copies of the
+rule, valid ones included, releases the checkers and frees the directory entry,
+as after the first check. This clean-up walk, the *roll-back*, accepts the
+state valid as well as pending, because the copies ahead of the failing one in
+the list are already valid. The insert completes with PARITY, and the rule is
+not installed. Hits counted by copies that were valid for a while stay in the
+counter pair, as after a delete. Note that a key that met such a copy saw the
+rule installed, which only an upset between the two checks can cause.
+
+A failed check reports one error. The first check reports the error chosen
+over the whole list as in `Errors met by the engine`_. The second check reports
+the copy at which it stopped: LINK or MISMATCH with the copy's address, or SLOT
+with the failing slot (the even slot of an IPv6 pair when both fail). The
+clean-up walk or roll-back that follows can meet a second upset, and then the
+insert reports as follows.
+
+======================================================== ====================================
+The walk after the failed check                          Error reported by the insert
+======================================================== ====================================
+Meets no error, or only SLOT errors                      The error of the failed check
+Stops at a LINK or MISMATCH error                        The error at which the walk stopped
+======================================================== ====================================
+
+The walk's LINK or MISMATCH error takes precedence, because the pending copies
+that the walk leaves behind begin at its address. A SLOT error met by the walk
+is never reported, even at a lower address than the check's, because the walk
+clears that copy all the same.
 
 A failed insert (NO_RANGE, TABLE_FULL or PARITY) leaves the rule list as it
 was. Its directory entry is free, its checkers are released and no copy of the
