@@ -776,9 +776,11 @@ meets any error, no further partition and no TCAM is tried. When the verify
 walk fails, a clean-up walk clears the pending copies, and when the valid walk
 fails, a rollback walk clears every copy, valid ones included. In all three
 cases the checkers are released, the entry is freed and the insert completes
-with PARITY. The sequencer merges the errors of all walks of the insert: the
-first LINK or MISMATCH error met wins, and otherwise the SLOT error with the
-lowest address is reported.
+with PARITY. The error of a failed partition's clean-up walk is that walk's
+own. After a failed verify or valid walk, the sequencer keeps that walk's error
+and replaces it only when the clean-up or rollback walk stops at a LINK or
+MISMATCH error. The SLOT errors of that second walk are dropped, as the
+interface specification requires ("Completing an insert").
 
 The PREPEND of step 6 or 9 and the MOVE of one of the rule's own copies read
 the rule's entry again. When that entry fails its parity, which only an upset

@@ -179,8 +179,14 @@ module fa_insert_seq
   assign tcam_room = pair ? free_pairs_i >= TcamOccW'(combos_i) :
       free_entries_i >= TcamOccW'(combos_i);
 
-  // Errors of the walks so far, and the error of a failing own entry
-  assign walk_err = err_merge(err_q, walk_err_i);
+  // Error after each walk
+  // A walk after a failed check keeps the check's error unless it stops at a link or a
+  // mismatch, because the pending copies it leaves behind begin there. Its slot errors are
+  // dropped, since it clears those copies anyway.
+  assign walk_err = (walk_err_i.valid && walk_err_i.kind != ERR_SLOT) || !err_q.valid ? walk_err_i :
+      err_q;
+
+  // Error of a failing own entry
   assign entry_err = '{valid: 1'b1, kind: ERR_DIRECTORY, addr: SlotAddrW'(rule_i)};
 
   // A prepend reads the rule's own entry, and so does a move of one of its copies
@@ -440,7 +446,7 @@ module fa_insert_seq
         end
       end
 
-      // Keep the errors of every walk; a clean-up after a failed check always ends the insert
+      // A clean-up after a failed check always ends the insert
       ST_WALK_END: begin
         err_d = walk_err;
         unique case (walk_q)
