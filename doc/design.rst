@@ -785,9 +785,12 @@ interface specification requires ("Completing an insert").
 The PREPEND of step 6 or 9 and the MOVE of one of the rule's own copies read
 the rule's entry again. When that entry fails its parity, which only an upset
 during the insert can cause, the insert completes with PARITY, kind DIRECTORY
-and the rule number. A failing MOVE is still acknowledged and the placer ends
-its path first. The entry, the pending copies and the checkers are left as
-they are, because the entry that names the checkers cannot be trusted.
+and the rule number. A MOVE that finds the entry failing is acknowledged with
+``PLACE_CLEAR`` on ``place_req_op``, which stops the placer's path: the next
+step writes the bucket that the copy left without putting anything in, so the
+move is whole, and the copy being placed is never written. The entry, the
+pending copies and the checkers are left as they are, because the entry that
+names the checkers cannot be trusted.
 
 Placing a copy
 ~~~~~~~~~~~~~~
@@ -932,7 +935,8 @@ own resident, which completes the move begun by the step before, and the path
 is abandoned there. The resident taken out is cleared without a check, because
 its copy already stands in its new bucket and the copy list names that one.
 ``done_o`` then comes with ``ok_o`` low, and ``fa_rule_seq`` treats the copy as
-not placed.
+not placed. A move acknowledged while ``req_op_i`` is ``PLACE_CLEAR`` abandons
+the path in the same way at the next step, whatever that step's check gives.
 
 The assertions of ``fa_place_move`` check every bank write against the bucket
 read before it.

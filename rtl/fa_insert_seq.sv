@@ -64,6 +64,7 @@ module fa_insert_seq
     input  logic           [ SlotAddrW-1:0] place_addr_i,
     input  logic                            move_valid_i,
     output logic                            move_ready_o,
+    output logic                            move_stop_o,
     input  logic           [     RuleW-1:0] move_rule_i,
     input  logic           [ SlotAddrW-1:0] move_from_i,
     input  logic           [ SlotAddrW-1:0] move_to_i,
@@ -273,8 +274,9 @@ module fa_insert_seq
         end
       end
 
-      // Stop at a failing own entry, which the checkers and the pending copies are left to; a
-      // move is still acknowledged so that the placer can end its path
+      // Stop at a failing own entry, which the checkers and the pending copies are left to
+      // A failing move is acknowledged with a stop, so that the placer makes that move whole and
+      // writes no more of its path.
       ST_DIR_WAIT: begin
         if (dir_done_i) begin
           if (own_entry_read && !dir_entry_ok_i) begin
@@ -627,6 +629,9 @@ module fa_insert_seq
   assign plan_held_o       = plan_q;
   assign place_req_valid_o = state_q == ST_PLACER_REQ;
 
+  // Stop the placer's path at a move that found the own entry failing
+  assign move_stop_o       = state_q == ST_MOVE_ACK && entry_lost_q;
+
   // Assertions
   logic [CopyCountW-1:0] placed_q;
 
@@ -663,6 +668,8 @@ module fa_insert_seq
              clk_i, rst_ni)
   `FA_ASSERT(EntryLostEndsInsert, state_q == ST_PLACED && entry_lost_q |=> state_q == ST_DONE,
              clk_i, rst_ni)
+  `FA_ASSERT(StoppedPathNotPlaced, state_q == ST_PLACER_WAIT && entry_lost_q && place_done_i |->
+             !place_ok_i, clk_i, rst_ni)
   `FA_ASSERT(EntryLostKeepsCheckers,
              entry_lost_q |-> !release_o && !(dir_req_valid_o && dir_req_op_o == DIR_OP_WRITE),
              clk_i, rst_ni)

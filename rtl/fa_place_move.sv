@@ -95,6 +95,7 @@ module fa_place_move
   logic                                                                  copy_pair_q;
   logic         [        LevelW-1:0]                                     step_q;
   logic                                                                  abort_q;
+  logic                                                                  stop_q;
   logic                                                                  put_moved_q;
   slot_addr_t                                                            new_addr_q;
 
@@ -293,7 +294,7 @@ module fa_place_move
   // Plan the write of a path step
   assign free_after = sum_free[cur_side] | out_mask;
   assign put_pair = has_in ? in_pair : copy_pair_q;
-  assign put_ok = in_ok && has_room(free_after, put_pair);
+  assign put_ok = in_ok && !stop_q && has_room(free_after, put_pair);
   assign put_slot = lowest_place(free_after, put_pair);
 
   // Check the slots of a single-copy request
@@ -408,6 +409,7 @@ module fa_place_move
       copy_pair_q  <= 1'b0;
       step_q       <= '0;
       abort_q      <= 1'b0;
+      stop_q       <= 1'b0;
       put_moved_q  <= 1'b0;
       new_addr_q   <= '0;
       op_valid_q   <= 1'b0;
@@ -441,6 +443,7 @@ module fa_place_move
             req_pair_q   <= req_pair_i;
             req_action_q <= req_action_i;
             abort_q      <= 1'b0;
+            stop_q       <= 1'b0;
             if (req_op_i == PLACE_COPY) begin
               phase_q     <= PHASE_EXEC;
               part_q      <= req_copy_i.part;
@@ -533,9 +536,12 @@ module fa_place_move
           end
         end
 
+        // Abandon the path at the next step when the move is acknowledged with PLACE_CLEAR
+        // That step still takes the moved copy out of the bucket it left, so the move is whole.
         ST_MOVE: begin
           if (move_ready_i) begin
             move_valid_q <= 1'b0;
+            stop_q       <= req_op_i == PLACE_CLEAR;
             if (abort_q) begin
               done_q  <= 1'b1;
               ok_q    <= 1'b0;
@@ -764,6 +770,7 @@ module fa_place_move
              clk_i, rst_ni)
   `FA_COVER(MovedPair, move_valid_o && move_ready_i && in_pair, clk_i, rst_ni)
   `FA_COVER(PathAborted, state_q == ST_PLAN && phase_q == PHASE_EXEC && plan_abort, clk_i, rst_ni)
+  `FA_COVER(PathStopped, state_q == ST_PLAN && phase_q == PHASE_EXEC && stop_q, clk_i, rst_ni)
   `FA_COVER(FourMovesDone, done_o && ok_o && req_path_i.moves == LevelW'(MaxMoves), clk_i, rst_ni)
 
 endmodule

@@ -184,6 +184,7 @@ module fa_rule_seq
   // Insert sequencer
   logic                             insert_start;
   logic                             insert_busy;
+  logic                             insert_move_stop;
   logic                             insert_done;
   fa_status_e                       insert_status;
   fa_engine_err_t                   insert_err;
@@ -467,6 +468,7 @@ module fa_rule_seq
       .place_addr_i     (place_addr_i),
       .move_valid_i     (move_valid_i),
       .move_ready_o     (move_ready_o),
+      .move_stop_o      (insert_move_stop),
       .move_rule_i      (move_rule_i),
       .move_from_i      (move_from_i),
       .move_to_i        (move_to_i),
@@ -553,8 +555,9 @@ module fa_rule_seq
       };
 
   // Share the placer with the walk
+  // A move acknowledged with PLACE_CLEAR stops the placer's path.
   assign place_req_valid_o = walk_busy ? walk_place_valid : insert_place_valid;
-  assign place_req_op_o = walk_busy ? walk_place_op : PLACE_COPY;
+  assign place_req_op_o = walk_busy ? walk_place_op : insert_move_stop ? PLACE_CLEAR : PLACE_COPY;
   assign place_req_copy_o = copy_i;
   assign place_req_addr_o = walk_place_addr;
   assign place_req_pair_o = pair;

@@ -117,10 +117,11 @@ module fa_slot_placer
   );
 
   // Carry out the path, or change one slot or pair
-  // A slot change starts at once, and a copy once its path is known
+  // A slot change starts at once, and a copy once its path is known. While a path runs, the
+  // request's op goes with each move acknowledge, and PLACE_CLEAR there stops the path.
   assign exec_valid = (state_q == ST_IDLE && req_valid_i && req_op_i != PLACE_COPY) ||
       (state_q == ST_SEARCH && search_done && search_found);
-  assign exec_req_op = state_q == ST_IDLE ? req_op_i : PLACE_COPY;
+  assign exec_req_op = state_q == ST_SEARCH ? PLACE_COPY : req_op_i;
 
   fa_place_move u_move (
       .clk_i           (clk_i),
