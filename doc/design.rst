@@ -1155,6 +1155,79 @@ then, and every key and operation that follows them sees the cleared pairs.
 While the walker is busy, its operations take the place of engine operations
 on the operation port, and the engine pops no command.
 
+Completion bounds
+~~~~~~~~~~~~~~~~~
+
+The time of a command runs from the cycle in which the engine pops it from the
+command queue to the cycle in which its completion is posted to the completion
+queue. The worst case is reached at full key load, where keys arrive in every
+cycle and each operation gets only its guard slot. From its request an
+operation then takes at most 2 cycles to reach ``op_o``, 63 cycles behind keys,
+its S1 cycle and the settle window of 8 cycles, or 74 cycles. The requester's
+own steps between two operations (walk steps, the plan and build of a bucket
+write, the decisions of the search) are allowed 16 cycles more, so each
+operation counts 90 cycles. Each directory request counts 32 cycles, and the
+steps that issue neither (argument checks, the planner's expansion, ranking,
+copy generation and read returns) are allowed 4,096 cycles per command. The
+bound of a command with *N* operations and *D* directory requests is therefore
+90\ *N* + 32\ *D* + 4,096 cycles.
+
+A walk visits at most ``copies`` copies of the directory entry, which is 127
+at most. An insert links at most 64, but an upset or a raw write can raise the
+count, so every walk below is counted at 127 copies. A slot copy costs one
+bucket read in a check or verify walk, a bucket read and write in a valid walk
+and three operations in a delete, new action, clean-up or rollback walk (the
+walker's read, and the placer's read and write). A TCAM pair costs at most as
+much, with two word reads and one write. Each visited copy also takes one
+directory NEXT, and each walk one FIRST.
+
+The worst insert has the most copies, 64 (16 combinations at a RANGE_LIMIT of
+16, each with two wildcards), and every copy takes the longest search and a
+path of four moves, 859 operations by `Reads and time`_, with one PREPEND and
+four MOVEs. Every partition then fails at its last copy, the retry (at most 4
+combinations once the longer range is on a checker, so 16 copies) fails the
+same way, the rule spills to four TCAM pairs, and the valid walk fails at the
+last copy, so a rollback follows.
+
+=========================================================== ========== =========
+Insert step                                                 Operations Directory
+=========================================================== ========== =========
+Entry read, written at the start, after each failed                  0        12
+partition and after the retry, and freed at the end
+Checkers taken (3), the retry's checker (1), released (3)            7         0
+Four partitions of 64 copies, 859 operations each              219,904     1,280
+Their clean-up walks of 63 copies                                  756       256
+Retry, four partitions of 16 copies                             54,976       320
+Their clean-up walks of 15 copies                                  180        64
+TCAM, four pair writes and PREPENDs                                  4         4
+Verify walk                                                        127       128
+Counter clear, valid walk and rollback                             763       256
+Total                                                          276,717     2,320
+=========================================================== ========== =========
+
+================================= ========== ========= ======================
+Command                           Operations Directory Bound (cycles)
+================================= ========== ========= ======================
+INSERT                               276,717     2,320 24,982,866 (43.4 ms)
+DELETE, MODIFY_ACTION                    638       258 69,772
+Every other opcode                         2         1 4,308
+================================= ========== ========= ======================
+
+DELETE and MODIFY_ACTION read the entry, walk 127 copies twice (254
+operations to check, 381 to write), release up to three checkers and write the
+entry. Of the other commands, RAW_SLOT_WRITE issues the most operations, a
+bucket read and its write. The counter and policer reads return within the
+4,096 cycles, and so do the directory and link commands, which issue a single
+directory request.
+
+The assertion ``CommandWithinBound`` of ``fa_host_if`` checks these bounds in
+every simulation. It counts the cycles from the pop (``cmd_valid_o`` and
+``cmd_ready_i``) and fails when the completion (``cpl_valid_i`` and
+``cpl_ready_o``) has not been posted by the bound's last cycle, so a command
+posted *B* cycles after its pop passes and a command still running one cycle
+later fails. The bounds are far above the times measured by ``t_throughput``
+(`Reads and time`_), because they assume that every search is exhausted.
+
 Checks
 ~~~~~~
 
