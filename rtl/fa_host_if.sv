@@ -143,4 +143,62 @@ module fa_host_if
   `FA_ASSERT_KNOWN(OutputsKnown, {apb_pready_o, irq_o, cmd_valid_o, cpl_ready_o, ctrl_enable_o,
                                   scrub_valid_o, range_limit_o}, clk_i, rst_ni)
 
+`ifndef SYNTHESIS
+  // Completion bounds at full key load
+  // A bound is 90 cycles per operation, 32 per directory request and 4,096 for the other steps,
+  // over the worst case of its command kind with walks of up to 127 copies.
+  localparam int unsigned OpCycles = 90;
+  localparam int unsigned DirCycles = 32;
+  localparam int unsigned FixedCycles = 4096;
+  localparam int unsigned InsertOps = 276717;
+  localparam int unsigned InsertDirs = 2320;
+  localparam int unsigned RuleOps = 638;
+  localparam int unsigned RuleDirs = 258;
+  localparam int unsigned OtherOps = 2;
+  localparam int unsigned OtherDirs = 1;
+  localparam int unsigned BoundW = 25;
+  localparam logic [BoundW-1:0] InsertBound = BoundW'(OpCycles * InsertOps +
+                                                      DirCycles * InsertDirs + FixedCycles);
+  localparam logic [BoundW-1:0] RuleBound = BoundW'(OpCycles * RuleOps + DirCycles * RuleDirs +
+                                                    FixedCycles);
+  localparam logic [BoundW-1:0] OtherBound = BoundW'(OpCycles * OtherOps +
+                                                     DirCycles * OtherDirs + FixedCycles);
+
+  logic              cmd_pop;
+  logic              in_flight_q;
+  logic [BoundW-1:0] elapsed_q;
+  logic [BoundW-1:0] bound_q;
+
+  assign cmd_pop = cmd_valid_o && cmd_ready_i;
+
+  // Count the cycles since the pop of the command in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= 1'b0;
+      elapsed_q   <= '0;
+      bound_q     <= '0;
+    end else if (cmd_pop) begin
+      in_flight_q <= 1'b1;
+      elapsed_q   <= '0;
+      case (cmd_o.opcode)
+        OPC_INSERT:                    bound_q <= InsertBound;
+        OPC_DELETE, OPC_MODIFY_ACTION: bound_q <= RuleBound;
+        default:                       bound_q <= OtherBound;
+      endcase
+    end else begin
+      if (cpl_posted) begin
+        in_flight_q <= 1'b0;
+      end
+      if (in_flight_q && elapsed_q != '1) begin
+        elapsed_q <= elapsed_q + 1'b1;
+      end
+    end
+  end
+
+  // Check that every command completes by its bound, counted from its pop to its completion
+  `FA_ASSERT(CommandWithinBound, in_flight_q |-> elapsed_q < bound_q, clk_i, rst_ni)
+  `FA_ASSERT(PopWithNoneInFlight, cmd_pop |-> !in_flight_q, clk_i, rst_ni)
+  `FA_ASSERT(CompletionOfPoppedCommand, cpl_posted |-> in_flight_q, clk_i, rst_ni)
+`endif
+
 endmodule
