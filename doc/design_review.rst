@@ -279,18 +279,24 @@ fault is also listed in the known issues of the README.
        the outcome is not defined.
      - Minor
      - The insert stops with PARITY, kind DIRECTORY, and leaves the entry, its
-       pending copies and its checker counts as they are.
+       pending copies and its checker counts as they are. When the entry fails
+       at a move of one of the insert's own copies, that move is made whole and
+       the copy being placed is not written.
      - t_insert_dir_upset (upset while the next copy is placed),
-       t_move_own_entry_upset (upset met when the head copy moves, a known
-       failure listed in the README), model_selftest
+       t_move_own_entry_upset (upset met when the head copy moves, the copy
+       being placed left unwritten), model_selftest
    * - ER-6
      - With several errors in one command, "the first one met" and "the lowest
        failing slot" give different reports.
      - Minor
-     - One precedence: the first LINK or MISMATCH of the command's own rule in
-       list order, otherwise the SLOT error with the lowest address. Errors in
-       other rules' words met during relocation are not reported.
-     - model_selftest, t_delete_slot_parity
+     - One precedence within a walk: the first LINK or MISMATCH of the
+       command's own rule in list order, otherwise the SLOT error with the
+       lowest address. After a failed check of an insert, the check's error
+       stands unless the clean-up or roll-back walk stops at a LINK or
+       MISMATCH. Errors in other rules' words met during relocation are not
+       reported.
+     - model_selftest, t_delete_slot_parity, t_upset_* (roll-back that meets
+       a second upset)
    * - ER-7
      - The retry's tie rule could be read as applying when the two ranges have
        different prefix counts.
