@@ -1244,8 +1244,9 @@ copies than the entry's ``copies``, and that a walk that was not stopped has
 visited exactly ``copies`` copies. ``fa_insert_seq`` checks that the copies
 placed in a partition match ``part_copies`` and belong to the ranked
 partition, that a placer move never meets its done, that PARITY always carries
-an error, and that an insert that found its own entry failing ends without
-releasing a checker or writing the entry. ``fa_rule_dir`` asserts that a
+an error, that an insert that found its own entry failing ends without
+releasing a checker or writing the entry, and that a placer stopped at such a
+move reports its copy as not placed. ``fa_rule_dir`` asserts that a
 failing entry or link word is never written over and that a failing moved
 link is copied as read and followed no further. ``fa_cmd_exec`` asserts that
 at most one of its units is busy and that the port and the completion follow
