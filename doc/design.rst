@@ -1192,8 +1192,7 @@ last copy, so a rollback follows.
 =========================================================== ========== =========
 Insert step                                                 Operations Directory
 =========================================================== ========== =========
-Entry read, written at the start, after each failed                  0        12
-partition and after the retry, and freed at the end
+Entry read, ten writes that install it, and its free                 0        12
 Checkers taken (3), the retry's checker (1), released (3)            7         0
 Four partitions of 64 copies, 859 operations each              219,904     1,280
 Their clean-up walks of 63 copies                                  756       256
