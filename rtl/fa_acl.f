@@ -51,6 +51,7 @@ fa_slot_placer.sv
 fa_copy_walk.sv
 fa_insert_seq.sv
 fa_rule_seq.sv
+fa_op_port.sv
 fa_update_engine.sv
 
 // Top level

@@ -42,57 +42,16 @@ module fa_update_engine
     output logic            [   TcamOccW-1:0] tcam_occ_o
 );
 
-  localparam int unsigned SettleW = $clog2(OpSettleCycles + 1);
-  localparam logic [SettleW-1:0] SettleLoad = SettleW'(OpSettleCycles);
   localparam int unsigned OccDeltaW = 4;
 
-  typedef enum logic [2:0] {
-    OWN_NONE,
-    OWN_EXEC,
-    OWN_SEQ,
-    OWN_PLACER,
-    OWN_PLANNER
-  } owner_e;
-
-  function automatic logic op_has_wdata(fa_op_kind_e kind);
-    return kind inside {OP_BANK_WRITE, OP_TCAM_WRITE, OP_RANGE_WRITE, OP_PART_WRITE,
-                        OP_ACTION_WRITE, OP_DEFAULT_WRITE, OP_COUNTER, OP_POLICER};
-  endfunction
-
-  function automatic logic place_opcode(fa_opcode_e opcode);
-    return opcode inside {OPC_INSERT, OPC_DELETE, OPC_MODIFY_ACTION};
-  endfunction
-
-  // Init walker
-  logic               walk_op_valid;
-  fa_op_t             walk_op;
-  logic               walk_dir_we;
-  logic   [RuleW-1:0] walk_dir_addr;
-
-  fa_init_walker u_init_walker (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .op_valid_o(walk_op_valid),
-      .op_o      (walk_op),
-      .op_ready_i(op_ready_i && init_busy_o),
-      .dir_we_o  (walk_dir_we),
-      .dir_addr_o(walk_dir_addr),
-      .busy_o    (init_busy_o)
-  );
-
-  // Command dispatch
-  logic pop;
-  logic exec_start;
-  logic seq_start;
-  logic exec_busy;
-  logic seq_busy;
-  logic settle_idle;
-
-  assign pop = cmd_valid_i && cmd_ready_o;
-  assign exec_start = pop && !place_opcode(cmd_i.opcode);
-  assign seq_start = pop && place_opcode(cmd_i.opcode);
-  assign cmd_ready_o = !init_busy_o && !exec_busy && !seq_busy && settle_idle && cpl_ready_i;
-  assign engine_busy_o = exec_busy || seq_busy;
+  // Dispatch and init walker
+  logic                              exec_start;
+  logic                              seq_start;
+  logic                              exec_busy;
+  logic                              seq_busy;
+  logic                              settling;
+  logic                              walk_dir_we;
+  logic           [       RuleW-1:0] walk_dir_addr;
 
   // Operation requesters
   logic                              exec_op_valid;
@@ -113,10 +72,6 @@ module fa_update_engine
   logic                              range_wr_ready;
   logic           [   RangeIdxW-1:0] range_wr_index;
   fa_range_cfg_t                     range_wr_cfg;
-  logic                              planner_op_valid;
-  fa_op_t                            planner_op;
-  logic                              planner_op_ready;
-  logic           [     BucketW-1:0] planner_op_wdata;
 
   // Read returns, each to the owner of the read
   logic                              exec_bank_rd_valid;
@@ -140,13 +95,17 @@ module fa_update_engine
   fa_dir_entry_t                     seq_dir_entry;
   fa_copy_addr_t                     seq_dir_addr;
   logic           [   SlotAddrW-1:0] seq_dir_from;
+  logic                              exec_dir_ready;
+  logic                              exec_dir_done;
+  logic                              seq_dir_ready;
+  logic                              seq_dir_done;
   logic                              dir_req_valid;
   logic                              dir_req_ready;
   fa_dir_op_e                        dir_req_op;
   logic           [       RuleW-1:0] dir_req_rule;
   fa_dir_entry_t                     dir_req_entry;
   fa_copy_addr_t                     dir_req_addr;
-  logic           [   SlotAddrW-1:0] dir_req_from;
+  logic                              dir_req_flip;
   logic                              dir_done;
   fa_dir_entry_t                     dir_entry;
   logic                              dir_entry_ok;
@@ -206,13 +165,10 @@ module fa_update_engine
   logic           [   SlotAddrW-1:0] move_to;
 
   // TCAM space
-  logic                              tcam_write;
   logic                              space_valid;
   logic           [    TcamOccW-1:0] free_entries;
   logic           [    TcamOccW-1:0] free_pairs;
-  logic                              entry_found;
   logic           [    TcamIdxW-1:0] lowest_entry;
-  logic                              pair_found;
   logic           [    TcamIdxW-1:0] lowest_pair;
   logic                              op_pending;
 
@@ -222,20 +178,92 @@ module fa_update_engine
   logic                              seq_cpl_valid;
   fa_cpl_t                           seq_cpl;
 
-  // Operation port state
-  owner_e                            owner_q;
-  owner_e                            owner_d;
-  owner_e                            pick;
-  logic           [     SettleW-1:0] settle_q;
-  logic                              settle_wdata_q;
-  logic                              owner_valid;
-  fa_op_t                            owner_op;
-  logic           [     BucketW-1:0] owner_wdata;
-  logic                              port_load;
-  logic                              port_valid_q;
-  fa_op_t                            port_op_q;
-  logic           [     BucketW-1:0] port_wdata_q;
-  logic                              op_accept;
+  // Dispatch, operation port, occupancy and TCAM space
+  fa_op_port u_op_port (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cmd_valid_i           (cmd_valid_i),
+      .cmd_opcode_i          (cmd_i.opcode),
+      .cmd_ready_o           (cmd_ready_o),
+      .exec_start_o          (exec_start),
+      .seq_start_o           (seq_start),
+      .exec_busy_i           (exec_busy),
+      .seq_busy_i            (seq_busy),
+      .engine_busy_o         (engine_busy_o),
+      .exec_cpl_valid_i      (exec_cpl_valid),
+      .exec_cpl_i            (exec_cpl),
+      .seq_cpl_valid_i       (seq_cpl_valid),
+      .seq_cpl_i             (seq_cpl),
+      .cpl_valid_o           (cpl_valid_o),
+      .cpl_o                 (cpl_o),
+      .cpl_ready_i           (cpl_ready_i),
+      .op_valid_o            (op_valid_o),
+      .op_o                  (op_o),
+      .op_ready_i            (op_ready_i),
+      .op_wdata_o            (op_wdata_o),
+      .settling_o            (settling),
+      .op_pending_o          (op_pending),
+      .exec_op_valid_i       (exec_op_valid),
+      .exec_op_i             (exec_op),
+      .exec_op_ready_o       (exec_op_ready),
+      .exec_op_wdata_i       (exec_op_wdata),
+      .exec_occ_delta_i      (exec_occ_delta),
+      .seq_op_valid_i        (seq_op_valid),
+      .seq_op_i              (seq_op),
+      .seq_op_ready_o        (seq_op_ready),
+      .seq_op_wdata_i        (seq_op_wdata),
+      .placer_op_valid_i     (placer_op_valid),
+      .placer_op_i           (placer_op),
+      .placer_op_ready_o     (placer_op_ready),
+      .placer_op_wdata_i     (placer_op_wdata),
+      .placer_occ_delta_i    (placer_occ_delta),
+      .range_wr_valid_i      (range_wr_valid),
+      .range_wr_ready_o      (range_wr_ready),
+      .range_wr_index_i      (range_wr_index),
+      .range_wr_cfg_i        (range_wr_cfg),
+      .bank_rd_valid_i       (bank_rd_valid_i),
+      .tcam_rd_valid_i       (tcam_rd_valid_i),
+      .action_rd_valid_i     (action_rd_valid_i),
+      .exec_bank_rd_valid_o  (exec_bank_rd_valid),
+      .exec_tcam_rd_valid_o  (exec_tcam_rd_valid),
+      .exec_action_rd_valid_o(exec_action_rd_valid),
+      .seq_bank_rd_valid_o   (seq_bank_rd_valid),
+      .seq_tcam_rd_valid_o   (seq_tcam_rd_valid),
+      .placer_bank_rd_valid_o(placer_bank_rd_valid),
+      .exec_dir_valid_i      (exec_dir_valid),
+      .exec_dir_op_i         (exec_dir_op),
+      .exec_dir_rule_i       (exec_dir_rule),
+      .exec_dir_entry_i      (exec_dir_entry),
+      .exec_dir_flip_i       (exec_dir_flip),
+      .exec_dir_addr_i       (exec_dir_addr),
+      .exec_dir_ready_o      (exec_dir_ready),
+      .exec_dir_done_o       (exec_dir_done),
+      .seq_dir_valid_i       (seq_dir_valid),
+      .seq_dir_op_i          (seq_dir_op),
+      .seq_dir_rule_i        (seq_dir_rule),
+      .seq_dir_entry_i       (seq_dir_entry),
+      .seq_dir_addr_i        (seq_dir_addr),
+      .seq_dir_ready_o       (seq_dir_ready),
+      .seq_dir_done_o        (seq_dir_done),
+      .dir_req_valid_o       (dir_req_valid),
+      .dir_req_ready_i       (dir_req_ready),
+      .dir_req_op_o          (dir_req_op),
+      .dir_req_rule_o        (dir_req_rule),
+      .dir_req_entry_o       (dir_req_entry),
+      .dir_req_flip_o        (dir_req_flip),
+      .dir_req_addr_o        (dir_req_addr),
+      .dir_done_i            (dir_done),
+      .dir_init_we_o         (walk_dir_we),
+      .dir_init_addr_o       (walk_dir_addr),
+      .init_busy_o           (init_busy_o),
+      .bank_occ_o            (bank_occ_o),
+      .tcam_occ_o            (tcam_occ_o),
+      .space_valid_o         (space_valid),
+      .free_entries_o        (free_entries),
+      .free_pairs_o          (free_pairs),
+      .lowest_entry_o        (lowest_entry),
+      .lowest_pair_o         (lowest_pair)
+  );
 
   // Table, raw, counter and policer commands
   fa_cmd_exec u_cmd_exec (
@@ -252,7 +280,7 @@ module fa_update_engine
       .op_ready_i       (exec_op_ready),
       .op_wdata_o       (exec_op_wdata),
       .op_occ_delta_o   (exec_occ_delta),
-      .settling_i       (!settle_idle),
+      .settling_i       (settling),
       .bank_rd_valid_i  (exec_bank_rd_valid),
       .bank_rdata_i     (bank_rdata_i),
       .tcam_rd_valid_i  (exec_tcam_rd_valid),
@@ -270,14 +298,14 @@ module fa_update_engine
       .raw_count_o      (raw_count),
       .bank_occ_i       (bank_occ_o),
       .dir_req_valid_o  (exec_dir_valid),
-      .dir_req_ready_i  (dir_req_ready && !seq_busy),
+      .dir_req_ready_i  (exec_dir_ready),
       .dir_req_op_o     (exec_dir_op),
       .dir_req_rule_o   (exec_dir_rule),
       .dir_req_entry_o  (exec_dir_entry),
       .dir_req_flip_o   (exec_dir_flip),
       .dir_req_link_o   (exec_dir_link),
       .dir_req_addr_o   (exec_dir_addr),
-      .dir_done_i       (dir_done && !seq_busy),
+      .dir_done_i       (exec_dir_done),
       .dir_entry_i      (dir_entry),
       .dir_entry_ok_i   (dir_entry_ok),
       .dir_link_i       (dir_link),
@@ -299,13 +327,13 @@ module fa_update_engine
       .rule_o            (rule),
       .range_limit_o     (seq_range_limit),
       .dir_req_valid_o   (seq_dir_valid),
-      .dir_req_ready_i   (dir_req_ready && seq_busy),
+      .dir_req_ready_i   (seq_dir_ready),
       .dir_req_op_o      (seq_dir_op),
       .dir_req_rule_o    (seq_dir_rule),
       .dir_req_entry_o   (seq_dir_entry),
       .dir_req_addr_o    (seq_dir_addr),
       .dir_req_from_o    (seq_dir_from),
-      .dir_done_i        (dir_done && seq_busy),
+      .dir_done_i        (seq_dir_done),
       .dir_entry_i       (dir_entry),
       .dir_entry_ok_i    (dir_entry_ok),
       .dir_link_i        (dir_link),
@@ -367,13 +395,6 @@ module fa_update_engine
   );
 
   // Rule directory and copy links
-  assign dir_req_valid = seq_busy ? seq_dir_valid : exec_dir_valid;
-  assign dir_req_op    = seq_busy ? seq_dir_op : exec_dir_op;
-  assign dir_req_rule  = seq_busy ? seq_dir_rule : exec_dir_rule;
-  assign dir_req_entry = seq_busy ? seq_dir_entry : exec_dir_entry;
-  assign dir_req_addr  = seq_busy ? seq_dir_addr : exec_dir_addr;
-  assign dir_req_from  = seq_dir_from;
-
   fa_rule_dir u_rule_dir (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -384,10 +405,10 @@ module fa_update_engine
       .req_op_i    (dir_req_op),
       .req_rule_i  (dir_req_rule),
       .req_entry_i (dir_req_entry),
-      .req_flip_i  (exec_dir_flip && !seq_busy),
+      .req_flip_i  (dir_req_flip),
       .req_link_i  (exec_dir_link),
       .req_addr_i  (dir_req_addr),
-      .req_from_i  (dir_req_from),
+      .req_from_i  (seq_dir_from),
       .done_o      (dir_done),
       .entry_o     (dir_entry),
       .entry_ok_o  (dir_entry_ok),
@@ -481,264 +502,9 @@ module fa_update_engine
       .bank_rdata_i   (bank_rdata_i)
   );
 
-  // Buffer each checker write of the planner
-  // The planner may change its outputs once its write is accepted, so the write is held here
-  // for the settle window. Its ready follows the pipeline's acceptance, which keeps the
-  // planner's done behind its last operation.
-  logic                          range_buf_valid_q;
-  logic          [RangeIdxW-1:0] range_buf_index_q;
-  fa_range_cfg_t                 range_buf_cfg_q;
-  logic                          range_buf_load;
-
-  assign range_buf_load = range_wr_valid && !range_buf_valid_q && !range_wr_ready && settle_idle &&
-      owner_q != OWN_PLANNER;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      range_buf_valid_q <= 1'b0;
-    end else if (range_buf_load) begin
-      range_buf_valid_q <= 1'b1;
-    end else if (planner_op_ready) begin
-      range_buf_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (range_buf_load) begin
-      range_buf_index_q <= range_wr_index;
-      range_buf_cfg_q   <= range_wr_cfg;
-    end
-  end
-
-  assign range_wr_ready   = planner_op_ready;
-  assign planner_op_valid = range_buf_valid_q;
-
-  always_comb begin
-    planner_op       = '0;
-    planner_op.kind  = OP_RANGE_WRITE;
-    planner_op.index = RuleW'(range_buf_index_q);
-  end
-
-  assign planner_op_wdata = BucketW'({range_buf_cfg_q});
-
-  // Pick the next owner of the operation port
-  always_comb begin
-    if (placer_op_valid) begin
-      pick = OWN_PLACER;
-    end else if (planner_op_valid) begin
-      pick = OWN_PLANNER;
-    end else if (seq_op_valid) begin
-      pick = OWN_SEQ;
-    end else if (exec_op_valid) begin
-      pick = OWN_EXEC;
-    end else begin
-      pick = OWN_NONE;
-    end
-  end
-
-  // Take an owner while the port is free and keep it to the end of the settle window
-  always_comb begin
-    owner_d = owner_q;
-    if (settle_q == SettleW'(1)) begin
-      owner_d = OWN_NONE;
-    end else if (owner_q == OWN_NONE && settle_idle) begin
-      owner_d = pick;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_q <= OWN_NONE;
-    end else begin
-      owner_q <= owner_d;
-    end
-  end
-
-  // Select the request of the owner
-  always_comb begin
-    owner_valid = 1'b0;
-    owner_op    = '0;
-    owner_wdata = exec_op_wdata;
-    unique case (owner_q)
-      OWN_EXEC: begin
-        owner_valid = exec_op_valid;
-        owner_op    = exec_op;
-        owner_wdata = exec_op_wdata;
-      end
-      OWN_SEQ: begin
-        owner_valid = seq_op_valid;
-        owner_op    = seq_op;
-        owner_wdata = seq_op_wdata;
-      end
-      OWN_PLACER: begin
-        owner_valid = placer_op_valid;
-        owner_op    = placer_op;
-        owner_wdata = placer_op_wdata;
-      end
-      OWN_PLANNER: begin
-        owner_valid = planner_op_valid;
-        owner_op    = planner_op;
-        owner_wdata = planner_op_wdata;
-      end
-      default: ;
-    endcase
-  end
-
-  // Present the owner's operation from registers
-  // A request reaches the pipeline a cycle after it is latched, so no requester state drives the
-  // S1 select or the configuration writes behind it. The requester keeps its operation and write
-  // data until acceptance and through the settle window, so the copies here equal its own, and
-  // its acceptance is still the cycle in which the operation enters S1.
-  assign settle_idle = settle_q == '0;
-  assign port_load   = owner_valid && !port_valid_q && settle_idle;
-  assign op_accept   = !init_busy_o && port_valid_q && op_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      port_valid_q <= 1'b0;
-    end else if (op_accept) begin
-      port_valid_q <= 1'b0;
-    end else if (port_load) begin
-      port_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (port_load) begin
-      port_op_q <= owner_op;
-    end
-    port_wdata_q <= owner_wdata;
-  end
-
-  assign op_valid_o       = init_busy_o ? walk_op_valid : port_valid_q;
-  assign op_o             = init_busy_o ? walk_op : port_op_q;
-  assign op_wdata_o       = port_wdata_q;
-
-  assign exec_op_ready    = op_accept && owner_q == OWN_EXEC;
-  assign seq_op_ready     = op_accept && owner_q == OWN_SEQ;
-  assign placer_op_ready  = op_accept && owner_q == OWN_PLACER;
-  assign planner_op_ready = op_accept && owner_q == OWN_PLANNER;
-
-  // Hold off the next op while one settles
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settle_q       <= '0;
-      settle_wdata_q <= 1'b0;
-    end else if (op_accept) begin
-      settle_q       <= SettleLoad;
-      settle_wdata_q <= op_has_wdata(port_op_q.kind);
-    end else if (settle_q != '0) begin
-      settle_q <= settle_q - 1'b1;
-      if (settle_q == SettleW'(1)) begin
-        settle_wdata_q <= 1'b0;
-      end
-    end
-  end
-
-  assign op_pending = exec_op_valid || seq_op_valid || placer_op_valid || planner_op_valid ||
-      range_wr_valid || port_valid_q;
-
-  // Route read data to the owner of the read
-  assign exec_bank_rd_valid = bank_rd_valid_i && owner_q == OWN_EXEC;
-  assign exec_tcam_rd_valid = tcam_rd_valid_i && owner_q == OWN_EXEC;
-  assign exec_action_rd_valid = action_rd_valid_i && owner_q == OWN_EXEC;
-  assign seq_tcam_rd_valid = tcam_rd_valid_i && owner_q == OWN_SEQ;
-  assign seq_bank_rd_valid = bank_rd_valid_i && owner_q == OWN_SEQ;
-  assign placer_bank_rd_valid = bank_rd_valid_i && owner_q == OWN_PLACER;
-
-  // Count bank occupancy
-  logic        [     OccW-1:0] bank_occ_q[NumBanks];
-  logic signed [OccDeltaW-1:0] occ_delta;
-
-  always_comb begin
-    occ_delta = '0;
-    if (port_op_q.kind == OP_BANK_WRITE) begin
-      if (owner_q == OWN_EXEC) begin
-        occ_delta = exec_occ_delta;
-      end else if (owner_q == OWN_PLACER) begin
-        occ_delta = placer_occ_delta;
-      end
-    end
-  end
-
-  // Register each accepted write before it is counted, to keep the grant and the pipeline's
-  // ready off the adders
-  logic                        occ_write_q;
-  logic        [ NumBanks-1:0] occ_banks_q;
-  logic signed [OccDeltaW-1:0] occ_delta_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occ_write_q <= 1'b0;
-    end else begin
-      occ_write_q <= op_accept && occ_delta != '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (op_accept) begin
-      occ_banks_q <= port_op_q.bank_mask;
-      occ_delta_q <= occ_delta;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_occ_q <= '{default: '0};
-    end else if (occ_write_q) begin
-      for (int b = 0; b < NumBanks; b++) begin
-        if (occ_banks_q[b]) begin
-          bank_occ_q[b] <= bank_occ_q[b] + OccW'(occ_delta_q);
-        end
-      end
-    end
-  end
-
-  assign bank_occ_o = bank_occ_q;
-
-  // Follow the state of every TCAM write
-  // This reads one field of a whole entry, so the other bits are unused by design.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic fa_slot_state_e entry_state(logic [TcamEntryW-1:0] bits);
-    fa_tcam_entry_t entry;
-    entry = fa_tcam_entry_t'(bits);
-    return entry.state;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign tcam_write = op_accept && port_op_q.kind == OP_TCAM_WRITE;
-
-  fa_tcam_space u_tcam_space (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .write_i       (tcam_write),
-      .index_i       (port_op_q.index[TcamIdxW-1:0]),
-      .word_mask_i   (port_op_q.word_mask),
-      .first_state_i (entry_state(port_wdata_q[TcamEntryW-1:0])),
-      .second_state_i(entry_state(port_wdata_q[TcamRawW+:TcamEntryW])),
-      .tcam_occ_o    (tcam_occ_o),
-      .space_valid_o (space_valid),
-      .free_entries_o(free_entries),
-      .free_pairs_o  (free_pairs),
-      .entry_found_o (entry_found),
-      .lowest_entry_o(lowest_entry),
-      .pair_found_o  (pair_found),
-      .lowest_pair_o (lowest_pair)
-  );
-
-  // Post the completion of the unit that ran the command
-  assign cpl_valid_o = exec_cpl_valid || seq_cpl_valid;
-  assign cpl_o = seq_cpl_valid ? seq_cpl : exec_cpl;
-
   // Assertions
-  logic [NumBanks-1:0] sel_bank_mask;
-  logic                seq_dir_seen;
-
-  assign sel_bank_mask = port_op_q.bank_mask;
-  assign seq_dir_seen  = seq_busy && dir_done;
-
 `ifndef SYNTHESIS
-  logic [           1:0] open_cmds_q;
+  logic                  seq_dir_seen;
   logic                  raw_dir_written_q;
   logic [CopyCountW-1:0] walk_count_q;
   logic [CopyCountW-1:0] walk_copies_q;
@@ -746,13 +512,7 @@ module fa_update_engine
   logic                  walk_end;
   logic [CopyCountW-1:0] walk_copies;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      open_cmds_q <= '0;
-    end else begin
-      open_cmds_q <= open_cmds_q + 2'(pop) - 2'(cpl_valid_o && cpl_ready_i);
-    end
-  end
+  assign seq_dir_seen = seq_busy && dir_done;
 
   // Count the copies of each walk of the directory's copy list
   // A raw directory write can leave a list that does not match its count, and the walk then
@@ -788,44 +548,8 @@ module fa_update_engine
   assign walk_copies = (walk_count_q == '0) ? dir_entry.copies : walk_copies_q;
 `endif
 
-  `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
-                     (op_wdata_o), clk_i, rst_ni)
-  `FA_ASSERT(WdataSettled, settle_q != '0 && settle_wdata_q |-> $stable(op_wdata_o), clk_i, rst_ni)
-  `FA_ASSERT(WdataFlagOnlyWhileSettling, settle_q == '0 |-> !settle_wdata_q, clk_i, rst_ni)
-  `FA_ASSERT(OneOpAtATime, op_valid_o && !init_busy_o |-> settle_q == '0, clk_i, rst_ni)
-  `FA_ASSERT(OneOwner, $onehot0({exec_op_valid, seq_op_valid, placer_op_valid, planner_op_valid}),
-             clk_i, rst_ni)
-  `FA_ASSERT(OwnerKeepsPort, owner_q != OWN_NONE && settle_idle |-> owner_valid, clk_i, rst_ni)
-  `FA_ASSERT(AcceptFromOwner, op_accept |-> owner_q != OWN_NONE, clk_i, rst_ni)
-  `FA_ASSERT(PortHoldsOwnerOp,
-             port_valid_q |-> port_op_q == owner_op && port_wdata_q == owner_wdata, clk_i, rst_ni)
-  `FA_ASSERT(ReadsWithinOwner,
-             (bank_rd_valid_i || tcam_rd_valid_i || action_rd_valid_i) |-> owner_q != OWN_NONE,
-             clk_i, rst_ni)
-  `FA_ASSERT(OneUnitBusy, !(exec_busy && seq_busy), clk_i, rst_ni)
-  `FA_ASSERT(OneBankWritten,
-             op_accept && port_op_q.kind == OP_BANK_WRITE |-> $onehot(sel_bank_mask), clk_i, rst_ni)
-  `FA_ASSERT(OccDeltaOnlyOnWrite, op_accept && occ_delta != '0 |-> port_op_q.kind == OP_BANK_WRITE,
-             clk_i, rst_ni)
-  `FA_ASSERT(InitOpsOnly, init_busy_o && op_valid_o |-> op_o.kind == OP_INIT, clk_i, rst_ni)
-  `FA_ASSERT(NoInitOpAfterWalk, !init_busy_o && op_valid_o |-> op_o.kind != OP_INIT, clk_i, rst_ni)
-  `FA_ASSERT(NoPopDuringInit, init_busy_o |-> !cmd_ready_o, clk_i, rst_ni)
-  `FA_ASSERT(OneCmdOpen, open_cmds_q <= 2'd1, clk_i, rst_ni)
-  `FA_ASSERT(CplForOpenCmd, cpl_valid_o |-> open_cmds_q == 2'd1, clk_i, rst_ni)
-  `FA_ASSERT(OneCplSource, !(exec_cpl_valid && seq_cpl_valid), clk_i, rst_ni)
-  `FA_ASSERT(CplAfterLastOp, cpl_valid_o |-> !op_valid_o && !op_pending, clk_i, rst_ni)
-  `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
-  `FA_ASSERT(BusyMeansCmd, engine_busy_o == (open_cmds_q != '0), clk_i, rst_ni)
   `FA_ASSERT(WalkCountMatches, walk_end && !raw_dir_written_q |-> walk_count_q == walk_copies,
              clk_i, rst_ni)
-  `FA_ASSERT(PlannerIdleAtPop, pop |-> !planner_busy, clk_i, rst_ni)
-  `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
-  `FA_ASSERT_KNOWN(CplValidKnown, cpl_valid_o, clk_i, rst_ni)
-  `FA_ASSERT_KNOWN(CmdReadyKnown, cmd_ready_o, clk_i, rst_ni)
-  `FA_ASSERT(OpKnownWhenValid, op_valid_o |-> !$isunknown(op_o), clk_i, rst_ni)
-  `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
-  `FA_COVER(CplBackpressure, cmd_valid_i && !init_busy_o && !cpl_ready_i, clk_i, rst_ni)
-  `FA_COVER(TcamPairFree, space_valid && pair_found, clk_i, rst_ni)
-  `FA_COVER(TcamFull, space_valid && !entry_found, clk_i, rst_ni)
+  `FA_ASSERT(PlannerIdleAtPop, cmd_valid_i && cmd_ready_o |-> !planner_busy, clk_i, rst_ni)
 
 endmodule
