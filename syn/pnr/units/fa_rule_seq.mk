@@ -2,7 +2,7 @@
 export DIE_AREA  = 0 0 440 440
 export CORE_AREA = 2 2 438 438
 
-# Repair hold with 20 ps in hand. The copy and TCAM words pass straight through
-# from input to output port, and routing after the last repair took 2.66 ps
-# more than the estimate on such a path at WC.
+# Repair hold with 20 ps in hand. The copy word passes straight from copy_i to
+# place_req_copy_o, and with no margin such a path missed hold by 2.66 ps at WC
+# after detailed routing, which comes after the last repair.
 export HOLD_SLACK_MARGIN = 20
