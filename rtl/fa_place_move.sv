@@ -727,6 +727,194 @@ module fa_place_move
              clk_i, rst_ni)
   `FA_ASSERT(PathBucketsDistinct, state_q != ST_IDLE && phase_q == PHASE_EXEC |-> path_distinct,
              clk_i, rst_ni)
+
+  // Invariants of the request in flight
+  // They are plain clocked assertions of one expression, so that the proofs take them as lemmas.
+  fa_bucket_t                      read_prev_q;
+  logic                            captured;
+  logic                            planned;
+  fa_op_t                          write_op;
+  fa_slot_t   [         Sides-1:0] carry_expected;
+  fa_bucket_t                      image_expected;
+  logic                            sel_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      read_prev_q <= side_bucket[prev_side];
+    end
+  end
+
+  assign captured = (state_q == ST_WAIT && !rd_pending_q) || state_q == ST_PLAN;
+  assign planned  = state_q inside {ST_BUILD, ST_WRITE, ST_MOVE};
+
+  // Form the write of the current step
+  always_comb begin
+    write_op                        = '0;
+    write_op.kind                   = OP_BANK_WRITE;
+    write_op.bank_mask[write_bank]  = 1'b1;
+    write_op.bucket[write_bank]     = write_bucket;
+  end
+
+  // Form the carried copy as read, and as given its alternate bucket in the plan
+  always_comb begin
+    for (int h = 0; h < Sides; h++) begin
+      if (has_in) begin
+        carry_expected[h] = read_prev_q[h == 0 ? in_slot : (in_slot | SlotIdxW'(1))];
+      end else begin
+        carry_expected[h] = h == 0 ? req_copy_i.first : req_copy_i.second;
+      end
+      if (planned) begin
+        carry_expected[h].alt_bucket = new_alt;
+        if (has_in) begin
+          carry_expected[h].parity = carry_expected[h].parity ^
+              (^(carry_expected[h].alt_bucket ^ read_prev_q[h == 0 ? in_slot :
+                                                               (in_slot | SlotIdxW'(1))].alt_bucket));
+        end else begin
+          carry_expected[h].parity = ^carry_expected[h][SlotW-2:0];
+        end
+      end
+    end
+  end
+
+  // Form the image of the write from the read and the plan
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      case (sel_q[s])
+        SEL_ZERO:   image_expected[s] = '0;
+        SEL_FIRST:  image_expected[s] = carry_q[0];
+        SEL_SECOND: image_expected[s] = carry_q[1];
+        SEL_PATCH:
+        image_expected[s] = patch_slot(read_image_q[s], req_op_q == PLACE_MAKE_VALID, req_action_q);
+        default:    image_expected[s] = read_image_q[s];
+      endcase
+    end
+  end
+
+  // Check the plan against the read: a copy goes only to a free slot or one taken out
+  always_comb begin
+    sel_ok = 1'b1;
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      if (phase_q == PHASE_EXEC) begin
+        if (sel_q[s] == SEL_PATCH || (sel_q[s] == SEL_ZERO && !out_mask[s]) ||
+            (sel_q[s] inside {SEL_FIRST, SEL_SECOND} && !out_mask[s] &&
+             !(slot_parity_ok(read_image_q[s]) && read_image_q[s].state == SLOT_EMPTY))) begin
+          sel_ok = 1'b0;
+        end
+        if (sel_q[s] == SEL_SECOND && (s % 2 == 0 || sel_q[s^1] != SEL_FIRST)) begin
+          sel_ok = 1'b0;
+        end
+      end else begin
+        if ((sel_q[s] != SEL_KEEP && !single_mask[s]) || sel_q[s] inside {SEL_FIRST, SEL_SECOND} ||
+            (sel_q[s] == SEL_ZERO && req_op_q != PLACE_CLEAR) ||
+            (sel_q[s] == SEL_PATCH && !(req_op_q inside {PLACE_MAKE_VALID, PLACE_SET_ACTION} &&
+                                        slot_parity_ok(read_image_q[s])))) begin
+          sel_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Summarize a bucket as read, as the summary does
+  logic summary_ok;
+
+  always_comb begin
+    summary_ok = 1'b1;
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      if (sum_parity_ok[plan_side][s] != slot_parity_ok(read_image_q[s]) ||
+          sum_free[plan_side][s] != (slot_parity_ok(read_image_q[s]) &&
+                                     read_image_q[s].state == SLOT_EMPTY) ||
+          sum_used[plan_side][s] != (read_image_q[s].state != SLOT_EMPTY)) begin
+        summary_ok = 1'b0;
+      end
+      if (phase_q == PHASE_EXEC && has_in &&
+          sum_single[prev_side][s] != (slot_parity_ok(read_prev_q[s]) &&
+                                       read_prev_q[s].state inside {SLOT_PENDING, SLOT_VALID} &&
+                                       read_prev_q[s].kind == KIND_IPV4)) begin
+        summary_ok = 1'b0;
+      end
+    end
+    for (int p = 0; p < PairsPerBucket; p++) begin
+      if (phase_q == PHASE_EXEC && has_in &&
+          sum_pair[prev_side][p] != (slot_parity_ok(read_prev_q[2*p]) &&
+                                     slot_parity_ok(read_prev_q[2*p+1]) &&
+                                     read_prev_q[2*p].state inside {SLOT_PENDING, SLOT_VALID} &&
+                                     read_prev_q[2*p+1].state inside {SLOT_PENDING, SLOT_VALID} &&
+                                     read_prev_q[2*p].kind == KIND_IPV6_FIRST &&
+                                     read_prev_q[2*p+1].kind == KIND_IPV6_SECOND &&
+                                     read_prev_q[2*p].rule == read_prev_q[2*p+1].rule)) begin
+        summary_ok = 1'b0;
+      end
+    end
+  end
+
+  SummaryOfRead :
+  assert property (@(posedge clk_i) !rst_ni || !(state_q == ST_PLAN || planned) || summary_ok)
+  else $error("assertion SummaryOfRead failed");
+  PlanHeld :
+  assert property (@(posedge clk_i) !rst_ni || !planned || (plan_write && sel_q == sel_d))
+  else $error("assertion PlanHeld failed");
+  MoveOfThisStep :
+  assert property (@(posedge clk_i) !rst_ni || !planned || phase_q != PHASE_EXEC ||
+      (move_from_q == slot_addr_t'({part_q, prev_side, prev_bucket, in_slot}) &&
+       move_to_q == slot_addr_t'({part_q, cur_side, cur_bucket, put_slot}) &&
+       move_rule_q == carry_q[0].rule && (state_q != ST_MOVE ||
+       (moved_seen_q && moved_from_q == move_from_q && moved_pair_q == in_pair))))
+  else $error("assertion MoveOfThisStep failed");
+  IdleQuiet :
+  assert property (@(posedge clk_i) !rst_ni || state_q != ST_IDLE ||
+      (!op_valid_q && !rd_pending_q && !move_valid_q))
+  else $error("assertion IdleQuiet failed");
+  ReadIssued :
+  assert property (@(posedge clk_i) !rst_ni || state_q != ST_READ ||
+      (!rd_pending_q && !move_valid_q && (!op_valid_q || op_q == read_op)))
+  else $error("assertion ReadIssued failed");
+  ReadReturning :
+  assert property (@(posedge clk_i) !rst_ni || state_q != ST_WAIT ||
+      (!op_valid_q && !move_valid_q && op_q == read_op &&
+       (rd_pending_q || u_summary.raw_valid_q || sum_valid)))
+  else $error("assertion ReadReturning failed");
+  WriteBuilt :
+  assert property (@(posedge clk_i) !rst_ni || !(state_q inside {ST_PLAN, ST_BUILD}) ||
+      (!op_valid_q && !rd_pending_q && !move_valid_q))
+  else $error("assertion WriteBuilt failed");
+  WriteOffered :
+  assert property (@(posedge clk_i) !rst_ni || state_q != ST_WRITE ||
+      (op_valid_q && op_q == write_op && !rd_pending_q && !move_valid_q))
+  else $error("assertion WriteOffered failed");
+  MoveOffered :
+  assert property (@(posedge clk_i) !rst_ni || state_q != ST_MOVE ||
+      (move_valid_q && !op_valid_q && !rd_pending_q && put_moved_q && !abort_q &&
+       phase_q == PHASE_EXEC && has_in))
+  else $error("assertion MoveOffered failed");
+  StepInPath :
+  assert property (@(posedge clk_i) !rst_ni || state_q == ST_IDLE || phase_q != PHASE_EXEC ||
+      step_q <= req_path_i.moves)
+  else $error("assertion StepInPath failed");
+  MovedIntoPath :
+  assert property (@(posedge clk_i) !rst_ni || !planned || phase_q != PHASE_EXEC ||
+      (put_moved_q == (put_ok && has_in) && abort_q == !put_ok))
+  else $error("assertion MovedIntoPath failed");
+  MoveOfStepBefore :
+  assert property (@(posedge clk_i) !rst_ni || state_q inside {ST_IDLE, ST_MOVE} ||
+      phase_q != PHASE_EXEC || !has_out || (moved_seen_q && moved_from_q.bank == write_bank &&
+      moved_from_q.bucket == write_bucket && moved_from_q.slot == out_slot &&
+      moved_pair_q == out_pair))
+  else $error("assertion MoveOfStepBefore failed");
+  ImageAsRead :
+  assert property (@(posedge clk_i) !rst_ni || !(captured || state_q == ST_BUILD) ||
+      image_q == read_image_q)
+  else $error("assertion ImageAsRead failed");
+  ImageAsPlanned :
+  assert property (@(posedge clk_i) !rst_ni || !(state_q inside {ST_WRITE, ST_MOVE}) ||
+      image_q == image_expected)
+  else $error("assertion ImageAsPlanned failed");
+  CarryAsRead :
+  assert property (@(posedge clk_i) !rst_ni || phase_q != PHASE_EXEC || !(captured || planned) ||
+      carry_q == carry_expected)
+  else $error("assertion CarryAsRead failed");
+  PlanMatchesRead :
+  assert property (@(posedge clk_i) !rst_ni || !planned || sel_ok)
+  else $error("assertion PlanMatchesRead failed");
 `endif
 
   `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
