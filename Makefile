@@ -139,17 +139,16 @@ gate: $(NETLIST)
 	$(MAKE) -C $(ROOT)/dv gate NETLIST=$(NETLIST)
 
 # Formal proofs at small sizes, bounded where the README of dv/formal says so
-# FORMAL_FULL=1 adds the unbounded counter proof and the placement runs, which take far longer.
+# FORMAL_FULL=1 adds the unbounded counter proof and the longer placement runs.
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_OUT := $(BUILD_DIR)/formal
 FORMAL_FULL ?= 0
 FORMAL_SEED ?= 401
 FORMAL_PARALLEL ?= 2
 FORMAL_JOBS := flow.sby:prove flow.sby:cover counter.sby:bmc counter.sby:cover \
-  search.sby:prove search.sby:cover move.sby:cover placer.sby:bmc placer.sby:cover
+  search.sby:prove search.sby:cover move.sby:prove move.sby:cover placer.sby:bmc placer.sby:cover
 ifeq ($(FORMAL_FULL),1)
-FORMAL_JOBS += counter.sby:prove move.sby:bmc move.sby:deep move.sby:cover_full placer.sby:deep \
-  placer.sby:cover_full
+FORMAL_JOBS += counter.sby:prove move.sby:cover_full placer.sby:deep placer.sby:cover_full
 endif
 FORMAL_COUNTER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_ram_1r1w.sv macros/fakeregfile_128x64.sv \
   fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
@@ -157,14 +156,18 @@ FORMAL_PLACER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_
   fa_slot_placer.sv) $(addprefix $(FORMAL_DIR)/,fv_placer.sv fv_placer_sva.sv tb_fv_placer.sv)
 FORMAL_FLOW_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_slot_arbiter.sv fa_result_fifo.sv) \
   $(addprefix $(FORMAL_DIR)/,fv_flow.sv fv_flow_sva.sv tb_fv_flow.sv)
+FORMAL_MOVE_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv) \
+  $(addprefix $(FORMAL_DIR)/,fv_move.sv fv_move_sva.sv tb_fv_move.sv)
 FORMAL_FLOW_SIM := $(call formal_sim,tb_fv_flow,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_FLOW_SRCS))
 FORMAL_COUNTER_SIM := $(call formal_sim,tb_fv_counter,$(FORMAL_SEED),$(RTL_DIR),$(FORMAL_COUNTER_SRCS))
 FORMAL_PLACER_SIM := $(call formal_sim,tb_fv_placer,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_PLACER_SRCS))
+FORMAL_MOVE_SIM := $(call formal_sim,tb_fv_move,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_MOVE_SRCS))
 
 formal:
 	@echo "formal: proofs $(FORMAL_JOBS), then the properties in the simulator with seed $(FORMAL_SEED)"
 	@FORMAL_OUT=$(FORMAL_OUT) FORMAL_PARALLEL=$(FORMAL_PARALLEL) SBY=$(SBY) bash $(FORMAL_DIR)/run.sh "$(FORMAL_JOBS)" \
-	  flow "$(FORMAL_FLOW_SIM)" counter "$(FORMAL_COUNTER_SIM)" placer "$(FORMAL_PLACER_SIM)"
+	  flow "$(FORMAL_FLOW_SIM)" counter "$(FORMAL_COUNTER_SIM)" placer "$(FORMAL_PLACER_SIM)" \
+	  move "$(FORMAL_MOVE_SIM)"
 
 mutants:
 	@echo "mutants: running the mutant table"

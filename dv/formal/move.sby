@@ -1,15 +1,13 @@
 [tasks]
-bmc
-deep
+prove
+pdr
 cover
 cover_full
 
 [options]
-bmc: mode bmc
-bmc: depth 13
-deep: mode bmc
-deep: depth 54
-deep: timeout 3600
+prove: mode prove
+prove: depth 12
+pdr: mode prove
 cover: mode cover
 cover: depth 24
 cover_full: mode cover
@@ -17,13 +15,14 @@ cover_full: depth 54
 cover_full: timeout 1800
 
 [engines]
-smtbmc yices
+prove: smtbmc yices
+pdr: abc pdr
+cover: smtbmc yices
+cover_full: smtbmc yices
 
 [script]
-bmc: read_slang -DSYNTHESIS -DFV_MOVE_EAGER -I . fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
-deep: read_slang -DSYNTHESIS -DFV_MOVE_EAGER -I . fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
-cover: read_slang -DSYNTHESIS -I . fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
-cover_full: read_slang -DSYNTHESIS -DFV_MOVE_COVER_FULL -I . fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
+~cover_full: read_slang --single-unit --no-synthesis-define -I . fv_macros.svh fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
+cover_full: read_slang --single-unit --no-synthesis-define -DFV_MOVE_COVER_FULL -I . fv_macros.svh fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
 prep -top fv_move
 flatten
 setundef -undriven -anyseq
@@ -36,5 +35,6 @@ opt -full
 ../../rtl/fa_assert.svh
 ../../rtl/fa_bucket_summary.sv
 ../../rtl/fa_place_move.sv
+fv_macros.svh
 fv_path.svh
 fv_move.sv
