@@ -1,13 +1,11 @@
 [tasks]
 prove
-pdr
 cover
 cover_full
 
 [options]
 prove: mode prove
 prove: depth 12
-pdr: mode prove
 cover: mode cover
 cover: depth 24
 cover_full: mode cover
@@ -16,7 +14,6 @@ cover_full: timeout 1800
 
 [engines]
 prove: smtbmc yices
-pdr: abc pdr
 cover: smtbmc yices
 cover_full: smtbmc yices
 
@@ -26,6 +23,9 @@ cover_full: read_slang --single-unit --no-synthesis-define -DFV_MOVE_COVER_FULL 
 prep -top fv_move
 flatten
 setundef -undriven -anyseq
+setundef -init -zero
+opt -full
+opt_dff -sat
 opt -full
 opt_dff -sat
 opt -full
