@@ -11,7 +11,7 @@ module tb_fv_move;
   localparam int unsigned Halves = 2;
   localparam int unsigned LevelW = $clog2(MaxMoves + 1);
   localparam int unsigned PathLen = MaxMoves + 1;
-  localparam int unsigned Cycles = 150000;
+  localparam int unsigned Cycles = 400000;
 
   typedef struct packed {
     logic                    parity;
@@ -271,6 +271,7 @@ module tb_fv_move;
   int unsigned moves_done = 0;
   int unsigned writes = 0;
   int unsigned pairs_moved = 0;
+  int unsigned stopped = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -283,6 +284,9 @@ module tb_fv_move;
       end
       if (u_fv.move_valid && move_ready) begin
         moves_done++;
+        if (req_op == PLACE_CLEAR) begin
+          stopped++;
+        end
       end
       if (u_fv.write_accept) begin
         writes++;
@@ -326,8 +330,13 @@ module tb_fv_move;
         $display("tb_fv_move: cycle %0d, %0d requests, %0d placed, %0d moves", cycle, requests,
                  placed, moves_done);
       end
-      if (req_valid && u_fv.req_ready) begin
+      // Take the request down once the unit has taken it
+      if (req_valid && !u_fv.req_ready) begin
         req_valid = 1'b0;
+      end
+      // Acknowledge a move now and then with PLACE_CLEAR, which stops the path at the next step
+      if (!req_valid && !u_fv.req_ready) begin
+        req_op = $urandom_range(0, 15) == 0 ? PLACE_CLEAR : PLACE_COPY;
       end
       if (!req_valid && u_fv.req_ready && !u_fv.done && $urandom_range(0, 3) == 0) begin
         // Refill a bucket between requests now and then
@@ -358,8 +367,8 @@ module tb_fv_move;
       end
     end
 
-    $display("END requests %0d placed %0d abandoned %0d moves %0d writes %0d pairs_moved %0d",
-             requests, placed, abandoned, moves_done, writes, pairs_moved);
+    $display("END requests %0d placed %0d abandoned %0d stopped %0d moves %0d writes %0d pairs_moved %0d",
+             requests, placed, abandoned, stopped, moves_done, writes, pairs_moved);
     $finish;
   end
 
