@@ -736,13 +736,13 @@ module fa_place_move
 
   // Invariants of the request in flight
   // They are plain clocked assertions of one expression, so that the proofs take them as lemmas.
-  fa_bucket_t                      read_prev_q;
-  logic                            captured;
-  logic                            planned;
-  fa_op_t                          write_op;
-  fa_slot_t   [         Sides-1:0] carry_expected;
-  fa_bucket_t                      image_expected;
-  logic                            sel_ok;
+  fa_bucket_t             read_prev_q;
+  logic                   captured;
+  logic                   planned;
+  fa_op_t                 write_op;
+  fa_slot_t   [Sides-1:0] carry_expected;
+  fa_bucket_t             image_expected;
+  logic                   sel_ok;
 
   always_ff @(posedge clk_i) begin
     if (capture) begin
@@ -755,17 +755,17 @@ module fa_place_move
 
   // Form the write of the current step
   always_comb begin
-    write_op                        = '0;
-    write_op.kind                   = OP_BANK_WRITE;
-    write_op.bank_mask[write_bank]  = 1'b1;
-    write_op.bucket[write_bank]     = write_bucket;
+    write_op                       = '0;
+    write_op.kind                  = OP_BANK_WRITE;
+    write_op.bank_mask[write_bank] = 1'b1;
+    write_op.bucket[write_bank]    = write_bucket;
   end
 
   // Form the carried copy as read, and as given its alternate bucket in the plan
   always_comb begin
     for (int h = 0; h < Sides; h++) begin
       if (has_in) begin
-        carry_expected[h] = read_prev_q[h == 0 ? in_slot : (in_slot | SlotIdxW'(1))];
+        carry_expected[h] = read_prev_q[h==0?in_slot : (in_slot|SlotIdxW'(1))];
       end else begin
         carry_expected[h] = h == 0 ? req_copy_i.first : req_copy_i.second;
       end
@@ -786,12 +786,12 @@ module fa_place_move
   always_comb begin
     for (int s = 0; s < SlotsPerBucket; s++) begin
       case (sel_q[s])
-        SEL_ZERO:   image_expected[s] = '0;
-        SEL_FIRST:  image_expected[s] = carry_q[0];
+        SEL_ZERO: image_expected[s] = '0;
+        SEL_FIRST: image_expected[s] = carry_q[0];
         SEL_SECOND: image_expected[s] = carry_q[1];
         SEL_PATCH:
         image_expected[s] = patch_slot(read_image_q[s], req_op_q == PLACE_MAKE_VALID, req_action_q);
-        default:    image_expected[s] = read_image_q[s];
+        default: image_expected[s] = read_image_q[s];
       endcase
     end
   end
@@ -803,7 +803,9 @@ module fa_place_move
       if (phase_q == PHASE_EXEC) begin
         if (sel_q[s] == SEL_PATCH || (sel_q[s] == SEL_ZERO && !out_mask[s]) ||
             (sel_q[s] inside {SEL_FIRST, SEL_SECOND} && !out_mask[s] &&
-             !(slot_parity_ok(read_image_q[s]) && read_image_q[s].state == SLOT_EMPTY))) begin
+             !(slot_parity_ok(
+                read_image_q[s]
+            ) && read_image_q[s].state == SLOT_EMPTY))) begin
           sel_ok = 1'b0;
         end
         if (sel_q[s] == SEL_SECOND && (s % 2 == 0 || sel_q[s^1] != SEL_FIRST)) begin
@@ -813,7 +815,9 @@ module fa_place_move
         if ((sel_q[s] != SEL_KEEP && !single_mask[s]) || sel_q[s] inside {SEL_FIRST, SEL_SECOND} ||
             (sel_q[s] == SEL_ZERO && req_op_q != PLACE_CLEAR) ||
             (sel_q[s] == SEL_PATCH && !(req_op_q inside {PLACE_MAKE_VALID, PLACE_SET_ACTION} &&
-                                        slot_parity_ok(read_image_q[s])))) begin
+                                        slot_parity_ok(
+                read_image_q[s]
+            )))) begin
           sel_ok = 1'b0;
         end
       end
@@ -826,28 +830,30 @@ module fa_place_move
   always_comb begin
     summary_ok = 1'b1;
     for (int s = 0; s < SlotsPerBucket; s++) begin
-      if (sum_parity_ok[plan_side][s] != slot_parity_ok(read_image_q[s]) ||
-          sum_free[plan_side][s] != (slot_parity_ok(read_image_q[s]) &&
-                                     read_image_q[s].state == SLOT_EMPTY) ||
-          sum_used[plan_side][s] != (read_image_q[s].state != SLOT_EMPTY)) begin
+      if (sum_parity_ok[plan_side][s] != slot_parity_ok(
+              read_image_q[s]
+          ) || sum_free[plan_side][s] != (slot_parity_ok(
+              read_image_q[s]
+          ) && read_image_q[s].state == SLOT_EMPTY) ||
+              sum_used[plan_side][s] != (read_image_q[s].state != SLOT_EMPTY)) begin
         summary_ok = 1'b0;
       end
-      if (phase_q == PHASE_EXEC && has_in &&
-          sum_single[prev_side][s] != (slot_parity_ok(read_prev_q[s]) &&
-                                       read_prev_q[s].state inside {SLOT_PENDING, SLOT_VALID} &&
-                                       read_prev_q[s].kind == KIND_IPV4)) begin
+      if (phase_q == PHASE_EXEC && has_in && sum_single[prev_side][s] != (slot_parity_ok(
+              read_prev_q[s]
+          ) && read_prev_q[s].state inside {SLOT_PENDING, SLOT_VALID} &&
+              read_prev_q[s].kind == KIND_IPV4)) begin
         summary_ok = 1'b0;
       end
     end
     for (int p = 0; p < PairsPerBucket; p++) begin
-      if (phase_q == PHASE_EXEC && has_in &&
-          sum_pair[prev_side][p] != (slot_parity_ok(read_prev_q[2*p]) &&
-                                     slot_parity_ok(read_prev_q[2*p+1]) &&
-                                     read_prev_q[2*p].state inside {SLOT_PENDING, SLOT_VALID} &&
-                                     read_prev_q[2*p+1].state inside {SLOT_PENDING, SLOT_VALID} &&
-                                     read_prev_q[2*p].kind == KIND_IPV6_FIRST &&
-                                     read_prev_q[2*p+1].kind == KIND_IPV6_SECOND &&
-                                     read_prev_q[2*p].rule == read_prev_q[2*p+1].rule)) begin
+      if (phase_q == PHASE_EXEC && has_in && sum_pair[prev_side][p] != (slot_parity_ok(
+              read_prev_q[2*p]
+          ) && slot_parity_ok(
+              read_prev_q[2*p+1]
+          ) && read_prev_q[2*p].state inside {SLOT_PENDING, SLOT_VALID} &&
+              read_prev_q[2*p+1].state inside {SLOT_PENDING, SLOT_VALID} && read_prev_q[2*p].kind ==
+              KIND_IPV6_FIRST && read_prev_q[2*p+1].kind == KIND_IPV6_SECOND &&
+              read_prev_q[2*p].rule == read_prev_q[2*p+1].rule)) begin
         summary_ok = 1'b0;
       end
     end
