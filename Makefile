@@ -139,7 +139,7 @@ gate: $(NETLIST)
 	$(MAKE) -C $(ROOT)/dv gate NETLIST=$(NETLIST)
 
 # Formal proofs at small sizes, bounded where the README of dv/formal says so
-# FORMAL_FULL=1 adds the unbounded counter proof and the longer placement runs.
+# FORMAL_FULL=1 adds the unbounded counter proof and the longer runs of the slot placer.
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_OUT := $(BUILD_DIR)/formal
 FORMAL_FULL ?= 0
@@ -148,7 +148,7 @@ FORMAL_PARALLEL ?= 2
 FORMAL_JOBS := flow.sby:prove flow.sby:cover counter.sby:bmc counter.sby:cover \
   search.sby:prove search.sby:cover move.sby:prove move.sby:cover placer.sby:bmc placer.sby:cover
 ifeq ($(FORMAL_FULL),1)
-FORMAL_JOBS += counter.sby:prove move.sby:cover_full placer.sby:deep placer.sby:cover_full
+FORMAL_JOBS += counter.sby:prove placer.sby:deep placer.sby:cover_full
 endif
 FORMAL_COUNTER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_ram_1r1w.sv macros/fakeregfile_128x64.sv \
   fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)

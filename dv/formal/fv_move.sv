@@ -15,38 +15,38 @@ module fv_move
     localparam int unsigned PathLen      = MaxMoves + 1,
     localparam int unsigned CountW       = 4
 ) (
-    input logic                                                    clk_i,
-    input logic                                                    rst_ni,
+    input logic                                                            clk_i,
+    input logic                                                            rst_ni,
     // Request, in the reduced slot format
-    input logic                                                    req_valid_i,
-    input fa_place_op_e                                            req_op_i,
-    input logic                                                    copy_pair_i,
-    input logic         [SmallBucketW-1:0]                         copy_bucket0_i,
-    input logic         [SmallBucketW-1:0]                         copy_bucket1_i,
-    input logic         [  SmallRuleW-1:0]                         copy_rule_i,
-    input logic         [             5:0]                         copy_payload_i,
-    input logic                                                    addr_side_i,
-    input logic         [SmallBucketW-1:0]                         addr_bucket_i,
-    input logic         [    SlotIdxW-1:0]                         addr_slot_i,
-    input logic                                                    req_pair_i,
-    input logic                                                    req_action_i,
+    input logic                                                            req_valid_i,
+    input fa_place_op_e                                                    req_op_i,
+    input logic                                                            copy_pair_i,
+    input logic         [SmallBucketW-1:0]                                 copy_bucket0_i,
+    input logic         [SmallBucketW-1:0]                                 copy_bucket1_i,
+    input logic         [  SmallRuleW-1:0]                                 copy_rule_i,
+    input logic         [             5:0]                                 copy_payload_i,
+    input logic                                                            addr_side_i,
+    input logic         [SmallBucketW-1:0]                                 addr_bucket_i,
+    input logic         [    SlotIdxW-1:0]                                 addr_slot_i,
+    input logic                                                            req_pair_i,
+    input logic                                                            req_action_i,
     // Path of the copy, in the reduced bucket numbers
-    input logic         [      LevelW-1:0]                         path_moves_i,
-    input logic                                                    path_first_side_i,
-    input logic         [     PathLen-1:0][SmallBucketW-1:0]       path_bucket_i,
-    input logic         [    MaxMoves-1:0][    SlotIdxW-1:0]       path_slot_i,
-    input logic         [    MaxMoves-1:0]                         path_pair_i,
-    input logic         [    MaxMoves-1:0][  SmallRuleW-1:0]       path_rule_i,
+    input logic         [      LevelW-1:0]                                 path_moves_i,
+    input logic                                                            path_first_side_i,
+    input logic         [     PathLen-1:0][  SmallBucketW-1:0]             path_bucket_i,
+    input logic         [    MaxMoves-1:0][      SlotIdxW-1:0]             path_slot_i,
+    input logic         [    MaxMoves-1:0]                                 path_pair_i,
+    input logic         [    MaxMoves-1:0][    SmallRuleW-1:0]             path_rule_i,
     // Handshakes of the engine
-    input logic                                                    move_ready_i,
-    input logic                                                    op_ready_i,
+    input logic                                                            move_ready_i,
+    input logic                                                            op_ready_i,
     // Read data of every slot that is not followed
     input logic         [       Sides-1:0][SlotsPerBucket-1:0][SmallW-1:0] any_slot_i,
     // Resident followed through a placement, picked at its start
-    input logic                                                    track_side_i,
-    input logic         [SmallBucketW-1:0]                         track_bucket_i,
-    input logic                                                    track_pair_i,
-    input logic         [      Halves-1:0][      SmallW-1:0]       track_value_i
+    input logic                                                            track_side_i,
+    input logic         [SmallBucketW-1:0]                                 track_bucket_i,
+    input logic                                                            track_pair_i,
+    input logic         [      Halves-1:0][        SmallW-1:0]             track_value_i
 );
 
   // Reduced slot: the fields that placement reads or changes, and one payload bit per word
@@ -117,41 +117,41 @@ module fv_move
 
   localparam fa_slot_t KeptMask = expand('1);
 
-  logic                         started_q = 1'b0;
-  logic                         req_ready;
-  logic                         done;
-  logic                         ok;
-  logic        [ SlotAddrW-1:0] addr;
-  logic                         move_valid;
-  logic        [     RuleW-1:0] move_rule;
-  logic        [ SlotAddrW-1:0] move_from;
-  logic        [ SlotAddrW-1:0] move_to;
-  logic                         op_valid;
-  fa_op_t                       op;
-  logic        [   BucketW-1:0] op_wdata;
-  logic signed [    DeltaW-1:0] op_occ_delta;
-  logic                         bank_rd_valid;
-  logic        [   BucketW-1:0] bank_rdata       [NumBanks];
-  logic                         start;
+  logic                        started_q = 1'b0;
+  logic                        req_ready;
+  logic                        done;
+  logic                        ok;
+  logic        [SlotAddrW-1:0] addr;
+  logic                        move_valid;
+  logic        [    RuleW-1:0] move_rule;
+  logic        [SlotAddrW-1:0] move_from;
+  logic        [SlotAddrW-1:0] move_to;
+  logic                        op_valid;
+  fa_op_t                      op;
+  logic        [  BucketW-1:0] op_wdata;
+  logic signed [   DeltaW-1:0] op_occ_delta;
+  logic                        bank_rd_valid;
+  logic        [  BucketW-1:0] bank_rdata       [NumBanks];
+  logic                        start;
 
   assign start = req_valid_i && req_ready;
 
   // Hold the request while the unit works on it, as the placer does
-  fa_place_op_e                    op_q;
-  logic                            copy_pair_q;
-  logic         [SmallBucketW-1:0] copy_bucket0_q;
-  logic         [SmallBucketW-1:0] copy_bucket1_q;
-  logic         [  SmallRuleW-1:0] copy_rule_q;
-  logic         [             5:0] copy_payload_q;
-  logic         [   SlotAddrW-1:0] req_addr_q;
-  logic                            req_pair_q;
-  logic                            req_action_q;
-  logic         [      LevelW-1:0] moves_q;
-  logic                            first_side_q;
-  logic [PathLen-1:0][SmallBucketW-1:0] path_bucket_q;
-  logic [MaxMoves-1:0][SlotIdxW-1:0] path_slot_q;
-  logic [MaxMoves-1:0] path_pair_q;
-  logic [MaxMoves-1:0][SmallRuleW-1:0] path_rule_q;
+  fa_place_op_e                                      op_q;
+  logic                                              copy_pair_q;
+  logic         [SmallBucketW-1:0]                   copy_bucket0_q;
+  logic         [SmallBucketW-1:0]                   copy_bucket1_q;
+  logic         [  SmallRuleW-1:0]                   copy_rule_q;
+  logic         [             5:0]                   copy_payload_q;
+  logic         [   SlotAddrW-1:0]                   req_addr_q;
+  logic                                              req_pair_q;
+  logic                                              req_action_q;
+  logic         [      LevelW-1:0]                   moves_q;
+  logic                                              first_side_q;
+  logic         [     PathLen-1:0][SmallBucketW-1:0] path_bucket_q;
+  logic         [    MaxMoves-1:0][    SlotIdxW-1:0] path_slot_q;
+  logic         [    MaxMoves-1:0]                   path_pair_q;
+  logic         [    MaxMoves-1:0][  SmallRuleW-1:0] path_rule_q;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
@@ -174,18 +174,18 @@ module fv_move
   end
 
   // Select the request inputs while idle and the held request otherwise
-  logic                                 held;
-  logic                                 pair_in;
-  logic [SmallBucketW-1:0]              bucket0_in;
-  logic [SmallBucketW-1:0]              bucket1_in;
-  logic [  SmallRuleW-1:0]              rule_in;
-  logic [             5:0]              payload_in;
-  logic [      LevelW-1:0]              moves_in;
-  logic                                 first_side_in;
-  logic [PathLen-1:0][SmallBucketW-1:0] bucket_in;
-  logic [MaxMoves-1:0][SlotIdxW-1:0]    slot_in;
-  logic [MaxMoves-1:0]                  move_pair_in;
-  logic [MaxMoves-1:0][SmallRuleW-1:0]  move_rule_in;
+  logic                                      held;
+  logic                                      pair_in;
+  logic [SmallBucketW-1:0]                   bucket0_in;
+  logic [SmallBucketW-1:0]                   bucket1_in;
+  logic [  SmallRuleW-1:0]                   rule_in;
+  logic [             5:0]                   payload_in;
+  logic [      LevelW-1:0]                   moves_in;
+  logic                                      first_side_in;
+  logic [     PathLen-1:0][SmallBucketW-1:0] bucket_in;
+  logic [    MaxMoves-1:0][    SlotIdxW-1:0] slot_in;
+  logic [    MaxMoves-1:0]                   move_pair_in;
+  logic [    MaxMoves-1:0][  SmallRuleW-1:0] move_rule_in;
 
   assign held          = !req_ready;
   assign pair_in       = held ? copy_pair_q : copy_pair_i;
@@ -284,16 +284,16 @@ module fv_move
   );
 
   // Follow one resident or IPv6 pair: an aligned pair of slots picked at the start
-  logic                                   tracked_q;
-  logic                                   track_side_q;
-  logic   [SmallBucketW-1:0]              track_bucket_q;
-  logic                                   track_pair_q;
-  small_t [      Halves-1:0]              track_q;
-  logic   [      Halves-1:0]              orig_live_q;
-  logic   [      Halves-1:0]              new_live_q;
+  logic                                    tracked_q;
+  logic                                    track_side_q;
+  logic   [SmallBucketW-1:0]               track_bucket_q;
+  logic                                    track_pair_q;
+  small_t [      Halves-1:0]               track_q;
+  logic   [      Halves-1:0]               orig_live_q;
+  logic   [      Halves-1:0]               new_live_q;
   logic   [      Halves-1:0][SlotIdxW-1:0] new_slot_q;
-  small_t [      Halves-1:0]              moved_copy;
-  logic                                   track_is_pair;
+  small_t [      Halves-1:0]               moved_copy;
+  logic                                    track_is_pair;
 
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
@@ -304,15 +304,15 @@ module fv_move
   assign track_is_pair = is_pair(track_q[0], track_q[1]);
 
   // Return the followed slots as they stand and any value for every other slot
-  logic   [     Sides-1:0][SmallBucketW-1:0]                   read_bucket_q;
-  logic   [     Sides-1:0]                                     read_mask_q;
-  logic   [           1:0]                                     read_valid_q;
-  small_t [     Sides-1:0][SlotsPerBucket-1:0]                 returned;
-  small_t [     Sides-1:0][SlotsPerBucket-1:0]                 read_data_q;
-  logic   [     Sides-1:0]                                     read_fresh_q;
-  logic                                                        accept;
-  logic                                                        write_accept;
-  logic                                                        read_accept;
+  logic   [Sides-1:0][  SmallBucketW-1:0] read_bucket_q;
+  logic   [Sides-1:0]                     read_mask_q;
+  logic   [      1:0]                     read_valid_q;
+  small_t [Sides-1:0][SlotsPerBucket-1:0] returned;
+  small_t [Sides-1:0][SlotsPerBucket-1:0] read_data_q;
+  logic   [Sides-1:0]                     read_fresh_q;
+  logic                                   accept;
+  logic                                   write_accept;
+  logic                                   read_accept;
 
   assign accept       = op_valid && op_ready_i;
   assign write_accept = accept && op.kind == OP_BANK_WRITE;
@@ -376,12 +376,12 @@ module fv_move
   end
 
   // Take a bank write apart
-  logic                                      write_side;
-  logic   [  SmallBucketW-1:0]               write_bucket;
-  fa_bucket_t                                written;
-  small_t [SlotsPerBucket-1:0]               new_slots;
-  small_t [SlotsPerBucket-1:0]               old_slots;
-  small_t [SlotsPerBucket-1:0]               far_slots;
+  logic                            write_side;
+  logic       [  SmallBucketW-1:0] write_bucket;
+  fa_bucket_t                      written;
+  small_t     [SlotsPerBucket-1:0] new_slots;
+  small_t     [SlotsPerBucket-1:0] old_slots;
+  small_t     [SlotsPerBucket-1:0] far_slots;
 
   assign write_side   = op.bank_mask[1];
   assign write_bucket = op.bucket[write_side][SmallBucketW-1:0];
@@ -503,16 +503,16 @@ module fv_move
   end
 
   // Judge one bank write slot by slot
-  logic [Sides-1:0][(1<<SmallBucketW)-1:0] bucket_written_q;
-  logic                                    in_partition;
-  logic                                    abstract_zero;
-  logic                                    on_path;
-  logic                                    fresh_image;
-  logic                                    kept_ok;
-  logic                                    make_ok;
-  logic                                    single_ok;
-  logic                                    break_ok;
-  logic [SlotsPerBucket-1:0]               req_slots;
+  logic [         Sides-1:0][(1<<SmallBucketW)-1:0] bucket_written_q;
+  logic                                             in_partition;
+  logic                                             abstract_zero;
+  logic                                             on_path;
+  logic                                             fresh_image;
+  logic                                             kept_ok;
+  logic                                             make_ok;
+  logic                                             single_ok;
+  logic                                             break_ok;
+  logic [SlotsPerBucket-1:0]                        req_slots;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -582,17 +582,22 @@ module fv_move
           logic   found;
           small_t first;
           small_t second;
-          first = compress(copy_first);
+          first  = compress(copy_first);
           second = compress(copy_second);
-          found = 1'b0;
-          if ((new_slot == with_alt(first, write_side ? copy_bucket0_q : copy_bucket1_q)) ||
-              (copy_pair_q && new_slot == with_alt(second,
-                                                   write_side ? copy_bucket0_q : copy_bucket1_q))) begin
+          found  = 1'b0;
+          if ((new_slot == with_alt(
+                  first, write_side ? copy_bucket0_q : copy_bucket1_q
+              )) || (copy_pair_q && new_slot == with_alt(
+                  second, write_side ? copy_bucket0_q : copy_bucket1_q
+              ))) begin
             found = 1'b1;
           end
           for (int k = 0; k < SlotsPerBucket; k++) begin
-            if (read_fresh_q[!write_side] && live(far_slots[k]) &&
-                new_slot == with_alt(far_slots[k], read_bucket_q[!write_side])) begin
+            if (read_fresh_q[!write_side] && live(
+                    far_slots[k]
+                ) && new_slot == with_alt(
+                    far_slots[k], read_bucket_q[!write_side]
+                )) begin
               found = 1'b1;
             end
           end
@@ -629,8 +634,9 @@ module fv_move
     break_ok = 1'b1;
     if (orig_written && tracked_q) begin
       for (int h = 0; h < Halves; h++) begin
-        if (orig_live_q[h] && live(track_q[h]) && new_slots[2*track_pair_q+h] != track_q[h] &&
-            !new_live_q[h]) begin
+        if (orig_live_q[h] && live(
+                track_q[h]
+            ) && new_slots[2*track_pair_q+h] != track_q[h] && !new_live_q[h]) begin
           break_ok = 1'b0;
         end
       end
@@ -701,8 +707,9 @@ module fv_move
   ) && moves_to_alt));
   // The two halves of an IPv6 pair name the same alternate bucket, as the engine writes them
   EnvPairsShareAlt :
-  assume property (@(posedge clk_i) !start || !is_pair(track_in[0], track_in[1]) ||
-      track_in[0].alt == track_in[1].alt);
+  assume property (@(posedge clk_i) !start || !is_pair(
+      track_in[0], track_in[1]
+  ) || track_in[0].alt == track_in[1].alt);
 
   // Check every bank write
   WriteInPartition :
@@ -745,11 +752,11 @@ module fv_move
   assert property (@(posedge clk_i) !rst_ni || dwell <= CountW'(3));
 
   // Tie the followed resident to the move in progress
-  // These lemmas read the registers of the unit and hold only while the engine's path is held.
-  logic   in_source;
-  logic   out_source;
-  logic   [Halves-1:0] move_halves_in;
-  logic   [Halves-1:0] move_halves_out;
+  // The lemmas from here on read registers and signals inside the unit, for the induction.
+  logic in_source;
+  logic out_source;
+  logic [Halves-1:0] move_halves_in;
+  logic [Halves-1:0] move_halves_out;
 
   always_comb begin
     in_source = tracked_q && u_dut.phase_q == 1'b0 && u_dut.has_in &&
@@ -773,19 +780,24 @@ module fv_move
     for (int h = 0; h < Halves; h++) begin
       // The resident of the step before stands in its new bucket until this step takes it out
       if (out_source && move_halves_out[h] && u_dut.state_q != 3'd0 && u_dut.state_q != 3'd6 &&
-          orig_live_q[h] && live(track_q[h]) && !new_live_q[h]) begin
+          orig_live_q[h] && live(
+              track_q[h]
+          ) && !new_live_q[h]) begin
         copy_ahead = 1'b0;
       end
       // The resident moved in this step stands in its new bucket once the write has landed
-      if (in_source && move_halves_in[h] && u_dut.state_q == 3'd6 && orig_live_q[h] &&
-          live(track_q[h]) && !new_live_q[h]) begin
+      if (in_source && move_halves_in[h] && u_dut.state_q == 3'd6 && orig_live_q[h] && live(
+              track_q[h]
+          ) && !new_live_q[h]) begin
         copy_ahead = 1'b0;
       end
       // A resident that moved passed the check of its kind
       if (((out_source && move_halves_out[h] && u_dut.state_q != 3'd0 && u_dut.state_q != 3'd6 &&
             !u_dut.out_pair) ||
            (in_source && move_halves_in[h] && u_dut.state_q == 3'd6 && !u_dut.in_pair)) &&
-          orig_live_q[h] && !(live(track_q[h]) && track_q[h].kind == KIND_IPV4)) begin
+          orig_live_q[h] && !(live(
+              track_q[h]
+          ) && track_q[h].kind == KIND_IPV4)) begin
         copy_ahead = 1'b0;
       end
     end
@@ -802,10 +814,9 @@ module fv_move
   // Tie the reads of the wrapper to the unit
   logic cur_read_side;
   logic read_tied;
-  logic busy_copy;
 
-  assign busy_copy     = !req_ready && op_q == PLACE_COPY;
-  assign cur_read_side = u_dut.phase_q == 1'b0 ? u_dut.cur_side : u_dut.req_addr_q[BucketIdxW+SlotIdxW];
+  assign cur_read_side = u_dut.phase_q == 1'b0 ? u_dut.cur_side :
+      u_dut.req_addr_q[BucketIdxW+SlotIdxW];
 
   always_comb begin
     read_tied = 1'b1;
@@ -814,8 +825,9 @@ module fv_move
         if (u_dut.read_image_q[s] != expand(read_data_q[cur_read_side][s])) begin
           read_tied = 1'b0;
         end
-        if (u_dut.phase_q == 1'b0 && u_dut.has_in &&
-            u_dut.read_prev_q[s] != expand(read_data_q[!cur_read_side][s])) begin
+        if (u_dut.phase_q == 1'b0 && u_dut.has_in && u_dut.read_prev_q[s] != expand(
+                read_data_q[!cur_read_side][s]
+            )) begin
           read_tied = 1'b0;
         end
       end
@@ -900,8 +912,9 @@ module fv_move
       (op_q != PLACE_COPY || (u_dut.copy_pair_q == copy_pair_q &&
        u_dut.bucket0_q == BucketIdxW'(copy_bucket0_q) &&
        u_dut.bucket1_q == BucketIdxW'(copy_bucket1_q) &&
-       fv_path_ok(1'b1, moves_q, first_side_q, path.bucket, copy.bucket0, copy.bucket1,
-                  SmallBucketW) && pairs_even)));
+       fv_path_ok(
+      1'b1, moves_q, first_side_q, path.bucket, copy.bucket0, copy.bucket1, SmallBucketW
+  ) && pairs_even)));
 
   always_comb begin
     written_tied = 1'b1;
@@ -970,14 +983,8 @@ module fv_move
   WrittenTied :
   assert property (@(posedge clk_i) !rst_ni || written_tied);
 
-  // Reach placements with every number of moves, a followed pair that moves, and waits
-`ifdef FV_MOVE_COVER_FULL
-  localparam int unsigned CoveredMoves = MaxMoves;
-`else
-  localparam int unsigned CoveredMoves = 1;
-`endif
-
-  for (genvar n = 0; n <= CoveredMoves; n++) begin : g_path
+  // Reach placements with every number of moves and a followed pair that moves
+  for (genvar n = 0; n <= MaxMoves; n++) begin : g_path
     PathOfMoves :
     cover property (@(posedge clk_i)
         done && ok && op_q == PLACE_COPY && writes_q == CountW'(n + 1) && moves_q == LevelW'(n));

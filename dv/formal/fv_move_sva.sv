@@ -29,9 +29,7 @@ module fv_move_sva (
   default clocking cb @(posedge clk_i);
   endclocking
 
-  default disable iff (!rst_ni);
-
-  WriteInPartition :
+  default disable iff (!rst_ni); WriteInPartition :
   assert property (write_accept_i |-> in_partition_i)
   else $error("WriteInPartition failed");
   AbstractBitsZero :

@@ -1,25 +1,19 @@
 [tasks]
 prove
 cover
-cover_full
 
 [options]
 prove: mode prove
 prove: depth 12
 cover: mode cover
-cover: depth 24
-cover_full: mode cover
-cover_full: depth 54
-cover_full: timeout 1800
+cover: depth 54
 
 [engines]
 prove: smtbmc yices
 cover: smtbmc yices
-cover_full: smtbmc yices
 
 [script]
-~cover_full: read_slang --single-unit --no-synthesis-define -I . fv_macros.svh fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
-cover_full: read_slang --single-unit --no-synthesis-define -DFV_MOVE_COVER_FULL -I . fv_macros.svh fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
+read_slang --single-unit --no-synthesis-define -I . fv_macros.svh fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv fv_move.sv --top fv_move
 prep -top fv_move
 flatten
 setundef -undriven -anyseq

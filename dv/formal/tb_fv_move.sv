@@ -25,33 +25,33 @@ module tb_fv_move;
     logic                    pay_lo;
   } small_t;
 
-  logic                                                   clk = 1'b0;
-  logic                                                   rst_n = 1'b0;
-  logic                                                   req_valid = 1'b0;
-  fa_place_op_e                                           req_op = PLACE_COPY;
-  logic                                                   copy_pair = 1'b0;
-  logic         [SmallBucketW-1:0]                        copy_bucket0 = '0;
-  logic         [SmallBucketW-1:0]                        copy_bucket1 = '0;
-  logic         [  SmallRuleW-1:0]                        copy_rule = '0;
-  logic         [             5:0]                        copy_payload = '0;
-  logic                                                   addr_side = 1'b0;
-  logic         [SmallBucketW-1:0]                        addr_bucket = '0;
-  logic         [    SlotIdxW-1:0]                        addr_slot = '0;
-  logic                                                   req_pair = 1'b0;
-  logic                                                   req_action = 1'b0;
-  logic         [      LevelW-1:0]                        path_moves = '0;
-  logic                                                   path_first_side = 1'b0;
-  logic         [     PathLen-1:0][SmallBucketW-1:0]      path_bucket = '0;
-  logic         [    MaxMoves-1:0][    SlotIdxW-1:0]      path_slot = '0;
-  logic         [    MaxMoves-1:0]                        path_pair = '0;
-  logic         [    MaxMoves-1:0][  SmallRuleW-1:0]      path_rule = '0;
-  logic                                                   move_ready = 1'b0;
-  logic                                                   op_ready = 1'b0;
+  logic                                                            clk = 1'b0;
+  logic                                                            rst_n = 1'b0;
+  logic                                                            req_valid = 1'b0;
+  fa_place_op_e                                                    req_op = PLACE_COPY;
+  logic                                                            copy_pair = 1'b0;
+  logic         [SmallBucketW-1:0]                                 copy_bucket0 = '0;
+  logic         [SmallBucketW-1:0]                                 copy_bucket1 = '0;
+  logic         [  SmallRuleW-1:0]                                 copy_rule = '0;
+  logic         [             5:0]                                 copy_payload = '0;
+  logic                                                            addr_side = 1'b0;
+  logic         [SmallBucketW-1:0]                                 addr_bucket = '0;
+  logic         [    SlotIdxW-1:0]                                 addr_slot = '0;
+  logic                                                            req_pair = 1'b0;
+  logic                                                            req_action = 1'b0;
+  logic         [      LevelW-1:0]                                 path_moves = '0;
+  logic                                                            path_first_side = 1'b0;
+  logic         [     PathLen-1:0][  SmallBucketW-1:0]             path_bucket = '0;
+  logic         [    MaxMoves-1:0][      SlotIdxW-1:0]             path_slot = '0;
+  logic         [    MaxMoves-1:0]                                 path_pair = '0;
+  logic         [    MaxMoves-1:0][    SmallRuleW-1:0]             path_rule = '0;
+  logic                                                            move_ready = 1'b0;
+  logic                                                            op_ready = 1'b0;
   logic         [       Sides-1:0][SlotsPerBucket-1:0][SmallW-1:0] any_slot;
-  logic                                                   track_side = 1'b0;
-  logic         [SmallBucketW-1:0]                        track_bucket = '0;
-  logic                                                   track_pair = 1'b0;
-  logic         [      Halves-1:0][      SmallW-1:0]      track_value = '0;
+  logic                                                            track_side = 1'b0;
+  logic         [SmallBucketW-1:0]                                 track_bucket = '0;
+  logic                                                            track_pair = 1'b0;
+  logic         [      Halves-1:0][        SmallW-1:0]             track_value = '0;
 
   fv_move u_fv (
       .clk_i            (clk),
@@ -148,12 +148,12 @@ module tb_fv_move;
     end
     if ($urandom_range(0, 2) == 0) begin
       int                      p;
-      logic [SmallRuleW-1:0]   rule;
+      logic [  SmallRuleW-1:0] rule;
       logic [SmallBucketW-1:0] alt;
       p = $urandom_range(0, 1);
       rule = SmallRuleW'($urandom);
       alt = SmallBucketW'($urandom);
-      mem[side][bucket][2*p]   = resident(rule, KIND_IPV6_FIRST, alt);
+      mem[side][bucket][2*p] = resident(rule, KIND_IPV6_FIRST, alt);
       mem[side][bucket][2*p+1] = resident(rule, KIND_IPV6_SECOND, alt);
     end
   endtask
@@ -179,7 +179,7 @@ module tb_fv_move;
 
   // Form a path that the search could return, with its residents in place
   task automatic plan_path();
-    int unsigned order[Sides][NumSmall];
+    int unsigned order      [Sides][NumSmall];
     int unsigned moves;
     logic        first_side;
 
@@ -189,8 +189,8 @@ module tb_fv_move;
       end
       order[side].shuffle();
     end
-    moves      = $urandom_range(0, MaxMoves);
-    first_side = $urandom_range(0, 1);
+    moves           = $urandom_range(0, MaxMoves);
+    first_side      = $urandom_range(0, 1);
     path_moves      = LevelW'(moves);
     path_first_side = first_side;
     path_bucket     = '0;
@@ -212,10 +212,9 @@ module tb_fv_move;
       path_slot[m] = path_pair[m] ? SlotIdxW'(2 * $urandom_range(0, 1)) : SlotIdxW'($urandom);
       path_rule[m] = SmallRuleW'($urandom);
       if (path_pair[m]) begin
-        mem[side][bucket][path_slot[m]]   = resident(path_rule[m], KIND_IPV6_FIRST,
-                                                     path_bucket[m+1]);
-        mem[side][bucket][path_slot[m]+1] = resident(path_rule[m], KIND_IPV6_SECOND,
-                                                     path_bucket[m+1]);
+        mem[side][bucket][path_slot[m]] = resident(path_rule[m], KIND_IPV6_FIRST, path_bucket[m+1]);
+        mem[side][bucket][path_slot[m]+1] =
+            resident(path_rule[m], KIND_IPV6_SECOND, path_bucket[m+1]);
       end else begin
         mem[side][bucket][path_slot[m]] = resident(path_rule[m], KIND_IPV4, path_bucket[m+1]);
         // Keep a single move from splitting an IPv6 pair, which the search never does
@@ -239,7 +238,7 @@ module tb_fv_move;
     if ($urandom_range(0, 7) != 0) begin
       int p;
       p = $urandom_range(0, 1);
-      mem[side][bucket][2*p]   = '0;
+      mem[side][bucket][2*p] = '0;
       mem[side][bucket][2*p+1] = '0;
     end
   endtask
@@ -343,7 +342,9 @@ module tb_fv_move;
         if ($urandom_range(0, 3) == 0) begin
           fill_bucket($urandom_range(0, 1), $urandom_range(0, NumSmall - 1));
         end
-        case ($urandom_range(0, 9))
+        case ($urandom_range(
+            0, 9
+        ))
           0: req_op = PLACE_CLEAR;
           1: req_op = PLACE_VERIFY;
           2: req_op = PLACE_MAKE_VALID;
@@ -367,8 +368,9 @@ module tb_fv_move;
       end
     end
 
-    $display("END requests %0d placed %0d abandoned %0d stopped %0d moves %0d writes %0d pairs_moved %0d",
-             requests, placed, abandoned, stopped, moves_done, writes, pairs_moved);
+    $display(
+        "END requests %0d placed %0d abandoned %0d stopped %0d moves %0d writes %0d pairs_moved %0d",
+        requests, placed, abandoned, stopped, moves_done, writes, pairs_moved);
     $finish;
   end
 
