@@ -957,6 +957,56 @@ Assertion                   Property
 ``OccDeltaMatches``         The occupancy change equals the change of used slots
 =========================== ==================================================================
 
+The same section holds the invariants of the request in flight. They are
+written as clocked assertions of one expression, because the proof of
+relocation takes them as lemmas, and they run in every simulation as well.
+
+=========================== ==================================================================
+Invariant                   Holds
+=========================== ==================================================================
+``IdleQuiet``               An idle unit offers no operation or move and waits for no read
+``ReadIssued``              While a step reads, the operation offered is the read of the step
+``ReadReturning``           While the unit waits, a read is in flight or its summary is being
+                            formed
+``WriteBuilt``              Planning and building offer nothing
+``WriteOffered``            While the unit writes, the operation offered is the write of the
+                            current bucket of the step
+``MoveOffered``             A move is offered only after a write that put a resident in
+``StepInPath``              The step never passes the path length
+``MovedIntoPath``           The plan puts a resident in exactly when the check of the step
+                            passed, and abandons the path otherwise
+``MoveOfStepBefore``        A step that takes a resident out takes the one that the step
+                            before wrote into the next bucket
+``MoveOfThisStep``          The move reported names the slot read and the slot written
+``ImageAsRead``             Until it is built, the write image is the bucket as read
+``ImageAsPlanned``          The image written is the bucket as read, changed only by the plan
+``CarryAsRead``             The carried copy is the resident as read, or the new copy, and
+                            after planning it names the bucket it left with its parity formed
+                            again
+``PlanMatchesRead``         A copy goes only into a free slot or a slot taken out, and a
+                            single-copy request changes only its own slots
+``SummaryOfRead``           The summary used by the plan is that of the buckets read
+``PlanHeld``                The plan stays as it was made until the write is done
+=========================== ==================================================================
+
+Proof of relocation
+^^^^^^^^^^^^^^^^^^^
+
+``make formal`` proves without a bound that ``fa_place_move`` carries out every
+path of up to four moves that the search can return make before break, with
+any grant delay from the engine and with a stop at any move. The proof follows one resident or IPv6 pair,
+picked anywhere at the start of each request, and lets every other slot read
+as any value, so it covers every resident without a model of the banks. It
+shows that a resident leaves its slot only when its whole copy, with good
+parity, already stands in its alternate bucket, that a live copy of every
+resident stands in every cycle (an IPv6 pair as a whole), that only the slots
+of the path's moves and free slots that take a copy change, that every bucket
+is written once from a read of it with no operation in between, and that a
+placement ends in the cycle after its last write, after at most two operations
+per bucket of the path. The proof runs by k-induction of depth 12, in about a
+minute, in the CI run of ``make formal``. The document "Formal proofs" (section "Relocation")
+gives the wrapper, its assumptions, the lemmas and the run times.
+
 Delete and modify action
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -59,9 +59,11 @@ fault is also listed in the known issues of the README.
        from a stale image.
      - t_place_four_moves (a path of four moves whose residents point back to
        buckets already on the path), t_place_churn, and the slot placer's
-       make-before-break assertions in every test. ``make formal`` proves that a
-       path names each bucket once, but its bounded run of the placer stops
-       before the first placement write
+       make-before-break assertions and invariants in every test. ``make
+       formal`` proves that a path names each bucket once, and proves without a
+       bound that the move unit writes each bucket of a path once, from a read
+       of it with no operation in between, and that every resident keeps a live
+       copy in every cycle of a path of up to four moves
    * - DR-5
      - Under full key load for more than 2\ :sup:`32` cycles a background
        refresh walker never runs, and an unhit policer wraps its elapsed time
