@@ -34,8 +34,9 @@ Module                   Instantiated in       Function                         
 ``fa_cmd_queue``         ``fa_host_if``        16-deep command queue on a single-port RAM           ``rtl/fa_cmd_queue.sv``
 ``fa_cpl_queue``         ``fa_host_if``        16-deep completion queue in flops                    ``rtl/fa_cpl_queue.sv``
 ``fa_scrubber``          ``fa_host_if``        Bucket counter for scrub reads                       ``rtl/fa_scrubber.sv``
-``fa_update_engine``     ``fa_acl_top``        Command dispatch, operation port, occupancy          ``rtl/fa_update_engine.sv``
-``fa_init_walker``       ``fa_update_engine``  Clears the tables after reset                        ``rtl/fa_init_walker.sv``
+``fa_update_engine``     ``fa_acl_top``        Connects the engine's units                          ``rtl/fa_update_engine.sv``
+``fa_op_port``           ``fa_update_engine``  Command dispatch, operation port, occupancy          ``rtl/fa_op_port.sv``
+``fa_init_walker``       ``fa_op_port``        Clears the tables after reset                        ``rtl/fa_init_walker.sv``
 ``fa_cmd_exec``          ``fa_update_engine``  Routes the commands that are not rule commands       ``rtl/fa_cmd_exec.sv``
 ``fa_table_cmd``         ``fa_cmd_exec``       Table and raw commands, unknown opcodes              ``rtl/fa_table_cmd.sv``
 ``fa_meter_cmd``         ``fa_cmd_exec``       Counter, policer and DSCP map commands               ``rtl/fa_meter_cmd.sv``
@@ -51,7 +52,7 @@ Module                   Instantiated in       Function                         
 ``fa_place_move``        ``fa_slot_placer``    Path execution and single-slot bucket writes         ``rtl/fa_place_move.sv``
 ``fa_bucket_summary``    ``fa_slot_placer``,   Free, movable and alternate slots of two buckets     ``rtl/fa_bucket_summary.sv``
                          ``fa_place_move``
-``fa_tcam_space``        ``fa_update_engine``  TCAM occupancy and lowest free entry and pair        ``rtl/fa_tcam_space.sv``
+``fa_tcam_space``        ``fa_op_port``        TCAM occupancy and lowest free entry and pair        ``rtl/fa_tcam_space.sv``
 ``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S4                                      ``rtl/fa_lookup_front.sv``
 ``fa_slot_arbiter``      ``fa_lookup_front``   Key handshake, credits, guard, S1 selection          ``rtl/fa_slot_arbiter.sv``
 ``fa_range_check``       ``fa_lookup_front``   16 range checkers                                    ``rtl/fa_range_check.sv``
@@ -628,8 +629,10 @@ Update engine
 ``fa_update_engine`` takes one command at a time from the command queue and
 hands it to one of two sequencers. ``fa_cmd_exec`` runs the table, raw,
 counter and policer commands and answers unknown opcodes. ``fa_rule_seq`` runs
-INSERT, DELETE and MODIFY_ACTION with the placement units. Around them the
-engine holds the operation port, the occupancy counts and the init walker.
+INSERT, DELETE and MODIFY_ACTION with the placement units. Around them
+``fa_op_port`` holds the dispatch, the operation port, the occupancy counts and
+the init walker, so that ``fa_update_engine`` only connects the units and each
+of them can be laid out on its own.
 
 ======================== ====================================================================
 Module                   Function
@@ -648,6 +651,8 @@ Module                   Function
 ``fa_slot_placer``       Every bucket read-modify-write of placement, with
                          ``fa_place_search``, ``fa_place_move`` and
                          ``fa_bucket_summary`` (see `Placing a copy`_)
+``fa_op_port``           Command dispatch, owner arbitration, the registered operation port,
+                         the settle window, read returns, occupancy and the completion mux
 ``fa_tcam_space``        TCAM used-entry bitmap, TCAM_OCC, lowest free entry and pair
 ``fa_init_walker``       Clears the tables and the directory after reset
 ======================== ====================================================================
@@ -1310,7 +1315,7 @@ few operations of its own, with its opcode added to the routing in
 ``fa_cmd_exec``, and into ``fa_rule_seq`` when it works on the copies of a
 rule. A unit
 that issues operations becomes one more requester of the operation port in
-``fa_update_engine``. It must keep its request and write data stable until the
+``fa_op_port``. It must keep its request and write data stable until the
 operation is accepted, keep the write data for the settle window, and take read
 data only while it owns the port. A bucket write must always be built from an
 image that holds the bucket as last written, with the untouched slots and their
@@ -1351,7 +1356,7 @@ the lookup path and leaves the order in which items enter S1 as it was.
 ========================================= ====================== ===============================================
 Register                                  Module                 Path it cuts
 ========================================= ====================== ===============================================
-``port_valid_q``, ``port_op_q``,          ``fa_update_engine``   Requester state through the grant into the S1
+``port_valid_q``, ``port_op_q``,          ``fa_op_port``         Requester state through the grant into the S1
 ``port_wdata_q``                                                 select, the range checker configuration and
                                                                  every write that the operation carries
 ``pol_rd_valid_q``, ``pol_rdata_q``       ``fa_lookup_back``     Policer write-stage adders into the image
