@@ -366,7 +366,7 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
     link_new_copy(job.rule.number, {false, address});
 
     // Apply an armed upset to this copy
-    if (upset_armed_ && !upset_between_checks_ && copies_written_++ == upset_copy_) {
+    if (upset_armed_ && copies_written_++ == upset_copy_) {
       upset_armed_ = false;
       unsigned target = address + (upset_bit_ >= kSlotW && pair ? 1 : 0);
       SlotBits bits = banks_[target];
@@ -671,6 +671,7 @@ Completion Model::do_insert(const Command& command) {
   dir_failed_ = false;
   auto finish = [&](unsigned status, InsertCause refusal) {
     upset_armed_ = false;
+    between_upsets_.clear();
     move_upset_armed_ = false;
     dir_upset_armed_ = false;
     completion.status = status;
@@ -799,22 +800,38 @@ Completion Model::do_insert(const Command& command) {
     return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : checked);
   }
 
-  // Clear the counter pair, then turn the copies valid from the head, checking each slot again
+  // Clear the counter pair, then turn the copies valid from the head, checking each copy again
   counters_[rule.number] = CounterPair();
-  if (upset_armed_ && upset_between_checks_ && upset_copy_ < list.size() && !list[upset_copy_].tcam) {
-    unsigned target = list[upset_copy_].addr + (upset_bit_ >= kSlotW && job.pair() ? 1 : 0);
+  for (const std::pair<unsigned, unsigned>& upset : between_upsets_) {
+    if (upset.first >= list.size() || list[upset.first].tcam) continue;
+    unsigned target = list[upset.first].addr + (upset.second >= kSlotW && job.pair() ? 1 : 0);
     SlotBits bits = banks_[target];
-    bits.set_bit(upset_bit_ % kSlotW, !bits.bit(upset_bit_ % kSlotW));
+    bits.set_bit(upset.second % kSlotW, !bits.bit(upset.second % kSlotW));
     store_slot(target, bits);
   }
-  unsigned failing = kNoChecker;
-  for (const CopyAddr& copy : order) {
+  between_upsets_.clear();
+  EngineError second;
+  for (size_t i = 0; i < order.size(); ++i) {
+    const CopyAddr& copy = order[i];
     unsigned halves = job.pair() ? 2u : 1u;
-    if (!copy.tcam) {
+
+    // Link parity and list form as in the first check, then the slot parity
+    uint32_t word = link(copy);
+    Link found = Link::unpack(word);
+    bool last = i + 1 == order.size();
+    bool back = i == 0 ? !found.prev_valid : found.prev_valid && found.prev == order[i - 1].addr;
+    if (!copy.tcam && !link_parity_ok(word)) {
+      second = {true, kErrLink, copy.addr};
+    } else if (!back || found.next_valid == last) {
+      second = {true, kErrMismatch, copy.addr};
+    } else if (!copy.tcam) {
+      unsigned failing = kNoChecker;
       for (unsigned half = 0; half < halves; ++half)
         if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+      if (failing != kNoChecker) second = {true, kErrSlot, failing};
     }
-    if (failing != kNoChecker) break;
+    if (second.met) break;
+
     for (unsigned half = 0; half < halves; ++half) {
       if (copy.tcam) {
         TcamBits bits = tcam_[copy.addr + half];
@@ -828,11 +845,11 @@ Completion Model::do_insert(const Command& command) {
     }
   }
 
-  // Roll back after a failed second check, valid copies included
-  if (failing != kNoChecker) {
+  // Roll back after a failed second check, valid copies included. A roll-back that stops at a
+  // LINK or MISMATCH error reports that error, since the copies it leaves begin there.
+  if (second.met) {
     EngineError cleaned = clean_up_copies(rule.number, job.pair(), 1u << kPending | 1u << kValid);
-    EngineError slot{true, kErrSlot, failing};
-    return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : slot);
+    return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : second);
   }
 
   DirEntry entry = DirEntry::unpack(directory_[rule.number]);
@@ -849,8 +866,11 @@ Completion Model::do_insert(const Command& command) {
 }
 
 void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool between_checks) {
+  if (between_checks) {
+    between_upsets_.push_back({copy_index, slot_bit % (2 * kSlotW)});
+    return;
+  }
   upset_armed_ = true;
-  upset_between_checks_ = between_checks;
   upset_copy_ = copy_index;
   upset_bit_ = slot_bit % (2 * kSlotW);
 }

@@ -328,11 +328,13 @@ Completion Model::do_delete(const Command& command) {
   uint64_t word = directory_[rule];
   DirEntry entry = DirEntry::unpack(word);
   if (!dir_parity_ok(word)) {
+    pass_upset_armed_ = false;
     completion.status = kParity;
     completion.data[0] = EngineError{true, kErrDirectory, rule}.data();
     return completion;
   }
   if (!entry.used) {
+    pass_upset_armed_ = false;
     completion.status = kRuleNotFound;
     return completion;
   }
@@ -341,15 +343,28 @@ Completion Model::do_delete(const Command& command) {
   ListWalk walk = walk_list(rule, entry, kStatesValid);
   completion.unpredictable = walk.unknown_link;
   if (walk.error.met) {
+    pass_upset_armed_ = false;
     completion.status = kParity;
     completion.data[0] = walk.error.data();
     return completion;
   }
-
-  // Clear every copy, bad parity or not
   bool pair = entry.profile == kIpv6;
+  apply_pass_upset(walk, pair);
+
+  // Clear every copy, bad parity or not, each checked again first
   unsigned failing = kNone;
-  for (const CopyAddr& copy : walk.copies) {
+  for (size_t i = 0; i < walk.copies.size(); ++i) {
+    const CopyAddr& copy = walk.copies[i];
+    EngineError again = check_copy_again(rule, pair, walk, i);
+    if (again.met) {
+      // Stop with the entry, the checkers and the rest of the list as they are
+      engine_only_ = false;
+      std::vector<CopyAddr>& list = copy_lists_[rule];
+      for (size_t j = 0; j < i; ++j) list.erase(std::remove(list.begin(), list.end(), walk.copies[j]), list.end());
+      completion.status = kParity;
+      completion.data[0] = again.data();
+      return completion;
+    }
     if (!copy.tcam) {
       for (unsigned half = 0; half < (pair ? 2u : 1u); ++half)
         if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
@@ -378,11 +393,13 @@ Completion Model::do_modify_action(const Command& command) {
   uint64_t word = directory_[rule];
   DirEntry entry = DirEntry::unpack(word);
   if (!dir_parity_ok(word)) {
+    pass_upset_armed_ = false;
     completion.status = kParity;
     completion.data[0] = EngineError{true, kErrDirectory, rule}.data();
     return completion;
   }
   if (!entry.used) {
+    pass_upset_armed_ = false;
     completion.status = kRuleNotFound;
     return completion;
   }
@@ -390,14 +407,26 @@ Completion Model::do_modify_action(const Command& command) {
   ListWalk walk = walk_list(rule, entry, kStatesValid);
   completion.unpredictable = walk.unknown_link;
   if (walk.error.met) {
+    pass_upset_armed_ = false;
     completion.status = kParity;
     completion.data[0] = walk.error.data();
     return completion;
   }
+  bool pair = entry.profile == kIpv6;
+  apply_pass_upset(walk, pair);
 
-  unsigned halves = entry.profile == kIpv6 ? 2 : 1;
+  unsigned halves = pair ? 2 : 1;
   unsigned failing = kNone;
-  for (const CopyAddr& copy : walk.copies) {
+  for (size_t i = 0; i < walk.copies.size(); ++i) {
+    const CopyAddr& copy = walk.copies[i];
+    EngineError again = check_copy_again(rule, pair, walk, i);
+    if (again.met) {
+      engine_only_ = false;
+      completion.status = kParity;
+      completion.data[0] = again.data();
+      return completion;
+    }
+
     // Rewrite TCAM copies, which carry no parity
     if (copy.tcam) {
       for (unsigned half = 0; half < halves; ++half) {
@@ -432,6 +461,48 @@ Completion Model::do_modify_action(const Command& command) {
   if (found != installed_.end()) found->second.action = action;
   after_engine_command();
   return completion;
+}
+
+// Check one copy of a walk again before the write pass changes it, as the check pass did
+EngineError Model::check_copy_again(unsigned rule, bool pair, const ListWalk& walk, size_t index) const {
+  const CopyAddr& copy = walk.copies[index];
+  if (!copy_of_rule(rule, pair, copy, kStatesValid)) return {true, kErrMismatch, copy.addr};
+  uint32_t word = link(copy);
+  if (!copy.tcam && !link_parity_ok(word)) return {true, kErrLink, copy.addr};
+  Link found = Link::unpack(word);
+  bool last = index + 1 == walk.copies.size();
+  bool back = index == 0 ? !found.prev_valid : found.prev_valid && found.prev == walk.copies[index - 1].addr;
+  if (!back || found.next_valid == last) return {true, kErrMismatch, copy.addr};
+  return EngineError();
+}
+
+void Model::apply_pass_upset(const ListWalk& walk, bool pair) {
+  if (!pass_upset_armed_) return;
+  pass_upset_armed_ = false;
+  if (pass_upset_copy_ >= walk.copies.size() || walk.copies[pass_upset_copy_].tcam) return;
+  unsigned target = walk.copies[pass_upset_copy_].addr + (pass_upset_bit_ >= kSlotW && pair ? 1 : 0);
+  SlotBits bits = banks_[target];
+  bits.set_bit(pass_upset_bit_ % kSlotW, !bits.bit(pass_upset_bit_ % kSlotW));
+  store_slot(target, bits);
+  engine_only_ = false;
+}
+
+void Model::arm_pass_upset(unsigned copy_index, unsigned slot_bit) {
+  pass_upset_armed_ = true;
+  pass_upset_copy_ = copy_index;
+  pass_upset_bit_ = slot_bit % (2 * kSlotW);
+}
+
+void Model::upset_slot(unsigned address, unsigned slot_bit) {
+  SlotBits bits = banks_[address & 0x1FFF];
+  bits.set_bit(slot_bit % kSlotW, !bits.bit(slot_bit % kSlotW));
+  store_slot(address & 0x1FFF, bits);
+  engine_only_ = false;
+}
+
+void Model::upset_directory(unsigned rule, unsigned entry_bit) {
+  directory_[rule & 0x1FFF] ^= uint64_t{1} << (entry_bit % kDirEntryW);
+  engine_only_ = false;
 }
 
 // Raw directory and link commands

@@ -106,6 +106,8 @@ void Model::reset() {
   last_insert_ = InsertTrace();
   engine_only_ = true;
   upset_armed_ = false;
+  pass_upset_armed_ = false;
+  between_upsets_.clear();
   range_limit_ = kRangeLimitDefault;
   par_valid_ = false;
   par_more_ = false;

@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <map>
 #include <string>
+#include <utility>
 #include <vector>
 
 namespace fa {
@@ -625,7 +626,8 @@ class Model {
   // fall in the second half of an IPv6 pair. The insert then sees the slot as not free and
   // immovable, and its first parity check finds it. With between_checks, the bit of the
   // copy_index-th copy of the final placement is inverted after the first check and before
-  // any copy turns valid, so the second check finds it (a TCAM copy is left alone).
+  // any copy turns valid, so the second check finds it (a TCAM copy is left alone). Several
+  // upsets between the checks can be armed for one insert.
   void arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool between_checks = false);
   // Upset for the next relocation path that an INSERT carries out: bit slot_bit of the slot at
   // address is inverted once moves_written moves of the path are written, before the check of
@@ -635,6 +637,13 @@ class Model {
   // the entry counts copies_linked copies. The insert meets it when it links the next copy,
   // which is then left pending off the list.
   void arm_directory_upset(unsigned copies_linked, unsigned entry_bit);
+  // Upset for the next DELETE or MODIFY_ACTION: bit slot_bit of the copy_index-th copy in list
+  // order is inverted after the check pass and before the write pass, which then stops at that
+  // copy when it no longer passes the check. Bits 320 to 639 fall in the second half of a pair.
+  void arm_pass_upset(unsigned copy_index, unsigned slot_bit);
+  // Upsets that land outside any command: one stored bit of a slot or a directory entry inverted
+  void upset_slot(unsigned address, unsigned slot_bit);
+  void upset_directory(unsigned rule, unsigned entry_bit);
   uint64_t directory(unsigned rule) const { return directory_[rule & 0x1FFF]; }
   // Stored link word of a slot address or TCAM entry, and whether a command has written it
   uint32_t link(const CopyAddr& copy) const;
@@ -715,6 +724,8 @@ class Model {
     bool unknown_link = false;
   };
   ListWalk walk_list(unsigned rule, const DirEntry& entry, unsigned states) const;
+  EngineError check_copy_again(unsigned rule, bool pair, const ListWalk& walk, size_t index) const;
+  void apply_pass_upset(const ListWalk& walk, bool pair);
   bool copy_of_rule(unsigned rule, bool pair, const CopyAddr& copy, unsigned states) const;
   void store_directory(unsigned rule, const DirEntry& entry);
   void store_link(const CopyAddr& copy, uint32_t bits, bool known = true);
@@ -766,7 +777,7 @@ class Model {
   InsertTrace last_insert_;
   bool engine_only_ = true;
   bool upset_armed_ = false;
-  bool upset_between_checks_ = false;
+  std::vector<std::pair<unsigned, unsigned>> between_upsets_;
   unsigned upset_copy_ = 0;
   unsigned upset_bit_ = 0;
   unsigned copies_written_ = 0;
@@ -778,6 +789,9 @@ class Model {
   unsigned dir_upset_after_ = 0;
   unsigned dir_upset_bit_ = 0;
   bool dir_failed_ = false;
+  bool pass_upset_armed_ = false;
+  unsigned pass_upset_copy_ = 0;
+  unsigned pass_upset_bit_ = 0;
   unsigned range_limit_ = kRangeLimitDefault;
   bool par_valid_ = false;
   bool par_more_ = false;

@@ -1389,6 +1389,75 @@ void test_insert_upset() {
   check(model.check_copies() == 0, "copy lists consistent after the upsets");
 }
 
+// Upsets between the passes of delete and modify action, and a roll-back that meets a second upset
+void test_pass_upsets() {
+  std::printf("upsets between passes\n");
+  Rule rule = any_rule(80, 1);
+  rule.dst = {0x0A000000, 0};
+  rule.dst_len = 30;
+  rule.frame_len_low = 64;
+  auto start = [&]() {
+    Model model;
+    run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+    run(model, cmd_insert(rule));
+    return model;
+  };
+
+  // The write pass of a delete stops at the upset copy, the copies before it cleared
+  Model model = start();
+  std::vector<CopyAddr> order = model.linked_copies(80);
+  uint64_t entry = model.directory(80);
+  model.arm_pass_upset(2, 296);
+  Completion completion = run(model, cmd_delete(80));
+  check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | order[2].addr),
+        "delete: PARITY, kind MISMATCH at the third copy");
+  check(model.slot_at(order[0].addr) == SlotBits() && model.slot_at(order[1].addr) == SlotBits() &&
+            Slot::unpack(model.slot_at(order[2].addr)).state == kBadState &&
+            Slot::unpack(model.slot_at(order[3].addr)).state == kValid && model.directory(80) == entry &&
+            model.range(0).ref_count == 1,
+        "delete: two copies cleared, two left, entry and checker kept");
+
+  // An upset before the check pass changes nothing
+  model = start();
+  model.upset_slot(order[2].addr, 296);
+  completion = run(model, cmd_delete(80));
+  check(completion.data[0] == (kErrMismatch << 16 | order[2].addr) &&
+            Slot::unpack(model.slot_at(order[0].addr)).state == kValid,
+        "delete: an upset before the check pass writes nothing");
+
+  // Modify action writes the copies before the upset one
+  model = start();
+  model.arm_pass_upset(3, 297);
+  completion = run(model, cmd_modify_action(80, 9));
+  check(completion.data[0] == (kErrMismatch << 16 | order[3].addr) &&
+            Slot::unpack(model.slot_at(order[2].addr)).action == 9 &&
+            Slot::unpack(model.slot_at(order[3].addr)).action == 1,
+        "modify action: stops at the last copy with the others rewritten");
+
+  // A second check that fails at one copy and a roll-back stopped at another
+  model = Model();
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  model.arm_insert_upset(1, 31, true);
+  model.arm_insert_upset(0, 297, true);
+  completion = run(model, cmd_insert(rule));
+  const InsertTrace& trace = model.last_insert();
+  check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | trace.copy_addresses[0].addr),
+        "roll-back stopped by a mismatch reports it");
+  check(Slot::unpack(model.slot_at(trace.copy_addresses[0].addr)).state == kBadState &&
+            model.slot_at(trace.copy_addresses[1].addr) == SlotBits() && model.directory(80) == 0 &&
+            model.range(0).ref_count == 0,
+        "roll-back: the oldest copy left, the others cleared, entry free, checker released");
+
+  // A roll-back that meets only a slot error reports the second check's error
+  model = Model();
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  model.arm_insert_upset(1, 31, true);
+  model.arm_insert_upset(0, 31, true);
+  completion = run(model, cmd_insert(rule));
+  check(completion.data[0] == (kErrSlot << 16 | model.last_insert().copy_addresses[1].addr),
+        "roll-back with a slot error reports the second check's error");
+}
+
 // Gathered value whose candidate buckets are bucket0 and bucket1
 unsigned gathered_for(unsigned bucket0, unsigned bucket1) {
   for (unsigned g = 0; g < (1u << 16); ++g)
@@ -2163,6 +2232,7 @@ int main(int argc, char** argv) {
   test_tcam();
   test_delete_modify();
   test_insert_upset();
+  test_pass_upsets();
   test_links();
   test_directory_upset();
   test_directory_upset_at_move();
