@@ -100,9 +100,17 @@ bool Reference::onCompletion(const fa::Completion& seen, fa::Completion* expecte
   }
   *expected = expected_.front().completion;
   bool countsChecked = expected_.front().countsChecked;
+  bool deferred = expected_.front().deferred;
   expected_.pop_front();
   ++popped_;
   if (popped_ > completedSeen_) completedSeen_ = popped_;
+  if (deferred) {
+    deferredSeen_ = true;
+    deferredCompletion_ = seen;
+    deferredTag_ = expected->tag;
+    *expected = seen;
+    return true;
+  }
 
   bool same = seen.opcode == expected->opcode && seen.tag == expected->tag &&
               seen.status == expected->status;
@@ -122,6 +130,29 @@ void Reference::dropCompletion() {
   expected_.pop_front();
   ++popped_;
   if (popped_ > completedSeen_) completedSeen_ = popped_;
+}
+
+void Reference::deferLast() {
+  if (expected_.empty() || popped_ + expected_.size() != pushed_) {
+    env_.fail("testbench: no outstanding command to defer");
+    return;
+  }
+  expected_.back().deferred = true;
+  deferredSeen_ = false;
+}
+
+bool Reference::settle(const fa::Model& after, const fa::Completion& expected, fa::Completion* seen) {
+  if (!deferredSeen_ || popped_ != pushed_) {
+    env_.fail("testbench: settle without a deferred completion, or with commands pushed after it");
+    return false;
+  }
+  deferredSeen_ = false;
+  *seen = deferredCompletion_;
+  // The test's outcomes are computed before the push gives the command its tag
+  bool same = seen->opcode == expected.opcode && seen->tag == deferredTag_ && seen->status == expected.status;
+  if (!expected.unpredictable) same = same && seen->parity == expected.parity && seen->data == expected.data;
+  *current_ = after;
+  return same;
 }
 
 void Reference::onRangeLimit(unsigned limit) {

@@ -43,6 +43,12 @@ class Reference {
   bool onCompletion(const fa::Completion& seen, fa::Completion* expected);
   // A completion popped without being read
   void dropCompletion();
+  // Leave the completion of the last pushed command to the test. The test settles it once it
+  // knows which of the model's outcomes took place, with no later command pushed.
+  void deferLast();
+  bool deferredSeen() const { return deferredSeen_; }
+  // Compare the deferred completion with the chosen outcome and continue from its state
+  bool settle(const fa::Model& after, const fa::Completion& expected, fa::Completion* seen);
   // A RANGE_LIMIT write that the register took
   void onRangeLimit(unsigned limit);
 
@@ -86,6 +92,7 @@ class Reference {
   struct Expected {
     fa::Completion completion;
     bool countsChecked;
+    bool deferred = false;
   };
 
   Env& env_;
@@ -103,6 +110,9 @@ class Reference {
   Meters meters_;
   std::deque<PolicerCommand> policerCommands_;
   uint64_t metersApplied_ = 0;
+  bool deferredSeen_ = false;
+  fa::Completion deferredCompletion_;
+  unsigned deferredTag_ = 0;
 };
 
 }  // namespace tb
