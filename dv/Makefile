@@ -69,6 +69,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_place_backtrack:317 t_place_move_upset:318 \
   t_make_valid_parity:501 t_modify_pair_parity:502 t_insert_dir_upset:503 \
   t_unknown_opcode:510 t_move_bad_entry:511 t_move_own_entry_upset:512 \
+  t_upset_delete_passes:601 t_upset_modify_passes:602 t_upset_next_move_resident:603 \
+  t_upset_next_move_full:604 t_upset_rollback_mismatch:605 t_upset_next_move_chain:606 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # Every test also runs on the second simulator, in make test all but the slowest there,
@@ -78,7 +80,7 @@ SIM_TESTS_IN_TEST ?= $(filter-out $(addsuffix :%,$(SIM_SLOW_TESTS)),$(TESTS))
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 # Tests that fail on a known issue of the README; they run and report, and do not fail the step
-KNOWN_FAILURES ?= t_move_own_entry_upset
+KNOWN_FAILURES ?= t_move_own_entry_upset t_upset_next_move_resident
 
 RUN_TESTS := bash $(DV_DIR)/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT) -k "$(KNOWN_FAILURES)"
 

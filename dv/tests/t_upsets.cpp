@@ -1,0 +1,540 @@
+// Upsets at swept times in the list walks and relocation paths
+
+#include <algorithm>
+#include <string>
+
+#include "chain.h"
+#include "place.h"
+
+namespace tb {
+namespace {
+
+using Location = place::BankBackdoor::Location;
+using place::traceText;
+
+constexpr unsigned kStateLow = 296;
+constexpr unsigned kStateHigh = 297;
+constexpr unsigned kActionLow = 285;
+constexpr unsigned kRuleLow = 272;
+
+void startBanks(Env& env) {
+  env.startUp();
+  place::writeActions(env);
+  setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
+}
+
+fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
+  fa::Model copy = model;
+  copy.execute(fa::cmd_insert(rule));
+  return copy.last_insert();
+}
+
+// Find the macro bit that holds one bit of an empty slot, by two raw writes of the bit's word.
+// The first write changes the bit and the parity bit, the second the bit below and the parity.
+Location locateBit(Env& env, place::BankBackdoor& backdoor, unsigned address, unsigned slotBit) {
+  unsigned word = slotBit / 128;
+  unsigned bit = slotBit % 128;
+  auto single = [](unsigned position, uint64_t value) {
+    return position < 64 ? fa::Word128{value << position, 0} : fa::Word128{0, value << (position - 64)};
+  };
+  std::vector<uint32_t> clean = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit, 1)));
+  std::vector<uint32_t> one = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit - 1, 3)));
+  std::vector<uint32_t> two = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::Word128{}));
+  std::vector<Location> firstChange = backdoor.changes(clean, one);
+  std::vector<Location> secondChange = backdoor.changes(one, two);
+  if (firstChange.size() != 2 || secondChange.size() != 2) {
+    env.abort("backdoor: raw writes of slot 0x%04x changed %zu and %zu macro bits, expected 2 and 2", address,
+              firstChange.size(), secondChange.size());
+  }
+  auto same = [](const Location& a, const Location& b) {
+    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
+  };
+  Location target = firstChange[0];
+  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) target = firstChange[1];
+  return target;
+}
+
+// Keys around the rules whose result the upset of one slot bit leaves alone
+std::vector<fa::Key> unaffected(Env& env, const fa::Model& model, unsigned address, unsigned bit,
+                                const std::vector<fa::Rule>& rules, unsigned hits) {
+  fa::Model upset = model;
+  upset.upset_slot(address, bit);
+  std::vector<fa::Key> keys;
+  for (const fa::Rule& rule : rules) {
+    std::vector<fa::Key> some = place::hitsOf(env, rule, hits);
+    std::vector<fa::Key> misses = place::missesOf(env, rule, hits / 4 + 1);
+    some.insert(some.end(), misses.begin(), misses.end());
+    for (const fa::Key& key : some) {
+      if (model.lookup(key).result == upset.lookup(key).result) keys.push_back(key);
+    }
+  }
+  return keys;
+}
+
+// One outcome that the model allows for a command met by an upset
+struct Outcome {
+  std::string name;
+  fa::Model after;
+  fa::Completion completion;
+  fa::InsertTrace trace;
+};
+
+Outcome outcome(const char* name, fa::Model model, const fa::Command& command) {
+  fa::Completion completion = model.execute(command);
+  fa::InsertTrace trace = model.last_insert();
+  return {name, std::move(model), completion, trace};
+}
+
+void settle(Env& env, const Outcome& chosen, const char* what) {
+  fa::Completion seen;
+  bool same = env.reference.settle(chosen.after, chosen.completion, &seen);
+  env.check(same, "%s: outcome %s expects %s, seen %s", what, chosen.name.c_str(),
+            fa::to_string(chosen.completion).c_str(), fa::to_string(seen).c_str());
+}
+
+// Tick until a macro bit leaves its value, and give the cycles waited
+uint64_t waitChange(Env& env, place::BankBackdoor& backdoor, const Location& watch, bool from, uint64_t limit) {
+  for (uint64_t waited = 0; waited < limit; ++waited) {
+    if (backdoor.read(watch) != from) return waited;
+    env.tick();
+  }
+  env.abort("a watched macro bit kept its value for %llu cycles", (unsigned long long)limit);
+}
+
+// Sweep an upset of the oldest copy's low state bit over a delete or modify action of a rule with
+// four copies. Each run uses a fresh rule in buckets of its own. Run 0 has no upset and measures
+// the cycles from the push to the write of the oldest copy, over which the later runs spread.
+// The outcome of each run is read from the macros: the upset bit overwritten or never set means
+// no upset was met, the head copy unchanged means the check pass met it, and otherwise the write
+// pass stopped between the passes.
+void sweepPasses(Env& env, bool remove) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+  keys.start(KeyMode::kFull);
+
+  constexpr unsigned kRuns = 16;
+  const unsigned oldAction = 21;
+  const unsigned newAction = 42;
+  const unsigned watchBit = remove ? kStateHigh : kActionLow;
+  const char* name = remove ? "delete" : "modify action";
+  uint64_t span = 0;
+  unsigned counts[3] = {0, 0, 0};
+
+  for (unsigned run = 0; run <= kRuns; ++run) {
+    // Plan four copies in four buckets of bank 0
+    uint32_t dst = 0xc0a85500u | (4 * run);
+    fa::Rule rule = place::ipv4Rule(100 + run, oldAction, dst, 30);
+    fa::InsertTrace plan = trial(env.reference.current(), rule);
+    if (plan.status != fa::kDone || plan.copy_addresses.size() != 4 || plan.total_moves) {
+      env.abort("scenario: rule %u should take four bank copies without moves (%s)", rule.number,
+                traceText(plan).c_str());
+    }
+    unsigned oldest = plan.copy_addresses.front().addr;
+    unsigned head = plan.copy_addresses.back().addr;
+    Location target = locateBit(env, backdoor, oldest, kStateLow);
+    Location oldestWatch = locateBit(env, backdoor, oldest, watchBit);
+    Location headWatch = locateBit(env, backdoor, head, watchBit);
+
+    // Insert it and keep the keys that the upset leaves alone
+    fa::InsertTrace placed = place::insert(env, rule);
+    env.check(placed.status == fa::kDone, "insert of rule %u", rule.number);
+    std::vector<fa::CopyAddr> order = env.reference.current().linked_copies(rule.number);
+    if (order.size() != 4 || order.back().addr != oldest || order.front().addr != head) {
+      env.abort("scenario: rule %u should list its copies from 0x%04x to 0x%04x", rule.number, head, oldest);
+    }
+    keys.set(unaffected(env, env.reference.current(), oldest, kStateLow, {rule}, 12));
+
+    // Outcomes with no upset, an upset before the check pass and one between the passes
+    fa::Command command = remove ? fa::cmd_delete(rule.number) : fa::cmd_modify_action(rule.number, newAction);
+    const fa::Model& before = env.reference.current();
+    std::vector<Outcome> outcomes;
+    outcomes.push_back(outcome("none", before, command));
+    fa::Model early = before;
+    early.upset_slot(oldest, kStateLow);
+    outcomes.push_back(outcome("check pass", early, command));
+    fa::Model between = before;
+    between.arm_pass_upset(3, kStateLow);
+    outcomes.push_back(outcome("between the passes", between, command));
+    uint32_t mismatch = fa::kErrMismatch << 16 | oldest;
+    if (outcomes[0].completion.status != fa::kDone || outcomes[1].completion.data[0] != mismatch ||
+        outcomes[2].completion.data[0] != mismatch) {
+      env.abort("scenario: the model should stop both upset outcomes at slot 0x%04x", oldest);
+    }
+
+    // Push, and upset the oldest copy at the run's offset unless its write has landed
+    env.host.push(command);
+    env.reference.deferLast();
+    bool flipped = false;
+    uint64_t offset = 0;
+    if (run == 0) {
+      span = waitChange(env, backdoor, oldestWatch, true, 200000);
+      env.progress("%s of rule %u writes its oldest copy %llu cycles after the push", name, rule.number,
+                   (unsigned long long)span);
+    } else {
+      offset = (span + 16) * (run - 1) / (kRuns - 1);
+      env.tick(unsigned(offset));
+      if (backdoor.read(oldestWatch)) {
+        backdoor.flip(target);
+        flipped = true;
+      }
+    }
+    env.host.drain();
+
+    // Read the outcome from the macros
+    unsigned chosen = 0;
+    if (flipped && backdoor.read(target)) chosen = backdoor.read(headWatch) ? 1 : 2;
+    ++counts[chosen];
+    settle(env, outcomes[chosen], name);
+    env.progress("run %u, offset %llu: %s, upset %s, outcome %s", run, (unsigned long long)offset,
+                 fa::to_string(outcomes[chosen].completion).c_str(), flipped ? "made" : "skipped",
+                 outcomes[chosen].name.c_str());
+    place::checkTables(env, name, {rule.number});
+  }
+
+  env.tick(200);
+  keys.stop();
+  env.progress("%s: %u runs without an upset met, %u stopped in the check pass, %u between the passes", name,
+               counts[0], counts[1], counts[2]);
+  env.check(counts[2] > 0, "%s: no upset landed between the two passes", name);
+}
+
+TB_TEST(t_upset_delete_passes, 601) { sweepPasses(env, true); }
+
+TB_TEST(t_upset_modify_passes, 602) { sweepPasses(env, false); }
+
+// One region of the relocation sweep: bucket a0 full with r1 (alternate bx), r2 (alternate by)
+// and two residents whose alternate is b0, b0 full with residents bound for a0, bx with one free
+// slot and by empty. A new copy for a0 and b0 moves r1 into bx. When bx is full or r1 is bad
+// by the search, r2 moves into by instead. When either turns so between the search and the move,
+// the path is abandoned at its first move and the rule goes to the TCAM.
+struct Region {
+  unsigned a0 = 0;
+  unsigned b0 = 0;
+  unsigned bx = 0;
+  unsigned by = 0;
+  fa::Rule first;
+  fa::Rule second;
+  fa::Rule incoming;
+  Location target;
+  Location guard;
+  Location firstGone;
+  Location secondGone;
+  Location farWritten;
+  bool incomingFirstBit = false;
+  bool incomingSecondBit = false;
+};
+
+// Lowest bit of the rule field where two rule numbers differ
+unsigned ruleBit(unsigned a, unsigned b) {
+  unsigned differ = a ^ b;
+  unsigned bit = 0;
+  while (!((differ >> bit) & 1)) ++bit;
+  return kRuleLow + bit;
+}
+
+void sweepNextMove(Env& env, bool full) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+
+  constexpr unsigned kRuns = 16;
+  constexpr unsigned kAnchor = 200;
+  const char* name = full ? "bucket turned full" : "resident turned bad";
+  const unsigned residentBit = 5;
+  const unsigned freeBit = 3;
+
+  // Build every region on the model first
+  place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
+  std::vector<Region> regions(kRuns + 1);
+  for (unsigned run = 0; run <= kRuns; ++run) {
+    Region& region = regions[run];
+    region.a0 = 10 + run;
+    region.b0 = 40 + run;
+    region.bx = 80 + run;
+    region.by = 120 + run;
+    for (unsigned i = 0; i < 3; ++i) layout.put(kAnchor, region.bx, 1);
+    region.first = layout.put(region.a0, region.bx, 0);
+    region.second = layout.put(region.a0, region.by, 0);
+    for (unsigned i = 0; i < 2; ++i) layout.put(region.a0, region.b0, 0);
+    for (unsigned i = 0; i < 4; ++i) layout.put(region.a0, region.b0, 1);
+    region.incoming = layout.rule(500 + run, region.a0, region.b0, 33);
+  }
+
+  // Locate the upset bit, the guard and the evidence bits while the slots are still empty
+  for (Region& region : regions) {
+    unsigned firstSlot = fa::slot_address(0, region.a0, 0);
+    unsigned secondSlot = fa::slot_address(0, region.a0, 1);
+    unsigned bxFree = fa::slot_address(1, region.bx, 3);
+    unsigned firstBit = ruleBit(region.first.number, region.incoming.number);
+    unsigned secondBit = ruleBit(region.second.number, region.incoming.number);
+    region.firstGone = locateBit(env, backdoor, firstSlot, firstBit);
+    region.secondGone = locateBit(env, backdoor, secondSlot, secondBit);
+    region.incomingFirstBit = (region.incoming.number >> (firstBit - kRuleLow)) & 1;
+    region.incomingSecondBit = (region.incoming.number >> (secondBit - kRuleLow)) & 1;
+    region.farWritten = locateBit(env, backdoor, bxFree, kStateHigh);
+    if (full) {
+      region.target = locateBit(env, backdoor, bxFree, freeBit);
+      region.guard = region.farWritten;
+    } else {
+      region.target = locateBit(env, backdoor, firstSlot, residentBit);
+      region.guard = region.firstGone;
+    }
+  }
+  layout.replay(env, name);
+
+  // Keys on every rule but the residents that the upset makes bad
+  std::vector<fa::Key> pool;
+  for (const fa::Rule& rule : layout.rules()) {
+    bool upset = false;
+    for (const Region& region : regions) upset = upset || (!full && rule.number == region.first.number);
+    if (upset) continue;
+    std::vector<fa::Key> some = place::hitsOf(env, rule, 2);
+    pool.insert(pool.end(), some.begin(), some.end());
+  }
+  for (const Region& region : regions) {
+    std::vector<fa::Key> some = place::hitsOf(env, region.incoming, 4);
+    pool.insert(pool.end(), some.begin(), some.end());
+  }
+  keys.set(pool);
+  keys.start(KeyMode::kFull);
+
+  uint64_t span = 0;
+  unsigned counts[3] = {0, 0, 0};
+  for (unsigned run = 0; run <= kRuns; ++run) {
+    const Region& region = regions[run];
+    unsigned firstSlot = fa::slot_address(0, region.a0, 0);
+    unsigned address = full ? fa::slot_address(1, region.bx, 3) : firstSlot;
+    unsigned bit = full ? freeBit : residentBit;
+
+    // Outcomes with no upset, an upset before the search and one between the search and the move
+    fa::Command command = fa::cmd_insert(region.incoming);
+    const fa::Model& before = env.reference.current();
+    std::vector<Outcome> outcomes;
+    outcomes.push_back(outcome("none", before, command));
+    fa::Model early = before;
+    early.upset_slot(address, bit);
+    outcomes.push_back(outcome("before the search", early, command));
+    fa::Model late = before;
+    late.arm_move_upset(0, address, bit);
+    outcomes.push_back(outcome("abandoned at the first move", late, command));
+    auto moved = [](const fa::InsertTrace& trace, unsigned rule) {
+      return trace.where == fa::InsertWhere::kPartition && trace.moves.size() == 1 && trace.moves[0].rule == rule;
+    };
+    if (!moved(outcomes[0].trace, region.first.number) || !moved(outcomes[1].trace, region.second.number) ||
+        outcomes[2].trace.where != fa::InsertWhere::kTcam || outcomes[2].trace.abandoned_paths != 1 ||
+        !outcomes[2].trace.moves.empty()) {
+      env.abort("scenario: run %u: %s / %s / %s", run, traceText(outcomes[0].trace).c_str(),
+                traceText(outcomes[1].trace).c_str(), traceText(outcomes[2].trace).c_str());
+    }
+
+    // Push, and upset at the run's offset unless the guard shows the move written
+    bool guardStart = backdoor.read(region.guard);
+    env.host.push(command);
+    env.reference.deferLast();
+    bool flipped = false;
+    bool farDone = false;
+    uint64_t offset = 0;
+    if (run == 0) {
+      span = waitChange(env, backdoor, region.guard, guardStart, 200000);
+      env.progress("%s: the move of rule %u is written %llu cycles after the push", name, region.first.number,
+                   (unsigned long long)span);
+    } else {
+      offset = (span + 8) * (run - 1) / (kRuns - 1);
+      env.tick(unsigned(offset));
+      farDone = backdoor.read(region.farWritten);
+      if (backdoor.read(region.guard) == guardStart) {
+        env.progress("run %u: upset at %llu cycles after the push, rule %u %s in bucket 0x%02x of bank 1", run,
+                     (unsigned long long)offset, region.first.number, farDone ? "already written" : "not yet",
+                     region.bx);
+        backdoor.flip(region.target);
+        flipped = true;
+      }
+    }
+    env.host.drain();
+
+    // Read the outcome from the macros: which resident of a0 the new copy replaced, if any
+    unsigned chosen = 2;
+    if (!flipped || backdoor.read(region.firstGone) == region.incomingFirstBit) {
+      chosen = 0;
+    } else if (backdoor.read(region.secondGone) == region.incomingSecondBit) {
+      chosen = 1;
+    }
+    ++counts[chosen];
+    settle(env, outcomes[chosen], name);
+    env.progress("run %u, offset %llu: %s, upset %s, outcome %s", run, (unsigned long long)offset,
+                 traceText(outcomes[chosen].trace).c_str(), flipped ? "made" : "skipped",
+                 outcomes[chosen].name.c_str());
+    place::checkTables(env, name, {region.incoming.number, region.first.number, region.second.number});
+  }
+
+  env.tick(200);
+  keys.stop();
+  env.progress("%s: %u runs with the path carried out, %u with another path, %u abandoned at the first move",
+               name, counts[0], counts[1], counts[2]);
+  env.check(counts[2] > 0, "%s: no upset landed between the search and the first move", name);
+}
+
+// A second check that fails at one copy, and a roll-back that then meets a second upset at a
+// copy further down the list. Rule 10 in the TCAM covers rule 20, so keys give the same result
+// whichever copies of rule 20 are valid for a while.
+TB_TEST(t_upset_rollback_mismatch, 605) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+
+  fa::Rule rule = place::ipv4Rule(20, 21, 0xc0a81230, 30);
+  rule.frame_len_low = 64;
+  fa::Rule cover = place::ipv4Rule(10, 11, 0xc0a81200, 24);
+  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81340, 32);
+  std::vector<fa::Key> pool;
+  for (const fa::Rule& each : {rule, cover, neighbour}) {
+    std::vector<fa::Key> some = place::hitsOf(env, each, 16);
+    pool.insert(pool.end(), some.begin(), some.end());
+  }
+  keys.set(pool);
+  keys.start(KeyMode::kFull);
+  place::insert(env, cover);
+  place::insert(env, neighbour);
+  if (env.reference.current().copies_of(cover.number).size() != 1 ||
+      !env.reference.current().copies_of(cover.number)[0].tcam) {
+    env.abort("scenario: rule %u should take one TCAM entry", cover.number);
+  }
+
+  // Plan a parity upset of the second oldest copy and a state upset of the oldest
+  fa::InsertTrace plain = trial(env.reference.current(), rule);
+  if (plain.status != fa::kDone || plain.copy_addresses.size() != 4 || plain.total_moves) {
+    env.abort("scenario: rule %u should take four bank copies without moves", rule.number);
+  }
+  unsigned head = plain.copy_addresses.back().addr;
+  unsigned oldest = plain.copy_addresses[0].addr;
+  unsigned second = plain.copy_addresses[1].addr;
+  const unsigned parityBit = 31;
+  fa::Model single = env.reference.current();
+  single.arm_insert_upset(1, parityBit, true);
+  fa::Completion checkOnly = single.execute(fa::cmd_insert(rule));
+  fa::Model twice = env.reference.current();
+  twice.arm_insert_upset(1, parityBit, true);
+  twice.arm_insert_upset(0, kStateHigh, true);
+  fa::Completion planned = twice.execute(fa::cmd_insert(rule));
+  env.progress("second check alone: %s, with the roll-back upset: %s", fa::to_string(checkOnly).c_str(),
+               fa::to_string(planned).c_str());
+  if (checkOnly.data[0] != (fa::kErrSlot << 16 | second) || planned.status != fa::kParity ||
+      planned.data[0] != (fa::kErrMismatch << 16 | oldest)) {
+    env.abort("scenario: the roll-back should stop at slot 0x%04x", oldest);
+  }
+
+  // Locate the head's high state bit and both upset bits
+  Location headValid = locateBit(env, backdoor, head, kStateHigh);
+  Location parityTarget = locateBit(env, backdoor, second, parityBit);
+  Location stateTarget = locateBit(env, backdoor, oldest, kStateHigh);
+
+  // Insert, and upset both copies as soon as the head turns valid
+  env.reference.current().arm_insert_upset(1, parityBit, true);
+  env.reference.current().arm_insert_upset(0, kStateHigh, true);
+  env.host.push(fa::cmd_insert(rule));
+  uint64_t waited = waitChange(env, backdoor, headValid, false, 200000);
+  env.check(!backdoor.read(stateTarget), "slot 0x%04x is not pending when the head turns valid", oldest);
+  backdoor.flip(parityTarget);
+  backdoor.flip(stateTarget);
+  env.progress("head valid after %llu cycles, slots 0x%04x and 0x%04x upset", (unsigned long long)waited, second,
+               oldest);
+  env.host.drain();
+  const fa::Completion& completion = env.host.history().back();
+  env.progress("insert: %s", fa::to_string(completion).c_str());
+  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrMismatch << 16 | oldest),
+            "insert: expected PARITY kind MISMATCH at 0x%04x", oldest);
+  env.tick(300);
+  keys.stop();
+
+  // The copies ahead of the oldest cleared, the oldest left, the entry free, the checker released
+  place::checkTables(env, "after the roll-back", {rule.number, cover.number, neighbour.number});
+  for (const fa::CopyAddr& copy : plain.copy_addresses) {
+    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
+  }
+  place::readRanges(env);
+  env.host.run(fa::cmd_raw_dir_read(rule.number));
+}
+
+TB_TEST(t_upset_next_move_resident, 603) { sweepNextMove(env, false); }
+
+// The four-move chain with the resident of the second move upset as soon as the first move is
+// written. The path stops at that move, and the bucket the first mover left is written without it.
+TB_TEST(t_upset_next_move_chain, 606) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+
+  place::Layout layout(env, 0, fa::kIpv4, chain::kAnchor, chain::kAnchor);
+  chain::Chain built = chain::buildChain(layout, false);
+  fa::Rule incoming = layout.rule(10, chain::kA0, chain::kB0, 33);
+  fa::InsertTrace path = trial(layout.model(), incoming);
+  if (path.status != fa::kDone || path.moves.size() != 4 || path.where != fa::InsertWhere::kPartition) {
+    env.abort("scenario: the new copy should take four moves (%s)", traceText(path).c_str());
+  }
+  unsigned farSlot = path.moves[0].to;
+  unsigned nextSlot = path.moves[1].from;
+  unsigned nextRule = path.moves[1].rule;
+  const unsigned upsetBit = 5;
+
+  // The first move stays, the second is abandoned and the rule goes to the TCAM
+  fa::Model upset = layout.model();
+  upset.arm_move_upset(1, nextSlot, upsetBit);
+  upset.execute(fa::cmd_insert(incoming));
+  fa::InsertTrace expected = upset.last_insert();
+  env.progress("upset on the model: %s", traceText(expected).c_str());
+  env.check(expected.where == fa::InsertWhere::kTcam && expected.abandoned_paths == 1 && expected.total_moves == 1 &&
+                expected.moves[0].rule == built.movers.front(),
+            "scenario: one move should stay and the rule should go to the TCAM");
+
+  // Locate the far end's rule bit and the bit to upset while both slots are empty
+  unsigned farRule = path.moves[0].rule;
+  Location farLocation = locateBit(env, backdoor, farSlot, ruleBit(farRule, 0));
+  Location nextLocation = locateBit(env, backdoor, nextSlot, upsetBit);
+
+  // Replay with keys on every rule but the one to be upset
+  std::vector<fa::Key> pool;
+  for (const fa::Rule& rule : layout.rules()) {
+    if (rule.number == nextRule) continue;
+    std::vector<fa::Key> some = place::hitsOf(env, rule, 4);
+    pool.insert(pool.end(), some.begin(), some.end());
+  }
+  keys.set(pool);
+  keys.start(KeyMode::kGaps);
+  layout.replay(env, "next move");
+  chain::readChain(env, 0);
+
+  // Insert at full rate, and upset the second mover as soon as the far end is written
+  keys.add(place::hitsOf(env, incoming, 8));
+  keys.start(KeyMode::kFull);
+  env.reference.current().arm_move_upset(1, nextSlot, upsetBit);
+  env.host.push(fa::cmd_insert(incoming));
+  fa::InsertTrace trace = env.reference.current().last_insert();
+  uint64_t waited = waitChange(env, backdoor, farLocation, false, 100000);
+  backdoor.flip(nextLocation);
+  env.progress("far end written after %llu cycles, slot 0x%04x of rule %u upset", (unsigned long long)waited,
+               nextSlot, nextRule);
+  env.host.drain();
+  env.progress("rule %u: %s, completion %s", incoming.number, traceText(trace).c_str(),
+               fa::to_string(env.host.history().back()).c_str());
+  env.tick(400);
+  keys.stop();
+
+  std::vector<unsigned> numbers;
+  for (const fa::Rule& rule : layout.rules()) numbers.push_back(rule.number);
+  numbers.push_back(incoming.number);
+  place::checkTables(env, "after the abandoned path", numbers);
+  chain::readChain(env, 0);
+}
+
+TB_TEST(t_upset_next_move_full, 604) { sweepNextMove(env, true); }
+
+}  // namespace
+}  // namespace tb
