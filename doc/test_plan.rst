@@ -450,6 +450,36 @@ Tests
      - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 38 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with PARITY, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - ``OwnEntryLostAtMove``, own entry failing at a move, bucket left with the copy taken out
      - Errors met by the engine, ER-5
+   * - t_upset_delete_passes
+     - 601
+     - Sixteen runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (PARITY, kind MISMATCH, nothing written) and one between the passes (PARITY, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 10 of 16 runs did.
+     - Write pass stopped by a copy that no longer passes the check, check pass stopped, upset overwritten by the write
+     - Delete and modify action (write pass)
+   * - t_upset_modify_passes
+     - 602
+     - As ``t_upset_delete_passes`` for MODIFY_ACTION from action 21 to 42. Between the passes the three copies ahead are rewritten and the oldest keeps its action. On seed 602, 10 of 16 runs landed between the passes.
+     - Write pass stopped, copies ahead rewritten
+     - Delete and modify action (write pass)
+   * - t_upset_next_move_resident
+     - 603
+     - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. It fails on the RTL (see below).
+     - Resident of the next move turned bad, another path after an early upset
+     - Placing a copy (check before a move)
+   * - t_upset_next_move_full
+     - 604
+     - The regions of ``t_upset_next_move_resident``, with the free slot of bx upset instead, so that bx turns full. On seed 604, 3 of 16 runs abandoned the path at its first move.
+     - Bucket that the next move enters turned full
+     - Placing a copy (check before a move)
+   * - t_upset_next_move_chain
+     - 606
+     - The four-move chain of ``t_place_four_moves``. As soon as the far end is written, the resident of the second move is upset, with keys at full rate on every other rule. The first move stays whole, the path is abandoned at the second move and the rule goes to the TCAM.
+     - Path abandoned at its very next move after one move written
+     - Placing a copy (check before a move)
+   * - t_upset_rollback_mismatch
+     - 605
+     - A four-copy rule is inserted under a TCAM rule that wins every key of it, with keys at full rate. As soon as the head turns valid, a data bit of the second oldest copy and the high state bit of the oldest copy are inverted in the bank macros. The second check stops at the second oldest copy with a SLOT error, and the roll-back clears the copies ahead of it and stops at the oldest copy, which is no longer pending. The insert completes with PARITY, kind MISMATCH at the oldest copy, which stays. The entry is free and the checker released.
+     - Roll-back stopped by a second upset
+     - Completing an insert (roll-back error)
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -623,22 +653,33 @@ Not covered yet
 Design review findings DR-3 and DR-12 are checked by synthesis, so the
 top-level tests do not cover them.
 
-The write pass of DELETE and MODIFY_ACTION reads each bucket again and stops
-when a copy no longer passes the check of the first pass. Only an upset between
-the two passes can cause that, and neither the model nor the top-level tests
-inject one there, so the stop is not covered. An insert whose own entry fails
-at a move is covered only when the moved copy is the head of the list
-(``t_move_own_entry_upset``). That test fails, because the RTL also writes the
-copy being placed where the specification stops before it, and it is listed in
-``KNOWN_FAILURES`` of ``dv/Makefile`` and in the known issues of the README,
-so ``make test`` reports it without failing. The clean-up walk meets one
-injected upset per insert, so the choice between several errors
-in one walk is checked only in the model's self-test for delete. A path
-abandoned because the bucket that a resident enters turned full, or because the
-resident of the very next move turned bad, is checked by the model's self-test
-only. ``t_place_move_upset`` upsets a resident two moves ahead, because the
-interface specification does not say how soon after a bucket write the engine
-reads the buckets of the next move again.
+An insert whose own entry fails at a move is covered only when the moved copy
+is the head of the list (``t_move_own_entry_upset``). That test fails, because
+the RTL also writes the copy being placed where the specification stops before
+it, and it is listed in ``KNOWN_FAILURES`` of ``dv/Makefile`` and in the known
+issues of the README, so ``make test`` reports it without failing.
+
+``t_upset_next_move_resident`` fails on seed 603 in its run 10. The upset of r1
+lands after the engine has checked r1 for its move into bx and before it reads
+a0 again to put the new copy in. The specification clears the slot that r1 left
+without a check and puts the new copy into it, which is the model's outcome
+(DONE, r1 in bx, the new copy in slot 0 of a0). The RTL's assertion
+``BadParityNeverRewritten`` of ``fa_place_move`` fails at that write instead.
+The test is listed in ``KNOWN_FAILURES``. Runs 6 to 9 of the same test abandon
+the path at its first move as the specification says.
+
+The upsets of the top-level tests are made in the bank and directory macros.
+Their outcome is checked against the model wherever they land, but the steps
+they reach are those that read a slot: the check pass, the write pass, the
+search, the check before a move, the second check of an insert and the
+roll-back. A directory entry is upset only in the steps of
+``t_insert_dir_upset`` and ``t_move_own_entry_upset``, and a link word only
+by raw writes before a command (``t_link_parity``, ``t_move_bad_link``). A
+directory or link upset in the middle of a delete or a modify action is not
+tested, because the specification gives no outcome for an entry that fails
+at a walk's start after a good first read. The clean-up walk meets one
+injected upset per insert, so the choice between several errors in one walk
+is checked only in the model's self-test.
 
 The cover point ``CplBackpressure`` of the update engine counts a command that
 waits on a full completion queue, which ``t_cpl_backpressure`` brings about.
