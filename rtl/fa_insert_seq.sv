@@ -64,6 +64,7 @@ module fa_insert_seq
     input  logic           [ SlotAddrW-1:0] place_addr_i,
     input  logic                            move_valid_i,
     output logic                            move_ready_o,
+    output logic                            move_stop_o,
     input  logic           [     RuleW-1:0] move_rule_i,
     input  logic           [ SlotAddrW-1:0] move_from_i,
     input  logic           [ SlotAddrW-1:0] move_to_i,
@@ -179,8 +180,14 @@ module fa_insert_seq
   assign tcam_room = pair ? free_pairs_i >= TcamOccW'(combos_i) :
       free_entries_i >= TcamOccW'(combos_i);
 
-  // Errors of the walks so far, and the error of a failing own entry
-  assign walk_err = err_merge(err_q, walk_err_i);
+  // Error after each walk
+  // A walk after a failed check keeps the check's error unless it stops at a link or a
+  // mismatch, because the pending copies it leaves behind begin there. Its slot errors are
+  // dropped, since it clears those copies anyway.
+  assign walk_err = (walk_err_i.valid && walk_err_i.kind != ERR_SLOT) || !err_q.valid ? walk_err_i :
+      err_q;
+
+  // Error of a failing own entry
   assign entry_err = '{valid: 1'b1, kind: ERR_DIRECTORY, addr: SlotAddrW'(rule_i)};
 
   // A prepend reads the rule's own entry, and so does a move of one of its copies
@@ -267,8 +274,9 @@ module fa_insert_seq
         end
       end
 
-      // Stop at a failing own entry, which the checkers and the pending copies are left to; a
-      // move is still acknowledged so that the placer can end its path
+      // Stop at a failing own entry, which the checkers and the pending copies are left to
+      // A failing move is acknowledged with a stop, so that the placer makes that move whole and
+      // writes no more of its path.
       ST_DIR_WAIT: begin
         if (dir_done_i) begin
           if (own_entry_read && !dir_entry_ok_i) begin
@@ -440,7 +448,7 @@ module fa_insert_seq
         end
       end
 
-      // Keep the errors of every walk; a clean-up after a failed check always ends the insert
+      // A clean-up after a failed check always ends the insert
       ST_WALK_END: begin
         err_d = walk_err;
         unique case (walk_q)
@@ -621,6 +629,9 @@ module fa_insert_seq
   assign plan_held_o       = plan_q;
   assign place_req_valid_o = state_q == ST_PLACER_REQ;
 
+  // Stop the placer's path at a move that found the own entry failing
+  assign move_stop_o       = state_q == ST_MOVE_ACK && entry_lost_q;
+
   // Assertions
   logic [CopyCountW-1:0] placed_q;
 
@@ -657,6 +668,8 @@ module fa_insert_seq
              clk_i, rst_ni)
   `FA_ASSERT(EntryLostEndsInsert, state_q == ST_PLACED && entry_lost_q |=> state_q == ST_DONE,
              clk_i, rst_ni)
+  `FA_ASSERT(StoppedPathNotPlaced, state_q == ST_PLACER_WAIT && entry_lost_q && place_done_i |->
+             !place_ok_i, clk_i, rst_ni)
   `FA_ASSERT(EntryLostKeepsCheckers,
              entry_lost_q |-> !release_o && !(dir_req_valid_o && dir_req_op_o == DIR_OP_WRITE),
              clk_i, rst_ni)
