@@ -148,5 +148,9 @@ class DirBackdoor {
   std::vector<void*> memories_;
 };
 
+// Macro bit that holds one bit of an empty slot, found by two raw writes of the bit's word and
+// a third that clears it again. The bit must not be bit 0 of its word.
+BankBackdoor::Location locateSlotBit(Env& env, BankBackdoor& backdoor, unsigned address, unsigned slotBit);
+
 }  // namespace place
 }  // namespace tb

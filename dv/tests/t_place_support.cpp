@@ -411,5 +411,31 @@ void DirBackdoor::flip(const Location& location) {
   fa_dir_backdoor_flip(location.row, location.bit);
 }
 
+BankBackdoor::Location locateSlotBit(Env& env, BankBackdoor& backdoor, unsigned address, unsigned slotBit) {
+  unsigned word = slotBit / 128;
+  unsigned bit = slotBit % 128;
+  auto single = [](unsigned position, uint64_t value) {
+    return position < 64 ? fa::Word128{value << position, 0} : fa::Word128{0, value << (position - 64)};
+  };
+  std::vector<uint32_t> clean = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit, 1)));
+  std::vector<uint32_t> one = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit - 1, 3)));
+  std::vector<uint32_t> two = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::Word128{}));
+  std::vector<BankBackdoor::Location> firstChange = backdoor.changes(clean, one);
+  std::vector<BankBackdoor::Location> secondChange = backdoor.changes(one, two);
+  if (firstChange.size() != 2 || secondChange.size() != 2) {
+    env.abort("backdoor: raw writes of slot 0x%04x changed %zu and %zu macro bits, expected 2 and 2", address,
+              firstChange.size(), secondChange.size());
+  }
+  auto same = [](const BankBackdoor::Location& a, const BankBackdoor::Location& b) {
+    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
+  };
+  BankBackdoor::Location target = firstChange[0];
+  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) target = firstChange[1];
+  return target;
+}
+
 }  // namespace place
 }  // namespace tb

@@ -29,34 +29,6 @@ fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
   return copy.last_insert();
 }
 
-// Find the macro bit that holds one bit of an empty slot, by two raw writes of the bit's word.
-// The first write changes the bit and the parity bit, the second the bit below and the parity.
-Location locateBit(Env& env, place::BankBackdoor& backdoor, unsigned address, unsigned slotBit) {
-  unsigned word = slotBit / 128;
-  unsigned bit = slotBit % 128;
-  auto single = [](unsigned position, uint64_t value) {
-    return position < 64 ? fa::Word128{value << position, 0} : fa::Word128{0, value << (position - 64)};
-  };
-  std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit, 1)));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit - 1, 3)));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, fa::Word128{}));
-  std::vector<Location> firstChange = backdoor.changes(clean, one);
-  std::vector<Location> secondChange = backdoor.changes(one, two);
-  if (firstChange.size() != 2 || secondChange.size() != 2) {
-    env.abort("backdoor: raw writes of slot 0x%04x changed %zu and %zu macro bits, expected 2 and 2", address,
-              firstChange.size(), secondChange.size());
-  }
-  auto same = [](const Location& a, const Location& b) {
-    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
-  };
-  Location target = firstChange[0];
-  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) target = firstChange[1];
-  return target;
-}
-
 // Keys around the rules whose result the upset of one slot bit leaves alone
 std::vector<fa::Key> unaffected(Env& env, const fa::Model& model, unsigned address, unsigned bit,
                                 const std::vector<fa::Rule>& rules, unsigned hits) {
@@ -136,9 +108,9 @@ void sweepPasses(Env& env, bool remove) {
     }
     unsigned oldest = plan.copy_addresses.front().addr;
     unsigned head = plan.copy_addresses.back().addr;
-    Location target = locateBit(env, backdoor, oldest, kStateLow);
-    Location oldestWatch = locateBit(env, backdoor, oldest, watchBit);
-    Location headWatch = locateBit(env, backdoor, head, watchBit);
+    Location target = place::locateSlotBit(env, backdoor, oldest, kStateLow);
+    Location oldestWatch = place::locateSlotBit(env, backdoor, oldest, watchBit);
+    Location headWatch = place::locateSlotBit(env, backdoor, head, watchBit);
 
     // Insert it and keep the keys that the upset leaves alone
     fa::InsertTrace placed = place::insert(env, rule);
@@ -273,16 +245,16 @@ void sweepNextMove(Env& env, bool full) {
     unsigned bxFree = fa::slot_address(1, region.bx, 3);
     unsigned firstBit = ruleBit(region.first.number, region.incoming.number);
     unsigned secondBit = ruleBit(region.second.number, region.incoming.number);
-    region.firstGone = locateBit(env, backdoor, firstSlot, firstBit);
-    region.secondGone = locateBit(env, backdoor, secondSlot, secondBit);
+    region.firstGone = place::locateSlotBit(env, backdoor, firstSlot, firstBit);
+    region.secondGone = place::locateSlotBit(env, backdoor, secondSlot, secondBit);
     region.incomingFirstBit = (region.incoming.number >> (firstBit - kRuleLow)) & 1;
     region.incomingSecondBit = (region.incoming.number >> (secondBit - kRuleLow)) & 1;
-    region.farWritten = locateBit(env, backdoor, bxFree, kStateHigh);
+    region.farWritten = place::locateSlotBit(env, backdoor, bxFree, kStateHigh);
     if (full) {
-      region.target = locateBit(env, backdoor, bxFree, freeBit);
+      region.target = place::locateSlotBit(env, backdoor, bxFree, freeBit);
       region.guard = region.farWritten;
     } else {
-      region.target = locateBit(env, backdoor, firstSlot, residentBit);
+      region.target = place::locateSlotBit(env, backdoor, firstSlot, residentBit);
       region.guard = region.firstGone;
     }
   }
@@ -431,9 +403,9 @@ TB_TEST(t_upset_rollback_mismatch, 605) {
   }
 
   // Locate the head's high state bit and both upset bits
-  Location headValid = locateBit(env, backdoor, head, kStateHigh);
-  Location parityTarget = locateBit(env, backdoor, second, parityBit);
-  Location stateTarget = locateBit(env, backdoor, oldest, kStateHigh);
+  Location headValid = place::locateSlotBit(env, backdoor, head, kStateHigh);
+  Location parityTarget = place::locateSlotBit(env, backdoor, second, parityBit);
+  Location stateTarget = place::locateSlotBit(env, backdoor, oldest, kStateHigh);
 
   // Insert, and upset both copies as soon as the head turns valid
   env.reference.current().arm_insert_upset(1, parityBit, true);
@@ -496,8 +468,8 @@ TB_TEST(t_upset_next_move_chain, 606) {
 
   // Locate the far end's rule bit and the bit to upset while both slots are empty
   unsigned farRule = path.moves[0].rule;
-  Location farLocation = locateBit(env, backdoor, farSlot, ruleBit(farRule, 0));
-  Location nextLocation = locateBit(env, backdoor, nextSlot, upsetBit);
+  Location farLocation = place::locateSlotBit(env, backdoor, farSlot, ruleBit(farRule, 0));
+  Location nextLocation = place::locateSlotBit(env, backdoor, nextSlot, upsetBit);
 
   // Replay with keys on every rule but the one to be upset
   std::vector<fa::Key> pool;
