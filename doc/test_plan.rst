@@ -654,10 +654,7 @@ Design review findings DR-3 and DR-12 are checked by synthesis, so the
 top-level tests do not cover them.
 
 An insert whose own entry fails at a move is covered only when the moved copy
-is the head of the list (``t_move_own_entry_upset``). That test fails, because
-the RTL also writes the copy being placed where the specification stops before
-it, and it is listed in ``KNOWN_FAILURES`` of ``dv/Makefile`` and in the known
-issues of the README, so ``make test`` reports it without failing.
+is the head of the list (``t_move_own_entry_upset``).
 
 ``t_upset_next_move_resident`` fails on seed 603 in its run 10. The upset of r1
 lands after the engine has checked r1 for its move into bx and before it reads
