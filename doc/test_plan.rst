@@ -480,6 +480,21 @@ Tests
      - A four-copy rule is inserted under a TCAM rule that wins every key of it, with keys at full rate. As soon as the head turns valid, a data bit of the second oldest copy and the high state bit of the oldest copy are inverted in the bank macros. The second check stops at the second oldest copy with a SLOT error, and the roll-back clears the copies ahead of it and stops at the oldest copy, which is no longer pending. The insert completes with PARITY, kind MISMATCH at the oldest copy, which stays. The entry is free and the checker released.
      - Roll-back stopped by a second upset
      - Completing an insert (roll-back error)
+   * - t_cmd_bound_insert
+     - 701
+     - Both banks of partition 0 are filled by raw writes with valid residents whose alternates are full buckets, so that a search finds no room four moves deep. At RANGE_LIMIT 16 a rule of 16 combinations, each of four copies, fails the partition at its first copy, fails it again after the retry has put one range on a checker, and spills to four TCAM entries. Its delete follows. A second rule of four copies in the empty partition 1 is rolled back after its oldest copy is upset as soon as the head turns valid. Keys run at full rate throughout, and each command's cycles from the push to ``irq_o`` (IRQ_ENABLE.CPL) must stay within its bound.
+     - Two exhausted searches, retry, TCAM spill, roll-back, delete of a TCAM rule
+     - Completion bounds (insert)
+   * - t_cmd_bound_walks
+     - 702
+     - A list of 127 copies of one rule, the most that a directory entry counts, is built across banks 0 and 1 by raw slot, link and directory writes. MODIFY_ACTION and then DELETE walk it twice with keys at full rate, and each must complete within its bound.
+     - Check and write walks of 127 copies
+     - Completion bounds (delete and modify action)
+   * - t_cmd_bound_other
+     - 703
+     - Every other opcode, and an undefined one, is timed once with keys at full rate against the bound of the other opcodes. Counter commands are pushed unordered against the hits.
+     - Each opcode once
+     - Completion bounds (other opcodes)
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -506,6 +521,34 @@ Key load   Mean (cycles)   Worst (cycles)
 
 At full load the engine gets only the guard slot, one cycle in 64, so an insert
 takes several times longer than at 57 %.
+
+Completion bounds
+~~~~~~~~~~~~~~~~~
+
+The ``t_cmd_bound_*`` tests of ``make test`` measure each command from its push
+to the rise of ``irq_o``, which is at or above the time from its pop to its
+completion, with keys at full rate. The bounds are those of the design guide
+("Completion bounds"), and each test fails above them. The insert with two
+exhausted searches took about 1,860 operation slots of 64 cycles, as two
+searches of 849 reads each and the rest of the insert would.
+
+======================================================= ====================== ==== ========== ==========
+Command                                                 Test                   Seed Cycles     Bound
+======================================================= ====================== ==== ========== ==========
+INSERT, two exhausted searches and a TCAM spill         ``t_cmd_bound_insert`` 701  118,891    24,982,866
+INSERT rolled back after its second check, four copies  ``t_cmd_bound_insert`` 701  2,969      24,982,866
+DELETE of a rule in four TCAM entries                   ``t_cmd_bound_insert`` 701  1,004      69,772
+MODIFY_ACTION of 127 copies                             ``t_cmd_bound_walks``  702  37,876     69,772
+DELETE of 127 copies                                    ``t_cmd_bound_walks``  702  37,884     69,772
+Slowest other opcode (RAW_SLOT_WRITE)                   ``t_cmd_bound_other``  703  147        4,308
+======================================================= ====================== ==== ========== ==========
+
+The worst insert of the design guide, 64 copies that each take an exhausted
+search and four moves in every partition, is not built. The tests can build an
+exhausted search or a path of four moves, but a copy that needs both, 64 such
+copies and a roll-back of a rule spilled to the TCAM (whose entries carry no
+parity, so no upset of the bank macros reaches its second check) are beyond
+them.
 
 Table fill
 ----------
