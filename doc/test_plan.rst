@@ -460,6 +460,16 @@ Tests
      - As ``t_upset_delete_passes`` for MODIFY_ACTION from action 21 to 42. Between the passes the three copies ahead are rewritten and the oldest keeps its action. On seed 602, 10 of 16 runs landed between the passes.
      - Write pass stopped, copies ahead rewritten
      - Delete and modify action (write pass)
+   * - t_upset_delete_link
+     - 607
+     - As ``t_upset_delete_passes``, but a bit of the oldest copy's link word is inverted in the directory macro at each offset. The command never rewrites a link word, so the model gives a fourth outcome, DONE with the word left failing, for an upset that lands after the write pass has passed that copy. Between the passes the write pass stops with PARITY, kind LINK at the oldest copy.
+     - Write pass stopped by a failing link word, link upset before and after the walks
+     - Delete and modify action (write pass)
+   * - t_upset_modify_link
+     - 608
+     - As ``t_upset_delete_link`` for MODIFY_ACTION.
+     - Write pass stopped by a failing link word
+     - Delete and modify action (write pass)
    * - t_upset_next_move_resident
      - 603
      - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. It fails on the RTL (see below).
@@ -708,18 +718,27 @@ without a check and puts the new copy into it, which is the model's outcome
 The test is listed in ``KNOWN_FAILURES``. Runs 6 to 9 of the same test abandon
 the path at its first move as the specification says.
 
-The upsets of the top-level tests are made in the bank and directory macros.
-Their outcome is checked against the model wherever they land, but the steps
-they reach are those that read a slot: the check pass, the write pass, the
-search, the check before a move, the second check of an insert and the
-roll-back. A directory entry is upset only in the steps of
-``t_insert_dir_upset`` and ``t_move_own_entry_upset``, and a link word only
-by raw writes before a command (``t_link_parity``, ``t_move_bad_link``). A
-directory or link upset in the middle of a delete or a modify action is not
-tested, because the specification gives no outcome for an entry that fails
-at a walk's start after a good first read. The clean-up walk meets one
-injected upset per insert, so the choice between several errors in one walk
-is checked only in the model's self-test.
+The upsets of the top-level tests are made in the bank and directory macros,
+and their outcome is checked against the model wherever they land. The steps
+that they reach are these:
+
+* Slot reads: the check and write passes of delete and modify action, the
+  search and the check before a move, the verify walk (``t_cleanup_parity``),
+  the second check of an insert and its roll-back.
+* Link reads: the check and write passes of delete and modify action
+  (``t_upset_delete_link``, ``t_upset_modify_link``). Other link reads meet
+  only words written with bad parity before the command (``t_link_parity``,
+  ``t_move_bad_link``).
+* Directory reads: the PREPEND and MOVE of an insert (``t_insert_dir_upset``,
+  ``t_move_own_entry_upset``). The first read of a command meets only entries
+  written with bad parity (``t_dir_parity``).
+
+The walks of delete and modify action read the directory entry again at their
+start, in the design. The specification gives no outcome for an entry that
+fails there after a good first read, so an upset of the entry during these
+commands is not tested. The clean-up walk meets one injected upset per insert,
+so the choice between several errors in one walk is checked only in the
+model's self-test.
 
 The cover point ``CplBackpressure`` of the update engine counts a command that
 waits on a full completion queue, which ``t_cpl_backpressure`` brings about.

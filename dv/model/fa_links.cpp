@@ -480,6 +480,10 @@ void Model::apply_pass_upset(const ListWalk& walk, bool pair) {
   if (!pass_upset_armed_) return;
   pass_upset_armed_ = false;
   if (pass_upset_copy_ >= walk.copies.size() || walk.copies[pass_upset_copy_].tcam) return;
+  if (pass_upset_link_) {
+    upset_link(walk.copies[pass_upset_copy_].addr, pass_upset_bit_);
+    return;
+  }
   unsigned target = walk.copies[pass_upset_copy_].addr + (pass_upset_bit_ >= kSlotW && pair ? 1 : 0);
   SlotBits bits = banks_[target];
   bits.set_bit(pass_upset_bit_ % kSlotW, !bits.bit(pass_upset_bit_ % kSlotW));
@@ -487,8 +491,9 @@ void Model::apply_pass_upset(const ListWalk& walk, bool pair) {
   engine_only_ = false;
 }
 
-void Model::arm_pass_upset(unsigned copy_index, unsigned slot_bit) {
+void Model::arm_pass_upset(unsigned copy_index, unsigned slot_bit, bool link) {
   pass_upset_armed_ = true;
+  pass_upset_link_ = link;
   pass_upset_copy_ = copy_index;
   pass_upset_bit_ = slot_bit % (2 * kSlotW);
 }
@@ -497,6 +502,11 @@ void Model::upset_slot(unsigned address, unsigned slot_bit) {
   SlotBits bits = banks_[address & 0x1FFF];
   bits.set_bit(slot_bit % kSlotW, !bits.bit(slot_bit % kSlotW));
   store_slot(address & 0x1FFF, bits);
+  engine_only_ = false;
+}
+
+void Model::upset_link(unsigned address, unsigned link_bit) {
+  slot_links_[address & 0x1FFF] ^= 1u << (link_bit % 29);
   engine_only_ = false;
 }
 

@@ -640,10 +640,13 @@ class Model {
   // Upset for the next DELETE or MODIFY_ACTION: bit slot_bit of the copy_index-th copy in list
   // order is inverted after the check pass and before the write pass, which then stops at that
   // copy when it no longer passes the check. Bits 320 to 639 fall in the second half of a pair.
-  void arm_pass_upset(unsigned copy_index, unsigned slot_bit);
-  // Upsets that land outside any command: one stored bit of a slot or a directory entry inverted
+  // With link set, bit slot_bit of the copy's link word is inverted instead.
+  void arm_pass_upset(unsigned copy_index, unsigned slot_bit, bool link = false);
+  // Upsets that land outside any command: one stored bit of a slot, a directory entry or a slot's
+  // link word inverted
   void upset_slot(unsigned address, unsigned slot_bit);
   void upset_directory(unsigned rule, unsigned entry_bit);
+  void upset_link(unsigned address, unsigned link_bit);
   uint64_t directory(unsigned rule) const { return directory_[rule & 0x1FFF]; }
   // Stored link word of a slot address or TCAM entry, and whether a command has written it
   uint32_t link(const CopyAddr& copy) const;
@@ -792,6 +795,7 @@ class Model {
   bool pass_upset_armed_ = false;
   unsigned pass_upset_copy_ = 0;
   unsigned pass_upset_bit_ = 0;
+  bool pass_upset_link_ = false;
   unsigned range_limit_ = kRangeLimitDefault;
   bool par_valid_ = false;
   bool par_more_ = false;

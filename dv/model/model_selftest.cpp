@@ -1434,6 +1434,14 @@ void test_pass_upsets() {
             Slot::unpack(model.slot_at(order[3].addr)).action == 1,
         "modify action: stops at the last copy with the others rewritten");
 
+  // A link upset between the passes stops the write pass with LINK
+  model = start();
+  model.arm_pass_upset(3, 3, true);
+  completion = run(model, cmd_delete(80));
+  check(completion.data[0] == (kErrLink << 16 | order[3].addr) && model.slot_at(order[2].addr) == SlotBits() &&
+            Slot::unpack(model.slot_at(order[3].addr)).state == kValid,
+        "delete: a link upset between the passes stops at that copy");
+
   // A second check that fails at one copy and a roll-back stopped at another
   model = Model();
   run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));

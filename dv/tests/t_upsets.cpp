@@ -31,9 +31,13 @@ fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
 
 // Keys around the rules whose result the upset of one slot bit leaves alone
 std::vector<fa::Key> unaffected(Env& env, const fa::Model& model, unsigned address, unsigned bit,
-                                const std::vector<fa::Rule>& rules, unsigned hits) {
+                                const std::vector<fa::Rule>& rules, unsigned hits, bool link = false) {
   fa::Model upset = model;
-  upset.upset_slot(address, bit);
+  if (link) {
+    upset.upset_link(address, bit);
+  } else {
+    upset.upset_slot(address, bit);
+  }
   std::vector<fa::Key> keys;
   for (const fa::Rule& rule : rules) {
     std::vector<fa::Key> some = place::hitsOf(env, rule, hits);
@@ -44,6 +48,29 @@ std::vector<fa::Key> unaffected(Env& env, const fa::Model& model, unsigned addre
     }
   }
   return keys;
+}
+
+// Macro bit of one bit of a slot's link word, found as for slots by raw link writes
+place::DirBackdoor::Location locateLinkBit(Env& env, place::DirBackdoor& backdoor, unsigned address, unsigned bit) {
+  runDone(env, fa::cmd_raw_link_write(address, false, 0));
+  std::vector<uint32_t> clean = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_link_write(address, false, 1u << bit));
+  std::vector<uint32_t> one = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_link_write(address, false, 3u << (bit - 1)));
+  std::vector<uint32_t> two = backdoor.snapshot();
+  runDone(env, fa::cmd_raw_link_write(address, false, 0));
+  std::vector<Location> firstChange = backdoor.changes(clean, one);
+  std::vector<Location> secondChange = backdoor.changes(one, two);
+  if (firstChange.size() != 2 || secondChange.size() != 2) {
+    env.abort("backdoor: raw link writes of slot 0x%04x changed %zu and %zu macro bits, expected 2 and 2",
+              address, firstChange.size(), secondChange.size());
+  }
+  auto same = [](const Location& a, const Location& b) {
+    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
+  };
+  Location target = firstChange[0];
+  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) target = firstChange[1];
+  return target;
 }
 
 // One outcome that the model allows for a command met by an upset
@@ -76,26 +103,32 @@ uint64_t waitChange(Env& env, place::BankBackdoor& backdoor, const Location& wat
   env.abort("a watched macro bit kept its value for %llu cycles", (unsigned long long)limit);
 }
 
-// Sweep an upset of the oldest copy's low state bit over a delete or modify action of a rule with
-// four copies. Each run uses a fresh rule in buckets of its own. Run 0 has no upset and measures
-// the cycles from the push to the write of the oldest copy, over which the later runs spread.
-// The outcome of each run is read from the macros: the upset bit overwritten or never set means
-// no upset was met, the head copy unchanged means the check pass met it, and otherwise the write
-// pass stopped between the passes.
-void sweepPasses(Env& env, bool remove) {
+// Sweep an upset of the oldest copy, the last in list order, over a delete or modify action of a
+// rule with four copies: its low state bit in the bank macro, or a bit of its link word in the
+// directory macro. Each run uses a fresh rule in buckets of its own. Run 0 has no upset and
+// measures the cycles from the push to the write of the oldest copy, over which the later runs
+// spread. The macros name the outcome of each run: the head copy unchanged means the check pass
+// met the upset, the oldest copy written means the write pass was past it, and otherwise the
+// write pass stopped between the passes. A slot upset is not made once the oldest copy is
+// written, and one that the write overwrites counts as none.
+void sweepPasses(Env& env, bool remove, bool link) {
   startBanks(env);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
+  place::DirBackdoor links;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+  if (link && !links.attach(env)) env.abort("no directory macro memory is visible to the testbench");
   keys.start(KeyMode::kFull);
 
   constexpr unsigned kRuns = 16;
+  constexpr unsigned kLinkBit = 3;
   const unsigned oldAction = 21;
   const unsigned newAction = 42;
   const unsigned watchBit = remove ? kStateHigh : kActionLow;
-  const char* name = remove ? "delete" : "modify action";
+  const unsigned bit = link ? kLinkBit : kStateLow;
+  std::string name = std::string(remove ? "delete" : "modify action") + (link ? ", link upset" : ", slot upset");
   uint64_t span = 0;
-  unsigned counts[3] = {0, 0, 0};
+  unsigned counts[4] = {0, 0, 0, 0};
 
   for (unsigned run = 0; run <= kRuns; ++run) {
     // Plan four copies in four buckets of bank 0
@@ -108,7 +141,7 @@ void sweepPasses(Env& env, bool remove) {
     }
     unsigned oldest = plan.copy_addresses.front().addr;
     unsigned head = plan.copy_addresses.back().addr;
-    Location target = place::locateSlotBit(env, backdoor, oldest, kStateLow);
+    Location target = link ? locateLinkBit(env, links, oldest, bit) : place::locateSlotBit(env, backdoor, oldest, bit);
     Location oldestWatch = place::locateSlotBit(env, backdoor, oldest, watchBit);
     Location headWatch = place::locateSlotBit(env, backdoor, head, watchBit);
 
@@ -119,38 +152,49 @@ void sweepPasses(Env& env, bool remove) {
     if (order.size() != 4 || order.back().addr != oldest || order.front().addr != head) {
       env.abort("scenario: rule %u should list its copies from 0x%04x to 0x%04x", rule.number, head, oldest);
     }
-    keys.set(unaffected(env, env.reference.current(), oldest, kStateLow, {rule}, 12));
+    keys.set(unaffected(env, env.reference.current(), oldest, bit, {rule}, 12, link));
 
-    // Outcomes with no upset, an upset before the check pass and one between the passes
+    // Outcomes with no upset, an upset before the check pass, one between the passes and, for a
+    // link word, which the command never rewrites, one after the write pass
     fa::Command command = remove ? fa::cmd_delete(rule.number) : fa::cmd_modify_action(rule.number, newAction);
     const fa::Model& before = env.reference.current();
     std::vector<Outcome> outcomes;
     outcomes.push_back(outcome("none", before, command));
     fa::Model early = before;
-    early.upset_slot(oldest, kStateLow);
+    if (link) {
+      early.upset_link(oldest, bit);
+    } else {
+      early.upset_slot(oldest, bit);
+    }
     outcomes.push_back(outcome("check pass", early, command));
     fa::Model between = before;
-    between.arm_pass_upset(3, kStateLow);
+    between.arm_pass_upset(3, bit, link);
     outcomes.push_back(outcome("between the passes", between, command));
-    uint32_t mismatch = fa::kErrMismatch << 16 | oldest;
-    if (outcomes[0].completion.status != fa::kDone || outcomes[1].completion.data[0] != mismatch ||
-        outcomes[2].completion.data[0] != mismatch) {
+    outcomes.push_back(outcomes[0]);
+    outcomes[3].name = "after the write pass";
+    outcomes[3].after.upset_link(oldest, bit);
+    uint32_t stop = (link ? fa::kErrLink : fa::kErrMismatch) << 16 | oldest;
+    if (outcomes[0].completion.status != fa::kDone || outcomes[1].completion.data[0] != stop ||
+        outcomes[2].completion.data[0] != stop) {
       env.abort("scenario: the model should stop both upset outcomes at slot 0x%04x", oldest);
     }
 
-    // Push, and upset the oldest copy at the run's offset unless its write has landed
+    // Push, and upset the oldest copy at the run's offset
     env.host.push(command);
     env.reference.deferLast();
     bool flipped = false;
     uint64_t offset = 0;
     if (run == 0) {
       span = waitChange(env, backdoor, oldestWatch, true, 200000);
-      env.progress("%s of rule %u writes its oldest copy %llu cycles after the push", name, rule.number,
+      env.progress("%s of rule %u writes its oldest copy %llu cycles after the push", name.c_str(), rule.number,
                    (unsigned long long)span);
     } else {
       offset = (span + 16) * (run - 1) / (kRuns - 1);
       env.tick(unsigned(offset));
-      if (backdoor.read(oldestWatch)) {
+      if (link) {
+        links.flip(target);
+        flipped = true;
+      } else if (backdoor.read(oldestWatch)) {
         backdoor.flip(target);
         flipped = true;
       }
@@ -159,25 +203,34 @@ void sweepPasses(Env& env, bool remove) {
 
     // Read the outcome from the macros
     unsigned chosen = 0;
-    if (flipped && backdoor.read(target)) chosen = backdoor.read(headWatch) ? 1 : 2;
+    if (flipped && link) {
+      chosen = backdoor.read(headWatch) ? 1 : backdoor.read(oldestWatch) ? 2 : 3;
+    } else if (flipped && backdoor.read(target)) {
+      chosen = backdoor.read(headWatch) ? 1 : 2;
+    }
     ++counts[chosen];
-    settle(env, outcomes[chosen], name);
+    settle(env, outcomes[chosen], name.c_str());
     env.progress("run %u, offset %llu: %s, upset %s, outcome %s", run, (unsigned long long)offset,
                  fa::to_string(outcomes[chosen].completion).c_str(), flipped ? "made" : "skipped",
                  outcomes[chosen].name.c_str());
-    place::checkTables(env, name, {rule.number});
+    place::checkTables(env, name.c_str(), {rule.number});
   }
 
   env.tick(200);
   keys.stop();
-  env.progress("%s: %u runs without an upset met, %u stopped in the check pass, %u between the passes", name,
-               counts[0], counts[1], counts[2]);
-  env.check(counts[2] > 0, "%s: no upset landed between the two passes", name);
+  env.progress("%s: %u runs without an upset met, %u stopped in the check pass, %u between the passes, %u after "
+               "the write pass",
+               name.c_str(), counts[0], counts[1], counts[2], counts[3]);
+  env.check(counts[2] > 0, "%s: no upset landed between the two passes", name.c_str());
 }
 
-TB_TEST(t_upset_delete_passes, 601) { sweepPasses(env, true); }
+TB_TEST(t_upset_delete_passes, 601) { sweepPasses(env, true, false); }
 
-TB_TEST(t_upset_modify_passes, 602) { sweepPasses(env, false); }
+TB_TEST(t_upset_modify_passes, 602) { sweepPasses(env, false, false); }
+
+TB_TEST(t_upset_delete_link, 607) { sweepPasses(env, true, true); }
+
+TB_TEST(t_upset_modify_link, 608) { sweepPasses(env, false, true); }
 
 // One region of the relocation sweep: bucket a0 full with r1 (alternate bx), r2 (alternate by)
 // and two residents whose alternate is b0, b0 full with residents bound for a0, bx with one free
