@@ -29,7 +29,7 @@ fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
   return copy.last_insert();
 }
 
-// Keys around the rules whose result the upset of one slot bit leaves alone
+// Keys around the rules whose result the upset of one slot or link bit leaves alone
 std::vector<fa::Key> unaffected(Env& env, const fa::Model& model, unsigned address, unsigned bit,
                                 const std::vector<fa::Rule>& rules, unsigned hits, bool link = false) {
   fa::Model upset = model;
