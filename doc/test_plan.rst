@@ -492,8 +492,8 @@ Tests
      - Completing an insert (roll-back error)
    * - t_cmd_bound_insert
      - 701
-     - Both banks of partition 0 are filled by raw writes with valid residents whose alternates are full buckets, so that a search finds no room four moves deep. At RANGE_LIMIT 16 a rule of 16 combinations, each of four copies, fails the partition at its first copy, fails it again after the retry has put one range on a checker, and spills to four TCAM entries. Its delete follows. A second rule of four copies in the empty partition 1 is rolled back after its oldest copy is upset as soon as the head turns valid. Keys run at full rate throughout, and each command's cycles from the push to ``irq_o`` (IRQ_ENABLE.CPL) must stay within its bound.
-     - Two exhausted searches, retry, TCAM spill, roll-back, delete of a TCAM rule
+     - Both banks of partition 0 are filled by raw writes with valid residents whose alternates are full buckets, so that a search finds no room four moves deep. At RANGE_LIMIT 16 a rule of 16 combinations, each of four copies, fails the partition at its first copy, fails it again after the retry has put one range on a checker, and spills to four TCAM entries. Its delete follows. The same rule under another number then takes 64 copies in partition 1, which gathers destination bits 0 to 5 and the top five bits of both ports, and all 64 are rolled back after its oldest copy is upset as soon as the head turns valid. Keys run at full rate throughout, and each command's cycles from the push to ``irq_o`` (IRQ_ENABLE.CPL) must stay within its bound.
+     - Two exhausted searches, retry, TCAM spill, roll-back of 64 copies, delete of a TCAM rule
      - Completion bounds (insert)
    * - t_cmd_bound_walks
      - 702
@@ -546,7 +546,7 @@ searches of 849 reads each and the rest of the insert would.
 Command                                                 Test                   Seed Cycles     Bound
 ======================================================= ====================== ==== ========== ==========
 INSERT, two exhausted searches and a TCAM spill         ``t_cmd_bound_insert`` 701  118,891    24,982,866
-INSERT rolled back after its second check, four copies  ``t_cmd_bound_insert`` 701  2,969      24,982,866
+INSERT of 64 copies rolled back after its second check  ``t_cmd_bound_insert`` 701  43,859     24,982,866
 DELETE of a rule in four TCAM entries                   ``t_cmd_bound_insert`` 701  1,004      69,772
 MODIFY_ACTION of 127 copies                             ``t_cmd_bound_walks``  702  37,876     69,772
 DELETE of 127 copies                                    ``t_cmd_bound_walks``  702  37,884     69,772
@@ -554,11 +554,11 @@ Slowest other opcode (RAW_SLOT_WRITE)                   ``t_cmd_bound_other``  7
 ======================================================= ====================== ==== ========== ==========
 
 The worst insert of the design guide, 64 copies that each take an exhausted
-search and four moves in every partition, is not built. The tests can build an
-exhausted search or a path of four moves, but a copy that needs both, 64 such
-copies and a roll-back of a rule spilled to the TCAM (whose entries carry no
-parity, so no upset of the bank macros reaches its second check) are beyond
-them.
+search and four moves in every partition, is not built. The tests build an
+exhausted search, 64 copies and a roll-back, each in a command of its own. A
+copy that needs both an exhausted search and four moves, and a roll-back of a
+rule spilled to the TCAM (whose entries carry no parity, so no upset of the
+bank macros reaches its second check) are beyond them.
 
 Table fill
 ----------

@@ -101,8 +101,8 @@ constexpr uint16_t kRangeHigh = 0x13FF;
 
 // An insert of 16 combinations into a full partition: the search of the first copy reads all four
 // levels, the retry with a range on a checker searches again, and the rule spills to four TCAM
-// entries. A second insert into an empty partition rolls back four copies after an upset of the
-// oldest one, found as in t_make_valid_parity.
+// entries. The same rule, under another number, then takes 64 copies in an empty partition and
+// rolls them back after an upset of the oldest one, made as soon as the head turns valid.
 TB_TEST(t_cmd_bound_insert, 701) {
   startTimed(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
@@ -129,21 +129,29 @@ TB_TEST(t_cmd_bound_insert, 701) {
   checkBound(env, "INSERT, two full searches and a TCAM spill", timeCommand(env, fa::cmd_insert(rule)), kInsertBound);
   checkBound(env, "DELETE of the TCAM rule", timeCommand(env, fa::cmd_delete(rule.number)), kWalkBound);
 
-  // Roll back four copies in partition 1, with a TCAM rule over them for the keys
+  // Roll back 64 copies in partition 1, with a TCAM rule over them for the keys. The partition
+  // gathers destination bits 0 to 5 and the top five bits of both ports, so the 16 combinations
+  // of four copies each spread over 36 gathered values and need no move.
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
-  setupPartition(env, 1, fa::kIpv4, positionsFrom(kPosLane0));
+  Positions spread{};
+  for (unsigned j = 0; j < 2; ++j) spread[j] = uint16_t(kPosLane0 + j);
+  for (unsigned j = 0; j < 5; ++j) spread[2 + j] = uint16_t(kPosSport + 15 - j);
+  for (unsigned j = 0; j < 5; ++j) spread[7 + j] = uint16_t(kPosSport + 31 - j);
+  for (unsigned j = 0; j < 4; ++j) spread[12 + j] = uint16_t(kPosLane0 + 2 + j);
+  setupPartition(env, 1, fa::kIpv4, spread);
   fa::Rule cover = place::ipv4Rule(10, 11, 0xc0a81200, 24);
   place::insert(env, cover);
-  fa::Rule rolled = place::ipv4Rule(20, 21, 0xc0a81230, 30);
+  fa::Rule rolled = rule;
+  rolled.number = 20;
   rolled.frame_len_low = 64;
   fa::Model trial = env.reference.current();
   trial.execute(fa::cmd_insert(rolled));
   fa::InsertTrace plain = trial.last_insert();
-  if (plain.status != fa::kDone || plain.copy_addresses.size() != 4 || plain.copy_addresses[0].tcam ||
-      (plain.copy_addresses[0].addr >> 11) != 1) {
-    env.abort("scenario: rule %u should take four copies in partition 1 (%s)", rolled.number,
-              traceText(plain).c_str());
+  bool spreadOut = plain.status == fa::kDone && plain.copy_addresses.size() == 64 && !plain.total_moves;
+  for (const fa::CopyAddr& copy : plain.copy_addresses) spreadOut = spreadOut && !copy.tcam && (copy.addr >> 11) == 1;
+  if (!spreadOut) {
+    env.abort("scenario: rule %u should take 64 copies in partition 1 (%s)", rolled.number, traceText(plain).c_str());
   }
   unsigned head = plain.copy_addresses.back().addr;
   unsigned oldest = plain.copy_addresses.front().addr;
@@ -169,7 +177,7 @@ TB_TEST(t_cmd_bound_insert, 701) {
   env.host.drain();
   env.check(flipped, "the head copy never turned valid");
   env.check(env.host.history().back().status == fa::kParity, "the insert should roll back with PARITY");
-  checkBound(env, "INSERT rolled back after its second check", cycles, kInsertBound);
+  checkBound(env, "INSERT of 64 copies rolled back after its second check", cycles, kInsertBound);
   keys.stop();
   place::checkTables(env, "after the roll-back", {rolled.number, cover.number});
 }
