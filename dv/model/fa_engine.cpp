@@ -672,6 +672,8 @@ Completion Model::do_insert(const Command& command) {
   auto finish = [&](unsigned status, InsertCause refusal) {
     upset_armed_ = false;
     between_upsets_.clear();
+    between_link_upsets_.clear();
+    link_upset_armed_ = false;
     move_upset_armed_ = false;
     dir_upset_armed_ = false;
     completion.status = status;
@@ -810,6 +812,10 @@ Completion Model::do_insert(const Command& command) {
     store_slot(target, bits);
   }
   between_upsets_.clear();
+  for (const std::pair<unsigned, unsigned>& upset : between_link_upsets_) {
+    if (upset.first < list.size() && !list[upset.first].tcam) upset_link(list[upset.first].addr, upset.second);
+  }
+  between_link_upsets_.clear();
   EngineError second;
   for (size_t i = 0; i < order.size(); ++i) {
     const CopyAddr& copy = order[i];
@@ -873,6 +879,17 @@ void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool betwee
   upset_armed_ = true;
   upset_copy_ = copy_index;
   upset_bit_ = slot_bit % (2 * kSlotW);
+}
+
+void Model::arm_link_upset(unsigned copies_linked, unsigned copy_index, unsigned link_bit, bool between_checks) {
+  if (between_checks) {
+    between_link_upsets_.push_back({copy_index, link_bit % 29});
+    return;
+  }
+  link_upset_armed_ = true;
+  link_upset_after_ = copies_linked;
+  link_upset_copy_ = copy_index;
+  link_upset_bit_ = link_bit % 29;
 }
 
 void Model::arm_directory_upset(unsigned copies_linked, unsigned entry_bit) {

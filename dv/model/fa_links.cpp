@@ -194,15 +194,30 @@ void Model::link_new_copy(unsigned rule, const CopyAddr& copy) {
     CopyAddr head{((entry.head >> 13) & 1) != 0, entry.head & 0x1FFF};
     fresh.next_valid = true;
     fresh.next = head.addr;
-    Link old = Link::unpack(link(head));
-    old.prev_valid = true;
-    old.prev = copy.addr;
-    store_link(head, copy.tcam ? old.pack() : link_with_parity(old.pack()));
+    // Patch the old head's link only when it passes its parity
+    uint32_t word = link(head);
+    if (head.tcam || link_parity_ok(word)) {
+      Link old = Link::unpack(word);
+      old.prev_valid = true;
+      old.prev = copy.addr;
+      store_link(head, copy.tcam ? old.pack() : link_with_parity(old.pack()));
+    } else {
+      engine_only_ = false;
+    }
   }
   store_link(copy, copy.tcam ? fresh.pack() : link_with_parity(fresh.pack()));
   entry.head = copy.encode();
   entry.copies += 1;
   store_directory(rule, entry);
+
+  // Apply an armed upset to a copy's link word
+  if (link_upset_armed_ && entry.copies == link_upset_after_) {
+    link_upset_armed_ = false;
+    const std::vector<CopyAddr>& list = copy_lists_[rule & 0x1FFF];
+    if (link_upset_copy_ < list.size() && !list[link_upset_copy_].tcam) {
+      upset_link(list[link_upset_copy_].addr, link_upset_bit_);
+    }
+  }
 
   // Apply an armed upset to the entry
   if (dir_upset_armed_ && entry.copies == dir_upset_after_) {

@@ -108,6 +108,8 @@ void Model::reset() {
   upset_armed_ = false;
   pass_upset_armed_ = false;
   between_upsets_.clear();
+  between_link_upsets_.clear();
+  link_upset_armed_ = false;
   range_limit_ = kRangeLimitDefault;
   par_valid_ = false;
   par_more_ = false;

@@ -637,6 +637,10 @@ class Model {
   // the entry counts copies_linked copies. The insert meets it when it links the next copy,
   // which is then left pending off the list.
   void arm_directory_upset(unsigned copies_linked, unsigned entry_bit);
+  // Upset for the next INSERT: bit link_bit of the link word of the copy_index-th copy written is
+  // inverted once the entry counts copies_linked copies. With between_checks, it is inverted
+  // after the first check and before any copy turns valid instead.
+  void arm_link_upset(unsigned copies_linked, unsigned copy_index, unsigned link_bit, bool between_checks = false);
   // Upset for the next DELETE or MODIFY_ACTION: bit slot_bit of the copy_index-th copy in list
   // order is inverted after the check pass and before the write pass, which then stops at that
   // copy when it no longer passes the check. Bits 320 to 639 fall in the second half of a pair.
@@ -791,6 +795,11 @@ class Model {
   bool dir_upset_armed_ = false;
   unsigned dir_upset_after_ = 0;
   unsigned dir_upset_bit_ = 0;
+  bool link_upset_armed_ = false;
+  unsigned link_upset_after_ = 0;
+  unsigned link_upset_copy_ = 0;
+  unsigned link_upset_bit_ = 0;
+  std::vector<std::pair<unsigned, unsigned>> between_link_upsets_;
   bool dir_failed_ = false;
   bool pass_upset_armed_ = false;
   unsigned pass_upset_copy_ = 0;
