@@ -470,6 +470,11 @@ Tests
      - As ``t_upset_delete_link`` for MODIFY_ACTION.
      - Write pass stopped by a failing link word
      - Delete and modify action (write pass)
+   * - t_upset_insert_link
+     - 609
+     - Sixteen runs each insert a fresh rule of four copies under a TCAM rule that covers them all, with keys at full rate, and invert a bit of the oldest copy's link word in the directory macro at offsets spread over the insert. The model gives five outcomes: the word written after the upset (DONE), the upset met by the next copy's link, which leaves the word unpatched, by the verify walk, by the second check after the head turned valid (each PARITY, kind LINK at the oldest copy, which stays pending), and after the insert (DONE with the word failing). The macros name the outcome, and the completion, the tables and the link word must equal it. The test fails unless each of the three walks that read the word meets the upset. On seed 609 they did in 1, 5 and 5 runs.
+     - Old head's link left unpatched, verify walk and second check stopped by a link, clean-up and roll-back stopped at the same copy
+     - Completing an insert, Errors met by the engine
    * - t_upset_next_move_resident
      - 603
      - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. It fails on the RTL (see below).
@@ -726,9 +731,10 @@ that they reach are these:
   search and the check before a move, the verify walk (``t_cleanup_parity``),
   the second check of an insert and its roll-back.
 * Link reads: the check and write passes of delete and modify action
-  (``t_upset_delete_link``, ``t_upset_modify_link``). Other link reads meet
-  only words written with bad parity before the command (``t_link_parity``,
-  ``t_move_bad_link``).
+  (``t_upset_delete_link``, ``t_upset_modify_link``), and the PREPEND, the
+  verify walk, the second check, the clean-up walk and the roll-back of an
+  insert (``t_upset_insert_link``). The link reads of a move meet only words
+  written with bad parity before the command (``t_move_bad_link``).
 * Directory reads: the PREPEND and MOVE of an insert (``t_insert_dir_upset``,
   ``t_move_own_entry_upset``). The first read of a command meets only entries
   written with bad parity (``t_dir_parity``).

@@ -232,6 +232,123 @@ TB_TEST(t_upset_delete_link, 607) { sweepPasses(env, true, true); }
 
 TB_TEST(t_upset_modify_link, 608) { sweepPasses(env, false, true); }
 
+// Sweep an upset of the link word of an insert's oldest copy, the last in list order, over the
+// insert of a rule with four copies. Rule 10 in the TCAM covers every rule of the sweep, so keys
+// give the same result while copies are valid for a while. The macros name the outcome: the
+// word written after the upset (none), left unpatched by the next copy's link (first copy
+// linked), found by the verify walk or by the second check (the head turned valid on the way),
+// or failing after the insert completed.
+TB_TEST(t_upset_insert_link, 609) {
+  startBanks(env);
+  place::KeyPool keys(env);
+  place::BankBackdoor backdoor;
+  place::DirBackdoor links;
+  if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
+  if (!links.attach(env)) env.abort("no directory macro memory is visible to the testbench");
+  fa::Rule cover = place::ipv4Rule(10, 11, 0xc0a80000u, 16);
+  keys.start(KeyMode::kFull);
+  place::insert(env, cover);
+
+  constexpr unsigned kRuns = 16;
+  constexpr unsigned kLinkBit = 3;
+  constexpr unsigned kPrevValid = 13;
+  uint64_t span = 0;
+  const char* names[5] = {"none", "first copy linked", "verify walk", "second check", "after the insert"};
+  unsigned counts[5] = {0, 0, 0, 0, 0};
+
+  for (unsigned run = 0; run <= kRuns; ++run) {
+    fa::Rule rule = place::ipv4Rule(100 + run, 21, 0xc0a85500u | (4 * run), 30);
+    rule.frame_len_low = 64;
+    fa::InsertTrace plan = trial(env.reference.current(), rule);
+    if (plan.status != fa::kDone || plan.copy_addresses.size() != 4 || plan.total_moves) {
+      env.abort("scenario: rule %u should take four bank copies without moves (%s)", rule.number,
+                traceText(plan).c_str());
+    }
+    unsigned oldest = plan.copy_addresses.front().addr;
+    unsigned head = plan.copy_addresses.back().addr;
+    Location target = locateLinkBit(env, links, oldest, kLinkBit);
+    Location prevValid = locateLinkBit(env, links, oldest, kPrevValid);
+    Location headValid = place::locateSlotBit(env, backdoor, head, kStateHigh);
+    Location oldestValid = place::locateSlotBit(env, backdoor, oldest, kStateHigh);
+    std::vector<fa::Key> pool = place::hitsOf(env, rule, 12);
+    std::vector<fa::Key> misses = place::missesOf(env, cover, 4);
+    pool.insert(pool.end(), misses.begin(), misses.end());
+    keys.set(pool);
+
+    // Outcomes of the model
+    fa::Command command = fa::cmd_insert(rule);
+    const fa::Model& before = env.reference.current();
+    std::vector<Outcome> outcomes;
+    outcomes.push_back(outcome(names[0], before, command));
+    fa::Model first = before;
+    first.arm_link_upset(1, 0, kLinkBit);
+    outcomes.push_back(outcome(names[1], first, command));
+    fa::Model linked = before;
+    linked.arm_link_upset(4, 0, kLinkBit);
+    outcomes.push_back(outcome(names[2], linked, command));
+    fa::Model between = before;
+    between.arm_link_upset(0, 0, kLinkBit, true);
+    outcomes.push_back(outcome(names[3], between, command));
+    outcomes.push_back(outcomes[0]);
+    outcomes[4].name = names[4];
+    outcomes[4].after.upset_link(oldest, kLinkBit);
+    uint32_t stop = fa::kErrLink << 16 | oldest;
+    for (unsigned i = 1; i < 4; ++i) {
+      if (outcomes[i].completion.status != fa::kParity || outcomes[i].completion.data[0] != stop) {
+        env.abort("scenario: outcome %s should end with LINK at 0x%04x, model gives %s", names[i], oldest,
+                  fa::to_string(outcomes[i].completion).c_str());
+      }
+    }
+    bool plainBit = (outcomes[0].after.link({false, oldest}) >> kLinkBit) & 1;
+
+    // Push, and upset the oldest copy's link at the run's offset
+    env.host.push(command);
+    env.reference.deferLast();
+    uint64_t offset = 0;
+    bool headSeen = false;
+    if (run == 0) {
+      span = waitChange(env, backdoor, oldestValid, false, 200000);
+      env.progress("insert of rule %u turns its oldest copy valid %llu cycles after the push", rule.number,
+                   (unsigned long long)span);
+    } else {
+      offset = (span + 16) * (run - 1) / (kRuns - 1);
+      for (uint64_t t = 0; t < offset; ++t) {
+        env.tick();
+        headSeen = headSeen || backdoor.read(headValid);
+      }
+      links.flip(target);
+    }
+    while (env.reference.popped() < env.reference.pushed()) {
+      for (unsigned t = 0; t < 8; ++t) {
+        env.tick();
+        headSeen = headSeen || backdoor.read(headValid);
+      }
+      env.host.poll();
+    }
+
+    // Read the outcome from the macros
+    unsigned chosen = 0;
+    if (run > 0 && backdoor.read(oldestValid)) {
+      chosen = links.read(target) == plainBit ? 0 : 4;
+    } else if (run > 0) {
+      chosen = !links.read(prevValid) ? 1 : headSeen ? 3 : 2;
+    }
+    ++counts[chosen];
+    settle(env, outcomes[chosen], "insert, link upset");
+    env.progress("run %u, offset %llu: %s, outcome %s", run, (unsigned long long)offset,
+                 fa::to_string(outcomes[chosen].completion).c_str(), names[chosen]);
+    place::checkTables(env, "insert, link upset", {rule.number});
+    if (chosen != 0 && chosen != 4) env.host.run(fa::cmd_raw_link_read(oldest, false));
+  }
+
+  env.tick(200);
+  keys.stop();
+  env.progress("insert, link upset: %u none, %u first copy linked, %u verify walk, %u second check, %u after", counts[0],
+               counts[1], counts[2], counts[3], counts[4]);
+  env.check(counts[1] > 0 && counts[2] > 0 && counts[3] > 0,
+            "insert, link upset: an upset should land in each of the three walks that read the word");
+}
+
 // One region of the relocation sweep: bucket a0 full with r1 (alternate bx), r2 (alternate by)
 // and two residents whose alternate is b0, b0 full with residents bound for a0, bx with one free
 // slot and by empty. A new copy for a0 and b0 moves r1 into bx. When bx is full or r1 is bad
