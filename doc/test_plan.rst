@@ -450,6 +450,66 @@ Tests
      - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 38 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with PARITY, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - ``OwnEntryLostAtMove``, own entry failing at a move, bucket left with the copy taken out
      - Errors met by the engine, ER-5
+   * - t_upset_delete_passes
+     - 601
+     - Sixteen runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (PARITY, kind MISMATCH, nothing written) and one between the passes (PARITY, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 10 of 16 runs did.
+     - Write pass stopped by a copy that no longer passes the check, check pass stopped, upset overwritten by the write
+     - Delete and modify action (write pass)
+   * - t_upset_modify_passes
+     - 602
+     - As ``t_upset_delete_passes`` for MODIFY_ACTION from action 21 to 42. Between the passes the three copies ahead are rewritten and the oldest keeps its action. On seed 602, 10 of 16 runs landed between the passes.
+     - Write pass stopped, copies ahead rewritten
+     - Delete and modify action (write pass)
+   * - t_upset_delete_link
+     - 607
+     - As ``t_upset_delete_passes``, but a bit of the oldest copy's link word is inverted in the directory macro at each offset. The command never rewrites a link word, so the model gives a fourth outcome, DONE with the word left failing, for an upset that lands after the write pass has passed that copy. Between the passes the write pass stops with PARITY, kind LINK at the oldest copy.
+     - Write pass stopped by a failing link word, link upset before and after the walks
+     - Delete and modify action (write pass)
+   * - t_upset_modify_link
+     - 608
+     - As ``t_upset_delete_link`` for MODIFY_ACTION.
+     - Write pass stopped by a failing link word
+     - Delete and modify action (write pass)
+   * - t_upset_insert_link
+     - 609
+     - Sixteen runs each insert a fresh rule of four copies under a TCAM rule that covers them all, with keys at full rate, and invert a bit of the oldest copy's link word in the directory macro at offsets spread over the insert. The model gives five outcomes: the word written after the upset (DONE), the upset met by the next copy's link, which leaves the word unpatched, by the verify walk, by the second check after the head turned valid (each PARITY, kind LINK at the oldest copy, which stays pending), and after the insert (DONE with the word failing). The macros name the outcome, and the completion, the tables and the link word must equal it. The test fails unless each of the three walks that read the word meets the upset. On seed 609 they did in 1, 5 and 5 runs.
+     - Old head's link left unpatched, verify walk and second check stopped by a link, clean-up and roll-back stopped at the same copy
+     - Completing an insert, Errors met by the engine
+   * - t_upset_next_move_resident
+     - 603
+     - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. It fails on the RTL (see below).
+     - Resident of the next move turned bad, another path after an early upset
+     - Placing a copy (check before a move)
+   * - t_upset_next_move_full
+     - 604
+     - The regions of ``t_upset_next_move_resident``, with the free slot of bx upset instead, so that bx turns full. On seed 604, 3 of 16 runs abandoned the path at its first move.
+     - Bucket that the next move enters turned full
+     - Placing a copy (check before a move)
+   * - t_upset_next_move_chain
+     - 606
+     - The four-move chain of ``t_place_four_moves``. As soon as the far end is written, the resident of the second move is upset, with keys at full rate on every other rule. The first move stays whole, the path is abandoned at the second move and the rule goes to the TCAM.
+     - Path abandoned at its very next move after one move written
+     - Placing a copy (check before a move)
+   * - t_upset_rollback_mismatch
+     - 605
+     - A four-copy rule is inserted under a TCAM rule that wins every key of it, with keys at full rate. As soon as the head turns valid, a data bit of the second oldest copy and the high state bit of the oldest copy are inverted in the bank macros. The second check stops at the second oldest copy with a SLOT error, and the roll-back clears the copies ahead of it and stops at the oldest copy, which is no longer pending. The insert completes with PARITY, kind MISMATCH at the oldest copy, which stays. The entry is free and the checker released.
+     - Roll-back stopped by a second upset
+     - Completing an insert (roll-back error)
+   * - t_cmd_bound_insert
+     - 701
+     - Both banks of partition 0 are filled by raw writes with valid residents whose alternates are full buckets, so that a search finds no room four moves deep. At RANGE_LIMIT 16 a rule of 16 combinations, each of four copies, fails the partition at its first copy, fails it again after the retry has put one range on a checker, and spills to four TCAM entries. Its delete follows. The same rule under another number then takes 64 copies in partition 1, which gathers destination bits 0 to 5 and the top five bits of both ports, and all 64 are rolled back after its oldest copy is upset as soon as the head turns valid. Keys run at full rate throughout, and each command's cycles from the push to ``irq_o`` (IRQ_ENABLE.CPL) must stay within its bound.
+     - Two exhausted searches, retry, TCAM spill, roll-back of 64 copies, delete of a TCAM rule
+     - Completion bounds (insert)
+   * - t_cmd_bound_walks
+     - 702
+     - A list of 127 copies of one rule, the most that a directory entry counts, is built across banks 0 and 1 by raw slot, link and directory writes. MODIFY_ACTION and then DELETE walk it twice with keys at full rate, and each must complete within its bound.
+     - Check and write walks of 127 copies
+     - Completion bounds (delete and modify action)
+   * - t_cmd_bound_other
+     - 703
+     - Every other opcode, and an undefined one, is timed once with keys at full rate against the bound of the other opcodes. Counter commands are pushed unordered against the hits.
+     - Each opcode once
+     - Completion bounds (other opcodes)
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -476,6 +536,34 @@ Key load   Mean (cycles)   Worst (cycles)
 
 At full load the engine gets only the guard slot, one cycle in 64, so an insert
 takes several times longer than at 57 %.
+
+Completion bounds
+~~~~~~~~~~~~~~~~~
+
+The ``t_cmd_bound_*`` tests of ``make test`` measure each command from its push
+to the rise of ``irq_o``, which is at or above the time from its pop to its
+completion, with keys at full rate. The bounds are those of the design guide
+("Completion bounds"), and each test fails above them. The insert with two
+exhausted searches took about 1,860 operation slots of 64 cycles, as two
+searches of 849 reads each and the rest of the insert would.
+
+======================================================= ====================== ==== ========== ==========
+Command                                                 Test                   Seed Cycles     Bound
+======================================================= ====================== ==== ========== ==========
+INSERT, two exhausted searches and a TCAM spill         ``t_cmd_bound_insert`` 701  118,891    24,982,866
+INSERT of 64 copies rolled back after its second check  ``t_cmd_bound_insert`` 701  43,859     24,982,866
+DELETE of a rule in four TCAM entries                   ``t_cmd_bound_insert`` 701  1,004      69,772
+MODIFY_ACTION of 127 copies                             ``t_cmd_bound_walks``  702  37,876     69,772
+DELETE of 127 copies                                    ``t_cmd_bound_walks``  702  37,884     69,772
+Slowest other opcode (RAW_SLOT_WRITE)                   ``t_cmd_bound_other``  703  147        4,308
+======================================================= ====================== ==== ========== ==========
+
+The worst insert of the design guide, 64 copies that each take an exhausted
+search and four moves in every partition, is not built. The tests build an
+exhausted search, 64 copies and a roll-back, each in a command of its own. A
+copy that needs both an exhausted search and four moves, and a roll-back of a
+rule spilled to the TCAM (whose entries carry no parity, so no upset of the
+bank macros reaches its second check) are beyond them.
 
 Table fill
 ----------
@@ -623,22 +711,40 @@ Not covered yet
 Design review findings DR-3 and DR-12 are checked by synthesis, so the
 top-level tests do not cover them.
 
-The write pass of DELETE and MODIFY_ACTION reads each bucket again and stops
-when a copy no longer passes the check of the first pass. Only an upset between
-the two passes can cause that, and neither the model nor the top-level tests
-inject one there, so the stop is not covered. An insert whose own entry fails
-at a move is covered only when the moved copy is the head of the list
-(``t_move_own_entry_upset``). That test fails, because the RTL also writes the
-copy being placed where the specification stops before it, and it is listed in
-``KNOWN_FAILURES`` of ``dv/Makefile`` and in the known issues of the README,
-so ``make test`` reports it without failing. The clean-up walk meets one
-injected upset per insert, so the choice between several errors
-in one walk is checked only in the model's self-test for delete. A path
-abandoned because the bucket that a resident enters turned full, or because the
-resident of the very next move turned bad, is checked by the model's self-test
-only. ``t_place_move_upset`` upsets a resident two moves ahead, because the
-interface specification does not say how soon after a bucket write the engine
-reads the buckets of the next move again.
+An insert whose own entry fails at a move is covered only when the moved copy
+is the head of the list (``t_move_own_entry_upset``).
+
+``t_upset_next_move_resident`` fails on seed 603 in its run 10. The upset of r1
+lands after the engine has checked r1 for its move into bx and before it reads
+a0 again to put the new copy in. The specification clears the slot that r1 left
+without a check and puts the new copy into it, which is the model's outcome
+(DONE, r1 in bx, the new copy in slot 0 of a0). The RTL's assertion
+``BadParityNeverRewritten`` of ``fa_place_move`` fails at that write instead.
+The test is listed in ``KNOWN_FAILURES``. Runs 6 to 9 of the same test abandon
+the path at its first move as the specification says.
+
+The upsets of the top-level tests are made in the bank and directory macros,
+and their outcome is checked against the model wherever they land. The steps
+that they reach are these:
+
+* Slot reads: the check and write passes of delete and modify action, the
+  search and the check before a move, the verify walk (``t_cleanup_parity``),
+  the second check of an insert and its roll-back.
+* Link reads: the check and write passes of delete and modify action
+  (``t_upset_delete_link``, ``t_upset_modify_link``), and the PREPEND, the
+  verify walk, the second check, the clean-up walk and the roll-back of an
+  insert (``t_upset_insert_link``). The link reads of a move meet only words
+  written with bad parity before the command (``t_move_bad_link``).
+* Directory reads: the PREPEND and MOVE of an insert (``t_insert_dir_upset``,
+  ``t_move_own_entry_upset``). The first read of a command meets only entries
+  written with bad parity (``t_dir_parity``).
+
+The walks of delete and modify action read the directory entry again at their
+start, in the design. The specification gives no outcome for an entry that
+fails there after a good first read, so an upset of the entry during these
+commands is not tested. The clean-up walk meets one injected upset per insert,
+so the choice between several errors in one walk is checked only in the
+model's self-test.
 
 The cover point ``CplBackpressure`` of the update engine counts a command that
 waits on a full completion queue, which ``t_cpl_backpressure`` brings about.
