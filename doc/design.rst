@@ -956,7 +956,8 @@ Assertion                   Property
 ``PathBucketWrittenOnce``   Each bucket of a path is written at most once
 ``PathBucketsDistinct``     The buckets of a path differ within each bank
 ``BadParityNeverRewritten`` A slot with bad parity is only cleared, by a delete or as a
-                            resident taken out
+                            resident taken out, or, once the resident that left it stands
+                            whole in its new bucket, given the next copy of the path
 ``ChangedSlotParityGood``   Every changed slot that is not cleared has good parity
 ``NewCopyPending``          The new copy is written pending
 ``OccDeltaMatches``         The occupancy change equals the change of used slots

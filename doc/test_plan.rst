@@ -477,7 +477,7 @@ Tests
      - Completing an insert, Errors met by the engine
    * - t_upset_next_move_resident
      - 603
-     - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. It fails on the RTL (see below).
+     - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. On seed 603, 4 of 16 runs abandoned the path at its first move.
      - Resident of the next move turned bad, another path after an early upset
      - Placing a copy (check before a move)
    * - t_upset_next_move_full
@@ -696,14 +696,14 @@ proofs" gives each wrapper, its assumptions and the reason for each bound.
      - fa_slot_placer, fa_place_move
      - Single-copy requests change only their own slots, and the search is started only when idle.
      - 12 cycles
+   * - move_prove
+     - fa_place_move
+     - For every path of up to four moves, following one freely chosen resident with every other slot read as a free value: make before break (an IPv6 pair moves whole), a live copy of every resident in every cycle, untouched slots written back, each bucket of a path written once and never from a stale image, and the placement done with its last write within the design guide's operation count.
+     - Unbounded (k-induction of depth 12)
    * - move_cover
      - fa_place_move
-     - Placements with no move and with one move complete, and a resident is moved and kept.
-     - 24 cycles
-   * - move_bmc, move_deep
-     - fa_place_move
-     - Make-before-break, untouched slots written back, a live copy of every resident in every cycle. Run only with ``FORMAL_FULL=1``.
-     - 13 and 54 cycles
+     - Paths of none to four moves complete, and an IPv6 pair is moved.
+     - 54 cycles
 
 Not covered yet
 ---------------
@@ -713,15 +713,6 @@ top-level tests do not cover them.
 
 An insert whose own entry fails at a move is covered only when the moved copy
 is the head of the list (``t_move_own_entry_upset``).
-
-``t_upset_next_move_resident`` fails on seed 603 in its run 10. The upset of r1
-lands after the engine has checked r1 for its move into bx and before it reads
-a0 again to put the new copy in. The specification clears the slot that r1 left
-without a check and puts the new copy into it, which is the model's outcome
-(DONE, r1 in bx, the new copy in slot 0 of a0). The RTL's assertion
-``BadParityNeverRewritten`` of ``fa_place_move`` fails at that write instead.
-The test is listed in ``KNOWN_FAILURES``. Runs 6 to 9 of the same test abandon
-the path at its first move as the specification says.
 
 The upsets of the top-level tests are made in the bank and directory macros,
 and their outcome is checked against the model wherever they land. The steps

@@ -82,7 +82,7 @@ SIM_TESTS_IN_TEST ?= $(filter-out $(addsuffix :%,$(SIM_SLOW_TESTS)),$(TESTS))
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 # Tests that fail on a known issue of the README; they run and report, and do not fail the step
-KNOWN_FAILURES ?= t_upset_next_move_resident
+KNOWN_FAILURES ?=
 
 RUN_TESTS := bash $(DV_DIR)/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT) -k "$(KNOWN_FAILURES)"
 

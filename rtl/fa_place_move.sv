@@ -678,11 +678,17 @@ module fa_place_move
       end
       if (written[s] != read_image_q[s]) begin
         // A slot with bad parity is never rewritten, only cleared by a delete or as the
-        // resident taken out of a path step
+        // resident taken out of a path step. The slot that a moved resident left may also
+        // take the next copy, because that resident's copy was written whole before the
+        // upset could be seen, so no corrupted content stays in use.
         if (!slot_parity_ok(
                 read_image_q[s]
             ) && !(written[s] == '0 && sel_q[s] == SEL_ZERO &&
-                   (phase_q == PHASE_EXEC || req_op_q == PLACE_CLEAR))) begin
+                   (phase_q == PHASE_EXEC || req_op_q == PLACE_CLEAR)) &&
+            !(phase_q == PHASE_EXEC && moved_seen_q && moved_from_q.bank == write_bank &&
+              moved_from_q.bucket == write_bucket &&
+              (moved_from_q.slot == SlotIdxW'(s) ||
+               (moved_pair_q && (moved_from_q.slot | SlotIdxW'(1)) == SlotIdxW'(s))))) begin
           bad_kept = 1'b0;
         end
         if (written[s] != '0 && !slot_parity_ok(written[s])) begin
