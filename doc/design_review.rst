@@ -256,8 +256,11 @@ fault is also listed in the known issues of the README.
      - The bucket that the abandoned move would have entered is still written,
        with its own resident taken out, so every move written is whole. Room
        in the re-check is counted once that resident is out.
-     - t_place_move_upset, model_selftest (upsets after 0, 1 and 2 moves and a
-       target bucket turned full)
+     - t_place_move_upset, t_upset_next_move_resident and
+       t_upset_next_move_chain (the resident of the very next move turned bad),
+       t_upset_next_move_full (the bucket it enters turned full),
+       model_selftest (upsets after 0, 1 and 2 moves and a target bucket turned
+       full)
    * - ER-3
      - A copy whose own link word failed is moved. The new address keeps a
        stale word with good parity, which hides the upset, and a later move
@@ -298,8 +301,8 @@ fault is also listed in the known issues of the README.
        stands unless the clean-up or roll-back walk stops at a LINK or
        MISMATCH. Errors in other rules' words met during relocation are not
        reported.
-     - model_selftest, t_delete_slot_parity, t_upset_* (roll-back that meets
-       a second upset)
+     - model_selftest, t_delete_slot_parity, t_upset_rollback_mismatch
+       (roll-back that meets a second upset)
    * - ER-7
      - The retry's tie rule could be read as applying when the two ranges have
        different prefix counts.
@@ -318,7 +321,8 @@ The same review checked these cases and found them sound: a neighbour link or
 directory entry failing during a move, a directory entry failing at the start
 of a command, an IPv6 pair whose halves disagree, a rule with all its copies in
 the TCAM, an upset between the two passes of a delete (reported, and every
-result stays before or after the command), the bound on delete and modify
+result stays before or after the command, tested by t_upset_delete_passes and
+t_upset_delete_link), the bound on delete and modify
 walks, pending copies left behind a clean-up error (they never match), buckets
 repeated across branches of the search (a path still names each bucket once),
 and the bound of 680 alternate buckets looked at for one copy.
