@@ -133,6 +133,9 @@ def main():
         if kind == "user":
             page = fields.get("page", "")
             module = page.split("/", 1)[1] if "/" in page else ""
+            # Drop the suffix that the simulator gives a module built with parameters
+            # (fa_counter__N2000), since module names never hold a double underscore
+            module = module.split("__", 1)[0]
             covers[(module, fields.get("o", ""))] += count
             continue
         if name in excluded_files:
