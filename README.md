@@ -10,8 +10,11 @@ Every table write travels down the lookup pipeline and lands at the stage where
 lookups read that table, so each result sees the tables either before or after
 any command.
 
-This is release 1.0. It has every feature of the specification. The targets it
-misses, with their best figures, are listed under Known issues.
+This is the content of release 1.0, with every feature of the specification,
+but not yet the release: `make pnr` does not pass, because two units,
+`fa_counter` and `fa_policer`, still route with router DRC violations. No test
+is a known failure and no data-corruption case is known. The targets it misses,
+with their best figures, are listed under Known issues.
 
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
 generator and Verilator harness (`dv/`). The behaviour at the ports and
@@ -24,7 +27,8 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
                  APB4 --> fa_host_if ---- registers, command queue, completion queue,
                               |            parity status, scrubber, irq_o
                               v
-                        fa_update_engine -- command dispatch, registered operation port, occupancy
+                        fa_update_engine
+                          fa_op_port        command dispatch, registered operation port, occupancy
                           fa_cmd_exec       fa_table_cmd (table and raw commands), fa_meter_cmd
                           fa_rule_seq       delete and modify action (check and write passes)
                           fa_insert_seq     insert steps, clean-up and roll-back (fa_copy_walk)
@@ -98,16 +102,18 @@ says otherwise.
 | Insert time on a table at 70% (no target) | none | mean 261.1 and worst 701 cycles at 57% load, mean 888.5 and worst 3,425 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1) | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 65,332.8 um2, 1.69 x the TCAM's 38,575.1 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | +70.4 ps with an ideal clock before repair and +56 ps by the layout estimate, the same on three consecutive runs | `make synth` |
-| Line and branch coverage | 90% | 98.6% of lines (4,155 of 4,213) and 98.6% of branches (1,102 of 1,118) of `rtl/`, without the macro models | `make coverage` |
-| Cover points hit | every `FA_COVER` point | all 60 | `make coverage` |
-| Formal proofs | every default job proved | all 9 default jobs proved or covered (key flow by k-induction without bound, counter bounded at 12 cycles, search by PDR without bound, placer bounded at 12 cycles, covers), and their properties pass in the simulator; the move unit is proved only to 13 cycles (see Known issues) | `make formal` |
+| Standard-cell area without macros | at most 4 x TCAM area | 65,255.6 um2, 1.69 x the TCAM's 38,502.9 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +54.6 ps with an ideal clock before repair and +65.0 ps by the layout estimate | `make synth` |
+| Line and branch coverage | 90% | 98.8% of lines (4,244 of 4,296) and 98.6% of branches (1,134 of 1,150) of `rtl/`, without the macro models | `make coverage` |
+| Cover points hit | every `FA_COVER` point | all 61 | `make coverage` |
+| Formal proofs | every default job proved | all 10 default jobs proved or covered: key flow by k-induction without bound, counter bounded at 12 cycles, search by PDR without bound, the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, and covers that reach paths of none to four moves. The properties also pass in the simulator. The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`) | `make formal` |
+| Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,982,866 cycles, delete and modify action 69,772, every other opcode 4,308, from the pop to the completion) are checked by an assertion in every simulation. The worst commands that the model builds took 118,891 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 37,884 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE) | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other) |
+| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | the write pass of a delete or modify action stopped between its passes in 9 to 10 of 16 runs per test, a relocation path was abandoned at its first move (resident turned bad, bucket turned full), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped | `make test` (t_upset_*) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 43 rows: 41 killed, 2 waived (M012, M015) | `make mutants` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
-| Layout of every unit: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass for every unit | missed: see Layout results | `make pnr-UNIT` |
-| Routed netlist equal to the RTL | every unit | equal for every routed unit that was checked (see Layout results) | `make equiv-UNIT` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | 15 of 17 units pass. `fa_counter` (1,699 violations) and `fa_policer` (31 violations) miss on router DRC, see Layout results | `make pnr-UNIT` |
+| Routed netlist equal to the RTL | every unit | equal for all 17 units | `make equiv-UNIT` |
 
 ## Using the repository
 
@@ -126,7 +132,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make formal` | the key flow, counter and relocation proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
-| `make pnr` | layout of each unit at the WC and BC corners, outside CI (see Layout) |
+| `make pnr` | layout of each unit at the WC and BC corners, some at reduced sizes, outside CI (see Layout) |
 | `make equiv` | equivalence of each routed unit with its RTL, after `make pnr`, outside CI |
 | `make -C dv fill` | the model's fill tool on the three ACL sets and one firewall and one IP-chain set, and the fill tests of the firewall and IP-chain sets (minutes per set) |
 | `bash .ci/run` | what CI runs: lint, test, elab, coverage, formal and mutants |
@@ -135,73 +141,97 @@ One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
 
 ## Layout
 
-The whole block is synthesized by `make synth` and is past 40,000 cells, so it
-is laid out unit by unit. Each unit goes from synthesis to a routed layout
-through the stock OpenROAD-flow-scripts on the ASAP7 platform, with one config
-(`syn/pnr/config.mk`) and the synthesis constraints (`syn/fa_acl.sdc`), at
-575 MHz. The constraints give every data port its own minimum and maximum
-delay against a virtual copy of the clock and take `rst_ni` out of timing, so
-only data pins are timed while the resets are still unbuffered.
+The whole block is synthesized at full size by `make synth`. It is past 40,000
+cells, so it is laid out unit by unit, and a unit past 40,000 cells after
+synthesis is laid out with smaller arrays. Each unit goes from synthesis to a
+routed layout through the stock OpenROAD-flow-scripts on the ASAP7 platform,
+with one config (`syn/pnr/config.mk`, which reads a unit's own settings from
+`syn/pnr/units/`) and the synthesis constraints (`syn/fa_acl.sdc`), at 575 MHz.
+The reduced sizes are module parameters whose defaults are the chip's sizes,
+set per unit in `syn/pnr/sizes.mk`. Synthesis for layout and the equivalence
+reference both take them from there.
 
-| Unit | Why it is laid out on its own |
-|---|---|
-| `fa_lookup_front` | key builder, range checkers, partition index, the eight rule banks (40 macros) and the slot compares |
-| `fa_lookup_back` | overflow TCAM, merge, action table, counters, policers, result FIFO and the stage registers between them |
-| `fa_update_engine` | all of rule placement, with the directory and copy link macros |
-| `fa_host_if` | registers, command and completion queues and the scrubber |
-| `fa_rst_sync` | the only logic of `fa_acl_top` apart from one gate and the wiring between the units |
+Every port has its own minimum and maximum delay, counted from the arrival of
+the clock at one register clock pin of the unit, as a neighbour on the same
+clock tree would launch or capture the data. Before the clock tree the
+reference is the ideal clock. After it, each corner times the ports against its
+own tree, so no input needs hold padding as long as the tree. The report
+`6_ports.rpt` of a unit shows the worst input hold path and output setup path
+of each corner with the clock path of the reference pin.
 
-`fa_lookup_back` is laid out whole, although it is past 40,000 cells, because
-its own stage registers and operation decode sit between its units and would
-otherwise be left out. The TCAM is most of it, and the RTL has no parameter
-that reduces the number of TCAM entries (`NumTcamEntries` is fixed in
-`fa_pkg`), so the TCAM is laid out at full size.
+Before placement only data pins are timed, because the reset nets are not yet
+buffered. From placement on, the reset input of every unit, which comes from
+the synchronizer and is released on the clock edge, is timed for recovery and
+removal at WC and BC. Only the asynchronous `rst_ni` of the chip into the
+synchronizer stays a false path.
 
-`make pnr` runs the units one after another, with four cores for each.
-`make pnr-UNIT` runs one, and `make -j2 pnr-A pnr-B` runs two at once. A unit
-passes when every net is routed, the router reports no DRC violation, and no
-setup or hold slack is negative at WC or BC. `syn/pnr/check_layout.py` reads
-this from the flow's reports and fails on a report or a line that is missing
-or that it cannot read. Everything of a unit is in `build/pnr/UNIT/`, and the
-table of all units in `build/pnr/summary.txt`.
+| Unit | Size laid out | What it contains, and why the size keeps the full size's paths |
+|---|---|---|
+| `fa_lookup_front` | `Banks=2` (full size 8) | Slot arbiter, range checkers, key builder, partition index, rule banks, slot compares and every stage register from S1 to S4. One partition with two banks and 8 of the 32 slot compares is built. The gather, hash, bank access and compare of one partition are those of every partition. The fan-out of the S2 and S3 key registers, the operation and the write data shrink to a quarter, and the die to 10 macros of 40, so the full-size wiring of those nets is timed only by `make synth` (+63 ps by its layout estimate on the S3 key path). |
+| `fa_lookup_back` | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | The stage registers, the delay line, the counter and policer request decode, the result FIFO push and the paths between the units. Each unit's own paths are covered by its own layout below. The merge keeps its full candidate ports. |
+| `fa_tcam` | `NumEntries=16` (full size 128) | Each entry's compare, write decode and state register, and the tree of each group of four, are the same at every size. The last tree keeps its form over four groups instead of eight. The fan-out of the key and write data is 16 loads instead of 128. |
+| `fa_merge`, `fa_action_table`, `fa_result_fifo` | full size | |
+| `fa_counter` | `NumPairs=2048` (full size 8,192) | It is under 40,000 cells at full size, but its 192 macros would need a die about four times as large. The eight banks have two macro rows of three columns, which keeps the bank select, a row select, the forwarding compares and both 32-bit adder stages. The full size's row select is 8:1 instead of 2:1. |
+| `fa_policer` | full size | |
+| `fa_op_port`, `fa_cmd_exec`, `fa_rule_seq`, `fa_rule_dir`, `fa_range_planner`, `fa_copy_gen`, `fa_slot_placer` | full size | The update engine, whose own module only connects these units. The engine has no array that a parameter would reduce apart from the directory macros. Each die is sized for the unit's port bits, so the dies are far larger than the logic needs. |
+| `fa_host_if` | full size | Registers, command and completion queues and the scrubber. |
+| `fa_rst_sync` | full size | The only logic of `fa_acl_top` apart from one gate and the wiring between the units. |
+
+`make pnr` runs the units one after another. `make pnr-UNIT` runs one, and
+`make -j2 pnr-A pnr-B` runs two at once. A unit passes when every net is
+routed, the router reports no DRC violation, every port has both delays, no
+setup, hold, recovery or removal slack is negative at WC or BC, and recovery and
+removal are reported at both corners wherever the reset is timed.
+`syn/pnr/check_layout.py` reads this from the flow's reports and fails on a
+report or a line that is missing or that it cannot read. Everything of a unit
+is in `build/pnr/UNIT/`, and the table of all units in `build/pnr/summary.txt`.
+`make equiv-UNIT` proves the routed netlist of a unit (`6_final.v`) equal to
+its RTL at the same size, with the memory macros compared at their pins, and
+`make equiv` does it for every unit. The step fails unless the equivalence
+checker finds the two equal, and an unfinished proof is a failure.
+`tools/README.rst` gives the options of both steps.
 
 ### Layout results
 
-Measured by `make pnr-UNIT` and `make equiv-UNIT` on three or four cores of a
-loaded machine. The `fa_update_engine` row is from this release's RTL, and the
-other rows from the RTL before the directory parity, the depth-first search and
-the timing changes of this release. Cells are the standard cells of the layout,
-with buffers, taps and hold cells and without fillers. Flow time is the sum of
-the flow's own steps.
+Measured by `make pnr-UNIT` and `make equiv-UNIT` on two or three cores, every
+unit on the RTL of this release. Cells are the standard cells of the layout,
+with port buffers, taps, tie cells and hold cells and without fillers. Slacks
+are in ps, and flow time is the sum of the flow's own steps in seconds. The
+counter and policer rows give the figures after global routing, because the
+flow's extraction refuses a layout with shorts, so no routed timing exists for
+them.
 
-| Unit | Cells | Macros | Cell area um2 | Die um2 | WC setup ps | WC hold ps | BC setup ps | BC hold ps | DRC | Unrouted | Equivalence | Flow s | Result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fa_lookup_front | 152,832 | 40 | 14,137 | 242,301 | +5.9 (both corners) | -167.5 | | | not routed | not routed | not run | stopped in global routing, 2,150 s of wall time | fail, hold |
-| fa_lookup_back | 433,284 | 233 | 53,926 | 228,818 | -134.7 | +0.7 (both corners) | | | not routed | not routed | not run | stopped after the clock tree, 3,212 s | not finished |
-| fa_update_engine | 180,537 | 8 | 19,554 | 133,753 | +42.4 | -13.75 | +239.45 | -39.68 | 0 | 0 | equal (x of the RTL as don't care) | 904 | fail, hold |
-| fa_host_if | 20,034 | 2 | 2,545 | 11,180 | +237.8 | +28.5 | +461.1 | +3.5 | 0 | 0 | equal | 97 | pass |
-| fa_rst_sync | 248 | 0 | 8 | 900 | +1,032.2 | +58.0 | +1,117.9 | +21.0 | 0 | 0 | equal | 39 | pass |
-| fa_merge | 4,886 | 0 | 520 | 1,105 | +48.4 | +53.2 | +346.7 | +16.3 | 0 | 0 | equal | 65 | pass |
-| fa_action_table | 5,062 | 1 | 316 | 18,761 | +757.3 | +36.5 | +899.8 | +23.5 | 0 | 0 | equal | 38 | pass |
-| fa_result_fifo | 3,691 | 0 | 505 | 1,213 | +564.2 | +35.3 | +900.5 | +18.9 | 0 | 0 | equal | 53 | pass |
-| fa_policer | 27,748 | 40 | 3,073 | 47,473 | +0.3 (both corners, before routing) | +1.7 (both corners, before routing) | | | 5,362 (4,575 at 50% utilization) | not reported | not run | 383 | fail, DRC |
+| Unit | Size | Cells | Macros | Cell area um2 | Die um2 | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal | DRC | Unrouted | Equivalence | Flow s | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| fa_lookup_front | `Banks=2` | 38,056 | 10 | 4,021 | 63,606 | +403.1 | +40.8 | +522.2 | +15.6 | +604.5 / +119.6 | +883.1 / +75.5 | 0 | 0 | equal | 171 | pass |
+| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 57,215 | 30 | 6,948 | 60,426 | +323.9 | +24.8 | +587.3 | +10.7 | +505.7 / +103.5 | +849.1 / +51.4 | 0 | 0 | equal | 290 | pass |
+| fa_tcam | `NumEntries=16` | 37,962 | 0 | 5,208 | 10,410 | +429.9 | +42.8 | +808.5 | +26.0 | +936.5 / +42.8 | +1,062.0 / +35.5 | 0 | 0 | equal | 147 | pass |
+| fa_merge | full | 4,862 | 0 | 517 | 1,108 | +115.1 | +76.8 | +389.7 | +31.2 | +1,078.8 / +76.8 | +1,130.5 / +50.1 | 0 | 0 | equal | 50 | pass |
+| fa_action_table | full | 4,405 | 1 | 257 | 18,760 | +745.8 | +15.3 | +952.9 | +19.5 | +1,065.3 / +52.9 | +1,123.8 / +37.9 | 0 | 0 | equal | 38 | pass |
+| fa_result_fifo | full | 3,707 | 0 | 505 | 1,213 | +580.9 | +41.8 | +892.0 | +32.1 | +1,115.0 / +41.8 | +1,149.9 / +35.3 | 0 | 0 | equal | 25 | pass |
+| fa_counter | `NumPairs=2048` | 20,179 | 48 | 1,663 | 50,393 | +308.8 (both corners) | +19.0 (both corners) | | | | | 1,699 | not reported | equal | 133 | fail, DRC |
+| fa_policer | full | 24,808 | 40 | 3,230 | 28,815 | +338.3 (both corners) | +11.8 (both corners) | | | | | 31 | 0 | equal | 660 | fail, DRC |
+| fa_op_port | full | 17,546 | 0 | 1,704 | 34,225 | +373.7 | +31.1 | +520.8 | +17.6 | +855.0 / +36.5 | +1,010.9 / +35.7 | 0 | 0 | equal | 59 | pass |
+| fa_cmd_exec | full | 51,443 | 0 | 4,340 | 152,100 | +126.2 | +18.4 | +559.4 | +16.7 | +670.6 / +82.9 | +934.9 / +41.1 | 0 | 0 | equal | 144 | pass |
+| fa_rule_seq | full | 56,290 | 0 | 4,713 | 193,600 | +155.2 | +23.0 | +420.2 | +17.9 | +803.2 / +34.1 | +994.5 / +33.2 | 0 | 0 | equal | 123 | pass |
+| fa_rule_dir | full | 25,552 | 8 | 2,621 | 75,451 | +484.5 | +34.9 | +559.5 | +23.9 | +839.6 / +34.9 | +1,003.9 / +32.9 | 0 | 0 | equal | 64 | pass |
+| fa_range_planner | full | 4,883 | 0 | 572 | 2,025 | +403.8 | +26.0 | +804.0 | +27.9 | +994.0 / +26.0 | +1,091.7 / +29.9 | 0 | 0 | equal | 30 | pass |
+| fa_copy_gen | full | 9,322 | 0 | 878 | 7,225 | +169.1 | +39.5 | +428.9 | +25.3 | +971.9 / +39.5 | +1,077.2 / +33.2 | 0 | 0 | equal | 40 | pass |
+| fa_slot_placer | full | 48,268 | 0 | 4,761 | 122,500 | +221.0 | +25.2 | +672.4 | +21.3 | +744.3 / +59.5 | +963.2 / +37.1 | 0 | 0 | equal | 141 | pass |
+| fa_host_if | full | 17,344 | 2 | 2,319 | 11,188 | +420.6 | +25.1 | +547.9 | +16.4 | +760.7 / +101.9 | +974.7 / +69.5 | 0 | 0 | equal | 45 | pass |
+| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.4 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 14 | pass |
 
-The figures of `fa_lookup_front` and `fa_lookup_back` are those after the
-clock tree (`4_cts_final.rpt`), where the runs were stopped, and give the
-worst slack over both corners where one column holds it. `fa_policer` routed
-with thousands of spacing violations and shorts around its register file
-macros at both 50% and 30% utilization, so the flow's extraction refused the
-layout and no final timing was reported.
-
-Four units of `fa_lookup_back` were also laid out alone (`make pnr-fa_merge`
-and so on), to show which of them meet the targets on their own.
-`fa_counter` and `fa_tcam` were not.
-
-`make equiv-UNIT` proves the routed netlist of a unit (`6_final.v`) equal to
-its RTL, with the memory macros compared at their pins, and `make equiv` does
-it for every unit. The step fails unless the equivalence checker finds the two
-equal, and an unfinished proof is a failure. `tools/README.rst` gives the
-options of both steps.
+Every unit is under 40,000 cells after synthesis but `fa_lookup_back`, which has
+40,574 at its smallest sizes (the policer about 15,000 of them, whose logic does
+not shrink with the number of meters) and takes 290 s. The cell counts above
+are larger than after synthesis because of the port buffers, taps and tie
+cells, and `fa_cmd_exec`, `fa_rule_seq` and `fa_slot_placer` carry over 10,000
+port bits each. `fa_rule_seq` repairs hold with a 20 ps margin
+(`syn/pnr/units/fa_rule_seq.mk`), because a pass-through from `copy_i` to
+`place_req_copy_o` missed hold by 2.66 ps after detailed routing without it.
+The register files of the counter, the policer and the lookup back end are
+placed by scripts of `syn/pnr/` in columns or rows with their pin edges facing
+the cells.
 
 ## Repository
 
@@ -218,63 +248,54 @@ options of both steps.
 
 Layout and sign-off:
 
-- `make pnr` does not pass. `fa_lookup_front` misses hold at WC after layout.
-  The port clock follows the clock tree, but the router gives it the earliest
-  arrival of the tree (325 ps, at BC) as its early latency at both corners,
-  while the tree reaches the registers at about 551 ps at WC. Every input bit
-  then needs about 170 ps of hold padding at WC. Hold repair stopped at its
-  buffer limit after 25,473 buffers with 1,521 endpoints still failing (worst
-  -167.5 ps), and the padded unit did not global route (an overflow of 9,629
-  tracks), where the run was stopped. The tree is long because the 40 bank
-  macros spread the unit over 242,000 um2. Two attempts were made.
-- `fa_lookup_back` was stopped after its clock tree, 54 minutes into the flow:
-  hold was met, and setup missed by 134.7 ps at WC on 282 endpoints, the worst
-  from the input `slot_cand_i` to the group registers of `fa_merge` across a
-  478 um die. It was neither routed nor checked for equivalence.
-- `fa_update_engine`, laid out on this release's RTL, misses hold by
-  13.75 ps at WC and 39.68 ps at BC after routing, with 0 DRC violations, every
-  net routed, setup met at both corners (+42.4 ps at WC, +239.45 ps at BC), and
-  the routed netlist proved equal to the RTL. Its inputs are timed against the
-  port clock as in `fa_lookup_front`, so the cause is probably the same.
-- `fa_policer`, laid out alone, does not route clean: 4,575 router violations
-  at 50% utilization and 5,362 at 30%, mostly metal spacing, end-of-line
-  spacing and shorts near its 40 register file macros.
-- `fa_counter` (192 register file macros) and `fa_tcam` have not been laid out
-  alone. `fa_lookup_back` (433,284 cells) and `fa_tcam` (260,605 cells) are past
-  40,000 cells, and the RTL has no parameter that reduces the TCAM, so neither
-  can be laid out at a reduced size.
-- The layouts of `fa_lookup_front`, `fa_lookup_back`, `fa_policer`, `fa_host_if`
-  and the small units were made on the RTL before the directory parity, the
-  depth-first search and the timing changes of this release. Of these, the
-  changes touch the lookup units only through the registered operation port and
-  the policer's read data. They have not been laid out again.
-- The reset tree is not timed by any layout: `rst_ni` is a false path in every
-  unit, and the top level, where the synchronizer drives the resets, is not
-  laid out whole.
+- `make pnr` does not pass, so this is not yet release 1.0. `fa_counter`
+  (`NumPairs=2048`) routes with 1,699 router DRC violations and `fa_policer`
+  with 31, each the best of two attempts. The violations are end-of-line,
+  cut-spacing, spacing and shorts at the pin edges of the `fakeregfile_128x64`
+  macros, whose 210 signal pins sit on M4 at a 0.144 um pitch, 0.024 um from the
+  macro's own supply straps. The pin edges are crowded further by one-pin tie
+  nets (3,057 in the policer), because the RAM wrapper ties every macro's 64
+  write-mask pins high and its unused write-data bits low, and each is routed
+  from the cell rows to its pin. Driving the mask from the row's write enable in the wrapper, or a
+  die with wider bands beside the macros, is the next step. Both layouts are
+  proved equal to the RTL, and their setup and hold are met after global
+  routing, but the flow's extraction refuses a layout with shorts, so neither
+  has routed timing. The same macro columns route clean inside `fa_lookup_back`.
+- `fa_lookup_back` has 40,574 cells after synthesis at its smallest sizes, just
+  past 40,000, because the policer's logic does not shrink with the number of
+  meters. Its layout takes 290 s.
+- The reduced layouts keep every path of a unit, but not the length of the wires
+  that fan out to all the copies of a repeated part: the S3 key lane to the 32
+  slot compares (+63 ps by the layout estimate of `make synth`), the TCAM key
+  and write data to 128 entries, and the candidate wires from the rule banks to
+  the merge, which crossed a 478 um die in an earlier layout of the whole back
+  end. `make synth` times them at full size.
+- The port delays of a unit count from the first register clock pin by name. A
+  register early or late in the unit's tree moves input hold and output setup by
+  that difference (in `fa_host_if` it sat at the median of the tree). A path
+  from an input straight to an output gets no credit for the common clock path,
+  about 22 ps of extra hold pessimism at WC in `fa_rule_seq`.
+- The top is not laid out whole, so the wire from the reset synchronizer to each
+  unit is timed only as that unit's input delay budget (520 ps maximum, 40 ps
+  minimum).
 - The gate-level runs (`make gate`) use the synthesized netlist without timing,
   and they are not part of CI.
 
-Proofs and coverage:
+Proofs:
 
-- The make-before-break property of the relocation move unit is proved only to
-  13 cycles (`FORMAL_FULL=1`), which covers single-slot requests and placements
-  with no move. The bounded run to 54 cycles, which covers a path of four
-  moves, had not finished after 19 minutes. A proof of the same unit by the PDR
-  engine ran out of its 50 minutes, and a bounded check by ABC reached 22 cycles
-  in 25 minutes. Moves are
-  checked on every write by the move unit's assertions in every simulation,
-  and `make formal` proves the search (every path names each bucket once).
-- That a started command completes within a bound is not proved. The engine,
-  the directory, the placer and the pipeline read-backs need more cycles than
-  the proof tools reach.
-- `t_move_own_entry_upset` fails, and it is listed in `KNOWN_FAILURES` of
-  `dv/Makefile`, so `make test` reports it without failing. When an insert's
-  own directory entry fails at a move of one of its own copies, the
-  specification makes that move whole and stops before the copy being placed
-  is written. The RTL finishes the path and also writes the copy being placed,
-  pending and on no list. No key matches a pending copy, but its slot stays in
-  use until software clears it. The case needs an upset in the middle of an
-  insert.
+- The move unit's proof follows one resident with every other slot read as a
+  free value, and it assumes two facts of the search that the search proof does
+  not cover: a move goes to the alternate bucket that its resident names, and an
+  IPv6 pair move names its even slot. Its base case starts the registers
+  without reset at 0, which the unit loads before it reads them.
+- The slot placer as a whole is proved only to 12 cycles, so placements through
+  the whole placer, search and move together, are checked in simulation only.
+- The completion bounds of the design guide are derived, not proved. They are
+  checked by an assertion in every simulation, and they lie far above every
+  measured time. The full worst case of an insert (64 copies, each with an
+  exhausted search and four moves, and a roll-back of a rule spilled to the
+  TCAM) is not built by any test, because TCAM entries carry no parity, so no
+  bank upset can reach the second check of such a rule.
 - Mutant M054 (an extra enable of the directory RAM in idle steps) changes no
   port of the directory unit. eqy could not prove it equivalent, and it is
   killed in `t_link_read` by the assertion that the directory RAM is enabled
@@ -284,18 +305,19 @@ Proofs and coverage:
 - The equivalence checker of the team takes Verilog modules only and refuses
   the RTL package, so surviving mutants are proved with eqy.
 
-Tests:
+Tests and specification:
 
-- The write pass of DELETE and MODIFY_ACTION stops when a copy no longer passes
-  the check of the first pass. Only an upset between the two passes can cause
-  that, and no test injects one there.
-- A relocation path abandoned because the bucket that a resident enters turned
-  full, or because the resident of the very next move turned bad, is checked by
-  the model's self-test only. `t_place_move_upset` upsets a resident two moves
-  ahead.
+- An upset of a directory entry in the middle of a delete, modify action or
+  insert walk is not tested. The walks read the entry's FIRST without a parity
+  check, and a failed insert frees its entry over an upset that came after its
+  last PREPEND. The RTL and the model agree, but the specification gives no
+  outcome for an entry that fails at a walk's start after a good first read.
+- The link reads of a relocation move are not upset by any test.
 - `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
   on the second simulator only in `make sim`, not in `make test`, because they
   take far longer there than any other test (up to about 15 minutes each on a
   busy machine).
+- The reduced-size testbenches of the counter (`NumPairs=2048`) and the policer
+  (`NumMeters=64`) were run by hand and are not make targets.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
