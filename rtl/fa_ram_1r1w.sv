@@ -54,6 +54,9 @@ module fa_ram_1r1w #(
     localparam int unsigned WideW = NumCols * MacroWidth;
     localparam int unsigned FullAddrW = MacroAddrW + RowW;
 
+    localparam int unsigned LastColBase = (NumCols - 1) * MacroWidth;
+    localparam int unsigned LastColBits = Width - LastColBase;
+
     logic [FullAddrW-1:0] full_raddr;
     logic [FullAddrW-1:0] full_waddr;
     logic [RowW-1:0] read_row;
@@ -65,9 +68,17 @@ module fa_ram_1r1w #(
     // Split both addresses into row and macro word
     assign full_raddr = FullAddrW'(raddr_i);
     assign full_waddr = FullAddrW'(waddr_i);
-    assign read_row   = full_raddr[FullAddrW-1:MacroAddrW];
-    assign write_row  = full_waddr[FullAddrW-1:MacroAddrW];
-    assign wide_wdata = WideW'(wdata_i);
+    assign read_row = full_raddr[FullAddrW-1:MacroAddrW];
+    assign write_row = full_waddr[FullAddrW-1:MacroAddrW];
+    assign wide_wdata[Width-1:0] = wdata_i;
+
+    // Fill the unused write bits of the last column from its own data bits.
+    // A tied pin gets a tie net of its own in layout, and thousands of them
+    // crowd the macro's pin edge, so every macro input is driven by a net that
+    // exists anyway.
+    for (genvar b = Width; b < WideW; b++) begin : g_fill
+      assign wide_wdata[b] = wdata_i[LastColBase+((b-Width)%LastColBits)];
+    end
 
     for (genvar r = 0; r < NumRows; r++) begin : g_row
       logic row_re;
@@ -76,6 +87,8 @@ module fa_ram_1r1w #(
       assign row_re = re_i && (read_row == RowW'(r));
       assign row_we = we_i && (write_row == RowW'(r));
 
+      // Drive the write mask from the row's write enable, for the same reason
+      // as the fill bits
       for (genvar c = 0; c < NumCols; c++) begin : g_col
         fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
@@ -86,7 +99,7 @@ module fa_ram_1r1w #(
             .raddr_in (full_raddr[MacroAddrW-1:0]),
             .waddr_in (full_waddr[MacroAddrW-1:0]),
             .wdata_in (wide_wdata[c*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}})
+            .wmask_in ({MacroWidth{row_we}})
         );
       end
     end
