@@ -925,6 +925,19 @@ copy left is written with the copy taken out and nothing put in. The copy being
 placed is not written, and the insert stops there. RAW_DIR_READ and RAW_LINK_READ
 return the stored word and its PARITY flag.
 
+Every walk over a rule's copy list reads the rule's directory entry again to
+find ``head`` and ``copies``. These walks are the check and write passes of
+delete and modify action, the first and second checks of an insert, and the
+clean-up and roll-back walks. When that read has bad parity, which only an
+upset in the middle of the command can cause, the walk does not start. Nothing
+more is written, the entry is left as it is and its checkers stay counted,
+because the entry that names them cannot be trusted. Copies that the command
+wrote before stay as they are, pending or valid. The command completes with
+PARITY, kind DIRECTORY and the rule number, except where `Completing an insert`_
+gives another error. An insert that fails frees its entry only after a walk
+that read the entry with good parity, so a failed insert never writes a free
+entry over an upset.
+
 Counters
 --------
 
@@ -1323,18 +1336,25 @@ The walk after the failed check                          Error reported by the i
 ======================================================== ====================================
 Meets no error, or only SLOT errors                      The error of the failed check
 Stops at a LINK or MISMATCH error                        The error at which the walk stopped
+Does not start, because the entry has bad parity         DIRECTORY, with the rule number
 ======================================================== ====================================
 
-The walk's LINK or MISMATCH error takes precedence, because the pending copies
-that the walk leaves behind begin at its address. A SLOT error met by the walk
+The walk's LINK, MISMATCH or DIRECTORY error takes precedence, because the
+copies that the walk leaves behind begin at its address, or at ``head`` when it
+did not start. A roll-back that does not start leaves the copies ahead of the
+failing one valid, so the rule stays installed with a failing directory entry.
+DELETE then completes with PARITY, kind DIRECTORY, and changes nothing, and the
+rule can only be removed by raw writes. A SLOT error met by the walk
 is never reported, even at a lower address than the check's, because the walk
 clears that copy all the same.
 
 A failed insert (NO_RANGE, TABLE_FULL or PARITY) leaves the rule list as it
 was. Its directory entry is free, its checkers are released and no copy of the
-rule remains, except pending copies that a clean-up walk left behind a link or
-mismatch error. Relocations done on the way stay, so BANK_OCC can move
-between the two banks of a partition.
+rule remains, with two exceptions caused by upsets. A clean-up walk that stops
+at a link or mismatch error leaves pending copies behind it. An insert that
+fails with kind DIRECTORY leaves its entry, its checkers and its copies as they
+are (see `Errors met by the engine`_). Relocations done on the way stay, so
+BANK_OCC can move between the two banks of a partition.
 
 A checker is released by decrementing its count. When the count reaches 0, the
 checker is written off, with field 0 and both bounds 0. A count never goes below
