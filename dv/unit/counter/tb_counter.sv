@@ -280,6 +280,50 @@ module tb_counter
     repeat (6) idle();
   endtask
 
+  // Name a pair by one of its rules. A reduced unit ignores the rule bits above its index, so
+  // each pass reaches the pair through another of them.
+  function automatic logic [12:0] alias_rule(int unsigned index, int unsigned pass);
+    int unsigned aliases = NumRules / NumPairs;
+    return 13'(index + NumPairs * ((index + pass) % aliases));
+  endfunction
+
+  // Give every pair its own counts
+  function automatic logic [63:0] sweep_packets(int unsigned index);
+    return 64'(index + 1) * 64'h9E37_79B9_7F4A_7C15;
+  endfunction
+
+  function automatic logic [63:0] sweep_bytes(int unsigned index);
+    logic [63:0] packets = sweep_packets(index);
+    return {packets[31:0], packets[63:32]} ^ 64'(index);
+  endfunction
+
+  // Reach each bank and macro row of this size up to its last word
+  task automatic sweep();
+    int unsigned first_read = reads_checked;
+
+    // Write every pair with its own counts and flags
+    for (int unsigned i = 0; i < NumPairs; i++) begin
+      raw_write(alias_rule(i, 0), sweep_packets(i), sweep_bytes(i), i[1], i[2], 0);
+    end
+
+    // Hit every pair once, in another order
+    for (int unsigned n = 0; n < NumPairs; n++) begin
+      int unsigned i = (n * 37 + 11) % NumPairs;
+      hit(alias_rule(i, 1), 14'(i));
+    end
+
+    // Read and clear every pair, then read it back as zero from the top down
+    for (int unsigned i = 0; i < NumPairs; i++) begin
+      read(alias_rule(i, 2), 1);
+    end
+    for (int unsigned i = NumPairs; i > 0; i--) begin
+      read(alias_rule(i - 1, 3), 0);
+    end
+    repeat (8) idle();
+    $display("unit_counter: %0d reads checked on all %0d pairs, %0d errors",
+             reads_checked - first_read, NumPairs, errors);
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -313,6 +357,9 @@ module tb_counter
       step(1, CNT_CLEAR, 13'(i), '0, '0);
     end
     repeat (6) idle();
+
+    $display("unit_counter: every pair by address, %0d rules to a pair", NumRules / NumPairs);
+    sweep();
 
     $display("unit_counter: 2^64-2 with a 9,000-byte hit and a read-and-clear");
     for (int write_gap = 0; write_gap < 6; write_gap++) begin

@@ -338,6 +338,60 @@ module tb_policer
     idle(ResultDelay);
   endtask
 
+  // Name a meter by one of its policers. A reduced unit ignores the index bits above its
+  // meter, so each pass reaches the meter through another of them.
+  function automatic int unsigned alias_index(int unsigned meter, int unsigned pass);
+    int unsigned aliases = NumPolicers / NumMeters;
+    return meter + NumMeters * ((meter + pass) % aliases);
+  endfunction
+
+  // Give every meter its own rates and bursts
+  function automatic fa_pol_cfg_t sweep_cfg(int unsigned meter);
+    logic [31:0] cir = 32'(meter + 1) << 10;
+    return make_cfg(cir, 3 * cir, 24'(2000 + 3 * meter), 24'(6000 + 5 * meter), meter[0]);
+  endfunction
+
+  // Reach each meter of this size in all three RAMs up to its last word
+  task automatic sweep();
+    int unsigned first_read = reads_checked;
+
+    // Write every meter with its own setup, which fills both buckets
+    for (int unsigned m = 0; m < NumMeters; m++) begin
+      write_cfg(alias_index(m, 0), sweep_cfg(m));
+    end
+
+    // Read every meter's full buckets
+    for (int unsigned m = 0; m < NumMeters; m++) begin
+      read_state(alias_index(m, 1));
+    end
+
+    // Charge every meter once, in another order, for each color in turn
+    for (int unsigned n = 0; n < NumMeters; n++) begin
+      int unsigned m = (n * 37 + 11) % NumMeters;
+      fa_pol_cfg_t w = sweep_cfg(m);
+      int unsigned frame_len;
+      case (m % 3)
+        0: frame_len = 32'(w.cbs) - 1;
+        1: frame_len = 32'(w.cbs) + 1;
+        default: frame_len = 32'(w.pbs) + 1;
+      endcase
+      meter(alias_index(m, 2), frame_len, 10 * (m % 4));
+    end
+
+    // Read every meter again from the top down, refilled by its own time since the charge
+    for (int unsigned m = NumMeters; m > 0; m--) begin
+      read_state(alias_index(m - 1, 3));
+    end
+
+    // Clear every meter, so that the tests behind start as after the first clear
+    for (int unsigned m = 0; m < NumMeters; m++) begin
+      step(1'b1, make_req(POL_CLEAR, alias_index(m, 0)), '0);
+    end
+    idle(ResultDelay + 1);
+    $display("%0d reads checked on all %0d meters, %0d errors", reads_checked - first_read,
+             NumMeters, errors);
+  endtask
+
   // Random operations on four policers, back to back
   function automatic fa_pol_cfg_t random_cfg();
     logic [31:0] cir;
@@ -435,6 +489,9 @@ module tb_policer
     map_write(10, 1);
     map_write(20, 2);
     map_write(30, 3);
+
+    $display("every meter by address, %0d policers to a meter", NumPolicers / NumMeters);
+    sweep();
 
     $display("burst after idle, both modes");
     burst_after_idle(7, 1'b0);
