@@ -87,7 +87,7 @@ KNOWN_FAILURES ?=
 RUN_TESTS := bash $(DV_DIR)/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT) -k "$(KNOWN_FAILURES)"
 
 .PHONY: build test coverage sim sim-build gate gate-build gate-reset gate-inputs clean mutant-build \
-  mutant-run unit-counter unit-policer selftest fill FORCE
+  mutant-run selftest fill FORCE
 
 build: $(BUILD)/fa_tb
 
@@ -118,7 +118,7 @@ test:
 	@$(MAKE) --no-print-directory -k build sim-build $(if $(SELFTEST_SRC),$(BUILD)/model_selftest) \
 	  || echo "A testbench build failed"
 	@$(RUN_TESTS) -b $(BUILD)/fa_tb -s $(SIM_BUILD)/fa_tb -l $(LOGS) -c $(COVERAGE_DATA) \
-	  $(if $(SELFTEST_SRC),make:selftest) make:unit-counter make:unit-policer \
+	  $(if $(SELFTEST_SRC),make:selftest) $(addprefix make:,$(UNIT_RUNS)) \
 	  $(TESTS) $(addprefix second:,$(SIM_TESTS_IN_TEST))
 
 # Coverage of the last test run, or of a new one when there is none for the current build
@@ -187,48 +187,59 @@ gate:
 	@$(MAKE) --no-print-directory gate-build || echo "Gate-level testbench build failed"
 	@$(RUN_TESTS) -b $(GATE_BUILD)/fa_tb -l $(GATE_BUILD)/logs make:gate-reset $(GATE_TESTS)
 
-# Counter unit testbench
-UNIT_COUNTER_BUILD := $(BUILD)/unit-counter
+# Unit testbenches, at the chip's size and at each reduced size of the layouts
 UNIT_COUNTER_SEED ?= 201
-UNIT_COUNTER_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
+UNIT_POLICER_SEED ?= 202
+UNIT_COUNTER_REDUCED_SEED ?= 203
+UNIT_POLICER_REDUCED_SEED ?= 204
+
+UNIT_counter_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
   $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_counter.sv \
   $(ROOT)/dv/unit/counter/tb_counter.sv
-
-unit-counter:
-	@echo "Running unit_counter with seed $(UNIT_COUNTER_SEED)"
-	@mkdir -p $(UNIT_COUNTER_BUILD)
-	@if $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
-	     --top-module tb_counter -I$(RTL_DIR) --Mdir $(UNIT_COUNTER_BUILD)/obj -o tb_counter \
-	     $(UNIT_COUNTER_SRCS) > $(UNIT_COUNTER_BUILD)/build.log 2>&1; then \
-	  timeout $(TEST_TIMEOUT) $(UNIT_COUNTER_BUILD)/obj/tb_counter +seed=$(UNIT_COUNTER_SEED) \
-	    > $(UNIT_COUNTER_BUILD)/unit_counter.log 2>&1; \
-	  grep -E "^(ERROR|%Error)" $(UNIT_COUNTER_BUILD)/unit_counter.log | head -n 10; \
-	  grep -q "^PASS unit_counter" $(UNIT_COUNTER_BUILD)/unit_counter.log && echo "PASS unit_counter" \
-	    || { echo "FAIL unit_counter (see $(UNIT_COUNTER_BUILD)/unit_counter.log)"; exit 1; }; \
-	else tail -n 20 $(UNIT_COUNTER_BUILD)/build.log; echo "FAIL unit_counter (not built)"; exit 1; fi
-
-# Policer unit testbench
-UNIT_POLICER_BUILD := $(BUILD)/unit-policer
-UNIT_POLICER_SEED ?= 202
-UNIT_POLICER_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
+UNIT_policer_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
   $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_policer_refill.sv \
   $(RTL_DIR)/fa_policer_loop.sv $(RTL_DIR)/fa_policer.sv $(ROOT)/dv/unit/policer/tb_policer.sv
 
-# The testbench forces the policer's time register to skip long idle times, which Verilator
-# reports as a second driver of it
-unit-policer:
-	@echo "Running unit_policer with seed $(UNIT_POLICER_SEED)"
-	@mkdir -p $(UNIT_POLICER_BUILD)
+UNIT_counter_FLAGS :=
+# The policer testbench forces the policer's time register to skip long idle times, which
+# Verilator reports as a second driver of it
+UNIT_policer_FLAGS := -Wno-MULTIDRIVEN
+
+# Take the reduced sizes from the layout settings, so that every size that the layouts and
+# the equivalence check use is also tested. The counter inside fa_lookup_back is sized by
+# CounterPairs.
+include $(ROOT)/syn/pnr/sizes.mk
+pnr_param = $(patsubst $(2)=%,%,$(filter $(2)=%,$(PNR_PARAMS_$(1))))
+UNIT_COUNTER_SIZES := $(sort $(call pnr_param,fa_counter,NumPairs) \
+  $(call pnr_param,fa_lookup_back,CounterPairs))
+UNIT_POLICER_SIZES := $(sort $(call pnr_param,fa_policer,NumMeters) \
+  $(call pnr_param,fa_lookup_back,NumMeters))
+UNIT_RUNS := unit-counter $(addprefix unit-counter-,$(UNIT_COUNTER_SIZES)) \
+  unit-policer $(addprefix unit-policer-,$(UNIT_POLICER_SIZES))
+
+# Build and run one unit testbench in its own folder: target, unit, seed and the top
+# parameter, which is empty at the chip's size
+define unit_testbench
+.PHONY: $(1)
+$(1):
+	@echo "Running $(1), tb_$(2)$(if $(4), at $(4)), with seed $(3)"
+	@mkdir -p $(BUILD)/$(1)
 	@if $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
-	     -Wno-MULTIDRIVEN \
-	     --top-module tb_policer -I$(RTL_DIR) --Mdir $(UNIT_POLICER_BUILD)/obj -o tb_policer \
-	     $(UNIT_POLICER_SRCS) > $(UNIT_POLICER_BUILD)/build.log 2>&1; then \
-	  timeout $(TEST_TIMEOUT) $(UNIT_POLICER_BUILD)/obj/tb_policer +seed=$(UNIT_POLICER_SEED) \
-	    > $(UNIT_POLICER_BUILD)/unit_policer.log 2>&1; \
-	  grep -E "^(ERROR|%Error)" $(UNIT_POLICER_BUILD)/unit_policer.log | head -n 10; \
-	  grep -q "^PASS unit_policer" $(UNIT_POLICER_BUILD)/unit_policer.log && echo "PASS unit_policer" \
-	    || { echo "FAIL unit_policer (see $(UNIT_POLICER_BUILD)/unit_policer.log)"; exit 1; }; \
-	else tail -n 20 $(UNIT_POLICER_BUILD)/build.log; echo "FAIL unit_policer (not built)"; exit 1; fi
+	     $(UNIT_$(2)_FLAGS) $(if $(4),-G$(4)) \
+	     --top-module tb_$(2) -I$(RTL_DIR) --Mdir $(BUILD)/$(1)/obj -o tb_$(2) \
+	     $(UNIT_$(2)_SRCS) > $(BUILD)/$(1)/build.log 2>&1; then \
+	  timeout $(TEST_TIMEOUT) $(BUILD)/$(1)/obj/tb_$(2) +seed=$(3) \
+	    > $(BUILD)/$(1)/$(subst -,_,$(1)).log 2>&1; \
+	  grep -E "^(ERROR|%Error)" $(BUILD)/$(1)/$(subst -,_,$(1)).log | head -n 10; \
+	  grep -q "^PASS unit_$(2)" $(BUILD)/$(1)/$(subst -,_,$(1)).log && echo "PASS $(1)" \
+	    || { echo "FAIL $(1) (see $(BUILD)/$(1)/$(subst -,_,$(1)).log)"; exit 1; }; \
+	else tail -n 20 $(BUILD)/$(1)/build.log; echo "FAIL $(1) (not built)"; exit 1; fi
+endef
+
+$(eval $(call unit_testbench,unit-counter,counter,$(UNIT_COUNTER_SEED),))
+$(eval $(call unit_testbench,unit-policer,policer,$(UNIT_POLICER_SEED),))
+$(foreach size,$(UNIT_COUNTER_SIZES),$(eval $(call unit_testbench,unit-counter-$(size),counter,$(UNIT_COUNTER_REDUCED_SEED),NumPairs=$(size))))
+$(foreach size,$(UNIT_POLICER_SIZES),$(eval $(call unit_testbench,unit-policer-$(size),policer,$(UNIT_POLICER_REDUCED_SEED),NumMeters=$(size))))
 
 # Build and run one test on a mutated copy of the design
 mutant-build:
