@@ -14,15 +14,16 @@ Running the tests
 From ``dv/`` you run the whole suite with ``make test``. It builds the
 top-level testbench twice, once with Verilator and once with the second
 simulator's Verilator-compatible front end, and then runs the reference model's
-self-test, the counter and policer units' own testbenches, every test below on
-its own seed on Verilator, and every test except ``t_throughput`` and
-``t_random`` on the second simulator. Up to ``JOBS`` of these run at a time
-(the number of cores unless you set it). Each test prints its progress and ends
-with a ``PASS`` or ``FAIL`` line, and the run ends with the run time of each
-and the line ``N passed, M failed``, which counts every one of these. The make
-target exits non-zero when any test fails, cannot be built, crashes or times
-out (600 s per test). Logs are written to ``build/harness/logs``, with the
-suffix ``.second`` for the second simulator.
+self-test, the counter and policer units' own testbenches at every size in
+`Unit testbenches`_, every test below on its own seed on Verilator, and on the
+second simulator every test except the six slowest there (``t_throughput``,
+``t_random``, ``t_place_churn`` and the three ACL fill tests). Up to ``JOBS``
+of these run at a time (the number of cores unless you set it). Each test
+prints its progress and ends with a ``PASS`` or ``FAIL`` line, and the run ends
+with the run time of each and the line ``N passed, M failed``, which counts
+every one of these. The make target exits non-zero when any test fails, cannot
+be built, crashes or times out (1,500 s per test). Logs are written to
+``build/harness/logs``, with the suffix ``.second`` for the second simulator.
 
 To run one test, or to repeat a failure with another seed, call the binary
 directly::
@@ -32,7 +33,7 @@ directly::
 The Verilator build carries line, branch and cover point counters, and each
 test writes its counts to ``build/harness/coverage``. ``make coverage`` merges
 them and checks the figures below. It reruns the tests only when no run of the
-current build has been made. ``make sim`` runs every test, the two long ones
+current build has been made. ``make sim`` runs every test, the six slow ones
 included, on the second simulator.
 
 ``make gate`` runs ``t_smoke`` on the netlist of ``make synth`` with the ASAP7
@@ -513,6 +514,70 @@ Tests
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
+
+Unit testbenches
+----------------
+
+The counter and the policer each have a testbench of their own
+(``dv/unit/counter`` and ``dv/unit/policer``), which drives the unit's ports
+directly and checks every output in its cycle against a reference computed in
+the testbench. The counter's reference is plain saturating 64-bit arithmetic,
+and the policer's is the metering formulas of the specification on wide
+integers.
+
+``make test`` runs each testbench at the chip's size and at every reduced size
+at which ``syn/pnr/sizes.mk`` lays the unit out, alone or inside
+``fa_lookup_back``. The sizes are taken from that file, so a size whose routed
+netlist is proved equal to the RTL is also a size that its testbench passes.
+Each run is built in its own folder, ``build/harness/TARGET``, and counts as
+one test in the closing line. You can run one alone with ``make -C dv TARGET``.
+
+A reduced unit keeps only the low bits of the rule number or policer index, so
+rules or policers that differ only above those bits share a pair or a meter.
+Every run therefore starts with a sweep over the whole array of its size:
+
+* The counter writes every pair with counts and flags of its own, hits each
+  pair once in another order, reads and clears every pair, and reads them all
+  back as zero from the top down.
+* The policer writes every meter with rates and bursts of its own, reads the
+  full buckets, charges each meter once with a green, yellow or red frame in
+  another order, reads every meter again from the top down and clears it.
+
+At a reduced size each pass reaches a pair or meter through another of its
+rule numbers or policer indexes. The directed and random parts follow, as
+the design guide describes them in the sections "Counter unit" and "Policer
+unit". In the random part rule 8191 and policer 1023 use the last word of a
+reduced array, and one more rule or policer shares the pair or meter of
+another one in use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 16 60
+
+   * - Target
+     - Seed
+     - Size
+     - What it shows
+   * - unit-counter
+     - 201
+     - ``NumPairs=8192``
+     - The chip's counter, eight banks of eight macro rows. All 8,192 pairs, then the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at distances 0 to 5, carries, saturation in flight, parity flips and 200,000 random cycles on rules 7, 8, 8191 and 0.
+   * - unit-counter-2048
+     - 203
+     - ``NumPairs=2048``
+     - The counter of its own layout, two macro rows a bank. All 2,048 pairs, each reached through all four of its rules, and the same directed and random parts with rule 2055 sharing the pair of rule 7.
+   * - unit-counter-1024
+     - 203
+     - ``NumPairs=1024``
+     - The counter of the ``fa_lookup_back`` layout (``CounterPairs=1024``), one macro row a bank. All 1,024 pairs, each reached through four of its eight rules, and the same directed and random parts with rule 1031 sharing the pair of rule 7.
+   * - unit-policer
+     - 202
+     - ``NumMeters=1024``
+     - The chip's policer, which is also laid out at this size. All 1,024 meters, then bursts after idle, distances 1 to 6, idle times past the full-fill time and at the elapsed clamp, and 200,000 random cycles on policers 3, 4, 1023 and 0.
+   * - unit-policer-128
+     - 204
+     - ``NumMeters=128``
+     - The policer of the ``fa_lookup_back`` layout, one macro row in each RAM. All 128 meters, each reached through four of its eight policer indexes, and the same directed and random parts with policer 131 sharing the meter of policer 3.
 
 Figures measured
 ----------------
