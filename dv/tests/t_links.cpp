@@ -3,11 +3,16 @@
 #include <algorithm>
 
 #include "place.h"
+#include "upset.h"
 
 namespace tb {
 namespace {
 
 using place::traceText;
+using upset::expectError;
+using upset::locateEntryBit;
+using upset::readLinks;
+using upset::trial;
 
 // Four copies at gathered values 0x1230 to 0x1233 on positions 0 to 15
 constexpr uint32_t kFourDst = 0xc0a81230;
@@ -32,39 +37,6 @@ std::vector<fa::Key> keysOf(Env& env, const std::vector<fa::Rule>& rules, unsign
     keys.insert(keys.end(), some.begin(), some.end());
   }
   return keys;
-}
-
-fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
-  fa::Model copy = model;
-  copy.execute(fa::cmd_insert(rule));
-  return copy.last_insert();
-}
-
-// Push a command, wait for it and check its status and error word against the model's
-fa::Completion expectError(Env& env, const fa::Command& command, unsigned kind, unsigned address,
-                           const char* what) {
-  fa::Completion completion = env.host.run(command);
-  unsigned seenKind = (completion.data[0] >> 16) & 3;
-  unsigned seenAddress = completion.data[0] & 0x1fff;
-  env.progress("%s: %s", what, fa::to_string(completion).c_str());
-  env.check(completion.status == fa::kParity && seenKind == kind && seenAddress == address,
-            "%s: expected PARITY kind %u at 0x%04x, seen %s kind %u at 0x%04x", what, kind, address,
-            fa::status_name(completion.status), seenKind, seenAddress);
-  return completion;
-}
-
-// Read the directory entry and the link word of every copy that the check pass would visit
-void readLinks(Env& env, unsigned rule) {
-  const fa::Model& model = env.reference.current();
-  std::vector<fa::Command> reads = {fa::cmd_raw_dir_read(rule)};
-  for (const fa::CopyAddr& copy : model.linked_copies(rule)) {
-    reads.push_back(fa::cmd_raw_link_read(copy.addr, copy.tcam));
-  }
-  for (const fa::Command& read : reads) {
-    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
-    env.host.push(read);
-  }
-  env.host.drain();
 }
 
 // Rewrite a slot's link word with its own bits, flipping the parity or not
@@ -100,34 +72,9 @@ std::vector<fa::SlotBits> slotImages(const fa::Model& model, const std::vector<u
   return images;
 }
 
-// Find the macro bit that holds one bit of a slot, by two raw writes of the bit's word. The
-// first write changes the bit and the parity bit, the second the bit below and the parity bit.
 place::BankBackdoor::Location locateBit(Env& env, place::BankBackdoor& backdoor, unsigned address,
                                         unsigned slotBit) {
-  unsigned word = slotBit / 128;
-  unsigned bit = slotBit % 128;
-  auto single = [](unsigned position, uint64_t value) {
-    return position < 64 ? fa::Word128{value << position, 0} : fa::Word128{0, value << (position - 64)};
-  };
-  std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit, 1)));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit - 1, 3)));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, fa::Word128{}));
-  std::vector<place::BankBackdoor::Location> firstChange = backdoor.changes(clean, one);
-  std::vector<place::BankBackdoor::Location> secondChange = backdoor.changes(one, two);
-  if (firstChange.size() != 2 || secondChange.size() != 2) {
-    env.abort("backdoor: raw writes changed %zu and %zu macro bits, expected 2 and 2",
-              firstChange.size(), secondChange.size());
-  }
-  auto same = [](const place::BankBackdoor::Location& a, const place::BankBackdoor::Location& b) {
-    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
-  };
-  place::BankBackdoor::Location target = firstChange[0];
-  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) {
-    target = firstChange[1];
-  }
+  place::BankBackdoor::Location target = place::locateSlotBit(env, backdoor, address, slotBit);
   env.progress("slot 0x%04x bit %u is macro %u row %u bit %u", address, slotBit, target.memory,
                target.row, target.bit);
   return target;
@@ -344,9 +291,7 @@ TB_TEST(t_delete_slot_parity, 404) {
   env.tick(300);
   keys.stop();
   place::checkTables(env, "after the delete", {rule.number, neighbour.number});
-  for (const fa::CopyAddr& copy : trace.copy_addresses) {
-    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
-  }
+  upset::readBuckets(env, trace.copy_addresses);
   env.check(place::remove(env, rule.number) == fa::kRuleNotFound, "second delete of rule %u",
             rule.number);
   place::readRanges(env);
@@ -450,11 +395,7 @@ TB_TEST(t_cleanup_mismatch, 410) {
   env.reference.current().arm_insert_upset(1, bit);
   env.host.push(fa::cmd_insert(rule));
   upsetWhenWritten(env, backdoor, target, second);
-  env.host.drain();
-  const fa::Completion& completion = env.host.history().back();
-  env.progress("insert: %s", fa::to_string(completion).c_str());
-  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrMismatch << 16 | second),
-            "insert: expected PARITY kind MISMATCH at 0x%04x", second);
+  upset::expectInsertError(env, fa::kErrMismatch, second);
   env.tick(300);
   keys.stop();
 
@@ -894,38 +835,6 @@ bool modifiedExcept(const fa::Model& model, const std::vector<fa::CopyAddr>& cop
   return true;
 }
 
-// Find the macro bit that holds one bit of a directory entry (not the parity bit 31), by two raw
-// writes of the entry. The first changes the bit and the parity bit, the second a neighbour bit
-// and the parity bit.
-place::DirBackdoor::Location locateEntryBit(Env& env, place::DirBackdoor& backdoor, unsigned rule,
-                                            unsigned entryBit) {
-  unsigned neighbourBit = entryBit == 38 || entryBit + 1 == 31 ? entryBit - 1 : entryBit + 1;
-  uint64_t saved = env.reference.current().directory(rule);
-  std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, uint64_t{1} << entryBit));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, uint64_t{1} << entryBit | uint64_t{1} << neighbourBit));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, saved));
-  std::vector<place::DirBackdoor::Location> firstChange = backdoor.changes(clean, one);
-  std::vector<place::DirBackdoor::Location> secondChange = backdoor.changes(one, two);
-  std::vector<place::DirBackdoor::Location> left = backdoor.changes(clean, backdoor.snapshot());
-  if (firstChange.size() != 2 || secondChange.size() != 2 || !left.empty()) {
-    env.abort("backdoor: raw directory writes changed %zu, %zu and %zu macro bits, expected 2, 2 and 0",
-              firstChange.size(), secondChange.size(), left.size());
-  }
-  auto same = [](const place::DirBackdoor::Location& a, const place::DirBackdoor::Location& b) {
-    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
-  };
-  place::DirBackdoor::Location target = firstChange[0];
-  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) {
-    target = firstChange[1];
-  }
-  env.progress("entry %u bit %u is macro %u row %u bit %u", rule, entryBit, target.memory, target.row,
-               target.bit);
-  return target;
-}
-
 }  // namespace
 
 TB_TEST(t_make_valid_parity, 501) {
@@ -934,29 +843,15 @@ TB_TEST(t_make_valid_parity, 501) {
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
 
-  // Rule 20 lies under rule 10 in the TCAM, so keys that reach a copy of rule 20 while it is
-  // valid for a while still give the same result before and after the failed insert.
-  fa::Rule rule = fourCopies(20, 21);
-  rule.frame_len_low = 64;
-  fa::Rule cover = place::ipv4Rule(10, 11, kFourDst & 0xffffff00u, 24);
-  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81340, 32);
+  // Rule 20 under rule 10 in the TCAM, with its counter pair preset
+  upset::Covered covered = upset::coveredRules();
+  const fa::Rule& rule = covered.rule;
   runDone(env, fa::cmd_raw_cnt_write(rule.number, 5, 500, false, false));
-  keys.set(keysOf(env, {rule, cover, neighbour}, 16));
-  keys.start(KeyMode::kFull);
-  place::insert(env, cover);
-  place::insert(env, neighbour);
-  if (env.reference.current().copies_of(cover.number).size() != 1 ||
-      !env.reference.current().copies_of(cover.number)[0].tcam) {
-    env.abort("scenario: rule %u should take one TCAM entry", cover.number);
-  }
+  upset::installCover(env, keys, covered, true);
 
   // Plan the insert with and without an upset of the oldest copy, the last to turn valid
-  fa::InsertTrace plain = trial(env.reference.current(), rule);
+  fa::InsertTrace plain = upset::planFourCopies(env, rule);
   env.progress("without an upset: %s", traceText(plain).c_str());
-  if (plain.status != fa::kDone || plain.copy_addresses.size() != 4 || plain.total_moves ||
-      plain.where != fa::InsertWhere::kPartition) {
-    env.abort("scenario: rule %u should take four bank copies without moves", rule.number);
-  }
   unsigned head = plain.copy_addresses.back().addr;
   unsigned tail = plain.copy_addresses.front().addr;
   const unsigned bit = 31;
@@ -988,32 +883,26 @@ TB_TEST(t_make_valid_parity, 501) {
     env.progress("head valid after %u cycles, slot 0x%04x upset", waited, tail);
   }
   env.check(flipped, "the head copy at 0x%04x never turned valid", head);
-  env.host.drain();
-  const fa::Completion& completion = env.host.history().back();
-  env.progress("insert: %s", fa::to_string(completion).c_str());
-  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrSlot << 16 | tail),
-            "insert: expected PARITY kind SLOT at 0x%04x", tail);
+  upset::expectInsertError(env, fa::kErrSlot, tail);
   env.tick(300);
   keys.stop();
 
   // Every copy cleared, the entry free, the checker released and the counter pair cleared
-  place::checkTables(env, "after the failed insert", {rule.number, cover.number, neighbour.number});
-  for (const fa::CopyAddr& copy : plain.copy_addresses) {
-    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
-  }
+  place::checkTables(env, "after the failed insert", {rule.number, covered.cover.number, covered.neighbour.number});
+  upset::readBuckets(env, plain.copy_addresses);
   place::readRanges(env);
   env.host.run(fa::cmd_read_counter(rule.number, false));
 
   // Without the cover the keys of rule 20 miss, until the rule is inserted again
   keys.start(KeyMode::kFull);
-  env.check(place::remove(env, cover.number) == fa::kDone, "delete of rule %u", cover.number);
+  env.check(place::remove(env, covered.cover.number) == fa::kDone, "delete of rule %u", covered.cover.number);
   env.tick(400);
   fa::InsertTrace again = place::insert(env, rule);
   env.progress("rule %u again: %s", rule.number, traceText(again).c_str());
   env.check(again.status == fa::kDone, "second insert of rule %u", rule.number);
   env.tick(400);
   keys.stop();
-  place::checkTables(env, "after the second insert", {rule.number, cover.number});
+  place::checkTables(env, "after the second insert", {rule.number, covered.cover.number});
   readLinks(env, rule.number);
 }
 
@@ -1062,9 +951,7 @@ TB_TEST(t_modify_pair_parity, 502) {
   env.tick(300);
   keys.stop();
   place::checkTables(env, "after the delete", {pair.number, neighbour.number});
-  for (const fa::CopyAddr& copy : copies) {
-    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
-  }
+  upset::readBuckets(env, copies);
 }
 
 TB_TEST(t_insert_dir_upset, 503) {
@@ -1123,9 +1010,7 @@ TB_TEST(t_insert_dir_upset, 503) {
 
   // The failing entry, the pending copies and the checker count stay
   place::checkTables(env, "after the stopped insert", {rule.number, neighbour.number});
-  for (const fa::CopyAddr& copy : plain.copy_addresses) {
-    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
-  }
+  upset::readBuckets(env, plain.copy_addresses);
   place::readRanges(env);
   for (const fa::CopyAddr& copy : env.reference.current().copies_of(rule.number)) {
     env.host.run(fa::cmd_raw_link_read(copy.addr, copy.tcam));

@@ -5,28 +5,28 @@
 
 #include "chain.h"
 #include "place.h"
+#include "upset.h"
 
 namespace tb {
 namespace {
 
-using Location = place::BankBackdoor::Location;
 using place::traceText;
-
-constexpr unsigned kStateLow = 296;
-constexpr unsigned kStateHigh = 297;
-constexpr unsigned kActionLow = 285;
-constexpr unsigned kRuleLow = 272;
+using upset::kActionLow;
+using upset::kRuleLow;
+using upset::kStateHigh;
+using upset::kStateLow;
+using upset::Location;
+using upset::locateLinkBit;
+using upset::Outcome;
+using upset::outcome;
+using upset::settle;
+using upset::trial;
+using upset::waitChange;
 
 void startBanks(Env& env) {
   env.startUp();
   place::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
-}
-
-fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
-  fa::Model copy = model;
-  copy.execute(fa::cmd_insert(rule));
-  return copy.last_insert();
 }
 
 // Keys around the rules whose result the upset of one slot or link bit leaves alone
@@ -48,59 +48,6 @@ std::vector<fa::Key> unaffected(Env& env, const fa::Model& model, unsigned addre
     }
   }
   return keys;
-}
-
-// Macro bit of one bit of a slot's link word, found as for slots by raw link writes
-place::DirBackdoor::Location locateLinkBit(Env& env, place::DirBackdoor& backdoor, unsigned address, unsigned bit) {
-  runDone(env, fa::cmd_raw_link_write(address, false, 0));
-  std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_link_write(address, false, 1u << bit));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_link_write(address, false, 3u << (bit - 1)));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_link_write(address, false, 0));
-  std::vector<Location> firstChange = backdoor.changes(clean, one);
-  std::vector<Location> secondChange = backdoor.changes(one, two);
-  if (firstChange.size() != 2 || secondChange.size() != 2) {
-    env.abort("backdoor: raw link writes of slot 0x%04x changed %zu and %zu macro bits, expected 2 and 2",
-              address, firstChange.size(), secondChange.size());
-  }
-  auto same = [](const Location& a, const Location& b) {
-    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
-  };
-  Location target = firstChange[0];
-  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) target = firstChange[1];
-  return target;
-}
-
-// One outcome that the model allows for a command met by an upset
-struct Outcome {
-  std::string name;
-  fa::Model after;
-  fa::Completion completion;
-  fa::InsertTrace trace;
-};
-
-Outcome outcome(const char* name, fa::Model model, const fa::Command& command) {
-  fa::Completion completion = model.execute(command);
-  fa::InsertTrace trace = model.last_insert();
-  return {name, std::move(model), completion, trace};
-}
-
-void settle(Env& env, const Outcome& chosen, const char* what) {
-  fa::Completion seen;
-  bool same = env.reference.settle(chosen.after, chosen.completion, &seen);
-  env.check(same, "%s: outcome %s expects %s, seen %s", what, chosen.name.c_str(),
-            fa::to_string(chosen.completion).c_str(), fa::to_string(seen).c_str());
-}
-
-// Tick until a macro bit leaves its value, and give the cycles waited
-uint64_t waitChange(Env& env, place::BankBackdoor& backdoor, const Location& watch, bool from, uint64_t limit) {
-  for (uint64_t waited = 0; waited < limit; ++waited) {
-    if (backdoor.read(watch) != from) return waited;
-    env.tick();
-  }
-  env.abort("a watched macro bit kept its value for %llu cycles", (unsigned long long)limit);
 }
 
 // Sweep an upset of the oldest copy, the last in list order, over a delete or modify action of a
@@ -134,11 +81,7 @@ void sweepPasses(Env& env, bool remove, bool link) {
     // Plan four copies in four buckets of bank 0
     uint32_t dst = 0xc0a85500u | (4 * run);
     fa::Rule rule = place::ipv4Rule(100 + run, oldAction, dst, 30);
-    fa::InsertTrace plan = trial(env.reference.current(), rule);
-    if (plan.status != fa::kDone || plan.copy_addresses.size() != 4 || plan.total_moves) {
-      env.abort("scenario: rule %u should take four bank copies without moves (%s)", rule.number,
-                traceText(plan).c_str());
-    }
+    fa::InsertTrace plan = upset::planFourCopies(env, rule);
     unsigned oldest = plan.copy_addresses.front().addr;
     unsigned head = plan.copy_addresses.back().addr;
     Location target = link ? locateLinkBit(env, links, oldest, bit) : place::locateSlotBit(env, backdoor, oldest, bit);
@@ -259,11 +202,7 @@ TB_TEST(t_upset_insert_link, 609) {
   for (unsigned run = 0; run <= kRuns; ++run) {
     fa::Rule rule = place::ipv4Rule(100 + run, 21, 0xc0a85500u | (4 * run), 30);
     rule.frame_len_low = 64;
-    fa::InsertTrace plan = trial(env.reference.current(), rule);
-    if (plan.status != fa::kDone || plan.copy_addresses.size() != 4 || plan.total_moves) {
-      env.abort("scenario: rule %u should take four bank copies without moves (%s)", rule.number,
-                traceText(plan).c_str());
-    }
+    fa::InsertTrace plan = upset::planFourCopies(env, rule);
     unsigned oldest = plan.copy_addresses.front().addr;
     unsigned head = plan.copy_addresses.back().addr;
     Location target = locateLinkBit(env, links, oldest, kLinkBit);
@@ -531,29 +470,12 @@ TB_TEST(t_upset_rollback_mismatch, 605) {
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
 
-  fa::Rule rule = place::ipv4Rule(20, 21, 0xc0a81230, 30);
-  rule.frame_len_low = 64;
-  fa::Rule cover = place::ipv4Rule(10, 11, 0xc0a81200, 24);
-  fa::Rule neighbour = place::ipv4Rule(21, 22, 0xc0a81340, 32);
-  std::vector<fa::Key> pool;
-  for (const fa::Rule& each : {rule, cover, neighbour}) {
-    std::vector<fa::Key> some = place::hitsOf(env, each, 16);
-    pool.insert(pool.end(), some.begin(), some.end());
-  }
-  keys.set(pool);
-  keys.start(KeyMode::kFull);
-  place::insert(env, cover);
-  place::insert(env, neighbour);
-  if (env.reference.current().copies_of(cover.number).size() != 1 ||
-      !env.reference.current().copies_of(cover.number)[0].tcam) {
-    env.abort("scenario: rule %u should take one TCAM entry", cover.number);
-  }
+  upset::Covered covered = upset::coveredRules();
+  const fa::Rule& rule = covered.rule;
+  upset::installCover(env, keys, covered, false);
 
   // Plan a parity upset of the second oldest copy and a state upset of the oldest
-  fa::InsertTrace plain = trial(env.reference.current(), rule);
-  if (plain.status != fa::kDone || plain.copy_addresses.size() != 4 || plain.total_moves) {
-    env.abort("scenario: rule %u should take four bank copies without moves", rule.number);
-  }
+  fa::InsertTrace plain = upset::planFourCopies(env, rule);
   unsigned head = plain.copy_addresses.back().addr;
   unsigned oldest = plain.copy_addresses[0].addr;
   unsigned second = plain.copy_addresses[1].addr;
@@ -587,19 +509,13 @@ TB_TEST(t_upset_rollback_mismatch, 605) {
   backdoor.flip(stateTarget);
   env.progress("head valid after %llu cycles, slots 0x%04x and 0x%04x upset", (unsigned long long)waited, second,
                oldest);
-  env.host.drain();
-  const fa::Completion& completion = env.host.history().back();
-  env.progress("insert: %s", fa::to_string(completion).c_str());
-  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrMismatch << 16 | oldest),
-            "insert: expected PARITY kind MISMATCH at 0x%04x", oldest);
+  upset::expectInsertError(env, fa::kErrMismatch, oldest);
   env.tick(300);
   keys.stop();
 
   // The copies ahead of the oldest cleared, the oldest left, the entry free, the checker released
-  place::checkTables(env, "after the roll-back", {rule.number, cover.number, neighbour.number});
-  for (const fa::CopyAddr& copy : plain.copy_addresses) {
-    place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
-  }
+  place::checkTables(env, "after the roll-back", {rule.number, covered.cover.number, covered.neighbour.number});
+  upset::readBuckets(env, plain.copy_addresses);
   place::readRanges(env);
   env.host.run(fa::cmd_raw_dir_read(rule.number));
 }
