@@ -495,6 +495,26 @@ Tests
      - A four-copy rule is inserted under a TCAM rule that wins every key of it, with keys at full rate. As soon as the head turns valid, a data bit of the second oldest copy and the high state bit of the oldest copy are inverted in the bank macros. The second check stops at the second oldest copy with a SLOT error, and the roll-back clears the copies ahead of it and stops at the oldest copy, which is no longer pending. The insert completes with PARITY, kind MISMATCH at the oldest copy, which stays. The entry is free and the checker released.
      - Roll-back stopped by a second upset
      - Completing an insert (roll-back error)
+   * - t_upset_move_own_link
+     - 610
+     - Seventeen regions of partition 0 each hold a rule of two copies (a destination /31). Its oldest copy, the tail of the list, fills bucket a with three residents that cannot move, and bucket b is full of residents that cannot move either, so a new copy for a and b moves the tail into its alternate bucket. Run 0 has no upset and measures the cycles from the push to the write of the link word at the new slot. The other sixteen runs invert a bit of the moved copy's link word in the directory macro, the first eight at offsets spread over the insert up to that write and the last eight two cycles apart around it, with keys at full rate on every rule. An upset is not made once the word has been carried. The model gives two outcomes: the upset met by the move, which carries the word with its bad parity and writes nothing else of the list, and the upset overwritten when the new copy's link is written at the old slot. The macros name the outcome, and the completion, the tables and the raw link reads of the old slot, the new slot and the other copy must equal it. MODIFY_ACTION and DELETE of the rule then complete with PARITY, kind MISMATCH at the old slot, after an upset that the move met, and with DONE otherwise. The test fails when no upset lands before the move reads the word. On seed 610, 12 of 16 runs did, 1 was overwritten and 3 were not made.
+     - Moved copy's failing link carried bit for bit, list left at the old slot, upset overwritten
+     - Placing a copy (list follows a move)
+   * - t_upset_move_prev_link
+     - 611
+     - The regions and offsets of ``t_upset_move_own_link``, with a bit of the link word of the moved copy's previous copy, the head of the list, upset instead. The model gives three outcomes: the word left as it is with the upset and still naming the old slot (the move met it), the upset overwritten by the move, and the upset made after the move pointed the word at the new slot. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind LINK at the head after either upset. On seed 611, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
+     - Previous copy's failing link left unpatched, upset overwritten, upset after the write
+     - Placing a copy (list follows a move)
+   * - t_upset_move_next_link
+     - 612
+     - As ``t_upset_move_prev_link``, but the new copy moves the head of the list, and the link word of its next copy, the tail, is upset. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind LINK at the tail after either upset. On seed 612, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
+     - Next copy's failing link left unpatched, upset overwritten, upset after the write
+     - Placing a copy (list follows a move)
+   * - t_upset_move_head_entry
+     - 613
+     - As ``t_upset_move_next_link``, with bit 38 of the rule's directory entry upset instead. An entry that the move met keeps the old head, and one upset after the write names the new head. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind DIRECTORY and the rule number after either upset. On seed 613, 12 of 16 runs landed before the move read the entry, 1 between its read and write and 3 after the write.
+     - Directory entry of a moved head left with the old head, upset overwritten, upset after the write
+     - Placing a copy (list follows a move)
    * - t_cmd_bound_insert
      - 701
      - Both banks of partition 0 are filled by raw writes with valid residents whose alternates are full buckets, so that a search finds no room four moves deep. At RANGE_LIMIT 16 a rule of 16 combinations, each of four copies, fails the partition at its first copy, fails it again after the retry has put one range on a checker, and spills to four TCAM entries. Its delete follows. The same rule under another number then takes 64 copies in partition 1, which gathers destination bits 0 to 5 and the top five bits of both ports, and all 64 are rolled back after its oldest copy is upset as soon as the head turns valid. Keys run at full rate throughout, and each command's cycles from the push to ``irq_o`` (IRQ_ENABLE.CPL) must stay within its bound.
@@ -722,13 +742,16 @@ that they reach are these:
   search and the check before a move, the verify walk (``t_cleanup_parity``),
   the second check of an insert and its roll-back.
 * Link reads: the check and write passes of delete and modify action
-  (``t_upset_delete_link``, ``t_upset_modify_link``), and the PREPEND, the
-  verify walk, the second check, the clean-up walk and the roll-back of an
-  insert (``t_upset_insert_link``). The link reads of a move meet only words
-  written with bad parity before the command (``t_move_bad_link``).
+  (``t_upset_delete_link``, ``t_upset_modify_link``), the PREPEND, the verify
+  walk, the second check, the clean-up walk and the roll-back of an insert
+  (``t_upset_insert_link``), and the three link reads of a move, of the moved
+  copy's own word and of the words of its previous and next copies
+  (``t_upset_move_own_link``, ``t_upset_move_prev_link``,
+  ``t_upset_move_next_link``).
 * Directory reads: the PREPEND and MOVE of an insert (``t_insert_dir_upset``,
-  ``t_move_own_entry_upset``). The first read of a command meets only entries
-  written with bad parity (``t_dir_parity``).
+  ``t_move_own_entry_upset``), and the entry of a resident whose head copy a
+  move relocates (``t_upset_move_head_entry``). The first read of a command
+  meets only entries written with bad parity (``t_dir_parity``).
 
 The walks of delete and modify action read the directory entry again at their
 start, in the design. The specification gives no outcome for an entry that

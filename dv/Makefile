@@ -72,6 +72,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_upset_delete_passes:601 t_upset_modify_passes:602 t_upset_next_move_resident:603 \
   t_upset_next_move_full:604 t_upset_rollback_mismatch:605 t_upset_next_move_chain:606 \
   t_upset_delete_link:607 t_upset_modify_link:608 t_upset_insert_link:609 \
+  t_upset_move_own_link:610 t_upset_move_prev_link:611 t_upset_move_next_link:612 \
+  t_upset_move_head_entry:613 \
   t_cmd_bound_insert:701 t_cmd_bound_walks:702 t_cmd_bound_other:703 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
