@@ -77,8 +77,8 @@ struct Covered {
 
 Covered coveredRules();
 
-// Start keys at full rate on all three rules, hits and with misses one-bit misses, then insert
-// the cover and the neighbour
+// Start keys at full rate on hits of the three rules, and on one-bit misses of them when misses
+// is set, then insert the cover and the neighbour
 void installCover(Env& env, place::KeyPool& keys, const Covered& rules, bool misses);
 
 }  // namespace upset
