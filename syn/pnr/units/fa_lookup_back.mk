@@ -8,3 +8,8 @@ export CORE_UTILIZATION    = 30
 # Keep cells 6 um clear of the pin edges and out of the gaps between macros
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
+
+# Keep M5 clear beside the pin edges, as in the counter's own layout. With the
+# write masks driven from the row enables, the mask pins of a column share one
+# net, and vias dropped among them left 21 end-of-line and spacing violations.
+export POST_PDN_TCL = $(LAYOUT_DIR)/regfile_pin_clearance.tcl
