@@ -25,6 +25,7 @@ module fa_copy_walk
     output fa_dir_op_e                      dir_req_op_o,
     input  logic                            dir_done_i,
     input  logic           [CopyCountW-1:0] dir_copies_i,
+    input  logic                            dir_entry_ok_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The next address is followed by the directory, so only the form bits are read here.
     input  fa_link_t                        dir_link_i,
@@ -100,6 +101,7 @@ module fa_copy_walk
   logic                            half_q;
   logic                            half_d;
   logic                            walk_valid_q;
+  logic                            entry_bad_q;
   fa_copy_addr_t                   walk_addr_q;
   fa_copy_addr_t                   copy_q;
   logic           [ SlotAddrW-1:0] prev_addr_q;
@@ -149,6 +151,7 @@ module fa_copy_walk
   logic                            record_slot;
   logic           [ SlotAddrW-1:0] record_addr;
   logic                            record_stop;
+  logic           [ SlotAddrW-1:0] stop_addr;
   fa_err_kind_e                    record_kind;
   logic                            match;
   logic           [    Halves-1:0] slot_bad;
@@ -234,6 +237,7 @@ module fa_copy_walk
     record_slot = 1'b0;
     record_addr = copy_q.addr;
     record_stop = 1'b0;
+    stop_addr   = copy_q.addr;
     record_kind = ERR_MISMATCH;
 
     unique case (state_q)
@@ -257,8 +261,14 @@ module fa_copy_walk
         end
       end
 
+      // A walk does not start from an entry that fails its parity
       ST_STEP: begin
-        if (!walk_valid_q) begin
+        if (entry_bad_q) begin
+          record_stop = 1'b1;
+          record_kind = ERR_DIRECTORY;
+          stop_addr   = SlotAddrW'(rule_q);
+          state_d     = ST_DONE;
+        end else if (!walk_valid_q) begin
           state_d = ST_DONE;
         end else begin
           dir_op_d = DIR_OP_NEXT;
@@ -405,15 +415,16 @@ module fa_copy_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= ST_IDLE;
-      op_ret_q   <= ST_IDLE;
-      dir_op_q   <= DIR_OP_FIRST;
-      place_op_q <= PLACE_CLEAR;
-      half_q     <= 1'b0;
-      op_kind_q  <= OP_NONE;
-      err_q      <= '0;
-      stopped_q  <= 1'b0;
-      visited_q  <= '0;
+      state_q     <= ST_IDLE;
+      op_ret_q    <= ST_IDLE;
+      dir_op_q    <= DIR_OP_FIRST;
+      place_op_q  <= PLACE_CLEAR;
+      half_q      <= 1'b0;
+      op_kind_q   <= OP_NONE;
+      err_q       <= '0;
+      stopped_q   <= 1'b0;
+      visited_q   <= '0;
+      entry_bad_q <= 1'b0;
     end else begin
       state_q    <= state_d;
       op_ret_q   <= op_ret_d;
@@ -424,16 +435,20 @@ module fa_copy_walk
         op_kind_q <= op_kind_d;
       end
       if (start_i) begin
-        err_q     <= '0;
-        stopped_q <= 1'b0;
-        visited_q <= '0;
+        err_q       <= '0;
+        stopped_q   <= 1'b0;
+        visited_q   <= '0;
+        entry_bad_q <= 1'b0;
       end else begin
+        if (state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_FIRST) begin
+          entry_bad_q <= !dir_entry_ok_i;
+        end
         if (state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_NEXT) begin
           visited_q <= visited_q + 1'b1;
         end
         if (record_stop) begin
           stopped_q <= 1'b1;
-          err_q     <= err_merge(err_q, '{valid: 1'b1, kind: record_kind, addr: copy_q.addr});
+          err_q     <= err_merge(err_q, '{valid: 1'b1, kind: record_kind, addr: stop_addr});
         end else if (record_slot) begin
           err_q <= err_merge(err_q, '{valid: 1'b1, kind: ERR_SLOT, addr: record_addr});
         end
@@ -556,10 +571,12 @@ module fa_copy_walk
   logic check_pass;
   logic slot_write;
   logic tcam_write;
+  logic refused;
 
   assign check_pass = mode_q inside {WALK_CHECK, WALK_VERIFY};
   assign slot_write = place_req_valid_o || (op_valid_o && op_kind_q == OP_BANK_WRITE);
   assign tcam_write = op_valid_o && op_kind_q == OP_TCAM_WRITE;
+  assign refused = state_q == ST_STEP && entry_bad_q;
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
   `FA_ASSERT(NoWriteInCheckPass, busy_o && check_pass |-> !slot_write && !tcam_write, clk_i, rst_ni)
@@ -571,6 +588,13 @@ module fa_copy_walk
   `FA_ASSERT(WalkEndsAtCount,
              state_q == ST_STEP && !walk_valid_q && visited_q != '0 |-> visited_q == copies_q,
              clk_i, rst_ni)
+  `FA_ASSERT(BadEntryVisitsNothing,
+             entry_bad_q |-> visited_q == '0 && !walk_valid_q && !slot_write && !tcam_write, clk_i,
+             rst_ni)
+  `FA_ASSERT(
+      RefusedWithEntryError,
+      refused |=> stopped_q && err_q.valid && err_q.kind == ERR_DIRECTORY && err_q.addr == SlotAddrW'(rule_q),
+      clk_i, rst_ni)
   `FA_ASSERT(WalkOpsOnly, place_req_valid_o |-> place_op_q != PLACE_COPY, clk_i, rst_ni)
   `FA_ASSERT(WalkDirOpsOnly, dir_req_valid_o |-> dir_req_op_o inside {DIR_OP_FIRST, DIR_OP_NEXT},
              clk_i, rst_ni)
@@ -590,5 +614,13 @@ module fa_copy_walk
   `FA_COVER(FormFailedMidList, state_q == ST_LOCATE && form_bad && !head_copy && !last_copy, clk_i,
             rst_ni)
   `FA_COVER(SlotFailed, record_slot, clk_i, rst_ni)
+
+  // Walks refused at their start by an entry that failed after the command's own read
+  `FA_COVER(DeleteRefused, refused && mode_q == WALK_DELETE, clk_i, rst_ni)
+  `FA_COVER(ModifyRefused, refused && mode_q == WALK_MODIFY, clk_i, rst_ni)
+  `FA_COVER(VerifyRefused, refused && mode_q == WALK_VERIFY, clk_i, rst_ni)
+  `FA_COVER(ValidRefused, refused && mode_q == WALK_VALID, clk_i, rst_ni)
+  `FA_COVER(CleanRefused, refused && mode_q == WALK_CLEAN, clk_i, rst_ni)
+  `FA_COVER(RollbackRefused, refused && mode_q == WALK_ROLLBACK, clk_i, rst_ni)
 
 endmodule

@@ -141,6 +141,7 @@ module fa_insert_seq
   fa_engine_err_t                  err_q;
   fa_engine_err_t                  err_d;
   fa_engine_err_t                  walk_err;
+  logic                            walk_refused;
   fa_engine_err_t                  entry_err;
 
   // Held answers
@@ -182,10 +183,13 @@ module fa_insert_seq
 
   // Error after each walk
   // A walk after a failed check keeps the check's error unless it stops at a link or a
-  // mismatch, because the pending copies it leaves behind begin there. Its slot errors are
-  // dropped, since it clears those copies anyway.
+  // mismatch, or does not start from a failing entry, because the copies it leaves behind begin
+  // there or at the head. Its slot errors are dropped, since it clears those copies anyway.
   assign walk_err = (walk_err_i.valid && walk_err_i.kind != ERR_SLOT) || !err_q.valid ? walk_err_i :
       err_q;
+
+  // Only a walk that found the entry failing at its start reports DIRECTORY
+  assign walk_refused = walk_err_i.valid && walk_err_i.kind == ERR_DIRECTORY;
 
   // Error of a failing own entry
   assign entry_err = '{valid: 1'b1, kind: ERR_DIRECTORY, addr: SlotAddrW'(rule_i)};
@@ -449,47 +453,56 @@ module fa_insert_seq
       end
 
       // A clean-up after a failed check always ends the insert
+      // A walk that did not start leaves the entry, the checkers and the copies as they are,
+      // because the entry that names them cannot be trusted. The entry is freed only after a
+      // walk that read it with good parity.
       ST_WALK_END: begin
         err_d = walk_err;
-        unique case (walk_q)
-          WALK_CLEAN: begin
-            if (walk_err.valid) begin
+        if (walk_refused) begin
+          entry_lost_d = 1'b1;
+          status_d     = STATUS_PARITY;
+          state_d      = ST_DONE;
+        end else begin
+          unique case (walk_q)
+            WALK_CLEAN: begin
+              if (walk_err.valid) begin
+                status_d = STATUS_PARITY;
+                state_d  = ST_RELEASE;
+              end else begin
+                dir_load  = 1'b1;
+                entry_sel = ENTRY_INSTALL;
+                ret_d     = ST_PART_DROP;
+                state_d   = ST_DIR_REQ;
+              end
+            end
+            WALK_VERIFY: begin
+              if (walk_err_i.valid) begin
+                walk_d  = WALK_CLEAN;
+                state_d = ST_WALK_START;
+              end else begin
+                op_load    = 1'b1;
+                op_kind_d  = OP_COUNTER;
+                op_index_d = rule_i;
+                op_mask_d  = 8'(CNT_CLEAR);
+                ret_d      = ST_VALIDATE;
+                state_d    = ST_OP;
+              end
+            end
+            WALK_VALID: begin
+              if (walk_err_i.valid) begin
+                walk_d  = WALK_ROLLBACK;
+                state_d = ST_WALK_START;
+              end else begin
+                status_d = STATUS_DONE;
+                state_d  = ST_DONE;
+              end
+            end
+            default: begin
               status_d = STATUS_PARITY;
               state_d  = ST_RELEASE;
-            end else begin
-              dir_load  = 1'b1;
-              entry_sel = ENTRY_INSTALL;
-              ret_d     = ST_PART_DROP;
-              state_d   = ST_DIR_REQ;
             end
-          end
-          WALK_VERIFY: begin
-            if (walk_err_i.valid) begin
-              walk_d  = WALK_CLEAN;
-              state_d = ST_WALK_START;
-            end else begin
-              op_load    = 1'b1;
-              op_kind_d  = OP_COUNTER;
-              op_index_d = rule_i;
-              op_mask_d  = 8'(CNT_CLEAR);
-              ret_d      = ST_VALIDATE;
-              state_d    = ST_OP;
-            end
-          end
-          WALK_VALID: begin
-            if (walk_err_i.valid) begin
-              walk_d  = WALK_ROLLBACK;
-              state_d = ST_WALK_START;
-            end else begin
-              status_d = STATUS_DONE;
-              state_d  = ST_DONE;
-            end
-          end
-          default: begin
-            status_d = STATUS_PARITY;
-            state_d  = ST_RELEASE;
-          end
-        endcase
+          endcase
+        end
       end
 
       ST_VALIDATE: begin
@@ -668,11 +681,16 @@ module fa_insert_seq
              clk_i, rst_ni)
   `FA_ASSERT(EntryLostEndsInsert, state_q == ST_PLACED && entry_lost_q |=> state_q == ST_DONE,
              clk_i, rst_ni)
-  `FA_ASSERT(StoppedPathNotPlaced, state_q == ST_PLACER_WAIT && entry_lost_q && place_done_i |->
-             !place_ok_i, clk_i, rst_ni)
+  `FA_ASSERT(StoppedPathNotPlaced,
+             state_q == ST_PLACER_WAIT && entry_lost_q && place_done_i |-> !place_ok_i, clk_i,
+             rst_ni)
   `FA_ASSERT(EntryLostKeepsCheckers,
              entry_lost_q |-> !release_o && !(dir_req_valid_o && dir_req_op_o == DIR_OP_WRITE),
              clk_i, rst_ni)
+  `FA_ASSERT(
+      RefusedWalkEndsInsert,
+      state_q == ST_WALK_END && walk_refused |=> state_q == ST_DONE && entry_lost_q && err_q.kind == ERR_DIRECTORY,
+      clk_i, rst_ni)
   `FA_COVER(InsertToTcam, state_q == ST_TCAM_LINK, clk_i, rst_ni)
   `FA_COVER(InsertRetried, state_q == ST_RETRIED && planner_ok_q, clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_o, clk_i, rst_ni)

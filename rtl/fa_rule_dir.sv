@@ -201,8 +201,9 @@ module fa_rule_dir
           unique case (op_q)
             DIR_OP_PREPEND: state_q <= entry_ok ? ST_PREPEND : ST_DONE;
             DIR_OP_MOVE:    state_q <= ST_MOVE;
+            // A walk never starts from an entry that fails its parity
             DIR_OP_FIRST: begin
-              walk_valid_q <= entry_q.used && list_linked;
+              walk_valid_q <= entry_q.used && list_linked && entry_ok;
               walk_addr_q  <= entry_q.head;
               walk_left_q  <= entry_q.copies;
               state_q      <= ST_DONE;
@@ -431,9 +432,10 @@ module fa_rule_dir
   `FA_ASSERT(DonePulseA, done_o |=> !done_o, clk_i, rst_ni)
 
   // Enable the directory RAM only for the steps that use it, to avoid stray reads
-  `FA_ASSERT(DirAccessOnlyWhenUsedA,
-             dir_req |-> init_we_i || state_q inside {ST_DIR_READ, ST_DIR_WRITE, ST_PREPEND, ST_MOVE},
-             clk_i, rst_ni)
+  `FA_ASSERT(
+      DirAccessOnlyWhenUsedA,
+      dir_req |-> init_we_i || state_q inside {ST_DIR_READ, ST_DIR_WRITE, ST_PREPEND, ST_MOVE},
+      clk_i, rst_ni)
 
   // Failing words are never given fresh parity
   `FA_ASSERT(NoPrependOverBadEntryA, dir_we && state_q == ST_PREPEND |-> entry_ok, clk_i, rst_ni)
@@ -460,6 +462,9 @@ module fa_rule_dir
       clk_i, rst_ni)
 
   // Walk is bounded by the copy count
+  `FA_ASSERT(NoWalkFromBadEntryA,
+             state_q == ST_DISPATCH && op_q == DIR_OP_FIRST && !entry_ok |=> !walk_valid_q, clk_i,
+             rst_ni)
   `FA_ASSERT(WalkBoundedA, walk_valid_q |-> walk_left_q != '0, clk_i, rst_ni)
   `FA_ASSERT(WalkStepsDownA,
              state_q == ST_LINK_CAPTURE && op_q == DIR_OP_NEXT |=> walk_left_q == $past

@@ -324,6 +324,7 @@ module fa_rule_seq
         end
       end
 
+      // A walk that stopped, or did not start from a failing entry, ends the command
       ST_WALK_END: begin
         if (walk_stopped) begin
           status_d = STATUS_PARITY;
@@ -503,6 +504,7 @@ module fa_rule_seq
       .dir_req_op_o     (walk_dir_op),
       .dir_done_i       (dir_done_i && walk_busy),
       .dir_copies_i     (dir_entry_i.copies),
+      .dir_entry_ok_i   (dir_entry_ok_i),
       .dir_link_i       (dir_link_i),
       .dir_link_ok_i    (dir_link_ok_i),
       .dir_walk_valid_i (dir_walk_valid_i),
@@ -618,9 +620,8 @@ module fa_rule_seq
   `FA_ASSERT(
       WritePassOnlyAfterCheck, walk_start && walk_q inside {WALK_DELETE, WALK_MODIFY} |-> $past
                                (walk_q) == WALK_CHECK, clk_i, rst_ni)
-  `FA_ASSERT(NothingAfterFailedCheck,
-             state_q == ST_WALK_END && walk_q == WALK_CHECK && walk_stopped |=> state_q == ST_DONE,
-             clk_i, rst_ni)
+  `FA_ASSERT(NothingAfterStoppedWalk,
+             state_q == ST_WALK_END && walk_stopped |=> state_q == ST_DONE, clk_i, rst_ni)
   `FA_ASSERT(WalkAlone, walk_busy |-> state_q == ST_WALK_WAIT || state_q == ST_INSERT, clk_i,
              rst_ni)
   `FA_ASSERT(OneOpSource, !(walk_op_valid && insert_op_valid), clk_i, rst_ni)

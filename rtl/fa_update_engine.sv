@@ -510,13 +510,15 @@ module fa_update_engine
   logic [CopyCountW-1:0] walk_copies_q;
   logic                  walk_open_q;
   logic                  walk_end;
+  logic                  walk_refused;
   logic [CopyCountW-1:0] walk_copies;
 
   assign seq_dir_seen = seq_busy && dir_done;
 
   // Count the copies of each walk of the directory's copy list
   // A raw directory write can leave a list that does not match its count, and the walk then
-  // ends early by design, so the count is only compared while no raw write has been made.
+  // ends early by design, so the count is only compared while no raw write has been made. A walk
+  // whose entry fails at its start visits no copy whatever the count.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_dir_written_q <= 1'b0;
@@ -546,9 +548,11 @@ module fa_update_engine
 
   assign walk_end = seq_dir_seen && walk_open_q && !dir_walk_valid;
   assign walk_copies = (walk_count_q == '0) ? dir_entry.copies : walk_copies_q;
+  assign walk_refused = (walk_count_q == '0) && !dir_entry_ok;
 `endif
 
-  `FA_ASSERT(WalkCountMatches, walk_end && !raw_dir_written_q |-> walk_count_q == walk_copies,
+  `FA_ASSERT(WalkCountMatches,
+             walk_end && !raw_dir_written_q && !walk_refused |-> walk_count_q == walk_copies,
              clk_i, rst_ni)
   `FA_ASSERT(PlannerIdleAtPop, cmd_valid_i && cmd_ready_o |-> !planner_busy, clk_i, rst_ni)
 
