@@ -781,11 +781,12 @@ meets any error, no further partition and no TCAM is tried. When the verify
 walk fails, a clean-up walk clears the pending copies, and when the valid walk
 fails, a rollback walk clears every copy, valid ones included. In all three
 cases the checkers are released, the entry is freed and the insert completes
-with PARITY. The error of a failed partition's clean-up walk is that walk's
-own. After a failed verify or valid walk, the sequencer keeps that walk's error
-and replaces it only when the clean-up or rollback walk stops at a LINK or
-MISMATCH error. The SLOT errors of that second walk are dropped, as the
-interface specification requires ("Completing an insert").
+with PARITY, unless the walk does not start from its entry (see below). The
+error of a failed partition's clean-up walk is that walk's own. After a failed
+verify or valid walk, the sequencer keeps that walk's error and replaces it
+only when the clean-up or rollback walk stops at a LINK or MISMATCH error. The
+SLOT errors of that second walk are dropped, as the interface specification
+requires ("Completing an insert").
 
 The PREPEND of step 6 or 9 and the MOVE of one of the rule's own copies read
 the rule's entry again. When that entry fails its parity, which only an upset
@@ -796,6 +797,18 @@ step writes the bucket that the copy left without putting anything in, so the
 move is whole, and the copy being placed is never written. The entry, the
 pending copies and the checkers are left as they are, because the entry that
 names the checkers cannot be trusted.
+
+Each walk of steps 7, 10 and 12 reads the entry again with its directory FIRST
+(see `Copy list walks`_). When that read fails its parity, the walk does not
+start and returns DIRECTORY with the rule number, which replaces any error of a
+failed check. The insert then completes at once with PARITY and leaves the
+entry, the checkers and every copy as they are, pending or valid. A rollback
+that does not start therefore leaves the copies ahead of the failing one valid,
+and the rule stays installed behind a failing entry. The counter pair has
+already been cleared when the valid walk or its rollback finds the entry
+failing. A failed insert frees its entry only after a clean-up or rollback walk
+that read the entry with good parity, or, for TABLE_FULL, over the entry that
+step 4 wrote last, which no later step reads.
 
 Placing a copy
 ~~~~~~~~~~~~~~
@@ -1022,24 +1035,34 @@ RULE_NOT_FOUND. Otherwise ``fa_rule_seq`` runs a check walk and then a write
 walk over the copy list. When the check walk stops at a LINK or MISMATCH error,
 the command completes with that error and nothing has been written. When the
 write walk stops, which only an upset between the two walks can cause, the
-command completes with that error, and the directory entry and the checkers
-are left as they are. Otherwise delete writes the entry to 0 and releases the
-checkers named by the entry. Both complete with PARITY and the lowest failing
-slot when any slot copy failed its parity, and with DONE otherwise. Modify
-action leaves an IPv6 pair with a failing half unwritten, both halves.
+command completes with that error, and the directory entry and the checkers are
+left as they are. Both walks read the entry again at their start, and a walk
+that finds it failing does not start. The command then completes with PARITY,
+kind DIRECTORY and the rule number, and nothing has been written, because the
+check walk writes nothing. Otherwise delete writes the entry to 0 and releases
+the checkers named by the entry. Both complete with PARITY and the lowest
+failing slot when any slot copy failed its parity, and with DONE otherwise.
+Modify action leaves an IPv6 pair with a failing half unwritten, both halves.
 
 Copy list walks
 ~~~~~~~~~~~~~~~
 
-``fa_copy_walk`` starts with a directory FIRST, which gives the head and the
-copy count, and then takes one NEXT per copy. NEXT returns the link word of the
-current copy with its parity and moves the directory's walk to the next copy, so
-every copy's link word is read, the last one's included. For each copy the
-walker reads the copy's bucket (one ``OP_BANK_READ``) or word 2 of its TCAM
-entry and of the odd entry of a pair, keeps the copy's one or two slots, and
-compares rule number, kind and state as stored, whatever the slot's parity.
-The checks run in a registered cycle of their own after the capture, so the
-320-bit parity trees and the 32-to-1 slot select never share a cycle.
+``fa_copy_walk`` starts with a directory FIRST, which reads the entry again and
+gives the head, the copy count and the entry's parity, and then takes one NEXT
+per copy. NEXT returns the link word of the current copy with its parity and
+moves the directory's walk to the next copy, so every copy's link word is read,
+the last one's included. For each copy the walker reads the copy's bucket (one
+``OP_BANK_READ``) or word 2 of its TCAM entry and of the odd entry of a pair,
+keeps the copy's one or two slots, and compares rule number, kind and state as
+stored, whatever the slot's parity. The checks run in a registered cycle of
+their own after the capture, so the 320-bit parity trees and the 32-to-1 slot
+select never share a cycle.
+
+A walk does not start from an entry that fails its parity. The directory then
+starts no walk (``walk_valid_o`` stays 0), and the walker stops in its first
+step with DIRECTORY and the rule number, before any copy is read or written.
+The sequencers read the entry at the start of each command, so only an upset
+during the command can bring this about.
 
 Every walk checks the list's form on each link word with good parity, before
 the copy is read. The walker keeps the address of the copy before and the
@@ -1064,8 +1087,9 @@ Turn valid       ``PLACE_MAKE_VALID``  Word 2 patched with state valid, written 
                                        back
 ================ ===================== ============================================ ===========================
 
-Every walk keeps its errors with ``err_merge`` of ``fa_pkg``: a LINK or
-MISMATCH error stops the walk and replaces any SLOT error, and of the SLOT
+Besides the errors of the table, every walk can stop at its start with
+DIRECTORY. Every walk keeps its errors with ``err_merge`` of ``fa_pkg``: a LINK
+or MISMATCH error stops the walk and replaces any SLOT error, and of the SLOT
 errors the one at the lowest address is kept. The check, delete and new action
 walks expect the state valid, the clean-up walk expects pending and the
 rollback walk accepts either. An odd address of an IPv6 copy and an address
@@ -1104,23 +1128,25 @@ WRITE       Installing entry, entry after a failed
             partition, freed entry
 PREPEND     Each placed slot copy and TCAM copy
 MOVE        Each relocation of the placer
-FIRST       Start of a walk                           ``walk_valid_o``, ``walk_addr_o``
+FIRST       Start of a walk                           ``entry_o``, ``entry_ok_o``,
+                                                      ``walk_valid_o``, ``walk_addr_o``
 NEXT        Next copy of a walk                       ``link_o``, ``link_ok_o``,
                                                       ``walk_valid_o``, ``walk_addr_o``
 LINK_READ   RAW_LINK_READ                             ``link_o``, ``link_ok_o``
 LINK_WRITE  RAW_LINK_WRITE
 =========== ========================================= ==========================================
 
-A PREPEND over a failing entry writes nothing, and the old head's link is
-patched only when it passes its parity. A MOVE reads the entry and the moved
-copy's link word and writes that word to the new slot as it was read. When the
-word fails its parity, it keeps its bad parity there and nothing else of the
-list is written, and the placer's move goes on. Otherwise the neighbours that
-pass their parity are pointed at the new slot, and ``head`` follows when the
-entry passes. Both PREPEND and MOVE return the entry's parity in
-``entry_ok_o``. Neighbours are followed only for an installed entry with a
-bank list, because the link RAM is never initialized and a freed copy leaves
-its stale link behind.
+A FIRST sets ``walk_valid_o`` only for an installed entry with copies that
+passes its parity, so a NEXT never follows a failing entry. A PREPEND over a
+failing entry writes nothing, and the old head's link is patched only when it
+passes its parity. A MOVE reads the entry and the moved copy's link word and
+writes that word to the new slot as it was read. When the word fails its
+parity, it keeps its bad parity there and nothing else of the list is written,
+and the placer's move goes on. Otherwise the neighbours that pass their parity
+are pointed at the new slot, and ``head`` follows when the entry passes. Both
+PREPEND and MOVE return the entry's parity in ``entry_ok_o``. Neighbours are
+followed only for an installed entry with a bank list, because the link RAM is
+never initialized and a freed copy leaves its stale link behind.
 
 Table, raw, counter and policer commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1268,6 +1294,9 @@ DELETE, MODIFY_ACTION                    638       258 69,772
 Every other opcode                         2         1 4,308
 ================================= ========== ========= ======================
 
+A walk that finds its entry failing issues only its FIRST and ends the command,
+so it only shortens a command, and the bounds above stay as they are.
+
 DELETE and MODIFY_ACTION read the entry, walk 127 copies twice (254
 operations to check, 381 to write), release up to three checkers and write the
 entry. Of the other commands, RAW_SLOT_WRITE issues the most operations, a
@@ -1288,25 +1317,28 @@ Checks
 
 The engine asserts that at most one unit requests the operation port and that
 only the owner's operation is accepted, that the owner keeps its request until
-acceptance, that the write data holds through the settle window, and that
-every bank write names one bank. It asserts that each popped command ends in
-exactly one completion from one sequencer, posted only when no operation is
-pending. ``fa_rule_seq`` asserts one completion per command, a write walk only
-after a check walk that passed and nothing after a failed one.
-``fa_copy_walk`` asserts that a check or verify walk never writes, that
-nothing is written after a LINK or MISMATCH error, that a walk visits no more
-copies than the entry's ``copies``, and that a walk that was not stopped has
-visited exactly ``copies`` copies. ``fa_insert_seq`` checks that the copies
-placed in a partition match ``part_copies`` and belong to the ranked
-partition, that a placer move never meets its done, that PARITY always carries
-an error, that an insert that found its own entry failing ends without
-releasing a checker or writing the entry, and that a placer stopped at such a
-move reports its copy as not placed. ``fa_rule_dir`` asserts that a
-failing entry or link word is never written over and that a failing moved
-link is copied as read and followed no further. ``fa_cmd_exec`` asserts that
-at most one of its units is busy and that the port and the completion follow
-the unit that received the command. ``fa_tcam_space`` checks TCAM_OCC against
-its bitmap and that every reported free entry and pair is free.
+acceptance, that the write data holds through the settle window, and that every
+bank write names one bank. It asserts that each popped command ends in exactly
+one completion from one sequencer, posted only when no operation is pending.
+``fa_rule_seq`` asserts one completion per command, a write walk only after a
+check walk that passed and nothing after a walk that stopped. ``fa_copy_walk``
+asserts that a check or verify walk never writes, that nothing is written after
+a LINK or MISMATCH error, that a walk visits no more copies than the entry's
+``copies``, that a walk that was not stopped has visited exactly ``copies``
+copies, and that a walk whose entry fails at its start visits no copy, writes
+nothing and reports DIRECTORY with the rule number. ``fa_insert_seq`` checks
+that the copies placed in a partition match ``part_copies`` and belong to the
+ranked partition, that a placer move never meets its done, that PARITY always
+carries an error, that an insert that found its own entry failing ends without
+releasing a checker or writing the entry, that a walk that does not start ends
+the insert in the same way, and that a placer stopped at such a move reports
+its copy as not placed. ``fa_rule_dir`` asserts that a failing entry or link
+word is never written over, that a failing moved link is copied as read and
+followed no further, and that no walk starts from a failing entry.
+``fa_cmd_exec`` asserts that at most one of its units is busy and that the port
+and the completion follow the unit that received the command. ``fa_tcam_space``
+checks TCAM_OCC against its bitmap and that every reported free entry and pair
+is free.
 
 Extending the block
 -------------------
