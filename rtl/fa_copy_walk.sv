@@ -616,6 +616,7 @@ module fa_copy_walk
   `FA_COVER(SlotFailed, record_slot, clk_i, rst_ni)
 
   // Walks refused at their start by an entry that failed after the command's own read
+  `FA_COVER(CheckRefused, refused && mode_q == WALK_CHECK, clk_i, rst_ni)
   `FA_COVER(DeleteRefused, refused && mode_q == WALK_DELETE, clk_i, rst_ni)
   `FA_COVER(ModifyRefused, refused && mode_q == WALK_MODIFY, clk_i, rst_ni)
   `FA_COVER(VerifyRefused, refused && mode_q == WALK_VERIFY, clk_i, rst_ni)

@@ -694,9 +694,11 @@ module fa_insert_seq
   `FA_COVER(InsertToTcam, state_q == ST_TCAM_LINK, clk_i, rst_ni)
   `FA_COVER(InsertRetried, state_q == ST_RETRIED && planner_ok_q, clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_o, clk_i, rst_ni)
-  `FA_COVER(CleanWalkFailed, state_q == ST_WALK_END && walk_q == WALK_CLEAN && walk_err_i.valid,
+  `FA_COVER(CleanWalkFailed,
+            state_q == ST_WALK_END && walk_q == WALK_CLEAN && walk_err_i.valid && !walk_refused,
             clk_i, rst_ni)
-  `FA_COVER(InsertRolledBack, state_q == ST_WALK_END && walk_q == WALK_ROLLBACK, clk_i, rst_ni)
+  `FA_COVER(InsertRolledBack, state_q == ST_WALK_END && walk_q == WALK_ROLLBACK && !walk_refused,
+            clk_i, rst_ni)
   `FA_COVER(OwnEntryLostAtPrepend,
             state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_PREPEND && !dir_entry_ok_i,
             clk_i, rst_ni)
@@ -704,7 +706,8 @@ module fa_insert_seq
       OwnEntryLostAtMove,
       state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_MOVE && own_entry_read && !dir_entry_ok_i,
       clk_i, rst_ni)
-  `FA_COVER(MakeValidParity, state_q == ST_WALK_END && walk_q == WALK_VALID && walk_err_i.valid,
+  `FA_COVER(MakeValidParity,
+            state_q == ST_WALK_END && walk_q == WALK_VALID && walk_err_i.valid && !walk_refused,
             clk_i, rst_ni)
 
 endmodule
