@@ -669,6 +669,7 @@ Completion Model::do_insert(const Command& command) {
   const Rule& rule = job.rule;
   copies_written_ = 0;
   dir_failed_ = false;
+  walks_ = 0;
   auto finish = [&](unsigned status, InsertCause refusal) {
     upset_armed_ = false;
     between_upsets_.clear();
@@ -773,11 +774,12 @@ Completion Model::do_insert(const Command& command) {
 
   // A failing entry of its own ends the insert where it stands, with the entry, the copies and
   // the checkers kept
-  if (dir_failed_) {
+  auto stop_at_entry = [&]() {
     trace.where = InsertWhere::kNone;
     completion.data[0] = EngineError{true, kErrDirectory, rule.number}.data();
     return finish(kParity, InsertCause::kParity);
-  }
+  };
+  if (dir_failed_) return stop_at_entry();
 
   // A clean-up walk that met an error ends the insert before the TCAM
   if (walk_error_.met) return refuse(kParity, InsertCause::kParity, walk_error_);
@@ -797,8 +799,10 @@ Completion Model::do_insert(const Command& command) {
   // Check the list and every slot copy before any turns valid
   std::vector<CopyAddr> order;
   EngineError checked = check_placed(rule.number, job.pair(), &order);
+  if (dir_failed_) return stop_at_entry();
   if (checked.met) {
     EngineError cleaned = clean_up_copies(rule.number, job.pair(), 1u << kPending);
+    if (dir_failed_) return stop_at_entry();
     return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : checked);
   }
 
@@ -816,6 +820,8 @@ Completion Model::do_insert(const Command& command) {
     if (upset.first < list.size() && !list[upset.first].tcam) upset_link(list[upset.first].addr, upset.second);
   }
   between_link_upsets_.clear();
+  DirEntry entry;
+  if (!start_walk(rule.number, &entry)) return stop_at_entry();
   EngineError second;
   for (size_t i = 0; i < order.size(); ++i) {
     const CopyAddr& copy = order[i];
@@ -852,20 +858,19 @@ Completion Model::do_insert(const Command& command) {
   }
 
   // Roll back after a failed second check, valid copies included. A roll-back that stops at a
-  // LINK or MISMATCH error reports that error, since the copies it leaves begin there.
+  // LINK or MISMATCH error reports that error, since the copies it leaves begin there. One that
+  // does not start leaves the copies ahead of the failing one valid, and the rule installed.
   if (second.met) {
     EngineError cleaned = clean_up_copies(rule.number, job.pair(), 1u << kPending | 1u << kValid);
+    if (dir_failed_) {
+      installed_[rule.number] = rule;
+      return stop_at_entry();
+    }
     return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : second);
   }
 
-  DirEntry entry = DirEntry::unpack(directory_[rule.number]);
-  entry.copies = static_cast<unsigned>(list.size());
-  entry.sport_range = range_ref(job.sport_checker);
-  entry.dport_range = range_ref(job.dport_checker);
-  entry.len_range = range_ref(job.len_checker);
-  entry.profile = rule.profile;
-  entry.used = true;
-  store_directory(rule.number, entry);
+  // The entry already names every copy and checker, and is not written again, so an upset that
+  // lands after the last walk read it stays in it
   installed_[rule.number] = rule;
   after_engine_command();
   return finish(kDone, InsertCause::kNone);

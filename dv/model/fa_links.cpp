@@ -20,6 +20,13 @@ constexpr unsigned kStatesValid = 1u << kValid;
 
 bool odd_parity(uint64_t bits) { return __builtin_parityll(bits); }
 
+// A walk of delete or modify action that found the entry failing has written nothing
+Completion entry_failed(Completion completion, unsigned rule) {
+  completion.status = kParity;
+  completion.data[0] = EngineError{true, kErrDirectory, rule & 0x1FFF}.data();
+  return completion;
+}
+
 }  // namespace
 
 // Directory entry and link word formats
@@ -278,11 +285,35 @@ void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to)
   }
 }
 
+// Read the rule's entry at the start of a walk over its copy list, after an armed upset that lands
+// just before. A failing entry stops the command where it stands, with the entry, the checkers
+// and the copies kept, because the entry that names them cannot be trusted.
+bool Model::start_walk(unsigned rule, DirEntry* entry) {
+  if (walk_upset_armed_ && walks_ == walk_upset_index_) {
+    walk_upset_armed_ = false;
+    upset_directory(rule, walk_upset_bit_);
+  }
+  ++walks_;
+  uint64_t word = directory_[rule & 0x1FFF];
+  *entry = DirEntry::unpack(word);
+  if (dir_parity_ok(word)) return true;
+  dir_failed_ = true;
+  engine_only_ = false;
+  return false;
+}
+
+void Model::arm_walk_upset(unsigned walk, unsigned entry_bit) {
+  walk_upset_armed_ = true;
+  walk_upset_index_ = walk;
+  walk_upset_bit_ = entry_bit % kDirEntryW;
+}
+
 // Clear the copies of the list from the head. A copy that fails only its slot parity is
 // cleared too, and the walk stops at a copy that fails the link or mismatch check. A LINK or
 // MISMATCH error is reported before the lowest failing slot.
 EngineError Model::clean_up_copies(unsigned rule, bool pair, unsigned states) {
-  DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
+  DirEntry entry;
+  if (!start_walk(rule, &entry)) return {true, kErrDirectory, rule & 0x1FFF};
   ListWalk walk = walk_list(rule, entry, states);
   unsigned failing = kNone;
   for (const CopyAddr& copy : walk.copies) {
@@ -312,8 +343,11 @@ EngineError Model::clean_up_copies(unsigned rule, bool pair, unsigned states) {
 
 // Check the list of a placed rule before any copy turns valid, and give the copies in list
 // order from the head
-EngineError Model::check_placed(unsigned rule, bool pair, std::vector<CopyAddr>* order) const {
-  ListWalk walk = walk_list(rule, DirEntry::unpack(directory_[rule & 0x1FFF]), 1u << kPending);
+EngineError Model::check_placed(unsigned rule, bool pair, std::vector<CopyAddr>* order) {
+  DirEntry entry;
+  order->clear();
+  if (!start_walk(rule, &entry)) return {true, kErrDirectory, rule & 0x1FFF};
+  ListWalk walk = walk_list(rule, entry, 1u << kPending);
   *order = walk.copies;
   if (walk.error.met) return walk.error;
   unsigned failing = kNone;
@@ -355,6 +389,8 @@ Completion Model::do_delete(const Command& command) {
   }
 
   // Check every copy before writing any
+  walks_ = 0;
+  if (!start_walk(rule, &entry)) return entry_failed(completion, rule);
   ListWalk walk = walk_list(rule, entry, kStatesValid);
   completion.unpredictable = walk.unknown_link;
   if (walk.error.met) {
@@ -365,6 +401,7 @@ Completion Model::do_delete(const Command& command) {
   }
   bool pair = entry.profile == kIpv6;
   apply_pass_upset(walk, pair);
+  if (!start_walk(rule, &entry)) return entry_failed(completion, rule);
 
   // Clear every copy, bad parity or not, each checked again first
   unsigned failing = kNone;
@@ -419,6 +456,8 @@ Completion Model::do_modify_action(const Command& command) {
     return completion;
   }
 
+  walks_ = 0;
+  if (!start_walk(rule, &entry)) return entry_failed(completion, rule);
   ListWalk walk = walk_list(rule, entry, kStatesValid);
   completion.unpredictable = walk.unknown_link;
   if (walk.error.met) {
@@ -429,6 +468,7 @@ Completion Model::do_modify_action(const Command& command) {
   }
   bool pair = entry.profile == kIpv6;
   apply_pass_upset(walk, pair);
+  if (!start_walk(rule, &entry)) return entry_failed(completion, rule);
 
   unsigned halves = pair ? 2 : 1;
   unsigned failing = kNone;

@@ -107,6 +107,8 @@ void Model::reset() {
   engine_only_ = true;
   upset_armed_ = false;
   pass_upset_armed_ = false;
+  walk_upset_armed_ = false;
+  walks_ = 0;
   between_upsets_.clear();
   between_link_upsets_.clear();
   link_upset_armed_ = false;
@@ -465,12 +467,17 @@ Completion Model::execute(const Command& command, uint64_t time) {
         break;
       case kOpInsert:
         completion = do_insert(command);
+        walk_upset_armed_ = false;
         break;
       case kOpDelete:
         completion = do_delete(command);
+        walk_upset_armed_ = false;
+        pass_upset_armed_ = false;
         break;
       case kOpModifyAction:
         completion = do_modify_action(command);
+        walk_upset_armed_ = false;
+        pass_upset_armed_ = false;
         break;
       case kOpReadClearCnt:
         completion = do_read_counter(command, true);

@@ -637,6 +637,16 @@ class Model {
   // the entry counts copies_linked copies. The insert meets it when it links the next copy,
   // which is then left pending off the list.
   void arm_directory_upset(unsigned copies_linked, unsigned entry_bit);
+  // Upset for the next INSERT, DELETE or MODIFY_ACTION: bit entry_bit of the rule's own directory
+  // entry is inverted just before the walk-th walk over the rule's copy list (from 0, in the order
+  // the command starts them) reads the entry, so that walk does not start. Delete and modify action
+  // walk twice, the check pass and the write pass. An insert walks once for the clean-up of each
+  // partition that failed, then for the first check, then for the walk that turns the copies valid
+  // or the clean-up after a failed first check, and last for a roll-back.
+  void arm_walk_upset(unsigned walk, unsigned entry_bit);
+  // Walks over a copy list that the last INSERT, DELETE or MODIFY_ACTION started or found its entry
+  // failing at
+  unsigned last_walks() const { return walks_; }
   // Upset for the next INSERT: bit link_bit of the link word of the copy_index-th copy written is
   // inverted once the entry counts copies_linked copies. With between_checks, it is inverted
   // after the first check and before any copy turns valid instead.
@@ -738,8 +748,9 @@ class Model {
   void store_link(const CopyAddr& copy, uint32_t bits, bool known = true);
   void open_directory(unsigned rule, unsigned profile);
   void link_new_copy(unsigned rule, const CopyAddr& copy);
+  bool start_walk(unsigned rule, DirEntry* entry);
   EngineError clean_up_copies(unsigned rule, bool pair, unsigned states);
-  EngineError check_placed(unsigned rule, bool pair, std::vector<CopyAddr>* order) const;
+  EngineError check_placed(unsigned rule, bool pair, std::vector<CopyAddr>* order);
   bool checker_available(unsigned field, uint16_t low, uint16_t high) const;
   Completion do_raw_dir_write(const Command& command);
   Completion do_raw_link_read(const Command& command) const;
@@ -801,6 +812,10 @@ class Model {
   unsigned link_upset_bit_ = 0;
   std::vector<std::pair<unsigned, unsigned>> between_link_upsets_;
   bool dir_failed_ = false;
+  bool walk_upset_armed_ = false;
+  unsigned walk_upset_index_ = 0;
+  unsigned walk_upset_bit_ = 0;
+  unsigned walks_ = 0;
   bool pass_upset_armed_ = false;
   unsigned pass_upset_copy_ = 0;
   unsigned pass_upset_bit_ = 0;

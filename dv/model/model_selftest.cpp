@@ -1512,6 +1512,107 @@ void test_directory_upset() {
   check(run(model, cmd_delete(20)).status == kParity, "delete meets the failing entry");
 }
 
+// An upset of the rule's own entry at the start of a walk over its copy list stops the command
+// there, with the entry, the checkers and the copies as they are
+void test_walk_upsets() {
+  std::printf("directory upset at the start of a list walk\n");
+  Rule four = any_rule(20, 2);
+  four.dst = {0x0A000000, 0};
+  four.dst_len = 30;
+  four.frame_len_low = 64;
+  uint32_t directory_error = kErrDirectory << 16 | 20;
+  auto fresh = []() {
+    Model model;
+    run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+    run(model, cmd_raw_cnt_write(20, 5, 500, false, false));
+    return model;
+  };
+  auto states = [](const Model& model, const std::vector<CopyAddr>& copies) {
+    std::vector<unsigned> found;
+    for (const CopyAddr& copy : copies) found.push_back(Slot::unpack(model.slot_at(copy.addr)).state);
+    return found;
+  };
+  auto checker_count = [](Model& model) { return (run(model, cmd_raw_range_read(0)).data[1] >> 16) & 0x3FFF; };
+
+  // Without an upset an insert walks twice, delete and modify action twice each
+  Model plain = fresh();
+  check(run(plain, cmd_insert(four)).status == kDone && plain.last_walks() == 2, "insert walks twice");
+  std::vector<CopyAddr> placed = plain.copies_of(20);
+  uint64_t installed = plain.directory(20);
+  Model removed = plain;
+  check(run(removed, cmd_delete(20)).status == kDone && removed.last_walks() == 2, "delete walks twice");
+
+  // Delete and modify action stop at either pass and change nothing
+  for (unsigned walk = 0; walk < 2; ++walk) {
+    for (bool remove : {true, false}) {
+      Model model = plain;
+      model.arm_walk_upset(walk, 38);
+      Completion completion = run(model, remove ? cmd_delete(20) : cmd_modify_action(20, 7));
+      bool same = model.directory(20) == (installed ^ uint64_t{1} << 38) && checker_count(model) == 1;
+      for (const CopyAddr& copy : placed) same = same && model.slot_at(copy.addr) == plain.slot_at(copy.addr);
+      check(completion.status == kParity && completion.data[0] == directory_error && same &&
+                model.last_walks() == walk + 1 && model.installed_rules().count(20) == 1,
+            std::string(remove ? "delete" : "modify action") + " stopped at pass " + std::to_string(walk) +
+                ": DIRECTORY, nothing written");
+    }
+  }
+
+  // The first check and the walk to valid leave every copy pending; only the second clears the
+  // counter pair
+  for (unsigned walk = 0; walk < 2; ++walk) {
+    Model model = fresh();
+    model.arm_walk_upset(walk, 38);
+    Completion completion = run(model, cmd_insert(four));
+    DirEntry entry = DirEntry::unpack(model.directory(20) ^ uint64_t{1} << 38);
+    const CounterPair& pair = model.counter(20);
+    check(completion.status == kParity && completion.data[0] == directory_error &&
+              !dir_parity_ok(model.directory(20)) && entry.used && entry.copies == 4 && entry.len_range == 0x10 &&
+              checker_count(model) == 1 && states(model, placed) == std::vector<unsigned>(4, kPending) &&
+              model.installed_rules().count(20) == 0 && (pair.packets == (walk == 0 ? 5u : 0u)),
+          "insert stopped at walk " + std::to_string(walk) + ": entry, checker and pending copies kept");
+    check(run(model, cmd_delete(20)).data[0] == directory_error && run(model, cmd_insert(four)).data[0] == directory_error,
+          "delete and insert of the rule then meet the failing entry");
+  }
+
+  // A clean-up walk after a failed partition does not start, and the TCAM is not tried
+  Model blocked = fresh();
+  fill_bucket(blocked, 0, hash_h0(3));
+  fill_bucket(blocked, 1, hash_h1(3));
+  Model spilled = blocked;
+  check(run(spilled, cmd_insert(four)).status == kDone && spilled.last_insert().where == InsertWhere::kTcam &&
+            spilled.last_walks() == 3,
+        "fourth copy blocked: clean-up walk, then the TCAM and two more walks");
+  blocked.arm_walk_upset(0, 38);
+  Completion completion = run(blocked, cmd_insert(four));
+  check(completion.status == kParity && completion.data[0] == directory_error && blocked.tcam_occupancy() == 0 &&
+            blocked.copies_of(20).size() == 3 && checker_count(blocked) == 1 &&
+            DirEntry::unpack(blocked.directory(20) ^ uint64_t{1} << 38).copies == 3,
+        "clean-up of the partition stopped: three pending copies, no TCAM entry");
+
+  // A clean-up after a failed first check does not start
+  Model checked = fresh();
+  checked.arm_insert_upset(1, 5);
+  checked.arm_walk_upset(1, 38);
+  completion = run(checked, cmd_insert(four));
+  check(completion.status == kParity && completion.data[0] == directory_error &&
+            states(checked, placed) == std::vector<unsigned>(4, kPending) && !slot_parity_ok(checked.slot_at(placed[1].addr)) &&
+            checker_count(checked) == 1,
+        "clean-up after the first check stopped: DIRECTORY, four pending copies");
+
+  // A roll-back that does not start leaves the copies ahead of the failing one valid
+  Model rolled = fresh();
+  rolled.arm_insert_upset(0, 31, true);
+  rolled.arm_walk_upset(2, 38);
+  completion = run(rolled, cmd_insert(four));
+  check(completion.status == kParity && completion.data[0] == directory_error &&
+            states(rolled, placed) == std::vector<unsigned>({kPending, kValid, kValid, kValid}) &&
+            rolled.installed_rules().count(20) == 1 && rolled.counter(20).packets == 0 && checker_count(rolled) == 1,
+        "roll-back stopped: three copies valid, the oldest pending, the rule installed");
+  Model refused = rolled;
+  check(run(refused, cmd_delete(20)).data[0] == directory_error && refused.slot_at(placed[3].addr) == rolled.slot_at(placed[3].addr),
+        "delete then meets the failing entry and changes nothing");
+}
+
 // Positions that put destination bits 0 and 1 at gathered bits 0 and 8, which h0 folds together
 std::vector<uint16_t> folded_positions() {
   std::vector<uint16_t> positions = {0, 2, 3, 4, 5, 6, 7, 8, 1};
@@ -2244,6 +2345,7 @@ int main(int argc, char** argv) {
   test_links();
   test_directory_upset();
   test_directory_upset_at_move();
+  test_walk_upsets();
   test_clean_up();
   test_checker_tie();
   test_engine_debug_check();
