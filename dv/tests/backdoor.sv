@@ -51,3 +51,46 @@ module tb_dir_backdoor;
 endmodule
 
 bind fakeram7_2048x39 tb_dir_backdoor u_dir_backdoor ();
+
+// Directory macro read monitor
+
+module tb_dir_read_monitor (
+    input logic        clk,
+    input logic        ce_in,
+    input logic        we_in,
+    input logic [10:0] addr_in
+);
+
+  import "DPI-C" context function void fa_dir_monitor_register();
+
+  export "DPI-C" function fa_dir_monitor_watch;
+  export "DPI-C" function fa_dir_monitor_reads;
+
+  int unsigned watched_row = 32'hffff_ffff;
+  int unsigned reads = 0;
+
+  // Count the reads of the watched row
+  always @(posedge clk) begin
+    if (ce_in && !we_in && watched_row < 2048 && addr_in == watched_row[10:0]) reads = reads + 1;
+  end
+
+  // Watch one row from now on, or none with a row above 2047
+  function automatic void fa_dir_monitor_watch(input int unsigned row);
+    watched_row = row;
+    reads = 0;
+  endfunction
+
+  function automatic int unsigned fa_dir_monitor_reads();
+    return reads;
+  endfunction
+
+  initial fa_dir_monitor_register();
+
+endmodule
+
+bind fakeram7_2048x39 tb_dir_read_monitor u_dir_read_monitor (
+    .clk(clk),
+    .ce_in(ce_in),
+    .we_in(we_in),
+    .addr_in(addr_in)
+);
