@@ -193,13 +193,14 @@ void waitSet(Env& env, const place::DirBackdoor& backdoor, const std::vector<Loc
   env.abort("%s was never seen", what);
 }
 
-// Run the deferred command to its completion, keeping the cycles of the entry's reads
-std::vector<uint64_t> completeWatching(Env& env, const DirMonitor& monitor, uint64_t start) {
+// Run the deferred command to its completion, keeping the cycles of the entry's reads after the
+// first few
+std::vector<uint64_t> completeWatching(Env& env, const DirMonitor& monitor, uint64_t start, unsigned after = 0) {
   std::vector<uint64_t> cycles;
   while (env.reference.popped() < env.reference.pushed()) {
     for (unsigned t = 0; t < 8; ++t) {
       env.tick();
-      while (cycles.size() < monitor.reads()) cycles.push_back(env.cycle() - start);
+      while (after + cycles.size() < monitor.reads()) cycles.push_back(env.cycle() - start);
     }
     env.host.poll();
   }
@@ -430,12 +431,12 @@ void sweepInsertEnd(Env& env, unsigned targetWalk) {
     unsigned placed = monitor.reads();
     unsigned chosen = 3;
     if (run == 0) {
-      std::vector<uint64_t> cycles = completeWatching(env, monitor, start);
+      std::vector<uint64_t> cycles = completeWatching(env, monitor, start, placed);
       env.progress("insert of rule %u without an upset: %u reads until the entry counts four copies, then %zu more "
                    "at cycles %s after the push",
-                   rule.number, placed, cycles.size() - placed, cycleList(cycles).c_str());
-      env.check(cycles.size() == placed + 2, "insert read the entry %zu times after it counted four copies, "
-                "expected 2 (the first check and the walk to valid)", cycles.size() - placed);
+                   rule.number, placed, cycles.size(), cycleList(cycles).c_str());
+      env.check(cycles.size() == 2, "insert read the entry %zu times after it counted four copies, expected 2 (the "
+                "first check and the walk to valid)", cycles.size());
     } else {
       waitReads(env, monitor, placed + targetWalk);
       env.tick(delays[run - 1]);
