@@ -33,7 +33,7 @@ using place::traceText;
 
 constexpr unsigned kEntryBit = 38;
 constexpr unsigned kStateHigh = 297;
-constexpr unsigned kSlotParityBit = 31;
+constexpr unsigned kSlotUpsetBit = 31;
 constexpr uint32_t kFourDst = 0xc0a81230;
 constexpr uint32_t kSweepDst = 0xc0a85500;
 constexpr uint64_t kWaitLimit = 200000;
@@ -274,7 +274,7 @@ void sweepPasses(Env& env, bool remove) {
   installCover(env, keys, cover);
 
   const std::vector<FlipTime> flips = {{0, 0}, {1, 0}, {1, 1}, {1, 2}, {1, 5}, {2, 0},
-                                       {2, 1}, {2, 2}, {2, 5}, {2, 13}, {3, 0}, {3, 8}};
+                                       {2, 1}, {2, 2}, {2, 5}, {2, 13}, {3, 0}, {3, 8}, {3, 3000}};
   const char* names[6] = {"before the command", "at the check pass", "at the write pass", "after the write pass read",
                           "after the free", "none"};
   const char* what = remove ? "delete" : "modify action";
@@ -379,7 +379,7 @@ void sweepInsertEnd(Env& env, unsigned targetWalk) {
   Cover cover;
   attachDirectory(env, backdoor, monitor, 99);
 
-  const std::vector<unsigned> delays = {0, 1, 2, 3, 5, 8, 13, 21};
+  const std::vector<unsigned> delays = {0, 1, 2, 3, 5, 8, 13, 21, 800};
   std::vector<fa::Rule> rules;
   for (unsigned run = 0; run <= delays.size(); ++run) {
     fa::Rule rule = place::ipv4Rule(200 + run, 21, kSweepDst | (4 * run), 30);
@@ -605,10 +605,10 @@ TB_TEST(t_dir_upset_check_cleanup, 716) {
   }
   unsigned second = plain.copy_addresses[1].addr;
   fa::Model checkOnly = env.reference.current();
-  checkOnly.arm_insert_upset(1, kSlotParityBit);
+  checkOnly.arm_insert_upset(1, kSlotUpsetBit);
   fa::Completion failedCheck = checkOnly.execute(fa::cmd_insert(four.rule));
   fa::Model upset = env.reference.current();
-  upset.arm_insert_upset(1, kSlotParityBit);
+  upset.arm_insert_upset(1, kSlotUpsetBit);
   upset.arm_walk_upset(1, kEntryBit);
   fa::Completion planned = upset.execute(fa::cmd_insert(four.rule));
   env.progress("first check alone: %s, with the entry upset: %s", fa::to_string(failedCheck).c_str(),
@@ -619,14 +619,14 @@ TB_TEST(t_dir_upset_check_cleanup, 716) {
   }
 
   // Locate the slot bit, the entry bit and the fourth copy count bit
-  place::BankBackdoor::Location slotBit = place::locateSlotBit(env, banks, second, kSlotParityBit);
+  place::BankBackdoor::Location slotBit = place::locateSlotBit(env, banks, second, kSlotUpsetBit);
   Location target = locateEntryBit(env, backdoor, four.rule.number, kEntryBit);
   Location fourth = locateEntryBit(env, backdoor, four.rule.number, 34);
 
   // Insert, upset the second copy when it is written, then the entry as soon as the first check
   // has read it
   monitor.watch(target);
-  env.reference.current().arm_insert_upset(1, kSlotParityBit);
+  env.reference.current().arm_insert_upset(1, kSlotUpsetBit);
   env.reference.current().arm_walk_upset(1, kEntryBit);
   env.host.push(fa::cmd_insert(four.rule));
   for (uint64_t waited = 0; !banks.read(slotBit); ++waited) {
@@ -680,10 +680,10 @@ TB_TEST(t_dir_upset_rollback, 717) {
   unsigned head = plain.copy_addresses.back().addr;
   unsigned oldest = plain.copy_addresses.front().addr;
   fa::Model rolled = env.reference.current();
-  rolled.arm_insert_upset(0, kSlotParityBit, true);
+  rolled.arm_insert_upset(0, kSlotUpsetBit, true);
   fa::Completion rollBack = rolled.execute(fa::cmd_insert(four.rule));
   fa::Model upset = env.reference.current();
-  upset.arm_insert_upset(0, kSlotParityBit, true);
+  upset.arm_insert_upset(0, kSlotUpsetBit, true);
   upset.arm_walk_upset(2, kEntryBit);
   fa::Completion planned = upset.execute(fa::cmd_insert(four.rule));
   env.progress("second check alone: %s, with the entry upset: %s", fa::to_string(rollBack).c_str(),
@@ -695,20 +695,20 @@ TB_TEST(t_dir_upset_rollback, 717) {
 
   // Locate the head's high state bit, the oldest copy's parity bit and the entry bit
   place::BankBackdoor::Location headValid = place::locateSlotBit(env, banks, head, kStateHigh);
-  place::BankBackdoor::Location slotBit = place::locateSlotBit(env, banks, oldest, kSlotParityBit);
+  place::BankBackdoor::Location slotBit = place::locateSlotBit(env, banks, oldest, kSlotUpsetBit);
   Location target = locateEntryBit(env, backdoor, four.rule.number, kEntryBit);
 
   // Insert, and upset the oldest copy and the entry as soon as the head turns valid, which the
   // walk to valid does after it has read the entry
   monitor.watch(target);
-  env.reference.current().arm_insert_upset(0, kSlotParityBit, true);
+  env.reference.current().arm_insert_upset(0, kSlotUpsetBit, true);
   env.reference.current().arm_walk_upset(2, kEntryBit);
   env.host.push(fa::cmd_insert(four.rule));
   for (uint64_t waited = 0; !banks.read(headValid); ++waited) {
     if (waited >= kWaitLimit) env.abort("the head copy at 0x%04x never turned valid", head);
     env.tick();
   }
-  env.check(banks.read(slotBit), "slot 0x%04x bit %u is not set in its pending copy", oldest, kSlotParityBit);
+  env.check(banks.read(slotBit), "slot 0x%04x bit %u is not set in its pending copy", oldest, kSlotUpsetBit);
   banks.flip(slotBit);
   unsigned before = monitor.reads();
   backdoor.flip(target);
