@@ -510,6 +510,41 @@ Tests
      - Every other opcode, and an undefined one, is timed once with keys at full rate against the bound of the other opcodes. Counter commands are pushed unordered against the hits.
      - Each opcode once
      - Completion bounds (other opcodes)
+   * - t_dir_upset_delete_walks
+     - 711
+     - Thirteen runs each insert a fresh rule of four copies under a TCAM rule that wins every key of them, and delete it with keys at full rate. A read monitor bound into the directory macro model (``dv/tests/backdoor.sv``) counts the reads of the rule's entry row. The command reads the entry once for itself and once at the start of each pass, so run 0, which has no upset, must show exactly three reads. The other runs invert bit 38 of the entry after 0 to 3 of these reads and a further 0 to 13 cycles (3,000 in the last run), and the reads seen before the upset name where it landed. The model then gives the outcome: before the command, at the check pass or at the write pass (PARITY, kind DIRECTORY, nothing written and the entry failing), after the write pass has read the entry (DONE, the free entry written over the upset) or after the free (DONE, the free entry failing). The completion, the occupancy, the entry and every copy must equal that outcome. DELETE, MODIFY_ACTION and INSERT of every rule left with a failing entry are then refused with DIRECTORY. The test fails unless an upset lands between the command's read and the check pass, and another between the passes.
+     - Check pass and write pass not started, upset written over by the free, upset in a free entry
+     - Errors met by the engine (walk start), Delete and modify action
+   * - t_dir_upset_modify_walks
+     - 712
+     - As ``t_dir_upset_delete_walks`` for MODIFY_ACTION from action 21 to 42. Modify action never writes the entry, so an upset after the write pass has read it stays, with every copy rewritten and DONE.
+     - Check pass and write pass not started, upset kept after a modify action
+     - Errors met by the engine (walk start), Delete and modify action
+   * - t_dir_upset_first_check
+     - 713
+     - Nine runs each insert a fresh rule of four copies and a length checker under a TCAM rule that wins every key of them, with keys at full rate and the rule's counter pair preset to 5 packets and 500 bytes. As soon as the entry counts the fourth copy in the directory macro, the read monitor notes the reads so far, and the run inverts bit 38 after 0 to 21 more cycles (800 in the last run). The next two reads belong to the first check and to the walk that turns the copies valid, and run 0 must show exactly these two. An upset before the first check leaves four pending copies, the failing entry and the checker counted, with the counter pair as preset. One between the two walks leaves the same, with the counter pair cleared. One after both leaves the rule installed with the entry failing. The completion, the tables, the checkers and the counter pairs must equal the outcome, and delete, modify action and insert of each rule with a failing entry are refused with DIRECTORY. The test fails when no upset lands at the start of the first check.
+     - First check not started, walk to valid not started, upset kept after the insert
+     - Errors met by the engine (walk start), Completing an insert
+   * - t_dir_upset_valid_walk
+     - 714
+     - As ``t_dir_upset_first_check``, with each upset made 0 to 21 cycles (800 in the last run) after the first check has read the entry. The test fails when no upset lands at the start of the walk that turns the copies valid.
+     - Walk to valid not started after the counter clear
+     - Errors met by the engine (walk start), Completing an insert
+   * - t_dir_upset_partition_cleanup
+     - 715
+     - Both buckets of the fourth copy of a four-copy rule with a length checker are blocked, so the partition fails and, without an upset, the TCAM takes the rule. With keys at full rate on the rule and a neighbour, bit 38 of the entry is inverted in the directory macro as soon as it counts the third copy, the last one written before the clean-up walk, and the read monitor must see the entry read again after that. The insert completes with PARITY, kind DIRECTORY. The entry keeps its upset, the three copies stay pending with their link words, the checker stays counted and the TCAM is not used. DELETE, MODIFY_ACTION and INSERT of the rule are then refused with DIRECTORY and change nothing.
+     - Clean-up of a failed partition not started, no TCAM spill
+     - Errors met by the engine (walk start), Partitions and copies
+   * - t_dir_upset_check_cleanup
+     - 716
+     - The second copy of a four-copy rule takes a parity upset in the bank macro as it is written, so the first check fails. As soon as the read monitor sees the first check read the entry, bit 38 of the entry is inverted, so the clean-up walk that follows does not start. The insert completes with PARITY, kind DIRECTORY, not with the SLOT error of the check. The four copies stay pending, one with its failing parity, and the entry and the checker count stay. The follow-up commands are refused as in ``t_dir_upset_partition_cleanup``.
+     - Clean-up after a failed first check not started, DIRECTORY before SLOT
+     - Completing an insert (walk after a failed check), Errors met by the engine
+   * - t_dir_upset_rollback
+     - 717
+     - A four-copy rule with a length checker and a preset counter pair is inserted with keys at full rate on it and a neighbour. As soon as the head turns valid, the oldest copy, the last in list order, takes a parity upset and bit 38 of the entry is inverted. The second check stops at the oldest copy and the roll-back does not start. The insert completes with PARITY, kind DIRECTORY. The three copies ahead stay valid and keys hit them, the oldest stays pending with its upset, the rule stays installed with its failing entry and its checker counted, and the counter pair reads zero. DELETE, MODIFY_ACTION and INSERT are then refused with DIRECTORY while keys still hit the valid copies.
+     - Roll-back not started, rule left installed
+     - Completing an insert (roll-back), Errors met by the engine
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
