@@ -182,7 +182,7 @@ void waitReads(Env& env, const DirMonitor& monitor, unsigned reads) {
   }
 }
 
-// Tick until a macro bit is set
+// Tick until every given macro bit is set
 void waitSet(Env& env, const place::DirBackdoor& backdoor, const std::vector<Location>& bits, const char* what) {
   for (uint64_t waited = 0; waited < kWaitLimit; ++waited) {
     bool all = true;
