@@ -932,11 +932,18 @@ clean-up and roll-back walks. When that read has bad parity, which only an
 upset in the middle of the command can cause, the walk does not start. Nothing
 more is written, the entry is left as it is and its checkers stay counted,
 because the entry that names them cannot be trusted. Copies that the command
-wrote before stay as they are, pending or valid. The command completes with
-PARITY, kind DIRECTORY and the rule number, except where `Completing an insert`_
-gives another error. An insert that fails frees its entry only after a walk
-that read the entry with good parity, so a failed insert never writes a free
-entry over an upset.
+wrote before stay as they are, pending or valid, and a counter pair that an
+insert cleared before its walk to valid stays cleared. The command completes
+with PARITY, kind DIRECTORY and the rule number.
+
+The engine writes a directory entry whole from its own registers, never by
+changing a word that it read. An insert frees its entry only after the last walk
+over its copies read the entry with good parity. An upset that lands after a
+command's last read of an entry and before such a write is overwritten without
+a report. This happens only to an entry that the command frees, or that an
+insert sets up anew for its next partition, so no copy is left that the
+overwritten entry would have named. An insert that fails with TABLE_FULL before
+it placed any copy reads its entry at no point and frees it the same way.
 
 Counters
 --------

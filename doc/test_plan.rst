@@ -850,13 +850,12 @@ that they reach are these:
   ``t_upset_move_next_link``).
 * Directory reads: the PREPEND and MOVE of an insert (``t_insert_dir_upset``,
   ``t_move_own_entry_upset``), and the entry of a resident whose head copy a
-  move relocates (``t_upset_move_head_entry``). The first read of a command
-  meets only entries written with bad parity (``t_dir_parity``).
+  move relocates (``t_upset_move_head_entry``), and the start of every walk
+  over a copy list (``t_dir_upset_*``). The first read of a command meets only
+  entries written with bad parity (``t_dir_parity``).
 
-The walks of delete and modify action read the directory entry again at their
-start, in the design. The specification gives no outcome for an entry that
-fails there after a good first read, so an upset of the entry during these
-commands is not tested. The clean-up walk meets one injected upset per insert,
+An upset of the entry just before the retry of an insert names its new range
+checker is not reached by any test. The clean-up walk meets one injected upset per insert,
 so the choice between several errors in one walk is checked only in the
 model's self-test.
 
