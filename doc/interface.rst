@@ -941,7 +941,7 @@ changing a word that it read. An insert frees its entry only after the last walk
 over its copies read the entry with good parity. An upset that lands after a
 command's last read of an entry and before such a write is overwritten without
 a report. This happens only to an entry that the command frees, or that an
-insert sets up anew for its next partition, so no copy is left that the
+insert sets up anew for its next partition or its retry, so no copy is left that the
 overwritten entry would have named. An insert that fails with TABLE_FULL before
 it placed any copy reads its entry at no point and frees it the same way.
 
