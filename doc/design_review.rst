@@ -9,7 +9,8 @@ second review of the fixed plan, rows PR-1 to PR-10 from a review of the
 rule placement once the specification fixed it completely, and rows ER-1 to
 ER-8 from a review of the parity on directory entries and copy links, the
 checks made before a delete or modify action writes, and the depth-first
-relocation search. Every fix is part of the interface specification. A row whose fault was left open says why, and the
+relocation search. Row ER-9 was found later, when the walks over a copy list
+were checked against that review's rules. Every fix is part of the interface specification. A row whose fault was left open says why, and the
 fault is also listed in the known issues of the README.
 
 .. list-table::
@@ -268,7 +269,8 @@ fault is also listed in the known issues of the README.
      - Serious
      - A failing moved link word is copied to the new address bit for bit,
        with its bad parity, and nothing else of the list is written.
-     - t_move_bad_link
+     - t_move_bad_link, t_upset_move_own_link (upset swept over the move's
+       read of the word)
    * - ER-4
      - A link whose next-valid bit is cleared by an upset, or that points back
        to one of the rule's own copies, passes the check pass. Delete then
@@ -316,9 +318,25 @@ fault is also listed in the known issues of the README.
      - Neither half is written.
      - t_modify_pair_parity, model_selftest (IPv6 halves, modify action and
        delete)
+   * - ER-9
+     - A rule's directory entry takes an upset after the command's first read
+       of it. The next walk over the copy list takes ``head`` and ``copies``
+       from the failing entry without a check, follows a wrong list, reports
+       MISMATCH and, in an insert, clears the copies it can reach and frees the
+       entry, which hides the upset.
+     - Minor
+     - Every walk checks the entry's parity when it reads it at its start. A
+       walk that finds it failing does not start, nothing more is written, the
+       entry, its checkers and the copies stay as they are, and the command
+       completes with PARITY, kind DIRECTORY.
+     - t_dir_upset_delete_walks, t_dir_upset_modify_walks,
+       t_dir_upset_first_check, t_dir_upset_valid_walk,
+       t_dir_upset_partition_cleanup, t_dir_upset_check_cleanup,
+       t_dir_upset_rollback, model_selftest
 
 The same review checked these cases and found them sound: a neighbour link or
-directory entry failing during a move, a directory entry failing at the start
+directory entry failing during a move (since tested by t_upset_move_prev_link,
+t_upset_move_next_link and t_upset_move_head_entry), a directory entry failing at the start
 of a command, an IPv6 pair whose halves disagree, a rule with all its copies in
 the TCAM, an upset between the two passes of a delete (reported, and every
 result stays before or after the command, tested by t_upset_delete_passes and
