@@ -420,14 +420,16 @@ module fv_placer
   EnvCopyHeld :
   assume property (@(posedge clk_i) !started_q || req_ready || copy == copy_q);
 
-`ifdef FV_SEARCH_STUB
-  // Take the search answer as the search proof guarantees it, and start the search only when idle
-  // Each move also takes its resident to the alternate bucket that the resident names, which the
-  // search proof does not cover.
+  // Judge the moves of a found path against the banks that the search read
+  logic search_found;
   logic moves_to_alt;
+  logic pairs_even;
+
+  assign search_found = u_dut.search_done && u_dut.search_found;
 
   always_comb begin
     moves_to_alt = 1'b1;
+    pairs_even   = 1'b1;
     for (int m = 0; m < MaxMoves; m++) begin
       logic side;
       side = u_dut.path.first_side ^ m[0];
@@ -436,9 +438,14 @@ module fv_placer
           != u_dut.path.bucket[m+1]) begin
         moves_to_alt = 1'b0;
       end
+      if (m < int'(u_dut.path.moves) && u_dut.path.pair[m] && u_dut.path.slot[m][0]) begin
+        pairs_even = 1'b0;
+      end
     end
   end
 
+`ifdef FV_SEARCH_STUB
+  // Take the search answer as the search proof guarantees it, and start the search only when idle
   EnvSearchPath :
   assume property (@(posedge clk_i) !u_dut.search_done || fv_path_ok(
       u_dut.search_found,
@@ -450,7 +457,7 @@ module fv_placer
       SmallBucketW
   ));
   EnvSearchAlt :
-  assume property (@(posedge clk_i) !(u_dut.search_done && u_dut.search_found) || moves_to_alt);
+  assume property (@(posedge clk_i) !search_found || moves_to_alt);
   SearchStartWhenIdle :
   assert property (@(posedge clk_i)
       !u_dut.search_start || (!u_dut.u_search.busy_q && !u_dut.search_done));

@@ -13,7 +13,10 @@ module fv_placer_sva (
     input logic written_before_i,
     input logic verify_i,
     input logic tracked_i,
-    input logic tracked_present_i
+    input logic tracked_present_i,
+    input logic search_found_i,
+    input logic moves_to_alt_i,
+    input logic pairs_even_i
 );
 
   default clocking cb @(posedge clk_i);
@@ -46,6 +49,12 @@ module fv_placer_sva (
   ResidentKept :
   assert property (tracked_i |-> tracked_present_i)
   else $error("ResidentKept failed");
+  MoveToNamedAlt :
+  assert property (search_found_i |-> moves_to_alt_i)
+  else $error("MoveToNamedAlt failed");
+  PairMoveEven :
+  assert property (search_found_i |-> pairs_even_i)
+  else $error("PairMoveEven failed");
 
 endmodule
 
@@ -62,5 +71,8 @@ bind fv_placer fv_placer_sva u_sva (
     .written_before_i (written_before),
     .verify_i         (cur_op_q == fa_pkg::PLACE_VERIFY),
     .tracked_i        (tracked_q),
-    .tracked_present_i(tracked_present)
+    .tracked_present_i(tracked_present),
+    .search_found_i   (search_found),
+    .moves_to_alt_i   (moves_to_alt),
+    .pairs_even_i     (pairs_even)
 );

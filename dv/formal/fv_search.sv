@@ -23,12 +23,17 @@ module fv_search
     input logic [       Sides-1:0][PairsPerBucket-1:0]                   pair_i,
     input logic [       Sides-1:0][SlotsPerBucket-1:0][SmallBucketW-1:0] alt_i,
     input logic [       Sides-1:0][SlotsPerBucket-1:0][             1:0] rule_i,
-    input logic                                                          capture_i
+    input logic                                                          capture_i,
+    // Slot followed through a search, picked at its start
+    input logic                                                          track_side_i,
+    input logic [SmallBucketW-1:0]                                       track_bucket_i,
+    input logic [    SlotIdxW-1:0]                                       track_slot_i,
+    input logic [SmallBucketW-1:0]                                       track_alt_i
 );
 
   logic                                                                started_q = 1'b0;
   logic           [     Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt;
-  fa_bucket_t                                                          bucket   [Sides];
+  fa_bucket_t                                                          bucket           [Sides];
   logic                                                                rd_req;
   logic           [     Sides-1:0][    BucketIdxW-1:0]                 rd_bucket;
   logic                                                                done;
@@ -46,7 +51,7 @@ module fv_search
   always_comb begin
     for (int side = 0; side < Sides; side++) begin
       for (int s = 0; s < SlotsPerBucket; s++) begin
-        alt[side][s]  = BucketIdxW'(alt_i[side][s]);
+        alt[side][s]         = BucketIdxW'(alt_i[side][s]);
         bucket[side][s]      = '0;
         bucket[side][s].rule = RuleW'(rule_i[side][s]);
       end
@@ -127,10 +132,77 @@ module fv_search
     end
   end
 
+  // Follow one slot of the banks, picked with its alternate bucket at the start
+  // The placer writes nothing while it searches, so every summary of the slot's bucket in one
+  // search shows the same alternate.
+  logic                    track_side_q;
+  logic [SmallBucketW-1:0] track_bucket_q;
+  logic [    SlotIdxW-1:0] track_slot_q;
+  logic [SmallBucketW-1:0] track_alt_q;
+  logic                    read_pending_q;
+  logic                    read_track_q;
+  logic                    track_shown;
+  logic                    moves_to_alt;
+  logic                    pairs_even;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i && idle_q) begin
+      track_side_q   <= track_side_i;
+      track_bucket_q <= track_bucket_i;
+      track_slot_q   <= track_slot_i;
+      track_alt_q    <= track_alt_i;
+    end
+    if (rd_req) begin
+      read_track_q <= rd_bucket[track_side_q] == BucketIdxW'(track_bucket_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+    end else if (rd_req) begin
+      read_pending_q <= 1'b1;
+    end else if (sum_valid_i || (start_i && idle_q)) begin
+      read_pending_q <= 1'b0;
+    end
+  end
+
+  // The summaries at the start show A and B, and those of a read show the buckets read
+  always_comb begin
+    track_shown = 1'b1;
+    if (start_i && idle_q &&
+        (track_side_i ? bucket_b_i : bucket_a_i) == track_bucket_i &&
+        alt_i[track_side_i][track_slot_i] != track_alt_i) begin
+      track_shown = 1'b0;
+    end
+    if (!idle_q && sum_valid_i && read_pending_q && read_track_q &&
+        alt_i[track_side_q][track_slot_q] != track_alt_q) begin
+      track_shown = 1'b0;
+    end
+  end
+
+  // Judge the moves of the path against the followed slot
+  always_comb begin
+    moves_to_alt = 1'b1;
+    pairs_even   = 1'b1;
+    for (int m = 0; m < MaxMoves; m++) begin
+      if (m < int'(moves) && path_pair[m] && path_slot[m][0]) begin
+        pairs_even = 1'b0;
+      end
+      if (m < int'(moves) && track_side_q == (first_side ^ m[0]) &&
+          path_bucket[m] == BucketIdxW'(track_bucket_q) && path_slot[m] == track_slot_q &&
+          path_bucket[m+1] != BucketIdxW'(track_alt_q)) begin
+        moves_to_alt = 1'b0;
+      end
+    end
+  end
+
   EnvReset :
   assume property (@(posedge clk_i) rst_ni == started_q);
   EnvStartWhenIdle :
   assume property (@(posedge clk_i) !start_i || idle_q);
+  EnvTrackShown :
+  assume property (@(posedge clk_i) track_shown);
 
   // Check the path and that it stays until the next start
   PathBucketsOnce :
@@ -146,11 +218,23 @@ module fv_search
       !(held_q && idle_q) || (moves == moves_q && first_side == first_side_q &&
                               path_bucket == path_bucket_q && path_slot == path_slot_q &&
                               path_pair == path_pair_q));
+  MoveToNamedAlt :
+  assert property (@(posedge clk_i) !(done && found) || moves_to_alt);
+  PairMoveEven :
+  assert property (@(posedge clk_i) !(done && found) || pairs_even);
 
   // Reach paths of every length
   for (genvar n = 0; n <= MaxMoves; n++) begin : g_moves
     PathOfMoves :
     cover property (@(posedge clk_i) done && found && moves == LevelW'(n));
+  end
+
+  // Reach a path that moves the followed slot at every level
+  for (genvar m = 0; m < MaxMoves; m++) begin : g_followed
+    FollowedSlotMoved :
+    cover property (@(posedge clk_i) done && found && moves > LevelW'(m) &&
+        track_side_q == (first_side ^ m[0]) && path_bucket[m] == BucketIdxW'(track_bucket_q) &&
+        path_slot[m] == track_slot_q);
   end
 
 endmodule
