@@ -673,8 +673,9 @@ module fv_move
     started_q <= 1'b1;
   end
 
-  // Each move takes its resident to the alternate bucket that the resident names, and a move of
-  // an IPv6 pair names its even slot, as the search forms its candidates
+  // Take the path as the search proof guarantees it (MoveToNamedAlt, PairMoveEven)
+  // Only the slot that a move names must give the next bucket as its alternate. The odd half of a
+  // pair follows from EnvPairsShareAlt.
   always_comb begin
     moves_to_alt = 1'b1;
     for (int m = 0; m < MaxMoves; m++) begin
@@ -686,7 +687,7 @@ module fv_move
       for (int h = 0; h < Halves; h++) begin
         if (m < int'(path_moves_i) && track_side_i == (path_first_side_i ^ m[0]) &&
             track_bucket_i == path_bucket_i[m] && path_slot_i[m][1] == track_pair_i &&
-            (path_pair_i[m] || path_slot_i[m][0] == h[0]) &&
+            path_slot_i[m][0] == h[0] &&
             track_in[h].alt != path_bucket_i[m+1]) begin
           moves_to_alt = 1'b0;
         end
@@ -892,7 +893,7 @@ module fv_move
       for (int h = 0; h < Halves; h++) begin
         if (tracked_q && m < int'(moves_q) && track_side_q == (first_side_q ^ m[0]) &&
             track_bucket_q == path_bucket_q[m] && path_slot_q[m][1] == track_pair_q &&
-            (path_pair_q[m] || path_slot_q[m][0] == h[0]) &&
+            path_slot_q[m][0] == h[0] &&
             track_q[h].alt != path_bucket_q[m+1]) begin
           pairs_even = 1'b0;
         end
