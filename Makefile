@@ -157,11 +157,11 @@ endif
 FORMAL_COUNTER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_ram_1r1w.sv macros/fakeregfile_128x64.sv \
   fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
 FORMAL_PLACER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_search.sv fa_place_move.sv \
-  fa_slot_placer.sv) $(addprefix $(FORMAL_DIR)/,fv_placer.sv fv_placer_sva.sv tb_fv_placer.sv)
+  fa_slot_placer.sv) $(addprefix $(FORMAL_DIR)/,fv_placer.sv fv_write_sva.sv fv_placer_sva.sv tb_fv_placer.sv)
 FORMAL_FLOW_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_slot_arbiter.sv fa_result_fifo.sv) \
   $(addprefix $(FORMAL_DIR)/,fv_flow.sv fv_flow_sva.sv tb_fv_flow.sv)
 FORMAL_MOVE_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv) \
-  $(addprefix $(FORMAL_DIR)/,fv_move.sv fv_move_sva.sv tb_fv_move.sv)
+  $(addprefix $(FORMAL_DIR)/,fv_move.sv fv_write_sva.sv fv_move_sva.sv tb_fv_move.sv)
 FORMAL_FLOW_SIM := $(call formal_sim,tb_fv_flow,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_FLOW_SRCS))
 FORMAL_COUNTER_SIM := $(call formal_sim,tb_fv_counter,$(FORMAL_SEED),$(RTL_DIR),$(FORMAL_COUNTER_SRCS))
 FORMAL_PLACER_SIM := $(call formal_sim,tb_fv_placer,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_PLACER_SRCS))

@@ -49,73 +49,20 @@ module fv_move
     input logic         [      Halves-1:0][        SmallW-1:0]             track_value_i
 );
 
-  // Reduced slot: the fields that placement reads or changes, and one payload bit per word
-  // All other slot bits are 0 in every bucket read and in the copy.
-  typedef struct packed {
-    logic                    parity;
-    logic                    pay_hi;
-    logic [SmallBucketW-1:0] alt;
-    fa_slot_kind_e           kind;
-    fa_slot_state_e          state;
-    logic                    action;
-    logic [SmallRuleW-1:0]   rule;
-    logic                    pay_mid;
-    logic                    pay_lo;
-  } small_t;
-
-  function automatic fa_slot_t expand(small_t reduced);
-    fa_slot_t slot;
-    slot            = '0;
-    slot.parity     = reduced.parity;
-    slot.rsvd_hi[0] = reduced.pay_hi;
-    slot.alt_bucket = BucketIdxW'(reduced.alt);
-    slot.kind       = reduced.kind;
-    slot.state      = reduced.state;
-    slot.action[0]  = reduced.action;
-    slot.rule       = RuleW'(reduced.rule);
-    slot.vlan[0]    = reduced.pay_mid;
-    slot.addr[0]    = reduced.pay_lo;
-    return slot;
-  endfunction
-
-  function automatic small_t compress(fa_slot_t slot);
-    small_t reduced;
-    reduced.parity  = slot.parity;
-    reduced.pay_hi  = slot.rsvd_hi[0];
-    reduced.alt     = slot.alt_bucket[SmallBucketW-1:0];
-    reduced.kind    = slot.kind;
-    reduced.state   = slot.state;
-    reduced.action  = slot.action[0];
-    reduced.rule    = slot.rule[SmallRuleW-1:0];
-    reduced.pay_mid = slot.vlan[0];
-    reduced.pay_lo  = slot.addr[0];
-    return reduced;
-  endfunction
-
-  function automatic logic live(small_t reduced);
-    return reduced.state inside {SLOT_PENDING, SLOT_VALID} && !(^reduced);
-  endfunction
-
-  function automatic logic free(small_t reduced);
-    return reduced.state == SLOT_EMPTY && !(^reduced);
-  endfunction
+  `include "fv_slot.svh"
 
   // The slot with a new alternate bucket and its parity formed again
   function automatic small_t with_alt(small_t reduced, logic [SmallBucketW-1:0] alt);
     small_t moved;
-    moved        = reduced;
-    moved.alt    = alt;
-    moved.parity = 1'b0;
-    moved.parity = ^moved;
-    return moved;
+    moved     = reduced;
+    moved.alt = alt;
+    return with_parity(moved);
   endfunction
 
   function automatic logic is_pair(small_t first, small_t second);
     return live(first) && live(second) && first.kind == KIND_IPV6_FIRST &&
         second.kind == KIND_IPV6_SECOND && first.rule == second.rule;
   endfunction
-
-  localparam fa_slot_t KeptMask = expand('1);
 
   logic                        started_q = 1'b0;
   logic                        req_ready;
@@ -202,36 +149,9 @@ module fv_move
 
   // Build the copy and the path on partition 0
   fa_copy_t       copy;
-  fa_slot_t       copy_first;
-  fa_slot_t       copy_second;
   fa_place_path_t path;
 
-  always_comb begin
-    copy_first         = '0;
-    copy_first.state   = SLOT_PENDING;
-    copy_first.kind    = pair_in ? KIND_IPV6_FIRST : KIND_IPV4;
-    copy_first.rule    = RuleW'(rule_in);
-    copy_first.action  = ActionIdxW'(payload_in[0]);
-    copy_first.addr[0] = payload_in[1];
-    copy_first.vlan[0] = payload_in[2];
-    copy_second        = '0;
-    if (pair_in) begin
-      copy_second.state      = SLOT_PENDING;
-      copy_second.kind       = KIND_IPV6_SECOND;
-      copy_second.rule       = RuleW'(rule_in);
-      copy_second.action     = ActionIdxW'(payload_in[0]);
-      copy_second.addr[0]    = payload_in[3];
-      copy_second.vlan[0]    = payload_in[4];
-      copy_second.rsvd_hi[0] = payload_in[5];
-    end
-    copy         = '0;
-    copy.first   = copy_first;
-    copy.second  = copy_second;
-    copy.pair    = pair_in;
-    copy.bucket0 = BucketIdxW'(bucket0_in);
-    copy.bucket1 = BucketIdxW'(bucket1_in);
-    copy.part    = '0;
-  end
+  assign copy = build_copy(pair_in, rule_in, payload_in, bucket0_in, bucket1_in);
 
   always_comb begin
     path            = '0;
@@ -524,17 +444,10 @@ module fv_move
     end
   end
 
-  always_comb begin
-    req_slots = '0;
-    req_slots[req_addr_q[SlotIdxW-1:0]] = 1'b1;
-    if (req_pair_q) begin
-      req_slots[req_addr_q[SlotIdxW-1:0]|SlotIdxW'(1)] = 1'b1;
-    end
-  end
+  assign req_slots = request_slots(req_addr_q[SlotIdxW-1:0], req_pair_q);
 
   always_comb begin
-    in_partition = op.bank_mask[NumBanks-1:Sides] == '0 && (op.bank_mask[0] ^ op.bank_mask[1]) &&
-        op.bucket[write_side][BucketIdxW-1:SmallBucketW] == '0;
+    in_partition = write_in_partition(op);
     fresh_image = read_fresh_q[write_side] && read_bucket_q[write_side] == write_bucket;
     on_path = 1'b0;
     for (int i = 0; i < PathLen; i++) begin
@@ -582,8 +495,8 @@ module fv_move
           logic   found;
           small_t first;
           small_t second;
-          first  = compress(copy_first);
-          second = compress(copy_second);
+          first  = compress(copy.first);
+          second = compress(copy.second);
           found  = 1'b0;
           if ((new_slot == with_alt(
                   first, write_side ? copy_bucket0_q : copy_bucket1_q
@@ -610,20 +523,10 @@ module fv_move
         if (changed && !req_slots[s]) begin
           kept_ok = 1'b0;
         end
-        if (changed && req_slots[s]) begin
-          small_t expected;
-          expected = old_slot;
-          case (op_q)
-            PLACE_CLEAR: expected = '0;
-            PLACE_MAKE_VALID: expected.state = SLOT_VALID;
-            PLACE_SET_ACTION: expected.action = req_action_q;
-            default: ;
-          endcase
-          expected.parity = 1'b0;
-          expected.parity = ^expected;
-          if (new_slot != expected || (op_q != PLACE_CLEAR && (^old_slot))) begin
-            single_ok = 1'b0;
-          end
+        if (changed && req_slots[s] && !single_change_ok(
+                op_q, req_action_q, old_slot, new_slot
+            )) begin
+          single_ok = 1'b0;
         end
       end
     end

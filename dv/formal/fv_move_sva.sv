@@ -5,17 +5,8 @@ module fv_move_sva (
     input logic rst_ni,
     input logic write_accept_i,
     input logic copy_i,
-    input logic verify_i,
-    input logic in_partition_i,
-    input logic abstract_zero_i,
     input logic fresh_image_i,
     input logic on_path_i,
-    input logic written_before_i,
-    input logic kept_ok_i,
-    input logic make_ok_i,
-    input logic single_ok_i,
-    input logic break_ok_i,
-    input logic resident_kept_i,
     input logic busy_i,
     input logic done_i,
     input logic ok_i,
@@ -29,39 +20,12 @@ module fv_move_sva (
   default clocking cb @(posedge clk_i);
   endclocking
 
-  default disable iff (!rst_ni); WriteInPartition :
-  assert property (write_accept_i |-> in_partition_i)
-  else $error("WriteInPartition failed");
-  AbstractBitsZero :
-  assert property (write_accept_i |-> abstract_zero_i)
-  else $error("AbstractBitsZero failed");
-  FreshImage :
+  default disable iff (!rst_ni); FreshImage :
   assert property (write_accept_i |-> fresh_image_i)
   else $error("FreshImage failed");
   WriteOnPath :
   assert property (write_accept_i && copy_i |-> on_path_i)
   else $error("WriteOnPath failed");
-  BucketOncePerPath :
-  assert property (write_accept_i |-> !written_before_i)
-  else $error("BucketOncePerPath failed");
-  UntouchedSlotsKept :
-  assert property (write_accept_i |-> kept_ok_i)
-  else $error("UntouchedSlotsKept failed");
-  CopyWrittenWhole :
-  assert property (write_accept_i |-> make_ok_i)
-  else $error("CopyWrittenWhole failed");
-  SingleChangeOnly :
-  assert property (write_accept_i |-> single_ok_i)
-  else $error("SingleChangeOnly failed");
-  NoWriteOnVerify :
-  assert property (write_accept_i |-> !verify_i)
-  else $error("NoWriteOnVerify failed");
-  MakeBeforeBreak :
-  assert property (write_accept_i |-> break_ok_i)
-  else $error("MakeBeforeBreak failed");
-  ResidentKept :
-  assert property (resident_kept_i)
-  else $error("ResidentKept failed");
   OpsBounded :
   assert property (busy_i |-> reads_i <= ops_bound_i && writes_i <= ops_bound_i)
   else $error("OpsBounded failed");
@@ -75,28 +39,34 @@ module fv_move_sva (
 
 endmodule
 
-bind fv_move fv_move_sva u_sva (
+bind fv_move fv_write_sva u_write_sva (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .write_accept_i  (write_accept),
-    .copy_i          (op_q == fa_pkg::PLACE_COPY),
     .verify_i        (op_q == fa_pkg::PLACE_VERIFY),
     .in_partition_i  (in_partition),
     .abstract_zero_i (abstract_zero),
-    .fresh_image_i   (fresh_image),
-    .on_path_i       (on_path),
     .written_before_i(bucket_written_q[write_side][write_bucket]),
     .kept_ok_i       (kept_ok),
     .make_ok_i       (make_ok),
     .single_ok_i     (single_ok),
     .break_ok_i      (break_ok),
-    .resident_kept_i (resident_kept),
-    .busy_i          (!req_ready),
-    .done_i          (done),
-    .ok_i            (ok),
-    .wrote_i         (wrote_q),
-    .reads_i         (reads_q),
-    .writes_i        (writes_q),
-    .ops_bound_i     (ops_bound),
-    .dwell_i         (dwell)
+    .resident_kept_i (resident_kept)
+);
+
+bind fv_move fv_move_sva u_sva (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .write_accept_i(write_accept),
+    .copy_i        (op_q == fa_pkg::PLACE_COPY),
+    .fresh_image_i (fresh_image),
+    .on_path_i     (on_path),
+    .busy_i        (!req_ready),
+    .done_i        (done),
+    .ok_i          (ok),
+    .wrote_i       (wrote_q),
+    .reads_i       (reads_q),
+    .writes_i      (writes_q),
+    .ops_bound_i   (ops_bound),
+    .dwell_i       (dwell)
 );

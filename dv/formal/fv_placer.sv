@@ -6,6 +6,7 @@ module fv_placer
   import fa_pkg::*;
 #(
     parameter  int unsigned SmallBucketW = 2,
+    parameter  int unsigned SmallRuleW   = 2,
     localparam int unsigned NumSmall     = 2 ** SmallBucketW,
     localparam int unsigned Sides        = 2,
     localparam int unsigned DeltaW       = 4
@@ -18,7 +19,7 @@ module fv_placer
     input logic                            copy_pair_i,
     input logic         [SmallBucketW-1:0] copy_bucket0_i,
     input logic         [SmallBucketW-1:0] copy_bucket1_i,
-    input logic         [             1:0] copy_rule_i,
+    input logic         [  SmallRuleW-1:0] copy_rule_i,
     input logic         [             5:0] copy_payload_i,
     input logic                            addr_side_i,
     input logic         [SmallBucketW-1:0] addr_bucket_i,
@@ -34,56 +35,7 @@ module fv_placer
     input logic         [    SlotIdxW-1:0] track_slot_i
 );
 
-  // Reduced slot: the fields that placement reads or changes, two payload bits and a marker
-  // All other slot bits are 0 in every bucket read and in the copy.
-  typedef struct packed {
-    logic                    parity;
-    logic                    pay_hi;
-    logic [SmallBucketW-1:0] alt;
-    fa_slot_kind_e           kind;
-    fa_slot_state_e          state;
-    logic                    action;
-    logic [1:0]              rule;
-    logic                    pay_mid;
-    logic                    pay_lo;
-  } small_t;
-
-  function automatic fa_slot_t expand(small_t reduced);
-    fa_slot_t slot;
-    slot            = '0;
-    slot.parity     = reduced.parity;
-    slot.rsvd_hi[0] = reduced.pay_hi;
-    slot.alt_bucket = BucketIdxW'(reduced.alt);
-    slot.kind       = reduced.kind;
-    slot.state      = reduced.state;
-    slot.action[0]  = reduced.action;
-    slot.rule       = RuleW'(reduced.rule);
-    slot.vlan[0]    = reduced.pay_mid;
-    slot.addr[0]    = reduced.pay_lo;
-    return slot;
-  endfunction
-
-  function automatic small_t compress(fa_slot_t slot);
-    small_t reduced;
-    reduced.parity  = slot.parity;
-    reduced.pay_hi  = slot.rsvd_hi[0];
-    reduced.alt     = slot.alt_bucket[SmallBucketW-1:0];
-    reduced.kind    = slot.kind;
-    reduced.state   = slot.state;
-    reduced.action  = slot.action[0];
-    reduced.rule    = slot.rule[1:0];
-    reduced.pay_mid = slot.vlan[0];
-    reduced.pay_lo  = slot.addr[0];
-    return reduced;
-  endfunction
-
-  function automatic logic live(small_t reduced);
-    return reduced.state inside {SLOT_PENDING, SLOT_VALID} && !(^reduced);
-  endfunction
-
-  function automatic logic free(small_t reduced);
-    return reduced.state == SLOT_EMPTY && !(^reduced);
-  endfunction
+  `include "fv_slot.svh"
 
   // The same slot apart from its alternate bucket and parity
   function automatic logic same_copy(small_t left, small_t right);
@@ -92,12 +44,8 @@ module fv_placer
          right.pay_lo};
   endfunction
 
-  localparam fa_slot_t KeptMask = expand('1);
-
   logic                         started_q = 1'b0;
   fa_copy_t                     copy;
-  fa_slot_t                     copy_first;
-  fa_slot_t                     copy_second;
   logic        [ SlotAddrW-1:0] req_addr;
   logic        [ActionIdxW-1:0] req_action;
   logic                         req_ready;
@@ -116,34 +64,10 @@ module fv_placer
   logic        [   BucketW-1:0] bank_rdata       [NumBanks];
 
   // Build the request from the reduced fields, on partition 0
-  always_comb begin
-    copy_first         = '0;
-    copy_first.state   = SLOT_PENDING;
-    copy_first.kind    = copy_pair_i ? KIND_IPV6_FIRST : KIND_IPV4;
-    copy_first.rule    = RuleW'(copy_rule_i);
-    copy_first.action  = ActionIdxW'(copy_payload_i[0]);
-    copy_first.addr[0] = copy_payload_i[1];
-    copy_first.vlan[0] = copy_payload_i[2];
-    copy_second        = '0;
-    if (copy_pair_i) begin
-      copy_second.state   = SLOT_PENDING;
-      copy_second.kind    = KIND_IPV6_SECOND;
-      copy_second.rule    = RuleW'(copy_rule_i);
-      copy_second.action  = ActionIdxW'(copy_payload_i[0]);
-      copy_second.addr[0] = copy_payload_i[3];
-      copy_second.vlan[0] = copy_payload_i[4];
-      copy_second.rsvd_hi[0] = copy_payload_i[5];
-    end
-    copy         = '0;
-    copy.first   = copy_first;
-    copy.second  = copy_second;
-    copy.pair    = copy_pair_i;
-    copy.bucket0 = BucketIdxW'(copy_bucket0_i);
-    copy.bucket1 = BucketIdxW'(copy_bucket1_i);
-    copy.part    = '0;
-  end
-
-  assign req_addr   = {BankIdxW'(addr_side_i), BucketIdxW'(addr_bucket_i), addr_slot_i};
+  assign copy = build_copy(
+      copy_pair_i, copy_rule_i, copy_payload_i, copy_bucket0_i, copy_bucket1_i
+  );
+  assign req_addr = {BankIdxW'(addr_side_i), BucketIdxW'(addr_bucket_i), addr_slot_i};
   assign req_action = ActionIdxW'(req_action_i);
 
   fa_slot_placer u_dut (
@@ -270,13 +194,7 @@ module fv_placer
     end
   end
 
-  always_comb begin
-    req_slots = '0;
-    req_slots[cur_addr_q[SlotIdxW-1:0]] = 1'b1;
-    if (cur_pair_q) begin
-      req_slots[cur_addr_q[SlotIdxW-1:0]|SlotIdxW'(1)] = 1'b1;
-    end
-  end
+  assign req_slots = request_slots(cur_addr_q[SlotIdxW-1:0], cur_pair_q);
 
   // Judge one bank write slot by slot
   logic written_before;
@@ -290,8 +208,7 @@ module fv_placer
   assign written_before = bucket_written_q[write_side][write_bucket];
 
   always_comb begin
-    in_partition = op.bank_mask[NumBanks-1:Sides] == '0 && (op.bank_mask[0] ^ op.bank_mask[1]) &&
-        op.bucket[write_side][BucketIdxW-1:SmallBucketW] == '0;
+    in_partition = write_in_partition(op);
     abstract_zero = 1'b1;
     kept_ok = 1'b1;
     break_ok = 1'b1;
@@ -337,8 +254,8 @@ module fv_placer
           logic   found;
           small_t first;
           small_t second;
-          first  = compress(copy_first);
-          second = compress(copy_second);
+          first  = compress(copy.first);
+          second = compress(copy.second);
           found  = 1'b0;
           if ((same_copy(
                   new_slot, first
@@ -363,20 +280,10 @@ module fv_placer
         if (changed && !req_slots[s]) begin
           kept_ok = 1'b0;
         end
-        if (changed && req_slots[s]) begin
-          small_t expected;
-          expected = old_slot;
-          case (cur_op_q)
-            PLACE_CLEAR: expected = '0;
-            PLACE_MAKE_VALID: expected.state = SLOT_VALID;
-            PLACE_SET_ACTION: expected.action = cur_action_q;
-            default: ;
-          endcase
-          expected.parity = ^{expected.pay_hi, expected.alt, expected.kind, expected.state,
-                              expected.action, expected.rule, expected.pay_mid, expected.pay_lo};
-          if (new_slot != expected || (cur_op_q != PLACE_CLEAR && (^old_slot))) begin
-            single_ok = 1'b0;
-          end
+        if (changed && req_slots[s] && !single_change_ok(
+                cur_op_q, cur_action_q, old_slot, new_slot
+            )) begin
+          single_ok = 1'b0;
         end
       end
     end

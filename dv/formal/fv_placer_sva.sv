@@ -3,17 +3,6 @@
 module fv_placer_sva (
     input logic clk_i,
     input logic rst_ni,
-    input logic write_accept_i,
-    input logic in_partition_i,
-    input logic abstract_zero_i,
-    input logic kept_ok_i,
-    input logic break_ok_i,
-    input logic make_ok_i,
-    input logic single_ok_i,
-    input logic written_before_i,
-    input logic verify_i,
-    input logic tracked_i,
-    input logic tracked_present_i,
     input logic search_found_i,
     input logic moves_to_alt_i,
     input logic pairs_even_i
@@ -22,34 +11,7 @@ module fv_placer_sva (
   default clocking cb @(posedge clk_i);
   endclocking
 
-  default disable iff (!rst_ni); WriteInPartition :
-  assert property (write_accept_i |-> in_partition_i)
-  else $error("WriteInPartition failed");
-  AbstractBitsZero :
-  assert property (write_accept_i |-> abstract_zero_i)
-  else $error("AbstractBitsZero failed");
-  UntouchedSlotsKept :
-  assert property (write_accept_i |-> kept_ok_i)
-  else $error("UntouchedSlotsKept failed");
-  MakeBeforeBreak :
-  assert property (write_accept_i |-> break_ok_i)
-  else $error("MakeBeforeBreak failed");
-  CopyWrittenWhole :
-  assert property (write_accept_i |-> make_ok_i)
-  else $error("CopyWrittenWhole failed");
-  SingleChangeOnly :
-  assert property (write_accept_i |-> single_ok_i)
-  else $error("SingleChangeOnly failed");
-  BucketOncePerPath :
-  assert property (write_accept_i |-> !written_before_i)
-  else $error("BucketOncePerPath failed");
-  NoWriteOnVerify :
-  assert property (write_accept_i |-> !verify_i)
-  else $error("NoWriteOnVerify failed");
-  ResidentKept :
-  assert property (tracked_i |-> tracked_present_i)
-  else $error("ResidentKept failed");
-  MoveToNamedAlt :
+  default disable iff (!rst_ni); MoveToNamedAlt :
   assert property (search_found_i |-> moves_to_alt_i)
   else $error("MoveToNamedAlt failed");
   PairMoveEven :
@@ -58,21 +20,25 @@ module fv_placer_sva (
 
 endmodule
 
+bind fv_placer fv_write_sva u_write_sva (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .write_accept_i  (write_accept),
+    .verify_i        (cur_op_q == fa_pkg::PLACE_VERIFY),
+    .in_partition_i  (in_partition),
+    .abstract_zero_i (abstract_zero),
+    .written_before_i(written_before),
+    .kept_ok_i       (kept_ok),
+    .make_ok_i       (make_ok),
+    .single_ok_i     (single_ok),
+    .break_ok_i      (break_ok),
+    .resident_kept_i (!tracked_q || tracked_present)
+);
+
 bind fv_placer fv_placer_sva u_sva (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .write_accept_i   (write_accept),
-    .in_partition_i   (in_partition),
-    .abstract_zero_i  (abstract_zero),
-    .kept_ok_i        (kept_ok),
-    .break_ok_i       (break_ok),
-    .make_ok_i        (make_ok),
-    .single_ok_i      (single_ok),
-    .written_before_i (written_before),
-    .verify_i         (cur_op_q == fa_pkg::PLACE_VERIFY),
-    .tracked_i        (tracked_q),
-    .tracked_present_i(tracked_present),
-    .search_found_i   (search_found),
-    .moves_to_alt_i   (moves_to_alt),
-    .pairs_even_i     (pairs_even)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .search_found_i(search_found),
+    .moves_to_alt_i(moves_to_alt),
+    .pairs_even_i  (pairs_even)
 );

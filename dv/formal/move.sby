@@ -31,4 +31,5 @@ opt -full
 ../../rtl/fa_place_move.sv
 fv_macros.svh
 fv_path.svh
+fv_slot.svh
 fv_move.sv

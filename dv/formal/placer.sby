@@ -37,4 +37,5 @@ opt -full
 ../../rtl/fa_place_move.sv
 fv_search_stub.sv
 fv_path.svh
+fv_slot.svh
 fv_placer.sv
