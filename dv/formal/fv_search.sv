@@ -167,7 +167,7 @@ module fv_search
     end
   end
 
-  // The summaries at the start show A and B, and those of a read show the buckets read
+  // Show the followed alternate in every summary of its bucket, at the start and after a read
   always_comb begin
     track_shown = 1'b1;
     if (start_i && idle_q &&
