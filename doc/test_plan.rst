@@ -690,7 +690,7 @@ proofs" gives each wrapper, its assumptions and the reason for each bound.
      - 12 cycles
    * - search_prove
      - fa_place_search
-     - A found path has at most four moves, starts in A or B and names each bucket once per bank.
+     - A found path has at most four moves, starts in A or B and names each bucket once per bank. Each move goes to the alternate bucket that its named slot gives, and a move of an IPv6 pair names the pair's even slot, as the move proof assumes.
      - Unbounded (PDR)
    * - placer_bmc
      - fa_slot_placer, fa_place_move
