@@ -284,10 +284,11 @@ Layout and sign-off:
 Proofs:
 
 - The move unit's proof follows one resident with every other slot read as a
-  free value, and it assumes two facts of the search that the search proof does
-  not cover: a move goes to the alternate bucket that its resident names, and an
-  IPv6 pair move names its even slot. Its base case starts the registers
-  without reset at 0, which the unit loads before it reads them.
+  free value. It assumes that the two halves of an IPv6 pair in the banks name
+  the same alternate bucket. The unit's own writes keep this
+  (`CopyWrittenWhole`), but no proof covers the other writers of the banks. Its
+  base case starts the registers without reset at 0, which the unit loads
+  before it reads them.
 - The slot placer as a whole is proved only to 12 cycles, so placements through
   the whole placer, search and move together, are checked in simulation only.
 - The completion bounds of the design guide are derived, not proved. They are
