@@ -439,12 +439,16 @@ pair written, kept in simulation only. The cover points count forwarding from
 each stage, a carry in flight and a saturation in flight.
 
 ``dv/unit/counter/tb_counter.sv`` is the unit testbench (``make -C dv
-unit-counter``, also run by ``make -C dv test``). It clears all pairs, runs
+unit-counter``, also run by ``make -C dv test``). It first writes, hits,
+reads and clears every pair by address, then clears all pairs, runs
 the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at every
 distance from 0 to 5, carries across bit 32, saturation in flight and parity
 flips, and then 200,000 random cycles of all five operations on four rules,
 back to back. A plain 64-bit saturating reference in the testbench checks every
-read, saturation pulse and parity event in its cycle.
+read, saturation pulse and parity event in its cycle. The same testbench also
+runs at the reduced sizes of the layouts (``unit-counter-2048`` and
+``unit-counter-1024``), where each pass of the address sweep reaches a pair
+through another rule number that maps to it.
 
 Policer unit
 ------------
@@ -603,8 +607,10 @@ simulation only. The cover points count forwarding from each distance from 1 to
 4, a clamped elapsed time and a saturated refill.
 
 ``dv/unit/policer/tb_policer.sv`` is the unit testbench (``make -C dv
-unit-policer``, also run by ``make -C dv test``). It clears all 1,024 meters
-and runs the following, in both modes where the mode matters:
+unit-policer``, also run by ``make -C dv test``, and at the reduced size of
+the lookup back end's layout as ``unit-policer-128``). It first writes,
+charges and reads every meter by address, then clears all meters and runs the
+following, in both modes where the mode matters:
 
 * two 1,500-byte frames back to back after 10,000 idle cycles with CBS = PBS =
   1,500, which must give green and then red,

@@ -10,11 +10,11 @@ Every table write travels down the lookup pipeline and lands at the stage where
 lookups read that table, so each result sees the tables either before or after
 any command.
 
-This is the content of release 1.0, with every feature of the specification,
-but not yet the release: `make pnr` does not pass, because two units,
-`fa_counter` and `fa_policer`, still route with router DRC violations. No test
-is a known failure and no data-corruption case is known. The targets it misses,
-with their best figures, are listed under Known issues.
+This is release 1.0, with every feature of the specification. Every unit is
+laid out with all nets routed, no router DRC violation and no negative slack at
+either corner, and every routed netlist is proved equal to its RTL. No test is a
+known failure and no data-corruption case or hang is known. What is not yet
+checked or built is listed under Known issues.
 
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
 generator and Verilator harness (`dv/`). The behaviour at the ports and
@@ -102,17 +102,17 @@ says otherwise.
 | Insert time on a table at 70% (no target) | none | mean 261.1 and worst 701 cycles at 57% load, mean 888.5 and worst 3,425 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), measured on the RTL before this release's changes, which leave placement without upsets as it was | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 65,255.6 um2, 1.69 x the TCAM's 38,502.9 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | +54.6 ps with an ideal clock before repair and +65.0 ps by the layout estimate | `make synth` |
-| Line and branch coverage | 90% | 98.8% of lines (4,244 of 4,296) and 98.6% of branches (1,134 of 1,150) of `rtl/`, without the macro models | `make coverage` |
-| Cover points hit | every `FA_COVER` point | all 61 | `make coverage` |
-| Formal proofs | every default job proved | all 10 default jobs proved or covered: key flow by k-induction without bound, counter bounded at 12 cycles, search by PDR without bound, the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, and covers that reach paths of none to four moves. The properties also pass in the simulator. The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`) | `make formal` |
+| Standard-cell area without macros | at most 4 x TCAM area | 65,571.0 um2, 1.70 x the TCAM's 38,502.9 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +92.0 ps with an ideal clock before repair and +78.0 ps by the layout estimate | `make synth` |
+| Line and branch coverage | 90% | 98.8% of lines (4,260 of 4,312) and 98.8% of branches (1,138 of 1,152) of `rtl/`, without the macro models | `make coverage` |
+| Cover points hit | every `FA_COVER` point | all 68 | `make coverage` |
+| Formal proofs | every default job proved | all 10 default jobs proved or covered: key flow by k-induction without bound, counter bounded at 12 cycles, search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, and covers that reach paths of none to four moves. The properties also pass in the simulator. The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`) | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,982,866 cycles, delete and modify action 69,772, every other opcode 4,308, from the pop to the completion) are checked by an assertion in every simulation. The worst commands that the model builds took 118,891 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 37,884 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE) | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other) |
-| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | the write pass of a delete or modify action stopped between its passes in 9 to 10 of 16 runs per test, a relocation path was abandoned at its first move (resident turned bad, bucket turned full), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped | `make test` (t_upset_*) |
+| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | the write pass of a delete or modify action stopped between its passes in 9 to 10 of 16 runs per test, a relocation path was abandoned at its first move (resident turned bad, bucket turned full), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start | `make test` (t_upset_*, t_dir_upset_*) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 43 rows: 41 killed, 2 waived (M012, M015) | `make mutants` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
-| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | 15 of 17 units pass. `fa_counter` (1,699 violations) and `fa_policer` (31 violations) miss on router DRC, see Layout results | `make pnr-UNIT` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 17 units pass, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 17 units | `make equiv-UNIT` |
 
 ## Using the repository
@@ -123,7 +123,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches, every top-level test (the three ACL fill tests among them), and every top-level test but the six slowest (`SIM_SLOW_TESTS`) on the second simulator, up to `JOBS` at a time, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, every top-level test (the three ACL fill tests among them), and every top-level test but the six slowest (`SIM_SLOW_TESTS`) on the second simulator, up to `JOBS` at a time, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
@@ -248,22 +248,10 @@ the cells.
 
 Layout and sign-off:
 
-- `make pnr` does not pass, so this is not yet release 1.0. `fa_counter`
-  (`NumPairs=2048`) routes with 1,699 router DRC violations and `fa_policer`
-  with 31, each the best of two attempts. The violations are end-of-line,
-  cut-spacing, spacing and shorts at the pin edges of the `fakeregfile_128x64`
-  macros, whose 210 signal pins sit on M4 at a 0.144 um pitch, 0.024 um from the
-  macro's own supply straps. The pin edges are crowded further by one-pin tie
-  nets (3,057 in the policer), because the RAM wrapper ties every macro's 64
-  write-mask pins high and its unused write-data bits low, and each is routed
-  from the cell rows to its pin. Driving the mask from the row's write enable in the wrapper, or a
-  die with wider bands beside the macros, is the next step. Both layouts are
-  proved equal to the RTL, and their setup and hold are met after global
-  routing, but the flow's extraction refuses a layout with shorts, so neither
-  has routed timing. The same macro columns route clean inside `fa_lookup_back`.
-- `fa_lookup_back` has 40,574 cells after synthesis at its smallest sizes, just
+LAYOUT_SEED_BULLET
+- `fa_lookup_back` has 40,564 cells after synthesis at its smallest sizes, just
   past 40,000, because the policer's logic does not shrink with the number of
-  meters. Its layout takes 290 s.
+  meters. Its layout takes about 120 s of flow time.
 - The reduced layouts keep every path of a unit, but not the length of the wires
   that fan out to all the copies of a repeated part: the S3 key lane to the 32
   slot compares (+63 ps by the layout estimate of `make synth`), the TCAM key
@@ -291,6 +279,8 @@ Proofs:
   before it reads them.
 - The slot placer as a whole is proved only to 12 cycles, so placements through
   the whole placer, search and move together, are checked in simulation only.
+  Its 32-cycle run outside CI (`placer_deep`, `FORMAL_FULL=1`) reaches its
+  30-minute limit at step 21, so it fails.
 - The completion bounds of the design guide are derived, not proved. They are
   checked by an assertion in every simulation, and they lie far above every
   measured time. The full worst case of an insert (64 copies, each with an
@@ -308,17 +298,12 @@ Proofs:
 
 Tests and specification:
 
-- An upset of a directory entry in the middle of a delete, modify action or
-  insert walk is not tested. The walks read the entry's FIRST without a parity
-  check, and a failed insert frees its entry over an upset that came after its
-  last PREPEND. The RTL and the model agree, but the specification gives no
-  outcome for an entry that fails at a walk's start after a good first read.
-- The link reads of a relocation move are not upset by any test.
+- An upset of an insert's directory entry just before its retry names the new
+  range checker is not reached by any test. The retry writes the whole entry
+  from the engine's registers, so the specification has it overwrite the upset.
 - `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
   on the second simulator only in `make sim`, not in `make test`, because they
   take far longer there than any other test (up to about 15 minutes each on a
   busy machine).
-- The reduced-size testbenches of the counter (`NumPairs=2048`) and the policer
-  (`NumMeters=64`) were run by hand and are not make targets.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
