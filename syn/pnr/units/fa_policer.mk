@@ -5,7 +5,8 @@ export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/fa_policer_macros.tcl
 export MACRO_ROWS_HALO_X = 6
 export MACRO_ROWS_HALO_Y = 2
 
-# Keep the router's vias off the first M5 track inside the pin edges. Without this
-# the layout routed with 55 violations, every one a via on that track at the pin edges
-# of two macro columns, whose M4 patch met the macro's own supply straps.
-export POST_PDN_TCL = $(LAYOUT_DIR)/regfile_pin_edges.tcl
+# Keep M5 clear beside the pin edges, as in the counter. A single obstruction on the
+# first M5 track inside each pin edge routed clean at the default seed, but left 7
+# end-of-line violations on the track just outside the pin edge at OR_SEED=7, where
+# the router still dropped vias beside the pins of the bottom inner row.
+export POST_PDN_TCL = $(LAYOUT_DIR)/regfile_pin_clearance.tcl
