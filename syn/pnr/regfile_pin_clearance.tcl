@@ -4,7 +4,9 @@
 # climbs to M5 only once it has left the edge on M4. A via on a pin, or just beside it,
 # breaks the spacing to the macro's own M4 supply straps, which end 0.024 um from the
 # pins. Without the strip, only the two pin edges that M5 supply straps happened to
-# cover routed clean in the counter.
+# cover routed clean in the counter. Every unit with these macros uses the strip,
+# because an obstruction on one M5 track inside the edge routed clean at one router
+# seed and not at another.
 set master_name fakeregfile_128x64
 set band_clearance 0.5
 set macro_clearance 0.3
