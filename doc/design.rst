@@ -196,7 +196,11 @@ Memories
 and map larger ones onto ASAP7 macros. ``fa_ram_sp`` picks the macro by depth
 (``fakeram7_64x256`` up to 64 words, ``fakeram7_256x256`` up to 256 words,
 ``fakeram7_2048x39`` above) and tiles it in rows and columns.
-``fa_ram_1r1w`` tiles ``fakeregfile_128x64``. The simulation models of the
+``fa_ram_1r1w`` tiles ``fakeregfile_128x64``. It drives every macro input from
+a live net, the write mask from the row's write enable and the unused write
+bits of the last column from that column's own data bits, because the layout
+gives each tied pin a tie net of its own, and thousands of them crowded the
+macros' pin edges. The simulation models of the
 macros are listed in ``rtl/fa_macros_sim.f``.
 
 ==================== ============= =================== ==========================================

@@ -47,10 +47,8 @@ fault is also listed in the known issues of the README.
      - Serious
      - Everything that does not depend on the forwarded token count is computed
        a stage earlier, leaving one add and a select in the loop stage.
-     - ``make pnr-fa_policer`` (after global routing every path of the unit,
-       the loop included, meets setup at WC and BC, the worst with +339 ps.
-       The detailed route still has violations at the register file pins, so
-       the flow gives no slack after routing, listed as a known issue)
+     - ``make pnr-fa_policer`` (after routing every path of the unit, the
+       loop included, meets setup at WC and BC, the worst with +295 ps)
    * - DR-4
      - A relocation path that visits a bucket twice writes that bucket from a
        stale image, so one rule loses its only copy and another gains a copy

@@ -196,34 +196,31 @@ checker finds the two equal, and an unfinished proof is a failure.
 Measured by `make pnr-UNIT` and `make equiv-UNIT` on two or three cores, every
 unit on the RTL of this release. Cells are the standard cells of the layout,
 with port buffers, taps, tie cells and hold cells and without fillers. Slacks
-are in ps, and flow time is the sum of the flow's own steps in seconds. The
-counter and policer rows give the figures after global routing, because the
-flow's extraction refuses a layout with shorts, so no routed timing exists for
-them.
+are in ps, and flow time is the sum of the flow's own steps in seconds.
 
 | Unit | Size | Cells | Macros | Cell area um2 | Die um2 | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal | DRC | Unrouted | Equivalence | Flow s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fa_lookup_front | `Banks=2` | 38,056 | 10 | 4,021 | 63,606 | +403.1 | +40.8 | +522.2 | +15.6 | +604.5 / +119.6 | +883.1 / +75.5 | 0 | 0 | equal | 171 | pass |
-| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 57,215 | 30 | 6,948 | 60,426 | +323.9 | +24.8 | +587.3 | +10.7 | +505.7 / +103.5 | +849.1 / +51.4 | 0 | 0 | equal | 290 | pass |
-| fa_tcam | `NumEntries=16` | 37,962 | 0 | 5,208 | 10,410 | +429.9 | +42.8 | +808.5 | +26.0 | +936.5 / +42.8 | +1,062.0 / +35.5 | 0 | 0 | equal | 147 | pass |
-| fa_merge | full | 4,862 | 0 | 517 | 1,108 | +115.1 | +76.8 | +389.7 | +31.2 | +1,078.8 / +76.8 | +1,130.5 / +50.1 | 0 | 0 | equal | 50 | pass |
-| fa_action_table | full | 4,405 | 1 | 257 | 18,760 | +745.8 | +15.3 | +952.9 | +19.5 | +1,065.3 / +52.9 | +1,123.8 / +37.9 | 0 | 0 | equal | 38 | pass |
-| fa_result_fifo | full | 3,707 | 0 | 505 | 1,213 | +580.9 | +41.8 | +892.0 | +32.1 | +1,115.0 / +41.8 | +1,149.9 / +35.3 | 0 | 0 | equal | 25 | pass |
-| fa_counter | `NumPairs=2048` | 20,179 | 48 | 1,663 | 50,393 | +308.8 (both corners) | +19.0 (both corners) | | | | | 1,699 | not reported | equal | 133 | fail, DRC |
-| fa_policer | full | 24,808 | 40 | 3,230 | 28,815 | +338.3 (both corners) | +11.8 (both corners) | | | | | 31 | 0 | equal | 660 | fail, DRC |
-| fa_op_port | full | 17,546 | 0 | 1,704 | 34,225 | +373.7 | +31.1 | +520.8 | +17.6 | +855.0 / +36.5 | +1,010.9 / +35.7 | 0 | 0 | equal | 59 | pass |
-| fa_cmd_exec | full | 51,443 | 0 | 4,340 | 152,100 | +126.2 | +18.4 | +559.4 | +16.7 | +670.6 / +82.9 | +934.9 / +41.1 | 0 | 0 | equal | 144 | pass |
-| fa_rule_seq | full | 56,290 | 0 | 4,713 | 193,600 | +155.2 | +23.0 | +420.2 | +17.9 | +803.2 / +34.1 | +994.5 / +33.2 | 0 | 0 | equal | 123 | pass |
-| fa_rule_dir | full | 25,552 | 8 | 2,621 | 75,451 | +484.5 | +34.9 | +559.5 | +23.9 | +839.6 / +34.9 | +1,003.9 / +32.9 | 0 | 0 | equal | 64 | pass |
-| fa_range_planner | full | 4,883 | 0 | 572 | 2,025 | +403.8 | +26.0 | +804.0 | +27.9 | +994.0 / +26.0 | +1,091.7 / +29.9 | 0 | 0 | equal | 30 | pass |
-| fa_copy_gen | full | 9,322 | 0 | 878 | 7,225 | +169.1 | +39.5 | +428.9 | +25.3 | +971.9 / +39.5 | +1,077.2 / +33.2 | 0 | 0 | equal | 40 | pass |
-| fa_slot_placer | full | 48,268 | 0 | 4,761 | 122,500 | +221.0 | +25.2 | +672.4 | +21.3 | +744.3 / +59.5 | +963.2 / +37.1 | 0 | 0 | equal | 141 | pass |
-| fa_host_if | full | 17,344 | 2 | 2,319 | 11,188 | +420.6 | +25.1 | +547.9 | +16.4 | +760.7 / +101.9 | +974.7 / +69.5 | 0 | 0 | equal | 45 | pass |
-| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.4 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 14 | pass |
+| fa_lookup_front | `Banks=2` | 38,056 | 10 | 4,021 | 63,606 | +403.1 | +40.8 | +522.2 | +15.6 | +604.5 / +119.6 | +883.0 / +75.5 | 0 | 0 | equal | 113 | pass |
+| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 56,610 | 30 | 6,982 | 60,420 | +354.4 | +22.5 | +583.9 | +9.6 | +627.7 / +57.0 | +894.2 / +44.3 | 0 | 0 | equal | 120 | pass |
+| fa_tcam | `NumEntries=16` | 37,962 | 0 | 5,208 | 10,410 | +429.9 | +42.8 | +808.5 | +26.0 | +936.5 / +42.8 | +1,062.0 / +35.5 | 0 | 0 | equal | 90 | pass |
+| fa_merge | full | 4,862 | 0 | 517 | 1,108 | +115.1 | +76.8 | +389.7 | +31.2 | +1,078.8 / +76.8 | +1,130.5 / +50.1 | 0 | 0 | equal | 25 | pass |
+| fa_action_table | full | 4,405 | 1 | 257 | 18,760 | +745.8 | +15.3 | +952.9 | +19.5 | +1,065.3 / +52.9 | +1,123.8 / +37.9 | 0 | 0 | equal | 18 | pass |
+| fa_result_fifo | full | 3,707 | 0 | 505 | 1,213 | +580.9 | +41.8 | +892.0 | +32.0 | +1,115.0 / +41.8 | +1,149.9 / +35.3 | 0 | 0 | equal | 18 | pass |
+| fa_counter | `NumPairs=2048` | 16,934 | 48 | 1,622 | 50,393 | +203.2 | +22.1 | +712.4 | +19.5 | +666.2 / +22.1 | +922.2 / +23.4 | 0 | 0 | equal | 104 | pass |
+| fa_policer | full | 21,914 | 40 | 2,955 | 28,813 | +295.2 | +28.7 | +748.7 | +11.6 | +857.0 / +85.6 | +1,022.4 / +58.6 | 0 | 0 | equal | 141 | pass |
+| fa_op_port | full | 17,546 | 0 | 1,704 | 34,225 | +373.7 | +31.1 | +520.8 | +17.6 | +855.0 / +36.5 | +1,010.9 / +35.7 | 0 | 0 | equal | 54 | pass |
+| fa_cmd_exec | full | 51,443 | 0 | 4,340 | 152,100 | +126.2 | +18.4 | +559.4 | +16.7 | +670.6 / +82.9 | +934.9 / +41.1 | 0 | 0 | equal | 136 | pass |
+| fa_rule_seq | full | 56,034 | 0 | 4,732 | 193,600 | +235.0 | +13.0 | +470.0 | +18.6 | +1,054.0 / +45.5 | +1,111.4 / +30.9 | 0 | 0 | equal | 139 | pass |
+| fa_rule_dir | full | 26,759 | 8 | 2,648 | 75,452 | +434.3 | +46.5 | +531.6 | +19.7 | +718.3 / +84.9 | +932.9 / +58.9 | 0 | 0 | equal | 79 | pass |
+| fa_range_planner | full | 4,883 | 0 | 572 | 2,025 | +403.8 | +26.0 | +804.0 | +27.9 | +994.0 / +26.0 | +1,091.7 / +29.9 | 0 | 0 | equal | 21 | pass |
+| fa_copy_gen | full | 9,322 | 0 | 878 | 7,225 | +169.1 | +39.5 | +428.9 | +25.3 | +971.9 / +39.5 | +1,077.2 / +33.2 | 0 | 0 | equal | 29 | pass |
+| fa_slot_placer | full | 48,268 | 0 | 4,761 | 122,500 | +221.0 | +25.2 | +672.4 | +21.3 | +744.3 / +59.5 | +963.2 / +37.1 | 0 | 0 | equal | 156 | pass |
+| fa_host_if | full | 17,344 | 2 | 2,319 | 11,188 | +420.6 | +25.1 | +547.9 | +16.4 | +760.7 / +101.9 | +974.7 / +69.5 | 0 | 0 | equal | 66 | pass |
+| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 11 | pass |
 
 Every unit is under 40,000 cells after synthesis but `fa_lookup_back`, which has
-40,574 at its smallest sizes (the policer about 15,000 of them, whose logic does
-not shrink with the number of meters) and takes 290 s. The cell counts above
+40,564 at its smallest sizes (the policer about 15,000 of them, whose logic does
+not shrink with the number of meters). The cell counts above
 are larger than after synthesis because of the port buffers, taps and tie
 cells, and `fa_cmd_exec`, `fa_rule_seq` and `fa_slot_placer` carry over 10,000
 port bits each. `fa_rule_seq` repairs hold with a 20 ps margin
@@ -231,7 +228,15 @@ port bits each. `fa_rule_seq` repairs hold with a 20 ps margin
 `place_req_copy_o` missed hold by 2.66 ps after detailed routing without it.
 The register files of the counter, the policer and the lookup back end are
 placed by scripts of `syn/pnr/` in columns or rows with their pin edges facing
-the cells.
+the cells. A hook of those three units (`syn/pnr/regfile_pin_clearance.tcl`)
+keeps M5 clear in a strip along every register file pin edge, so that a wire
+leaves the edge on M4 before it climbs. Without it, vias dropped on or beside
+the pins broke the spacing to the macro's own M4 supply straps, 0.024 um inside
+the edge, and the counter routed with 1,324 violations. The RAM wrapper drives
+every macro input from a live net (the write mask from the row's write enable,
+unused write bits from data bits of the same column), which took the tie cells
+of the counter's layout from 4,073 to 47. With the strip, the three units also
+route clean with the router seeds `OR_SEED=3` and `OR_SEED=7`.
 
 ## Repository
 
@@ -248,7 +253,6 @@ the cells.
 
 Layout and sign-off:
 
-LAYOUT_SEED_BULLET
 - `fa_lookup_back` has 40,564 cells after synthesis at its smallest sizes, just
   past 40,000, because the policer's logic does not shrink with the number of
   meters. Its layout takes about 120 s of flow time.
