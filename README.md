@@ -101,7 +101,7 @@ says otherwise.
 | Latency | fixed, at most 24 | 20 for every one of 457,369 results | `make test` (t_latency, t_throughput) |
 | Insert time on a table at 70% (no target) | none | mean 261.1 and worst 701 cycles at 57% load, mean 888.5 and worst 3,425 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
-| Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), measured on the RTL before this release's changes, which leave placement without upsets as it was | `make -C dv fill` |
+| Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), equal in the model and the RTL | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 65,571.0 um2, 1.70 x the TCAM's 38,502.9 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | +92.0 ps with an ideal clock before repair and +78.0 ps by the layout estimate | `make synth` |
 | Line and branch coverage | 90% | 98.8% of lines (4,260 of 4,312) and 98.8% of branches (1,138 of 1,152) of `rtl/`, without the macro models | `make coverage` |
