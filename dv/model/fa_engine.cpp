@@ -677,6 +677,7 @@ Completion Model::do_insert(const Command& command) {
     link_upset_armed_ = false;
     move_upset_armed_ = false;
     dir_upset_armed_ = false;
+    retry_upset_armed_ = false;
     completion.status = status;
     trace.status = status;
     trace.refusal = refusal;
@@ -735,9 +736,12 @@ Completion Model::do_insert(const Command& command) {
   // Try the partitions, then once more with one more range on a checker
   for (unsigned p = 0; p < kNumPartitions; ++p) job.occupancy[p] = bank_occ_[2 * p] + bank_occ_[2 * p + 1];
   // Name the checkers in the entry from the start, so that an insert stopped by its own entry
-  // leaves them named
+  // leaves them named. The entry is written whole from the insert's own state, never from the
+  // stored word, so an upset that lands before the retry sets it up anew is written over.
   auto name_checkers = [&]() {
-    DirEntry opened = DirEntry::unpack(directory_[rule.number]);
+    DirEntry opened;
+    opened.used = true;
+    opened.profile = rule.profile;
     opened.sport_range = range_ref(job.sport_checker);
     opened.dport_range = range_ref(job.dport_checker);
     opened.len_range = range_ref(job.len_checker);
@@ -755,7 +759,10 @@ Completion Model::do_insert(const Command& command) {
     bool taken = sport_moves ? take_checker(kRangeSport, rule.sport_low, rule.sport_high, &job.sport_checker)
                              : take_checker(kRangeDport, rule.dport_low, rule.dport_high, &job.dport_checker);
     if (taken) {
+      if (retry_upset_armed_ && !retry_upset_after_) upset_directory(rule.number, retry_upset_bit_);
       name_checkers();
+      if (retry_upset_armed_ && retry_upset_after_) upset_directory(rule.number, retry_upset_bit_);
+      retry_upset_armed_ = false;
       trace.retried = true;
       build_combinations(job);
       placed = try_partitions(job);
@@ -884,6 +891,12 @@ void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool betwee
   upset_armed_ = true;
   upset_copy_ = copy_index;
   upset_bit_ = slot_bit % (2 * kSlotW);
+}
+
+void Model::arm_retry_upset(bool after_write, unsigned entry_bit) {
+  retry_upset_armed_ = true;
+  retry_upset_after_ = after_write;
+  retry_upset_bit_ = entry_bit % kDirEntryW;
 }
 
 void Model::arm_link_upset(unsigned copies_linked, unsigned copy_index, unsigned link_bit, bool between_checks) {

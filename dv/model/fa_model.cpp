@@ -108,6 +108,7 @@ void Model::reset() {
   upset_armed_ = false;
   pass_upset_armed_ = false;
   walk_upset_armed_ = false;
+  retry_upset_armed_ = false;
   walks_ = 0;
   between_upsets_.clear();
   between_link_upsets_.clear();

@@ -644,6 +644,10 @@ class Model {
   // partition that failed, then for the first check, then for the walk that turns the copies valid
   // or the clean-up after a failed first check, and last for a roll-back.
   void arm_walk_upset(unsigned walk, unsigned entry_bit);
+  // Upset for the next INSERT that retries with a range moved to a checker: bit entry_bit of the
+  // rule's own directory entry is inverted just before the retry writes the entry anew, which
+  // writes over it, or with after_write just after, so the next read of the entry finds it
+  void arm_retry_upset(bool after_write, unsigned entry_bit);
   // Walks over a copy list that the last INSERT, DELETE or MODIFY_ACTION started or found its entry
   // failing at
   unsigned last_walks() const { return walks_; }
@@ -812,6 +816,9 @@ class Model {
   unsigned link_upset_bit_ = 0;
   std::vector<std::pair<unsigned, unsigned>> between_link_upsets_;
   bool dir_failed_ = false;
+  bool retry_upset_armed_ = false;
+  bool retry_upset_after_ = false;
+  unsigned retry_upset_bit_ = 0;
   bool walk_upset_armed_ = false;
   unsigned walk_upset_index_ = 0;
   unsigned walk_upset_bit_ = 0;

@@ -1613,6 +1613,49 @@ void test_walk_upsets() {
         "delete then meets the failing entry and changes nothing");
 }
 
+// An upset of the entry just before the retry sets it up anew is written over, and one just
+// after stops the insert at the link of the retry's first copy
+void test_retry_upset() {
+  std::printf("directory upset around the retry\n");
+  Rule rule = any_rule(40, 3);
+  rule.dst = {0x0A001230, 0};
+  rule.dst_len = 32;
+  rule.sport_low = 0x0200;
+  rule.sport_high = 0x13FF;
+  uint32_t directory_error = kErrDirectory << 16 | 40;
+
+  // Leave three free slots in the bucket pair, so the fourth combination fails the partition
+  Model blocked;
+  run(blocked, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  fill_bucket(blocked, 0, hash_h0(0x1230), 3);
+  fill_bucket(blocked, 1, hash_h1(0x1230));
+  Model plain = blocked;
+  check(run(plain, cmd_insert(rule)).status == kDone && plain.last_insert().retried &&
+            plain.last_insert().copies == 1 && plain.last_walks() == 3 && dir_of(plain, 40).sport_range == 0x10 &&
+            dir_of(plain, 40).copies == 1,
+        "four combinations fail the partition, and the retry places one copy with checker 0");
+
+  // Before the write: the same tables as without the upset
+  Model before = blocked;
+  before.arm_retry_upset(false, 38);
+  Completion completion = run(before, cmd_insert(rule));
+  check(completion.status == kDone && before.directory(40) == plain.directory(40) &&
+            before.copies_of(40) == plain.copies_of(40) && before.installed_rules().count(40) == 1,
+        "upset before the retry's write is written over");
+
+  // After the write: the retry's copy stays pending off the list, and its checker stays counted
+  Model after = blocked;
+  after.arm_retry_upset(true, 38);
+  completion = run(after, cmd_insert(rule));
+  DirEntry entry = DirEntry::unpack(after.directory(40) ^ uint64_t{1} << 38);
+  unsigned first = plain.copies_of(40).front().addr;
+  check(completion.status == kParity && completion.data[0] == directory_error && !dir_parity_ok(after.directory(40)) &&
+            entry.used && entry.copies == 0 && entry.sport_range == 0x10 &&
+            Slot::unpack(after.slot_at(first)).state == kPending && after.installed_rules().count(40) == 0 &&
+            ((run(after, cmd_raw_range_read(0)).data[1] >> 16) & 0x3FFF) == 1,
+        "upset after the retry's write: DIRECTORY at the first link, one pending copy, checker counted");
+}
+
 // Positions that put destination bits 0 and 1 at gathered bits 0 and 8, which h0 folds together
 std::vector<uint16_t> folded_positions() {
   std::vector<uint16_t> positions = {0, 2, 3, 4, 5, 6, 7, 8, 1};
@@ -2346,6 +2389,7 @@ int main(int argc, char** argv) {
   test_directory_upset();
   test_directory_upset_at_move();
   test_walk_upsets();
+  test_retry_upset();
   test_clean_up();
   test_checker_tie();
   test_engine_debug_check();
