@@ -77,7 +77,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_cmd_bound_insert:701 t_cmd_bound_walks:702 t_cmd_bound_other:703 \
   t_dir_upset_delete_walks:711 t_dir_upset_modify_walks:712 t_dir_upset_first_check:713 \
   t_dir_upset_valid_walk:714 t_dir_upset_partition_cleanup:715 t_dir_upset_check_cleanup:716 \
-  t_dir_upset_rollback:717 \
+  t_dir_upset_rollback:717 t_dir_upset_retry:718 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # Every test also runs on the second simulator, in make test all but the slowest there,

@@ -1,5 +1,6 @@
 // Directory entry upsets at the start of a list walk
 
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -728,6 +729,314 @@ TB_TEST(t_dir_upset_rollback, 717) {
   // counter pair. Keys then hit the valid copies while the commands of the rule are refused.
   readStopped(env, four, plain, "after the roll-back that did not start");
   refuseAfter(env, keys, four);
+}
+
+// Rules of the retry sweep: a source range of four prefixes gives four combinations of one copy
+// each, and the retry puts the range on a checker, which leaves one combination
+constexpr uint16_t kRetryPortLow = 0x0200;
+constexpr uint16_t kRetryPortHigh = 0x13ff;
+constexpr unsigned kSportValidBit = 20;
+constexpr unsigned kCopiesLowBit = 32;
+
+// Cycles after the push at which the entry was read and the retry's write was seen
+struct RetryTimes {
+  std::vector<uint64_t> reads;
+  uint64_t written = 0;
+};
+
+// Follows one insert a cycle at a time. irq_o shows the completion, because polling the host would
+// take cycles in which no upset is made.
+class RetryWatch {
+ public:
+  RetryWatch(Env& env, const DirMonitor& monitor, const place::DirBackdoor& backdoor, const Location& sportValid)
+      : env_(env), monitor_(monitor), backdoor_(backdoor), sportValid_(sportValid), start_(env.cycle()) {}
+
+  void step() {
+    env_.tick();
+    uint64_t now = env_.cycle() - start_;
+    while (times_.reads.size() < monitor_.reads()) times_.reads.push_back(now);
+    if (!times_.written && backdoor_.read(sportValid_)) times_.written = now;
+  }
+
+  bool completed() const { return env_.dut().irq_o; }
+
+  // Tick until the condition holds, or return false once the insert has completed
+  bool until(const std::function<bool()>& condition, const char* what) {
+    for (uint64_t waited = 0; !condition(); ++waited) {
+      if (completed()) return false;
+      if (waited >= kWaitLimit) env_.abort("%s was not seen within %llu cycles", what, (unsigned long long)kWaitLimit);
+      step();
+    }
+    return true;
+  }
+
+  void delay(uint64_t cycles) {
+    for (uint64_t t = 0; t < cycles && !completed(); ++t) step();
+  }
+
+  void finish() { until([] { return false; }, "the completion"); }
+
+  uint64_t now() const { return env_.cycle() - start_; }
+  const RetryTimes& times() const { return times_; }
+
+ private:
+  Env& env_;
+  const DirMonitor& monitor_;
+  const place::DirBackdoor& backdoor_;
+  Location sportValid_;
+  uint64_t start_;
+  RetryTimes times_;
+};
+
+// Drain the completion queue and let irq_o follow it down
+void quietCompletions(Env& env) {
+  env.host.drain();
+  for (unsigned waited = 0; env.dut().irq_o && waited < 4; ++waited) env.tick();
+  env.check(!env.dut().irq_o, "irq_o still high with the completion queue empty");
+}
+
+// Destination of the next sweep rule whose bucket pair is untouched, and its two buckets
+uint32_t freshPair(const fa::Model& model, unsigned& next, unsigned* bucket0, unsigned* bucket1) {
+  const fa::SlotBits empty{};
+  for (; next < 256; ++next) {
+    unsigned gathered = (kSweepDst | next) & 0xffff;
+    *bucket0 = fa::hash_h0(gathered);
+    *bucket1 = fa::hash_h1(gathered);
+    bool untouched = true;
+    for (unsigned slot = 0; slot < fa::kSlotsPerBucket; ++slot) {
+      untouched = untouched && model.slot(0, *bucket0, slot) == empty && model.slot(1, *bucket1, slot) == empty;
+    }
+    if (untouched) return kSweepDst | next++;
+  }
+  return 0;
+}
+
+// Block slot 3 of the even bank's bucket and the whole odd bank's bucket with slots that are
+// neither free nor movable, which leaves three free slots for four copies
+void blockPair(Env& env, unsigned bucket0, unsigned bucket1) {
+  fa::Slot blocker;
+  blocker.state = fa::kBadState;
+  pushSlot(env, fa::slot_address(0, bucket0, 3), blocker);
+  env.host.drain();
+  for (unsigned slot = 0; slot < fa::kSlotsPerBucket; ++slot) {
+    pushSlot(env, fa::slot_address(1, bucket1, slot), blocker);
+    env.host.drain();
+  }
+}
+
+// Where an upset of the retry sweep is made: once the entry counts three copies, once the
+// clean-up walk has read it, or once the retry's write shows, and a delay after that
+enum class RetryAnchor { kThreeCopies, kCleanUpRead, kRetryWrite };
+
+struct RetryFlip {
+  RetryAnchor anchor;
+  uint64_t delay;
+  // Count back from the retry's write as timed in the run before, so the upset comes delay + 1
+  // cycles ahead of it
+  bool fromWrite = false;
+};
+
+// Sweep an upset of the entry over the retry of an insert. The partition fails at the fourth
+// copy, the clean-up walk reads the entry and clears the three copies, and the retry moves the
+// source range to checker 0, writes the entry anew and places one copy. The retry's write shows
+// in the macro as the source range's valid bit. The reads seen before the upset, and whether
+// that bit and the copy count's low bit were set, name where the upset landed.
+TB_TEST(t_dir_upset_retry, 718) {
+  startBanks(env);
+  env.apb.write(reg::kIrqEnable, reg::kIrqCpl);
+  place::KeyPool keys(env);
+  place::DirBackdoor backdoor;
+  DirMonitor monitor;
+  Cover cover;
+  attachDirectory(env, backdoor, monitor, 99);
+  installCover(env, keys, cover);
+  if (fa::expand_range(kRetryPortLow, kRetryPortHigh).size() != 4) {
+    env.abort("scenario: the source range should have 4 prefixes");
+  }
+
+  const std::vector<RetryFlip> flips = {
+      {RetryAnchor::kThreeCopies, 0},  {RetryAnchor::kThreeCopies, 1},  {RetryAnchor::kThreeCopies, 2},
+      {RetryAnchor::kThreeCopies, 5},  {RetryAnchor::kCleanUpRead, 0},  {RetryAnchor::kCleanUpRead, 1},
+      {RetryAnchor::kCleanUpRead, 2},  {RetryAnchor::kCleanUpRead, 3},  {RetryAnchor::kCleanUpRead, 5, true},
+      {RetryAnchor::kCleanUpRead, 4, true}, {RetryAnchor::kCleanUpRead, 3, true}, {RetryAnchor::kCleanUpRead, 2, true},
+      {RetryAnchor::kCleanUpRead, 1, true}, {RetryAnchor::kCleanUpRead, 0, true}, {RetryAnchor::kRetryWrite, 0},
+      {RetryAnchor::kRetryWrite, 1},   {RetryAnchor::kRetryWrite, 2},   {RetryAnchor::kRetryWrite, 3},
+      {RetryAnchor::kRetryWrite, 8},   {RetryAnchor::kRetryWrite, 3000}};
+  const char* names[8] = {"before the clean-up walk's read",
+                          "between the last read and the retry's write",
+                          "after the retry's write",
+                          "between the retry's link read and its write",
+                          "before the first check",
+                          "before the walk to valid",
+                          "after the last read",
+                          "none"};
+  unsigned counts[7] = {0, 0, 0, 0, 0, 0, 0};
+  unsigned readsBefore = 0;
+  uint64_t window = 0;
+  unsigned next = 1;
+  std::vector<fa::Rule> rules;
+
+  for (unsigned run = 0; run <= flips.size(); ++run) {
+    // Pick an untouched bucket pair and block it
+    unsigned bucket0 = 0;
+    unsigned bucket1 = 0;
+    uint32_t dst = freshPair(env.reference.current(), next, &bucket0, &bucket1);
+    if (dst == 0) env.abort("scenario: no untouched bucket pair left for run %u", run);
+    blockPair(env, bucket0, bucket1);
+    fa::Rule rule = place::ipv4Rule(300 + run, 21, dst, 32);
+    rule.sport_low = kRetryPortLow;
+    rule.sport_high = kRetryPortHigh;
+    fa::InsertTrace plan = trial(env.reference.current(), rule);
+    if (plan.status != fa::kDone || !plan.retried || plan.where != fa::InsertWhere::kPartition || plan.copies != 1 ||
+        plan.partitions_failed != std::vector<unsigned>{0} || plan.checkers != std::vector<unsigned>{0} ||
+        plan.total_moves) {
+      env.abort("scenario: rule %u should fail partition 0, retry with checker 0 and take one copy (%s)", rule.number,
+                traceText(plan).c_str());
+    }
+    rules.push_back(rule);
+    keys.add(place::hitsOf(env, rule, 8));
+    keys.add(place::missesOf(env, rule, 2));
+
+    // Locate the upset bit, the source range's valid bit and the copy count's low bit
+    Location target = locateEntryBit(env, backdoor, rule.number, kEntryBit);
+    Location sportValid = locateEntryBit(env, backdoor, rule.number, kSportValidBit);
+    Location copiesLow = locateEntryBit(env, backdoor, rule.number, kCopiesLowBit);
+    Location copiesNext = locateEntryBit(env, backdoor, rule.number, kCopiesLowBit + 1);
+
+    // Outcomes of the model
+    fa::Command command = fa::cmd_insert(rule);
+    const fa::Model& before = env.reference.current();
+    Outcome plain = outcome(names[6], before, command);
+    fa::Model beforeWrite = before;
+    beforeWrite.arm_retry_upset(false, kEntryBit);
+    fa::Model afterWrite = before;
+    afterWrite.arm_retry_upset(true, kEntryBit);
+    std::vector<Outcome> outcomes;
+    outcomes.push_back(walkUpset(names[0], before, command, 0));
+    outcomes.push_back(outcome(names[1], beforeWrite, command));
+    outcomes.push_back(outcome(names[2], afterWrite, command));
+    // The link writes the entry whole from the engine's registers, so an upset between its read
+    // and its write is written over as at the retry
+    outcomes.push_back(plain);
+    outcomes.back().name = names[3];
+    outcomes.push_back(walkUpset(names[4], before, command, 1));
+    outcomes.push_back(walkUpset(names[5], before, command, 2));
+    outcomes.push_back(upsetAfter(names[6], plain, rule.number));
+    outcomes.push_back(plain);
+    outcomes.back().name = names[7];
+    bool stops = true;
+    for (unsigned i : {0u, 2u, 4u, 5u}) stops = stops && directoryError(outcomes[i].completion, rule.number);
+    if (!stops || plain.completion.status != fa::kDone || plain.after.last_walks() != 3 ||
+        outcomes[1].completion.status != fa::kDone ||
+        outcomes[1].after.directory(rule.number) != plain.after.directory(rule.number)) {
+      env.abort("scenario: rule %u: model gives %s before the clean-up, %s and %s around the retry's write, %s "
+                "without an upset in %u walks",
+                rule.number, fa::to_string(outcomes[0].completion).c_str(),
+                fa::to_string(outcomes[1].completion).c_str(), fa::to_string(outcomes[2].completion).c_str(),
+                fa::to_string(plain.completion).c_str(), plain.after.last_walks());
+    }
+
+    // Push, and upset the entry at the run's flip time
+    monitor.watch(target);
+    quietCompletions(env);
+    env.host.push(command);
+    env.reference.deferLast();
+    RetryWatch watch(env, monitor, backdoor, sportValid);
+    unsigned chosen = 7;
+    if (run == 0) {
+      watch.finish();
+      const RetryTimes& times = watch.times();
+      readsBefore = 0;
+      while (readsBefore < times.reads.size() && times.reads[readsBefore] < times.written) ++readsBefore;
+      env.progress("insert of rule %u without an upset reads its entry at cycles %s after the push, and the retry "
+                   "writes it at cycle %llu",
+                   rule.number, cycleList(times.reads).c_str(), (unsigned long long)times.written);
+      env.check(times.written > 0, "the retry's write of the entry was not seen");
+      env.check(readsBefore == 5 && times.reads.size() == 8,
+                "insert read the entry %u times before the retry's write and %zu in all, expected 5 (the command, "
+                "three links and the clean-up walk) and 8 (the retry's link, the first check and the walk to valid)",
+                readsBefore, times.reads.size());
+      if (readsBefore == 0 || times.written == 0) env.abort("the sweep cannot be placed without the reads");
+      window = times.written - times.reads[readsBefore - 1];
+    } else {
+      const RetryFlip& flip = flips[run - 1];
+      bool reached = true;
+      if (flip.anchor == RetryAnchor::kThreeCopies) {
+        reached = watch.until([&] { return backdoor.read(copiesLow) && backdoor.read(copiesNext); },
+                              "an entry that counts three copies");
+      } else if (flip.anchor == RetryAnchor::kCleanUpRead) {
+        reached = watch.until([&] { return monitor.reads() >= readsBefore; }, "the clean-up walk's read");
+      } else {
+        reached = watch.until([&] { return backdoor.read(sportValid); }, "the retry's write");
+      }
+      env.check(reached, "run %u: the insert completed before the anchor of its upset", run);
+      uint64_t delay = flip.delay;
+      if (flip.fromWrite) delay = window > flip.delay + 1 ? window - flip.delay - 1 : 0;
+      watch.delay(delay);
+
+      // Name the landing from what the entry shows, then invert bit 38
+      unsigned seen = monitor.reads();
+      bool written = backdoor.read(sportValid);
+      bool linked = backdoor.read(copiesLow);
+      uint64_t flipped = watch.now();
+      if (!written) {
+        env.check(seen + 1 >= readsBefore && seen <= readsBefore,
+                  "run %u: upset after %u reads, before the retry's write", run, seen);
+        chosen = seen < readsBefore ? 0 : 1;
+      } else {
+        unsigned later = seen - readsBefore;
+        chosen = later == 0 ? 2 : later == 1 ? (linked ? 4 : 3) : later == 2 ? 5 : 6;
+      }
+      backdoor.flip(target);
+      watch.finish();
+
+      // Time the window from the clean-up read to the retry's write for the next run
+      const RetryTimes& times = watch.times();
+      if (times.written && times.reads.size() >= readsBefore && times.reads[readsBefore - 1] < times.written) {
+        window = times.written - times.reads[readsBefore - 1];
+      }
+      env.progress("run %u: upset %llu cycles after the push, after %u reads of the entry, %zu reads in all, retry's "
+                   "write %s, window %llu cycles",
+                   run, (unsigned long long)flipped, seen, times.reads.size(),
+                   times.written ? std::to_string(times.written).c_str() : "not seen", (unsigned long long)window);
+      ++counts[chosen];
+    }
+    env.host.drain();
+    settle(env, outcomes[chosen], "insert");
+    env.progress("run %u: %s, outcome %s", run, fa::to_string(outcomes[chosen].completion).c_str(),
+                 outcomes[chosen].name.c_str());
+
+    // Read back the entry, both buckets and the checkers
+    place::checkTables(env, "insert", {rule.number});
+    place::readBucket(env, 0, bucket0);
+    place::readBucket(env, 1, bucket1);
+    place::readRanges(env);
+  }
+
+  // Failing entries refuse the rule's commands
+  refuseFailing(env, rules);
+
+  // Delete the TCAM rule, so keys reach the sweep rules, then delete every installed one and
+  // release the checker
+  env.check(place::remove(env, cover.rule.number) == fa::kDone, "delete of rule %u", cover.rule.number);
+  env.tick(300);
+  for (const fa::Rule& rule : rules) {
+    if (!fa::dir_parity_ok(env.reference.current().directory(rule.number))) continue;
+    env.check(place::remove(env, rule.number) == fa::kDone, "delete of rule %u did not complete with DONE",
+              rule.number);
+  }
+  place::readRanges(env);
+  env.tick(300);
+  keys.stop();
+  std::vector<unsigned> numbers = numbersOf(rules);
+  numbers.push_back(cover.rule.number);
+  numbers.push_back(cover.outside.number);
+  place::checkTables(env, "after the sweep", numbers);
+  for (const fa::Rule& rule : rules) env.host.run(fa::cmd_read_counter(rule.number, false));
+  std::string landed;
+  for (unsigned i = 0; i < 7; ++i) landed += (i ? ", " : "") + std::to_string(counts[i]) + " " + names[i];
+  env.progress("insert with a retry: upsets landed %s", landed.c_str());
+  env.check(counts[1] > 0, "insert with a retry: no upset landed %s", names[1]);
 }
 
 }  // namespace
