@@ -302,9 +302,6 @@ Proofs:
 
 Tests and specification:
 
-- An upset of an insert's directory entry just before its retry names the new
-  range checker is not reached by any test. The retry writes the whole entry
-  from the engine's registers, so the specification has it overwrite the upset.
 - `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
   on the second simulator only in `make sim`, not in `make test`, because they
   take far longer there than any other test (up to about 15 minutes each on a
