@@ -108,7 +108,7 @@ says otherwise.
 | Cover points hit | every `FA_COVER` point | all 68 | `make coverage` |
 | Formal proofs | every default job proved | all 10 default jobs proved or covered: key flow by k-induction without bound, counter bounded at 12 cycles, search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, and covers that reach paths of none to four moves. The properties also pass in the simulator. The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`) | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,982,866 cycles, delete and modify action 69,772, every other opcode 4,308, from the pop to the completion) are checked by an assertion in every simulation. The worst commands that the model builds took 118,891 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 37,884 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE) | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other) |
-| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | the write pass of a delete or modify action stopped between its passes in 9 to 10 of 16 runs per test, a relocation path was abandoned at its first move (resident turned bad, bucket turned full), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start | `make test` (t_upset_*, t_dir_upset_*) |
+| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | the write pass of a delete or modify action stopped between its passes in 9 to 10 of 16 runs per test, a relocation path was abandoned at its first move (resident turned bad, bucket turned full), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each | `make test` (t_upset_*, t_dir_upset_*) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 43 rows: 41 killed, 2 waived (M012, M015) | `make mutants` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
