@@ -28,7 +28,6 @@ package fa_pkg;
   localparam int unsigned NumActions = 2048;
   localparam int unsigned ActionIdxW = 11;
   localparam int unsigned ActionW = 31;
-  localparam int unsigned ActionWordW = ActionW + 1;
   localparam int unsigned NumPolicers = 1024;
   localparam int unsigned PolicerIdxW = 10;
   localparam int unsigned NumMirrorSessions = 8;
@@ -49,8 +48,8 @@ package fa_pkg;
   localparam int unsigned GatherSpaceW = 2 * LaneW + CommonW;
 
   // Pipeline and queues
-  localparam int unsigned Latency = 20;
-  localparam int unsigned ResultFifoDepth = 24;
+  localparam int unsigned Latency = 21;
+  localparam int unsigned ResultFifoDepth = Latency + 4;
   localparam int unsigned GuardWait = 63;
   localparam int unsigned CmdQueueDepth = 16;
   localparam int unsigned CplQueueDepth = 16;
@@ -62,6 +61,29 @@ package fa_pkg;
   // Host port
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
+
+  // SECDED code widths, data bits and check bits of each word class
+  localparam int unsigned SlotDataW = 302;
+  localparam int unsigned SlotCheckW = 10;
+  localparam int unsigned ActionCheckW = 7;
+  localparam int unsigned LinkDataW = 28;
+  localparam int unsigned LinkCheckW = 7;
+  localparam int unsigned DirDataW = 38;
+  localparam int unsigned DirCheckW = 7;
+  localparam int unsigned CntPacketDataW = 65;
+  localparam int unsigned CntByteDataW = 66;
+  localparam int unsigned CntCheckW = 8;
+
+  typedef enum logic [1:0] {
+    ECC_CLEAN         = 2'd0,
+    ECC_CORRECTED     = 2'd1,
+    ECC_UNCORRECTABLE = 2'd2
+  } fa_ecc_status_e;
+
+  // Worse of two decoder outcomes
+  function automatic fa_ecc_status_e ecc_worse(fa_ecc_status_e a, fa_ecc_status_e b);
+    return (a > b) ? a : b;
+  endfunction
 
   typedef enum logic {
     PROFILE_IPV4 = 1'b0,
@@ -122,8 +144,8 @@ package fa_pkg;
 
   // One rule slot, 320 bits, read and written as three 128-bit words
   typedef struct packed {
-    logic                  parity;
-    logic [10:0]           rsvd_hi;
+    logic [SlotCheckW-1:0] ecc;
+    logic [1:0]            rsvd_hi;
     logic [BucketIdxW-1:0] alt_bucket;
     fa_slot_kind_e         kind;
     fa_slot_state_e        state;
@@ -182,11 +204,13 @@ package fa_pkg;
     logic                   permit;
   } fa_action_t;
 
-  // Stored action word with even parity in bit 31
+  // Stored action word
   typedef struct packed {
-    logic       parity;
-    fa_action_t action;
+    logic [ActionCheckW-1:0] ecc;
+    fa_action_t              action;
   } fa_action_word_t;
+
+  localparam int unsigned ActionWordW = $bits(fa_action_word_t);
 
   typedef enum logic [1:0] {
     COLOR_NONE   = 2'd0,
@@ -238,20 +262,43 @@ package fa_pkg;
     logic [ActionIdxW-1:0] action;
   } fa_cand_t;
 
-  // Parity reports to the status registers
-  typedef enum logic [1:0] {
-    PAR_SRC_SLOT    = 2'd0,
-    PAR_SRC_ACTION  = 2'd1,
-    PAR_SRC_COUNTER = 2'd2,
-    PAR_SRC_SCRUB   = 2'd3
-  } fa_par_src_e;
+  // ECC events to the status registers, one record per class
+  typedef enum logic [2:0] {
+    ECC_SRC_SLOT         = 3'd0,
+    ECC_SRC_ACTION       = 3'd1,
+    ECC_SRC_COUNTER      = 3'd2,
+    ECC_SRC_SCRUB_SLOT   = 3'd3,
+    ECC_SRC_SCRUB_ACTION = 3'd4,
+    ECC_SRC_DIRECTORY    = 3'd5,
+    ECC_SRC_LINK         = 3'd6
+  } fa_ecc_src_e;
 
   typedef struct packed {
     logic                 valid;
     logic                 more;
-    fa_par_src_e          source;
+    fa_ecc_src_e          source;
     logic [SlotAddrW-1:0] addr;
-  } fa_par_event_t;
+  } fa_ecc_event_t;
+
+  // Repair requests to the fix queue
+  typedef struct packed {
+    logic                  valid;
+    logic [NumBanks-1:0]   bank_mask;
+    logic [BucketIdxW-1:0] bucket;
+  } fa_fix_bucket_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [ActionIdxW-1:0] index;
+  } fa_fix_action_t;
+
+  // Hard error, a repaired address that failed again in the same scrub pass
+  typedef struct packed {
+    logic                  valid;
+    logic                  is_action;
+    logic [NumBanks-1:0]   bank_mask;
+    logic [ActionIdxW-1:0] index;
+  } fa_hard_event_t;
 
   // Host commands
   typedef enum logic [7:0] {
@@ -278,7 +325,8 @@ package fa_pkg;
     OPC_RAW_CNT_WRITE    = 8'h14,
     OPC_READ_ACTION      = 8'h15,
     OPC_RAW_LINK_READ    = 8'h16,
-    OPC_RAW_LINK_WRITE   = 8'h17
+    OPC_RAW_LINK_WRITE   = 8'h17,
+    OPC_RAW_CNT_READ     = 8'h18
   } fa_opcode_e;
 
   typedef enum logic [3:0] {
@@ -289,7 +337,7 @@ package fa_pkg;
     STATUS_NO_RANGE       = 4'd4,
     STATUS_PART_NOT_EMPTY = 4'd5,
     STATUS_BAD_ARG        = 4'd6,
-    STATUS_PARITY         = 4'd7
+    STATUS_ECC            = 4'd7
   } fa_status_e;
 
   typedef struct packed {
@@ -299,9 +347,10 @@ package fa_pkg;
   } fa_cmd_t;
 
   typedef struct packed {
-    logic sat_packets;
+    logic corrected;
+    logic uncorrectable;
     logic sat_bytes;
-    logic parity;
+    logic sat_packets;
   } fa_cpl_flags_t;
 
   typedef struct packed {
@@ -337,10 +386,9 @@ package fa_pkg;
     logic [RangeIdxW-1:0] index;
   } fa_range_ref_t;
 
-  // Stored with even parity over all 39 bits
+  // Directory entry data, stored with its check bits in fa_dir_word_t
   typedef struct packed {
     logic [CopyCountW-1:0] copies;
-    logic                  parity;
     fa_range_ref_t         len_range;
     fa_range_ref_t         dport_range;
     fa_range_ref_t         sport_range;
@@ -351,9 +399,15 @@ package fa_pkg;
 
   localparam int unsigned DirEntryW = $bits(fa_dir_entry_t);
 
-  // Copy list link of one slot or TCAM entry, parity kept 0 for the TCAM
   typedef struct packed {
-    logic                 parity;
+    logic [DirCheckW-1:0] ecc;
+    fa_dir_entry_t        entry;
+  } fa_dir_word_t;
+
+  localparam int unsigned DirWordW = $bits(fa_dir_word_t);
+
+  // Copy list link of one slot or TCAM entry
+  typedef struct packed {
     logic                 next_valid;
     logic [SlotAddrW-1:0] next;
     logic                 prev_valid;
@@ -362,7 +416,15 @@ package fa_pkg;
 
   localparam int unsigned LinkW = $bits(fa_link_t);
 
-  // Errors met by the engine, reported in data0 of a PARITY completion
+  // Stored link word of a slot; TCAM links are flops without check bits
+  typedef struct packed {
+    logic [LinkCheckW-1:0] ecc;
+    fa_link_t              link;
+  } fa_link_word_t;
+
+  localparam int unsigned LinkWordW = $bits(fa_link_word_t);
+
+  // Errors met by the engine, reported in data0 of an ECC completion
   typedef enum logic [1:0] {
     ERR_SLOT      = 2'd0,
     ERR_DIRECTORY = 2'd1,
@@ -400,31 +462,6 @@ package fa_pkg;
     WALK_VALID    = 3'd6
   } fa_walk_e;
 
-  // Directory and link parity
-  function automatic logic dir_parity_ok(fa_dir_entry_t entry);
-    return ~^entry;
-  endfunction
-
-  function automatic fa_dir_entry_t dir_with_parity(fa_dir_entry_t entry, logic flip);
-    fa_dir_entry_t stored;
-    stored = entry;
-    stored.parity = 1'b0;
-    stored.parity = (^stored) ^ flip;
-    return stored;
-  endfunction
-
-  function automatic logic link_parity_ok(fa_link_t link);
-    return ~^link;
-  endfunction
-
-  function automatic fa_link_t link_with_parity(fa_link_t link, logic flip);
-    fa_link_t stored;
-    stored = link;
-    stored.parity = 1'b0;
-    stored.parity = (^stored) ^ flip;
-    return stored;
-  endfunction
-
   // Rule of an insert command, decoded from its argument words
   typedef struct packed {
     logic [RuleW-1:0]      rule;
@@ -461,7 +498,7 @@ package fa_pkg;
     fa_range_ref_t sport_range;
   } fa_range_plan_t;
 
-  // One copy to place. The slots are pending, with alt_bucket and parity left 0.
+  // One copy to place. The slots are pending, with alt_bucket and check bits left 0.
   typedef struct packed {
     fa_slot_t              second;
     fa_slot_t              first;
@@ -535,7 +572,8 @@ package fa_pkg;
     CNT_READ       = 3'd1,
     CNT_READ_CLEAR = 3'd2,
     CNT_CLEAR      = 3'd3,
-    CNT_WRITE      = 3'd4
+    CNT_WRITE      = 3'd4,
+    CNT_RAW_READ   = 3'd5
   } fa_cnt_op_e;
 
   typedef struct packed {
@@ -544,14 +582,27 @@ package fa_pkg;
     logic [FrameLenW-1:0] frame_len;
   } fa_cnt_req_t;
 
-  // Counter pair with its sticky flags. In raw write data the parity field is the parity flip.
+  // Counter pair with its sticky flags, 131 data bits
   typedef struct packed {
     logic                sat_packets;
     logic                sat_bytes;
-    logic                parity;
+    logic                error;
     logic [CounterW-1:0] bytes;
     logic [CounterW-1:0] packets;
   } fa_cnt_pair_t;
+
+  // Stored counter pair, a packet word and a byte word with their own check bits
+  typedef struct packed {
+    logic [CntCheckW-1:0] byte_ecc;
+    logic                 error;
+    logic                 sat_bytes;
+    logic [CounterW-1:0]  bytes;
+    logic [CntCheckW-1:0] packet_ecc;
+    logic                 sat_packets;
+    logic [CounterW-1:0]  packets;
+  } fa_cnt_word_t;
+
+  localparam int unsigned CntWordW = $bits(fa_cnt_word_t);
 
   // Policer configuration, also the write data of a policer write
   localparam int unsigned RateW = 32;
@@ -603,13 +654,19 @@ package fa_pkg;
     fa_lkey_t       key;
   } fa_pipe_t;
 
-  // Parity helpers
-  function automatic logic slot_parity_ok(fa_slot_t slot);
-    return ~^slot;
+  // Data bits of a slot covered by its code, and the slot rebuilt around them
+  function automatic logic [SlotDataW-1:0] slot_data(fa_slot_t slot);
+    logic [SlotW-1:0] bits;
+    bits = slot;
+    return {bits[307:256], bits[249:0]};
   endfunction
 
-  function automatic logic action_parity_ok(fa_action_word_t word);
-    return ~^word;
+  function automatic fa_slot_t slot_with_data(fa_slot_t slot, logic [SlotDataW-1:0] data);
+    logic [SlotW-1:0] bits;
+    bits = slot;
+    bits[307:256] = data[301:250];
+    bits[249:0] = data[249:0];
+    return fa_slot_t'(bits);
   endfunction
 
   // Bucket hash functions over the 16 gathered bits
