@@ -54,7 +54,7 @@ package fa_pkg;
   localparam int unsigned CmdQueueDepth = 16;
   localparam int unsigned CplQueueDepth = 16;
   localparam int unsigned CmdArgs = 15;
-  localparam int unsigned OpSettleCycles = 8;
+  localparam int unsigned OpSettleCycles = 9;
   localparam int unsigned PolicerLatency = 11;
   localparam int unsigned RangeLimitDefault = 8;
 
@@ -573,11 +573,14 @@ package fa_pkg;
     CNT_READ_CLEAR = 3'd2,
     CNT_CLEAR      = 3'd3,
     CNT_WRITE      = 3'd4,
-    CNT_RAW_READ   = 3'd5
+    CNT_RAW_READ   = 3'd5,
+    CNT_SCRUB      = 3'd6
   } fa_cnt_op_e;
 
+  // A raw write takes the stored word from the bus, an encoded one the pair
   typedef struct packed {
     fa_cnt_op_e           op;
+    logic                 raw;
     logic [RuleW-1:0]     rule;
     logic [FrameLenW-1:0] frame_len;
   } fa_cnt_req_t;
@@ -655,11 +658,13 @@ package fa_pkg;
   } fa_pipe_t;
 
   // Data bits of a slot covered by its code, and the slot rebuilt around them
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SlotDataW-1:0] slot_data(fa_slot_t slot);
     logic [SlotW-1:0] bits;
     bits = slot;
     return {bits[307:256], bits[249:0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic fa_slot_t slot_with_data(fa_slot_t slot, logic [SlotDataW-1:0] data);
     logic [SlotW-1:0] bits;
