@@ -5,23 +5,23 @@
 module fa_slot_arbiter
   import fa_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            enable_i,
-    input  logic                            key_valid_i,
-    output logic                            key_ready_o,
-    input  fa_key_t                         key_i,
-    input  logic                            result_pop_i,
-    input  logic                            op_valid_i,
-    input  fa_op_t                          op_i,
-    output logic                            op_ready_o,
-    input  logic                            scrub_valid_i,
-    input  logic           [BucketIdxW-1:0] scrub_bucket_i,
-    output logic                            scrub_ready_o,
-    output logic                            guard_taken_o,
-    output fa_stage_kind_e                  s1_kind_o,
-    output fa_op_t                          s1_op_o,
-    output fa_key_t                         s1_key_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       enable_i,
+    input  logic                       key_valid_i,
+    output logic                       key_ready_o,
+    input  fa_key_t                    key_i,
+    input  logic                       result_pop_i,
+    input  logic                       op_valid_i,
+    input  fa_op_t                     op_i,
+    output logic                       op_ready_o,
+    input  logic                       scrub_valid_i,
+    input  logic           [RuleW-1:0] scrub_index_i,
+    output logic                       scrub_ready_o,
+    output logic                       guard_taken_o,
+    output fa_stage_kind_e             s1_kind_o,
+    output fa_op_t                     s1_op_o,
+    output fa_key_t                    s1_key_o
 );
 
   localparam int unsigned CreditW = $clog2(ResultFifoDepth + 1);
@@ -95,14 +95,14 @@ module fa_slot_arbiter
     end
   end
 
-  // Build the scrub read of one bucket in every bank
+  // Build the scrub read, whose bucket and action word are the low bits of its index
   always_comb begin
     scrub_op = '0;
     scrub_op.kind = OP_SCRUB;
     scrub_op.bank_mask = '1;
-    scrub_op.index = RuleW'(scrub_bucket_i);
+    scrub_op.index = scrub_index_i;
     for (int unsigned b = 0; b < NumBanks; b++) begin
-      scrub_op.bucket[b] = scrub_bucket_i;
+      scrub_op.bucket[b] = scrub_index_i[BucketIdxW-1:0];
     end
   end
 

@@ -1,4 +1,4 @@
-// Compare of one rule slot against the key
+// Compare of one decoded rule slot against the key
 
 `include "fa_assert.svh"
 
@@ -7,22 +7,21 @@ module fa_slot_compare
 #(
     parameter bit OddSlot = 1'b0
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  fa_slot_t                    slot_i,
-    input  logic       [     LaneW-1:0] lane_i,
-    input  fa_common_t                  common_i,
-    input  logic                        ipv6_key_i,
-    input  logic                        probed_i,
-    output logic                        match_o,
-    output logic                        parity_bad_o,
-    output logic       [     RuleW-1:0] rule_o,
-    output logic       [ActionIdxW-1:0] action_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  fa_slot_t                        slot_i,
+    input  logic           [     LaneW-1:0] lane_i,
+    input  fa_common_t                      common_i,
+    input  logic                            ipv6_key_i,
+    input  logic                            probed_i,
+    input  fa_ecc_status_e                  status_i,
+    output logic                            match_o,
+    output fa_ecc_status_e                  status_o,
+    output logic           [     RuleW-1:0] rule_o,
+    output logic           [ActionIdxW-1:0] action_o
 );
 
   localparam int unsigned V4AddrW = 32;
-  localparam int unsigned ParityGroupW = 32;
-  localparam int unsigned ParityGroups = SlotW / ParityGroupW;
 
   // Build prefix masks, where a length above the width covers the whole field
   function automatic logic [LaneW-1:0] lane_mask(logic [7:0] len);
@@ -61,13 +60,12 @@ module fa_slot_compare
   logic addr_ok_d;
   logic port_ok_d;
   logic field_ok_d;
-  logic [ParityGroups-1:0] parity_d;
 
   logic gate_q;
   logic addr_ok_q;
   logic port_ok_q;
   logic field_ok_q;
-  logic [ParityGroups-1:0] parity_q;
+  fa_ecc_status_e status_q;
   logic [RuleW-1:0] rule_q;
   logic [ActionIdxW-1:0] action_q;
 
@@ -108,12 +106,12 @@ module fa_slot_compare
       && (((common_i.frag ^ slot_i.frag) & slot_i.frag_mask) == '0)
       && ((common_i.range_hit & slot_i.range_req) == slot_i.range_req);
 
-  // Fold the parity in groups
-  for (genvar g = 0; g < ParityGroups; g++) begin : g_parity
-    assign parity_d[g] = ^slot_i[g*ParityGroupW+:ParityGroupW];
-  end
+  // Leave out the check and reserved bits, which take no part in the compare
+  logic unused_bits;
 
-  // Register the partial results at the end of S3
+  assign unused_bits = ^{slot_i.ecc, slot_i.rsvd_hi, slot_i.rsvd_mid};
+
+  // Register the partial results at the end of S4
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gate_q <= 1'b0;
@@ -126,20 +124,21 @@ module fa_slot_compare
     addr_ok_q <= addr_ok_d;
     port_ok_q <= port_ok_d;
     field_ok_q <= field_ok_d;
-    parity_q <= parity_d;
+    status_q <= status_i;
     rule_q <= slot_i.rule;
     action_q <= slot_i.action;
   end
 
-  // Finish the match in S4
-  assign match_o = gate_q && addr_ok_q && port_ok_q && field_ok_q;
-  assign parity_bad_o = ^parity_q;
-  assign rule_o = rule_q;
+  // Finish the match in S5
+  assign match_o  = gate_q && addr_ok_q && port_ok_q && field_ok_q;
+  assign status_o = status_q;
+  assign rule_o   = rule_q;
   assign action_o = action_q;
 
-  `FA_ASSERT(ProbedSlotKnownA, probed_i |-> !$isunknown(slot_i), clk_i, rst_ni)
-  `FA_ASSERT(PartialsKnownA, gate_q |-> !$isunknown({addr_ok_q, port_ok_q, field_ok_q, parity_q,
+  `FA_ASSERT(ProbedSlotKnownA, probed_i |-> !$isunknown({slot_i, status_i}), clk_i, rst_ni)
+  `FA_ASSERT(PartialsKnownA, gate_q |-> !$isunknown({addr_ok_q, port_ok_q, field_ok_q, status_q,
                                                      rule_q}), clk_i, rst_ni)
+  `FA_ASSERT(StatusInRangeA, gate_q |-> status_q != fa_ecc_status_e'(2'd3), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(GateKnownA, gate_q, clk_i, rst_ni)
 
 endmodule
