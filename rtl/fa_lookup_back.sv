@@ -9,43 +9,52 @@ module fa_lookup_back
     parameter int unsigned CounterPairs = NumRules,
     parameter int unsigned NumMeters    = NumPolicers
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  fa_pipe_t                      s3_pipe_i,
-    input  fa_cand_t                      slot_cand_i      [NumSlotsProbed],
-    input  logic                          slot_err_i       [NumSlotsProbed],
+    input logic clk_i,
+    input logic rst_ni,
+    input fa_pipe_t s3_pipe_i,
+    input fa_cand_t slot_cand_i[NumSlotsProbed],
+    input logic slot_cor_i[NumSlotsProbed],
+    input logic slot_unc_i[NumSlotsProbed],
     // The TCAM pair, action words, counter pair and policer setup use the sideband data
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic            [BucketW-1:0] op_wdata_i,
+    input logic [BucketW-1:0] op_wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                          result_valid_o,
-    input  logic                          result_ready_i,
-    output fa_result_t                    result_o,
-    output logic                          result_pop_o,
-    output logic                          tcam_rd_valid_o,
-    output logic            [  LaneW-1:0] tcam_rdata_o,
-    output logic                          action_rd_valid_o,
-    output fa_action_word_t               action_rdata_o,
-    output fa_par_event_t                 par_event_o,
-    output logic                          cnt_rd_valid_o,
-    output fa_cnt_pair_t                  cnt_rdata_o,
-    output logic                          cnt_sat_o,
-    output fa_par_event_t                 cnt_par_event_o,
-    output logic                          pol_rd_valid_o,
-    output fa_pol_tokens_t                pol_rdata_o
+    output logic result_valid_o,
+    input logic result_ready_i,
+    output fa_result_t result_o,
+    output logic result_pop_o,
+    output logic tcam_rd_valid_o,
+    output logic [LaneW-1:0] tcam_rdata_o,
+    output logic action_rd_valid_o,
+    output fa_action_word_t action_rdata_o,
+    output fa_action_t action_dec_o,
+    output fa_ecc_status_e action_status_o,
+    output fa_ecc_event_t lookup_cor_event_o,
+    output fa_ecc_event_t lookup_unc_event_o,
+    output fa_fix_bucket_t fix_bucket_o,
+    output fa_fix_action_t fix_action_o,
+    output logic cnt_rd_valid_o,
+    output fa_cnt_pair_t cnt_rdata_o,
+    output fa_ecc_status_e cnt_status_o,
+    output fa_cnt_word_t cnt_raw_o,
+    output logic counter_sat_o,
+    output fa_ecc_event_t cnt_cor_event_o,
+    output fa_ecc_event_t cnt_unc_event_o,
+    output logic pol_rd_valid_o,
+    output fa_pol_tokens_t pol_rdata_o
 );
 
   localparam int unsigned TcamPairWords = 8;
   localparam int unsigned TcamDataW = TcamPairWords * LaneW;
   localparam int unsigned NumTcamCands = 4;
-  localparam int unsigned ResultStage = 7;
+  localparam int unsigned ResultStage = 8;
   localparam int unsigned FirstStage = 3;
 
-  // The result register and the FIFO write take two of the cycles after S7
+  // The result register and the FIFO write take two of the cycles after S8
   localparam int unsigned DelayDepth = Latency - ResultStage - 2;
   localparam int unsigned KeyToPush = Latency - 1 - FirstStage;
 
-  localparam int unsigned SubOpW = 3;
+  localparam int unsigned SubOpW = 4;
 
   // The policer shows the color of a key in the cycle its result is pushed into the FIFO
   localparam int unsigned ColorStage = PolicerLatency - 1;
@@ -69,8 +78,10 @@ module fa_lookup_back
   item_t    s6_item_q;
   item_t    s7_item_q;
   item_t    s8_item_q;
+  item_t    s9_item_q;
   buckets_t s4_bucket_q;
   buckets_t s5_bucket_q;
+  buckets_t s6_bucket_q;
 
   assign s3_item = '{
           kind: s3_pipe_i.kind,
@@ -89,23 +100,27 @@ module fa_lookup_back
       s6_item_q <= '0;
       s7_item_q <= '0;
       s8_item_q <= '0;
+      s9_item_q <= '0;
     end else begin
       s4_item_q <= s3_item;
       s5_item_q <= s4_item_q;
       s6_item_q <= s5_item_q;
       s7_item_q <= s6_item_q;
       s8_item_q <= s7_item_q;
+      s9_item_q <= s8_item_q;
     end
   end
 
-  // Buckets are needed only to name a failing slot in S5
+  // Buckets are needed only to name a flagged slot in S6
   always_ff @(posedge clk_i) begin
     s4_bucket_q <= s3_pipe_i.op.bucket;
     s5_bucket_q <= s4_bucket_q;
+    s6_bucket_q <= s5_bucket_q;
   end
 
   // Overflow TCAM
-  fa_cand_t tcam_cand[NumTcamCands];
+  fa_cand_t tcam_cand  [NumTcamCands];
+  fa_cand_t tcam_cand_q[NumTcamCands];
 
   fa_tcam #(
       .NumEntries(TcamEntries)
@@ -119,91 +134,127 @@ module fa_lookup_back
       .rdata_o   (tcam_rdata_o)
   );
 
-  // Priority merge
-  logic                     s5_lookup;
-  logic                     s5_scrub;
-  fa_cand_t                 winner;
-  logic                     err_valid;
-  logic                     err_more;
-  logic     [SlotAddrW-1:0] err_addr;
+  // Hold the TCAM candidates for the stage of the slot decode. The TCAM keeps
+  // its compare and its writes in S3, and delaying four candidates costs less
+  // than carrying the key and the operation one stage further.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumTcamCands; c++) begin
+        tcam_cand_q[c] <= '0;
+      end
+    end else begin
+      tcam_cand_q <= tcam_cand;
+    end
+  end
 
-  assign s5_lookup = s5_item_q.kind == SLOT_IS_KEY;
-  assign s5_scrub  = s5_item_q.kind == SLOT_IS_OP && s5_item_q.op_kind == OP_SCRUB;
+  // Priority merge
+  logic                     s6_lookup;
+  logic                     s6_scrub;
+  fa_cand_t                 winner;
+  logic                     unc_valid;
+  logic                     unc_more;
+  logic     [SlotAddrW-1:0] unc_addr;
+  logic                     cor_valid;
+  logic                     cor_more;
+  logic     [SlotAddrW-1:0] cor_addr;
+  logic     [ NumBanks-1:0] cor_banks;
+
+  assign s6_lookup = s6_item_q.kind == SLOT_IS_KEY;
+  assign s6_scrub  = s6_item_q.kind == SLOT_IS_OP && s6_item_q.op_kind == OP_SCRUB;
 
   fa_merge #(
       .NumTcamCands(NumTcamCands)
   ) u_merge (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .s5_lookup_i(s5_lookup),
-      .s5_scrub_i (s5_scrub),
-      .s5_bucket_i(s5_bucket_q),
+      .s6_lookup_i(s6_lookup),
+      .s6_scrub_i (s6_scrub),
+      .s6_bucket_i(s6_bucket_q),
       .slot_cand_i(slot_cand_i),
-      .slot_err_i (slot_err_i),
-      .tcam_cand_i(tcam_cand),
+      .slot_cor_i (slot_cor_i),
+      .slot_unc_i (slot_unc_i),
+      .tcam_cand_i(tcam_cand_q),
       .winner_o   (winner),
-      .err_valid_o(err_valid),
-      .err_more_o (err_more),
-      .err_addr_o (err_addr)
+      .unc_valid_o(unc_valid),
+      .unc_more_o (unc_more),
+      .unc_addr_o (unc_addr),
+      .cor_valid_o(cor_valid),
+      .cor_more_o (cor_more),
+      .cor_addr_o (cor_addr),
+      .cor_banks_o(cor_banks)
   );
 
   // Action table, default and fail-safe actions
-  logic                         s8_valid;
-  fa_result_t                   s8_result;
-  logic                         s8_policer_en;
-  logic       [PolicerIdxW-1:0] s8_policer_idx;
+  logic                         s9_valid;
+  fa_result_t                   s9_result;
+  logic                         s9_policer_en;
+  logic       [PolicerIdxW-1:0] s9_policer_idx;
 
   fa_action_table u_action_table (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .s6_kind_i     (s6_item_q.kind),
-      .s6_op_kind_i  (s6_item_q.op_kind),
-      .s6_index_i    (s6_item_q.index),
-      .s6_profile_i  (s6_item_q.profile),
+      .s7_kind_i     (s7_item_q.kind),
+      .s7_op_kind_i  (s7_item_q.op_kind),
+      .s7_index_i    (s7_item_q.index),
+      .s7_profile_i  (s7_item_q.profile),
       .winner_i      (winner),
-      .err_valid_i   (err_valid),
-      .err_more_i    (err_more),
-      .err_addr_i    (err_addr),
+      .unc_valid_i   (unc_valid),
+      .unc_more_i    (unc_more),
+      .unc_addr_i    (unc_addr),
+      .cor_valid_i   (cor_valid),
+      .cor_more_i    (cor_more),
+      .cor_addr_i    (cor_addr),
+      .cor_banks_i   (cor_banks),
       .wdata_i       (op_wdata_i[ActionWordW-1:0]),
-      .result_valid_o(s8_valid),
-      .result_o      (s8_result),
-      .policer_en_o  (s8_policer_en),
-      .policer_idx_o (s8_policer_idx),
-      .par_event_o   (par_event_o),
+      .result_valid_o(s9_valid),
+      .result_o      (s9_result),
+      .policer_en_o  (s9_policer_en),
+      .policer_idx_o (s9_policer_idx),
+      .cor_event_o   (lookup_cor_event_o),
+      .unc_event_o   (lookup_unc_event_o),
+      .fix_bucket_o  (fix_bucket_o),
+      .fix_action_o  (fix_action_o),
       .rd_valid_o    (action_rd_valid_o),
-      .rdata_o       (action_rdata_o)
+      .rdata_o       (action_rdata_o),
+      .dec_o         (action_dec_o),
+      .status_o      (action_status_o)
   );
 
-  // Counters, fed in S8 by the hits and the counter operations in pipeline order
-  logic        s8_op;
+  // Counters, fed in S9 by the hits, the counter operations and the scrub reads in pipeline order
+  logic        s9_op;
   logic        cnt_req_valid;
   fa_cnt_req_t cnt_req;
 
-  logic        unused_s8_profile;
+  logic        unused_s9_profile;
 
-  assign s8_op = s8_item_q.kind == SLOT_IS_OP;
-  assign unused_s8_profile = s8_item_q.profile;
+  assign s9_op = s9_item_q.kind == SLOT_IS_OP;
+  assign unused_s9_profile = s9_item_q.profile;
 
   always_comb begin
     cnt_req_valid = 1'b0;
     cnt_req = '{
-        op: fa_cnt_op_e'(s8_item_q.sub_op),
-        rule: s8_item_q.index,
-        frame_len: s8_item_q.frame_len
+        op: fa_cnt_op_e'(s9_item_q.sub_op[2:0]),
+        raw: 1'b0,
+        rule: s9_item_q.index,
+        frame_len: s9_item_q.frame_len
     };
-    if (s8_valid) begin
-      cnt_req_valid = s8_result.hit;
+    if (s9_valid) begin
+      cnt_req_valid = s9_result.hit;
       cnt_req.op    = CNT_HIT;
-      cnt_req.rule  = s8_result.rule;
-    end else if (s8_op && s8_item_q.op_kind == OP_COUNTER) begin
+      cnt_req.rule  = s9_result.rule;
+    end else if (s9_op && s9_item_q.op_kind == OP_COUNTER) begin
       cnt_req_valid = 1'b1;
-    end else if (s8_op && s8_item_q.op_kind == OP_INIT) begin
+      cnt_req.raw   = s9_item_q.sub_op[3];
+    end else if (s9_op && s9_item_q.op_kind == OP_INIT) begin
       cnt_req_valid = 1'b1;
       cnt_req.op    = CNT_CLEAR;
+    end else if (s9_op && s9_item_q.op_kind == OP_SCRUB) begin
+      cnt_req_valid = 1'b1;
+      cnt_req.op    = CNT_SCRUB;
     end
   end
 
-  // The raw write data is taken from the sideband bus in S9, the last cycle of the settle window
+  // The raw write data is taken from the sideband bus in S10, the last cycle of the settle window
   fa_counter #(
       .NumPairs(CounterPairs)
   ) u_counter (
@@ -211,52 +262,55 @@ module fa_lookup_back
       .rst_ni     (rst_ni),
       .req_valid_i(cnt_req_valid),
       .req_i      (cnt_req),
-      .wdata_i    (fa_cnt_pair_t'(op_wdata_i[$bits(fa_cnt_pair_t)-1:0])),
+      .wdata_i    (fa_cnt_word_t'(op_wdata_i[CntWordW-1:0])),
       .rd_valid_o (cnt_rd_valid_o),
       .rdata_o    (cnt_rdata_o),
-      .sat_o      (cnt_sat_o),
-      .par_event_o(cnt_par_event_o)
+      .status_o   (cnt_status_o),
+      .raw_o      (cnt_raw_o),
+      .sat_o      (counter_sat_o),
+      .cor_event_o(cnt_cor_event_o),
+      .unc_event_o(cnt_unc_event_o)
   );
 
-  // Policer, fed in S8 by the keys whose action meters and by the policer operations
+  // Policer, fed in S9 by the keys whose action meters and by the policer operations
   logic           pol_req_valid;
   fa_pol_req_t    pol_req;
-  fa_pol_op_e     s8_pol_op;
-  logic           s8_init_policer;
+  fa_pol_op_e     s9_pol_op;
+  logic           s9_init_policer;
   fa_color_e      pol_color;
   logic           pol_rd_valid;
   fa_pol_tokens_t pol_rdata;
 
-  assign s8_pol_op = fa_pol_op_e'(s8_item_q.sub_op);
-  assign s8_init_policer = s8_item_q.index < RuleW'(NumPolicers);
+  assign s9_pol_op = fa_pol_op_e'(s9_item_q.sub_op[2:0]);
+  assign s9_init_policer = s9_item_q.index < RuleW'(NumPolicers);
 
   always_comb begin
     pol_req_valid = 1'b0;
     pol_req = '{
         op: POL_METER,
-        index: s8_policer_idx,
-        frame_len: s8_item_q.frame_len,
-        dscp: s8_item_q.dscp,
-        color: fa_color_e'(s8_item_q.sub_op[1:0])
+        index: s9_policer_idx,
+        frame_len: s9_item_q.frame_len,
+        dscp: s9_item_q.dscp,
+        color: fa_color_e'(s9_item_q.sub_op[1:0])
     };
-    if (s8_valid) begin
-      pol_req_valid = s8_policer_en;
-    end else if (s8_op && s8_item_q.op_kind == OP_POLICER) begin
+    if (s9_valid) begin
+      pol_req_valid = s9_policer_en;
+    end else if (s9_op && s9_item_q.op_kind == OP_POLICER) begin
       pol_req_valid = 1'b1;
-      pol_req.op    = s8_pol_op;
-      pol_req.index = s8_item_q.index[PolicerIdxW-1:0];
-    end else if (s8_op && s8_item_q.op_kind == OP_DSCP_MAP) begin
+      pol_req.op    = s9_pol_op;
+      pol_req.index = s9_item_q.index[PolicerIdxW-1:0];
+    end else if (s9_op && s9_item_q.op_kind == OP_DSCP_MAP) begin
       pol_req_valid = 1'b1;
       pol_req.op    = POL_MAP;
-      pol_req.dscp  = s8_item_q.index[DscpW-1:0];
-    end else if (s8_op && s8_item_q.op_kind == OP_INIT && s8_init_policer) begin
+      pol_req.dscp  = s9_item_q.index[DscpW-1:0];
+    end else if (s9_op && s9_item_q.op_kind == OP_INIT && s9_init_policer) begin
       pol_req_valid = 1'b1;
       pol_req.op    = POL_CLEAR;
-      pol_req.index = s8_item_q.index[PolicerIdxW-1:0];
+      pol_req.index = s9_item_q.index[PolicerIdxW-1:0];
     end
   end
 
-  // The configuration of a policer write is taken from the sideband bus in S9
+  // The configuration of a policer write is taken from the sideband bus in S10
   fa_policer #(
       .NumMeters(NumMeters)
   ) u_policer (
@@ -303,7 +357,7 @@ module fa_lookup_back
         delay_valid_q[i] <= 1'b0;
       end
     end else begin
-      delay_valid_q[0] <= s8_valid;
+      delay_valid_q[0] <= s9_valid;
       for (int i = 1; i < DelayDepth; i++) begin
         delay_valid_q[i] <= delay_valid_q[i-1];
       end
@@ -311,7 +365,7 @@ module fa_lookup_back
   end
 
   always_ff @(posedge clk_i) begin
-    delay_result_q[0] <= s8_result;
+    delay_result_q[0] <= s9_result;
     for (int i = 1; i < DelayDepth; i++) begin
       delay_result_q[i] <= delay_result_q[i-1];
     end
@@ -339,11 +393,11 @@ module fa_lookup_back
 
   // Invariants
   logic s3_lookup;
-  logic s6_reports;
+  logic s7_reports;
 
   assign s3_lookup = s3_pipe_i.kind == SLOT_IS_KEY;
-  assign s6_reports = s6_item_q.kind == SLOT_IS_KEY ||
-      (s6_item_q.kind == SLOT_IS_OP && s6_item_q.op_kind == OP_SCRUB);
+  assign s7_reports = s7_item_q.kind == SLOT_IS_KEY ||
+      (s7_item_q.kind == SLOT_IS_OP && s7_item_q.op_kind == OP_SCRUB);
 
 `ifndef SYNTHESIS
   logic [KeyToPush-1:0] lookup_history_q;
@@ -359,21 +413,27 @@ module fa_lookup_back
   `FA_ASSERT(FixedLatency, delay_valid_q[DelayDepth-1] == lookup_history_q[KeyToPush-1], clk_i,
              rst_ni)
 `endif
-  `FA_ASSERT(ParityFromOneItem, par_event_o.valid |-> $past(s6_reports, 2), clk_i, rst_ni)
-  `FA_ASSERT(ResultAndItemAligned, s8_valid == (s8_item_q.kind == SLOT_IS_KEY), clk_i, rst_ni)
-  `FA_ASSERT(HitCounted, s8_valid && s8_result.hit |-> cnt_req_valid && cnt_req.op == CNT_HIT,
+  `FA_ASSERT(EventsFromOneItem, lookup_cor_event_o.valid || lookup_unc_event_o.valid |-> $past
+                                (s7_reports, 2), clk_i, rst_ni)
+  `FA_ASSERT(PostsFromOneItem, fix_bucket_o.valid || fix_action_o.valid |-> $past(s7_reports, 2),
              clk_i, rst_ni)
-  `FA_ASSERT(CounterOpCounted, s8_op && s8_item_q.op_kind == OP_COUNTER |-> cnt_req_valid, clk_i,
+  `FA_ASSERT(ResultAndItemAligned, s9_valid == (s9_item_q.kind == SLOT_IS_KEY), clk_i, rst_ni)
+  `FA_ASSERT(HitCounted, s9_valid && s9_result.hit |-> cnt_req_valid && cnt_req.op == CNT_HIT,
+             clk_i, rst_ni)
+  `FA_ASSERT(ScrubCounted,
+             s9_op && s9_item_q.op_kind == OP_SCRUB |-> cnt_req_valid && cnt_req.op == CNT_SCRUB,
+             clk_i, rst_ni)
+  `FA_ASSERT(CounterOpCounted, s9_op && s9_item_q.op_kind == OP_COUNTER |-> cnt_req_valid, clk_i,
              rst_ni)
   `FA_ASSERT(MeterRequested,
-             s8_valid && s8_policer_en |-> pol_req_valid && pol_req.op == POL_METER, clk_i, rst_ni)
+             s9_valid && s9_policer_en |-> pol_req_valid && pol_req.op == POL_METER, clk_i, rst_ni)
   `FA_ASSERT(PolicerOpKnownKind,
-             s8_op && s8_item_q.op_kind == OP_POLICER |-> s8_pol_op inside {POL_READ, POL_WRITE},
+             s9_op && s9_item_q.op_kind == OP_POLICER |-> s9_pol_op inside {POL_READ, POL_WRITE},
              clk_i, rst_ni)
   `FA_ASSERT(ColorOnlyOnResult, pol_color != COLOR_NONE |-> delay_valid_q[ColorStage], clk_i,
              rst_ni)
   `FA_ASSERT(ColorAtPush, ColorStage == DelayDepth - 1, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnown, s3_pipe_i.kind, clk_i, rst_ni)
-  `FA_ASSERT_KNOWN(ParityKnown, par_event_o.valid, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(EventsKnown, {lookup_cor_event_o.valid, lookup_unc_event_o.valid}, clk_i, rst_ni)
 
 endmodule

@@ -11,16 +11,21 @@ module fa_merge
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
-    input  logic                                     s5_lookup_i,
-    input  logic                                     s5_scrub_i,
-    input  logic     [ NumBanks-1:0][BucketIdxW-1:0] s5_bucket_i,
+    input  logic                                     s6_lookup_i,
+    input  logic                                     s6_scrub_i,
+    input  logic     [ NumBanks-1:0][BucketIdxW-1:0] s6_bucket_i,
     input  fa_cand_t                                 slot_cand_i[NumSlotsProbed],
-    input  logic                                     slot_err_i [NumSlotsProbed],
+    input  logic                                     slot_cor_i [NumSlotsProbed],
+    input  logic                                     slot_unc_i [NumSlotsProbed],
     input  fa_cand_t                                 tcam_cand_i[  NumTcamCands],
     output fa_cand_t                                 winner_o,
-    output logic                                     err_valid_o,
-    output logic                                     err_more_o,
-    output logic     [SlotAddrW-1:0]                 err_addr_o
+    output logic                                     unc_valid_o,
+    output logic                                     unc_more_o,
+    output logic     [SlotAddrW-1:0]                 unc_addr_o,
+    output logic                                     cor_valid_o,
+    output logic                                     cor_more_o,
+    output logic     [SlotAddrW-1:0]                 cor_addr_o,
+    output logic     [ NumBanks-1:0]                 cor_banks_o
 );
 
   localparam int unsigned SlotNumW = BankIdxW + SlotIdxW;
@@ -52,7 +57,7 @@ module fa_merge
     return lowest;
   endfunction
 
-  // Reduce the slot candidates to one per group in S5
+  // Reduce the slot candidates to one per group in S6
   fa_cand_t [NumSlotsProbed-1:0] slot_cand;
   fa_cand_t [     NumGroups-1:0] group_d;
   fa_cand_t [     NumGroups-1:0] group_q;
@@ -60,7 +65,7 @@ module fa_merge
   always_comb begin
     for (int s = 0; s < NumSlotsProbed; s++) begin
       slot_cand[s] = slot_cand_i[s];
-      slot_cand[s].valid = slot_cand_i[s].valid && s5_lookup_i;
+      slot_cand[s].valid = slot_cand_i[s].valid && s6_lookup_i;
     end
     for (int g = 0; g < NumGroups; g++) begin
       group_d[g] = min_of_eight(slot_cand[g*GroupSize+:GroupSize]);
@@ -75,60 +80,95 @@ module fa_merge
     end
   end
 
-  // Pick the lowest failing slot in S5
-  logic [NumSlotsProbed-1:0] err_mask;
-  logic                      err_any_d;
-  logic                      err_more_d;
-  logic [      SlotNumW-1:0] err_slot_d;
-  logic [     SlotAddrW-1:0] err_addr_d;
-  logic                      err_valid_q;
-  logic                      err_more_q;
-  logic [     SlotAddrW-1:0] err_addr_q;
+  // Find the lowest flagged slot of each class in S6
+  typedef struct packed {
+    logic                any;
+    logic                more;
+    logic [SlotNumW-1:0] slot;
+  } flagged_t;
 
-  always_comb begin
-    for (int s = 0; s < NumSlotsProbed; s++) begin
-      err_mask[s] = slot_err_i[s] && (s5_lookup_i || s5_scrub_i);
-    end
-  end
-
-  always_comb begin
-    err_any_d  = 1'b0;
-    err_more_d = 1'b0;
-    err_slot_d = '0;
+  function automatic flagged_t lowest_flagged(logic [NumSlotsProbed-1:0] mask);
+    flagged_t found;
+    found = '0;
     for (int s = NumSlotsProbed - 1; s >= 0; s--) begin
-      if (err_mask[s]) begin
-        err_slot_d = SlotNumW'(s);
+      if (mask[s]) begin
+        found.slot = SlotNumW'(s);
       end
     end
     for (int s = 0; s < NumSlotsProbed; s++) begin
-      err_more_d |= err_any_d && err_mask[s];
-      err_any_d |= err_mask[s];
+      found.more |= found.any && mask[s];
+      found.any |= mask[s];
     end
+    return found;
+  endfunction
+
+  function automatic logic [SlotAddrW-1:0] slot_addr(logic [SlotNumW-1:0] slot,
+                                                     logic [NumBanks-1:0][BucketIdxW-1:0] bucket);
+    return {slot[SlotNumW-1:SlotIdxW], bucket[slot[SlotNumW-1:SlotIdxW]], slot[SlotIdxW-1:0]};
+  endfunction
+
+  logic     [NumSlotsProbed-1:0] unc_mask;
+  logic     [NumSlotsProbed-1:0] cor_mask;
+  flagged_t                      unc_d;
+  flagged_t                      cor_d;
+  logic     [      NumBanks-1:0] cor_banks_d;
+  logic                          unc_valid_q;
+  logic                          unc_more_q;
+  logic     [     SlotAddrW-1:0] unc_addr_q;
+  logic                          cor_valid_q;
+  logic                          cor_more_q;
+  logic     [     SlotAddrW-1:0] cor_addr_q;
+  logic     [      NumBanks-1:0] cor_banks_q;
+
+  always_comb begin
+    for (int s = 0; s < NumSlotsProbed; s++) begin
+      unc_mask[s] = slot_unc_i[s] && (s6_lookup_i || s6_scrub_i);
+      cor_mask[s] = slot_cor_i[s] && (s6_lookup_i || s6_scrub_i);
+    end
+    unc_d = lowest_flagged(unc_mask);
+    cor_d = lowest_flagged(cor_mask);
   end
 
-  assign err_addr_d = {
-    err_slot_d[SlotNumW-1:SlotIdxW],
-    s5_bucket_i[err_slot_d[SlotNumW-1:SlotIdxW]],
-    err_slot_d[SlotIdxW-1:0]
-  };
+  // A lookup posts the bank of its lowest corrected slot, a scrub read every bank with one
+  always_comb begin
+    for (int b = 0; b < NumBanks; b++) begin
+      if (s6_scrub_i) begin
+        cor_banks_d[b] = cor_mask[b*SlotsPerBucket+:SlotsPerBucket] != '0;
+      end else begin
+        cor_banks_d[b] = cor_d.any && (cor_d.slot[SlotNumW-1:SlotIdxW] == BankIdxW'(b));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q <= 1'b0;
-      err_more_q  <= 1'b0;
-      err_addr_q  <= '0;
+      unc_valid_q <= 1'b0;
+      unc_more_q  <= 1'b0;
+      unc_addr_q  <= '0;
+      cor_valid_q <= 1'b0;
+      cor_more_q  <= 1'b0;
+      cor_addr_q  <= '0;
+      cor_banks_q <= '0;
     end else begin
-      err_valid_q <= err_any_d;
-      err_more_q  <= err_more_d;
-      err_addr_q  <= err_addr_d;
+      unc_valid_q <= unc_d.any;
+      unc_more_q  <= unc_d.more;
+      unc_addr_q  <= slot_addr(unc_d.slot, s6_bucket_i);
+      cor_valid_q <= cor_d.any;
+      cor_more_q  <= cor_d.more;
+      cor_addr_q  <= slot_addr(cor_d.slot, s6_bucket_i);
+      cor_banks_q <= cor_banks_d;
     end
   end
 
-  assign err_valid_o = err_valid_q;
-  assign err_more_o  = err_more_q;
-  assign err_addr_o  = err_addr_q;
+  assign unc_valid_o = unc_valid_q;
+  assign unc_more_o  = unc_more_q;
+  assign unc_addr_o  = unc_addr_q;
+  assign cor_valid_o = cor_valid_q;
+  assign cor_more_o  = cor_more_q;
+  assign cor_addr_o  = cor_addr_q;
+  assign cor_banks_o = cor_banks_q;
 
-  // Final pick in S6, slots ahead of the TCAM on equal rule numbers
+  // Final pick in S7, slots ahead of the TCAM on equal rule numbers
   fa_cand_t [NumGroups+NumTcamCands-1:0] final_cand;
 
   always_comb begin
@@ -155,8 +195,11 @@ module fa_merge
                clk_i, rst_ni)
   end
 
-  `FA_ASSERT(ItemIsOneKind, !(s5_lookup_i && s5_scrub_i), clk_i, rst_ni)
-  `FA_ASSERT(MoreNeedsError, err_more_q |-> err_valid_q, clk_i, rst_ni)
+  `FA_ASSERT(ItemIsOneKind, !(s6_lookup_i && s6_scrub_i), clk_i, rst_ni)
+  `FA_ASSERT(UncMoreNeedsError, unc_more_q |-> unc_valid_q, clk_i, rst_ni)
+  `FA_ASSERT(CorMoreNeedsError, cor_more_q |-> cor_valid_q, clk_i, rst_ni)
+  `FA_ASSERT(CorBanksWithError, (cor_banks_q != '0) == cor_valid_q, clk_i, rst_ni)
+  `FA_ASSERT(LookupPostsOneBank, $past(s6_lookup_i) |-> $onehot0(cor_banks_q), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(WinnerKnown, winner_o.valid, clk_i, rst_ni)
 
 endmodule
