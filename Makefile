@@ -30,7 +30,7 @@ MACRO_MODELS := $(call list_entries,$(MACRO_LIST))
 
 STEP_TIMEOUT ?= 900
 
-.PHONY: help lint lint-verilator lint-slang elab test coverage sim gate formal mutants synth pnr pnr-summary \
+.PHONY: help lint lint-verilator lint-slang gen-check elab test coverage sim gate formal mutants synth pnr pnr-summary \
   equiv clean lists check-tools check-synth-tools
 
 # Units laid out one by one, because the whole block is past 40,000 cells. Some
@@ -45,6 +45,7 @@ PNR_UNITS ?= fa_lookup_front \
 help:
 	@echo "Targets:"
 	@echo "  lint        Verilator -Wall and slang on the shipped file lists (TOP=$(TOP))"
+	@echo "  gen-check   the committed ECC tables against their generator (part of lint)"
 	@echo "  elab        synthesis elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  test        unit and top-level tests on both simulators, with coverage counts"
 	@echo "  coverage    line, branch and cover point figures of the last test run"
@@ -90,7 +91,29 @@ lists:
 	[ "$(notdir $(firstword $(DESIGN_FILES)))" = fa_pkg.sv ] || { echo "lists: FAIL: fa_pkg.sv must come first"; status=1; }; \
 	exit $$status
 
-lint: lint-verilator lint-slang
+lint: gen-check lint-verilator lint-slang
+
+# Regenerate the ECC tables into build/ and compare them with the committed files
+GEN_DIR := $(BUILD_DIR)/gen
+ECC_MATRIX_GEN := $(RTL_DIR)/gen/fa_ecc_matrix.py
+ECC_MATRIX_FILES := rtl/fa_ecc_matrix.svh dv/model/fa_ecc_matrix.h doc/ecc_matrix.rst
+
+gen-check:
+	@echo "gen-check: regenerating the ECC tables into $(GEN_DIR)"
+	@rm -rf $(GEN_DIR)
+	@mkdir -p $(GEN_DIR)
+	@$(PYTHON) $(ECC_MATRIX_GEN) --root $(GEN_DIR) > $(GEN_DIR)/gen.log 2>&1; status=$$?; \
+	  cat $(GEN_DIR)/gen.log; \
+	  if [ $$status -ne 0 ]; then echo "gen-check: FAIL: the generator exited with $$status"; exit 1; fi
+	@status=0; \
+	for file in $(ECC_MATRIX_FILES); do \
+	  if cmp -s $(GEN_DIR)/$$file $(ROOT)/$$file; then \
+	    echo "gen-check: $$file matches"; \
+	  else \
+	    echo "gen-check: FAIL: $$file differs from the generator's output"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 lint-verilator: lists
 	@mkdir -p $(LINT_DIR)
