@@ -73,6 +73,10 @@ package fa_pkg;
   localparam int unsigned CntPacketDataW = 65;
   localparam int unsigned CntByteDataW = 66;
   localparam int unsigned CntCheckW = 8;
+  localparam int unsigned EccMaxCheckW = SlotCheckW;
+
+  // Check matrix columns of every code
+  `include "fa_ecc_matrix.svh"
 
   typedef enum logic [1:0] {
     ECC_CLEAN         = 2'd0,
@@ -654,12 +658,13 @@ package fa_pkg;
     fa_lkey_t       key;
   } fa_pipe_t;
 
-  // Data bits of a slot covered by its code, and the slot rebuilt around them
+  // Data bits of a slot covered by its code, and the slot rebuilt around them.
+  // The check bits and the reserved fields are left out by design.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SlotDataW-1:0] slot_data(fa_slot_t slot);
-    logic [SlotW-1:0] bits;
-    bits = slot;
-    return {bits[307:256], bits[249:0]};
+    return {slot[307:256], slot[249:0]};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic fa_slot_t slot_with_data(fa_slot_t slot, logic [SlotDataW-1:0] data);
     logic [SlotW-1:0] bits;
@@ -667,6 +672,98 @@ package fa_pkg;
     bits[307:256] = data[301:250];
     bits[249:0] = data[249:0];
     return fa_slot_t'(bits);
+  endfunction
+
+  // Codes with a check matrix, by data and check bits
+  function automatic bit ecc_code_known(int unsigned data_w, int unsigned check_w);
+    return (data_w == SlotDataW && check_w == SlotCheckW) ||
+      (data_w == ActionW && check_w == ActionCheckW) ||
+      (data_w == LinkDataW && check_w == LinkCheckW) ||
+      (data_w == DirDataW && check_w == DirCheckW) ||
+      (data_w == CntPacketDataW && check_w == CntCheckW) ||
+      (data_w == CntByteDataW && check_w == CntCheckW);
+  endfunction
+
+  // Column of one data bit in the check matrix of a code, zero for an unknown code
+  function automatic logic [EccMaxCheckW-1:0] ecc_column(int unsigned data_w, int unsigned check_w,
+                                                         int unsigned index);
+    logic [EccMaxCheckW-1:0] column;
+    column = '0;
+    if (data_w == SlotDataW && check_w == SlotCheckW) begin
+      column = EccMaxCheckW'(EccSlotColumns[index]);
+    end else if (data_w == ActionW && check_w == ActionCheckW) begin
+      column = EccMaxCheckW'(EccActionColumns[index]);
+    end else if (data_w == LinkDataW && check_w == LinkCheckW) begin
+      column = EccMaxCheckW'(EccLinkColumns[index]);
+    end else if (data_w == DirDataW && check_w == DirCheckW) begin
+      column = EccMaxCheckW'(EccDirColumns[index]);
+    end else if (data_w == CntPacketDataW && check_w == CntCheckW) begin
+      column = EccMaxCheckW'(EccCntPacketColumns[index]);
+    end else if (data_w == CntByteDataW && check_w == CntCheckW) begin
+      column = EccMaxCheckW'(EccCntByteColumns[index]);
+    end
+    return column;
+  endfunction
+
+  // Check bits of the small words, for encoders in engine code
+  function automatic logic [ActionCheckW-1:0] ecc_check_action(fa_action_t action);
+    logic [ActionCheckW-1:0] check;
+    check = '0;
+    for (int i = 0; i < ActionW; i++) begin
+      if (action[i]) check ^= EccActionColumns[i];
+    end
+    return check;
+  endfunction
+
+  function automatic logic [LinkCheckW-1:0] ecc_check_link(fa_link_t link);
+    logic [LinkCheckW-1:0] check;
+    check = '0;
+    for (int i = 0; i < LinkDataW; i++) begin
+      if (link[i]) check ^= EccLinkColumns[i];
+    end
+    return check;
+  endfunction
+
+  function automatic logic [DirCheckW-1:0] ecc_check_dir(fa_dir_entry_t entry);
+    logic [DirCheckW-1:0] check;
+    check = '0;
+    for (int i = 0; i < DirDataW; i++) begin
+      if (entry[i]) check ^= EccDirColumns[i];
+    end
+    return check;
+  endfunction
+
+  function automatic logic [CntCheckW-1:0] ecc_check_cnt_packets(logic [CntPacketDataW-1:0] data);
+    logic [CntCheckW-1:0] check;
+    check = '0;
+    for (int i = 0; i < CntPacketDataW; i++) begin
+      if (data[i]) check ^= EccCntPacketColumns[i];
+    end
+    return check;
+  endfunction
+
+  function automatic logic [CntCheckW-1:0] ecc_check_cnt_bytes(logic [CntByteDataW-1:0] data);
+    logic [CntCheckW-1:0] check;
+    check = '0;
+    for (int i = 0; i < CntByteDataW; i++) begin
+      if (data[i]) check ^= EccCntByteColumns[i];
+    end
+    return check;
+  endfunction
+
+  // Slot with its check bits filled in from its covered data
+  function automatic fa_slot_t ecc_encode_slot(fa_slot_t slot);
+    logic [SlotDataW-1:0] data;
+    logic [SlotCheckW-1:0] check;
+    fa_slot_t encoded;
+    data  = slot_data(slot);
+    check = '0;
+    for (int i = 0; i < SlotDataW; i++) begin
+      if (data[i]) check ^= EccSlotColumns[i];
+    end
+    encoded = slot;
+    encoded.ecc = check;
+    return encoded;
   endfunction
 
   // Bucket hash functions over the 16 gathered bits
