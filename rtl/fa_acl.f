@@ -7,6 +7,10 @@ fa_rst_sync.sv
 fa_ram_sp.sv
 fa_ram_1r1w.sv
 
+// SECDED codes
+fa_secded_enc.sv
+fa_secded_dec.sv
+
 // Lookup front
 fa_slot_arbiter.sv
 fa_key_builder.sv
