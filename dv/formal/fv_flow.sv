@@ -17,7 +17,7 @@ module fv_flow
   localparam int unsigned AgeW = 6;
   localparam int unsigned WaitW = 7;
 
-  // The lookup between S1 and the FIFO write is a delay line: S1 in c1, write in c19
+  // The lookup between S1 and the FIFO write is a delay line: S1 in c1, write in c20
   localparam int unsigned S1ToPush = Latency - 2;
 
   // An op that has waited this many cycles and sees a key accepted closes the key port
@@ -56,23 +56,23 @@ module fv_flow
   assign key_fire = key_valid_i && key_ready;
 
   fa_slot_arbiter u_arbiter (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .enable_i      (enable_i),
-      .key_valid_i   (key_valid_i),
-      .key_ready_o   (key_ready),
-      .key_i         (key),
-      .result_pop_i  (pop),
-      .op_valid_i    (op_valid_i),
-      .op_i          ('0),
-      .op_ready_o    (op_ready),
-      .scrub_valid_i (scrub_valid_i),
-      .scrub_bucket_i('0),
-      .scrub_ready_o (scrub_ready),
-      .guard_taken_o (guard_taken),
-      .s1_kind_o     (s1_kind),
-      .s1_op_o       (s1_op),
-      .s1_key_o      (s1_key)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (enable_i),
+      .key_valid_i  (key_valid_i),
+      .key_ready_o  (key_ready),
+      .key_i        (key),
+      .result_pop_i (pop),
+      .op_valid_i   (op_valid_i),
+      .op_i         ('0),
+      .op_ready_o   (op_ready),
+      .scrub_valid_i(scrub_valid_i),
+      .scrub_index_i('0),
+      .scrub_ready_o(scrub_ready),
+      .guard_taken_o(guard_taken),
+      .s1_kind_o    (s1_kind),
+      .s1_op_o      (s1_op),
+      .s1_key_o     (s1_key)
   );
 
   // Delay keys from S1 to the FIFO write
