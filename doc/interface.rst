@@ -3,7 +3,7 @@ Futtsu-ACL interface specification
 
 Futtsu-ACL (top module ``fa_acl_top``) classifies one parsed packet header per
 clock cycle against an access control list of up to 8,192 rules. It returns one
-result per key, in key order, 20 cycles after the key was accepted when results
+result per key, in key order, 21 cycles after the key was accepted when results
 are taken at once. Rules are held in eight single-port SRAM banks of 256 buckets
 by four slots and in a 128-entry overflow TCAM. The rule number (0 to 8,191) is
 the priority. A result carries the action of the matching rule with the lowest
@@ -102,7 +102,7 @@ Field               Bits       Description
 ``color``           16:15      Policer color: 0 none, 1 green, 2 yellow, 3 red
 ``hit``             14         A rule matched and no error was found
 ``rule``            13:1       Number of the matching rule, 0 unless ``hit`` is 1
-``error``           0          A parity error was found, the fail-safe action was taken
+``error``           0          An uncorrectable error was found, the fail-safe action was taken
 =================== ========== ===========================================================
 
 Fields ``permit`` to ``dscp`` are copied from the action that the result carries
@@ -219,8 +219,8 @@ rule.
 ==================== ========== ===========================================================
 Field                Bits       Description
 ==================== ========== ===========================================================
-``parity``           319        Even parity over all 320 bits
-``rsvd_hi``          318:308    Reserved, stored as written
+``ecc``              319:310    Check bits of the slot code
+``rsvd_hi``          309:308    Reserved, stored as written
 ``alt_bucket``       307:300    The rule's bucket in the other bank of the partition
 ``kind``             299:298    0 IPv4, 1 IPv6 first half, 2 IPv6 second half, 3 invalid
 ``state``            297:296    0 empty, 1 pending, 2 valid, 3 invalid
@@ -251,8 +251,9 @@ Field                Bits       Description
 
 A slot is read and written by raw commands as three 128-bit words. Word *w* is
 bits 128\ *w*\ +127 to 128\ *w*. Word 2 is bits 319:256 zero-extended, so it
-contains the state, kind, rule, action and parity. The parity of a slot is good
-when the XOR of all 320 bits is 0. Slot addresses are 13 bits,
+contains the state, kind, rule, action and check bits. The slot code covers
+302 data bits, all bits but ``ecc``, ``rsvd_hi`` and ``rsvd_mid`` (see `Codes`_).
+Slot addresses are 13 bits,
 ``{bank[12:10], bucket[9:2], slot[1:0]}``.
 
 Slot match
@@ -300,7 +301,7 @@ TCAM entry format
 ~~~~~~~~~~~~~~~~~
 
 The overflow TCAM holds 128 entries (``fa_tcam_entry_t``, 464 bits) with a
-value and a mask bit for each lane and common bit. It has no parity.
+value and a mask bit for each lane and common bit. It carries no code.
 
 ==================== ========== =====================================================
 Field                Bits       Description
@@ -340,9 +341,9 @@ lowest TCAM entry.
 Action word
 ~~~~~~~~~~~
 
-The action table holds 2,048 words. Each stored word is ``{parity[31],
-action[30:0]}`` with even parity, so the XOR of all 32 bits is 0 when the word
-is good. The action (``fa_action_t``) is laid out as follows.
+The action table holds 2,048 words. Each stored word is ``{ecc[37:31],
+action[30:0]}``, the action with the seven check bits of its code (see
+`Codes`_). The action (``fa_action_t``) is laid out as follows.
 
 =================== ========== ====================================================
 Field               Bits       Description
@@ -360,9 +361,9 @@ Field               Bits       Description
 =================== ========== ====================================================
 
 Each profile also has a default action and a fail-safe action, held in registers
-without parity and written with the write default command. After reset both are
+without a code and written with the write default command. After reset both are
 all zero (deny, nothing else) for both profiles, and all action table words are
-zero with good parity.
+zero, which is a clean codeword.
 
 Result forming
 ~~~~~~~~~~~~~~
@@ -375,9 +376,10 @@ Miss, no error              Default action of the key's profile      0       0  
 Error                       Fail-safe action of the key's profile    0       0              1
 =========================== ======================================== ======= ============== =======
 
-A lookup has an error when any slot that matches (see `Parity and errors`_) has
-bad parity, or when the winner's action word has bad parity. An error is
-reported even when the winner is a clean slot or a TCAM entry. ``color`` is 0
+A lookup has an error when any slot that matches (see `ECC and errors`_) is
+uncorrectable, or when the winner's action word is uncorrectable. An error is
+reported even when the winner is a clean slot or a TCAM entry. A corrected word
+gives the result that it would give without the flipped bit, with ``error`` 0. ``color`` is 0
 (none) when the carried action has ``policer_en`` = 0. Otherwise it is the color
 that policer ``policer_idx`` gives the frame, whichever action is carried
 (rule, default or fail-safe). A result with ``hit`` = 1 adds to the counters of
@@ -411,27 +413,34 @@ Register map
 Offset           Name                         Access Reset        Description
 ================ ============================ ====== ============ ==========================================================
 0x000            ID                           RO     0x46410100   Block identifier
-0x004            CTRL                         RW     0x00000000   Enable and scrubber control
+0x004            CTRL                         RW     0x00000000   Enable, scrubber and walk control
 0x008            STATUS                       RO     0x00000001   Engine and queue status
 0x00C            RANGE_LIMIT                  RW     0x00000008   Limit on the source by destination port prefix product
 0x010            IRQ_STATUS                   RW1C   0x00000000   Interrupt events
 0x014            IRQ_ENABLE                   RW     0x00000000   Interrupt enables, same bits as IRQ_STATUS
-0x018            PAR_STATUS                   RW1C   0x00000000   Recorded parity error
-0x01C            PAR_ADDR                     RO     0x00000000   Address of the recorded parity error
-0x020            PAR_COUNT                    RO     0x00000000   Parity events, saturating at 0xFFFFFFFF
+0x018            ECC_STATUS                   RW1C   0x00000000   Recorded uncorrectable and corrected events
+0x01C            UNC_ADDR                     RO     0x00000000   Address of the recorded uncorrectable event
+0x020            UNC_COUNT                    RO     0x00000000   Uncorrectable events, saturating at 0xFFFFFFFF
 0x024            CMD_COUNT                    RO     0x00000000   Completions posted, wrapping
 0x028            GUARD_COUNT                  RO     0x00000000   Guard slots taken, wrapping
 0x02C            OVF_COUNT                    RO     0x00000000   Pushes refused on a full queue, wrapping
 0x030            SCRUB_STATUS                 RO     0x00000000   Scrubber position and passes
 0x034            TCAM_OCC                     RO     0x00000000   TCAM entries whose state is not empty
+0x038            COR_ADDR                     RO     0x00000000   Address of the recorded corrected event
+0x03C            COR_COUNT                    RO     0x00000000   Corrected events, saturating at 0xFFFFFFFF
 0x040 + 4b       BANK_OCC[b], b = 0 to 7      RO     0x00000000   Slots of bank b whose state is not empty
 0x060 + 4p       PART_CFG[p], p = 0 to 3      RO     0x00000000   Partition enable and profile
+0x070            HARD_ADDR                    RO     0x00000000   Address of the last hard error
+0x074            HARD_COUNT                   RO     0x00000000   Hard errors, saturating at 0xFFFFFFFF
+0x078            FIX_DROPS                    RO     0x00000000   Repair requests dropped on a full fix queue, saturating
+0x07C            SCRUB_POS                    RO     0x00000000   Action word and counter pair that the scrubber reads next
 0x080 + 0x20p+4k PART_POS[p][k], k = 0 to 7   RO     0x00000000   Gather positions 2k and 2k+1 of partition p
 0x100            CMD                          WO     ..           Pushes a command
 0x104 + 4i       ARG[i], i = 0 to 14          RW     0x00000000   Command argument words
 0x140            CPL_HEAD                     RO     0x00000000   Head of the completion queue
 0x144 + 4i       CPL_DATA[i], i = 0 to 3      RO     0x00000000   Data of the head completion
 0x154            CPL_POP                      WO     ..           Pops the head completion
+0x158            WALK_STATUS                  RO     0x00000000   Directory and link walk position and passes
 ================ ============================ ====== ============ ==========================================================
 
 All other offsets are unmapped. The reset value of STATUS shows INIT_BUSY, which
@@ -445,6 +454,7 @@ Register       Bits    Field         Reset  Description
 ============== ======= ============= ====== =================================================================
 CTRL           0       ENABLE        0      Keys may be accepted
 CTRL           1       SCRUB_EN      0      The scrubber may use idle pipeline slots
+CTRL           2       WALK_EN       0      The engine may walk the directory and the links
 STATUS         0       INIT_BUSY     1      The initialization walk is running
 STATUS         1       ENGINE_BUSY   0      A command has been taken from the queue and not yet completed
 STATUS         2       CMDQ_FULL     0      The command queue holds 16 commands
@@ -452,17 +462,30 @@ STATUS         12:8    CMDQ_COUNT    0      Commands waiting in the queue, 0 to 
 STATUS         20:16   CPLQ_COUNT    0      Completions waiting in the queue, 0 to 16
 RANGE_LIMIT    4:0     LIMIT         8      Prefix product limit, 1 to 16
 IRQ_STATUS     0       CPL           0      The completion queue is not empty (level, not clearable)
-IRQ_STATUS     1       PARITY        0      A parity event was recorded
+IRQ_STATUS     1       UNCORRECTABLE 0      An uncorrectable event was recorded
 IRQ_STATUS     2       CMD_OVERFLOW  0      A push was refused on a full command queue
 IRQ_STATUS     3       INIT_DONE     0      The initialization walk ended
 IRQ_STATUS     4       COUNTER_SAT   0      A hit set a counter saturation flag
-IRQ_ENABLE     4:0     ENABLE        0      Enables, one per IRQ_STATUS bit
-PAR_STATUS     0       VALID         0      An error is recorded, write 1 to clear VALID and MORE
-PAR_STATUS     1       MORE          0      Further errors were seen while VALID was 1
-PAR_STATUS     3:2     SOURCE        0      0 slot, 1 action, 2 counter, 3 scrub
-PAR_ADDR       12:0    ADDR          0      Slot address, action index or rule number, by SOURCE
+IRQ_STATUS     5       CORRECTED     0      A corrected event was recorded
+IRQ_STATUS     6       HARD_ERROR    0      A hard error was recorded
+IRQ_ENABLE     6:0     ENABLE        0      Enables, one per IRQ_STATUS bit
+ECC_STATUS     0       UNC_VALID     0      An uncorrectable event is recorded, write 1 to clear UNC_VALID and UNC_MORE
+ECC_STATUS     1       UNC_MORE      0      Further uncorrectable events were seen while UNC_VALID was 1
+ECC_STATUS     4:2     UNC_SOURCE    0      Source of the recorded uncorrectable event (see `Recording`_)
+ECC_STATUS     8       COR_VALID     0      A corrected event is recorded, write 1 to clear COR_VALID and COR_MORE
+ECC_STATUS     9       COR_MORE      0      Further corrected events were seen while COR_VALID was 1
+ECC_STATUS     12:10   COR_SOURCE    0      Source of the recorded corrected event
+UNC_ADDR       12:0    ADDR          0      Address of the recorded uncorrectable event, by UNC_SOURCE
+COR_ADDR       12:0    ADDR          0      Address of the recorded corrected event, by COR_SOURCE
+HARD_ADDR      10:0    INDEX         0      Bucket (bits 7:0) or action index of the last hard error
+HARD_ADDR      23:16   BANKS         0      Banks of a bucket's hard error, one bit per bank
+HARD_ADDR      31      ACTION        0      The last hard error was an action word
 SCRUB_STATUS   7:0     NEXT_BUCKET   0      Bucket the scrubber reads next
 SCRUB_STATUS   31:16   PASSES        0      Completed passes over all 256 buckets, wrapping
+SCRUB_POS      10:0    NEXT_ACTION   0      Action word the scrubber reads next
+SCRUB_POS      28:16   NEXT_COUNTER  0      Counter pair the scrubber reads next
+WALK_STATUS    12:0    NEXT          0      Directory entry and link word that the walk reads next
+WALK_STATUS    31:16   PASSES        0      Completed passes of the walk over 8,192 words, wrapping
 TCAM_OCC       7:0     COUNT         0      0 to 128
 BANK_OCC       10:0    COUNT         0      0 to 1,024
 PART_CFG       0       ENABLE        0      Partition enabled
@@ -476,13 +499,14 @@ CPL_HEAD       15:8    TAG           0      Tag of the command
 CPL_HEAD       19:16   STATUS        0      Status code
 CPL_HEAD       20      SAT_PACKETS   0      Packet count saturated (counter reads)
 CPL_HEAD       21      SAT_BYTES     0      Byte count saturated (counter reads)
-CPL_HEAD       22      PARITY        0      Parity flag of the data read
+CPL_HEAD       22      UNCORRECTABLE 0      The data read was uncorrectable, or a counter pair's error flag
+CPL_HEAD       23      CORRECTED     0      The data read had a corrected error
 CPL_HEAD       31      VALID         0      A completion is present
 ============== ======= ============= ====== =================================================================
 
 ``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, driven from a register, so it
 follows a change of either register one cycle later. Writing 1 to an IRQ_STATUS
-bit from 1 to 4 clears it, and writing 1 to bit 0 has no effect. When an event
+bit from 1 to 6 clears it, and writing 1 to bit 0 has no effect. When an event
 sets a bit in the cycle in which software clears it, the bit stays set. A write
 of RANGE_LIMIT with byte 0 enabled and ``pwdata[4:0]`` outside 1 to 16 gets
 PSLVERR and leaves the register unchanged. Bits 31:5 of the write are ignored.
@@ -525,7 +549,7 @@ Status       Name              Meaning
 4            NO_RANGE          A range checker was needed and none was free or shareable
 5            PART_NOT_EMPTY    Set up of a partition whose banks hold a slot that is not empty
 6            BAD_ARG           An argument is out of range, or the opcode is unknown
-7            PARITY            The command met a word with bad parity, or a copy that is not the rule's (see `Errors met by the engine`_)
+7            ECC               The command met an uncorrectable word, or a copy that is not the rule's (see `Errors met by the engine`_)
 ============ ================= =====================================================================
 
 Status values 8 to 15 are not used. The completion flags are 0 and the data is
@@ -561,6 +585,7 @@ Opcode  Name                  Purpose
 0x15    READ_ACTION           Reads an action table word
 0x16    RAW_LINK_READ         Reads the copy link word of a slot or TCAM entry
 0x17    RAW_LINK_WRITE        Writes the copy link word of a slot or TCAM entry
+0x18    RAW_CNT_READ          Reads the stored bits of one word of a counter pair
 ======= ===================== ===============================================================
 
 Any other opcode completes with BAD_ARG and changes nothing. When a command has
@@ -619,8 +644,9 @@ SETUP_PARTITION   ARG0     9        Profile
 SETUP_PARTITION   ARG1-8   8:0      ARG(1+k): gather position 2k
 SETUP_PARTITION   ARG1-8   24:16    ARG(1+k): gather position 2k+1
 WRITE_ACTION      ARG0     10:0     Action index
-WRITE_ACTION      ARG0     16       Parity flip
+WRITE_ACTION      ARG0     16       Raw mode
 WRITE_ACTION      ARG1     30:0     Action
+WRITE_ACTION      ARG2     6:0      Check bits, raw mode only
 WRITE_DEFAULT     ARG0     0        Profile
 WRITE_DEFAULT     ARG0     1        0 default action, 1 fail-safe action
 WRITE_DEFAULT     ARG1     30:0     Action
@@ -630,7 +656,7 @@ RAW_SLOT_READ     ARG0     12:0     Slot address
 RAW_SLOT_READ     ARG0     17:16    Word, 0 to 2
 RAW_SLOT_WRITE    ARG0     12:0     Slot address
 RAW_SLOT_WRITE    ARG0     17:16    Word, 0 to 2
-RAW_SLOT_WRITE    ARG0     24       Parity flip
+RAW_SLOT_WRITE    ARG0     24       Raw mode
 RAW_SLOT_WRITE    ARG1-4   31:0     Word data, ARG1 = bits 31:0
 RAW_TCAM_READ     ARG0     6:0      Entry
 RAW_TCAM_READ     ARG0     17:16    Word, 0 to 3
@@ -645,22 +671,29 @@ RAW_RANGE_WRITE   ARG2     15:0     Low bound
 RAW_RANGE_WRITE   ARG2     31:16    High bound
 RAW_DIR_READ      ARG0     12:0     Rule number
 RAW_DIR_WRITE     ARG0     12:0     Rule number
-RAW_DIR_WRITE     ARG0     24       Parity flip
-RAW_DIR_WRITE     ARG1     30:0     Entry bits 30:0
-RAW_DIR_WRITE     ARG2     6:0      Entry bits 38:32
+RAW_DIR_WRITE     ARG0     24       Raw mode
+RAW_DIR_WRITE     ARG1     31:0     Entry bits 31:0
+RAW_DIR_WRITE     ARG2     5:0      Entry bits 37:32
+RAW_DIR_WRITE     ARG3     6:0      Check bits, raw mode only
 RAW_CNT_WRITE     ARG0     12:0     Rule number
-RAW_CNT_WRITE     ARG0     16       Parity flip
+RAW_CNT_WRITE     ARG0     16       Raw mode
 RAW_CNT_WRITE     ARG0     17       Packet saturation flag
 RAW_CNT_WRITE     ARG0     18       Byte saturation flag
+RAW_CNT_WRITE     ARG0     19       Error flag
 RAW_CNT_WRITE     ARG1-2   31:0     Packet count, ARG1 = bits 31:0
 RAW_CNT_WRITE     ARG3-4   31:0     Byte count, ARG3 = bits 31:0
+RAW_CNT_WRITE     ARG5     7:0      Check bits of the packet word, raw mode only
+RAW_CNT_WRITE     ARG5     15:8     Check bits of the byte word, raw mode only
 READ_ACTION       ARG0     10:0     Action index
 RAW_LINK_READ     ARG0     12:0     Slot address, or TCAM entry in bits 6:0
 RAW_LINK_READ     ARG0     15       1 for a TCAM entry's link
 RAW_LINK_WRITE    ARG0     12:0     Slot address, or TCAM entry in bits 6:0
 RAW_LINK_WRITE    ARG0     15       1 for a TCAM entry's link
-RAW_LINK_WRITE    ARG0     24       Parity flip
+RAW_LINK_WRITE    ARG0     24       Raw mode
 RAW_LINK_WRITE    ARG1     27:0     Link bits 27:0
+RAW_LINK_WRITE    ARG2     6:0      Check bits, raw mode only
+RAW_CNT_READ      ARG0     12:0     Rule number
+RAW_CNT_READ      ARG0     16       Word, 0 the packet word, 1 the byte word
 ================= ======== ======== ==================================================================
 
 Statuses and completion data
@@ -670,10 +703,10 @@ Statuses and completion data
 Command           Statuses                                                    Completion data and flags
 ================= =========================================================== ==================================================================================
 NOP               DONE
-INSERT            DONE, RULE_EXISTS, TABLE_FULL, NO_RANGE, BAD_ARG, PARITY    With PARITY, data0[17:16] the error kind and data0[12:0] its address
-DELETE            DONE, RULE_NOT_FOUND, PARITY                                With PARITY, data0[17:16] the error kind and data0[12:0] its address
-MODIFY_ACTION     DONE, RULE_NOT_FOUND, PARITY                                With PARITY, data0[17:16] the error kind and data0[12:0] its address
-READ_CLEAR_CNT    DONE                                                        data0/1 packets bits 31:0/63:32, data2/3 bytes bits 31:0/63:32, flags SAT_PACKETS, SAT_BYTES, PARITY
+INSERT            DONE, RULE_EXISTS, TABLE_FULL, NO_RANGE, BAD_ARG, ECC       With ECC, data0[17:16] the error kind and data0[12:0] its address
+DELETE            DONE, RULE_NOT_FOUND, ECC                                   With ECC, data0[17:16] the error kind and data0[12:0] its address
+MODIFY_ACTION     DONE, RULE_NOT_FOUND, ECC                                   With ECC, data0[17:16] the error kind and data0[12:0] its address
+READ_CLEAR_CNT    DONE                                                        data0/1 packets bits 31:0/63:32, data2/3 bytes bits 31:0/63:32, flags SAT_PACKETS, SAT_BYTES, UNCORRECTABLE, CORRECTED
 READ_CNT          DONE                                                        As READ_CLEAR_CNT
 READ_POLICER      DONE                                                        data0 Tc[31:0], data1[15:0] Tc[47:32], data2 Tp[31:0], data3[15:0] Tp[47:32]
 WRITE_POLICER     DONE, BAD_ARG
@@ -681,19 +714,24 @@ SETUP_PARTITION   DONE, PART_NOT_EMPTY, BAD_ARG
 WRITE_ACTION      DONE
 WRITE_DEFAULT     DONE
 WRITE_DSCP_COLOR  DONE
-RAW_SLOT_READ     DONE, BAD_ARG                                               The word, data0 = bits 31:0, and flag PARITY when the slot's parity is bad
+RAW_SLOT_READ     DONE, BAD_ARG                                               The stored word, data0 = bits 31:0, and the flag of the slot's outcome
 RAW_SLOT_WRITE    DONE, BAD_ARG
 RAW_TCAM_READ     DONE                                                        The word, data0 = bits 31:0
 RAW_TCAM_WRITE    DONE
 RAW_RANGE_READ    DONE                                                        data0 = {high, low}, data1[1:0] field, data1[29:16] reference count
 RAW_RANGE_WRITE   DONE
-RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[6:0] = entry bits 38:32, and flag PARITY when the entry's parity is bad
+RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[5:0] = entry bits 37:32, data2[6:0] = check bits, as stored, and the flag of the entry's outcome
 RAW_DIR_WRITE     DONE
 RAW_CNT_WRITE     DONE
-READ_ACTION       DONE                                                        data0 = the stored word with parity in bit 31, and flag PARITY when it is bad
-RAW_LINK_READ     DONE                                                        data0[28:0] = the stored link word with parity in bit 28, and flag PARITY when it is bad
+READ_ACTION       DONE                                                        data0[30:0] = the stored action, data1[6:0] = the stored check bits, and the flag of the word's outcome
+RAW_LINK_READ     DONE                                                        data0[27:0] = the stored link, data1[6:0] = the stored check bits, and the flag of the word's outcome
 RAW_LINK_WRITE    DONE
+RAW_CNT_READ      DONE                                                        data0/1 = the stored count bits 31:0/63:32, data2[0] the stored saturation flag, data2[1] the stored error flag (byte word), data2[15:8] the stored check bits, and the flag of the word's outcome
 ================= =========================================================== ==================================================================================
+
+The outcome flag of a raw read or READ_ACTION is UNCORRECTABLE or CORRECTED, or
+neither for a clean word, as the decoder classifies the stored word (see
+`Codes`_). A raw read returns the stored bits, never corrected ones.
 
 The commands behave as follows. Insert, delete and modify action are described
 further in `Rule insertion`_, counters in `Counters`_ and policers in
@@ -702,9 +740,9 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
 * INSERT gets BAD_ARG when a prefix length is above 32 for IPv4 or above 128 for
   IPv6, or when the low bound of the source port, destination port or frame
   length range is above its high bound. It gets RULE_EXISTS when the rule number
-  is installed, and then NO_RANGE, TABLE_FULL or PARITY from placement. Address
+  is installed, and then NO_RANGE, TABLE_FULL or ECC from placement. Address
   bits below a prefix and value bits outside a mask are ignored.
-* DELETE clears all copies of the rule, including a copy with bad parity, and
+* DELETE clears all copies of the rule, including an uncorrectable copy, and
   releases its directory entry and range checkers. The counter pair is left as
   it is. It first checks every copy and writes nothing when a check fails (see
   `Delete and modify action`_).
@@ -713,23 +751,29 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
 * SETUP_PARTITION gets BAD_ARG when any position is above 345, and
   PART_NOT_EMPTY when either bank of the partition holds a slot whose state is
   not 0. The new configuration takes effect for keys behind the operation.
-* WRITE_ACTION stores ``{parity, action}`` with the parity computed for even
-  parity and inverted when the flip bit is 1.
+* WRITE_ACTION stores the action with its check bits computed, or in raw mode
+  with the check bits of ARG2.
 * RAW_SLOT_READ and RAW_SLOT_WRITE get BAD_ARG for word 3. For word 2, data bits
   63:0 carry slot bits 319:256 and the rest reads as 0 and is ignored when
-  written.
-* RAW_SLOT_WRITE reads the whole bucket and writes it back. The other three
-  slots are written back bit for bit with their stored parity. The written slot
-  keeps its other two words, its parity is recomputed over its new 320 bits and
-  inverted when the flip bit is 1. Bit 319 of the data is ignored.
-* RAW_TCAM_WRITE ignores data bits above entry bit 463. The TCAM has no parity.
-* RAW_DIR_WRITE stores entry bits 38:32 and 30:0 from the arguments with bit
-  31, the parity, computed for even parity over the 39 bits and inverted when
-  the flip bit is 1. RAW_LINK_WRITE does the same for the 29-bit link word, whose parity
-  is bit 28. A TCAM entry's link has no parity: the flip bit is ignored and bit
-  28 reads as 0. The link word of a slot or entry that holds no copy (an empty
-  slot, or the odd half of an IPv6 pair) is undefined, because the link memory is
-  not initialized and is not cleared when a copy leaves.
+  written. Data bits 63:54 of word 2 are the slot's check bits.
+* RAW_SLOT_WRITE reads the whole bucket and writes it back. In raw mode the
+  given word is stored exactly as given, check bits included, and every other
+  bit of the bucket is written back as stored. In encoded mode the slot's data
+  is its corrected data (its stored data when it is uncorrectable) with the word
+  replaced, its check bits are computed and the check bits of the data are
+  ignored. The other three slots are then written back as stored when they are
+  uncorrectable and re-encoded from their corrected data otherwise. Two raw-mode
+  writes to different words of one slot therefore leave both planted errors in
+  place.
+* RAW_TCAM_WRITE ignores data bits above entry bit 463. The TCAM has no code.
+* RAW_DIR_WRITE stores the 38 entry bits with their check bits computed, or in
+  raw mode with the check bits of ARG3. RAW_LINK_WRITE does the same for the
+  28-bit link word with the check bits of ARG2. A TCAM entry's link has no code:
+  the raw mode and ARG2 are ignored, and its check bits read as 0 with neither
+  flag. The link word of a slot or entry that holds no copy (an empty slot, or
+  the odd half of an IPv6 pair) keeps whatever was written last, which is 0
+  after the initialization.
+* RAW_CNT_WRITE and RAW_CNT_READ are described in `Counters`_.
 * The raw commands bypass the rule directory. They change the structures
   directly and keep the occupancy registers up to date, and it is up to you to
   keep the directory, copies and reference counts consistent.
@@ -751,17 +795,19 @@ Stage   Cycle   Work                                                            
 ======= ======= ================================================================ ====================================
 S1      c1      Select the item, build the key lanes, range checkers             Range checker
 S2      c2      Gather and hash, bank addresses                                  Partition, bank bucket, bank init
-S3      c3      Bank data out, slot compare part 1, TCAM compare                 TCAM entry
-S4      c4      Slot compare part 2, IPv6 pairing, slot errors, TCAM minimum     ..
-S5      c5      Merge level 1, TCAM minimum                                      ..
-S6      c6      Merge level 2, winner, action table address                      Action word, action init
-S7      c7      Action data and parity, default or fail-safe select              Default and fail-safe action
-S8-S19  c8-c19  Policer and delay line, counters off the result path             Policer, DSCP map, counter pair
-Out     c20     ``result_valid_o`` for the key accepted in c0                    ..
+S3      c3      Bank data out, decode of the 32 slots, TCAM compare              TCAM entry
+S4      c4      Slot compare part 1 on the corrected slots, TCAM minimum         ..
+S5      c5      Slot compare part 2, IPv6 pairing, slot outcomes, TCAM minimum   ..
+S6      c6      Merge level 1, TCAM minimum                                      ..
+S7      c7      Merge level 2, winner, action table address                      Action word, action init
+S8      c8      Action data and decode, default or fail-safe select              Default and fail-safe action
+S9-S20  c9-c20  Policer and delay line, counters off the result path             Policer, DSCP map, counter pair
+Out     c21     ``result_valid_o`` for the key accepted in c0                    ..
 ======= ======= ================================================================ ====================================
 
-The engine's reads return at fixed stages: bank data in S3, TCAM data one
-cycle after S3 and action words in S7. The engine keeps an operation's write
+The engine's reads return at fixed stages: stored bank data in S3, the
+corrected bank data with each slot's outcome in S4, TCAM data one cycle after
+S3 and action words in S8. The engine keeps an operation's write
 data stable for eight cycles after the operation enters S1, and it issues its
 next operation only after that, so a command's operations are at least eight
 cycles apart.
@@ -769,27 +815,30 @@ cycles apart.
 Latency
 ~~~~~~~
 
-The latency L is 20 cycles. A key accepted in cycle *t* gives
-``result_valid_o`` in cycle *t* + 20 when all earlier results have been taken by
-then. Otherwise the result waits in the 24-entry result FIFO behind the earlier
-ones. Results are never reordered or dropped. The key is registered at the
+The latency L is 21 cycles, one cycle for each stage of the table above. A key
+accepted in cycle *t* gives ``result_valid_o`` in cycle *t* + 21 when all
+earlier results have been taken by then. Otherwise the result waits in the
+result FIFO behind the earlier ones. The FIFO has L + 4 = 25 entries. Four
+entries above L cover the cycle in which a result waits for ``result_ready_i``,
+the registered ``key_ready_o`` and the credit's return path, so a key stream
+with results taken at once never loses a cycle to credits. Results are never reordered or dropped. The key is registered at the
 handshake and always occupies S1 in the next cycle, so no operation can come
 between a key's acceptance and its lookup.
 
 Credits
 ~~~~~~~
 
-A key takes one of 24 credits at its handshake, and the credit returns when
+A key takes one of 25 credits (the FIFO depth) at its handshake, and the credit returns when
 its result is taken. Let N(*t*) be the number of keys accepted before cycle *t*
 whose results had not been taken before cycle *t*. ``key_ready_o`` is high in
 cycle *t* when all of these hold:
 
 * the initialization has ended,
 * CTRL.ENABLE is 1,
-* N(*t*) is below 24,
+* N(*t*) is below 25,
 * cycle *t* is not the cycle before a guard slot.
 
-With ``result_ready_i`` held high N(*t*) stays at or below 20, so a key is
+With ``result_ready_i`` held high N(*t*) stays at or below 21, so a key is
 accepted in each cycle apart from the cycles before guard slots. A write to
 CTRL.ENABLE reaches ``key_ready_o`` no later than the second cycle after the
 access phase of the write. Keys accepted before that are looked up and give
@@ -829,71 +878,200 @@ A result is correct when it equals the linear search over the rule list after
 some command from the last one completed before the key's acceptance to the
 first one not yet completed when the result is taken.
 
-Parity and errors
------------------
+ECC and errors
+--------------
+
+Codes
+~~~~~
+
+Every word of the rule banks, the action table, the counters, the rule
+directory and the slot links carries a single-error-correcting,
+double-error-detecting code. Each is a linear Hsiao code with odd-weight
+columns: the check bits are ``c = H·d`` over GF(2), where column *i* of the
+check matrix H belongs to data bit *i*. Every data column has odd weight of at
+least 3, and check bit *j* has the column with only bit *j* set. An all-zero
+word is therefore a codeword with zero check bits.
+
+============================ ========= ========== ===============================================
+Word                         Data bits Check bits Stored word
+============================ ========= ========== ===============================================
+Rule slot                    302       10         The 320-bit slot, check bits in 319:310
+Action word                  31        7          ``{ecc[6:0], action[30:0]}``, 38 bits
+Copy link of a slot          28        7          ``{ecc[6:0], link[27:0]}``, 35 bits
+Directory entry              38        7          ``{ecc[6:0], entry[37:0]}``, 45 bits
+Counter packet word          65        8          ``{ecc[7:0], sat_packets, packets[63:0]}``
+Counter byte word            66        8          ``{ecc[7:0], error, sat_bytes, bytes[63:0]}``
+============================ ========= ========== ===============================================
+
+The data bits of a slot, from d[0], are slot bits 249:0 followed by slot bits
+307:256. The reserved fields are not covered. The check matrices are given in
+`Check matrices`_.
+
+A decoder computes the syndrome ``s = H·d ^ c`` of a stored word and classifies
+it:
+
+* *Clean*: the syndrome is 0.
+* *Corrected*: the syndrome equals the column of one bit, data or check. That
+  bit is taken as flipped and corrected.
+* *Uncorrectable*: any other syndrome (even weight, or odd weight equal to no
+  column). No bit is changed, and the stored data is used.
+
+A corrected word behaves exactly as if no bit had flipped: a lookup gives the
+linear-search result with ``error`` 0, the engine treats the word as clean, and
+a counter counts on from the corrected value. The event is counted and its
+address recorded (see `Recording`_). An uncorrectable word behaves as a word with bad
+parity did in the first release: a matching slot or winner action word gives the
+fail-safe action with ``error`` 1, a counter pair sets its sticky error flag, a
+slot is never relocated or rewritten by the engine, and a command completes with
+status ECC. The TCAM, the TCAM links, the default and fail-safe actions and the
+registers carry no code.
 
 Lookup errors
 ~~~~~~~~~~~~~
 
-Slots carry even parity over 320 bits and action words over 32 bits. The TCAM,
-the default and fail-safe actions and the configuration registers carry none.
-A lookup checks the parity of each slot that matches on its own stored bits
-(for an IPv6 pair, a pair that matches as a whole, in either half). A failing
-slot is an error even when another candidate wins. A slot that does not match,
-for example because an upset changed its state, is found only by the scrubber.
-The winner's action word is checked when it is read. Either error gives the
-fail-safe action, ``error`` = 1, ``hit`` = 0, ``rule`` = 0 and no counter hit.
+All 32 slots that a key reads are decoded before they are compared, and the
+compare uses the corrected slots, every field included. A lookup has an
+uncorrectable error when a slot that matches on its own (for an IPv6 pair, a
+pair that matches as a whole, in either half) is uncorrectable, or when the
+winner's action word is uncorrectable. Either gives the fail-safe action,
+``error`` = 1, ``hit`` = 0, ``rule`` = 0 and no counter hit. A slot that does
+not match, for example because two upsets changed its state, is found only by
+the scrubber. The winner's action word is read and decoded whenever a slot or
+TCAM entry wins, also when a slot error gives the fail-safe action.
 
-Each lookup with an error makes one parity event:
+Each lookup makes at most one uncorrectable event and at most one corrected
+event. For each class:
 
-* When a slot failed, the source is slot (0) and the address is the lowest
-  failing slot address. For an IPv6 pair it is the failing half, or the even
-  half when both fail.
-* When only the action word failed, the source is action (1) and the address is
-  the action index.
-* MORE is 1 when the lookup had more than one failing slot, or a failing slot
-  and a failing action word.
+* When a matching slot has the outcome, the source is slot (0) and the address
+  is the lowest such slot address. For an IPv6 pair it is the half with the
+  outcome, or the even half when both have it.
+* When only the winner's action word has the outcome, the source is action (1)
+  and the address is the action index.
+* MORE is 1 when more than one word of the lookup (slots and the action word)
+  has the outcome.
+
+A lookup with a corrected matching slot also asks for the repair of that slot's
+bucket (the lowest such slot's bank and bucket), and a lookup with a corrected
+action word asks for the repair of the action word (see `Repair`_).
 
 Scrubber
 ~~~~~~~~
 
 When CTRL.SCRUB_EN is 1 and the initialization has ended, the scrubber uses
-idle S1 slots. Each scrub read takes bucket SCRUB_STATUS.NEXT_BUCKET in all
-eight banks, whatever the partition configuration, and checks the parity of all
-32 slots in any state. The bucket number then advances, and after bucket 255
-it returns to 0 and PASSES is incremented. A scrub read with failing slots
-makes one parity event with source scrub (3), the lowest failing slot address,
-and MORE set when several slots failed. With no keys and no commands a pass
-takes 256 cycles, and a slot that stays bad is reported again in each pass.
+idle S1 slots. It holds three pointers, the bucket (SCRUB_STATUS.NEXT_BUCKET),
+the action word (SCRUB_POS.NEXT_ACTION) and the counter pair
+(SCRUB_POS.NEXT_COUNTER). All three are 0 after reset and advance by one at each
+scrub read, so the action and bucket pointers are always the low bits of the
+counter pointer. Each scrub read takes its bucket in all eight banks, whatever
+the partition configuration, its action word and its counter pair, and decodes
+all 32 slots in any state and the action word. When the bucket pointer returns
+from 255 to 0, PASSES is incremented and a pass ends. With no keys and no
+commands a pass takes 256 cycles.
+
+For the banks and the action word, a scrub read makes at most one uncorrectable
+and one corrected event. The source is scrub slot (3) with the lowest slot
+address of the class, or scrub action (4) with the action index when no slot has
+the class, and MORE is 1 when more than one word has it. A scrub read asks for
+the repair of its bucket in every bank in which a slot is corrected, and of its
+action word when that is corrected. Uncorrectable words are reported in every
+pass and never repaired. The counter pair of a scrub read is read, corrected and
+written back in the counter's own stream (see `Counters`_).
+
+Repair
+~~~~~~
+
+Only the update engine writes the banks and the action table, and it also
+repairs them. Requests for repair come from lookups and scrub reads and wait in
+a fix queue of eight entries. An entry is a bucket index with a mask of banks,
+or an action index. A request for a bucket that an entry holds adds its banks to
+that entry, and a request for an action word that an entry holds is dropped.
+A request that finds all eight entries taken is dropped and counted in
+FIX_DROPS, and the next scrub pass finds its word again. A request from an item
+that entered S1 before the last write of a repair of the same address is
+treated as a duplicate. Requests, repairs and the walk below start only when the
+initialization has ended.
+
+A repair reads its bucket in the banks of its mask, or its action word, through
+the pipeline. For each bank whose bucket still holds a corrected slot, it writes
+the bucket back: corrected slots re-encoded, clean slots as they are and
+uncorrectable slots exactly as stored. An action word that is still corrected is
+written back re-encoded. A repair changes nothing else and makes no event. Its
+read of a word that a command has changed meanwhile finds the new word, because
+the engine runs one command or one repair at a time.
+
+A stuck cell fails again after each repair. The engine therefore keeps the
+addresses that it repaired during the current scrub pass, up to eight, and the
+list is cleared when a pass ends. A request that names a listed address (for a
+bucket, the same bucket index and a listed bank) is not queued. The first such
+request records a *hard error*: HARD_COUNT is incremented, HARD_ADDR is written
+and IRQ_STATUS.HARD_ERROR is set. Further requests for that address are dropped
+without a record until the pass ends. When scrubbing is disabled, no pass ends
+and the list is kept. When eight addresses are listed, further repairs are made
+but not listed.
+
+The engine gives its turns in a fixed rotation to the command queue, the fix
+queue and the walk: one whole command, one repair or one walk step a turn. A
+requester with nothing to do passes its turn, and so does a command while the
+completion queue is full. A command therefore waits behind at most one repair
+and one walk step, and repairs and the walk go on while the completion queue is
+full.
+
+When CTRL.WALK_EN is 1 and the initialization has ended, the engine walks the
+rule directory and the slot links with one pointer (WALK_STATUS.NEXT), which is
+0 after reset and wraps after 8,191. A step reads directory entry *p* and the
+link word of slot address *p*, decodes both, and writes back re-encoded each
+that is corrected. A step makes at most one corrected event and at most one
+uncorrectable event. The source is directory (5) with the rule number, or link
+(6) with the slot address when the entry does not have the class, and MORE is 1
+when both words have it. Uncorrectable words are not written. PASSES is
+incremented when the pointer wraps.
 
 Recording
 ~~~~~~~~~
 
-Parity events come from lookups and scrubs (at most one per cycle) and from the
-counter unit (source counter, address the rule number, see `Counters`_). Each
-event increments PAR_COUNT, which stops at 0xFFFFFFFF, and sets
-IRQ_STATUS.PARITY. When PAR_STATUS.VALID is 0, the event sets VALID and records
-its SOURCE, ADDR and MORE. When VALID is 1, the event only sets MORE. When a
-counter event and a lookup or scrub event arrive in one cycle, the lookup or
-scrub event is taken first and the counter event second. Writing 1 to PAR_STATUS
-bit 0 clears VALID and MORE. SOURCE and PAR_ADDR keep their values until the
-next event is recorded.
+Corrected and uncorrectable events are recorded apart, each class in its own
+fields of ECC_STATUS, its own address register and its own count.
+
+====== ================ ===================================
+Source Name             Address
+====== ================ ===================================
+0      Slot             Slot address
+1      Action           Action index
+2      Counter          Rule number
+3      Scrub slot       Slot address
+4      Scrub action     Action index
+5      Directory        Rule number
+6      Link             Slot address
+====== ================ ===================================
+
+Events come from lookups and scrub reads (at most one of each class per cycle),
+from the counter unit and from the walk. Each event increments the count of its
+class (UNC_COUNT or COR_COUNT, which stop at 0xFFFFFFFF) and sets the class's
+IRQ_STATUS bit (UNCORRECTABLE or CORRECTED). When the class's VALID bit is 0,
+the event sets VALID and records its SOURCE, address and MORE. When VALID is 1,
+the event only sets MORE. Events of one class in one cycle are taken in the
+order lookup or scrub, counter, walk, so only the first of them can be recorded.
+Writing 1 to ECC_STATUS bit 0 clears UNC_VALID and UNC_MORE, and writing 1 to
+bit 8 clears COR_VALID and COR_MORE. A clear in the cycle of a new event acts
+first, and the event is recorded as the new first one. SOURCE and the address
+keep their values until the next event of the class is recorded.
 
 Errors met by the engine
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rule directory entries and the copy link words of the slots carry even
-parity, like slots and action words. The engine checks the parity of each slot,
-directory entry and link word that it reads in order to change it or to follow
-it. It never writes fresh parity over a word that failed, because that would
-hide the upset. A bucket write always carries the slots it does not change back
-bit for bit with their stored parity. A failing slot is not relocated and counts
-as occupied and immovable.
+The engine decodes each slot, directory entry and link word that it reads in
+order to change it or to follow it. A corrected word is used as corrected and
+behaves as a clean one, and the engine reports nothing for it. An uncorrectable
+word *fails*. The engine never writes fresh check bits over a word that failed,
+because that would hide the upset. A bucket write carries each slot that it does
+not change back exactly as stored when the slot is uncorrectable, and
+re-encoded from its corrected data otherwise. A failing slot is not relocated
+and counts as occupied and immovable.
 
-An error met by the engine appears only in the completion, with status PARITY,
+An error met by the engine appears only in the completion, with status ECC,
 the error kind in ``data0[17:16]`` and its address in ``data0[12:0]``. It is not
-recorded in PAR_STATUS, since the lookups and the scrubber report failing slots
-themselves. When one walk of a command meets several errors of its own rule,
+recorded in ECC_STATUS, since the lookups, the scrubber and the walk report
+failing words themselves. When one walk of a command meets several errors of its own rule,
 the completion reports the first LINK or MISMATCH error met in list order, and
 otherwise the SLOT error with the lowest slot address. An insert whose check
 fails and whose clean-up walk then meets another error reports as given in
@@ -903,42 +1081,42 @@ copies are relocated, are not reported.
 ====== ============= ========================= ==============================================================
 Kind   Name          Address                   Met when
 ====== ============= ========================= ==============================================================
-0      SLOT          Slot address              A slot of the rule has bad parity (an IPv6 pair gives the failing half, the even one when both fail)
-1      DIRECTORY     Rule number               The rule's directory entry has bad parity
-2      LINK          Slot address or entry     A copy link word on the rule's list has bad parity
+0      SLOT          Slot address              A slot of the rule is uncorrectable (an IPv6 pair gives the failing half, the even one when both fail)
+1      DIRECTORY     Rule number               The rule's directory entry is uncorrectable
+2      LINK          Slot address or entry     A copy link word on the rule's list is uncorrectable
 3      MISMATCH      Slot address or entry     A copy on the rule's list is not a copy of the rule (see `Delete and modify action`_)
 ====== ============= ========================= ==============================================================
 
 What each command does on an error is given with the command: insert in
 `Completing an insert`_ and `Partitions and copies`_, delete and modify action in
 `Delete and modify action`_, relocation in `Placing a copy`_. Any command that
-reads a directory entry with bad parity at its start (insert, delete, modify
-action) completes with PARITY, kind DIRECTORY, and changes nothing. When an
+reads an uncorrectable directory entry at its start (insert, delete, modify
+action) completes with ECC, kind DIRECTORY, and changes nothing. When an
 insert later finds its own entry failing (it reads it again to put a copy at
 the head of the list or when one of its copies moves), which only an upset in
 the middle of the insert can cause, it stops placing and completes with
-PARITY, kind DIRECTORY. It leaves the entry as it is and its copies pending,
+ECC, kind DIRECTORY. It leaves the entry as it is and its copies pending,
 and its checkers stay counted, because the entry that names them cannot be
 trusted. When the entry is found failing at a move of one of the insert's own
 copies, the move is made whole, as when a path is abandoned: the bucket the
 copy left is written with the copy taken out and nothing put in. The copy being
 placed is not written, and the insert stops there. RAW_DIR_READ and RAW_LINK_READ
-return the stored word and its PARITY flag.
+return the stored word and the flag of its outcome.
 
 Every walk over a rule's copy list reads the rule's directory entry again to
 find ``head`` and ``copies``. These walks are the check and write passes of
 delete and modify action, the first and second checks of an insert, and the
-clean-up and roll-back walks. When that read has bad parity, which only an
+clean-up and roll-back walks. When that read is uncorrectable, which only an
 upset in the middle of the command can cause, the walk does not start. Nothing
 more is written, the entry is left as it is and its checkers stay counted,
 because the entry that names them cannot be trusted. Copies that the command
 wrote before stay as they are, pending or valid, and a counter pair that an
 insert cleared before its walk to valid stays cleared. The command completes
-with PARITY, kind DIRECTORY and the rule number.
+with ECC, kind DIRECTORY and the rule number.
 
 The engine writes a directory entry whole from its own registers, never by
 changing a word that it read. An insert frees its entry only after the last walk
-over its copies read the entry with good parity. An upset that lands after a
+over its copies read the entry without an uncorrectable error. An upset that lands after a
 command's last read of an entry and before such a write is overwritten without
 a report. This happens only to an entry that the command frees, or that an
 insert sets up anew for its next partition or its retry, so no copy is left that the
@@ -950,8 +1128,9 @@ Counters
 
 The block keeps 8,192 counter pairs indexed by rule number. Each pair holds a
 64-bit packet count, a 64-bit byte count and three sticky flags (SAT_PACKETS,
-SAT_BYTES and PARITY), and each stored word carries parity. After the
-initialization all pairs are zero with their flags clear.
+SAT_BYTES and the error flag). It is stored as two codewords, the packet word
+and the byte word (see `Codes`_), and its outcome is the worse of theirs. After
+the initialization all pairs are zero with their flags clear.
 
 A result with ``hit`` = 1 and ``error`` = 0 adds 1 to the packet count and
 ``frame_len`` to the byte count of its rule. A count does not pass
@@ -968,20 +1147,37 @@ one stream in S1 order, so nothing is lost or counted twice:
   before the command's operation, then sets both counts to 0 and clears all
   three flags. Hits behind it count from zero.
 * READ_CNT returns the pair and flags and changes nothing.
-* The completion flags of both reads are the pair's sticky flags as they stood
-  before any clear, with PARITY also set when the word read has bad parity.
-* RAW_CNT_WRITE sets both counts and both saturation flags, clears the parity
-  flag, and stores the pair with its parity inverted when the flip bit is 1.
-  Hits behind it add to the written values.
+* The completion flags of both reads are the pair's saturation flags as they
+  stood before any clear. UNCORRECTABLE is the error flag as it stood before any
+  clear, also set when the pair read was uncorrectable, and CORRECTED is set
+  when the pair read was corrected. The data is the corrected pair.
+* RAW_CNT_WRITE sets both counts and all three flags. In encoded mode the check
+  bits are computed. In raw mode both words are stored exactly as given, with
+  the check bits of ARG5. Hits behind it add to the written values.
+* RAW_CNT_READ returns the stored bits of one word of the pair and the flag of
+  that word's outcome, and changes nothing. A raw read inside the counter's
+  forwarding window returns the bits that the latest write in the window
+  stores.
+* A scrub read of the pair (see `Scrubber`_) is a hit that adds nothing: it
+  reads, corrects and writes the pair back.
 * Insert clears the rule's pair and flags before any copy of the rule turns
   valid. Delete leaves the pair readable.
 
-When a hit, a READ_CNT or a READ_CLEAR_CNT finds a counter word with bad
-parity, the pair's PARITY flag is set and a parity event with source counter
-and the rule number is recorded. The word is written back with good parity, and
-counting goes on from the value read. A read-and-clear returns the PARITY flag
-set and leaves the pair with all flags clear. Clears and raw writes replace the
-word without reading it and record no event.
+Each operation that reads a pair (a hit, READ_CNT, READ_CLEAR_CNT or a scrub
+read) decodes it. A corrected pair counts on from the corrected value and
+records a corrected event with source counter and the rule number. An
+uncorrectable pair sets the pair's error flag, records an uncorrectable event
+with source counter and the rule number, and counts on from the stored value.
+The pair is written back re-encoded in both cases, so a read-and-clear returns
+UNCORRECTABLE and leaves the pair with all flags clear. Clears and encoded raw
+writes replace the pair without reading it and record no event.
+
+An operation that closely follows another on the same pair takes the pair that
+the earlier one writes, not the array word, so its own read of the array records
+nothing. An operation that follows a raw-mode RAW_CNT_WRITE takes the written
+pair as a read of the array would give it, corrected and with its outcome, and
+records the event. An error is therefore recorded once, by the first operation
+that reads the word.
 
 Policers
 --------
@@ -1074,8 +1270,8 @@ Checks
 
 An insert gets BAD_ARG when a prefix length is above 32 for IPv4 or above 128
 for IPv6, or when the low bound of the source port, destination port or frame
-length range is above its high bound. It then gets PARITY, kind DIRECTORY, when
-the directory entry of the rule number has bad parity, and RULE_EXISTS when the
+length range is above its high bound. It then gets ECC, kind DIRECTORY, when
+the directory entry of the rule number is uncorrectable, and RULE_EXISTS when the
 entry is not free. None of these changes anything.
 
 Range expansion and checkers
@@ -1167,12 +1363,12 @@ only one such retry.
 The copies of a failed partition are cleared by the *clean-up walk*, which
 follows the rule's copy list from ``head`` and makes the checks of `Delete and
 modify action`_ on each copy just before it clears it, with state pending in
-place of valid. A copy whose only fault is bad slot parity is cleared all the
+place of valid. A copy whose only fault is an uncorrectable slot is cleared all the
 same. At a copy that fails the link or mismatch check the walk stops and leaves
 that copy and the rest of the list as they are. They are pending, so they never
 match a key. When the walk met any error, the insert tries no further partition
 and no TCAM: it releases its checkers, frees its directory entry and completes
-with PARITY, with the error chosen as in `Errors met by the engine`_.
+with ECC, with the error chosen as in `Errors met by the engine`_.
 
 After that, the rule goes to the overflow TCAM, with one entry (IPv4) or one
 even and odd entry pair (IPv6) for each combination. An IPv4 rule takes the
@@ -1187,7 +1383,7 @@ Placing a copy
 A copy of partition *p* has two candidate buckets: A, bucket h0(*g*) of bank
 2\ *p*, and B, bucket h1(*g*) of bank 2\ *p*\ +1. An IPv4 copy needs one slot,
 and an IPv6 copy needs one slot pair (slots 0 and 1, or slots 2 and 3). A slot
-is *free* when its state is 0 and its parity is good. A bucket has *room* for a
+is *free* when its state is 0 and it is not uncorrectable. A bucket has *room* for a
 copy when it has a free slot (IPv4) or a pair of two free slots (IPv6), and its
 *load* is the number of its slots that are not free.
 
@@ -1198,7 +1394,7 @@ Otherwise the engine relocates resident copies of other rules, or of the same
 rule, along a path of at most four moves. A *resident* is an IPv4 slot (kind 0)
 or an IPv6 pair (kind 1 in slot 0 or 2 and kind 2 in the slot after it, with
 the same rule number). Its state must be pending or valid in each slot and its
-parity good in each slot, or it cannot move. Each resident can move only to its
+no slot may be uncorrectable, or it cannot move. Each resident can move only to its
 *alternate* bucket, bucket ``alt_bucket`` of the other bank of the partition,
 and needs room there for its own kind. All other slots that are not free stay
 where they are. A resident *makes room* for a copy in its bucket when the
@@ -1238,12 +1434,12 @@ new place before its old slot is cleared. A slot that is taken out becomes an
 all-zero slot. Whenever a copy is put into a bucket, it takes the lowest free
 slot, or the lowest free pair, of the bucket once the bucket's own resident is
 taken out. A moved copy keeps all its bits except ``alt_bucket``, which
-names the bucket it left, and its parity, which is computed anew over its 320
-bits.
+names the bucket it left, and its check bits, which are computed anew. A
+corrected copy moves with its corrected data.
 
 Before each move is written, the engine reads the bucket that the resident
 leaves and the bucket it enters again. When the resident no longer qualifies
-(its state, kind, rule number or parity has changed) or its new bucket has no
+(its state, kind or rule number has changed, or it became uncorrectable) or its new bucket has no
 room for it once that bucket's own resident on the path is taken out, which
 only an upset since the search can cause, the path is abandoned at that move.
 The bucket that the move would have entered is still written, with its own
@@ -1257,9 +1453,9 @@ copies`_).
 When a copy moves, its rule's copy list follows it. The moved copy's link word
 is carried to its new address, its neighbours' links and, when it is the head,
 the directory entry's ``head`` are pointed at the new address. A link word or
-directory entry with bad parity is left as it is and not written. When the moved
-copy's own link word is bad, it is copied to the new address bit for bit, with
-its bad parity, and nothing else of the list is written: the neighbours and
+directory entry that is uncorrectable is left as it is and not written. When the
+moved copy's own link word is uncorrectable, it is copied to the new address bit
+for bit, with its stored check bits, and nothing else of the list is written: the neighbours and
 ``head`` still name the old address. The move is still made, and the rule's
 list then fails the checks of the next delete or modify action of the rule,
 which reports it. Errors met in other rules' words during a relocation are not
@@ -1269,8 +1465,8 @@ Slot and TCAM contents
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A new slot carries the fields below. All bits not named, including the value
-bits outside a mask or prefix and both reserved fields, are 0. The parity is
-even over the whole slot. ``alt_bucket`` holds the index of the candidate
+bits outside a mask or prefix and both reserved fields, are 0. The check bits
+are computed over the slot's data bits. ``alt_bucket`` holds the index of the candidate
 bucket that the copy did not take (h1 of the copy in bank 2\ *p*, h0 in bank
 2\ *p*\ +1).
 
@@ -1306,12 +1502,12 @@ Completing an insert
 ~~~~~~~~~~~~~~~~~~~~
 
 When all copies are placed, the engine walks the rule's copy list from
-``head`` and checks the parity of every slot copy, the parity of every link
-word, and the list's form (see `Delete and modify action`_). When one fails,
+``head`` and checks that no slot of a copy and no link word is uncorrectable,
+and checks the list's form (see `Delete and modify action`_). When one fails,
 which can only happen through an upset after the copy was written, the engine
 clears all copies of the rule to all-zero slots or entries by the clean-up walk
 of `Partitions and copies`_, releases its checkers and frees its directory
-entry, and the insert completes with PARITY and the error chosen as in `Errors
+entry, and the insert completes with ECC and the error chosen as in `Errors
 met by the engine`_. The counter pair is not changed.
 
 Otherwise the engine clears the rule's counter pair, then turns the copies
@@ -1319,14 +1515,14 @@ valid one at a time in list order from ``head``, and the insert completes with
 DONE. The two halves of an
 IPv6 rule are always written, and turned valid, in one bucket write or one TCAM
 pair write. This walk follows the list again and makes a second check of each
-copy before it turns it valid: the parity of its link word and the list's form,
-as in the first check, and then the parity of each slot of a slot copy. When a
+copy before it turns it valid: its link word and the list's form, as in the
+first check, and then each slot of a slot copy. When a
 copy fails this second check, it is not turned valid, the walk stops there and
 the copies after it stay pending. The engine then clears all copies of the
 rule, valid ones included, releases the checkers and frees the directory entry,
 as after the first check. This clean-up walk, the *roll-back*, accepts the
 state valid as well as pending, because the copies ahead of the failing one in
-the list are already valid. The insert completes with PARITY, and the rule is
+the list are already valid. The insert completes with ECC, and the rule is
 not installed. Hits counted by copies that were valid for a while stay in the
 counter pair, as after a delete. Note that a key that met such a copy saw the
 rule installed, which only an upset between the two checks can cause.
@@ -1343,19 +1539,19 @@ The walk after the failed check                          Error reported by the i
 ======================================================== ====================================
 Meets no error, or only SLOT errors                      The error of the failed check
 Stops at a LINK or MISMATCH error                        The error at which the walk stopped
-Does not start, because the entry has bad parity         DIRECTORY, with the rule number
+Does not start, because the entry is uncorrectable       DIRECTORY, with the rule number
 ======================================================== ====================================
 
 The walk's LINK, MISMATCH or DIRECTORY error takes precedence, because the
 copies that the walk leaves behind begin at its address, or at ``head`` when it
 did not start. A roll-back that does not start leaves the copies ahead of the
 failing one valid, so the rule stays installed with a failing directory entry.
-DELETE then completes with PARITY, kind DIRECTORY, and changes nothing, and the
+DELETE then completes with ECC, kind DIRECTORY, and changes nothing, and the
 rule can only be removed by raw writes. A SLOT error met by the walk
 is never reported, even at a lower address than the check's, because the walk
 clears that copy all the same.
 
-A failed insert (NO_RANGE, TABLE_FULL or PARITY) leaves the rule list as it
+A failed insert (NO_RANGE, TABLE_FULL or ECC) leaves the rule list as it
 was. Its directory entry is free, its checkers are released and no copy of the
 rule remains, with two exceptions caused by upsets. A clean-up walk that stops
 at a link or mismatch error leaves pending copies behind it. An insert that
@@ -1372,46 +1568,46 @@ rule's directory entry.
 Delete and modify action
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-DELETE and MODIFY_ACTION read the rule's directory entry. When its parity is
-bad they complete with PARITY, kind DIRECTORY, and change nothing. When it is
+DELETE and MODIFY_ACTION read the rule's directory entry. When it is
+uncorrectable they complete with ECC, kind DIRECTORY, and change nothing. When it is
 free they complete with RULE_NOT_FOUND. Otherwise they run in two passes over
 the rule's copy list, starting at ``head``.
 
 The check pass writes nothing. For each copy it reads the copy's bucket or TCAM
 entry, and the copy's link word. The check fails at the first copy where:
 
-* the link word of a slot copy has bad parity (kind LINK), or
+* the link word of a slot copy is uncorrectable (kind LINK), or
 * the copy is not a copy of the rule (kind MISMATCH). A copy of the rule carries
   the rule's number and the state valid, and has kind 0 for an IPv4 rule, or
   kind 1 at its even slot or entry and kind 2, the same rule number and state
   valid at the odd one after it for an IPv6 rule. These fields are compared as
-  stored, also in a slot whose parity is bad. An address that is odd for an
+  corrected, or as stored in an uncorrectable slot. An address that is odd for an
   IPv6 rule, or that is not a TCAM entry when ``head`` is in the TCAM (and the
   reverse), is a mismatch too. So is a list of the wrong form: the copy at
   ``head`` must have ``prev_valid`` 0, every later copy must have ``prev_valid``
   1 and ``prev`` equal to the address of the copy visited before it, and
   ``next_valid`` must be 1 at every copy before copy number ``copies`` and 0 at
-  that copy. These link checks are made only on a link word with good parity.
+  that copy. These link checks are made only on a link word that is not uncorrectable.
 
 A copy that fails both checks reports MISMATCH, because a link is only
 trusted once the copy it belongs to is the rule's. When the check fails, the
-command completes with PARITY, the kind and the address of that copy, and
+command completes with ECC, the kind and the address of that copy, and
 changes nothing. The rule stays installed as it was.
 
 The write pass then visits the same copies again. Delete clears every copy,
-including one whose slot parity is bad, to an all-zero slot or slot pair (a bank
+including an uncorrectable one, to an all-zero slot or slot pair (a bank
 copy) or an all-zero entry or pair (a TCAM copy), then frees the directory entry
 and releases the checkers. The counter pair is left as it is. Modify action
-writes the new action index into every copy whose slot parity is good. A copy
+writes the new action index into every copy whose slots are not uncorrectable. A copy
 with a failing slot, or an IPv6 pair with a failing half, is not written (neither
 half), and the other copies are. TCAM copies have no
-parity and are always written. Both commands complete with PARITY, kind SLOT and
-the lowest failing slot address when any visited slot had bad parity, and with
+code and are always written. Both commands complete with ECC, kind SLOT and
+the lowest failing slot address when any visited slot was uncorrectable, and with
 DONE otherwise. A delete that reports a failing slot has still removed the rule.
 
 In the write pass each bucket is read again before it is written. When a copy
 no longer passes the check of the first pass, which only an upset between the
-passes can cause, the command stops there with PARITY and that kind and
+passes can cause, the command stops there with ECC and that kind and
 address. The copies visited before it have been changed, and the directory entry
 is left as it is.
 
@@ -1426,14 +1622,14 @@ because copies whose bits differ at the repeated positions serve no key.
 Rule directory
 ~~~~~~~~~~~~~~
 
-The engine keeps one directory entry (``fa_dir_entry_t``, 39 bits) per rule
-number, which the raw directory commands read and write.
+The engine keeps one directory entry (``fa_dir_entry_t``, 38 bits) per rule
+number, stored with its seven check bits, which the raw directory commands read
+and write.
 
 =================== ========== =========================================================
 Field               Bits       Description
 =================== ========== =========================================================
-``copies``          38:32      Number of copies (an IPv6 slot pair or TCAM pair is one)
-``parity``          31         Even parity over the 39 bits
+``copies``          37:31      Number of copies (an IPv6 slot pair or TCAM pair is one)
 ``len_range``       30:26      ``{valid, checker[3:0]}`` of the frame length range
 ``dport_range``     25:21      ``{valid, checker[3:0]}`` of the destination port range
 ``sport_range``     20:16      ``{valid, checker[3:0]}`` of the source port range
@@ -1449,16 +1645,16 @@ address, or the even slot of an IPv6 pair, and for a TCAM copy its entry number
 (the even entry of a pair) in the low 7 bits. Each placed copy is put at the
 head of the list, so after an insert ``head`` is the copy placed last. When a
 copy moves, the list and ``head`` follow it. After the initialization all
-entries are 0 (free, with good parity), and a freed entry is written 0.
+entries are 0 (free, a clean codeword), and a freed entry is written 0.
 
 The copies of a rule form a doubly linked list. Each slot address and each TCAM
-entry has a link word (``fa_link_t``, 29 bits), held by the engine. For an IPv6
-copy the link word of the even slot or entry is used.
+entry has a link word (``fa_link_t``, 28 bits), held by the engine. A slot's
+link word is stored with its seven check bits, and a TCAM entry's link word has
+no code. For an IPv6 copy the link word of the even slot or entry is used.
 
 =================== ========== =========================================================
 Field               Bits       Description
 =================== ========== =========================================================
-``parity``          28         Even parity over the 29 bits (slot links only, 0 for TCAM)
 ``next_valid``      27         A next copy exists
 ``next``            26:14      Address of the next copy (toward the tail)
 ``prev_valid``      13         A previous copy exists
@@ -1489,15 +1685,20 @@ states, and the first one sees the reset values in the register map.
 
 After the release the initialization walk writes all tables to their empty
 state: 256 all-zero buckets in each bank, 2,048 all-zero action words, 8,192
-free directory entries, 128 all-zero TCAM entries, 8,192 zero counter pairs and
-1,024 zero policers. The range checkers, partitions, default and fail-safe
-actions and the DSCP map are reset directly. The walk takes about 8,200 cycles. STATUS.INIT_BUSY is 1
-until it ends, and then IRQ_STATUS.INIT_DONE is set. Until then ``key_ready_o``
-stays low, the scrubber does not run and the engine starts no command. Register
+free directory entries, 8,192 all-zero slot link words, 128 all-zero TCAM
+entries, 8,192 zero counter pairs and 1,024 zero policers. Every word written is
+a clean codeword. The range checkers, partitions, default and fail-safe actions
+and the DSCP map are reset directly. The walk takes about 8,200 cycles.
+STATUS.INIT_BUSY is 1 until it ends, and then IRQ_STATUS.INIT_DONE is set.
+Until then ``key_ready_o`` stays low, the scrubber, the repairs and the
+directory and link walk do not run, and the engine starts no command. They
+start when the initialization ends, with their pointers at 0, because before
+that they would read words that the initialization has not written yet. Register
 accesses and command pushes work during the walk, and pushed commands wait.
 
 A reset in mid-traffic loses all keys in flight (their results do not appear),
-all queued commands and completions, and the command being executed. All tables,
+all queued commands and completions, the command being executed and the repairs
+queued. All tables,
 counters and policers are initialized again and all registers return to their
 reset values, so software must program the block again from the start.
 
@@ -1519,12 +1720,16 @@ A read-and-clear in the same cycle as a hit on the rule         S1 order decides
 Two keys on one policer back to back                            The second is metered on the state left by the first, with *d* = 1.
 A policer write or read while keys use the policer              S1 order decides. Keys behind a write see full buckets.
 A DSCP map write while color-aware keys use the entry           S1 order decides. A key behind the write takes the new pre-color.
-A parity error in a lookup and in a scrub in the same cycle     Cannot share a cycle, because each S1 slot holds one item. The first reported is recorded and the second sets MORE.
-A counter parity event in the same cycle as a lookup event      The lookup event is recorded first and the counter event sets MORE. PAR_COUNT grows by 2.
-A PAR_STATUS clear in the cycle of a new event                  The clear acts first, and the event is recorded as the new first error.
+An error in a lookup and in a scrub in the same cycle           Cannot share a cycle, because each S1 slot holds one item. The first reported is recorded and the second sets MORE.
+A counter event in the same cycle as a lookup or walk event     Lookup first, then counter, then walk. The first is recorded when VALID is 0 and the others set MORE. The count grows by one for each.
+A repair request for a word that a command is changing          The engine runs one command or one repair at a time. The repair reads the word after the command and writes it only when it is still corrected.
+A repair request while the fix queue holds eight entries        The request is dropped and counted in FIX_DROPS. The next scrub pass finds the word again.
+A stuck bit under a hot flow                                    The first repeat after a repair in one scrub pass records a hard error. Later requests in that pass are dropped.
+A command while the completion queue is full                    The command waits and passes its turn, and repairs and the walk go on.
+An ECC_STATUS clear in the cycle of a new event                 The clear acts first, and the event is recorded as the new first one.
 An IRQ_STATUS clear in the cycle that sets the bit              The bit stays set.
 CTRL.ENABLE cleared while keys flow                             ``key_ready_o`` drops within two cycles. Keys already accepted are looked up and give their results.
-CTRL.SCRUB_EN cleared while scrubbing                           Scrub reads already in the pipeline finish and can still report. The walk stops at NEXT_BUCKET and resumes there.
+CTRL.SCRUB_EN cleared while scrubbing                           Scrub reads already in the pipeline finish and can still report. The scrubber's pointers stop and it resumes there.
 RANGE_LIMIT written while an insert runs                        The engine takes RANGE_LIMIT when it starts a command. The running insert keeps the old value.
 ARG registers written while commands are queued                 No effect on queued commands, which hold their own copies.
 A raw slot write to a bucket holding live rules                 The bucket is read and written back with the other three slots unchanged. Keys ahead see the old bucket and keys behind it the new one. No other write can come between, because only the engine writes banks and it runs one command at a time.
@@ -1535,6 +1740,11 @@ Delete of a rule whose copy is being relocated                  Cannot happen. T
 A scrub read and a bank write on the same bucket                S1 order decides.
 A reset during an APB transfer                                  The transfer is abandoned. ``apb_pready_o`` is low until the internal reset is released.
 =============================================================== ==========================================================================================================
+
+Check matrices
+--------------
+
+.. include:: ecc_matrix.rst
 
 References
 ----------
