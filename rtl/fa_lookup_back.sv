@@ -9,39 +9,39 @@ module fa_lookup_back
     parameter int unsigned CounterPairs = NumRules,
     parameter int unsigned NumMeters    = NumPolicers
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input fa_pipe_t s3_pipe_i,
-    input fa_cand_t slot_cand_i[NumSlotsProbed],
-    input logic slot_cor_i[NumSlotsProbed],
-    input logic slot_unc_i[NumSlotsProbed],
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  fa_pipe_t                      s3_pipe_i,
+    input  fa_cand_t                      slot_cand_i       [NumSlotsProbed],
+    input  logic                          slot_cor_i        [NumSlotsProbed],
+    input  logic                          slot_unc_i        [NumSlotsProbed],
     // The TCAM pair, action words, counter pair and policer setup use the sideband data
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [BucketW-1:0] op_wdata_i,
+    input  logic            [BucketW-1:0] op_wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic result_valid_o,
-    input logic result_ready_i,
-    output fa_result_t result_o,
-    output logic result_pop_o,
-    output logic tcam_rd_valid_o,
-    output logic [LaneW-1:0] tcam_rdata_o,
-    output logic action_rd_valid_o,
-    output fa_action_word_t action_rdata_o,
-    output fa_action_t action_dec_o,
-    output fa_ecc_status_e action_status_o,
-    output fa_ecc_event_t lookup_cor_event_o,
-    output fa_ecc_event_t lookup_unc_event_o,
-    output fa_fix_bucket_t fix_bucket_o,
-    output fa_fix_action_t fix_action_o,
-    output logic cnt_rd_valid_o,
-    output fa_cnt_pair_t cnt_rdata_o,
-    output fa_ecc_status_e cnt_status_o,
-    output fa_cnt_word_t cnt_raw_o,
-    output logic counter_sat_o,
-    output fa_ecc_event_t cnt_cor_event_o,
-    output fa_ecc_event_t cnt_unc_event_o,
-    output logic pol_rd_valid_o,
-    output fa_pol_tokens_t pol_rdata_o
+    output logic                          result_valid_o,
+    input  logic                          result_ready_i,
+    output fa_result_t                    result_o,
+    output logic                          result_pop_o,
+    output logic                          tcam_rd_valid_o,
+    output logic            [  LaneW-1:0] tcam_rdata_o,
+    output logic                          action_rd_valid_o,
+    output fa_action_word_t               action_rdata_o,
+    output fa_action_t                    action_dec_o,
+    output fa_ecc_status_e                action_status_o,
+    output fa_ecc_event_t                 lookup_cor_event_o,
+    output fa_ecc_event_t                 lookup_unc_event_o,
+    output fa_fix_bucket_t                fix_bucket_o,
+    output fa_fix_action_t                fix_action_o,
+    output logic                          cnt_rd_valid_o,
+    output fa_cnt_pair_t                  cnt_rdata_o,
+    output fa_ecc_status_e                cnt_status_o,
+    output fa_cnt_word_t                  cnt_raw_o,
+    output logic                          counter_sat_o,
+    output fa_ecc_event_t                 cnt_cor_event_o,
+    output fa_ecc_event_t                 cnt_unc_event_o,
+    output logic                          pol_rd_valid_o,
+    output fa_pol_tokens_t                pol_rdata_o
 );
 
   localparam int unsigned TcamPairWords = 8;
@@ -54,7 +54,7 @@ module fa_lookup_back
   localparam int unsigned DelayDepth = Latency - ResultStage - 2;
   localparam int unsigned KeyToPush = Latency - 1 - FirstStage;
 
-  localparam int unsigned SubOpW = 4;
+  localparam int unsigned SubOpW = 3;
 
   // The policer shows the color of a key in the cycle its result is pushed into the FIFO
   localparam int unsigned ColorStage = PolicerLatency - 1;
@@ -65,6 +65,7 @@ module fa_lookup_back
     fa_op_kind_e          op_kind;
     logic [RuleW-1:0]     index;
     logic [SubOpW-1:0]    sub_op;
+    logic                 cnt_raw;
     logic [FrameLenW-1:0] frame_len;
     logic [DscpW-1:0]     dscp;
     fa_profile_e          profile;
@@ -88,6 +89,7 @@ module fa_lookup_back
           op_kind: s3_pipe_i.op.kind,
           index: s3_pipe_i.op.index,
           sub_op: s3_pipe_i.op.word_mask[SubOpW-1:0],
+          cnt_raw: s3_pipe_i.op.word_mask[SubOpW],
           frame_len: s3_pipe_i.key.frame_len,
           dscp: s3_pipe_i.key.common.dscp,
           profile: s3_pipe_i.key.profile
@@ -233,8 +235,8 @@ module fa_lookup_back
   always_comb begin
     cnt_req_valid = 1'b0;
     cnt_req = '{
-        op: fa_cnt_op_e'(s9_item_q.sub_op[2:0]),
-        raw: 1'b0,
+        op: fa_cnt_op_e'(s9_item_q.sub_op),
+        raw: s9_item_q.cnt_raw,
         rule: s9_item_q.index,
         frame_len: s9_item_q.frame_len
     };
@@ -244,7 +246,6 @@ module fa_lookup_back
       cnt_req.rule  = s9_result.rule;
     end else if (s9_op && s9_item_q.op_kind == OP_COUNTER) begin
       cnt_req_valid = 1'b1;
-      cnt_req.raw   = s9_item_q.sub_op[3];
     end else if (s9_op && s9_item_q.op_kind == OP_INIT) begin
       cnt_req_valid = 1'b1;
       cnt_req.op    = CNT_CLEAR;
@@ -254,7 +255,7 @@ module fa_lookup_back
     end
   end
 
-  // The raw write data is taken from the sideband bus in S10, the last cycle of the settle window
+  // The write data is taken from the sideband bus with the request
   fa_counter #(
       .NumPairs(CounterPairs)
   ) u_counter (
@@ -262,7 +263,7 @@ module fa_lookup_back
       .rst_ni     (rst_ni),
       .req_valid_i(cnt_req_valid),
       .req_i      (cnt_req),
-      .wdata_i    (fa_cnt_word_t'(op_wdata_i[CntWordW-1:0])),
+      .wdata_i    (op_wdata_i[CntWordW-1:0]),
       .rd_valid_o (cnt_rd_valid_o),
       .rdata_o    (cnt_rdata_o),
       .status_o   (cnt_status_o),
@@ -281,7 +282,7 @@ module fa_lookup_back
   logic           pol_rd_valid;
   fa_pol_tokens_t pol_rdata;
 
-  assign s9_pol_op = fa_pol_op_e'(s9_item_q.sub_op[2:0]);
+  assign s9_pol_op = fa_pol_op_e'(s9_item_q.sub_op);
   assign s9_init_policer = s9_item_q.index < RuleW'(NumPolicers);
 
   always_comb begin
