@@ -311,7 +311,14 @@ module fa_lookup_back
     end
   end
 
-  // The configuration of a policer write is taken from the sideband bus in S10
+  // Hold the sideband bus for a policer write, whose configuration the policer
+  // takes in S10. The settle window keeps the bus only until S9.
+  fa_pol_cfg_t pol_wdata_q;
+
+  always_ff @(posedge clk_i) begin
+    pol_wdata_q <= fa_pol_cfg_t'(op_wdata_i[$bits(fa_pol_cfg_t)-1:0]);
+  end
+
   fa_policer #(
       .NumMeters(NumMeters)
   ) u_policer (
@@ -319,7 +326,7 @@ module fa_lookup_back
       .rst_ni     (rst_ni),
       .req_valid_i(pol_req_valid),
       .req_i      (pol_req),
-      .wdata_i    (fa_pol_cfg_t'(op_wdata_i[$bits(fa_pol_cfg_t)-1:0])),
+      .wdata_i    (pol_wdata_q),
       .color_o    (pol_color),
       .rd_valid_o (pol_rd_valid),
       .rdata_o    (pol_rdata)

@@ -54,7 +54,7 @@ package fa_pkg;
   localparam int unsigned CmdQueueDepth = 16;
   localparam int unsigned CplQueueDepth = 16;
   localparam int unsigned CmdArgs = 15;
-  localparam int unsigned OpSettleCycles = 9;
+  localparam int unsigned OpSettleCycles = 8;
   localparam int unsigned PolicerLatency = 11;
   localparam int unsigned RangeLimitDefault = 8;
 
