@@ -573,11 +573,14 @@ package fa_pkg;
     CNT_READ_CLEAR = 3'd2,
     CNT_CLEAR      = 3'd3,
     CNT_WRITE      = 3'd4,
-    CNT_RAW_READ   = 3'd5
+    CNT_RAW_READ   = 3'd5,
+    CNT_SCRUB      = 3'd6
   } fa_cnt_op_e;
 
+  // A raw write takes the stored word from the bus, an encoded one the pair
   typedef struct packed {
     fa_cnt_op_e           op;
+    logic                 raw;
     logic [RuleW-1:0]     rule;
     logic [FrameLenW-1:0] frame_len;
   } fa_cnt_req_t;
