@@ -29,8 +29,11 @@ module fa_lookup_back
     output fa_par_event_t                 par_event_o,
     output logic                          cnt_rd_valid_o,
     output fa_cnt_pair_t                  cnt_rdata_o,
+    output fa_ecc_status_e                cnt_status_o,
+    output fa_cnt_word_t                  cnt_raw_o,
     output logic                          cnt_sat_o,
-    output fa_par_event_t                 cnt_par_event_o,
+    output fa_ecc_event_t                 cnt_cor_event_o,
+    output fa_ecc_event_t                 cnt_unc_event_o,
     output logic                          pol_rd_valid_o,
     output fa_pol_tokens_t                pol_rdata_o
 );
@@ -56,6 +59,7 @@ module fa_lookup_back
     fa_op_kind_e          op_kind;
     logic [RuleW-1:0]     index;
     logic [SubOpW-1:0]    sub_op;
+    logic                 cnt_raw;
     logic [FrameLenW-1:0] frame_len;
     logic [DscpW-1:0]     dscp;
     fa_profile_e          profile;
@@ -77,6 +81,7 @@ module fa_lookup_back
           op_kind: s3_pipe_i.op.kind,
           index: s3_pipe_i.op.index,
           sub_op: s3_pipe_i.op.word_mask[SubOpW-1:0],
+          cnt_raw: s3_pipe_i.op.word_mask[SubOpW],
           frame_len: s3_pipe_i.key.frame_len,
           dscp: s3_pipe_i.key.common.dscp,
           profile: s3_pipe_i.key.profile
@@ -174,7 +179,7 @@ module fa_lookup_back
       .rdata_o       (action_rdata_o)
   );
 
-  // Counters, fed in S8 by the hits and the counter operations in pipeline order
+  // Counters, fed in S8 by the hits, the counter operations and the scrub reads in pipeline order
   logic        s8_op;
   logic        cnt_req_valid;
   fa_cnt_req_t cnt_req;
@@ -188,6 +193,7 @@ module fa_lookup_back
     cnt_req_valid = 1'b0;
     cnt_req = '{
         op: fa_cnt_op_e'(s8_item_q.sub_op),
+        raw: s8_item_q.cnt_raw,
         rule: s8_item_q.index,
         frame_len: s8_item_q.frame_len
     };
@@ -200,10 +206,13 @@ module fa_lookup_back
     end else if (s8_op && s8_item_q.op_kind == OP_INIT) begin
       cnt_req_valid = 1'b1;
       cnt_req.op    = CNT_CLEAR;
+    end else if (s8_op && s8_item_q.op_kind == OP_SCRUB) begin
+      cnt_req_valid = 1'b1;
+      cnt_req.op    = CNT_SCRUB;
     end
   end
 
-  // The raw write data is taken from the sideband bus in S9, the last cycle of the settle window
+  // The write data is taken from the sideband bus with the request
   fa_counter #(
       .NumPairs(CounterPairs)
   ) u_counter (
@@ -211,11 +220,14 @@ module fa_lookup_back
       .rst_ni     (rst_ni),
       .req_valid_i(cnt_req_valid),
       .req_i      (cnt_req),
-      .wdata_i    (fa_cnt_pair_t'(op_wdata_i[$bits(fa_cnt_pair_t)-1:0])),
+      .wdata_i    (op_wdata_i[CntWordW-1:0]),
       .rd_valid_o (cnt_rd_valid_o),
       .rdata_o    (cnt_rdata_o),
+      .status_o   (cnt_status_o),
+      .raw_o      (cnt_raw_o),
       .sat_o      (cnt_sat_o),
-      .par_event_o(cnt_par_event_o)
+      .cor_event_o(cnt_cor_event_o),
+      .unc_event_o(cnt_unc_event_o)
   );
 
   // Policer, fed in S8 by the keys whose action meters and by the policer operations
