@@ -195,11 +195,13 @@ gate:
 # Unit testbenches, at the chip's size and at each reduced size of the layouts
 UNIT_COUNTER_SEED ?= 201
 UNIT_POLICER_SEED ?= 202
-UNIT_COUNTER_REDUCED_SEED ?= 203
+UNIT_COUNTER_SEED_1024 ?= 203
+UNIT_COUNTER_SEED_2048 ?= 205
 UNIT_POLICER_REDUCED_SEED ?= 204
 
 UNIT_counter_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
-  $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_counter.sv \
+  $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_secded_enc.sv \
+  $(RTL_DIR)/fa_secded_dec.sv $(RTL_DIR)/fa_counter.sv \
   $(ROOT)/dv/unit/counter/tb_counter.sv
 UNIT_policer_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
   $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_policer_refill.sv \
@@ -243,7 +245,7 @@ endef
 
 $(eval $(call unit_testbench,unit-counter,counter,$(UNIT_COUNTER_SEED),))
 $(eval $(call unit_testbench,unit-policer,policer,$(UNIT_POLICER_SEED),))
-$(foreach size,$(UNIT_COUNTER_SIZES),$(eval $(call unit_testbench,unit-counter-$(size),counter,$(UNIT_COUNTER_REDUCED_SEED),NumPairs=$(size))))
+$(foreach size,$(UNIT_COUNTER_SIZES),$(eval $(call unit_testbench,unit-counter-$(size),counter,$(or $(UNIT_COUNTER_SEED_$(size)),$(error no seed for unit-counter-$(size))),NumPairs=$(size))))
 $(foreach size,$(UNIT_POLICER_SIZES),$(eval $(call unit_testbench,unit-policer-$(size),policer,$(UNIT_POLICER_REDUCED_SEED),NumMeters=$(size))))
 
 # Build and run one test on a mutated copy of the design
