@@ -1,0 +1,408 @@
+// Fix queue and hard-error table
+
+`include "fa_assert.svh"
+
+module fa_fix_queue
+  import fa_pkg::*;
+#(
+    parameter  int unsigned PostDistance = 7,
+    localparam int unsigned NumEntries   = 8,
+    localparam int unsigned EntryIdxW    = $clog2(NumEntries),
+    localparam int unsigned CountW       = $clog2(NumEntries + 1),
+    localparam int unsigned FenceW       = $clog2(PostDistance + 1)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            init_busy_i,
+    // Posts from lookups and scrub reads
+    input  fa_fix_bucket_t                  fix_bucket_i,
+    input  fa_fix_action_t                  fix_action_i,
+    output logic           [           1:0] fix_drop_o,
+    // Oldest entry, taken by the fix sequencer
+    output logic                            head_valid_o,
+    output logic                            head_action_o,
+    output logic           [ActionIdxW-1:0] head_index_o,
+    output logic           [  NumBanks-1:0] head_banks_o,
+    input  logic                            pop_i,
+    // Progress of the fix in flight
+    input  logic                            fix_write_i,
+    input  logic                            fix_done_i,
+    input  logic           [  NumBanks-1:0] fix_written_i,
+    input  logic                            fix_action_written_i,
+    // Hard errors
+    input  logic                            scrub_wrap_i,
+    output fa_hard_event_t                  hard_event_o
+);
+
+  // An address: an action index, or a bucket with the banks that it names
+  typedef struct packed {
+    logic                  action;
+    logic [ActionIdxW-1:0] index;
+  } fix_key_t;
+
+  typedef struct packed {
+    fix_key_t            key;
+    logic [NumBanks-1:0] banks;
+  } fix_addr_t;
+
+  // Banks of a bucket post, or the action bit of an action post, that an address covers
+  function automatic logic [NumBanks-1:0] covered(fix_addr_t held, fix_key_t post);
+    return held.key == post ? (post.action ? NumBanks'(1) : held.banks) : '0;
+  endfunction
+
+  fix_addr_t bucket_post;
+  fix_addr_t action_post;
+
+  always_comb begin
+    bucket_post.key.action = 1'b0;
+    bucket_post.key.index  = ActionIdxW'(fix_bucket_i.bucket);
+    bucket_post.banks      = fix_bucket_i.bank_mask;
+    action_post.key.action = 1'b1;
+    action_post.key.index  = fix_action_i.index;
+    action_post.banks      = NumBanks'(1);
+  end
+
+  // Queue entries, oldest at the head
+  logic           [NumEntries-1:0] valid_q;
+  fix_addr_t                       entry_q         [NumEntries];
+  logic           [ EntryIdxW-1:0] head_q;
+  logic           [ EntryIdxW-1:0] tail_q;
+  logic           [    CountW-1:0] count_q;
+
+  // Fix in flight and the fence behind its last write
+  logic                            active_q;
+  fix_addr_t                       active_addr_q;
+  logic           [    FenceW-1:0] fence_q;
+  fix_addr_t                       fence_addr_q;
+
+  // Hard-error table
+  logic           [NumEntries-1:0] hard_valid_q;
+  logic           [NumEntries-1:0] hard_reported_q;
+  logic           [NumEntries-1:0] hard_pending_q;
+  fix_addr_t                       hard_q          [NumEntries];
+  fa_hard_event_t                  hard_event_q;
+  logic           [           1:0] drop_q;
+
+  // Per-post decisions
+  typedef struct packed {
+    logic                  valid;
+    fix_addr_t             addr;
+    logic                  stale;
+    logic [NumEntries-1:0] hard_hit;
+    logic [NumEntries-1:0] merge_hit;
+    logic                  needs_entry;
+  } post_t;
+
+  post_t     bucket_dec;
+  post_t     action_dec;
+
+  fix_addr_t head_addr;
+  fix_addr_t fly_addr;
+  logic      fly_valid;
+
+  assign head_addr = entry_q[head_q];
+
+  // A post meets the fix in flight, or the head that it takes in this cycle
+  assign fly_valid = pop_i || active_q;
+  assign fly_addr  = pop_i ? head_addr : active_addr_q;
+
+  // Classify one post
+  function automatic post_t classify(logic valid, fix_addr_t post);
+    post_t result;
+    logic [NumBanks-1:0] stale_banks;
+    result = '0;
+    result.valid = valid && !init_busy_i;
+    stale_banks = '0;
+    if (fly_valid) begin
+      stale_banks |= covered(fly_addr, post.key);
+    end
+    if (fence_q != '0) begin
+      stale_banks |= covered(fence_addr_q, post.key);
+    end
+    result.addr = post;
+    if (!post.key.action) begin
+      result.addr.banks = post.banks & ~stale_banks;
+    end
+    result.stale = post.key.action ? stale_banks[0] : (result.addr.banks == '0);
+    for (int i = 0; i < NumEntries; i++) begin
+      result.hard_hit[i] = hard_valid_q[i] && hard_q[i].key == result.addr.key &&
+          (result.addr.key.action || (hard_q[i].banks & result.addr.banks) != '0);
+      result.merge_hit[i] = valid_q[i] && entry_q[i].key == result.addr.key &&
+          !(pop_i && EntryIdxW'(i) == head_q);
+    end
+    if (!result.valid || result.stale) begin
+      result.hard_hit  = '0;
+      result.merge_hit = '0;
+    end
+    if (result.hard_hit != '0) begin
+      result.merge_hit = '0;
+    end
+    result.needs_entry = result.valid && !result.stale && result.hard_hit == '0 &&
+        result.merge_hit == '0;
+    return result;
+  endfunction
+
+  // Function bodies read module state, so the calls sit in a process that is sensitive to it
+  always_comb begin
+    bucket_dec = classify(fix_bucket_i.valid, bucket_post);
+    action_dec = classify(fix_action_i.valid, action_post);
+  end
+
+  // Take free entries, the bucket post first
+  logic [CountW-1:0] free_count;
+  logic              bucket_push;
+  logic              action_push;
+  logic [       1:0] drops;
+
+  assign free_count = CountW'(NumEntries) - count_q;
+  assign bucket_push = bucket_dec.needs_entry && free_count != '0;
+  assign action_push = action_dec.needs_entry && (free_count > CountW'(bucket_push));
+  assign drops = 2'(bucket_dec.needs_entry && !bucket_push) +
+      2'(action_dec.needs_entry && !action_push);
+
+  // Update the queue
+  logic [EntryIdxW-1:0] action_slot;
+
+  assign action_slot = bucket_push ? tail_q + 1'b1 : tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      if (pop_i) begin
+        valid_q[head_q] <= 1'b0;
+        head_q          <= head_q + 1'b1;
+      end
+      if (bucket_push) begin
+        valid_q[tail_q] <= 1'b1;
+      end
+      if (action_push) begin
+        valid_q[action_slot] <= 1'b1;
+      end
+      tail_q  <= tail_q + EntryIdxW'(bucket_push) + EntryIdxW'(action_push);
+      count_q <= count_q + CountW'(bucket_push) + CountW'(action_push) - CountW'(pop_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumEntries; i++) begin
+      if (bucket_dec.merge_hit[i]) begin
+        entry_q[i].banks <= entry_q[i].banks | bucket_dec.addr.banks;
+      end
+    end
+    if (bucket_push) begin
+      entry_q[tail_q] <= bucket_dec.addr;
+    end
+    if (action_push) begin
+      entry_q[action_slot] <= action_dec.addr;
+    end
+  end
+
+  assign head_valid_o  = valid_q[head_q];
+  assign head_action_o = head_addr.key.action;
+  assign head_index_o  = head_addr.key.index;
+  assign head_banks_o  = head_addr.banks;
+
+  // Follow the fix in flight
+  // Items that entered S1 before a write of the fix post PostDistance cycles after their S1, so
+  // the fence drops posts of the address for PostDistance - 1 cycles after each write.
+  localparam logic [FenceW-1:0] FenceLoad = FenceW'(PostDistance - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      fence_q  <= '0;
+    end else begin
+      if (pop_i) begin
+        active_q <= 1'b1;
+      end else if (fix_done_i) begin
+        active_q <= 1'b0;
+      end
+      if (fix_write_i) begin
+        fence_q <= FenceLoad;
+      end else if (fence_q != '0) begin
+        fence_q <= fence_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop_i) begin
+      active_addr_q <= head_addr;
+    end
+    if (fix_write_i) begin
+      fence_addr_q <= active_addr_q;
+    end
+  end
+
+  // Record repaired addresses and report the first repeat of each
+  fix_addr_t                  done_addr;
+  logic      [NumEntries-1:0] done_hit;
+  logic      [NumEntries-1:0] hard_free;
+  logic      [NumEntries-1:0] hard_alloc;
+  logic      [NumEntries-1:0] hard_mark;
+  logic      [NumEntries-1:0] hard_emit;
+  logic                       done_wrote;
+
+  assign done_wrote = fix_done_i && (fix_written_i != '0 || fix_action_written_i);
+
+  always_comb begin
+    done_addr = active_addr_q;
+    if (!active_addr_q.key.action) begin
+      done_addr.banks = fix_written_i;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      done_hit[i]  = hard_valid_q[i] && hard_q[i].key == done_addr.key && !scrub_wrap_i;
+      hard_free[i] = !(hard_valid_q[i] && !scrub_wrap_i) && !hard_pending_q[i];
+    end
+    hard_alloc = '0;
+    if (done_wrote && done_hit == '0) begin
+      for (int i = NumEntries - 1; i >= 0; i--) begin
+        if (hard_free[i]) begin
+          hard_alloc = NumEntries'(1) << i;
+        end
+      end
+    end
+    hard_mark = (bucket_dec.hard_hit | action_dec.hard_hit) & ~hard_reported_q;
+    hard_emit = '0;
+    for (int i = NumEntries - 1; i >= 0; i--) begin
+      if (hard_pending_q[i]) begin
+        hard_emit = NumEntries'(1) << i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hard_valid_q    <= '0;
+      hard_reported_q <= '0;
+      hard_pending_q  <= '0;
+    end else begin
+      if (scrub_wrap_i) begin
+        hard_valid_q    <= '0;
+        hard_reported_q <= '0;
+      end else begin
+        hard_reported_q <= hard_reported_q | hard_mark;
+      end
+      hard_valid_q   <= (scrub_wrap_i ? '0 : hard_valid_q) | hard_alloc;
+      hard_pending_q <= (hard_pending_q & ~hard_emit) | (hard_mark & ~{NumEntries{scrub_wrap_i}});
+      if (hard_alloc != '0) begin
+        for (int i = 0; i < NumEntries; i++) begin
+          if (hard_alloc[i]) begin
+            hard_reported_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumEntries; i++) begin
+      if (hard_alloc[i]) begin
+        hard_q[i] <= done_addr;
+      end else if (done_wrote && done_hit[i]) begin
+        hard_q[i].banks <= hard_q[i].banks | done_addr.banks;
+      end
+    end
+  end
+
+  // Register the outputs
+  fix_addr_t emit_addr;
+
+  always_comb begin
+    emit_addr = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      if (hard_emit[i]) begin
+        emit_addr = hard_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hard_event_q <= '0;
+      drop_q       <= '0;
+    end else begin
+      hard_event_q.valid     <= hard_emit != '0;
+      hard_event_q.is_action <= emit_addr.key.action;
+      hard_event_q.bank_mask <= emit_addr.key.action ? '0 : emit_addr.banks;
+      hard_event_q.index     <= emit_addr.key.index;
+      drop_q                 <= drops;
+    end
+  end
+
+  assign hard_event_o = hard_event_q;
+  assign fix_drop_o   = drop_q;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [NumEntries-1:0] same_pairs;
+  logic [NumEntries-1:0] same_hard;
+
+  always_comb begin
+    same_pairs = '0;
+    same_hard  = '0;
+    for (int i = 0; i < NumEntries; i++) begin
+      for (int j = i + 1; j < NumEntries; j++) begin
+        if (valid_q[i] && valid_q[j] && entry_q[i].key == entry_q[j].key) begin
+          same_pairs[i] = 1'b1;
+        end
+        if (hard_valid_q[i] && hard_valid_q[j] && hard_q[i].key == hard_q[j].key) begin
+          same_hard[i] = 1'b1;
+        end
+      end
+    end
+  end
+`endif
+
+  `FA_ASSERT(NoDuplicateEntries, same_pairs == '0, clk_i, rst_ni)
+  `FA_ASSERT(NoDuplicateRepaired, same_hard == '0, clk_i, rst_ni)
+  `FA_ASSERT(CountMatchesValid, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
+  `FA_ASSERT(NoOverflow, count_q <= CountW'(NumEntries), clk_i, rst_ni)
+  `FA_ASSERT(PopOnlyHead, pop_i |-> head_valid_o && !active_q, clk_i, rst_ni)
+  `FA_ASSERT(EntryNamesWork, head_valid_o |-> head_action_o || head_banks_o != '0, clk_i, rst_ni)
+  `FA_ASSERT(WriteWithinFix, fix_write_i |-> active_q, clk_i, rst_ni)
+  `FA_ASSERT(DoneWithinFix, fix_done_i |-> active_q, clk_i, rst_ni)
+  `FA_ASSERT(
+      WrittenWithinMask,
+      fix_done_i && !active_addr_q.key.action |-> (fix_written_i & ~active_addr_q.banks) == '0 && !fix_action_written_i,
+      clk_i, rst_ni)
+  `FA_ASSERT(ActionWrittenAlone, fix_done_i && active_addr_q.key.action |-> fix_written_i == '0,
+             clk_i, rst_ni)
+  `FA_ASSERT(OneFenceAtATime, fix_write_i && fence_q != '0 |-> fence_addr_q == active_addr_q,
+             clk_i, rst_ni)
+  `FA_ASSERT(OneHardHitPerPost, $onehot0(bucket_dec.hard_hit) && $onehot0(action_dec.hard_hit),
+             clk_i, rst_ni)
+  `FA_ASSERT(OneMergePerPost, $onehot0(bucket_dec.merge_hit) && $onehot0(action_dec.merge_hit),
+             clk_i, rst_ni)
+  `FA_ASSERT(NoActionMerge, action_dec.merge_hit == '0 || !action_push, clk_i, rst_ni)
+  `FA_ASSERT(NoPostsDuringInit, init_busy_i |-> !bucket_push && !action_push && hard_mark == '0,
+             clk_i, rst_ni)
+  `FA_ASSERT(EmptyDuringInit, init_busy_i |-> count_q == '0 && !active_q, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(HeadValidKnown, head_valid_o, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(HardEventKnown, hard_event_o.valid, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(DropKnown, fix_drop_o, clk_i, rst_ni)
+  `FA_COVER(BucketQueued, bucket_push, clk_i, rst_ni)
+  `FA_COVER(ActionQueued, action_push, clk_i, rst_ni)
+  `FA_COVER(BothQueued, bucket_push && action_push, clk_i, rst_ni)
+  `FA_COVER(BanksMerged, bucket_dec.merge_hit != '0, clk_i, rst_ni)
+  `FA_COVER(ActionDuplicate, action_dec.merge_hit != '0, clk_i, rst_ni)
+  `FA_COVER(
+      StaleAfterFix,
+      (bucket_dec.valid && bucket_dec.stale || action_dec.valid && action_dec.stale) && !fly_valid,
+      clk_i, rst_ni)
+  `FA_COVER(PostDropped, drops != '0, clk_i, rst_ni)
+  `FA_COVER(TwoPostsDropped, drops == 2'd2, clk_i, rst_ni)
+  `FA_COVER(HardError, hard_mark != '0, clk_i, rst_ni)
+  `FA_COVER(HardFiltered, ((bucket_dec.hard_hit | action_dec.hard_hit) & hard_reported_q) != '0,
+            clk_i, rst_ni)
+  `FA_COVER(HardTableFull, done_wrote && done_hit == '0 && hard_alloc == '0, clk_i, rst_ni)
+  `FA_COVER(HardTableCleared, scrub_wrap_i && hard_valid_q != '0, clk_i, rst_ni)
+
+endmodule
