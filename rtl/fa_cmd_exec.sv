@@ -7,84 +7,93 @@ module fa_cmd_exec
 #(
     localparam int unsigned WordW = 128
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Command and completion
-    input  logic                            start_i,
+    input  logic                                 start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Argument bits outside a command's defined fields are ignored by definition.
-    input  fa_cmd_t                         cmd_i,
+    input  fa_cmd_t                              cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            busy_o,
-    output logic                            cpl_valid_o,
-    output fa_cpl_t                         cpl_o,
-    input  logic                            cpl_ready_i,
+    output logic                                 busy_o,
+    output logic                                 cpl_valid_o,
+    output fa_cpl_t                              cpl_o,
+    input  logic                                 cpl_ready_i,
     // Pipeline operations
-    output logic                            op_valid_o,
-    output fa_op_t                          op_o,
-    input  logic                            op_ready_i,
-    output logic            [  BucketW-1:0] op_wdata_o,
-    output logic signed     [          3:0] op_occ_delta_o,
-    input  logic                            settling_i,
+    output logic                                 op_valid_o,
+    output fa_op_t                               op_o,
+    input  logic                                 op_ready_i,
+    output logic            [       BucketW-1:0] op_wdata_o,
+    output logic            [SlotsPerBucket-1:0] op_keep_o,
+    output logic signed     [               3:0] op_occ_delta_o,
+    input  logic                                 settling_i,
     // Read returns
-    input  logic                            bank_rd_valid_i,
-    input  logic            [  BucketW-1:0] bank_rdata_i     [ NumBanks],
-    input  logic                            tcam_rd_valid_i,
-    input  logic            [    WordW-1:0] tcam_rdata_i,
-    input  logic                            action_rd_valid_i,
-    input  fa_action_word_t                 action_rdata_i,
-    input  logic                            cnt_rd_valid_i,
-    input  fa_cnt_pair_t                    cnt_rdata_i,
-    input  logic                            pol_rd_valid_i,
-    input  fa_pol_tokens_t                  pol_rdata_i,
+    input  logic                                 bank_rd_valid_i,
+    input  logic            [       BucketW-1:0] bank_rdata_i     [ NumBanks],
+    input  logic                                 bank_dec_valid_i,
+    input  logic            [       BucketW-1:0] bank_dec_rdata_i [ NumBanks],
+    input  fa_ecc_status_e  [SlotsPerBucket-1:0] bank_dec_status_i[ NumBanks],
+    input  logic                                 tcam_rd_valid_i,
+    input  logic            [         WordW-1:0] tcam_rdata_i,
+    input  logic                                 action_rd_valid_i,
+    input  fa_action_word_t                      action_rdata_i,
+    input  fa_action_t                           action_dec_i,
+    input  fa_ecc_status_e                       action_status_i,
+    input  logic                                 cnt_rd_valid_i,
+    input  fa_cnt_pair_t                         cnt_rdata_i,
+    input  fa_ecc_status_e                       cnt_status_i,
+    input  fa_cnt_word_t                         cnt_raw_i,
+    input  logic                                 pol_rd_valid_i,
+    input  fa_pol_tokens_t                       pol_rdata_i,
     // Range checkers and their reference counts
-    input  fa_range_cfg_t                   range_cfg_i      [NumRanges],
-    input  logic            [RefCountW-1:0] ref_count_i      [NumRanges],
-    output logic                            raw_count_we_o,
-    output logic            [RangeIdxW-1:0] raw_index_o,
-    output logic            [RefCountW-1:0] raw_count_o,
+    input  fa_range_cfg_t                        range_cfg_i      [NumRanges],
+    input  logic            [     RefCountW-1:0] ref_count_i      [NumRanges],
+    output logic                                 raw_count_we_o,
+    output logic            [     RangeIdxW-1:0] raw_index_o,
+    output logic            [     RefCountW-1:0] raw_count_o,
     // Occupancy
-    input  logic            [     OccW-1:0] bank_occ_i       [ NumBanks],
+    input  logic            [          OccW-1:0] bank_occ_i       [ NumBanks],
     // Rule directory
-    output logic                            dir_req_valid_o,
-    input  logic                            dir_req_ready_i,
-    output fa_dir_op_e                      dir_req_op_o,
-    output logic            [    RuleW-1:0] dir_req_rule_o,
-    output fa_dir_entry_t                   dir_req_entry_o,
-    output logic                            dir_req_flip_o,
-    output fa_link_t                        dir_req_link_o,
-    output fa_copy_addr_t                   dir_req_addr_o,
-    input  logic                            dir_done_i,
-    input  fa_dir_entry_t                   dir_entry_i,
-    input  logic                            dir_entry_ok_i,
-    input  fa_link_t                        dir_link_i,
-    input  logic                            dir_link_ok_i
+    output logic                                 dir_req_valid_o,
+    input  logic                                 dir_req_ready_i,
+    output fa_dir_op_e                           dir_req_op_o,
+    output logic            [         RuleW-1:0] dir_req_rule_o,
+    output fa_dir_entry_t                        dir_req_entry_o,
+    output logic                                 dir_req_flip_o,
+    output fa_link_t                             dir_req_link_o,
+    output fa_copy_addr_t                        dir_req_addr_o,
+    input  logic                                 dir_done_i,
+    input  fa_dir_entry_t                        dir_entry_i,
+    input  logic                                 dir_entry_ok_i,
+    input  fa_link_t                             dir_link_i,
+    input  logic                                 dir_link_ok_i
 );
 
-  logic                  meter_cmd;
-  logic                  meter_owner_q;
+  logic                         meter_cmd;
+  logic                         meter_owner_q;
 
   // Table unit
-  logic                  table_start;
-  logic                  table_busy;
-  logic                  table_cpl_valid;
-  fa_cpl_t               table_cpl;
-  logic                  table_op_valid;
-  fa_op_t                table_op;
-  logic    [BucketW-1:0] table_op_wdata;
+  logic                         table_start;
+  logic                         table_busy;
+  logic                         table_cpl_valid;
+  fa_cpl_t                      table_cpl;
+  logic                         table_op_valid;
+  fa_op_t                       table_op;
+  logic    [       BucketW-1:0] table_op_wdata;
+  logic    [SlotsPerBucket-1:0] table_op_keep;
 
   // Counter and policer unit
-  logic                  meter_start;
-  logic                  meter_busy;
-  logic                  meter_cpl_valid;
-  fa_cpl_t               meter_cpl;
-  logic                  meter_op_valid;
-  fa_op_t                meter_op;
-  logic    [BucketW-1:0] meter_op_wdata;
+  logic                         meter_start;
+  logic                         meter_busy;
+  logic                         meter_cpl_valid;
+  fa_cpl_t                      meter_cpl;
+  logic                         meter_op_valid;
+  fa_op_t                       meter_op;
+  logic    [       BucketW-1:0] meter_op_wdata;
 
   // Route each command to its unit
   assign meter_cmd = cmd_i.opcode inside {OPC_READ_CLEAR_CNT, OPC_READ_CNT, OPC_RAW_CNT_WRITE,
-                                          OPC_READ_POLICER, OPC_WRITE_POLICER,
+                                          OPC_RAW_CNT_READ, OPC_READ_POLICER, OPC_WRITE_POLICER,
                                           OPC_WRITE_DSCP_COLOR};
   assign meter_start = start_i && meter_cmd;
   assign table_start = start_i && !meter_cmd;
@@ -111,14 +120,20 @@ module fa_cmd_exec
       .op_o             (table_op),
       .op_ready_i       (op_ready_i),
       .op_wdata_o       (table_op_wdata),
+      .op_keep_o        (table_op_keep),
       .op_occ_delta_o   (op_occ_delta_o),
       .settling_i       (settling_i),
       .bank_rd_valid_i  (bank_rd_valid_i),
       .bank_rdata_i     (bank_rdata_i),
+      .bank_dec_valid_i (bank_dec_valid_i),
+      .bank_dec_rdata_i (bank_dec_rdata_i),
+      .bank_dec_status_i(bank_dec_status_i),
       .tcam_rd_valid_i  (tcam_rd_valid_i),
       .tcam_rdata_i     (tcam_rdata_i),
       .action_rd_valid_i(action_rd_valid_i),
       .action_rdata_i   (action_rdata_i),
+      .action_dec_i     (action_dec_i),
+      .action_status_i  (action_status_i),
       .range_cfg_i      (range_cfg_i),
       .ref_count_i      (ref_count_i),
       .raw_count_we_o   (raw_count_we_o),
@@ -155,6 +170,8 @@ module fa_cmd_exec
       .op_wdata_o    (meter_op_wdata),
       .cnt_rd_valid_i(cnt_rd_valid_i),
       .cnt_rdata_i   (cnt_rdata_i),
+      .cnt_status_i  (cnt_status_i),
+      .cnt_raw_i     (cnt_raw_i),
       .pol_rd_valid_i(pol_rd_valid_i),
       .pol_rdata_i   (pol_rdata_i)
   );
@@ -166,6 +183,7 @@ module fa_cmd_exec
   assign op_valid_o  = table_op_valid || meter_op_valid;
   assign op_o        = meter_owner_q ? meter_op : table_op;
   assign op_wdata_o  = meter_owner_q ? meter_op_wdata : table_op_wdata;
+  assign op_keep_o   = meter_owner_q ? '0 : table_op_keep;
 
   // Assertions
   `FA_ASSERT(StartWhenIdle, start_i |-> !busy_o, clk_i, rst_ni)
@@ -175,6 +193,7 @@ module fa_cmd_exec
   `FA_ASSERT(CplFromOwner, cpl_valid_o |-> (meter_owner_q ? meter_cpl_valid : table_cpl_valid),
              clk_i, rst_ni)
   `FA_ASSERT(TableDirOnly, dir_req_valid_o |-> !meter_owner_q, clk_i, rst_ni)
+  `FA_COVER(RawCntRead, meter_start && cmd_i.opcode == OPC_RAW_CNT_READ, clk_i, rst_ni)
   `FA_COVER(MeterAfterTable, meter_start && !meter_owner_q, clk_i, rst_ni)
   `FA_COVER(TableAfterMeter, table_start && meter_owner_q, clk_i, rst_ni)
 
