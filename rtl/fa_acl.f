@@ -55,6 +55,8 @@ fa_slot_placer.sv
 fa_copy_walk.sv
 fa_insert_seq.sv
 fa_rule_seq.sv
+fa_fix_queue.sv
+fa_fix_seq.sv
 fa_op_port.sv
 fa_update_engine.sv
 

@@ -45,7 +45,7 @@ module fa_init_walker
 
   assign op_valid_o = !op_done_q;
 
-  // Directory walk, one entry per cycle
+  // Directory and link words, one address per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dir_addr_q <= '0;
