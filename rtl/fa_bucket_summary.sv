@@ -8,25 +8,26 @@ module fa_bucket_summary
     localparam int unsigned Sides          = 2,
     localparam int unsigned PairsPerBucket = SlotsPerBucket / 2
 ) (
-    input  logic                                                          clk_i,
-    input  logic                                                          rst_ni,
-    input  logic                                                          capture_i,
-    input  logic       [PartIdxW-1:0]                                     part_i,
-    input  logic       [ BucketW-1:0]                                     bank_rdata_i [NumBanks],
-    // Buckets of the two banks of the partition, straight from the banks
-    output fa_bucket_t                                                    side_bucket_o[   Sides],
+    input logic clk_i,
+    input logic rst_ni,
+    input logic capture_i,
+    input logic [PartIdxW-1:0] part_i,
+    input logic [BucketW-1:0] bank_rdata_i[NumBanks],
+    input fa_ecc_status_e [SlotsPerBucket-1:0] bank_status_i[NumBanks],
+    // Corrected buckets of the two banks of the partition, straight from the decoders
+    output fa_bucket_t side_bucket_o[Sides],
     // Summaries, valid for one cycle two cycles after the capture and held until the next
-    output logic                                                          valid_o,
-    output logic       [   Sides-1:0][SlotsPerBucket-1:0]                 parity_ok_o,
-    output logic       [   Sides-1:0][SlotsPerBucket-1:0]                 used_o,
-    output logic       [   Sides-1:0][SlotsPerBucket-1:0]                 free_o,
-    output logic       [   Sides-1:0][SlotsPerBucket-1:0]                 single_o,
-    output logic       [   Sides-1:0][PairsPerBucket-1:0]                 pair_o,
-    output logic       [   Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_o
+    output logic valid_o,
+    output logic [Sides-1:0][SlotsPerBucket-1:0] correctable_o,
+    output logic [Sides-1:0][SlotsPerBucket-1:0] used_o,
+    output logic [Sides-1:0][SlotsPerBucket-1:0] free_o,
+    output logic [Sides-1:0][SlotsPerBucket-1:0] single_o,
+    output logic [Sides-1:0][PairsPerBucket-1:0] pair_o,
+    output logic [Sides-1:0][SlotsPerBucket-1:0][BucketIdxW-1:0] alt_o
 );
 
   logic                                                           raw_valid_q;
-  logic           [Sides-1:0][SlotsPerBucket-1:0]                 raw_parity_ok_q;
+  logic           [Sides-1:0][SlotsPerBucket-1:0]                 raw_correctable_q;
   fa_slot_state_e [Sides-1:0][SlotsPerBucket-1:0]                 raw_state_q;
   fa_slot_kind_e  [Sides-1:0][SlotsPerBucket-1:0]                 raw_kind_q;
   logic           [Sides-1:0][PairsPerBucket-1:0]                 raw_same_rule_q;
@@ -51,9 +52,9 @@ module fa_bucket_summary
     end
   end
 
-  // Register the fields and the parity of each slot
-  // The bank select and the 320-bit parity trees end in flops here, so no search decision
-  // shares a cycle with the macro outputs.
+  // Register the fields and the decoder outcome of each slot
+  // The bank select ends in flops here, so no search decision shares a cycle with the decoders.
+  // An uncorrectable slot is never free or movable, while a corrected one is an ordinary slot.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_valid_q <= 1'b0;
@@ -66,10 +67,10 @@ module fa_bucket_summary
     if (capture_i) begin
       for (int side = 0; side < Sides; side++) begin
         for (int s = 0; s < SlotsPerBucket; s++) begin
-          raw_parity_ok_q[side][s] <= slot_parity_ok(side_bucket_o[side][s]);
-          raw_state_q[side][s]     <= side_bucket_o[side][s].state;
-          raw_kind_q[side][s]      <= side_bucket_o[side][s].kind;
-          raw_alt_q[side][s]       <= side_bucket_o[side][s].alt_bucket;
+          raw_correctable_q[side][s] <= bank_status_i[{part_i, side[0]}][s] != ECC_UNCORRECTABLE;
+          raw_state_q[side][s]       <= side_bucket_o[side][s].state;
+          raw_kind_q[side][s]        <= side_bucket_o[side][s].kind;
+          raw_alt_q[side][s]         <= side_bucket_o[side][s].alt_bucket;
         end
         for (int p = 0; p < PairsPerBucket; p++) begin
           raw_same_rule_q[side][p] <= side_bucket_o[side][2*p].rule ==
@@ -83,10 +84,10 @@ module fa_bucket_summary
   always_comb begin
     for (int side = 0; side < Sides; side++) begin
       for (int s = 0; s < SlotsPerBucket; s++) begin
-        live[side][s] = raw_parity_ok_q[side][s] &&
+        live[side][s] = raw_correctable_q[side][s] &&
             (raw_state_q[side][s] inside {SLOT_PENDING, SLOT_VALID});
         used_d[side][s] = raw_state_q[side][s] != SLOT_EMPTY;
-        free_d[side][s] = raw_parity_ok_q[side][s] && (raw_state_q[side][s] == SLOT_EMPTY);
+        free_d[side][s] = raw_correctable_q[side][s] && (raw_state_q[side][s] == SLOT_EMPTY);
         single_d[side][s] = live[side][s] && (raw_kind_q[side][s] == KIND_IPV4);
       end
       for (int p = 0; p < PairsPerBucket; p++) begin
@@ -115,13 +116,13 @@ module fa_bucket_summary
     end
   end
 
-  assign valid_o     = sum_valid_q;
-  assign parity_ok_o = raw_parity_ok_q;
-  assign used_o      = used_q;
-  assign free_o      = free_q;
-  assign single_o    = single_q;
-  assign pair_o      = pair_q;
-  assign alt_o       = raw_alt_q;
+  assign valid_o       = sum_valid_q;
+  assign correctable_o = raw_correctable_q;
+  assign used_o        = used_q;
+  assign free_o        = free_q;
+  assign single_o      = single_q;
+  assign pair_o        = pair_q;
+  assign alt_o         = raw_alt_q;
 
   // The fields stay in place for the cycle in which the summary is formed
   `FA_ASSERT(NoBackToBackCapture, raw_valid_q |-> !capture_i, clk_i, rst_ni)

@@ -7,49 +7,50 @@ module fa_copy_walk
 #(
     localparam int unsigned WordW = 128
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Walk request
-    input  logic                            start_i,
-    input  fa_walk_e                        mode_i,
-    input  logic           [     RuleW-1:0] rule_i,
-    input  logic                            pair_i,
-    input  logic           [ActionIdxW-1:0] action_i,
-    output logic                            busy_o,
-    output logic                            done_o,
-    output fa_engine_err_t                  err_o,
-    output logic                            stopped_o,
+    input  logic                                start_i,
+    input  fa_walk_e                            mode_i,
+    input  logic           [         RuleW-1:0] rule_i,
+    input  logic                                pair_i,
+    input  logic           [    ActionIdxW-1:0] action_i,
+    output logic                                busy_o,
+    output logic                                done_o,
+    output fa_engine_err_t                      err_o,
+    output logic                                stopped_o,
     // Rule directory
-    output logic                            dir_req_valid_o,
-    input  logic                            dir_req_ready_i,
-    output fa_dir_op_e                      dir_req_op_o,
-    input  logic                            dir_done_i,
-    input  logic           [CopyCountW-1:0] dir_copies_i,
-    input  logic                            dir_entry_ok_i,
+    output logic                                dir_req_valid_o,
+    input  logic                                dir_req_ready_i,
+    output fa_dir_op_e                          dir_req_op_o,
+    input  logic                                dir_done_i,
+    input  logic           [    CopyCountW-1:0] dir_copies_i,
+    input  fa_ecc_status_e                      dir_entry_status_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // The next address is followed by the directory, so only the form bits are read here.
-    input  fa_link_t                        dir_link_i,
+    input  fa_link_t                            dir_link_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            dir_link_ok_i,
-    input  logic                            dir_walk_valid_i,
-    input  fa_copy_addr_t                   dir_walk_addr_i,
+    input  fa_ecc_status_e                      dir_link_status_i,
+    input  logic                                dir_walk_valid_i,
+    input  fa_copy_addr_t                       dir_walk_addr_i,
     // Slot placer
-    output logic                            place_req_valid_o,
-    input  logic                            place_req_ready_i,
-    output fa_place_op_e                    place_req_op_o,
-    output logic           [ SlotAddrW-1:0] place_req_addr_o,
-    input  logic                            place_done_i,
-    input  logic                            place_ok_i,
-    input  logic           [ SlotAddrW-1:0] place_addr_i,
+    output logic                                place_req_valid_o,
+    input  logic                                place_req_ready_i,
+    output fa_place_op_e                        place_req_op_o,
+    output logic           [     SlotAddrW-1:0] place_req_addr_o,
+    input  logic                                place_done_i,
+    input  logic                                place_ok_i,
+    input  logic           [     SlotAddrW-1:0] place_addr_i,
     // Bank and TCAM reads, TCAM writes
-    output logic                            op_valid_o,
-    output fa_op_t                          op_o,
-    input  logic                            op_ready_i,
-    output logic           [   BucketW-1:0] op_wdata_o,
-    input  logic                            bank_rd_valid_i,
-    input  logic           [   BucketW-1:0] bank_rdata_i     [NumBanks],
-    input  logic                            tcam_rd_valid_i,
-    input  logic           [     WordW-1:0] tcam_rdata_i
+    output logic                                op_valid_o,
+    output fa_op_t                              op_o,
+    input  logic                                op_ready_i,
+    output logic           [       BucketW-1:0] op_wdata_o,
+    input  logic                                bank_dec_valid_i,
+    input  logic           [       BucketW-1:0] bank_dec_rdata_i  [NumBanks],
+    input  fa_ecc_status_e [SlotsPerBucket-1:0] bank_dec_status_i [NumBanks],
+    input  logic                                tcam_rd_valid_i,
+    input  logic           [         WordW-1:0] tcam_rdata_i
 );
 
   localparam int unsigned TcamWdataW = 2 * TcamRawW;
@@ -84,77 +85,80 @@ module fa_copy_walk
   } slot_addr_t;
 
   // Request
-  fa_walk_e                        mode_q;
-  logic           [     RuleW-1:0] rule_q;
-  logic                            pair_q;
-  logic           [ActionIdxW-1:0] action_q;
+  fa_walk_e                            mode_q;
+  logic           [         RuleW-1:0] rule_q;
+  logic                                pair_q;
+  logic           [    ActionIdxW-1:0] action_q;
 
   // Walk state
-  state_e                          state_q;
-  state_e                          state_d;
-  state_e                          op_ret_q;
-  state_e                          op_ret_d;
-  fa_dir_op_e                      dir_op_q;
-  fa_dir_op_e                      dir_op_d;
-  fa_place_op_e                    place_op_q;
-  fa_place_op_e                    place_op_d;
-  logic                            half_q;
-  logic                            half_d;
-  logic                            walk_valid_q;
-  logic                            entry_bad_q;
-  fa_copy_addr_t                   walk_addr_q;
-  fa_copy_addr_t                   copy_q;
-  logic           [ SlotAddrW-1:0] prev_addr_q;
-  logic                            next_valid_q;
-  logic                            prev_valid_q;
-  logic           [ SlotAddrW-1:0] prev_q;
-  logic                            link_ok_q;
-  logic           [CopyCountW-1:0] copies_q;
-  logic           [CopyCountW-1:0] visited_q;
-  fa_engine_err_t                  err_q;
-  logic                            stopped_q;
+  state_e                              state_q;
+  state_e                              state_d;
+  state_e                              op_ret_q;
+  state_e                              op_ret_d;
+  fa_dir_op_e                          dir_op_q;
+  fa_dir_op_e                          dir_op_d;
+  fa_place_op_e                        place_op_q;
+  fa_place_op_e                        place_op_d;
+  logic                                half_q;
+  logic                                half_d;
+  logic                                walk_valid_q;
+  logic                                entry_bad_q;
+  fa_copy_addr_t                       walk_addr_q;
+  fa_copy_addr_t                       copy_q;
+  logic           [     SlotAddrW-1:0] prev_addr_q;
+  logic                                next_valid_q;
+  logic                                prev_valid_q;
+  logic           [     SlotAddrW-1:0] prev_q;
+  logic                                link_ok_q;
+  logic                                link_corrected_q;
+  logic           [    CopyCountW-1:0] copies_q;
+  logic           [    CopyCountW-1:0] visited_q;
+  fa_engine_err_t                      err_q;
+  logic                                stopped_q;
 
   // Copy contents and their checks
-  fa_bucket_t                      read_bucket_q;
-  fa_slot_t                        half_slot      [Halves];
-  logic           [     WordW-1:0] state_word_q   [Halves];
-  logic                            match_q;
-  logic           [    Halves-1:0] slot_bad_q;
+  fa_bucket_t                          read_bucket_q;
+  fa_ecc_status_e [SlotsPerBucket-1:0] read_status_q;
+  fa_ecc_status_e                      half_status      [Halves];
+  fa_slot_t                            half_slot        [Halves];
+  logic           [         WordW-1:0] state_word_q     [Halves];
+  logic                                match_q;
+  logic           [        Halves-1:0] slot_bad_q;
 
   // Operations
-  logic                            op_load;
-  fa_op_kind_e                     op_kind_d;
-  fa_op_kind_e                     op_kind_q;
-  logic           [  BankIdxW-1:0] op_bank_d;
-  logic           [  BankIdxW-1:0] op_bank_q;
-  logic           [BucketIdxW-1:0] op_bucket_d;
-  logic           [BucketIdxW-1:0] op_bucket_q;
-  logic           [     RuleW-1:0] op_index_d;
-  logic           [     RuleW-1:0] op_index_q;
-  logic           [           7:0] op_mask_d;
-  logic           [           7:0] op_mask_q;
-  logic                            wdata_zero;
-  logic                            wdata_patch;
-  logic           [TcamWdataW-1:0] patched_words;
-  logic           [TcamWdataW-1:0] wdata_q;
+  logic                                op_load;
+  fa_op_kind_e                         op_kind_d;
+  fa_op_kind_e                         op_kind_q;
+  logic           [      BankIdxW-1:0] op_bank_d;
+  logic           [      BankIdxW-1:0] op_bank_q;
+  logic           [    BucketIdxW-1:0] op_bucket_d;
+  logic           [    BucketIdxW-1:0] op_bucket_q;
+  logic           [         RuleW-1:0] op_index_d;
+  logic           [         RuleW-1:0] op_index_q;
+  logic           [               7:0] op_mask_d;
+  logic           [               7:0] op_mask_q;
+  logic                                wdata_zero;
+  logic                                wdata_patch;
+  logic           [    TcamWdataW-1:0] patched_words;
+  logic           [    TcamWdataW-1:0] wdata_q;
 
   // Decisions
-  slot_addr_t                      copy_slot;
-  logic           [  TcamIdxW-1:0] copy_entry;
-  logic                            copy_is_tcam;
-  logic                            addr_bad;
-  logic                            link_bad;
-  logic                            head_copy;
-  logic                            last_copy;
-  logic                            form_bad;
-  logic                            checks_content;
-  logic                            record_slot;
-  logic           [ SlotAddrW-1:0] record_addr;
-  logic                            record_stop;
-  logic           [ SlotAddrW-1:0] stop_addr;
-  fa_err_kind_e                    record_kind;
-  logic                            match;
-  logic           [    Halves-1:0] slot_bad;
+  slot_addr_t                          copy_slot;
+  logic           [      TcamIdxW-1:0] copy_entry;
+  logic                                copy_is_tcam;
+  logic                                addr_bad;
+  logic                                link_bad;
+  logic                                head_copy;
+  logic                                last_copy;
+  logic                                form_bad;
+  logic                                checks_content;
+  logic                                record_slot;
+  logic           [     SlotAddrW-1:0] record_addr;
+  logic                                record_stop;
+  logic           [     SlotAddrW-1:0] stop_addr;
+  fa_err_kind_e                        record_kind;
+  logic                                match;
+  logic           [        Halves-1:0] slot_bad;
 
   // Decide per mode whether the copy's contents are compared
   assign checks_content = !(mode_q inside {WALK_VERIFY, WALK_VALID});
@@ -168,13 +172,13 @@ module fa_copy_walk
 
   assign link_bad = !copy_is_tcam && !link_ok_q;
 
-  // Check the list's form on a good link word
+  // Check the list's form on a link word that is not uncorrectable
   assign head_copy = visited_q == CopyCountW'(1);
   assign last_copy = visited_q == copies_q;
   assign form_bad = !link_bad && ((head_copy ? prev_valid_q : (!prev_valid_q || prev_q != prev_addr_q))
       || (next_valid_q == last_copy));
 
-  // Compare each half as stored, whatever its parity
+  // Compare each half as corrected, whatever its decoder outcome
   function automatic logic state_ok(fa_walk_e mode, fa_slot_state_e state);
     unique case (mode)
       WALK_CLEAN:    return state == SLOT_PENDING;
@@ -209,7 +213,7 @@ module fa_copy_walk
       seen_state = copy_is_tcam ? entry.state : half_slot[h].state;
       seen_kind = copy_is_tcam ? entry.kind : half_slot[h].kind;
       want_kind = !pair_q ? KIND_IPV4 : (h == 0 ? KIND_IPV6_FIRST : KIND_IPV6_SECOND);
-      slot_bad[h] = !copy_is_tcam && !slot_parity_ok(half_slot[h]) && (h == 0 || pair_q);
+      slot_bad[h] = !copy_is_tcam && half_status[h] == ECC_UNCORRECTABLE && (h == 0 || pair_q);
       if ((h == 0 || pair_q) && !(seen_rule == rule_q && seen_kind == want_kind && state_ok(
               mode_q, seen_state
           ))) begin
@@ -261,7 +265,7 @@ module fa_copy_walk
         end
       end
 
-      // A walk does not start from an entry that fails its parity
+      // A walk does not start from an uncorrectable entry
       ST_STEP: begin
         if (entry_bad_q) begin
           record_stop = 1'b1;
@@ -313,7 +317,7 @@ module fa_copy_walk
       end
 
       ST_BANK_WAIT: begin
-        if (bank_rd_valid_i) begin
+        if (bank_dec_valid_i) begin
           state_d = ST_JUDGE;
         end
       end
@@ -441,7 +445,7 @@ module fa_copy_walk
         entry_bad_q <= 1'b0;
       end else begin
         if (state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_FIRST) begin
-          entry_bad_q <= !dir_entry_ok_i;
+          entry_bad_q <= dir_entry_status_i == ECC_UNCORRECTABLE;
         end
         if (state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_NEXT) begin
           visited_q <= visited_q + 1'b1;
@@ -474,20 +478,22 @@ module fa_copy_walk
       if (dir_op_q == DIR_OP_FIRST) begin
         copies_q <= dir_copies_i;
       end else begin
-        copy_q       <= walk_addr_q;
-        prev_addr_q  <= copy_q.addr;
-        next_valid_q <= dir_link_i.next_valid;
-        prev_valid_q <= dir_link_i.prev_valid;
-        prev_q       <= dir_link_i.prev;
-        link_ok_q    <= dir_link_ok_i;
+        copy_q           <= walk_addr_q;
+        prev_addr_q      <= copy_q.addr;
+        next_valid_q     <= dir_link_i.next_valid;
+        prev_valid_q     <= dir_link_i.prev_valid;
+        prev_q           <= dir_link_i.prev;
+        link_ok_q        <= dir_link_status_i != ECC_UNCORRECTABLE;
+        link_corrected_q <= dir_link_status_i == ECC_CORRECTED;
       end
     end
   end
 
   // Capture the copy's slots or entry words
   always_ff @(posedge clk_i) begin
-    if (state_q == ST_BANK_WAIT && bank_rd_valid_i) begin
-      read_bucket_q <= fa_bucket_t'(bank_rdata_i[copy_slot.bank]);
+    if (state_q == ST_BANK_WAIT && bank_dec_valid_i) begin
+      read_bucket_q <= fa_bucket_t'(bank_dec_rdata_i[copy_slot.bank]);
+      read_status_q <= bank_dec_status_i[copy_slot.bank];
     end
     if (state_q == ST_TCAM_WAIT && tcam_rd_valid_i) begin
       state_word_q[half_q] <= tcam_rdata_i;
@@ -500,8 +506,10 @@ module fa_copy_walk
 
   // Split the held bucket into the copy's two slots
   always_comb begin
-    half_slot[0] = read_bucket_q[copy_slot.slot];
-    half_slot[1] = read_bucket_q[copy_slot.slot|SlotIdxW'(1)];
+    half_slot[0]   = read_bucket_q[copy_slot.slot];
+    half_slot[1]   = read_bucket_q[copy_slot.slot|SlotIdxW'(1)];
+    half_status[0] = read_status_q[copy_slot.slot];
+    half_status[1] = read_status_q[copy_slot.slot|SlotIdxW'(1)];
   end
 
   // Patch word 2 of each entry: the state for turning copies valid, else the action
@@ -602,7 +610,7 @@ module fa_copy_walk
                          (op_wdata_o), clk_i, rst_ni)
   `FA_ASSERT(PairAtEvenEntry,
              op_valid_o && pair_q && op_kind_q == OP_TCAM_WRITE |-> !op_index_q[0], clk_i, rst_ni)
-  `FA_ASSERT(ReadOnlyWhenAsked, bank_rd_valid_i && busy_o |-> state_q == ST_BANK_WAIT, clk_i,
+  `FA_ASSERT(ReadOnlyWhenAsked, bank_dec_valid_i && busy_o |-> state_q == ST_BANK_WAIT, clk_i,
              rst_ni)
   `FA_ASSERT_KNOWN(ControlKnown, {busy_o, done_o, op_valid_o, place_req_valid_o, dir_req_valid_o},
                    clk_i, rst_ni)
@@ -614,6 +622,13 @@ module fa_copy_walk
   `FA_COVER(FormFailedMidList, state_q == ST_LOCATE && form_bad && !head_copy && !last_copy, clk_i,
             rst_ni)
   `FA_COVER(SlotFailed, record_slot, clk_i, rst_ni)
+  `FA_COVER(CorrectedLinkFollowed,
+            state_q == ST_LOCATE && !copy_is_tcam && link_corrected_q && !addr_bad && !form_bad,
+            clk_i, rst_ni)
+  `FA_COVER(
+      CorrectedSlotJudged,
+      state_q == ST_ACT && !copy_is_tcam && match_q && (half_status[0] == ECC_CORRECTED || (pair_q && half_status[1] == ECC_CORRECTED)),
+      clk_i, rst_ni)
 
   // Walks refused at their start by an entry that failed after the command's own read
   `FA_COVER(CheckRefused, refused && mode_q == WALK_CHECK, clk_i, rst_ni)

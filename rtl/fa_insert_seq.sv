@@ -24,7 +24,7 @@ module fa_insert_seq
     output fa_copy_addr_t                   dir_req_addr_o,
     output logic           [ SlotAddrW-1:0] dir_req_from_o,
     input  logic                            dir_done_i,
-    input  logic                            dir_entry_ok_i,
+    input  fa_ecc_status_e                  dir_entry_status_i,
     // Copy list walks
     output logic                            walk_start_o,
     output fa_walk_e                        walk_mode_o,
@@ -174,6 +174,7 @@ module fa_insert_seq
   logic           [           7:0] op_mask_q;
   logic                            wdata_load;
   logic                            own_entry_read;
+  logic                            dir_entry_ok;
   logic                            pair;
   logic                            tcam_room;
 
@@ -193,6 +194,9 @@ module fa_insert_seq
 
   // Error of a failing own entry
   assign entry_err = '{valid: 1'b1, kind: ERR_DIRECTORY, addr: SlotAddrW'(rule_i)};
+
+  // A corrected entry is used as read, and only an uncorrectable one fails
+  assign dir_entry_ok = dir_entry_status_i != ECC_UNCORRECTABLE;
 
   // A prepend reads the rule's own entry, and so does a move of one of its copies
   assign own_entry_read = dir_op_q == DIR_OP_PREPEND ||
@@ -283,12 +287,12 @@ module fa_insert_seq
       // writes no more of its path.
       ST_DIR_WAIT: begin
         if (dir_done_i) begin
-          if (own_entry_read && !dir_entry_ok_i) begin
+          if (own_entry_read && !dir_entry_ok) begin
             entry_lost_d = 1'b1;
             err_d        = entry_err;
           end
-          if (own_entry_read && !dir_entry_ok_i && dir_op_q == DIR_OP_PREPEND) begin
-            status_d = STATUS_PARITY;
+          if (own_entry_read && !dir_entry_ok && dir_op_q == DIR_OP_PREPEND) begin
+            status_d = STATUS_ECC;
             state_d  = ST_DONE;
           end else begin
             state_d = ret_q;
@@ -362,7 +366,7 @@ module fa_insert_seq
 
       ST_PLACED: begin
         if (entry_lost_q) begin
-          status_d = STATUS_PARITY;
+          status_d = STATUS_ECC;
           state_d  = ST_DONE;
         end else if (place_ok_q) begin
           dir_load   = 1'b1;
@@ -455,18 +459,18 @@ module fa_insert_seq
       // A clean-up after a failed check always ends the insert
       // A walk that did not start leaves the entry, the checkers and the copies as they are,
       // because the entry that names them cannot be trusted. The entry is freed only after a
-      // walk that read it with good parity.
+      // walk that read it without an uncorrectable error.
       ST_WALK_END: begin
         err_d = walk_err;
         if (walk_refused) begin
           entry_lost_d = 1'b1;
-          status_d     = STATUS_PARITY;
+          status_d     = STATUS_ECC;
           state_d      = ST_DONE;
         end else begin
           unique case (walk_q)
             WALK_CLEAN: begin
               if (walk_err.valid) begin
-                status_d = STATUS_PARITY;
+                status_d = STATUS_ECC;
                 state_d  = ST_RELEASE;
               end else begin
                 dir_load  = 1'b1;
@@ -498,7 +502,7 @@ module fa_insert_seq
               end
             end
             default: begin
-              status_d = STATUS_PARITY;
+              status_d = STATUS_ECC;
               state_d  = ST_RELEASE;
             end
           endcase
@@ -582,7 +586,7 @@ module fa_insert_seq
     end
   end
 
-  // Build the directory request; the directory adds the parity
+  // Build the directory request; the directory adds the check bits
   always_comb begin
     dir_wentry_d = '0;
     if (entry_sel == ENTRY_INSTALL) begin
@@ -660,9 +664,8 @@ module fa_insert_seq
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
   `FA_ASSERT(OneEndPerInsert, done_o |=> !done_o, clk_i, rst_ni)
-  `FA_ASSERT(ParityWithError, done_o && status_q == STATUS_PARITY |-> err_q.valid, clk_i, rst_ni)
-  `FA_ASSERT(ErrorOnlyWithParity, done_o && status_q != STATUS_PARITY |-> !err_q.valid, clk_i,
-             rst_ni)
+  `FA_ASSERT(EccWithError, done_o && status_q == STATUS_ECC |-> err_q.valid, clk_i, rst_ni)
+  `FA_ASSERT(ErrorOnlyWithEcc, done_o && status_q != STATUS_ECC |-> !err_q.valid, clk_i, rst_ni)
   `FA_ASSERT(
       NoCopyAfterCleanError,
       state_q == ST_WALK_END && walk_q == WALK_CLEAN && walk_err_i.valid |=> !part_drop_o && !copy_first_o,
@@ -700,13 +703,13 @@ module fa_insert_seq
   `FA_COVER(InsertRolledBack, state_q == ST_WALK_END && walk_q == WALK_ROLLBACK && !walk_refused,
             clk_i, rst_ni)
   `FA_COVER(OwnEntryLostAtPrepend,
-            state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_PREPEND && !dir_entry_ok_i,
+            state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_PREPEND && !dir_entry_ok,
             clk_i, rst_ni)
   `FA_COVER(
       OwnEntryLostAtMove,
-      state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_MOVE && own_entry_read && !dir_entry_ok_i,
+      state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_MOVE && own_entry_read && !dir_entry_ok,
       clk_i, rst_ni)
-  `FA_COVER(MakeValidParity,
+  `FA_COVER(MakeValidUncorrectable,
             state_q == ST_WALK_END && walk_q == WALK_VALID && walk_err_i.valid && !walk_refused,
             clk_i, rst_ni)
 

@@ -38,8 +38,10 @@ module fa_place_move
     input logic op_ready_i,
     output logic [BucketW-1:0] op_wdata_o,
     output logic signed [DeltaW-1:0] op_occ_delta_o,
-    input logic bank_rd_valid_i,
-    input logic [BucketW-1:0] bank_rdata_i[NumBanks],
+    output logic [SlotsPerBucket-1:0] op_keep_o,
+    input logic bank_dec_valid_i,
+    input logic [BucketW-1:0] bank_dec_rdata_i[NumBanks],
+    input fa_ecc_status_e [SlotsPerBucket-1:0] bank_dec_status_i[NumBanks],
     // Reads of the search, summarized here while the unit is idle
     input logic search_capture_i,
     input logic [PartIdxW-1:0] search_part_i,
@@ -110,7 +112,9 @@ module fa_place_move
   // Write image and the copy carried into it
   fa_bucket_t                                                            image_q;
   fa_slot_t     [         Sides-1:0]                                     carry_q;
+  logic                                                                  carry_corrected_q;
   slot_sel_e    [SlotsPerBucket-1:0]                                     sel_q;
+  logic         [SlotsPerBucket-1:0]                                     keep_q;
 
   // Moves and completion
   logic                                                                  move_valid_q;
@@ -122,9 +126,9 @@ module fa_place_move
   slot_addr_t                                                            addr_q;
 
   // Summaries
-  fa_bucket_t                                                            side_bucket   [Sides];
+  fa_bucket_t                                                            side_bucket       [Sides];
   logic                                                                  sum_valid;
-  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_parity_ok;
+  logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_correctable;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_free;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_single;
@@ -161,6 +165,7 @@ module fa_place_move
   logic                                                                  plan_write;
   logic                                                                  plan_abort;
   slot_sel_e    [SlotsPerBucket-1:0]                                     sel_d;
+  logic         [SlotsPerBucket-1:0]                                     keep_d;
   logic         [SlotsPerBucket-1:0]                                     new_used;
   logic signed  [        DeltaW-1:0]                                     delta_d;
   logic         [    BucketIdxW-1:0]                                     new_alt;
@@ -197,7 +202,7 @@ module fa_place_move
     return slots;
   endfunction
 
-  // Turn a copy valid or give it a new action, correcting the parity for the changed bits
+  // Turn a copy valid or give it a new action; the operation port encodes the changed slot
   function automatic fa_slot_t patch_slot(fa_slot_t slot, logic make_valid,
                                           logic [ActionIdxW-1:0] action);
     fa_slot_t patched;
@@ -207,16 +212,14 @@ module fa_place_move
     end else begin
       patched.action = action;
     end
-    patched.parity = slot.parity ^ (^(slot.state ^ patched.state)) ^
-        (^(slot.action ^ patched.action));
     return patched;
   endfunction
 
-  // Summarize each bucket read
   // Summarize each bucket read, the search's included
-  // One summary serves both units, because its bank select and parity trees are the largest
-  // logic of placement. The search reads only while this unit is idle.
-  assign capture  = bank_rd_valid_i && rd_pending_q;
+  // One summary serves both units, because its bank select is the largest logic of placement.
+  // The search reads only while this unit is idle. Every read is taken corrected from the
+  // decoders, one cycle after the stored data.
+  assign capture  = bank_dec_valid_i && rd_pending_q;
   assign sum_part = state_q == ST_IDLE ? search_part_i : part_q;
 
   fa_bucket_summary u_summary (
@@ -224,10 +227,11 @@ module fa_place_move
       .rst_ni       (rst_ni),
       .capture_i    (capture || search_capture_i),
       .part_i       (sum_part),
-      .bank_rdata_i (bank_rdata_i),
+      .bank_rdata_i (bank_dec_rdata_i),
+      .bank_status_i(bank_dec_status_i),
       .side_bucket_o(side_bucket),
       .valid_o      (sum_valid),
-      .parity_ok_o  (sum_parity_ok),
+      .correctable_o(sum_correctable),
       .used_o       (sum_used),
       .free_o       (sum_free),
       .single_o     (sum_single),
@@ -283,8 +287,8 @@ module fa_place_move
 
   // Check the resident that moves in against the search
   // The bucket that it leaves and the one it enters were read again for this step, and the
-  // carried copy holds its first slot as read. It still qualifies when it keeps its state, kind,
-  // parity and rule number. The resident taken out was written into its new bucket by the step
+  // carried copy holds its first slot as read. It still qualifies when it keeps its state, kind
+  // and rule number and has not become uncorrectable. The resident taken out was written into its new bucket by the step
   // before, so it leaves whatever it now holds.
   assign out_mask = has_out ? copy_slots(out_slot, out_pair) : '0;
   assign in_ok = !has_in ||
@@ -299,7 +303,7 @@ module fa_place_move
 
   // Check the slots of a single-copy request
   assign single_mask = copy_slots(req_addr_q.slot, req_pair_q);
-  assign single_bad = single_mask & ~sum_parity_ok[req_addr_q.bank[0]];
+  assign single_bad = single_mask & ~sum_correctable[req_addr_q.bank[0]];
   assign fail_slot = single_bad[req_addr_q.slot] ? req_addr_q.slot :
       (req_addr_q.slot | SlotIdxW'(1));
 
@@ -347,6 +351,13 @@ module fa_place_move
     end
   end
 
+  // Keep an untouched uncorrectable slot exactly as stored; every other slot is encoded anew
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      keep_d[s] = sel_d[s] == SEL_KEEP && !sum_correctable[plan_side][s];
+    end
+  end
+
   // Count the change of used slots
   always_comb begin
     for (int s = 0; s < SlotsPerBucket; s++) begin
@@ -362,20 +373,15 @@ module fa_place_move
                       $signed({1'b0, CountW'($countones(sum_used[plan_side]))}));
   end
 
-  // Give the carried copy its alternate bucket and parity
-  // A moved copy keeps its stored parity corrected for the changed bits, which equals the
-  // parity computed anew because only residents with good parity move.
+  // Give the carried copy its alternate bucket
+  // Only residents that are not uncorrectable move, so the copy is written from its corrected
+  // data and encoded by the operation port.
   assign new_alt = has_in ? prev_bucket : (cur_side ? bucket0_q : bucket1_q);
 
   always_comb begin
     for (int h = 0; h < Sides; h++) begin
       carry_alt[h] = carry_q[h];
       carry_alt[h].alt_bucket = new_alt;
-      if (has_in) begin
-        carry_alt[h].parity = carry_q[h].parity ^ (^(carry_q[h].alt_bucket ^ new_alt));
-      end else begin
-        carry_alt[h].parity = ^carry_alt[h][SlotW-2:0];
-      end
     end
   end
 
@@ -417,6 +423,7 @@ module fa_place_move
       occ_delta_q  <= '0;
       rd_pending_q <= 1'b0;
       sel_q        <= {SlotsPerBucket{SEL_KEEP}};
+      keep_q       <= '0;
       move_valid_q <= 1'b0;
       move_rule_q  <= '0;
       move_from_q  <= '0;
@@ -478,6 +485,7 @@ module fa_place_move
 
         ST_PLAN: begin
           sel_q       <= sel_d;
+          keep_q      <= keep_d;
           occ_delta_q <= delta_d;
           if (phase_q == PHASE_EXEC) begin
             abort_q     <= plan_abort;
@@ -566,9 +574,13 @@ module fa_place_move
       if (has_in) begin
         carry_q[0] <= side_bucket[prev_side][in_slot];
         carry_q[1] <= side_bucket[prev_side][in_slot|SlotIdxW'(1)];
+        carry_corrected_q <= bank_dec_status_i[{part_q, prev_side}][in_slot] == ECC_CORRECTED ||
+            (in_pair && bank_dec_status_i[{part_q, prev_side}][in_slot|SlotIdxW'(1)] ==
+             ECC_CORRECTED);
       end else begin
         carry_q[0] <= req_copy_i.first;
         carry_q[1] <= req_copy_i.second;
+        carry_corrected_q <= 1'b0;
       end
     end else if (state_q == ST_PLAN && phase_q == PHASE_EXEC) begin
       carry_q <= carry_alt;
@@ -590,6 +602,7 @@ module fa_place_move
   assign op_o           = op_q;
   assign op_wdata_o     = image_q;
   assign op_occ_delta_o = occ_delta_q;
+  assign op_keep_o      = keep_q;
   assign bucket_o       = side_bucket;
   assign sum_valid_o    = sum_valid;
   assign sum_free_o     = sum_free;
@@ -601,28 +614,36 @@ module fa_place_move
 `ifndef SYNTHESIS
   localparam int unsigned SettleW = $clog2(OpSettleCycles + 1);
 
-  fa_bucket_t                   read_image_q;
-  logic                         moved_seen_q;
-  logic                         moved_pair_q;
-  logic        [     RuleW-1:0] moved_rule_q;
-  slot_addr_t                   moved_from_q;
-  logic        [   SettleW-1:0] settle_q;
-  logic        [   PathLen-1:0] written_q;
-  logic                         write_accept;
-  fa_bucket_t                   written;
-  logic        [  BankIdxW-1:0] write_bank;
-  logic        [BucketIdxW-1:0] write_bucket;
-  logic                         kept_ok;
-  logic                         bad_kept;
-  logic                         fresh_parity_ok;
-  logic                         break_after_make;
-  logic                         new_copy_pending;
-  logic                         path_distinct;
-  logic signed [    DeltaW-1:0] seen_delta;
+  fa_bucket_t                       read_image_q;
+  logic        [SlotsPerBucket-1:0] read_correctable_q;
+  logic        [SlotsPerBucket-1:0] prev_correctable_q;
+  logic                             moved_seen_q;
+  logic                             moved_pair_q;
+  logic        [         RuleW-1:0] moved_rule_q;
+  slot_addr_t                       moved_from_q;
+  logic        [       SettleW-1:0] settle_q;
+  logic        [       PathLen-1:0] written_q;
+  logic                             write_accept;
+  fa_bucket_t                       written;
+  logic        [      BankIdxW-1:0] write_bank;
+  logic        [    BucketIdxW-1:0] write_bucket;
+  logic                             kept_ok;
+  logic                             bad_kept;
+  logic                             changed_encoded;
+  logic                             break_after_make;
+  logic                             new_copy_pending;
+  logic                             path_distinct;
+  logic signed [        DeltaW-1:0] seen_delta;
 
   always_ff @(posedge clk_i) begin
     if (capture) begin
       read_image_q <= side_bucket[phase_q==PHASE_EXEC?cur_side : req_addr_q.bank[0]];
+      for (int s = 0; s < SlotsPerBucket; s++) begin
+        read_correctable_q[s] <= bank_dec_status_i[{
+          part_q, phase_q == PHASE_EXEC ? cur_side : req_addr_q.bank[0]
+        }][s] != ECC_UNCORRECTABLE;
+        prev_correctable_q[s] <= bank_dec_status_i[{part_q, prev_side}][s] != ECC_UNCORRECTABLE;
+      end
     end
   end
 
@@ -665,7 +686,7 @@ module fa_place_move
     int used_after;
     kept_ok = 1'b1;
     bad_kept = 1'b1;
-    fresh_parity_ok = 1'b1;
+    changed_encoded = 1'b1;
     break_after_make = 1'b1;
     new_copy_pending = 1'b1;
     used_before = 0;
@@ -673,17 +694,16 @@ module fa_place_move
     for (int s = 0; s < SlotsPerBucket; s++) begin
       used_before += int'(read_image_q[s].state != SLOT_EMPTY);
       used_after += int'(written[s].state != SLOT_EMPTY);
-      if (sel_q[s] == SEL_KEEP && written[s] != read_image_q[s]) begin
+      if (sel_q[s] == SEL_KEEP &&
+          (written[s] != read_image_q[s] || op_keep_o[s] == read_correctable_q[s])) begin
         kept_ok = 1'b0;
       end
       if (written[s] != read_image_q[s]) begin
-        // A slot with bad parity is never rewritten, only cleared by a delete or as the
+        // An uncorrectable slot is never rewritten, only cleared by a delete or as the
         // resident taken out of a path step. The slot that a moved resident left may also
         // take the next copy, because that resident's copy was written whole before the
         // upset could be seen, so no corrupted content stays in use.
-        if (!slot_parity_ok(
-                read_image_q[s]
-            ) && !(written[s] == '0 && sel_q[s] == SEL_ZERO &&
+        if (!read_correctable_q[s] && !(written[s] == '0 && sel_q[s] == SEL_ZERO &&
                    (phase_q == PHASE_EXEC || req_op_q == PLACE_CLEAR)) &&
             !(phase_q == PHASE_EXEC && moved_seen_q && moved_from_q.bank == write_bank &&
               moved_from_q.bucket == write_bucket &&
@@ -691,8 +711,8 @@ module fa_place_move
                (moved_pair_q && (moved_from_q.slot | SlotIdxW'(1)) == SlotIdxW'(s))))) begin
           bad_kept = 1'b0;
         end
-        if (written[s] != '0 && !slot_parity_ok(written[s])) begin
-          fresh_parity_ok = 1'b0;
+        if (op_keep_o[s]) begin
+          changed_encoded = 1'b0;
         end
         // A resident leaves its slot only after its new place was written
         if (phase_q == PHASE_EXEC && read_image_q[s].state != SLOT_EMPTY &&
@@ -700,9 +720,7 @@ module fa_place_move
               moved_from_q.bucket == write_bucket &&
               (moved_from_q.slot == SlotIdxW'(s) ||
                (moved_pair_q && (moved_from_q.slot | SlotIdxW'(1)) == SlotIdxW'(s))) &&
-              (read_image_q[s].rule == moved_rule_q || !slot_parity_ok(
-                read_image_q[s]
-            )))) begin
+              (read_image_q[s].rule == moved_rule_q || !read_correctable_q[s]))) begin
           break_after_make = 1'b0;
         end
         // The new copy is written pending
@@ -727,10 +745,11 @@ module fa_place_move
     end
   end
 
-  `FA_ASSERT(WdataSettled, settle_q != '0 |-> $stable(op_wdata_o), clk_i, rst_ni)
+  `FA_ASSERT(WdataSettled, settle_q != '0 |-> $stable(op_wdata_o) && $stable(op_keep_o), clk_i,
+             rst_ni)
   `FA_ASSERT(UntouchedSlotsKept, write_accept |-> kept_ok, clk_i, rst_ni)
-  `FA_ASSERT(BadParityNeverRewritten, write_accept |-> bad_kept, clk_i, rst_ni)
-  `FA_ASSERT(ChangedSlotParityGood, write_accept |-> fresh_parity_ok, clk_i, rst_ni)
+  `FA_ASSERT(UncorrectableNeverRewritten, write_accept |-> bad_kept, clk_i, rst_ni)
+  `FA_ASSERT(ChangedSlotEncoded, write_accept |-> changed_encoded, clk_i, rst_ni)
   `FA_ASSERT(MakeBeforeBreak, write_accept |-> break_after_make, clk_i, rst_ni)
   `FA_ASSERT(NewCopyPending, write_accept |-> new_copy_pending, clk_i, rst_ni)
   `FA_ASSERT(OccDeltaMatches, write_accept |-> seen_delta == op_occ_delta_o, clk_i, rst_ni)
@@ -777,13 +796,6 @@ module fa_place_move
       end
       if (planned) begin
         carry_expected[h].alt_bucket = new_alt;
-        if (has_in) begin
-          carry_expected[h].parity = carry_expected[h].parity ^
-              (^(carry_expected[h].alt_bucket ^ read_prev_q[h == 0 ? in_slot :
-                                                               (in_slot | SlotIdxW'(1))].alt_bucket));
-        end else begin
-          carry_expected[h].parity = ^carry_expected[h][SlotW-2:0];
-        end
       end
     end
   end
@@ -809,9 +821,7 @@ module fa_place_move
       if (phase_q == PHASE_EXEC) begin
         if (sel_q[s] == SEL_PATCH || (sel_q[s] == SEL_ZERO && !out_mask[s]) ||
             (sel_q[s] inside {SEL_FIRST, SEL_SECOND} && !out_mask[s] &&
-             !(slot_parity_ok(
-                read_image_q[s]
-            ) && read_image_q[s].state == SLOT_EMPTY))) begin
+             !(read_correctable_q[s] && read_image_q[s].state == SLOT_EMPTY))) begin
           sel_ok = 1'b0;
         end
         if (sel_q[s] == SEL_SECOND && (s % 2 == 0 || sel_q[s^1] != SEL_FIRST)) begin
@@ -821,9 +831,7 @@ module fa_place_move
         if ((sel_q[s] != SEL_KEEP && !single_mask[s]) || sel_q[s] inside {SEL_FIRST, SEL_SECOND} ||
             (sel_q[s] == SEL_ZERO && req_op_q != PLACE_CLEAR) ||
             (sel_q[s] == SEL_PATCH && !(req_op_q inside {PLACE_MAKE_VALID, PLACE_SET_ACTION} &&
-                                        slot_parity_ok(
-                read_image_q[s]
-            )))) begin
+                                        read_correctable_q[s]))) begin
           sel_ok = 1'b0;
         end
       end
@@ -836,27 +844,20 @@ module fa_place_move
   always_comb begin
     summary_ok = 1'b1;
     for (int s = 0; s < SlotsPerBucket; s++) begin
-      if (sum_parity_ok[plan_side][s] != slot_parity_ok(
-              read_image_q[s]
-          ) || sum_free[plan_side][s] != (slot_parity_ok(
-              read_image_q[s]
-          ) && read_image_q[s].state == SLOT_EMPTY) ||
+      if (sum_correctable[plan_side][s] != read_correctable_q[s] ||
+          sum_free[plan_side][s] != (read_correctable_q[s] && read_image_q[s].state == SLOT_EMPTY) ||
               sum_used[plan_side][s] != (read_image_q[s].state != SLOT_EMPTY)) begin
         summary_ok = 1'b0;
       end
-      if (phase_q == PHASE_EXEC && has_in && sum_single[prev_side][s] != (slot_parity_ok(
-              read_prev_q[s]
-          ) && read_prev_q[s].state inside {SLOT_PENDING, SLOT_VALID} &&
+      if (phase_q == PHASE_EXEC && has_in && sum_single[prev_side][s] != (prev_correctable_q[s] &&
+          read_prev_q[s].state inside {SLOT_PENDING, SLOT_VALID} &&
               read_prev_q[s].kind == KIND_IPV4)) begin
         summary_ok = 1'b0;
       end
     end
     for (int p = 0; p < PairsPerBucket; p++) begin
-      if (phase_q == PHASE_EXEC && has_in && sum_pair[prev_side][p] != (slot_parity_ok(
-              read_prev_q[2*p]
-          ) && slot_parity_ok(
-              read_prev_q[2*p+1]
-          ) && read_prev_q[2*p].state inside {SLOT_PENDING, SLOT_VALID} &&
+      if (phase_q == PHASE_EXEC && has_in && sum_pair[prev_side][p] != (prev_correctable_q[2*p] &&
+          prev_correctable_q[2*p+1] && read_prev_q[2*p].state inside {SLOT_PENDING, SLOT_VALID} &&
               read_prev_q[2*p+1].state inside {SLOT_PENDING, SLOT_VALID} && read_prev_q[2*p].kind ==
               KIND_IPV6_FIRST && read_prev_q[2*p+1].kind == KIND_IPV6_SECOND &&
               read_prev_q[2*p].rule == read_prev_q[2*p+1].rule)) begin
@@ -936,7 +937,7 @@ module fa_place_move
 `endif
 
   `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
-                     (op_wdata_o) && $stable(op_occ_delta_o), clk_i, rst_ni)
+                     (op_wdata_o) && $stable(op_occ_delta_o) && $stable(op_keep_o), clk_i, rst_ni)
   `FA_ASSERT(OneBankWritten, op_valid_o && op_o.kind == OP_BANK_WRITE |-> $onehot(op_o.bank_mask),
              clk_i, rst_ni)
   `FA_ASSERT(OnlyBankOps, op_valid_o |-> op_o.kind inside {OP_BANK_READ, OP_BANK_WRITE}, clk_i,
@@ -947,7 +948,7 @@ module fa_place_move
              rst_ni)
   `FA_ASSERT(CopyHeld, state_q != ST_IDLE && req_op_q == PLACE_COPY |-> $stable(req_copy_i), clk_i,
              rst_ni)
-  `FA_ASSERT(ReadOnlyWhenAsked, bank_rd_valid_i && state_q != ST_IDLE |-> rd_pending_q, clk_i,
+  `FA_ASSERT(ReadOnlyWhenAsked, bank_dec_valid_i && state_q != ST_IDLE |-> rd_pending_q, clk_i,
              rst_ni)
   `FA_ASSERT(ReadsApart, op_accept |-> !rd_pending_q, clk_i, rst_ni)
   `FA_ASSERT(SearchReadsWhenIdle, search_capture_i |-> state_q == ST_IDLE && !rd_pending_q, clk_i,
@@ -969,6 +970,10 @@ module fa_place_move
   `FA_ASSERT(WdataKnown, op_valid_o && op_o.kind == OP_BANK_WRITE |-> !$isunknown(op_wdata_o),
              clk_i, rst_ni)
   `FA_COVER(MovedPair, move_valid_o && move_ready_i && in_pair, clk_i, rst_ni)
+  `FA_COVER(CorrectedSlotMoved, move_valid_o && move_ready_i && carry_corrected_q, clk_i, rst_ni)
+  `FA_COVER(UncorrectableSlotLeft,
+            op_valid_o && op_ready_i && op_o.kind == OP_BANK_WRITE && op_keep_o != '0, clk_i,
+            rst_ni)
   `FA_COVER(PathAborted, state_q == ST_PLAN && phase_q == PHASE_EXEC && plan_abort, clk_i, rst_ni)
   `FA_COVER(PathStopped, state_q == ST_PLAN && phase_q == PHASE_EXEC && stop_q, clk_i, rst_ni)
   `FA_COVER(FourMovesDone, done_o && ok_o && req_path_i.moves == LevelW'(MaxMoves), clk_i, rst_ni)

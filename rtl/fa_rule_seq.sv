@@ -7,95 +7,96 @@ module fa_rule_seq
 #(
     localparam int unsigned WordW = 128
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // Command and completion
-    input  logic                             start_i,
+    input  logic                                start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Argument bits outside the rule's fields are ignored by definition.
-    input  fa_cmd_t                          cmd_i,
+    input  fa_cmd_t                             cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           [RangeLimitW-1:0] range_limit_i,
-    output logic                             busy_o,
-    output logic                             cpl_valid_o,
-    output fa_cpl_t                          cpl_o,
-    input  logic                             cpl_ready_i,
-    input  logic                             op_pending_i,
+    input  logic           [   RangeLimitW-1:0] range_limit_i,
+    output logic                                busy_o,
+    output logic                                cpl_valid_o,
+    output fa_cpl_t                             cpl_o,
+    input  logic                                cpl_ready_i,
+    input  logic                                op_pending_i,
     // Held rule and range limit of an insert
-    output fa_rule_t                         rule_o,
-    output logic           [RangeLimitW-1:0] range_limit_o,
+    output fa_rule_t                            rule_o,
+    output logic           [   RangeLimitW-1:0] range_limit_o,
     // Rule directory
-    output logic                             dir_req_valid_o,
-    input  logic                             dir_req_ready_i,
-    output fa_dir_op_e                       dir_req_op_o,
-    output logic           [      RuleW-1:0] dir_req_rule_o,
-    output fa_dir_entry_t                    dir_req_entry_o,
-    output fa_copy_addr_t                    dir_req_addr_o,
-    output logic           [  SlotAddrW-1:0] dir_req_from_o,
-    input  logic                             dir_done_i,
-    input  fa_dir_entry_t                    dir_entry_i,
-    input  logic                             dir_entry_ok_i,
-    input  fa_link_t                         dir_link_i,
-    input  logic                             dir_link_ok_i,
-    input  logic                             dir_walk_valid_i,
-    input  fa_copy_addr_t                    dir_walk_addr_i,
+    output logic                                dir_req_valid_o,
+    input  logic                                dir_req_ready_i,
+    output fa_dir_op_e                          dir_req_op_o,
+    output logic           [         RuleW-1:0] dir_req_rule_o,
+    output fa_dir_entry_t                       dir_req_entry_o,
+    output fa_copy_addr_t                       dir_req_addr_o,
+    output logic           [     SlotAddrW-1:0] dir_req_from_o,
+    input  logic                                dir_done_i,
+    input  fa_dir_entry_t                       dir_entry_i,
+    input  fa_ecc_status_e                      dir_entry_status_i,
+    input  fa_link_t                            dir_link_i,
+    input  fa_ecc_status_e                      dir_link_status_i,
+    input  logic                                dir_walk_valid_i,
+    input  fa_copy_addr_t                       dir_walk_addr_i,
     // Range planner
-    output logic                             plan_o,
-    output logic                             retry_o,
-    output logic                             release_o,
-    output fa_range_plan_t                   release_plan_o,
-    input  logic                             planner_done_i,
-    input  logic                             planner_ok_i,
-    input  fa_range_plan_t                   planner_plan_i,
+    output logic                                plan_o,
+    output logic                                retry_o,
+    output logic                                release_o,
+    output fa_range_plan_t                      release_plan_o,
+    input  logic                                planner_done_i,
+    input  logic                                planner_ok_i,
+    input  fa_range_plan_t                      planner_plan_i,
     // Copy generator
-    output logic                             rank_o,
-    input  logic                             rank_done_i,
-    input  logic                             part_valid_i,
-    input  logic           [   PartIdxW-1:0] part_i,
-    input  logic           [ CopyCountW-1:0] part_copies_i,
-    output logic                             part_drop_o,
-    output logic                             copy_first_o,
-    output logic                             copy_next_o,
-    input  logic                             copy_valid_i,
-    input  fa_copy_t                         copy_i,
-    input  logic                             copy_last_i,
-    input  logic           [ CopyCountW-1:0] combos_i,
-    output logic                             tcam_first_o,
-    output logic                             tcam_next_o,
-    input  logic                             tcam_valid_i,
-    input  logic           [ 2*TcamRawW-1:0] tcam_data_i,
-    input  logic                             tcam_last_i,
+    output logic                                rank_o,
+    input  logic                                rank_done_i,
+    input  logic                                part_valid_i,
+    input  logic           [      PartIdxW-1:0] part_i,
+    input  logic           [    CopyCountW-1:0] part_copies_i,
+    output logic                                part_drop_o,
+    output logic                                copy_first_o,
+    output logic                                copy_next_o,
+    input  logic                                copy_valid_i,
+    input  fa_copy_t                            copy_i,
+    input  logic                                copy_last_i,
+    input  logic           [    CopyCountW-1:0] combos_i,
+    output logic                                tcam_first_o,
+    output logic                                tcam_next_o,
+    input  logic                                tcam_valid_i,
+    input  logic           [    2*TcamRawW-1:0] tcam_data_i,
+    input  logic                                tcam_last_i,
     // Slot placer
-    output logic                             place_req_valid_o,
-    input  logic                             place_req_ready_i,
-    output fa_place_op_e                     place_req_op_o,
-    output fa_copy_t                         place_req_copy_o,
-    output logic           [  SlotAddrW-1:0] place_req_addr_o,
-    output logic                             place_req_pair_o,
-    output logic           [ ActionIdxW-1:0] place_req_action_o,
-    input  logic                             place_done_i,
-    input  logic                             place_ok_i,
-    input  logic           [  SlotAddrW-1:0] place_addr_i,
-    input  logic                             move_valid_i,
-    output logic                             move_ready_o,
-    input  logic           [      RuleW-1:0] move_rule_i,
-    input  logic           [  SlotAddrW-1:0] move_from_i,
-    input  logic           [  SlotAddrW-1:0] move_to_i,
+    output logic                                place_req_valid_o,
+    input  logic                                place_req_ready_i,
+    output fa_place_op_e                        place_req_op_o,
+    output fa_copy_t                            place_req_copy_o,
+    output logic           [     SlotAddrW-1:0] place_req_addr_o,
+    output logic                                place_req_pair_o,
+    output logic           [    ActionIdxW-1:0] place_req_action_o,
+    input  logic                                place_done_i,
+    input  logic                                place_ok_i,
+    input  logic           [     SlotAddrW-1:0] place_addr_i,
+    input  logic                                move_valid_i,
+    output logic                                move_ready_o,
+    input  logic           [         RuleW-1:0] move_rule_i,
+    input  logic           [     SlotAddrW-1:0] move_from_i,
+    input  logic           [     SlotAddrW-1:0] move_to_i,
     // Own operations: bank and TCAM reads, TCAM writes, counter clear
-    output logic                             op_valid_o,
-    output fa_op_t                           op_o,
-    input  logic                             op_ready_i,
-    output logic           [    BucketW-1:0] op_wdata_o,
-    input  logic                             bank_rd_valid_i,
-    input  logic           [    BucketW-1:0] bank_rdata_i      [NumBanks],
-    input  logic                             tcam_rd_valid_i,
-    input  logic           [      WordW-1:0] tcam_rdata_i,
+    output logic                                op_valid_o,
+    output fa_op_t                              op_o,
+    input  logic                                op_ready_i,
+    output logic           [       BucketW-1:0] op_wdata_o,
+    input  logic                                bank_dec_valid_i,
+    input  logic           [       BucketW-1:0] bank_dec_rdata_i  [NumBanks],
+    input  fa_ecc_status_e [SlotsPerBucket-1:0] bank_dec_status_i [NumBanks],
+    input  logic                                tcam_rd_valid_i,
+    input  logic           [         WordW-1:0] tcam_rdata_i,
     // TCAM space
-    input  logic                             space_valid_i,
-    input  logic           [   TcamOccW-1:0] free_entries_i,
-    input  logic           [   TcamOccW-1:0] free_pairs_i,
-    input  logic           [   TcamIdxW-1:0] lowest_entry_i,
-    input  logic           [   TcamIdxW-1:0] lowest_pair_i
+    input  logic                                space_valid_i,
+    input  logic           [      TcamOccW-1:0] free_entries_i,
+    input  logic           [      TcamOccW-1:0] free_pairs_i,
+    input  logic           [      TcamIdxW-1:0] lowest_entry_i,
+    input  logic           [      TcamIdxW-1:0] lowest_pair_i
 );
 
   localparam logic [7:0] Ipv4LenMax = 8'd32;
@@ -180,6 +181,7 @@ module fa_rule_seq
   fa_dir_entry_t                    entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             entry_ok_q;
+  logic                             entry_corrected_q;
 
   // Insert sequencer
   logic                             insert_start;
@@ -281,10 +283,10 @@ module fa_rule_seq
         end
       end
 
-      // A failing entry ends every command before anything changes
+      // An uncorrectable entry ends every command before anything changes
       ST_LOOKED_UP: begin
         if (!entry_ok_q) begin
-          status_d = STATUS_PARITY;
+          status_d = STATUS_ECC;
           err_d    = '{valid: 1'b1, kind: ERR_DIRECTORY, addr: rule_q.rule};
           state_d  = ST_DONE;
         end else if (is_insert) begin
@@ -324,17 +326,17 @@ module fa_rule_seq
         end
       end
 
-      // A walk that stopped, or did not start from a failing entry, ends the command
+      // A walk that stopped, or did not start from an uncorrectable entry, ends the command
       ST_WALK_END: begin
         if (walk_stopped) begin
-          status_d = STATUS_PARITY;
+          status_d = STATUS_ECC;
           err_d    = walk_err;
           state_d  = ST_DONE;
         end else if (walk_q == WALK_CHECK) begin
           walk_d  = (opcode_q == OPC_DELETE) ? WALK_DELETE : WALK_MODIFY;
           state_d = ST_WALK_START;
         end else begin
-          status_d = walk_err.valid ? STATUS_PARITY : STATUS_DONE;
+          status_d = walk_err.valid ? STATUS_ECC : STATUS_DONE;
           err_d    = walk_err;
           if (walk_q == WALK_DELETE) begin
             dir_load  = 1'b1;
@@ -406,124 +408,126 @@ module fa_rule_seq
   assign rule_o = rule_q;
   assign range_limit_o = range_limit_q;
 
-  // Capture the looked-up entry and its parity
+  // Capture the looked-up entry, corrected, and whether it is usable
   always_ff @(posedge clk_i) begin
     if (state_q == ST_DIR_WAIT && dir_done_i && dir_op_q == DIR_OP_READ) begin
-      entry_q    <= dir_entry_i;
-      entry_ok_q <= dir_entry_ok_i;
+      entry_q           <= dir_entry_i;
+      entry_ok_q        <= dir_entry_status_i != ECC_UNCORRECTABLE;
+      entry_corrected_q <= dir_entry_status_i == ECC_CORRECTED;
     end
   end
 
   // Insert steps
   fa_insert_seq u_insert_seq (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (insert_start),
-      .rule_i           (rule_q.rule),
-      .profile_i        (rule_q.profile),
-      .busy_o           (insert_busy),
-      .done_o           (insert_done),
-      .status_o         (insert_status),
-      .err_o            (insert_err),
-      .dir_req_valid_o  (insert_dir_valid),
-      .dir_req_ready_i  (dir_req_ready_i),
-      .dir_req_op_o     (insert_dir_op),
-      .dir_req_rule_o   (insert_dir_rule),
-      .dir_req_entry_o  (insert_dir_entry),
-      .dir_req_addr_o   (insert_dir_addr),
-      .dir_req_from_o   (insert_dir_from),
-      .dir_done_i       (dir_done_i && insert_busy && !walk_busy),
-      .dir_entry_ok_i   (dir_entry_ok_i),
-      .walk_start_o     (insert_walk_start),
-      .walk_mode_o      (insert_walk_mode),
-      .walk_done_i      (walk_done),
-      .walk_err_i       (walk_err),
-      .plan_o           (plan_o),
-      .retry_o          (retry_o),
-      .release_o        (insert_release),
-      .plan_held_o      (insert_plan),
-      .planner_done_i   (planner_done_i),
-      .planner_ok_i     (planner_ok_i),
-      .planner_plan_i   (planner_plan_i),
-      .rank_o           (rank_o),
-      .rank_done_i      (rank_done_i),
-      .part_valid_i     (part_valid_i),
-      .part_i           (part_i),
-      .part_copies_i    (part_copies_i),
-      .part_drop_o      (part_drop_o),
-      .copy_first_o     (copy_first_o),
-      .copy_next_o      (copy_next_o),
-      .copy_valid_i     (copy_valid_i),
-      .copy_part_i      (copy_i.part),
-      .copy_last_i      (copy_last_i),
-      .combos_i         (combos_i),
-      .tcam_first_o     (tcam_first_o),
-      .tcam_next_o      (tcam_next_o),
-      .tcam_valid_i     (tcam_valid_i),
-      .tcam_data_i      (tcam_data_i),
-      .tcam_last_i      (tcam_last_i),
-      .place_req_valid_o(insert_place_valid),
-      .place_req_ready_i(place_req_ready_i),
-      .place_done_i     (place_done_i && !walk_busy),
-      .place_ok_i       (place_ok_i),
-      .place_addr_i     (place_addr_i),
-      .move_valid_i     (move_valid_i),
-      .move_ready_o     (move_ready_o),
-      .move_stop_o      (insert_move_stop),
-      .move_rule_i      (move_rule_i),
-      .move_from_i      (move_from_i),
-      .move_to_i        (move_to_i),
-      .op_valid_o       (insert_op_valid),
-      .op_o             (insert_op),
-      .op_ready_i       (op_ready_i && insert_op_valid),
-      .op_wdata_o       (insert_op_wdata),
-      .space_valid_i    (space_valid_i),
-      .free_entries_i   (free_entries_i),
-      .free_pairs_i     (free_pairs_i),
-      .lowest_entry_i   (lowest_entry_i),
-      .lowest_pair_i    (lowest_pair_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (insert_start),
+      .rule_i            (rule_q.rule),
+      .profile_i         (rule_q.profile),
+      .busy_o            (insert_busy),
+      .done_o            (insert_done),
+      .status_o          (insert_status),
+      .err_o             (insert_err),
+      .dir_req_valid_o   (insert_dir_valid),
+      .dir_req_ready_i   (dir_req_ready_i),
+      .dir_req_op_o      (insert_dir_op),
+      .dir_req_rule_o    (insert_dir_rule),
+      .dir_req_entry_o   (insert_dir_entry),
+      .dir_req_addr_o    (insert_dir_addr),
+      .dir_req_from_o    (insert_dir_from),
+      .dir_done_i        (dir_done_i && insert_busy && !walk_busy),
+      .dir_entry_status_i(dir_entry_status_i),
+      .walk_start_o      (insert_walk_start),
+      .walk_mode_o       (insert_walk_mode),
+      .walk_done_i       (walk_done),
+      .walk_err_i        (walk_err),
+      .plan_o            (plan_o),
+      .retry_o           (retry_o),
+      .release_o         (insert_release),
+      .plan_held_o       (insert_plan),
+      .planner_done_i    (planner_done_i),
+      .planner_ok_i      (planner_ok_i),
+      .planner_plan_i    (planner_plan_i),
+      .rank_o            (rank_o),
+      .rank_done_i       (rank_done_i),
+      .part_valid_i      (part_valid_i),
+      .part_i            (part_i),
+      .part_copies_i     (part_copies_i),
+      .part_drop_o       (part_drop_o),
+      .copy_first_o      (copy_first_o),
+      .copy_next_o       (copy_next_o),
+      .copy_valid_i      (copy_valid_i),
+      .copy_part_i       (copy_i.part),
+      .copy_last_i       (copy_last_i),
+      .combos_i          (combos_i),
+      .tcam_first_o      (tcam_first_o),
+      .tcam_next_o       (tcam_next_o),
+      .tcam_valid_i      (tcam_valid_i),
+      .tcam_data_i       (tcam_data_i),
+      .tcam_last_i       (tcam_last_i),
+      .place_req_valid_o (insert_place_valid),
+      .place_req_ready_i (place_req_ready_i),
+      .place_done_i      (place_done_i && !walk_busy),
+      .place_ok_i        (place_ok_i),
+      .place_addr_i      (place_addr_i),
+      .move_valid_i      (move_valid_i),
+      .move_ready_o      (move_ready_o),
+      .move_stop_o       (insert_move_stop),
+      .move_rule_i       (move_rule_i),
+      .move_from_i       (move_from_i),
+      .move_to_i         (move_to_i),
+      .op_valid_o        (insert_op_valid),
+      .op_o              (insert_op),
+      .op_ready_i        (op_ready_i && insert_op_valid),
+      .op_wdata_o        (insert_op_wdata),
+      .space_valid_i     (space_valid_i),
+      .free_entries_i    (free_entries_i),
+      .free_pairs_i      (free_pairs_i),
+      .lowest_entry_i    (lowest_entry_i),
+      .lowest_pair_i     (lowest_pair_i)
   );
 
   // Walks of the copy list, for the insert or for this command
   assign walk_mode = insert_busy ? insert_walk_mode : walk_q;
 
   fa_copy_walk u_copy_walk (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (walk_start || insert_walk_start),
-      .mode_i           (walk_mode),
-      .rule_i           (rule_q.rule),
-      .pair_i           (pair),
-      .action_i         (new_action_q),
-      .busy_o           (walk_busy),
-      .done_o           (walk_done),
-      .err_o            (walk_err),
-      .stopped_o        (walk_stopped),
-      .dir_req_valid_o  (walk_dir_valid),
-      .dir_req_ready_i  (dir_req_ready_i),
-      .dir_req_op_o     (walk_dir_op),
-      .dir_done_i       (dir_done_i && walk_busy),
-      .dir_copies_i     (dir_entry_i.copies),
-      .dir_entry_ok_i   (dir_entry_ok_i),
-      .dir_link_i       (dir_link_i),
-      .dir_link_ok_i    (dir_link_ok_i),
-      .dir_walk_valid_i (dir_walk_valid_i),
-      .dir_walk_addr_i  (dir_walk_addr_i),
-      .place_req_valid_o(walk_place_valid),
-      .place_req_ready_i(place_req_ready_i),
-      .place_req_op_o   (walk_place_op),
-      .place_req_addr_o (walk_place_addr),
-      .place_done_i     (place_done_i && walk_busy),
-      .place_ok_i       (place_ok_i),
-      .place_addr_i     (place_addr_i),
-      .op_valid_o       (walk_op_valid),
-      .op_o             (walk_op),
-      .op_ready_i       (op_ready_i && walk_op_valid),
-      .op_wdata_o       (walk_op_wdata),
-      .bank_rd_valid_i  (bank_rd_valid_i),
-      .bank_rdata_i     (bank_rdata_i),
-      .tcam_rd_valid_i  (tcam_rd_valid_i),
-      .tcam_rdata_i     (tcam_rdata_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (walk_start || insert_walk_start),
+      .mode_i            (walk_mode),
+      .rule_i            (rule_q.rule),
+      .pair_i            (pair),
+      .action_i          (new_action_q),
+      .busy_o            (walk_busy),
+      .done_o            (walk_done),
+      .err_o             (walk_err),
+      .stopped_o         (walk_stopped),
+      .dir_req_valid_o   (walk_dir_valid),
+      .dir_req_ready_i   (dir_req_ready_i),
+      .dir_req_op_o      (walk_dir_op),
+      .dir_done_i        (dir_done_i && walk_busy),
+      .dir_copies_i      (dir_entry_i.copies),
+      .dir_entry_status_i(dir_entry_status_i),
+      .dir_link_i        (dir_link_i),
+      .dir_link_status_i (dir_link_status_i),
+      .dir_walk_valid_i  (dir_walk_valid_i),
+      .dir_walk_addr_i   (dir_walk_addr_i),
+      .place_req_valid_o (walk_place_valid),
+      .place_req_ready_i (place_req_ready_i),
+      .place_req_op_o    (walk_place_op),
+      .place_req_addr_o  (walk_place_addr),
+      .place_done_i      (place_done_i && walk_busy),
+      .place_ok_i        (place_ok_i),
+      .place_addr_i      (place_addr_i),
+      .op_valid_o        (walk_op_valid),
+      .op_o              (walk_op),
+      .op_ready_i        (op_ready_i && walk_op_valid),
+      .op_wdata_o        (walk_op_wdata),
+      .bank_dec_valid_i  (bank_dec_valid_i),
+      .bank_dec_rdata_i  (bank_dec_rdata_i),
+      .bank_dec_status_i (bank_dec_status_i),
+      .tcam_rd_valid_i   (tcam_rd_valid_i),
+      .tcam_rdata_i      (tcam_rdata_i)
   );
 
   // Share the directory port: the walk, else the insert, else the command itself
@@ -590,7 +594,7 @@ module fa_rule_seq
     cpl_o.opcode = opcode_q;
     cpl_o.tag    = tag_q;
     cpl_o.status = status_q;
-    if (status_q == STATUS_PARITY) begin
+    if (status_q == STATUS_ECC) begin
       cpl_o.data[SlotAddrW-1:0] = err_q.addr;
       cpl_o.data[ErrKindLsb+:2] = err_q.kind;
     end
@@ -615,8 +619,7 @@ module fa_rule_seq
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
   `FA_ASSERT(OneCplPerCommand, cpl_valid_o |-> cpl_open_q, clk_i, rst_ni)
   `FA_ASSERT(CplEndsCommand, cpl_taken |=> state_q == ST_IDLE, clk_i, rst_ni)
-  `FA_ASSERT(ParityCarriesError, cpl_valid_o && status_q == STATUS_PARITY |-> err_q.valid, clk_i,
-             rst_ni)
+  `FA_ASSERT(EccCarriesError, cpl_valid_o && status_q == STATUS_ECC |-> err_q.valid, clk_i, rst_ni)
   `FA_ASSERT(
       WritePassOnlyAfterCheck, walk_start && walk_q inside {WALK_DELETE, WALK_MODIFY} |-> $past
                                (walk_q) == WALK_CHECK, clk_i, rst_ni)
@@ -636,15 +639,17 @@ module fa_rule_seq
   `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
   `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
   `FA_COVER(InsertDone, cpl_valid_o && is_insert && status_q == STATUS_DONE, clk_i, rst_ni)
-  `FA_COVER(DirectoryParity,
-            cpl_valid_o && status_q == STATUS_PARITY && err_q.kind == ERR_DIRECTORY, clk_i, rst_ni)
+  `FA_COVER(DirectoryUncorrectable,
+            cpl_valid_o && status_q == STATUS_ECC && err_q.kind == ERR_DIRECTORY, clk_i, rst_ni)
+  `FA_COVER(CorrectedEntryUsed, state_q == ST_LOOKED_UP && entry_corrected_q && entry_q.used,
+            clk_i, rst_ni)
   `FA_COVER(CheckPassFailed, state_q == ST_WALK_END && walk_q == WALK_CHECK && walk_stopped, clk_i,
             rst_ni)
   `FA_COVER(
-      DeleteParity,
-      cpl_valid_o && opcode_q == OPC_DELETE && status_q == STATUS_PARITY && err_q.kind == ERR_SLOT,
+      DeleteUncorrectable,
+      cpl_valid_o && opcode_q == OPC_DELETE && status_q == STATUS_ECC && err_q.kind == ERR_SLOT,
       clk_i, rst_ni)
-  `FA_COVER(ModifyParity, cpl_valid_o && opcode_q == OPC_MODIFY_ACTION && status_q == STATUS_PARITY,
-            clk_i, rst_ni)
+  `FA_COVER(ModifyUncorrectable,
+            cpl_valid_o && opcode_q == OPC_MODIFY_ACTION && status_q == STATUS_ECC, clk_i, rst_ni)
 
 endmodule
