@@ -27,14 +27,19 @@ module fa_meter_cmd
     // Read returns
     input  logic                         cnt_rd_valid_i,
     input  fa_cnt_pair_t                 cnt_rdata_i,
+    input  fa_ecc_status_e               cnt_status_i,
+    input  fa_cnt_word_t                 cnt_raw_i,
     input  logic                         pol_rd_valid_i,
     input  fa_pol_tokens_t               pol_rdata_i
 );
 
-  localparam int unsigned DataW = $bits(fa_cnt_pair_t);
-  localparam int unsigned FlipBit = 16;
+  localparam int unsigned DataW = CntWordW;
+  localparam int unsigned SelectBit = 16;
   localparam int unsigned SatPacketsBit = 17;
   localparam int unsigned SatBytesBit = 18;
+  localparam int unsigned ErrorBit = 19;
+  localparam int unsigned CheckArg = 5;
+  localparam int unsigned CheckArgW = 2 * CntCheckW;
   localparam int unsigned PrecolorLsb = 8;
   localparam int unsigned BurstLsb = 2 * ApbDataW;
   localparam int unsigned PeakBurstLsb = 3 * ApbDataW;
@@ -45,13 +50,17 @@ module fa_meter_cmd
     ST_PREP,
     ST_ISSUE,
     ST_WAIT_READ,
+    ST_CHECK,
     ST_DONE
   } state_e;
 
+  // ARG0 bit 16 is the raw mode of RAW_CNT_WRITE, the word of RAW_CNT_READ and the color-aware
+  // bit of WRITE_POLICER.
   typedef struct packed {
+    logic             error;
     logic             sat_bytes;
     logic             sat_packets;
-    logic             flip;
+    logic             select;
     logic [RuleW-1:0] index;
     fa_opcode_e       opcode;
   } held_cmd_t;
@@ -61,6 +70,7 @@ module fa_meter_cmd
       OPC_READ_CNT:       return CNT_READ;
       OPC_READ_CLEAR_CNT: return CNT_READ_CLEAR;
       OPC_RAW_CNT_WRITE:  return CNT_WRITE;
+      OPC_RAW_CNT_READ:   return CNT_RAW_READ;
       default:            return CNT_CLEAR;
     endcase
   endfunction
@@ -75,46 +85,71 @@ module fa_meter_cmd
         (RateW + RateShift)'(pbs) >= {pir, RateShift'(0)};
   endfunction
 
-  state_e                   state_q;
-  state_e                   state_d;
-  held_cmd_t                cmd_q;
-  logic         [      7:0] cmd_tag_q;
-  logic         [WordW-1:0] cmd_data_q;
-  logic                     pol_cfg_bad_q;
-  fa_op_kind_e              op_kind_q;
-  fa_op_kind_e              op_kind_d;
-  fa_status_e               status_q;
-  fa_status_e               status_d;
-  logic                     parity_bad_q;
-  logic                     parity_bad_d;
-  logic                     sat_packets_q;
-  logic                     sat_packets_d;
-  logic                     sat_bytes_q;
-  logic                     sat_bytes_d;
-  logic                     data_en_q;
-  logic                     data_en_d;
-  logic                     data_load;
-  logic         [DataW-1:0] data_d;
-  logic         [DataW-1:0] data_q;
-  logic                     op_accept;
-  logic                     op_waits_read;
-  fa_cnt_pair_t             cmd_cnt_pair;
-  fa_pol_cfg_t              cmd_pol_cfg;
-  fa_color_e                cmd_precolor;
+  state_e                              state_q;
+  state_e                              state_d;
+  held_cmd_t                           cmd_q;
+  logic           [               7:0] cmd_tag_q;
+  logic           [         WordW-1:0] cmd_data_q;
+  logic           [     CheckArgW-1:0] cmd_check_q;
+  logic                                pol_cfg_bad_q;
+  fa_op_kind_e                         op_kind_q;
+  fa_op_kind_e                         op_kind_d;
+  fa_status_e                          status_q;
+  fa_status_e                          status_d;
+  logic                                unc_flag_q;
+  logic                                unc_flag_d;
+  logic                                cor_flag_q;
+  logic                                cor_flag_d;
+  logic                                sat_packets_q;
+  logic                                sat_packets_d;
+  logic                                sat_bytes_q;
+  logic                                sat_bytes_d;
+  logic                                data_en_q;
+  logic                                data_en_d;
+  logic                                data_load;
+  logic           [         DataW-1:0] data_d;
+  logic           [         DataW-1:0] data_q;
+  logic                                op_accept;
+  logic                                op_waits_read;
+  fa_cnt_pair_t                        cmd_cnt_pair;
+  fa_cnt_word_t                        cmd_cnt_word;
+  fa_pol_cfg_t                         cmd_pol_cfg;
+  fa_color_e                           cmd_precolor;
+  fa_cnt_word_t                        raw_word;
+  fa_ecc_status_e                      packet_status;
+  fa_ecc_status_e                      byte_status;
+  fa_ecc_status_e                      word_status;
+  logic           [         DataW-1:0] raw_data;
+
+  // A raw read returns the stored bits, so only the outcome of each decoder is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [CntPacketDataW-1:0] packet_corrected;
+  logic           [  CntByteDataW-1:0] byte_corrected;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Build the write data of a raw counter write and of a policer write
-  // ARG0 bit 16 is the parity flip of a raw counter write and the color-aware bit of a policer
-  // write.
+  // An encoded write hands the counter the pair, which computes the check bits, and a raw one
+  // the stored word with the check bits of ARG5.
   assign cmd_cnt_pair = '{
           sat_packets: cmd_q.sat_packets,
           sat_bytes: cmd_q.sat_bytes,
-          parity: cmd_q.flip,
+          error: cmd_q.error,
           bytes: cmd_data_q[CounterW+:CounterW],
           packets: cmd_data_q[CounterW-1:0]
       };
 
+  assign cmd_cnt_word = '{
+          byte_ecc: cmd_check_q[CntCheckW+:CntCheckW],
+          error: cmd_q.error,
+          sat_bytes: cmd_q.sat_bytes,
+          bytes: cmd_data_q[CounterW+:CounterW],
+          packet_ecc: cmd_check_q[CntCheckW-1:0],
+          sat_packets: cmd_q.sat_packets,
+          packets: cmd_data_q[CounterW-1:0]
+      };
+
   assign cmd_pol_cfg = '{
-          aware: cmd_q.flip,
+          aware: cmd_q.select,
           pbs: cmd_data_q[PeakBurstLsb+:BurstW],
           cbs: cmd_data_q[BurstLsb+:BurstW],
           pir: cmd_data_q[ApbDataW+:RateW],
@@ -122,6 +157,47 @@ module fa_meter_cmd
       };
 
   assign cmd_precolor = fa_color_e'(cmd_q.index[PrecolorLsb+:2]);
+
+  // Decode the word of a raw counter read, held in the data register
+  assign raw_word = fa_cnt_word_t'(data_q);
+
+  fa_secded_dec #(
+      .DataW (CntPacketDataW),
+      .CheckW(CntCheckW)
+  ) u_packet_dec (
+      .data_i  ({raw_word.sat_packets, raw_word.packets}),
+      .check_i (raw_word.packet_ecc),
+      .data_o  (packet_corrected),
+      .status_o(packet_status)
+  );
+
+  fa_secded_dec #(
+      .DataW (CntByteDataW),
+      .CheckW(CntCheckW)
+  ) u_byte_dec (
+      .data_i  ({raw_word.error, raw_word.sat_bytes, raw_word.bytes}),
+      .check_i (raw_word.byte_ecc),
+      .data_o  (byte_corrected),
+      .status_o(byte_status)
+  );
+
+  // Place the stored bits of the selected word: count in data0 and data1, flags and check bits
+  // in data2
+  always_comb begin
+    raw_data = '0;
+    if (cmd_q.select) begin
+      raw_data[CounterW-1:0] = raw_word.bytes;
+      raw_data[CounterW] = raw_word.sat_bytes;
+      raw_data[CounterW+1] = raw_word.error;
+      raw_data[CounterW+CntCheckW+:CntCheckW] = raw_word.byte_ecc;
+      word_status = byte_status;
+    end else begin
+      raw_data[CounterW-1:0] = raw_word.packets;
+      raw_data[CounterW] = raw_word.sat_packets;
+      raw_data[CounterW+CntCheckW+:CntCheckW] = raw_word.packet_ecc;
+      word_status = packet_status;
+    end
+  end
 
   // Decide whether the op returns data
   assign op_waits_read = (op_kind_q == OP_COUNTER && cmd_q.opcode != OPC_RAW_CNT_WRITE) ||
@@ -132,7 +208,8 @@ module fa_meter_cmd
     state_d       = state_q;
     op_kind_d     = op_kind_q;
     status_d      = status_q;
-    parity_bad_d  = parity_bad_q;
+    unc_flag_d    = unc_flag_q;
+    cor_flag_d    = cor_flag_q;
     sat_packets_d = sat_packets_q;
     sat_bytes_d   = sat_bytes_q;
     data_en_d     = data_en_q;
@@ -143,7 +220,8 @@ module fa_meter_cmd
       ST_IDLE: begin
         if (start_i) begin
           status_d      = STATUS_DONE;
-          parity_bad_d  = 1'b0;
+          unc_flag_d    = 1'b0;
+          cor_flag_d    = 1'b0;
           sat_packets_d = 1'b0;
           sat_bytes_d   = 1'b0;
           data_en_d     = 1'b0;
@@ -155,10 +233,10 @@ module fa_meter_cmd
       ST_PREP: begin
         state_d = ST_ISSUE;
         unique case (cmd_q.opcode)
-          OPC_READ_CNT, OPC_READ_CLEAR_CNT: op_kind_d = OP_COUNTER;
+          OPC_READ_CNT, OPC_READ_CLEAR_CNT, OPC_RAW_CNT_READ: op_kind_d = OP_COUNTER;
           OPC_RAW_CNT_WRITE: begin
             data_load = 1'b1;
-            data_d    = cmd_cnt_pair;
+            data_d    = cmd_q.select ? cmd_cnt_word : DataW'(cmd_cnt_pair);
             op_kind_d = OP_COUNTER;
           end
           OPC_WRITE_POLICER: begin
@@ -184,11 +262,17 @@ module fa_meter_cmd
       end
 
       // Counter reads return in S12 and policer reads in S19
+      // A counter read reports the sticky error flag as it was read, or an uncorrectable pair.
       ST_WAIT_READ: begin
-        if (cnt_rd_valid_i && cmd_q.opcode != OPC_READ_POLICER) begin
+        if (cnt_rd_valid_i && cmd_q.opcode == OPC_RAW_CNT_READ) begin
+          data_load = 1'b1;
+          data_d    = cnt_raw_i;
+          state_d   = ST_CHECK;
+        end else if (cnt_rd_valid_i && cmd_q.opcode != OPC_READ_POLICER) begin
           data_load     = 1'b1;
-          data_d        = cnt_rdata_i;
-          parity_bad_d  = cnt_rdata_i.parity;
+          data_d        = DataW'(cnt_rdata_i);
+          unc_flag_d    = cnt_rdata_i.error || cnt_status_i == ECC_UNCORRECTABLE;
+          cor_flag_d    = cnt_status_i == ECC_CORRECTED;
           sat_packets_d = cnt_rdata_i.sat_packets;
           sat_bytes_d   = cnt_rdata_i.sat_bytes;
           data_en_d     = 1'b1;
@@ -200,6 +284,16 @@ module fa_meter_cmd
           data_en_d = 1'b1;
           state_d   = ST_DONE;
         end
+      end
+
+      // Decode the stored word of a raw read from the data register
+      ST_CHECK: begin
+        data_load  = 1'b1;
+        data_d     = raw_data;
+        unc_flag_d = word_status == ECC_UNCORRECTABLE;
+        cor_flag_d = word_status == ECC_CORRECTED;
+        data_en_d  = 1'b1;
+        state_d    = ST_DONE;
       end
 
       ST_DONE: begin
@@ -217,7 +311,8 @@ module fa_meter_cmd
       state_q       <= ST_IDLE;
       op_kind_q     <= OP_NONE;
       status_q      <= STATUS_DONE;
-      parity_bad_q  <= 1'b0;
+      unc_flag_q    <= 1'b0;
+      cor_flag_q    <= 1'b0;
       sat_packets_q <= 1'b0;
       sat_bytes_q   <= 1'b0;
       data_en_q     <= 1'b0;
@@ -227,7 +322,8 @@ module fa_meter_cmd
       state_q       <= state_d;
       op_kind_q     <= op_kind_d;
       status_q      <= status_d;
-      parity_bad_q  <= parity_bad_d;
+      unc_flag_q    <= unc_flag_d;
+      cor_flag_q    <= cor_flag_d;
       sat_packets_q <= sat_packets_d;
       sat_bytes_q   <= sat_bytes_d;
       data_en_q     <= data_en_d;
@@ -236,9 +332,10 @@ module fa_meter_cmd
             cmd_i.args[1], cmd_i.args[2], cmd_i.args[3][BurstW-1:0], cmd_i.args[4][BurstW-1:0]
         );
         cmd_q <= '{
+            error: cmd_i.args[0][ErrorBit],
             sat_bytes: cmd_i.args[0][SatBytesBit],
             sat_packets: cmd_i.args[0][SatPacketsBit],
-            flip: cmd_i.args[0][FlipBit],
+            select: cmd_i.args[0][SelectBit],
             index: cmd_i.args[0][RuleW-1:0],
             opcode: cmd_i.opcode
         };
@@ -249,8 +346,9 @@ module fa_meter_cmd
   // Hold the command data and the operation's write data
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      cmd_tag_q  <= cmd_i.tag;
-      cmd_data_q <= cmd_i.args[4:1];
+      cmd_tag_q   <= cmd_i.tag;
+      cmd_data_q  <= cmd_i.args[4:1];
+      cmd_check_q <= cmd_i.args[CheckArg][CheckArgW-1:0];
     end
     if (data_load) begin
       data_q <= data_d;
@@ -269,8 +367,10 @@ module fa_meter_cmd
       op_o.kind = op_kind_q;
       unique case (op_kind_q)
         OP_COUNTER: begin
-          op_o.index     = cmd_q.index;
-          op_o.word_mask = 8'(counter_op(cmd_q.opcode));
+          op_o.index = cmd_q.index;
+          op_o.word_mask = {
+            4'b0, cmd_q.opcode == OPC_RAW_CNT_WRITE && cmd_q.select, counter_op(cmd_q.opcode)
+          };
         end
         OP_POLICER: begin
           op_o.index     = RuleW'(cmd_q.index[PolicerIdxW-1:0]);
@@ -289,21 +389,22 @@ module fa_meter_cmd
   assign cpl_valid_o = state_q == ST_DONE;
 
   always_comb begin
-    cpl_o                   = '0;
-    cpl_o.opcode            = cmd_q.opcode;
-    cpl_o.tag               = cmd_tag_q;
-    cpl_o.status            = status_q;
-    cpl_o.flags.parity      = parity_bad_q;
-    cpl_o.flags.sat_packets = sat_packets_q;
-    cpl_o.flags.sat_bytes   = sat_bytes_q;
-    cpl_o.data              = data_en_q ? data_q[WordW-1:0] : '0;
+    cpl_o                     = '0;
+    cpl_o.opcode              = cmd_q.opcode;
+    cpl_o.tag                 = cmd_tag_q;
+    cpl_o.status              = status_q;
+    cpl_o.flags.uncorrectable = unc_flag_q;
+    cpl_o.flags.corrected     = cor_flag_q;
+    cpl_o.flags.sat_packets   = sat_packets_q;
+    cpl_o.flags.sat_bytes     = sat_bytes_q;
+    cpl_o.data                = data_en_q ? data_q[WordW-1:0] : '0;
   end
 
   // Assertions
   logic meter_opcode;
 
   assign meter_opcode = cmd_i.opcode inside {OPC_READ_CLEAR_CNT, OPC_READ_CNT, OPC_RAW_CNT_WRITE,
-                                             OPC_READ_POLICER, OPC_WRITE_POLICER,
+                                             OPC_RAW_CNT_READ, OPC_READ_POLICER, OPC_WRITE_POLICER,
                                              OPC_WRITE_DSCP_COLOR};
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
@@ -330,5 +431,14 @@ module fa_meter_cmd
             rst_ni)
   `FA_COVER(SaturatedPairRead, cpl_valid_o && data_en_q && (sat_packets_q || sat_bytes_q), clk_i,
             rst_ni)
+  `FA_COVER(
+      RawCounterWrite,
+      op_accept && op_kind_q == OP_COUNTER && cmd_q.opcode == OPC_RAW_CNT_WRITE && cmd_q.select,
+      clk_i, rst_ni)
+  `FA_COVER(CorrectedPairRead,
+            cpl_valid_o && cmd_q.opcode inside {OPC_READ_CNT, OPC_READ_CLEAR_CNT} && cor_flag_q,
+            clk_i, rst_ni)
+  `FA_COVER(UncorrectableWordRead, cpl_valid_o && cmd_q.opcode == OPC_RAW_CNT_READ && unc_flag_q,
+            clk_i, rst_ni)
 
 endmodule

@@ -7,54 +7,60 @@ module fa_table_cmd
 #(
     localparam int unsigned WordW = 128
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
     // Command and completion
-    input  logic                            start_i,
+    input  logic                                 start_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Argument bits outside a command's defined fields are ignored by definition.
-    input  fa_cmd_t                         cmd_i,
+    input  fa_cmd_t                              cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            busy_o,
-    output logic                            cpl_valid_o,
-    output fa_cpl_t                         cpl_o,
-    input  logic                            cpl_ready_i,
+    output logic                                 busy_o,
+    output logic                                 cpl_valid_o,
+    output fa_cpl_t                              cpl_o,
+    input  logic                                 cpl_ready_i,
     // Pipeline operations
-    output logic                            op_valid_o,
-    output fa_op_t                          op_o,
-    input  logic                            op_ready_i,
-    output logic            [  BucketW-1:0] op_wdata_o,
-    output logic signed     [          3:0] op_occ_delta_o,
-    input  logic                            settling_i,
-    // Read returns
-    input  logic                            bank_rd_valid_i,
-    input  logic            [  BucketW-1:0] bank_rdata_i     [ NumBanks],
-    input  logic                            tcam_rd_valid_i,
-    input  logic            [    WordW-1:0] tcam_rdata_i,
-    input  logic                            action_rd_valid_i,
-    input  fa_action_word_t                 action_rdata_i,
+    output logic                                 op_valid_o,
+    output fa_op_t                               op_o,
+    input  logic                                 op_ready_i,
+    output logic            [       BucketW-1:0] op_wdata_o,
+    output logic signed     [               3:0] op_occ_delta_o,
+    output logic            [SlotsPerBucket-1:0] op_keep_o,
+    input  logic                                 settling_i,
+    // Read returns, stored and then corrected
+    input  logic                                 bank_rd_valid_i,
+    input  logic            [       BucketW-1:0] bank_rdata_i      [ NumBanks],
+    input  logic                                 bank_dec_valid_i,
+    input  logic            [       BucketW-1:0] bank_dec_rdata_i  [ NumBanks],
+    input  fa_ecc_status_e  [SlotsPerBucket-1:0] bank_dec_status_i [ NumBanks],
+    input  logic                                 tcam_rd_valid_i,
+    input  logic            [         WordW-1:0] tcam_rdata_i,
+    input  logic                                 action_rd_valid_i,
+    input  fa_action_word_t                      action_rdata_i,
+    input  fa_ecc_status_e                       action_status_i,
     // Range checkers and their reference counts
-    input  fa_range_cfg_t                   range_cfg_i      [NumRanges],
-    input  logic            [RefCountW-1:0] ref_count_i      [NumRanges],
-    output logic                            raw_count_we_o,
-    output logic            [RangeIdxW-1:0] raw_index_o,
-    output logic            [RefCountW-1:0] raw_count_o,
+    input  fa_range_cfg_t                        range_cfg_i       [NumRanges],
+    input  logic            [     RefCountW-1:0] ref_count_i       [NumRanges],
+    output logic                                 raw_count_we_o,
+    output logic            [     RangeIdxW-1:0] raw_index_o,
+    output logic            [     RefCountW-1:0] raw_count_o,
     // Occupancy
-    input  logic            [     OccW-1:0] bank_occ_i       [ NumBanks],
+    input  logic            [          OccW-1:0] bank_occ_i        [ NumBanks],
     // Rule directory
-    output logic                            dir_req_valid_o,
-    input  logic                            dir_req_ready_i,
-    output fa_dir_op_e                      dir_req_op_o,
-    output logic            [    RuleW-1:0] dir_req_rule_o,
-    output fa_dir_entry_t                   dir_req_entry_o,
-    output logic                            dir_req_flip_o,
-    output fa_link_t                        dir_req_link_o,
-    output fa_copy_addr_t                   dir_req_addr_o,
-    input  logic                            dir_done_i,
-    input  fa_dir_entry_t                   dir_entry_i,
-    input  logic                            dir_entry_ok_i,
-    input  fa_link_t                        dir_link_i,
-    input  logic                            dir_link_ok_i
+    output logic                                 dir_req_valid_o,
+    input  logic                                 dir_req_ready_i,
+    output fa_dir_op_e                           dir_req_op_o,
+    output logic            [         RuleW-1:0] dir_req_rule_o,
+    output fa_dir_entry_t                        dir_req_entry_o,
+    output logic                                 dir_req_raw_o,
+    output logic            [     DirCheckW-1:0] dir_req_check_o,
+    output fa_link_t                             dir_req_link_o,
+    output fa_copy_addr_t                        dir_req_addr_o,
+    input  logic                                 dir_done_i,
+    input  fa_dir_word_t                         dir_entry_word_i,
+    input  fa_ecc_status_e                       dir_entry_status_i,
+    input  fa_link_word_t                        dir_link_word_i,
+    input  fa_ecc_status_e                       dir_link_status_i
 );
 
   localparam int unsigned LowW = $bits(fa_part_cfg_t);
@@ -74,8 +80,8 @@ module fa_table_cmd
 
   typedef struct packed {
     logic       link_tcam;
-    logic       slot_flip;
-    logic       action_flip;
+    logic       raw;
+    logic       action_raw;
     logic [1:0] word;
     slot_addr_t addr;
   } held_arg_t;
@@ -86,8 +92,8 @@ module fa_table_cmd
   } held_cmd_t;
 
   localparam int unsigned WordLsb = 16;
-  localparam int unsigned SlotFlipBit = 24;
-  localparam int unsigned ActionFlipBit = 16;
+  localparam int unsigned RawBit = 24;
+  localparam int unsigned ActionRawBit = 16;
   localparam int unsigned PartEnableBit = 8;
   localparam int unsigned PartProfileBit = 9;
   localparam int unsigned LinkTcamBit = 15;
@@ -98,7 +104,6 @@ module fa_table_cmd
     ST_ISSUE,
     ST_WAIT_READ,
     ST_PATCH,
-    ST_PARITY,
     ST_EXTRACT,
     ST_DIR_REQ,
     ST_DIR_WAIT,
@@ -109,8 +114,8 @@ module fa_table_cmd
     IMG_HOLD,
     IMG_LOW,
     IMG_BANK,
+    IMG_DECODED,
     IMG_SLOT,
-    IMG_PARITY,
     IMG_TCAM
   } image_load_e;
 
@@ -148,50 +153,56 @@ module fa_table_cmd
     endcase
   endfunction
 
-  state_e                              state_q;
-  state_e                              state_d;
-  held_cmd_t                           cmd_q;
-  logic          [                7:0] cmd_tag_q;
-  logic          [          WordW-1:0] cmd_data_q;
-  fa_op_kind_e                         op_kind_q;
-  fa_op_kind_e                         op_kind_d;
-  fa_status_e                          status_q;
-  fa_status_e                          status_d;
-  logic                                parity_bad_q;
-  logic                                parity_bad_d;
-  logic                                op_waits_read;
-  logic                                data_en_q;
-  logic                                data_en_d;
-  logic          [        BucketW-1:0] image_q;
-  logic          [        BucketW-1:0] image_d;
-  image_load_e                         image_load;
-  logic          [           LowW-1:0] image_low;
-  logic                                occ_inc_q;
-  logic                                occ_inc_d;
-  logic                                occ_dec_q;
-  logic                                occ_dec_d;
-  logic                                op_accept;
-  fa_bucket_t                          image_bucket;
-  fa_bucket_t                          patched_bucket;
-  fa_bucket_t                          parity_bucket;
-  fa_slot_t                            sel_slot;
-  fa_slot_t                            new_slot;
-  logic          [          SlotW-1:0] patched_bits;
-  logic                                slot_odd;
-  logic          [ SlotsPerBucket-1:0] odd_by_slot;
-  logic          [          WordW-1:0] sel_word;
-  fa_part_cfg_t                        cmd_part_cfg;
-  fa_part_cfg_t                        held_part_cfg;
-  logic                                part_pos_bad;
-  logic                                part_occupied;
-  logic          [        ActionW-1:0] arg1;
-  logic          [       ApbDataW-1:0] arg2;
-  logic          [       ApbDataW-1:0] range_word1;
-  fa_action_t                          cmd_action;
-  fa_range_cfg_t                       cmd_range_cfg;
-  logic          [TcamWords*WordW-1:0] tcam_words;
-  logic          [      RangeIdxW-1:0] range_idx;
-  logic          [       PartIdxW-1:0] part_idx;
+  state_e                                state_q;
+  state_e                                state_d;
+  held_cmd_t                             cmd_q;
+  logic            [                7:0] cmd_tag_q;
+  logic            [          WordW-1:0] cmd_data_q;
+  fa_op_kind_e                           op_kind_q;
+  fa_op_kind_e                           op_kind_d;
+  fa_status_e                            status_q;
+  fa_status_e                            status_d;
+  logic                                  unc_flag_q;
+  logic                                  unc_flag_d;
+  logic                                  cor_flag_q;
+  logic                                  cor_flag_d;
+  logic                                  op_waits_read;
+  logic                                  data_en_q;
+  logic                                  data_en_d;
+  logic            [        BucketW-1:0] image_q;
+  logic            [        BucketW-1:0] image_d;
+  image_load_e                           image_load;
+  logic            [           LowW-1:0] image_low;
+  logic                                  occ_inc_q;
+  logic                                  occ_inc_d;
+  logic                                  occ_dec_q;
+  logic                                  occ_dec_d;
+  logic                                  op_accept;
+  fa_bucket_t                            image_bucket;
+  fa_bucket_t                            patched_bucket;
+  fa_slot_t                              sel_slot;
+  fa_slot_t                              new_slot;
+  logic            [          SlotW-1:0] patched_bits;
+  logic            [          WordW-1:0] sel_word;
+  fa_ecc_status_e  [ SlotsPerBucket-1:0] slot_status_q;
+  fa_ecc_status_e                        sel_status;
+  logic            [ SlotsPerBucket-1:0] keep_q;
+  logic            [ SlotsPerBucket-1:0] keep_d;
+  logic                                  encoded_write;
+  fa_part_cfg_t                          cmd_part_cfg;
+  fa_part_cfg_t                          held_part_cfg;
+  logic                                  part_pos_bad;
+  logic                                  part_occupied;
+  logic            [        ActionW-1:0] arg1;
+  logic            [       ApbDataW-1:0] arg2;
+  logic            [      DirCheckW-1:0] arg3;
+  logic            [       ApbDataW-1:0] range_word1;
+  fa_action_t                            cmd_action;
+  fa_action_word_t                       cmd_action_word;
+  fa_range_cfg_t                         cmd_range_cfg;
+  logic            [TcamWords*WordW-1:0] tcam_words;
+  logic            [      RangeIdxW-1:0] range_idx;
+  logic            [       PartIdxW-1:0] part_idx;
 
   // Decode the arguments
   assign range_idx = cmd_q.arg0.addr[RangeIdxW-1:0];
@@ -215,7 +226,15 @@ module fa_table_cmd
 
   assign arg1 = cmd_data_q[0+:ActionW];
   assign arg2 = cmd_data_q[ApbDataW+:ApbDataW];
+  assign arg3 = cmd_data_q[2*ApbDataW+:DirCheckW];
   assign cmd_action = fa_action_t'(arg1);
+
+  // Store an action word with its check bits as given, or computed
+  assign cmd_action_word = '{
+          ecc: cmd_q.arg0.action_raw ? arg2[ActionCheckW-1:0] : ecc_check_action(cmd_action),
+          action: cmd_action
+      };
+
   assign cmd_range_cfg = '{
           high: arg2[HighHalfLsb+:PortW],
           low: arg2[PortW-1:0],
@@ -228,28 +247,27 @@ module fa_table_cmd
   // Select the addressed slot
   assign image_bucket = fa_bucket_t'(image_q);
   assign sel_slot = image_bucket[cmd_q.arg0.addr.slot];
-
-  // Fold each slot before the select to keep the slot index off the XOR tree
-  always_comb begin
-    for (int s = 0; s < SlotsPerBucket; s++) begin
-      odd_by_slot[s] = ^image_bucket[s][SlotW-2:0];
-    end
-  end
-
-  assign slot_odd = odd_by_slot[cmd_q.arg0.addr.slot];
+  assign sel_status = slot_status_q[cmd_q.arg0.addr.slot];
 
   // Patch the addressed word
-  // The parity bit is set one cycle later in ST_PARITY, from the registered image, so the
-  // XOR tree and the 1,280-bit bucket load never share a cycle. Word 3 of a slot is refused
-  // before the bank read, so the default arm serves word 2.
+  // Word 3 of a slot is refused before the bank read, so the default arm serves word 2, whose
+  // top ten bits are the check bits. The operation port replaces them in encoded mode.
   always_comb begin
     patched_bits = sel_slot;
     case (cmd_q.arg0.word)
       2'd0: patched_bits[WordW-1:0] = cmd_data_q;
       2'd1: patched_bits[2*WordW-1:WordW] = cmd_data_q;
-      default: patched_bits[SlotW-2:2*WordW] = cmd_data_q[SlotW-2-2*WordW:0];
+      default: patched_bits[SlotW-1:2*WordW] = cmd_data_q[SlotW-1-2*WordW:0];
     endcase
     new_slot = fa_slot_t'(patched_bits);
+  end
+
+  // Keep every slot as stored in raw mode, else only the other uncorrectable slots
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      keep_d[s] = cmd_q.arg0.raw ||
+          (SlotIdxW'(s) != cmd_q.arg0.addr.slot && slot_status_q[s] == ECC_UNCORRECTABLE);
+    end
   end
 
   always_comb begin
@@ -260,6 +278,9 @@ module fa_table_cmd
     endcase
   end
 
+  // An encoded slot write starts from the corrected bucket
+  assign encoded_write = cmd_q.opcode == OPC_RAW_SLOT_WRITE && !cmd_q.arg0.raw;
+
   // Decide whether the op returns data
   assign op_waits_read = op_is_read(op_kind_q);
 
@@ -268,26 +289,28 @@ module fa_table_cmd
 
   // Sequence one command at a time
   always_comb begin
-    state_d      = state_q;
-    op_kind_d    = op_kind_q;
-    status_d     = status_q;
-    parity_bad_d = parity_bad_q;
-    data_en_d    = data_en_q;
-    occ_inc_d    = occ_inc_q;
-    occ_dec_d    = occ_dec_q;
-    image_load   = IMG_HOLD;
-    image_low    = '0;
+    state_d    = state_q;
+    op_kind_d  = op_kind_q;
+    status_d   = status_q;
+    unc_flag_d = unc_flag_q;
+    cor_flag_d = cor_flag_q;
+    data_en_d  = data_en_q;
+    occ_inc_d  = occ_inc_q;
+    occ_dec_d  = occ_dec_q;
+    image_load = IMG_HOLD;
+    image_low  = '0;
 
     unique case (state_q)
       ST_IDLE: begin
         if (start_i) begin
-          state_d      = ST_PREP;
-          status_d     = STATUS_DONE;
-          parity_bad_d = 1'b0;
-          data_en_d    = 1'b0;
+          state_d    = ST_PREP;
+          status_d   = STATUS_DONE;
+          unc_flag_d = 1'b0;
+          cor_flag_d = 1'b0;
+          data_en_d  = 1'b0;
           // Latch the partition set-up now, as only ARG0 to ARG4 are held.
-          image_load   = IMG_LOW;
-          image_low    = cmd_part_cfg;
+          image_load = IMG_LOW;
+          image_low  = cmd_part_cfg;
         end
       end
 
@@ -309,7 +332,7 @@ module fa_table_cmd
             end
             OPC_WRITE_ACTION: begin
               image_load = IMG_LOW;
-              image_low  = LowW'({^cmd_action ^ cmd_q.arg0.action_flip, cmd_action});
+              image_low  = LowW'(cmd_action_word);
               op_kind_d  = OP_ACTION_WRITE;
               state_d    = ST_ISSUE;
             end
@@ -368,21 +391,33 @@ module fa_table_cmd
         end
       end
 
+      // Return an action word as stored, with its check bits in data1
       ST_WAIT_READ: begin
         if (cmd_q.opcode == OPC_READ_ACTION && action_rd_valid_i) begin
-          image_load   = IMG_LOW;
-          image_low    = LowW'(action_rdata_i);
-          parity_bad_d = !action_parity_ok(action_rdata_i);
-          data_en_d    = 1'b1;
-          state_d      = ST_DONE;
+          image_load = IMG_LOW;
+          image_low[ActionW-1:0] = action_rdata_i.action;
+          image_low[ApbDataW+:ActionCheckW] = action_rdata_i.ecc;
+          unc_flag_d = action_status_i == ECC_UNCORRECTABLE;
+          cor_flag_d = action_status_i == ECC_CORRECTED;
+          data_en_d = 1'b1;
+          state_d = ST_DONE;
         end else if (cmd_q.opcode == OPC_RAW_TCAM_READ && tcam_rd_valid_i) begin
           image_load = IMG_LOW;
           image_low  = LowW'(tcam_rdata_i);
           data_en_d  = 1'b1;
           state_d    = ST_DONE;
-        end else if (bank_rd_valid_i && cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
-          image_load = IMG_BANK;
-          state_d    = (cmd_q.opcode == OPC_RAW_SLOT_WRITE) ? ST_PATCH : ST_EXTRACT;
+        end else if (cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
+          // Take the stored bucket for a read or a raw write, the corrected one for an encoded
+          // write. The corrected bucket and the statuses come one cycle after the stored one.
+          if (bank_rd_valid_i && !encoded_write) begin
+            image_load = IMG_BANK;
+          end
+          if (bank_dec_valid_i) begin
+            if (encoded_write) begin
+              image_load = IMG_DECODED;
+            end
+            state_d = (cmd_q.opcode == OPC_RAW_SLOT_WRITE) ? ST_PATCH : ST_EXTRACT;
+          end
         end
       end
 
@@ -390,21 +425,17 @@ module fa_table_cmd
         image_load = IMG_SLOT;
         occ_inc_d  = (sel_slot.state == SLOT_EMPTY) && (new_slot.state != SLOT_EMPTY);
         occ_dec_d  = (sel_slot.state != SLOT_EMPTY) && (new_slot.state == SLOT_EMPTY);
-        state_d    = ST_PARITY;
-      end
-
-      ST_PARITY: begin
-        image_load = IMG_PARITY;
         op_kind_d  = OP_BANK_WRITE;
         state_d    = ST_ISSUE;
       end
 
       ST_EXTRACT: begin
-        image_load   = IMG_LOW;
-        image_low    = LowW'(sel_word);
-        parity_bad_d = slot_odd ^ sel_slot.parity;
-        data_en_d    = 1'b1;
-        state_d      = ST_DONE;
+        image_load = IMG_LOW;
+        image_low  = LowW'(sel_word);
+        unc_flag_d = sel_status == ECC_UNCORRECTABLE;
+        cor_flag_d = sel_status == ECC_CORRECTED;
+        data_en_d  = 1'b1;
+        state_d    = ST_DONE;
       end
 
       ST_DIR_REQ: begin
@@ -415,16 +446,21 @@ module fa_table_cmd
 
       ST_DIR_WAIT: begin
         if (dir_done_i) begin
+          // Stored words: the data from data0 on, the check bits in data2 or data1
           if (cmd_q.opcode == OPC_RAW_DIR_READ) begin
-            image_load   = IMG_LOW;
-            image_low    = LowW'(dir_entry_i);
-            parity_bad_d = !dir_entry_ok_i;
-            data_en_d    = 1'b1;
+            image_load = IMG_LOW;
+            image_low[DirEntryW-1:0] = dir_entry_word_i.entry;
+            image_low[2*ApbDataW+:DirCheckW] = dir_entry_word_i.ecc;
+            unc_flag_d = dir_entry_status_i == ECC_UNCORRECTABLE;
+            cor_flag_d = dir_entry_status_i == ECC_CORRECTED;
+            data_en_d = 1'b1;
           end else if (cmd_q.opcode == OPC_RAW_LINK_READ) begin
-            image_load   = IMG_LOW;
-            image_low    = LowW'(dir_link_i);
-            parity_bad_d = !dir_link_ok_i;
-            data_en_d    = 1'b1;
+            image_load = IMG_LOW;
+            image_low[LinkW-1:0] = dir_link_word_i.link;
+            image_low[ApbDataW+:LinkCheckW] = dir_link_word_i.ecc;
+            unc_flag_d = dir_link_status_i == ECC_UNCORRECTABLE;
+            cor_flag_d = dir_link_status_i == ECC_CORRECTED;
+            data_en_d = 1'b1;
           end
           state_d = ST_DONE;
         end
@@ -440,21 +476,27 @@ module fa_table_cmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ST_IDLE;
-      op_kind_q    <= OP_NONE;
-      status_q     <= STATUS_DONE;
-      parity_bad_q <= 1'b0;
-      data_en_q    <= 1'b0;
-      occ_inc_q    <= 1'b0;
-      occ_dec_q    <= 1'b0;
+      state_q    <= ST_IDLE;
+      op_kind_q  <= OP_NONE;
+      status_q   <= STATUS_DONE;
+      unc_flag_q <= 1'b0;
+      cor_flag_q <= 1'b0;
+      keep_q     <= '0;
+      data_en_q  <= 1'b0;
+      occ_inc_q  <= 1'b0;
+      occ_dec_q  <= 1'b0;
     end else begin
-      state_q      <= state_d;
-      op_kind_q    <= op_kind_d;
-      status_q     <= status_d;
-      parity_bad_q <= parity_bad_d;
-      data_en_q    <= data_en_d;
-      occ_inc_q    <= occ_inc_d;
-      occ_dec_q    <= occ_dec_d;
+      state_q    <= state_d;
+      op_kind_q  <= op_kind_d;
+      status_q   <= status_d;
+      unc_flag_q <= unc_flag_d;
+      cor_flag_q <= cor_flag_d;
+      if (state_q == ST_PATCH) begin
+        keep_q <= keep_d;
+      end
+      data_en_q <= data_en_d;
+      occ_inc_q <= occ_inc_d;
+      occ_dec_q <= occ_dec_d;
     end
   end
 
@@ -464,12 +506,12 @@ module fa_table_cmd
       cmd_q.opcode <= OPC_NOP;
       cmd_q.arg0   <= '0;
     end else if (start_i) begin
-      cmd_q.opcode           <= cmd_i.opcode;
-      cmd_q.arg0.link_tcam   <= cmd_i.args[0][LinkTcamBit];
-      cmd_q.arg0.slot_flip   <= cmd_i.args[0][SlotFlipBit];
-      cmd_q.arg0.action_flip <= cmd_i.args[0][ActionFlipBit];
-      cmd_q.arg0.word        <= cmd_i.args[0][WordLsb+:2];
-      cmd_q.arg0.addr        <= cmd_i.args[0][SlotAddrW-1:0];
+      cmd_q.opcode          <= cmd_i.opcode;
+      cmd_q.arg0.link_tcam  <= cmd_i.args[0][LinkTcamBit];
+      cmd_q.arg0.raw        <= cmd_i.args[0][RawBit];
+      cmd_q.arg0.action_raw <= cmd_i.args[0][ActionRawBit];
+      cmd_q.arg0.word       <= cmd_i.args[0][WordLsb+:2];
+      cmd_q.arg0.addr       <= cmd_i.args[0][SlotAddrW-1:0];
     end
   end
 
@@ -486,17 +528,14 @@ module fa_table_cmd
     patched_bucket = image_bucket;
     patched_bucket[cmd_q.arg0.addr.slot] = new_slot;
 
-    parity_bucket = image_bucket;
-    parity_bucket[cmd_q.arg0.addr.slot].parity = slot_odd ^ cmd_q.arg0.slot_flip;
-
     image_d = image_q;
     case (image_load)
-      IMG_LOW:    image_d[LowW-1:0] = image_low;
-      IMG_BANK:   image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
-      IMG_SLOT:   image_d = patched_bucket;
-      IMG_PARITY: image_d = parity_bucket;
-      IMG_TCAM:   image_d[TcamWords*WordW-1:0] = tcam_words;
-      default:    ;
+      IMG_LOW:     image_d[LowW-1:0] = image_low;
+      IMG_BANK:    image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_DECODED: image_d = bank_dec_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_SLOT:    image_d = patched_bucket;
+      IMG_TCAM:    image_d[TcamWords*WordW-1:0] = tcam_words;
+      default:     ;
     endcase
   end
 
@@ -504,7 +543,15 @@ module fa_table_cmd
     image_q <= image_d;
   end
 
+  // Keep the decoder outcome of each slot of the bucket read
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_WAIT_READ && bank_dec_valid_i) begin
+      slot_status_q <= bank_dec_status_i[cmd_q.arg0.addr.bank];
+    end
+  end
+
   assign op_wdata_o = image_q;
+  assign op_keep_o  = keep_q;
 
   // Build the op
   assign op_valid_o = state_q == ST_ISSUE;
@@ -541,7 +588,8 @@ module fa_table_cmd
   assign raw_count_o = arg1[HighHalfLsb+:RefCountW];
 
   // Read or write a directory entry or a link word
-  // ARG0 bit 24 is the parity flip of both raw writes, and the directory computes the parity.
+  // ARG0 bit 24 selects raw mode for both writes. In encoded mode the directory computes the
+  // check bits, and a TCAM link has none.
   always_comb begin
     unique case (cmd_q.opcode)
       OPC_RAW_DIR_WRITE:  dir_req_op_o = DIR_OP_WRITE;
@@ -554,10 +602,11 @@ module fa_table_cmd
   assign dir_req_valid_o = state_q == ST_DIR_REQ;
   assign dir_req_rule_o = cmd_q.arg0.addr;
   assign dir_req_entry_o = fa_dir_entry_t'({
-    arg2[CopyCountW-1:0], 1'b0, arg1[DirEntryW-CopyCountW-2:0]
+    arg2[DirEntryW-ApbDataW-1:0], cmd_data_q[ApbDataW-1:0]
   });
-  assign dir_req_flip_o = cmd_q.arg0.slot_flip;
-  assign dir_req_link_o = fa_link_t'({1'b0, arg1[LinkW-2:0]});
+  assign dir_req_raw_o = cmd_q.arg0.raw;
+  assign dir_req_check_o = cmd_q.opcode == OPC_RAW_DIR_WRITE ? arg3 : arg2[LinkCheckW-1:0];
+  assign dir_req_link_o = fa_link_t'(cmd_data_q[LinkW-1:0]);
   assign dir_req_addr_o = '{
           is_tcam: cmd_q.arg0.link_tcam,
           addr: cmd_q.arg0.link_tcam ? SlotAddrW'(cmd_q.arg0.addr[TcamIdxW-1:0]) : cmd_q.arg0.addr
@@ -568,22 +617,40 @@ module fa_table_cmd
 
   assign cpl_valid_o = state_q == ST_DONE;
   always_comb begin
-    cpl_o              = '0;
-    cpl_o.opcode       = cmd_q.opcode;
-    cpl_o.tag          = cmd_tag_q;
-    cpl_o.status       = status_q;
-    cpl_o.flags.parity = parity_bad_q;
-    cpl_o.data         = data_en_q ? image_q[WordW-1:0] : '0;
+    cpl_o                     = '0;
+    cpl_o.opcode              = cmd_q.opcode;
+    cpl_o.tag                 = cmd_tag_q;
+    cpl_o.status              = status_q;
+    cpl_o.flags.uncorrectable = unc_flag_q;
+    cpl_o.flags.corrected     = cor_flag_q;
+    cpl_o.data                = data_en_q ? image_q[WordW-1:0] : '0;
   end
 
   // Assertions
+  logic [SlotsPerBucket-1:0] uncorrectable_others;
+  logic [SlotsPerBucket-1:0] corrected_others;
+  logic                      slot_write;
+
+  // Find the other slots of the bucket that decoded with an error
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      uncorrectable_others[s] = slot_status_q[s] == ECC_UNCORRECTABLE &&
+          SlotIdxW'(s) != cmd_q.arg0.addr.slot;
+      corrected_others[s] = slot_status_q[s] == ECC_CORRECTED &&
+          SlotIdxW'(s) != cmd_q.arg0.addr.slot;
+    end
+  end
+
+  assign slot_write = op_valid_o && op_kind_q == OP_BANK_WRITE;
+
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
   `FA_ASSERT(TableOpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
-                          (op_wdata_o), clk_i, rst_ni)
+                          (op_wdata_o) && $stable(op_keep_o), clk_i, rst_ni)
   `FA_ASSERT(TableOpKinds, op_valid_o |-> !(op_kind_q inside {OP_COUNTER, OP_POLICER, OP_DSCP_MAP}),
              clk_i, rst_ni)
-  `FA_ASSERT(PatchedParity, state_q == ST_PARITY |=> ^sel_slot == cmd_q.arg0.slot_flip, clk_i,
-             rst_ni)
+  `FA_ASSERT(RawWriteKeepsAll, slot_write && cmd_q.arg0.raw |-> op_keep_o == '1, clk_i, rst_ni)
+  `FA_ASSERT(EncodedWriteKeeps,
+             slot_write && !cmd_q.arg0.raw |-> op_keep_o == uncorrectable_others, clk_i, rst_ni)
   // Bank, TCAM and action reads return inside the settle window
   `FA_ASSERT(ReadReturnsInWindow, state_q == ST_WAIT_READ |-> settling_i, clk_i, rst_ni)
   `FA_ASSERT(DirDoneOnlyWhenAsked, dir_done_i && busy_o |-> state_q == ST_DIR_WAIT, clk_i, rst_ni)
@@ -591,6 +658,16 @@ module fa_table_cmd
              rst_ni)
   `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
   `FA_COVER(SlotWriteDone, cpl_valid_o && cpl_o.opcode == OPC_RAW_SLOT_WRITE, clk_i, rst_ni)
+  `FA_COVER(RawWriteKeepsCorrected,
+            slot_write && op_ready_i && cmd_q.arg0.raw && corrected_others != '0, clk_i, rst_ni)
+  `FA_COVER(EncodedWriteKeepsUncorrectable,
+            op_accept && op_kind_q == OP_BANK_WRITE && !cmd_q.arg0.raw && op_keep_o != '0, clk_i,
+            rst_ni)
+  `FA_COVER(CorrectedSlotRead, cpl_valid_o && cmd_q.opcode == OPC_RAW_SLOT_READ && cor_flag_q,
+            clk_i, rst_ni)
+  `FA_COVER(CorrectedDirRead,
+            cpl_valid_o && cmd_q.opcode inside {OPC_RAW_DIR_READ, OPC_RAW_LINK_READ} && cor_flag_q,
+            clk_i, rst_ni)
   `FA_COVER(UnknownOpcode, cpl_valid_o && !table_opcode(cmd_q.opcode), clk_i, rst_ni)
 
 endmodule
