@@ -86,6 +86,7 @@ module fa_rule_seq
     output fa_op_t                              op_o,
     input  logic                                op_ready_i,
     output logic           [       BucketW-1:0] op_wdata_o,
+    output logic           [SlotsPerBucket-1:0] op_keep_o,
     input  logic                                bank_dec_valid_i,
     input  logic           [       BucketW-1:0] bank_dec_rdata_i  [NumBanks],
     input  fa_ecc_status_e [SlotsPerBucket-1:0] bank_dec_status_i [NumBanks],
@@ -529,6 +530,9 @@ module fa_rule_seq
       .tcam_rd_valid_i   (tcam_rd_valid_i),
       .tcam_rdata_i      (tcam_rdata_i)
   );
+
+  // Write TCAM entries only, so no slot is ever kept
+  assign op_keep_o = '0;
 
   // Share the directory port: the walk, else the insert, else the command itself
   always_comb begin
