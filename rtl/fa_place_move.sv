@@ -814,6 +814,15 @@ module fa_place_move
     end
   end
 
+  // Keep exactly the untouched slots that were read uncorrectable
+  logic [SlotsPerBucket-1:0] keep_expected;
+
+  always_comb begin
+    for (int s = 0; s < SlotsPerBucket; s++) begin
+      keep_expected[s] = sel_q[s] == SEL_KEEP && !read_correctable_q[s];
+    end
+  end
+
   // Check the plan against the read: a copy goes only to a free slot or one taken out
   always_comb begin
     sel_ok = 1'b1;
@@ -931,6 +940,9 @@ module fa_place_move
   assert property (@(posedge clk_i) !rst_ni || phase_q != PHASE_EXEC || !(captured || planned) ||
       carry_q == carry_expected)
   else $error("assertion CarryAsRead failed");
+  KeepAsPlanned :
+  assert property (@(posedge clk_i) !rst_ni || !planned || keep_q == keep_expected)
+  else $error("assertion KeepAsPlanned failed");
   PlanMatchesRead :
   assert property (@(posedge clk_i) !rst_ni || !planned || sel_ok)
   else $error("assertion PlanMatchesRead failed");

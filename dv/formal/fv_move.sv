@@ -40,8 +40,10 @@ module fv_move
     // Handshakes of the engine
     input logic                                                            move_ready_i,
     input logic                                                            op_ready_i,
-    // Read data of every slot that is not followed
+    // Read data of every slot that is not followed, and the outcome of a slot that is not
+    // uncorrectable
     input logic         [       Sides-1:0][SlotsPerBucket-1:0][SmallW-1:0] any_slot_i,
+    input logic         [       Sides-1:0][SlotsPerBucket-1:0]             any_corrected_i,
     // Resident followed through a placement, picked at its start
     input logic                                                            track_side_i,
     input logic         [SmallBucketW-1:0]                                 track_bucket_i,
@@ -51,12 +53,12 @@ module fv_move
 
   `include "fv_slot.svh"
 
-  // The slot with a new alternate bucket and its parity formed again
+  // The slot with a new alternate bucket, written encoded
   function automatic small_t with_alt(small_t reduced, logic [SmallBucketW-1:0] alt);
     small_t moved;
     moved     = reduced;
     moved.alt = alt;
-    return with_parity(moved);
+    return encoded(moved);
   endfunction
 
   function automatic logic is_pair(small_t first, small_t second);
@@ -64,22 +66,24 @@ module fv_move
         second.kind == KIND_IPV6_SECOND && first.rule == second.rule;
   endfunction
 
-  logic                        started_q = 1'b0;
-  logic                        req_ready;
-  logic                        done;
-  logic                        ok;
-  logic        [SlotAddrW-1:0] addr;
-  logic                        move_valid;
-  logic        [    RuleW-1:0] move_rule;
-  logic        [SlotAddrW-1:0] move_from;
-  logic        [SlotAddrW-1:0] move_to;
-  logic                        op_valid;
-  fa_op_t                      op;
-  logic        [  BucketW-1:0] op_wdata;
-  logic signed [   DeltaW-1:0] op_occ_delta;
-  logic                        bank_rd_valid;
-  logic        [  BucketW-1:0] bank_rdata       [NumBanks];
-  logic                        start;
+  logic                                started_q = 1'b0;
+  logic                                req_ready;
+  logic                                done;
+  logic                                ok;
+  logic           [     SlotAddrW-1:0] addr;
+  logic                                move_valid;
+  logic           [         RuleW-1:0] move_rule;
+  logic           [     SlotAddrW-1:0] move_from;
+  logic           [     SlotAddrW-1:0] move_to;
+  logic                                op_valid;
+  fa_op_t                              op;
+  logic           [       BucketW-1:0] op_wdata;
+  logic signed    [        DeltaW-1:0] op_occ_delta;
+  logic           [SlotsPerBucket-1:0] op_keep;
+  logic                                bank_dec_valid;
+  logic           [       BucketW-1:0] bank_dec_rdata   [NumBanks];
+  fa_ecc_status_e [SlotsPerBucket-1:0] bank_dec_status  [NumBanks];
+  logic                                start;
 
   assign start = req_valid_i && req_ready;
 
@@ -168,39 +172,41 @@ module fv_move
   end
 
   fa_place_move u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .req_valid_i     (req_valid_i),
-      .req_ready_o     (req_ready),
-      .req_op_i        (req_op_i),
-      .req_path_i      (path),
-      .req_copy_i      (copy),
-      .req_addr_i      ({BankIdxW'(addr_side_i), BucketIdxW'(addr_bucket_i), addr_slot_i}),
-      .req_pair_i      (req_pair_i),
-      .req_action_i    (ActionIdxW'(req_action_i)),
-      .done_o          (done),
-      .ok_o            (ok),
-      .addr_o          (addr),
-      .move_valid_o    (move_valid),
-      .move_ready_i    (move_ready_i),
-      .move_rule_o     (move_rule),
-      .move_from_o     (move_from),
-      .move_to_o       (move_to),
-      .op_valid_o      (op_valid),
-      .op_o            (op),
-      .op_ready_i      (op_ready_i),
-      .op_wdata_o      (op_wdata),
-      .op_occ_delta_o  (op_occ_delta),
-      .bank_rd_valid_i (bank_rd_valid),
-      .bank_rdata_i    (bank_rdata),
-      .search_capture_i(1'b0),
-      .search_part_i   ('0),
-      .bucket_o        (),
-      .sum_valid_o     (),
-      .sum_free_o      (),
-      .sum_single_o    (),
-      .sum_pair_o      (),
-      .sum_alt_o       ()
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (req_valid_i),
+      .req_ready_o      (req_ready),
+      .req_op_i         (req_op_i),
+      .req_path_i       (path),
+      .req_copy_i       (copy),
+      .req_addr_i       ({BankIdxW'(addr_side_i), BucketIdxW'(addr_bucket_i), addr_slot_i}),
+      .req_pair_i       (req_pair_i),
+      .req_action_i     (ActionIdxW'(req_action_i)),
+      .done_o           (done),
+      .ok_o             (ok),
+      .addr_o           (addr),
+      .move_valid_o     (move_valid),
+      .move_ready_i     (move_ready_i),
+      .move_rule_o      (move_rule),
+      .move_from_o      (move_from),
+      .move_to_o        (move_to),
+      .op_valid_o       (op_valid),
+      .op_o             (op),
+      .op_ready_i       (op_ready_i),
+      .op_wdata_o       (op_wdata),
+      .op_occ_delta_o   (op_occ_delta),
+      .op_keep_o        (op_keep),
+      .bank_dec_valid_i (bank_dec_valid),
+      .bank_dec_rdata_i (bank_dec_rdata),
+      .bank_dec_status_i(bank_dec_status),
+      .search_capture_i (1'b0),
+      .search_part_i    ('0),
+      .bucket_o         (),
+      .sum_valid_o      (),
+      .sum_free_o       (),
+      .sum_single_o     (),
+      .sum_pair_o       (),
+      .sum_alt_o        ()
   );
 
   // Follow one resident or IPv6 pair: an aligned pair of slots picked at the start
@@ -256,18 +262,21 @@ module fv_move
     end
   end
 
+  // Return the decoded buckets, whose outcome the unit takes from the status port only
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      bank_rdata[b] = '0;
+      bank_dec_rdata[b]  = '0;
+      bank_dec_status[b] = {SlotsPerBucket{ECC_CLEAN}};
     end
     for (int side = 0; side < Sides; side++) begin
       for (int s = 0; s < SlotsPerBucket; s++) begin
-        bank_rdata[side][s*SlotW+:SlotW] = expand(returned[side][s]);
+        bank_dec_rdata[side][s*SlotW+:SlotW] = expand(returned[side][s]);
+        bank_dec_status[side][s] = read_status(returned[side][s], any_corrected_i[side][s]);
       end
     end
   end
 
-  assign bank_rd_valid = read_valid_q[1];
+  assign bank_dec_valid = read_valid_q[1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -277,7 +286,7 @@ module fv_move
       read_valid_q <= {read_valid_q[0], read_accept};
       if (start || accept) begin
         read_fresh_q <= '0;
-      end else if (bank_rd_valid) begin
+      end else if (bank_dec_valid) begin
         read_fresh_q <= read_mask_q;
       end
     end
@@ -290,7 +299,7 @@ module fv_move
         read_bucket_q[side] <= op.bucket[side][SmallBucketW-1:0];
       end
     end
-    if (bank_rd_valid) begin
+    if (bank_dec_valid) begin
       read_data_q <= returned;
     end
   end
@@ -309,7 +318,7 @@ module fv_move
 
   always_comb begin
     for (int s = 0; s < SlotsPerBucket; s++) begin
-      new_slots[s] = compress(written[s]);
+      new_slots[s] = compress(written[s], op_keep[s]);
       old_slots[s] = read_data_q[write_side][s];
       far_slots[s] = read_data_q[!write_side][s];
     end
@@ -490,13 +499,13 @@ module fv_move
         end
 
         // A slot put in is the new copy or a live resident read from the other bank in this step,
-        // whole, with good parity and the bucket it left as its alternate
+        // whole, encoded, and with the bucket it left as its alternate
         if (changed && new_slot != '0) begin
           logic   found;
           small_t first;
           small_t second;
-          first  = compress(copy.first);
-          second = compress(copy.second);
+          first  = compress(copy.first, 1'b0);
+          second = compress(copy.second, 1'b0);
           found  = 1'b0;
           if ((new_slot == with_alt(
                   first, write_side ? copy_bucket0_q : copy_bucket1_q
@@ -726,12 +735,14 @@ module fv_move
     read_tied = 1'b1;
     if (u_dut.captured || u_dut.planned) begin
       for (int s = 0; s < SlotsPerBucket; s++) begin
-        if (u_dut.read_image_q[s] != expand(read_data_q[cur_read_side][s])) begin
+        if (u_dut.read_image_q[s] != expand(
+                read_data_q[cur_read_side][s]
+            ) || u_dut.read_correctable_q[s] == read_data_q[cur_read_side][s].unc) begin
           read_tied = 1'b0;
         end
-        if (u_dut.phase_q == 1'b0 && u_dut.has_in && u_dut.read_prev_q[s] != expand(
+        if (u_dut.phase_q == 1'b0 && u_dut.has_in && (u_dut.read_prev_q[s] != expand(
                 read_data_q[!cur_read_side][s]
-            )) begin
+            ) || u_dut.prev_correctable_q[s] == read_data_q[!cur_read_side][s].unc)) begin
           read_tied = 1'b0;
         end
       end

@@ -11,57 +11,61 @@ module fv_placer
     localparam int unsigned Sides        = 2,
     localparam int unsigned DeltaW       = 4
 ) (
-    input logic                            clk_i,
-    input logic                            rst_ni,
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
     // Request, in the reduced slot format
-    input logic                            req_valid_i,
-    input fa_place_op_e                    req_op_i,
-    input logic                            copy_pair_i,
-    input logic         [SmallBucketW-1:0] copy_bucket0_i,
-    input logic         [SmallBucketW-1:0] copy_bucket1_i,
-    input logic         [  SmallRuleW-1:0] copy_rule_i,
-    input logic         [             5:0] copy_payload_i,
-    input logic                            addr_side_i,
-    input logic         [SmallBucketW-1:0] addr_bucket_i,
-    input logic         [    SlotIdxW-1:0] addr_slot_i,
-    input logic                            req_pair_i,
-    input logic                            req_action_i,
+    input logic                                                req_valid_i,
+    input fa_place_op_e                                        req_op_i,
+    input logic                                                copy_pair_i,
+    input logic         [SmallBucketW-1:0]                     copy_bucket0_i,
+    input logic         [SmallBucketW-1:0]                     copy_bucket1_i,
+    input logic         [  SmallRuleW-1:0]                     copy_rule_i,
+    input logic         [             5:0]                     copy_payload_i,
+    input logic                                                addr_side_i,
+    input logic         [SmallBucketW-1:0]                     addr_bucket_i,
+    input logic         [    SlotIdxW-1:0]                     addr_slot_i,
+    input logic                                                req_pair_i,
+    input logic                                                req_action_i,
     // Handshakes of the engine
-    input logic                            move_ready_i,
-    input logic                            op_ready_i,
+    input logic                                                move_ready_i,
+    input logic                                                op_ready_i,
+    // Outcome of each slot read that is not uncorrectable
+    input logic         [       Sides-1:0][SlotsPerBucket-1:0] any_corrected_i,
     // Resident followed through a placement, picked at its start
-    input logic                            track_side_i,
-    input logic         [SmallBucketW-1:0] track_bucket_i,
-    input logic         [    SlotIdxW-1:0] track_slot_i
+    input logic                                                track_side_i,
+    input logic         [SmallBucketW-1:0]                     track_bucket_i,
+    input logic         [    SlotIdxW-1:0]                     track_slot_i
 );
 
   `include "fv_slot.svh"
 
-  // The same slot apart from its alternate bucket and parity
+  // The same slot apart from its alternate bucket and decoder outcome
   function automatic logic same_copy(small_t left, small_t right);
     return {left.pay_hi, left.kind, left.state, left.action, left.rule, left.pay_mid, left.pay_lo} ==
         {right.pay_hi, right.kind, right.state, right.action, right.rule, right.pay_mid,
          right.pay_lo};
   endfunction
 
-  logic                         started_q = 1'b0;
-  fa_copy_t                     copy;
-  logic        [ SlotAddrW-1:0] req_addr;
-  logic        [ActionIdxW-1:0] req_action;
-  logic                         req_ready;
-  logic                         done;
-  logic                         ok;
-  logic        [ SlotAddrW-1:0] addr;
-  logic                         move_valid;
-  logic        [     RuleW-1:0] move_rule;
-  logic        [ SlotAddrW-1:0] move_from;
-  logic        [ SlotAddrW-1:0] move_to;
-  logic                         op_valid;
-  fa_op_t                       op;
-  logic        [   BucketW-1:0] op_wdata;
-  logic signed [    DeltaW-1:0] op_occ_delta;
-  logic                         bank_rd_valid;
-  logic        [   BucketW-1:0] bank_rdata       [NumBanks];
+  logic                                started_q = 1'b0;
+  fa_copy_t                            copy;
+  logic           [     SlotAddrW-1:0] req_addr;
+  logic           [    ActionIdxW-1:0] req_action;
+  logic                                req_ready;
+  logic                                done;
+  logic                                ok;
+  logic           [     SlotAddrW-1:0] addr;
+  logic                                move_valid;
+  logic           [         RuleW-1:0] move_rule;
+  logic           [     SlotAddrW-1:0] move_from;
+  logic           [     SlotAddrW-1:0] move_to;
+  logic                                op_valid;
+  fa_op_t                              op;
+  logic           [       BucketW-1:0] op_wdata;
+  logic signed    [        DeltaW-1:0] op_occ_delta;
+  logic           [SlotsPerBucket-1:0] op_keep;
+  logic                                bank_dec_valid;
+  logic           [       BucketW-1:0] bank_dec_rdata   [NumBanks];
+  fa_ecc_status_e [SlotsPerBucket-1:0] bank_dec_status  [NumBanks];
 
   // Build the request from the reduced fields, on partition 0
   assign copy = build_copy(
@@ -71,30 +75,32 @@ module fv_placer
   assign req_action = ActionIdxW'(req_action_i);
 
   fa_slot_placer u_dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .req_valid_i    (req_valid_i),
-      .req_ready_o    (req_ready),
-      .req_op_i       (req_op_i),
-      .req_copy_i     (copy),
-      .req_addr_i     (req_addr),
-      .req_pair_i     (req_pair_i),
-      .req_action_i   (req_action),
-      .done_o         (done),
-      .ok_o           (ok),
-      .addr_o         (addr),
-      .move_valid_o   (move_valid),
-      .move_ready_i   (move_ready_i),
-      .move_rule_o    (move_rule),
-      .move_from_o    (move_from),
-      .move_to_o      (move_to),
-      .op_valid_o     (op_valid),
-      .op_o           (op),
-      .op_ready_i     (op_ready_i),
-      .op_wdata_o     (op_wdata),
-      .op_occ_delta_o (op_occ_delta),
-      .bank_rd_valid_i(bank_rd_valid),
-      .bank_rdata_i   (bank_rdata)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .req_valid_i      (req_valid_i),
+      .req_ready_o      (req_ready),
+      .req_op_i         (req_op_i),
+      .req_copy_i       (copy),
+      .req_addr_i       (req_addr),
+      .req_pair_i       (req_pair_i),
+      .req_action_i     (req_action),
+      .done_o           (done),
+      .ok_o             (ok),
+      .addr_o           (addr),
+      .move_valid_o     (move_valid),
+      .move_ready_i     (move_ready_i),
+      .move_rule_o      (move_rule),
+      .move_from_o      (move_from),
+      .move_to_o        (move_to),
+      .op_valid_o       (op_valid),
+      .op_o             (op),
+      .op_ready_i       (op_ready_i),
+      .op_wdata_o       (op_wdata),
+      .op_occ_delta_o   (op_occ_delta),
+      .op_keep_o        (op_keep),
+      .bank_dec_valid_i (bank_dec_valid),
+      .bank_dec_rdata_i (bank_dec_rdata),
+      .bank_dec_status_i(bank_dec_status)
   );
 
   // Abstract bank: the two banks of partition 0 with a few buckets each
@@ -119,12 +125,14 @@ module fv_placer
 
   always_comb begin
     for (int s = 0; s < SlotsPerBucket; s++) begin
-      new_slots[s] = compress(written[s]);
+      new_slots[s] = compress(written[s], op_keep[s]);
       old_slots[s] = mem_q[write_side][write_bucket][s];
     end
   end
 
-  // Apply writes at acceptance, and return reads two cycles later as the pipeline does
+  // Apply writes at acceptance, and return reads decoded two cycles later
+  // The pipeline returns the decoded bucket one cycle later than that, which the placer cannot
+  // tell apart, because nothing else reaches it in between.
   always_ff @(posedge clk_i) begin
     if (write_accept) begin
       mem_q[write_side][write_bucket] <= new_slots;
@@ -146,16 +154,18 @@ module fv_placer
 
   always_comb begin
     for (int b = 0; b < NumBanks; b++) begin
-      bank_rdata[b] = '0;
+      bank_dec_rdata[b]  = '0;
+      bank_dec_status[b] = {SlotsPerBucket{ECC_CLEAN}};
     end
     for (int side = 0; side < Sides; side++) begin
       for (int s = 0; s < SlotsPerBucket; s++) begin
-        bank_rdata[side][s*SlotW+:SlotW] = expand(read_q[side][s]);
+        bank_dec_rdata[side][s*SlotW+:SlotW] = expand(read_q[side][s]);
+        bank_dec_status[side][s] = read_status(read_q[side][s], any_corrected_i[side][s]);
       end
     end
   end
 
-  assign bank_rd_valid = read_valid_q[1];
+  assign bank_dec_valid = read_valid_q[1];
 
   // Keep the request in flight and what it has written
   fa_place_op_e                                                        cur_op_q;
@@ -240,7 +250,7 @@ module fv_placer
             far = mem_q[!write_side][old_slot.alt][k];
             if (put_q[!write_side][old_slot.alt][k] && same_copy(
                     far, old_slot
-                ) && far.alt == write_bucket && !(^far)) begin
+                ) && far.alt == write_bucket && !far.unc) begin
               found = 1'b1;
             end
           end
@@ -254,8 +264,8 @@ module fv_placer
           logic   found;
           small_t first;
           small_t second;
-          first  = compress(copy.first);
-          second = compress(copy.second);
+          first  = compress(copy.first, 1'b0);
+          second = compress(copy.second, 1'b0);
           found  = 1'b0;
           if ((same_copy(
                   new_slot, first
@@ -271,7 +281,7 @@ module fv_placer
               found = 1'b1;
             end
           end
-          if (!found || (^new_slot)) begin
+          if (!found || new_slot.unc) begin
             make_ok = 1'b0;
           end
         end

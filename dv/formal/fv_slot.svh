@@ -3,10 +3,13 @@
 // Include this in the body of a wrapper that imports fa_pkg and has the parameters SmallBucketW
 // and SmallRuleW, because the reduced slot takes its widths from them.
 
-// Reduced slot: the fields that placement reads or changes, and one payload bit per word
-// All other slot bits are 0 in every bucket read and in the copy.
+// Reduced slot: the fields that placement reads or changes, one payload bit per word, and the
+// decoder outcome of the slot as read
+// All other slot bits are 0 in every bucket read and in the copy, the check bits included. The
+// outcome is not a slot bit: an uncorrectable slot (unc = 1) reads as such on the status port, and
+// a written slot reads uncorrectable again exactly when the writer kept it as stored.
 typedef struct packed {
-  logic                    parity;
+  logic                    unc;
   logic                    pay_hi;
   logic [SmallBucketW-1:0] alt;
   fa_slot_kind_e           kind;
@@ -20,7 +23,6 @@ typedef struct packed {
 function automatic fa_slot_t expand(small_t reduced);
   fa_slot_t slot;
   slot            = '0;
-  slot.parity     = reduced.parity;
   slot.rsvd_hi[0] = reduced.pay_hi;
   slot.alt_bucket = BucketIdxW'(reduced.alt);
   slot.kind       = reduced.kind;
@@ -32,9 +34,9 @@ function automatic fa_slot_t expand(small_t reduced);
   return slot;
 endfunction
 
-function automatic small_t compress(fa_slot_t slot);
+function automatic small_t compress(fa_slot_t slot, logic kept);
   small_t reduced;
-  reduced.parity  = slot.parity;
+  reduced.unc     = kept;
   reduced.pay_hi  = slot.rsvd_hi[0];
   reduced.alt     = slot.alt_bucket[SmallBucketW-1:0];
   reduced.kind    = slot.kind;
@@ -49,19 +51,23 @@ endfunction
 localparam fa_slot_t KeptMask = expand('1);
 
 function automatic logic live(small_t reduced);
-  return reduced.state inside {SLOT_PENDING, SLOT_VALID} && !(^reduced);
+  return reduced.state inside {SLOT_PENDING, SLOT_VALID} && !reduced.unc;
 endfunction
 
 function automatic logic free(small_t reduced);
-  return reduced.state == SLOT_EMPTY && !(^reduced);
+  return reduced.state == SLOT_EMPTY && !reduced.unc;
 endfunction
 
-// Form the parity of a slot again
-function automatic small_t with_parity(small_t reduced);
+// Decoder outcome of a slot as read: uncorrectable, or any other outcome that the wrapper picks
+function automatic fa_ecc_status_e read_status(small_t reduced, logic corrected);
+  return reduced.unc ? ECC_UNCORRECTABLE : (corrected ? ECC_CORRECTED : ECC_CLEAN);
+endfunction
+
+// The slot as written encoded, which reads clean again
+function automatic small_t encoded(small_t reduced);
   small_t fixed;
-  fixed        = reduced;
-  fixed.parity = 1'b0;
-  fixed.parity = ^fixed;
+  fixed     = reduced;
+  fixed.unc = 1'b0;
   return fixed;
 endfunction
 
@@ -122,5 +128,5 @@ function automatic logic single_change_ok(fa_place_op_e op, logic action, small_
     PLACE_SET_ACTION: expected.action = action;
     default:          ;
   endcase
-  return new_slot == with_parity(expected) && (op == PLACE_CLEAR || !(^old_slot));
+  return new_slot == encoded(expected) && (op == PLACE_CLEAR || !old_slot.unc);
 endfunction

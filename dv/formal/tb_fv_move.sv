@@ -14,7 +14,7 @@ module tb_fv_move;
   localparam int unsigned Cycles = 400000;
 
   typedef struct packed {
-    logic                    parity;
+    logic                    unc;
     logic                    pay_hi;
     logic [SmallBucketW-1:0] alt;
     fa_slot_kind_e           kind;
@@ -48,6 +48,7 @@ module tb_fv_move;
   logic                                                            move_ready = 1'b0;
   logic                                                            op_ready = 1'b0;
   logic         [       Sides-1:0][SlotsPerBucket-1:0][SmallW-1:0] any_slot;
+  logic         [       Sides-1:0][SlotsPerBucket-1:0]             any_corrected = '0;
   logic                                                            track_side = 1'b0;
   logic         [SmallBucketW-1:0]                                 track_bucket = '0;
   logic                                                            track_pair = 1'b0;
@@ -77,6 +78,7 @@ module tb_fv_move;
       .move_ready_i     (move_ready),
       .op_ready_i       (op_ready),
       .any_slot_i       (any_slot),
+      .any_corrected_i  (any_corrected),
       .track_side_i     (track_side),
       .track_bucket_i   (track_bucket),
       .track_pair_i     (track_pair),
@@ -105,11 +107,10 @@ module tb_fv_move;
     end
   end
 
-  function automatic small_t with_parity(small_t slot);
+  function automatic small_t encoded(small_t slot);
     small_t fixed;
-    fixed        = slot;
-    fixed.parity = 1'b0;
-    fixed.parity = ^fixed;
+    fixed     = slot;
+    fixed.unc = 1'b0;
     return fixed;
   endfunction
 
@@ -123,9 +124,9 @@ module tb_fv_move;
     end else if (pick < 8) begin
       slot.state = $urandom_range(0, 1) ? SLOT_VALID : SLOT_PENDING;
       slot.kind  = KIND_IPV4;
-      slot       = with_parity(slot);
+      slot       = encoded(slot);
     end else if (pick < 9) begin
-      slot = with_parity(slot);
+      slot = encoded(slot);
     end
     return slot;
   endfunction
@@ -138,10 +139,10 @@ module tb_fv_move;
     slot.kind  = kind;
     slot.rule  = rule;
     slot.alt   = alt;
-    return with_parity(slot);
+    return encoded(slot);
   endfunction
 
-  // Fill a bucket with free slots, IPv4 residents, IPv6 pairs and slots with bad parity
+  // Fill a bucket with free slots, IPv4 residents, IPv6 pairs and uncorrectable slots
   task automatic fill_bucket(int side, int bucket);
     for (int s = 0; s < SlotsPerBucket; s++) begin
       mem[side][bucket][s] = random_slot();
@@ -170,7 +171,7 @@ module tb_fv_move;
           if (first.kind == KIND_IPV6_FIRST && second.kind == KIND_IPV6_SECOND &&
               first.rule == second.rule && first.alt != second.alt) begin
             second.alt = first.alt;
-            mem[side][b][2*p+1] = with_parity(second);
+            mem[side][b][2*p+1] = encoded(second);
           end
         end
       end
@@ -307,8 +308,9 @@ module tb_fv_move;
     end else if (settle != 0) begin
       settle <= settle - 1;
     end
-    op_ready   <= settle <= 1 && !(u_fv.accept) && $urandom_range(0, grant_odds) == 0;
+    op_ready <= settle <= 1 && !(u_fv.accept) && $urandom_range(0, grant_odds) == 0;
     move_ready <= $urandom_range(0, grant_odds) == 0;
+    any_corrected <= ($bits(any_corrected))'({$urandom, $urandom});
   end
 
   initial begin

@@ -7,56 +7,59 @@ module tb_fv_placer;
   localparam int unsigned SmallBucketW = 2;
   localparam int unsigned NumSmall = 2 ** SmallBucketW;
 
-  logic                            clk;
-  logic                            rst_n;
-  logic                            req_valid;
-  fa_place_op_e                    req_op;
-  logic                            copy_pair;
-  logic         [SmallBucketW-1:0] copy_bucket0;
-  logic         [SmallBucketW-1:0] copy_bucket1;
-  logic         [             1:0] copy_rule;
-  logic         [             5:0] copy_payload;
-  logic                            addr_side;
-  logic         [SmallBucketW-1:0] addr_bucket;
-  logic         [    SlotIdxW-1:0] addr_slot;
-  logic                            req_pair;
-  logic                            req_action;
-  logic                            move_ready;
-  logic                            op_ready;
-  logic                            track_side;
-  logic         [SmallBucketW-1:0] track_bucket;
-  logic         [    SlotIdxW-1:0] track_slot;
-  int unsigned                     placed;
-  int unsigned                     refused;
-  int unsigned                     writes;
-  int unsigned                     moves;
-  int unsigned                     settle;
+  logic                                                clk;
+  logic                                                rst_n;
+  logic                                                req_valid;
+  fa_place_op_e                                        req_op;
+  logic                                                copy_pair;
+  logic         [SmallBucketW-1:0]                     copy_bucket0;
+  logic         [SmallBucketW-1:0]                     copy_bucket1;
+  logic         [             1:0]                     copy_rule;
+  logic         [             5:0]                     copy_payload;
+  logic                                                addr_side;
+  logic         [SmallBucketW-1:0]                     addr_bucket;
+  logic         [    SlotIdxW-1:0]                     addr_slot;
+  logic                                                req_pair;
+  logic                                                req_action;
+  logic                                                move_ready;
+  logic                                                op_ready;
+  logic                                                track_side;
+  logic         [SmallBucketW-1:0]                     track_bucket;
+  logic         [    SlotIdxW-1:0]                     track_slot;
+  logic         [             1:0][SlotsPerBucket-1:0] any_corrected;
+  int unsigned                                         placed;
+  int unsigned                                         refused;
+  int unsigned                                         writes;
+  int unsigned                                         moves;
+  int unsigned                                         settle;
 
   fv_placer #(
       .SmallBucketW(SmallBucketW)
   ) u_fv (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .req_valid_i   (req_valid),
-      .req_op_i      (req_op),
-      .copy_pair_i   (copy_pair),
-      .copy_bucket0_i(copy_bucket0),
-      .copy_bucket1_i(copy_bucket1),
-      .copy_rule_i   (copy_rule),
-      .copy_payload_i(copy_payload),
-      .addr_side_i   (addr_side),
-      .addr_bucket_i (addr_bucket),
-      .addr_slot_i   (addr_slot),
-      .req_pair_i    (req_pair),
-      .req_action_i  (req_action),
-      .move_ready_i  (move_ready),
-      .op_ready_i    (op_ready),
-      .track_side_i  (track_side),
-      .track_bucket_i(track_bucket),
-      .track_slot_i  (track_slot)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .req_valid_i    (req_valid),
+      .req_op_i       (req_op),
+      .copy_pair_i    (copy_pair),
+      .copy_bucket0_i (copy_bucket0),
+      .copy_bucket1_i (copy_bucket1),
+      .copy_rule_i    (copy_rule),
+      .copy_payload_i (copy_payload),
+      .addr_side_i    (addr_side),
+      .addr_bucket_i  (addr_bucket),
+      .addr_slot_i    (addr_slot),
+      .req_pair_i     (req_pair),
+      .req_action_i   (req_action),
+      .move_ready_i   (move_ready),
+      .op_ready_i     (op_ready),
+      .any_corrected_i(any_corrected),
+      .track_side_i   (track_side),
+      .track_bucket_i (track_bucket),
+      .track_slot_i   (track_slot)
   );
 
-  // Fill a bucket with live IPv4 and IPv6 residents, free slots and now and then a bad slot
+  // Fill a bucket with live IPv4 and IPv6 residents, free slots and now and then an
+  // uncorrectable slot
   task automatic fill_bucket(input int side, input int bucket);
     for (int pair = 0; pair < SlotsPerBucket / 2; pair++) begin
       int unsigned pick;
@@ -81,9 +84,7 @@ module tb_fv_placer;
             u_fv.mem_q[side][bucket][slot].kind = KIND_IPV4;
           end
         end
-        u_fv.mem_q[side][bucket][slot].parity = 1'b0;
-        u_fv.mem_q[side][bucket][slot].parity = ^u_fv.mem_q[side][bucket][slot] ^
-            ($urandom_range(29) == 0);
+        u_fv.mem_q[side][bucket][slot].unc = $urandom_range(29) == 0;
       end
     end
   endtask
@@ -125,6 +126,7 @@ module tb_fv_placer;
     move_ready = 1'b0;
     op_ready = 1'b0;
     {track_side, track_bucket, track_slot} = '0;
+    any_corrected = '0;
     for (int side = 0; side < 2; side++) begin
       for (int bucket = 0; bucket < NumSmall; bucket++) begin
         fill_bucket(side, bucket);
@@ -145,10 +147,11 @@ module tb_fv_placer;
       if (u_fv.op_valid && op_ready) begin
         settle = OpSettleCycles + 1;
       end
-      move_ready   = $urandom_range(1) != 0;
-      track_side   = 1'($urandom);
+      move_ready = $urandom_range(1) != 0;
+      any_corrected = 8'($urandom);
+      track_side = 1'($urandom);
       track_bucket = SmallBucketW'($urandom);
-      track_slot   = SlotIdxW'($urandom);
+      track_slot = SlotIdxW'($urandom);
       if (u_fv.req_ready) begin
         int unsigned pick;
         logic pair;
