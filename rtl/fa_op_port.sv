@@ -75,9 +75,7 @@ module fa_op_port
     output logic                               exec_bank_rd_valid_o,
     output logic                               exec_tcam_rd_valid_o,
     output logic                               exec_action_rd_valid_o,
-    output logic                               seq_bank_rd_valid_o,
     output logic                               seq_tcam_rd_valid_o,
-    output logic                               placer_bank_rd_valid_o,
     output logic                               fix_bank_rd_valid_o,
     output logic                               exec_bank_dec_valid_o,
     output logic                               seq_bank_dec_valid_o,
@@ -89,7 +87,8 @@ module fa_op_port
     input  fa_dir_op_e                         exec_dir_op_i,
     input  logic          [         RuleW-1:0] exec_dir_rule_i,
     input  fa_dir_entry_t                      exec_dir_entry_i,
-    input  logic                               exec_dir_flip_i,
+    input  logic                               exec_dir_raw_i,
+    input  logic          [     DirCheckW-1:0] exec_dir_check_i,
     input  fa_copy_addr_t                      exec_dir_addr_i,
     output logic                               exec_dir_ready_o,
     output logic                               exec_dir_done_o,
@@ -105,7 +104,8 @@ module fa_op_port
     output fa_dir_op_e                         dir_req_op_o,
     output logic          [         RuleW-1:0] dir_req_rule_o,
     output fa_dir_entry_t                      dir_req_entry_o,
-    output logic                               dir_req_flip_o,
+    output logic                               dir_req_raw_o,
+    output logic          [     DirCheckW-1:0] dir_req_check_o,
     output fa_copy_addr_t                      dir_req_addr_o,
     input  logic                               dir_done_i,
     output logic                               dir_init_we_o,
@@ -257,7 +257,8 @@ module fa_op_port
   assign dir_req_rule_o  = seq_busy_i ? seq_dir_rule_i : exec_dir_rule_i;
   assign dir_req_entry_o = seq_busy_i ? seq_dir_entry_i : exec_dir_entry_i;
   assign dir_req_addr_o  = seq_busy_i ? seq_dir_addr_i : exec_dir_addr_i;
-  assign dir_req_flip_o  = exec_dir_flip_i && !seq_busy_i;
+  assign dir_req_raw_o   = exec_dir_raw_i && !seq_busy_i;
+  assign dir_req_check_o = exec_dir_check_i;
 
   assign exec_dir_ready_o = dir_req_ready_i && !seq_busy_i;
   assign exec_dir_done_o = dir_done_i && !seq_busy_i;
@@ -471,8 +472,6 @@ module fa_op_port
   assign exec_tcam_rd_valid_o = tcam_rd_valid_i && owner_q == OWN_EXEC;
   assign exec_action_rd_valid_o = action_rd_valid_i && owner_q == OWN_EXEC;
   assign seq_tcam_rd_valid_o = tcam_rd_valid_i && owner_q == OWN_SEQ;
-  assign seq_bank_rd_valid_o = bank_rd_valid_i && owner_q == OWN_SEQ;
-  assign placer_bank_rd_valid_o = bank_rd_valid_i && owner_q == OWN_PLACER;
   assign fix_bank_rd_valid_o = bank_rd_valid_i && owner_q == OWN_FIX;
   assign exec_bank_dec_valid_o = bank_dec_valid_i && owner_q == OWN_EXEC;
   assign seq_bank_dec_valid_o = bank_dec_valid_i && owner_q == OWN_SEQ;

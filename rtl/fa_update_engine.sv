@@ -101,8 +101,6 @@ module fa_update_engine
   logic                                exec_tcam_rd_valid;
   logic                                exec_action_rd_valid;
   logic                                seq_tcam_rd_valid;
-  logic                                seq_bank_rd_valid;
-  logic                                placer_bank_rd_valid;
   logic                                exec_bank_dec_valid;
   logic                                seq_bank_dec_valid;
   logic                                placer_bank_dec_valid;
@@ -134,7 +132,8 @@ module fa_update_engine
   fa_dir_op_e                          exec_dir_op;
   logic           [         RuleW-1:0] exec_dir_rule;
   fa_dir_entry_t                       exec_dir_entry;
-  logic                                exec_dir_flip;
+  logic                                exec_dir_raw;
+  logic           [     DirCheckW-1:0] exec_dir_check;
   fa_link_t                            exec_dir_link;
   fa_copy_addr_t                       exec_dir_addr;
   logic                                seq_dir_valid;
@@ -153,12 +152,15 @@ module fa_update_engine
   logic           [         RuleW-1:0] dir_req_rule;
   fa_dir_entry_t                       dir_req_entry;
   fa_copy_addr_t                       dir_req_addr;
-  logic                                dir_req_flip;
+  logic                                dir_req_raw;
+  logic           [     DirCheckW-1:0] dir_req_check;
   logic                                dir_done;
   fa_dir_entry_t                       dir_entry;
-  logic                                dir_entry_ok;
+  fa_ecc_status_e                      dir_entry_status;
+  fa_dir_word_t                        dir_entry_word;
   fa_link_t                            dir_link;
-  logic                                dir_link_ok;
+  fa_ecc_status_e                      dir_link_status;
+  fa_link_word_t                       dir_link_word;
   logic                                dir_walk_valid;
   fa_copy_addr_t                       dir_walk_addr;
 
@@ -290,9 +292,7 @@ module fa_update_engine
       .exec_bank_rd_valid_o   (exec_bank_rd_valid),
       .exec_tcam_rd_valid_o   (exec_tcam_rd_valid),
       .exec_action_rd_valid_o (exec_action_rd_valid),
-      .seq_bank_rd_valid_o    (seq_bank_rd_valid),
       .seq_tcam_rd_valid_o    (seq_tcam_rd_valid),
-      .placer_bank_rd_valid_o (placer_bank_rd_valid),
       .fix_bank_rd_valid_o    (fix_bank_rd_valid),
       .exec_bank_dec_valid_o  (exec_bank_dec_valid),
       .seq_bank_dec_valid_o   (seq_bank_dec_valid),
@@ -303,7 +303,8 @@ module fa_update_engine
       .exec_dir_op_i          (exec_dir_op),
       .exec_dir_rule_i        (exec_dir_rule),
       .exec_dir_entry_i       (exec_dir_entry),
-      .exec_dir_flip_i        (exec_dir_flip),
+      .exec_dir_raw_i         (exec_dir_raw),
+      .exec_dir_check_i       (exec_dir_check),
       .exec_dir_addr_i        (exec_dir_addr),
       .exec_dir_ready_o       (exec_dir_ready),
       .exec_dir_done_o        (exec_dir_done),
@@ -319,7 +320,8 @@ module fa_update_engine
       .dir_req_op_o           (dir_req_op),
       .dir_req_rule_o         (dir_req_rule),
       .dir_req_entry_o        (dir_req_entry),
-      .dir_req_flip_o         (dir_req_flip),
+      .dir_req_raw_o          (dir_req_raw),
+      .dir_req_check_o        (dir_req_check),
       .dir_req_addr_o         (dir_req_addr),
       .dir_done_i             (dir_done),
       .dir_init_we_o          (walk_dir_we),
@@ -336,57 +338,57 @@ module fa_update_engine
 
   // Table, raw, counter and policer commands
   fa_cmd_exec u_cmd_exec (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (exec_start),
-      .cmd_i            (cmd_i),
-      .busy_o           (exec_busy),
-      .cpl_valid_o      (exec_cpl_valid),
-      .cpl_o            (exec_cpl),
-      .cpl_ready_i      (cpl_ready_i),
-      .op_valid_o       (exec_op_valid),
-      .op_o             (exec_op),
-      .op_ready_i       (exec_op_ready),
-      .op_wdata_o       (exec_op_wdata),
-      .op_keep_o        (exec_op_keep),
-      .op_occ_delta_o   (exec_occ_delta),
-      .settling_i       (settling),
-      .bank_rd_valid_i  (exec_bank_rd_valid),
-      .bank_rdata_i     (bank_rdata_i),
-      .bank_dec_valid_i (exec_bank_dec_valid),
-      .bank_dec_rdata_i (bank_dec_rdata_i),
-      .bank_dec_status_i(bank_dec_status_i),
-      .tcam_rd_valid_i  (exec_tcam_rd_valid),
-      .tcam_rdata_i     (tcam_rdata_i),
-      .action_rd_valid_i(exec_action_rd_valid),
-      .action_rdata_i   (action_rdata_i),
-      .action_dec_i     (action_dec_i),
-      .action_status_i  (action_status_i),
-      .cnt_rd_valid_i   (cnt_rd_valid_i),
-      .cnt_rdata_i      (cnt_rdata_i),
-      .cnt_status_i     (cnt_status_i),
-      .cnt_raw_i        (cnt_raw_i),
-      .pol_rd_valid_i   (pol_rd_valid_i),
-      .pol_rdata_i      (pol_rdata_i),
-      .range_cfg_i      (range_cfg_i),
-      .ref_count_i      (ref_count),
-      .raw_count_we_o   (raw_count_we),
-      .raw_index_o      (raw_index),
-      .raw_count_o      (raw_count),
-      .bank_occ_i       (bank_occ_o),
-      .dir_req_valid_o  (exec_dir_valid),
-      .dir_req_ready_i  (exec_dir_ready),
-      .dir_req_op_o     (exec_dir_op),
-      .dir_req_rule_o   (exec_dir_rule),
-      .dir_req_entry_o  (exec_dir_entry),
-      .dir_req_flip_o   (exec_dir_flip),
-      .dir_req_link_o   (exec_dir_link),
-      .dir_req_addr_o   (exec_dir_addr),
-      .dir_done_i       (exec_dir_done),
-      .dir_entry_i      (dir_entry),
-      .dir_entry_ok_i   (dir_entry_ok),
-      .dir_link_i       (dir_link),
-      .dir_link_ok_i    (dir_link_ok)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (exec_start),
+      .cmd_i             (cmd_i),
+      .busy_o            (exec_busy),
+      .cpl_valid_o       (exec_cpl_valid),
+      .cpl_o             (exec_cpl),
+      .cpl_ready_i       (cpl_ready_i),
+      .op_valid_o        (exec_op_valid),
+      .op_o              (exec_op),
+      .op_ready_i        (exec_op_ready),
+      .op_wdata_o        (exec_op_wdata),
+      .op_keep_o         (exec_op_keep),
+      .op_occ_delta_o    (exec_occ_delta),
+      .settling_i        (settling),
+      .bank_rd_valid_i   (exec_bank_rd_valid),
+      .bank_rdata_i      (bank_rdata_i),
+      .bank_dec_valid_i  (exec_bank_dec_valid),
+      .bank_dec_rdata_i  (bank_dec_rdata_i),
+      .bank_dec_status_i (bank_dec_status_i),
+      .tcam_rd_valid_i   (exec_tcam_rd_valid),
+      .tcam_rdata_i      (tcam_rdata_i),
+      .action_rd_valid_i (exec_action_rd_valid),
+      .action_rdata_i    (action_rdata_i),
+      .action_status_i   (action_status_i),
+      .cnt_rd_valid_i    (cnt_rd_valid_i),
+      .cnt_rdata_i       (cnt_rdata_i),
+      .cnt_status_i      (cnt_status_i),
+      .cnt_raw_i         (cnt_raw_i),
+      .pol_rd_valid_i    (pol_rd_valid_i),
+      .pol_rdata_i       (pol_rdata_i),
+      .range_cfg_i       (range_cfg_i),
+      .ref_count_i       (ref_count),
+      .raw_count_we_o    (raw_count_we),
+      .raw_index_o       (raw_index),
+      .raw_count_o       (raw_count),
+      .bank_occ_i        (bank_occ_o),
+      .dir_req_valid_o   (exec_dir_valid),
+      .dir_req_ready_i   (exec_dir_ready),
+      .dir_req_op_o      (exec_dir_op),
+      .dir_req_rule_o    (exec_dir_rule),
+      .dir_req_entry_o   (exec_dir_entry),
+      .dir_req_raw_o     (exec_dir_raw),
+      .dir_req_check_o   (exec_dir_check),
+      .dir_req_link_o    (exec_dir_link),
+      .dir_req_addr_o    (exec_dir_addr),
+      .dir_done_i        (exec_dir_done),
+      .dir_entry_word_i  (dir_entry_word),
+      .dir_entry_status_i(dir_entry_status),
+      .dir_link_word_i   (dir_link_word),
+      .dir_link_status_i (dir_link_status)
   );
 
   // Insert, delete and modify action
@@ -412,9 +414,9 @@ module fa_update_engine
       .dir_req_from_o    (seq_dir_from),
       .dir_done_i        (seq_dir_done),
       .dir_entry_i       (dir_entry),
-      .dir_entry_ok_i    (dir_entry_ok),
+      .dir_entry_status_i(dir_entry_status),
       .dir_link_i        (dir_link),
-      .dir_link_ok_i     (dir_link_ok),
+      .dir_link_status_i (dir_link_status),
       .dir_walk_valid_i  (dir_walk_valid),
       .dir_walk_addr_i   (dir_walk_addr),
       .plan_o            (plan),
@@ -461,8 +463,6 @@ module fa_update_engine
       .op_ready_i        (seq_op_ready),
       .op_wdata_o        (seq_op_wdata),
       .op_keep_o         (seq_op_keep),
-      .bank_rd_valid_i   (seq_bank_rd_valid),
-      .bank_rdata_i      (bank_rdata_i),
       .bank_dec_valid_i  (seq_bank_dec_valid),
       .bank_dec_rdata_i  (bank_dec_rdata_i),
       .bank_dec_status_i (bank_dec_status_i),
@@ -486,15 +486,18 @@ module fa_update_engine
       .req_op_i        (dir_req_op),
       .req_rule_i      (dir_req_rule),
       .req_entry_i     (dir_req_entry),
-      .req_flip_i      (dir_req_flip),
+      .req_raw_i       (dir_req_raw),
+      .req_check_i     (dir_req_check),
       .req_link_i      (exec_dir_link),
       .req_addr_i      (dir_req_addr),
       .req_from_i      (seq_dir_from),
       .done_o          (dir_done),
       .entry_o         (dir_entry),
-      .entry_ok_o      (dir_entry_ok),
+      .entry_status_o  (dir_entry_status),
+      .entry_word_o    (dir_entry_word),
       .link_o          (dir_link),
-      .link_ok_o       (dir_link_ok),
+      .link_status_o   (dir_link_status),
+      .link_word_o     (dir_link_word),
       .walk_valid_o    (dir_walk_valid),
       .walk_addr_o     (dir_walk_addr),
       .walk_grant_i    (walk_grant),
@@ -586,8 +589,6 @@ module fa_update_engine
       .op_wdata_o       (placer_op_wdata),
       .op_keep_o        (placer_op_keep),
       .op_occ_delta_o   (placer_occ_delta),
-      .bank_rd_valid_i  (placer_bank_rd_valid),
-      .bank_rdata_i     (bank_rdata_i),
       .bank_dec_valid_i (placer_bank_dec_valid),
       .bank_dec_rdata_i (bank_dec_rdata_i),
       .bank_dec_status_i(bank_dec_status_i)
@@ -702,7 +703,7 @@ module fa_update_engine
 
   assign walk_end = seq_dir_seen && walk_open_q && !dir_walk_valid;
   assign walk_copies = (walk_count_q == '0) ? dir_entry.copies : walk_copies_q;
-  assign walk_refused = (walk_count_q == '0) && !dir_entry_ok;
+  assign walk_refused = (walk_count_q == '0) && dir_entry_status == ECC_UNCORRECTABLE;
 `endif
 
   `FA_ASSERT(WalkCountMatches,
