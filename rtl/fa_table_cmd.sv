@@ -104,6 +104,7 @@ module fa_table_cmd
     ST_ISSUE,
     ST_WAIT_READ,
     ST_PATCH,
+    ST_COUNT,
     ST_EXTRACT,
     ST_DIR_REQ,
     ST_DIR_WAIT,
@@ -189,6 +190,15 @@ module fa_table_cmd
   logic            [ SlotsPerBucket-1:0] keep_q;
   logic            [ SlotsPerBucket-1:0] keep_d;
   logic                                  encoded_write;
+  fa_slot_state_e                        old_state_q;
+  fa_slot_state_e                        new_state;
+  fa_bucket_t                            read_bucket;
+
+  // Only the state of a slot written in raw mode is taken from its decoder.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [      SlotDataW-1:0] written_data;
+  fa_ecc_status_e                        written_status;
+  /* verilator lint_on UNUSEDSIGNAL */
   fa_part_cfg_t                          cmd_part_cfg;
   fa_part_cfg_t                          held_part_cfg;
   logic                                  part_pos_bad;
@@ -277,6 +287,20 @@ module fa_table_cmd
       default: sel_word = WordW'(sel_slot[SlotW-1:2*WordW]);
     endcase
   end
+
+  // Decode the state of a slot written in raw mode, whose planted errors can reach it
+  // An encoded slot is written as it stands, so its state field is the one the lookups see.
+  fa_secded_dec #(
+      .DataW (SlotDataW),
+      .CheckW(SlotCheckW)
+  ) u_written_dec (
+      .data_i  (slot_data(sel_slot)),
+      .check_i (sel_slot.ecc),
+      .data_o  (written_data),
+      .status_o(written_status)
+  );
+
+  assign new_state = cmd_q.arg0.raw ? slot_with_data(sel_slot, written_data).state : sel_slot.state;
 
   // An encoded slot write starts from the corrected bucket
   assign encoded_write = cmd_q.opcode == OPC_RAW_SLOT_WRITE && !cmd_q.arg0.raw;
@@ -423,10 +447,15 @@ module fa_table_cmd
 
       ST_PATCH: begin
         image_load = IMG_SLOT;
-        occ_inc_d  = (sel_slot.state == SLOT_EMPTY) && (new_slot.state != SLOT_EMPTY);
-        occ_dec_d  = (sel_slot.state != SLOT_EMPTY) && (new_slot.state == SLOT_EMPTY);
-        op_kind_d  = OP_BANK_WRITE;
-        state_d    = ST_ISSUE;
+        state_d    = ST_COUNT;
+      end
+
+      // Count the slot by its state before and after, as lookups decode it
+      ST_COUNT: begin
+        occ_inc_d = (old_state_q == SLOT_EMPTY) && (new_state != SLOT_EMPTY);
+        occ_dec_d = (old_state_q != SLOT_EMPTY) && (new_state == SLOT_EMPTY);
+        op_kind_d = OP_BANK_WRITE;
+        state_d   = ST_ISSUE;
       end
 
       ST_EXTRACT: begin
@@ -543,10 +572,13 @@ module fa_table_cmd
     image_q <= image_d;
   end
 
-  // Keep the decoder outcome of each slot of the bucket read
+  // Keep the decoder outcome of each slot of the bucket read, and the addressed slot's state
+  assign read_bucket = fa_bucket_t'(bank_dec_rdata_i[cmd_q.arg0.addr.bank]);
+
   always_ff @(posedge clk_i) begin
     if (state_q == ST_WAIT_READ && bank_dec_valid_i) begin
       slot_status_q <= bank_dec_status_i[cmd_q.arg0.addr.bank];
+      old_state_q   <= read_bucket[cmd_q.arg0.addr.slot].state;
     end
   end
 
