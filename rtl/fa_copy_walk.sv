@@ -577,6 +577,7 @@ module fa_copy_walk
 
   // Assertions
   logic check_pass;
+  logic copy_corrected;
   logic slot_write;
   logic tcam_write;
   logic refused;
@@ -585,6 +586,8 @@ module fa_copy_walk
   assign slot_write = place_req_valid_o || (op_valid_o && op_kind_q == OP_BANK_WRITE);
   assign tcam_write = op_valid_o && op_kind_q == OP_TCAM_WRITE;
   assign refused = state_q == ST_STEP && entry_bad_q;
+  assign copy_corrected = half_status[0] == ECC_CORRECTED ||
+      (pair_q && half_status[1] == ECC_CORRECTED);
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
   `FA_ASSERT(NoWriteInCheckPass, busy_o && check_pass |-> !slot_write && !tcam_write, clk_i, rst_ni)
@@ -625,10 +628,8 @@ module fa_copy_walk
   `FA_COVER(CorrectedLinkFollowed,
             state_q == ST_LOCATE && !copy_is_tcam && link_corrected_q && !addr_bad && !form_bad,
             clk_i, rst_ni)
-  `FA_COVER(
-      CorrectedSlotJudged,
-      state_q == ST_ACT && !copy_is_tcam && match_q && (half_status[0] == ECC_CORRECTED || (pair_q && half_status[1] == ECC_CORRECTED)),
-      clk_i, rst_ni)
+  `FA_COVER(CorrectedSlotJudged, state_q == ST_ACT && !copy_is_tcam && match_q && copy_corrected,
+            clk_i, rst_ni)
 
   // Walks refused at their start by an entry that failed after the command's own read
   `FA_COVER(CheckRefused, refused && mode_q == WALK_CHECK, clk_i, rst_ni)

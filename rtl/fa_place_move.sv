@@ -288,8 +288,8 @@ module fa_place_move
   // Check the resident that moves in against the search
   // The bucket that it leaves and the one it enters were read again for this step, and the
   // carried copy holds its first slot as read. It still qualifies when it keeps its state, kind
-  // and rule number and has not become uncorrectable. The resident taken out was written into its new bucket by the step
-  // before, so it leaves whatever it now holds.
+  // and rule number and has not become uncorrectable. The resident taken out was written into
+  // its new bucket by the step before, so it leaves whatever it now holds.
   assign out_mask = has_out ? copy_slots(out_slot, out_pair) : '0;
   assign in_ok = !has_in ||
       ((in_pair ? sum_pair[prev_side][in_slot[SlotIdxW-1]] : sum_single[prev_side][in_slot]) &&
