@@ -16,22 +16,29 @@ extern "C" {
 #define FA_ACL_RANGE_LIMIT      0x00Cu
 #define FA_ACL_IRQ_STATUS       0x010u
 #define FA_ACL_IRQ_ENABLE       0x014u
-#define FA_ACL_PAR_STATUS       0x018u
-#define FA_ACL_PAR_ADDR         0x01Cu
-#define FA_ACL_PAR_COUNT        0x020u
+#define FA_ACL_ECC_STATUS       0x018u
+#define FA_ACL_UNC_ADDR         0x01Cu
+#define FA_ACL_UNC_COUNT        0x020u
 #define FA_ACL_CMD_COUNT        0x024u
 #define FA_ACL_GUARD_COUNT      0x028u
 #define FA_ACL_OVF_COUNT        0x02Cu
 #define FA_ACL_SCRUB_STATUS     0x030u
 #define FA_ACL_TCAM_OCC         0x034u
+#define FA_ACL_COR_ADDR         0x038u
+#define FA_ACL_COR_COUNT        0x03Cu
 #define FA_ACL_BANK_OCC(b)      (0x040u + 4u * (uint32_t)(b))
 #define FA_ACL_PART_CFG(p)      (0x060u + 4u * (uint32_t)(p))
+#define FA_ACL_HARD_ADDR        0x070u
+#define FA_ACL_HARD_COUNT       0x074u
+#define FA_ACL_FIX_DROPS        0x078u
+#define FA_ACL_SCRUB_POS        0x07Cu
 #define FA_ACL_PART_POS(p, k)   (0x080u + 0x20u * (uint32_t)(p) + 4u * (uint32_t)(k))
 #define FA_ACL_CMD              0x100u
 #define FA_ACL_ARG(i)           (0x104u + 4u * (uint32_t)(i))
 #define FA_ACL_CPL_HEAD         0x140u
 #define FA_ACL_CPL_DATA(i)      (0x144u + 4u * (uint32_t)(i))
 #define FA_ACL_CPL_POP          0x154u
+#define FA_ACL_WALK_STATUS      0x158u
 
 /* Geometry */
 #define FA_ACL_ID_VALUE         0x46410100u
@@ -49,14 +56,18 @@ extern "C" {
 #define FA_ACL_NUM_ARGS         15u
 #define FA_ACL_CMDQ_DEPTH       16u
 #define FA_ACL_CPLQ_DEPTH       16u
-#define FA_ACL_LATENCY          20u
-#define FA_ACL_RESULT_CREDITS   24u
+#define FA_ACL_LATENCY          21u
+#define FA_ACL_RESULT_CREDITS   25u
+#define FA_ACL_FIX_QUEUE_DEPTH  8u
+#define FA_ACL_HARD_TABLE_DEPTH 8u
 
 /* CTRL */
 #define FA_ACL_CTRL_ENABLE_SHIFT        0u
 #define FA_ACL_CTRL_ENABLE_MASK         0x00000001u
 #define FA_ACL_CTRL_SCRUB_EN_SHIFT      1u
 #define FA_ACL_CTRL_SCRUB_EN_MASK       0x00000002u
+#define FA_ACL_CTRL_WALK_EN_SHIFT       2u
+#define FA_ACL_CTRL_WALK_EN_MASK        0x00000004u
 
 /* STATUS */
 #define FA_ACL_STATUS_INIT_BUSY_SHIFT   0u
@@ -80,35 +91,70 @@ extern "C" {
 /* IRQ_STATUS and IRQ_ENABLE */
 #define FA_ACL_IRQ_CPL_SHIFT            0u
 #define FA_ACL_IRQ_CPL_MASK             0x00000001u
-#define FA_ACL_IRQ_PARITY_SHIFT         1u
-#define FA_ACL_IRQ_PARITY_MASK          0x00000002u
+#define FA_ACL_IRQ_UNCORRECTABLE_SHIFT  1u
+#define FA_ACL_IRQ_UNCORRECTABLE_MASK   0x00000002u
 #define FA_ACL_IRQ_CMD_OVERFLOW_SHIFT   2u
 #define FA_ACL_IRQ_CMD_OVERFLOW_MASK    0x00000004u
 #define FA_ACL_IRQ_INIT_DONE_SHIFT      3u
 #define FA_ACL_IRQ_INIT_DONE_MASK       0x00000008u
 #define FA_ACL_IRQ_COUNTER_SAT_SHIFT    4u
 #define FA_ACL_IRQ_COUNTER_SAT_MASK     0x00000010u
-#define FA_ACL_IRQ_ALL_MASK             0x0000001Fu
+#define FA_ACL_IRQ_CORRECTED_SHIFT      5u
+#define FA_ACL_IRQ_CORRECTED_MASK       0x00000020u
+#define FA_ACL_IRQ_HARD_ERROR_SHIFT     6u
+#define FA_ACL_IRQ_HARD_ERROR_MASK      0x00000040u
+#define FA_ACL_IRQ_ALL_MASK             0x0000007Fu
 
-/* PAR_STATUS and PAR_ADDR */
-#define FA_ACL_PAR_STATUS_VALID_SHIFT   0u
-#define FA_ACL_PAR_STATUS_VALID_MASK    0x00000001u
-#define FA_ACL_PAR_STATUS_MORE_SHIFT    1u
-#define FA_ACL_PAR_STATUS_MORE_MASK     0x00000002u
-#define FA_ACL_PAR_STATUS_SOURCE_SHIFT  2u
-#define FA_ACL_PAR_STATUS_SOURCE_MASK   0x0000000Cu
-#define FA_ACL_PAR_SOURCE_SLOT          0u
-#define FA_ACL_PAR_SOURCE_ACTION        1u
-#define FA_ACL_PAR_SOURCE_COUNTER       2u
-#define FA_ACL_PAR_SOURCE_SCRUB         3u
-#define FA_ACL_PAR_ADDR_SHIFT           0u
-#define FA_ACL_PAR_ADDR_MASK            0x00001FFFu
+/* ECC_STATUS, one record per class, RW1C on bits 0 and 8 */
+#define FA_ACL_ECC_UNC_VALID_SHIFT      0u
+#define FA_ACL_ECC_UNC_VALID_MASK       0x00000001u
+#define FA_ACL_ECC_UNC_MORE_SHIFT       1u
+#define FA_ACL_ECC_UNC_MORE_MASK        0x00000002u
+#define FA_ACL_ECC_UNC_SOURCE_SHIFT     2u
+#define FA_ACL_ECC_UNC_SOURCE_MASK      0x0000001Cu
+#define FA_ACL_ECC_COR_VALID_SHIFT      8u
+#define FA_ACL_ECC_COR_VALID_MASK       0x00000100u
+#define FA_ACL_ECC_COR_MORE_SHIFT       9u
+#define FA_ACL_ECC_COR_MORE_MASK        0x00000200u
+#define FA_ACL_ECC_COR_SOURCE_SHIFT     10u
+#define FA_ACL_ECC_COR_SOURCE_MASK      0x00001C00u
 
-/* SCRUB_STATUS */
+/* Event sources */
+#define FA_ACL_ECC_SRC_SLOT             0u
+#define FA_ACL_ECC_SRC_ACTION           1u
+#define FA_ACL_ECC_SRC_COUNTER          2u
+#define FA_ACL_ECC_SRC_SCRUB_SLOT       3u
+#define FA_ACL_ECC_SRC_SCRUB_ACTION     4u
+#define FA_ACL_ECC_SRC_DIRECTORY        5u
+#define FA_ACL_ECC_SRC_LINK             6u
+
+/* UNC_ADDR and COR_ADDR: slot address, action index or rule number, by source */
+#define FA_ACL_ECC_ADDR_SHIFT           0u
+#define FA_ACL_ECC_ADDR_MASK            0x00001FFFu
+
+/* HARD_ADDR */
+#define FA_ACL_HARD_INDEX_SHIFT         0u
+#define FA_ACL_HARD_INDEX_MASK          0x000007FFu
+#define FA_ACL_HARD_BANK_MASK_SHIFT     16u
+#define FA_ACL_HARD_BANK_MASK_MASK      0x00FF0000u
+#define FA_ACL_HARD_IS_ACTION_SHIFT     31u
+#define FA_ACL_HARD_IS_ACTION_MASK      0x80000000u
+
+/* SCRUB_STATUS and SCRUB_POS */
 #define FA_ACL_SCRUB_NEXT_BUCKET_SHIFT  0u
 #define FA_ACL_SCRUB_NEXT_BUCKET_MASK   0x000000FFu
 #define FA_ACL_SCRUB_PASSES_SHIFT       16u
 #define FA_ACL_SCRUB_PASSES_MASK        0xFFFF0000u
+#define FA_ACL_SCRUB_NEXT_ACTION_SHIFT  0u
+#define FA_ACL_SCRUB_NEXT_ACTION_MASK   0x000007FFu
+#define FA_ACL_SCRUB_NEXT_COUNTER_SHIFT 16u
+#define FA_ACL_SCRUB_NEXT_COUNTER_MASK  0x1FFF0000u
+
+/* WALK_STATUS */
+#define FA_ACL_WALK_NEXT_SHIFT          0u
+#define FA_ACL_WALK_NEXT_MASK           0x00001FFFu
+#define FA_ACL_WALK_PASSES_SHIFT        16u
+#define FA_ACL_WALK_PASSES_MASK         0xFFFF0000u
 
 /* Occupancy */
 #define FA_ACL_TCAM_OCC_SHIFT           0u
@@ -143,8 +189,10 @@ extern "C" {
 #define FA_ACL_CPL_SAT_PACKETS_MASK     0x00100000u
 #define FA_ACL_CPL_SAT_BYTES_SHIFT      21u
 #define FA_ACL_CPL_SAT_BYTES_MASK       0x00200000u
-#define FA_ACL_CPL_PARITY_SHIFT         22u
-#define FA_ACL_CPL_PARITY_MASK          0x00400000u
+#define FA_ACL_CPL_UNCORRECTABLE_SHIFT  22u
+#define FA_ACL_CPL_UNCORRECTABLE_MASK   0x00400000u
+#define FA_ACL_CPL_CORRECTED_SHIFT      23u
+#define FA_ACL_CPL_CORRECTED_MASK       0x00800000u
 #define FA_ACL_CPL_VALID_SHIFT          31u
 #define FA_ACL_CPL_VALID_MASK           0x80000000u
 
@@ -173,6 +221,7 @@ extern "C" {
 #define FA_ACL_OPC_READ_ACTION          0x15u
 #define FA_ACL_OPC_RAW_LINK_READ        0x16u
 #define FA_ACL_OPC_RAW_LINK_WRITE       0x17u
+#define FA_ACL_OPC_RAW_CNT_READ         0x18u
 
 /* Completion status codes */
 #define FA_ACL_ST_DONE                  0u
@@ -182,7 +231,7 @@ extern "C" {
 #define FA_ACL_ST_NO_RANGE              4u
 #define FA_ACL_ST_PART_NOT_EMPTY        5u
 #define FA_ACL_ST_BAD_ARG               6u
-#define FA_ACL_ST_PARITY                7u
+#define FA_ACL_ST_ECC                   7u
 
 /* Argument fields shared by several commands */
 #define FA_ACL_ARG_RULE_SHIFT           0u
@@ -264,8 +313,12 @@ extern "C" {
 /* WRITE_ACTION and READ_ACTION arguments */
 #define FA_ACL_WACT_INDEX_SHIFT         0u
 #define FA_ACL_WACT_INDEX_MASK          0x000007FFu
-#define FA_ACL_WACT_FLIP_SHIFT          16u
-#define FA_ACL_WACT_FLIP_MASK           0x00010000u
+#define FA_ACL_WACT_RAW_SHIFT           16u
+#define FA_ACL_WACT_RAW_MASK            0x00010000u
+#define FA_ACL_WACT_ARG_ACTION          1u
+#define FA_ACL_WACT_ARG_CHECK           2u
+#define FA_ACL_RACT_DATA_ACTION         0u
+#define FA_ACL_RACT_DATA_CHECK          1u
 
 /* WRITE_DEFAULT arguments */
 #define FA_ACL_WDEF_PROFILE_SHIFT       0u
@@ -288,9 +341,12 @@ extern "C" {
 /* RAW_SLOT_READ and RAW_SLOT_WRITE arguments */
 #define FA_ACL_RAW_SLOT_ADDR_SHIFT      0u
 #define FA_ACL_RAW_SLOT_ADDR_MASK       0x00001FFFu
-#define FA_ACL_RAW_SLOT_FLIP_SHIFT      24u
-#define FA_ACL_RAW_SLOT_FLIP_MASK       0x01000000u
+#define FA_ACL_RAW_SLOT_RAW_SHIFT       24u
+#define FA_ACL_RAW_SLOT_RAW_MASK        0x01000000u
 #define FA_ACL_SLOT_WORDS               3u
+/* Check bits of a slot in word 2, data bits 63:54, which is ARG2 or data1 bits 31:22 */
+#define FA_ACL_SLOT_WORD2_ECC_SHIFT     22u
+#define FA_ACL_SLOT_WORD2_ECC_MASK      0xFFC00000u
 
 /* Slot address */
 #define FA_ACL_SLOT_ADDR_BANK_SHIFT     10u
@@ -326,12 +382,39 @@ extern "C" {
 /* RAW_CNT_WRITE arguments */
 #define FA_ACL_RAW_CNT_ARG_PACKETS      1u
 #define FA_ACL_RAW_CNT_ARG_BYTES        3u
-#define FA_ACL_RAW_CNT_FLIP_SHIFT       16u
-#define FA_ACL_RAW_CNT_FLIP_MASK        0x00010000u
+#define FA_ACL_RAW_CNT_ARG_CHECK        5u
+#define FA_ACL_RAW_CNT_RAW_SHIFT        16u
+#define FA_ACL_RAW_CNT_RAW_MASK         0x00010000u
 #define FA_ACL_RAW_CNT_SAT_PACKETS_SHIFT 17u
 #define FA_ACL_RAW_CNT_SAT_PACKETS_MASK 0x00020000u
 #define FA_ACL_RAW_CNT_SAT_BYTES_SHIFT  18u
 #define FA_ACL_RAW_CNT_SAT_BYTES_MASK   0x00040000u
+#define FA_ACL_RAW_CNT_ERROR_SHIFT      19u
+#define FA_ACL_RAW_CNT_ERROR_MASK       0x00080000u
+#define FA_ACL_RAW_CNT_PACKET_CHECK_SHIFT 0u
+#define FA_ACL_RAW_CNT_PACKET_CHECK_MASK 0x000000FFu
+#define FA_ACL_RAW_CNT_BYTE_CHECK_SHIFT 8u
+#define FA_ACL_RAW_CNT_BYTE_CHECK_MASK  0x0000FF00u
+
+/* RAW_CNT_READ arguments and data */
+#define FA_ACL_RAW_CNT_WORD_SHIFT       16u
+#define FA_ACL_RAW_CNT_WORD_MASK        0x00010000u
+#define FA_ACL_RAW_CNT_WORD_PACKETS     0u
+#define FA_ACL_RAW_CNT_WORD_BYTES       1u
+#define FA_ACL_RAW_CNT_DATA_SAT_SHIFT   0u
+#define FA_ACL_RAW_CNT_DATA_SAT_MASK    0x00000001u
+#define FA_ACL_RAW_CNT_DATA_ERROR_SHIFT 1u
+#define FA_ACL_RAW_CNT_DATA_ERROR_MASK  0x00000002u
+#define FA_ACL_RAW_CNT_DATA_CHECK_SHIFT 8u
+#define FA_ACL_RAW_CNT_DATA_CHECK_MASK  0x0000FF00u
+
+/* Stored counter words: packet word {check[7:0], sat_packets, packets[63:0]} of 73 bits and
+   byte word {check[7:0], error, sat_bytes, bytes[63:0]} of 74 bits */
+#define FA_ACL_CNT_PACKET_DATA_BITS     65u
+#define FA_ACL_CNT_BYTE_DATA_BITS       66u
+#define FA_ACL_CNT_CHECK_BITS           8u
+#define FA_ACL_CNT_SAT_LSB              64u
+#define FA_ACL_CNT_ERROR_LSB            65u
 
 /* Action word */
 #define FA_ACL_ACT_PERMIT_SHIFT         0u
@@ -355,11 +438,16 @@ extern "C" {
 #define FA_ACL_ACT_POLICER_IDX_SHIFT    21u
 #define FA_ACL_ACT_POLICER_IDX_MASK     0x7FE00000u
 #define FA_ACL_ACT_MASK                 0x7FFFFFFFu
-#define FA_ACL_ACT_PARITY_SHIFT         31u
-#define FA_ACL_ACT_PARITY_MASK          0x80000000u
+
+/* Stored action word, {check[6:0], action[30:0]} */
+#define FA_ACL_ACT_CHECK_BITS           7u
+#define FA_ACL_ACT_CHECK_MASK           0x0000007Fu
 
 /* Slot fields within the 320-bit slot */
-#define FA_ACL_SLOT_PARITY_LSB          319u
+#define FA_ACL_SLOT_ECC_LSB             310u
+#define FA_ACL_SLOT_ECC_WIDTH           10u
+#define FA_ACL_SLOT_RSVD_HI_LSB         308u
+#define FA_ACL_SLOT_RSVD_HI_WIDTH       2u
 #define FA_ACL_SLOT_ALT_BUCKET_LSB      300u
 #define FA_ACL_SLOT_ALT_BUCKET_WIDTH    8u
 #define FA_ACL_SLOT_KIND_LSB            298u
@@ -372,6 +460,8 @@ extern "C" {
 #define FA_ACL_SLOT_RULE_WIDTH          13u
 #define FA_ACL_SLOT_RANGE_REQ_LSB       256u
 #define FA_ACL_SLOT_RANGE_REQ_WIDTH     16u
+#define FA_ACL_SLOT_RSVD_MID_LSB        250u
+#define FA_ACL_SLOT_RSVD_MID_WIDTH      6u
 #define FA_ACL_SLOT_VLAN_ANY_LSB        249u
 #define FA_ACL_SLOT_VLAN_LSB            237u
 #define FA_ACL_SLOT_VLAN_WIDTH          12u
@@ -435,7 +525,8 @@ extern "C" {
 #define FA_ACL_COMMON_RANGE_HIT_LSB     74u
 #define FA_ACL_GATHER_COMMON_BASE       256u
 
-/* Rule directory entry, 39 bits: bits 31:0 in the first data word, 38:32 in the second */
+/* Rule directory entry, 38 bits: bits 31:0 in the first word, 37:32 in the second, and the
+   seven check bits in the third (RAW_DIR_WRITE ARG1 to ARG3, RAW_DIR_READ data0 to data2) */
 #define FA_ACL_DIR_USED_SHIFT           0u
 #define FA_ACL_DIR_USED_MASK            0x00000001u
 #define FA_ACL_DIR_PROFILE_SHIFT        1u
@@ -448,26 +539,33 @@ extern "C" {
 #define FA_ACL_DIR_DPORT_RANGE_MASK     0x03E00000u
 #define FA_ACL_DIR_LEN_RANGE_SHIFT      26u
 #define FA_ACL_DIR_LEN_RANGE_MASK       0x7C000000u
-#define FA_ACL_DIR_PARITY_SHIFT         31u
-#define FA_ACL_DIR_PARITY_MASK          0x80000000u
-#define FA_ACL_DIR_COPIES_SHIFT         0u
-#define FA_ACL_DIR_COPIES_MASK          0x0000007Fu
+#define FA_ACL_DIR_COPIES_LSB           31u
+#define FA_ACL_DIR_COPIES_WIDTH         7u
+#define FA_ACL_DIR_COPIES_LO_SHIFT      31u
+#define FA_ACL_DIR_COPIES_LO_MASK       0x80000000u
+#define FA_ACL_DIR_COPIES_HI_SHIFT      0u
+#define FA_ACL_DIR_COPIES_HI_MASK       0x0000003Fu
+#define FA_ACL_DIR_HIGH_MASK            0x0000003Fu
+#define FA_ACL_DIR_CHECK_BITS           7u
+#define FA_ACL_DIR_CHECK_MASK           0x0000007Fu
 #define FA_ACL_DIR_HEAD_IS_TCAM         0x2000u
-#define FA_ACL_DIR_WRITE_PARITY_FLIP    0x01000000u
+#define FA_ACL_DIR_WRITE_RAW            0x01000000u
 
-/* Copy link word, 29 bits */
+/* Copy link word, 28 bits, with seven check bits in the next word (RAW_LINK_WRITE ARG2,
+   RAW_LINK_READ data1); a TCAM entry's link has no check bits */
 #define FA_ACL_LINK_PREV_SHIFT          0u
 #define FA_ACL_LINK_PREV_MASK           0x00001FFFu
 #define FA_ACL_LINK_PREV_VALID          0x00002000u
 #define FA_ACL_LINK_NEXT_SHIFT          14u
 #define FA_ACL_LINK_NEXT_MASK           0x07FFC000u
 #define FA_ACL_LINK_NEXT_VALID          0x08000000u
-#define FA_ACL_LINK_PARITY_SHIFT        28u
-#define FA_ACL_LINK_PARITY_MASK         0x10000000u
+#define FA_ACL_LINK_MASK                0x0FFFFFFFu
+#define FA_ACL_LINK_CHECK_BITS          7u
+#define FA_ACL_LINK_CHECK_MASK          0x0000007Fu
 #define FA_ACL_LINK_ARG_TCAM            0x00008000u
-#define FA_ACL_LINK_WRITE_PARITY_FLIP   0x01000000u
+#define FA_ACL_LINK_WRITE_RAW           0x01000000u
 
-/* Errors met by the engine, in data0 of a PARITY completion */
+/* Errors met by the engine, in data0 of an ECC completion */
 #define FA_ACL_ERR_ADDR_SHIFT           0u
 #define FA_ACL_ERR_ADDR_MASK            0x00001FFFu
 #define FA_ACL_ERR_KIND_SHIFT           16u
@@ -483,22 +581,11 @@ extern "C" {
 /* Get a field from a register value */
 #define FA_ACL_GET(reg, shift, mask) ((((uint32_t)(reg)) & (mask)) >> (shift))
 
-/* Compute the even parity bit of a 32-bit value */
-static inline uint32_t fa_acl_parity32(uint32_t value)
+/* Get the copy count of a directory entry from its two data words */
+static inline uint32_t fa_acl_dir_copies(uint32_t low, uint32_t high)
 {
-  value ^= value >> 16;
-  value ^= value >> 8;
-  value ^= value >> 4;
-  value ^= value >> 2;
-  value ^= value >> 1;
-  return value & 1u;
-}
-
-/* Build a stored action word with good parity */
-static inline uint32_t fa_acl_action_word(uint32_t action)
-{
-  action &= FA_ACL_ACT_MASK;
-  return action | (fa_acl_parity32(action) << FA_ACL_ACT_PARITY_SHIFT);
+  return FA_ACL_GET(low, FA_ACL_DIR_COPIES_LO_SHIFT, FA_ACL_DIR_COPIES_LO_MASK) |
+         (FA_ACL_GET(high, FA_ACL_DIR_COPIES_HI_SHIFT, FA_ACL_DIR_COPIES_HI_MASK) << 1);
 }
 
 #ifdef __cplusplus
