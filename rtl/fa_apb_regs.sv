@@ -25,7 +25,7 @@ module fa_apb_regs
     output logic                             apb_pslverr_o,
     output logic                             irq_o,
     output logic                             ctrl_enable_o,
-    output logic                             scrub_run_o,
+    output logic                             scrub_en_o,
     output logic                             walk_run_o,
     output logic           [RangeLimitW-1:0] range_limit_o,
     output logic                             cmd_push_o,
@@ -37,7 +37,9 @@ module fa_apb_regs
     input  logic                             cpl_head_valid_i,
     input  fa_cpl_t                          cpl_head_i,
     input  logic           [  CplCountW-1:0] cplq_count_i,
-    input  logic           [      RuleW-1:0] scrub_index_i,
+    input  logic           [ BucketIdxW-1:0] scrub_bucket_i,
+    input  logic           [ ActionIdxW-1:0] scrub_action_i,
+    input  logic           [      RuleW-1:0] scrub_counter_i,
     input  logic           [      PassW-1:0] scrub_passes_i,
     input  logic           [      RuleW-1:0] walk_next_i,
     input  logic           [      PassW-1:0] walk_passes_i,
@@ -533,8 +535,8 @@ module fa_apb_regs
 
   assign irq_o = irq_q;
 
-  // Keep the scrubber and the walk off until the tables are initialized
-  assign scrub_run_o = scrub_enable_q & ~init_busy_q;
+  // Keep the walk off until the tables are initialized
+  assign scrub_en_o = scrub_enable_q;
   assign walk_run_o = walk_enable_q & ~init_busy_q;
 
   // Record ECC events
@@ -613,7 +615,7 @@ module fa_apb_regs
       EventSumW'(walk_unc_q.valid);
   assign cor_events = EventSumW'(lookup_cor_q.valid) + EventSumW'(cnt_cor_q.valid) +
       EventSumW'(walk_cor_q.valid);
-  assign drop_events = EventSumW'(fix_drop_q[0]) + EventSumW'(fix_drop_q[1]);
+  assign drop_events = fix_drop_q;
 
   // Place a hard error's bucket or action index
   always_comb begin
@@ -698,11 +700,11 @@ module fa_apb_regs
 
     scrub_word = '0;
     scrub_word.passes = scrub_passes_i;
-    scrub_word.bucket = scrub_index_i[BucketIdxW-1:0];
+    scrub_word.bucket = scrub_bucket_i;
 
     scrub_pos_word = '0;
-    scrub_pos_word.counter = scrub_index_i;
-    scrub_pos_word.action = scrub_index_i[ActionIdxW-1:0];
+    scrub_pos_word.counter = scrub_counter_i;
+    scrub_pos_word.action = scrub_action_i;
 
     walk_word = '0;
     walk_word.passes = walk_passes_i;

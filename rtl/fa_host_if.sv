@@ -67,7 +67,10 @@ module fa_host_if
   logic cpl_head_valid;
   fa_cpl_t cpl_head;
   logic [CplCountW-1:0] cplq_count;
-  logic scrub_run;
+  logic scrub_en;
+  logic [BucketIdxW-1:0] scrub_bucket;
+  logic [ActionIdxW-1:0] scrub_action;
+  logic [RuleW-1:0] scrub_counter;
   logic [PassW-1:0] scrub_passes;
   logic unused_pprot;
 
@@ -89,7 +92,7 @@ module fa_host_if
       .apb_pslverr_o     (apb_pslverr_o),
       .irq_o             (irq_o),
       .ctrl_enable_o     (ctrl_enable_o),
-      .scrub_run_o       (scrub_run),
+      .scrub_en_o        (scrub_en),
       .walk_run_o        (walk_en_o),
       .range_limit_o     (range_limit_o),
       .cmd_push_o        (cmd_push),
@@ -101,7 +104,9 @@ module fa_host_if
       .cpl_head_valid_i  (cpl_head_valid),
       .cpl_head_i        (cpl_head),
       .cplq_count_i      (cplq_count),
-      .scrub_index_i     (scrub_index_o),
+      .scrub_bucket_i    (scrub_bucket),
+      .scrub_action_i    (scrub_action),
+      .scrub_counter_i   (scrub_counter),
       .scrub_passes_i    (scrub_passes),
       .walk_next_i       (walk_next_i),
       .walk_passes_i     (walk_passes_i),
@@ -149,14 +154,18 @@ module fa_host_if
   assign cpl_posted = cpl_valid_i & cpl_ready_o;
 
   fa_scrubber u_scrubber (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (scrub_run),
-      .scrub_valid_o(scrub_valid_o),
-      .scrub_index_o(scrub_index_o),
-      .scrub_ready_i(scrub_ready_i),
-      .scrub_wrap_o (scrub_wrap_o),
-      .passes_o     (scrub_passes)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .scrub_en_i    (scrub_en),
+      .init_busy_i   (init_busy_i),
+      .scrub_valid_o (scrub_valid_o),
+      .scrub_index_o (scrub_index_o),
+      .scrub_ready_i (scrub_ready_i),
+      .scrub_wrap_o  (scrub_wrap_o),
+      .next_bucket_o (scrub_bucket),
+      .passes_o      (scrub_passes),
+      .next_action_o (scrub_action),
+      .next_counter_o(scrub_counter)
   );
 
   // Check the outputs leave reset known
