@@ -34,8 +34,6 @@ module fa_rule_dir
     output logic                           walk_valid_o,
     output fa_copy_addr_t                  walk_addr_o,
     // Directory and link walk
-    input  logic                           walk_en_i,
-    output logic                           walk_req_o,
     input  logic                           walk_grant_i,
     output logic                           walk_done_o,
     output fa_ecc_event_t                  walk_cor_event_o,
@@ -578,7 +576,6 @@ module fa_rule_dir
   assign link_word_o    = link_word_q;
   assign walk_valid_o   = walk_valid_q;
   assign walk_addr_o    = walk_addr_q;
-  assign walk_req_o     = walk_en_i && (state_q == ST_IDLE);
   assign walk_done_o    = (state_q == ST_DONE) && sweep_q;
   assign walk_next_o    = sweep_next_q;
   assign walk_passes_o  = sweep_passes_q;
@@ -636,7 +633,6 @@ module fa_rule_dir
   // Directory and link walk: granted between requests, one read and at most one write a step
   `FA_ASSERT(GrantWhenIdleA, walk_grant_i |-> state_q == ST_IDLE && !req_valid_i && !init_we_i,
              clk_i, rst_ni)
-  `FA_ASSERT(GrantOnRequestA, walk_grant_i |-> walk_req_o, clk_i, rst_ni)
   `FA_ASSERT(SweepReadsOnceA,
              sweep_q && (dir_req && !dir_we || link_req && !link_we) |-> state_q == ST_DIR_READ,
              clk_i, rst_ni)
@@ -657,8 +653,7 @@ module fa_rule_dir
   `FA_ASSERT(WalkEventsInStepA, walk_cor_event_o.valid || walk_unc_event_o.valid |-> sweep_q,
              clk_i, rst_ni)
 
-  `FA_ASSERT_KNOWN(ControlKnownA, {req_ready_o, done_o, walk_valid_o, walk_req_o, walk_done_o},
-                   clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(ControlKnownA, {req_ready_o, done_o, walk_valid_o, walk_done_o}, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(WalkAddrKnownA, walk_valid_o ? walk_addr_o : '0, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(RequestKnownA, {req_valid_i, init_we_i, walk_grant_i}, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(WalkEventsKnownA, {walk_cor_event_o.valid, walk_unc_event_o.valid}, clk_i,
