@@ -194,11 +194,12 @@ module fa_acl_top
   );
 
   // Lookup front end
-  logic           lookup_enable;
-  logic           result_pop;
-  fa_pipe_t       s3_pipe;
-  fa_cand_t       slot_cand     [NumSlotsProbed];
-  fa_ecc_status_e slot_status   [NumSlotsProbed];
+  logic     lookup_enable;
+  logic     result_pop;
+  fa_pipe_t s3_pipe;
+  fa_cand_t slot_cand     [NumSlotsProbed];
+  logic     slot_cor      [NumSlotsProbed];
+  logic     slot_unc      [NumSlotsProbed];
 
   assign lookup_enable = ctrl_enable && !init_busy;
 
@@ -227,7 +228,8 @@ module fa_acl_top
       .bank_dec_status_o(bank_dec_status),
       .s3_pipe_o        (s3_pipe),
       .slot_cand_o      (slot_cand),
-      .slot_status_o    (slot_status)
+      .slot_cor_o       (slot_cor),
+      .slot_unc_o       (slot_unc)
   );
 
   // Lookup back end
@@ -236,7 +238,8 @@ module fa_acl_top
       .rst_ni            (rst_n),
       .s3_pipe_i         (s3_pipe),
       .slot_cand_i       (slot_cand),
-      .slot_status_i     (slot_status),
+      .slot_cor_i        (slot_cor),
+      .slot_unc_i        (slot_unc),
       .op_wdata_i        (op_wdata),
       .result_valid_o    (result_valid_o),
       .result_ready_i    (result_ready_i),
