@@ -1,2 +1,2 @@
-# Leave room between the eight directory and link macros
+# Leave room between the twelve directory and link macros
 export CORE_UTILIZATION = 40
