@@ -74,8 +74,9 @@ Model::Winner Model::linear_winner(const Key& key) const {
 }
 
 Model::Winner Model::table_winner(const Key& key) const {
-  std::vector<unsigned> failing;
-  Candidate winner = probe(build_lookup_key(key, ranges_), &failing);
+  std::vector<unsigned> uncorrectable;
+  std::vector<unsigned> corrected;
+  Candidate winner = probe(build_lookup_key(key, ranges_), &uncorrectable, &corrected);
   if (!winner.valid) return {};
   return {true, winner.rule, winner.action};
 }
@@ -136,7 +137,7 @@ unsigned Model::check_copies(std::string* first) const {
   std::vector<uint8_t> entry_claimed(kNumTcamEntries, 0);
   std::array<unsigned, kNumRanges> references{};
   for (unsigned number = 0; number < kNumRules; ++number) {
-    DirEntry entry = DirEntry::unpack(directory_[number]);
+    DirEntry entry = DirEntry::unpack(directory_entry(number));
     const std::vector<CopyAddr>& list = copy_lists_[number];
     auto installed = installed_.find(number);
     if (!entry.used) {
@@ -144,9 +145,9 @@ unsigned Model::check_copies(std::string* first) const {
       continue;
     }
     if (!engine_only_) continue;
-    if (installed == installed_.end() || !dir_parity_ok(directory_[number])) {
-      fault("rule %u has a used directory entry and is not in the rule list (parity ok %u)", number,
-            dir_parity_ok(directory_[number]));
+    unsigned status = dir_status(directory_[number]);
+    if (installed == installed_.end() || status == kEccUncorrectable) {
+      fault("rule %u has a used directory entry and is not in the rule list (entry status %u)", number, status);
       continue;
     }
     const Rule& rule = installed->second;
@@ -179,7 +180,7 @@ unsigned Model::check_copies(std::string* first) const {
           unsigned address = (copy.addr + half) & 0x1FFF;
           const Slot& held = slot_fields_[address];
           if (held.state != kValid || held.rule != number || held.kind != kind || held.action != rule.action ||
-              !slot_ok_[address])
+              slot_status_[address] == kEccUncorrectable)
             fault("rule %u copy in slot 0x%x does not hold the rule", number, address);
           if (slot_claimed[address]++) fault("slot 0x%x is in two copy lists (rule %u)", address, number);
         }

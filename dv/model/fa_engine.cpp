@@ -98,7 +98,7 @@ const char* cause_name(InsertCause cause) {
     case InsertCause::kBucketsFull: return "bucket pair full after the search";
     case InsertCause::kTcamFull: return "TCAM full";
     case InsertCause::kNoRange: return "no range checker";
-    case InsertCause::kParity: return "parity";
+    case InsertCause::kEcc: return "ecc";
     default: return "none";
   }
 }
@@ -269,7 +269,7 @@ unsigned Model::free_mask(unsigned bank, unsigned bucket) const {
   unsigned base = slot_address(bank, bucket, 0);
   unsigned mask = 0;
   for (unsigned s = 0; s < kSlotsPerBucket; ++s)
-    if (slot_fields_[base + s].state == kEmpty && slot_ok_[base + s]) mask |= 1u << s;
+    if (slot_fields_[base + s].state == kEmpty && slot_status_[base + s] != kEccUncorrectable) mask |= 1u << s;
   return mask;
 }
 
@@ -278,7 +278,7 @@ std::vector<Model::Resident> Model::residents(unsigned bank, unsigned bucket) co
   unsigned base = slot_address(bank, bucket, 0);
   auto movable = [&](unsigned s) {
     unsigned state = slot_fields_[base + s].state;
-    return (state == kPending || state == kValid) && slot_ok_[base + s];
+    return (state == kPending || state == kValid) && slot_status_[base + s] != kEccUncorrectable;
   };
   for (unsigned s = 0; s < kSlotsPerBucket; ++s) {
     const Slot& slot = slot_fields_[base + s];
@@ -303,8 +303,8 @@ void Model::put_copy(unsigned bank, unsigned bucket, unsigned free_slots, const 
     while (!((free_slots >> chosen) & 1)) ++chosen;
   }
   unsigned address = slot_address(bank, bucket, chosen);
-  store_slot(address, first);
-  if (second) store_slot(address + 1, *second);
+  write_slot(address, first);
+  if (second) write_slot(address + 1, *second);
   *slot = chosen;
 }
 
@@ -313,14 +313,12 @@ void Model::put_copy(unsigned bank, unsigned bucket, unsigned free_slots, const 
 void Model::move_resident(const Resident& resident, unsigned to_bucket, InsertJob& job) {
   unsigned to_bank = resident.bank ^ 1;
   unsigned from = resident.address();
-  SlotBits first = banks_[from];
+  SlotBits first = slot_data_[from];
   first.put(300, 8, resident.bucket);
-  first = with_good_parity(first);
   SlotBits second;
   if (resident.pair) {
-    second = banks_[from + 1];
+    second = slot_data_[from + 1];
     second.put(300, 8, resident.bucket);
-    second = with_good_parity(second);
   }
   unsigned slot = 0;
   put_copy(to_bank, to_bucket, free_mask(to_bank, to_bucket), first, resident.pair ? &second : nullptr, &slot);
@@ -336,8 +334,8 @@ void Model::clear_copy(const CopyAddr& copy, bool pair) {
     if (pair) store_tcam(entry ^ 1, TcamBits());
   } else {
     unsigned address = copy.addr & 0x1FFF;
-    store_slot(address, SlotBits());
-    if (pair) store_slot(address ^ 1, SlotBits());
+    write_slot(address, SlotBits());
+    if (pair) write_slot(address ^ 1, SlotBits());
   }
 }
 
@@ -358,8 +356,8 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
     Slot second = second_fields;
     first.alt_bucket = alt;
     second.alt_bucket = alt;
-    SlotBits first_bits = with_good_parity(first.pack());
-    SlotBits second_bits = with_good_parity(second.pack());
+    SlotBits first_bits = first.pack();
+    SlotBits second_bits = second.pack();
     unsigned slot = 0;
     put_copy(bank, bucket, free_slots, first_bits, pair ? &second_bits : nullptr, &slot);
     unsigned address = slot_address(bank, bucket, slot);
@@ -370,7 +368,7 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
       upset_armed_ = false;
       unsigned target = address + (upset_bit_ >= kSlotW && pair ? 1 : 0);
       SlotBits bits = banks_[target];
-      bits.set_bit(upset_bit_ % kSlotW, !bits.bit(upset_bit_ % kSlotW));
+      flip_slot_bits(bits, upset_bit_ % kSlotW);
       store_slot(target, bits);
     }
   };
@@ -457,7 +455,7 @@ bool Model::resident_intact(const Resident& resident) const {
     const Slot& slot = slot_fields_[base + half];
     unsigned kind = resident.pair ? (half ? kKindIpv6Second : kKindIpv6First) : kKindIpv4;
     bool live = slot.state == kPending || slot.state == kValid;
-    if (!live || !slot_ok_[base + half] || slot.kind != kind || slot.rule != resident.rule) return false;
+    if (!live || slot_status_[base + half] == kEccUncorrectable || slot.kind != kind || slot.rule != resident.rule) return false;
   }
   return true;
 }
@@ -478,7 +476,7 @@ bool Model::carry_out_path(const std::vector<Resident>& path, InsertJob& job) {
     if (move_upset_armed_ && written == move_upset_after_) {
       move_upset_armed_ = false;
       SlotBits bits = banks_[move_upset_address_ & 0x1FFF];
-      bits.set_bit(move_upset_bit_, !bits.bit(move_upset_bit_));
+      flip_slot_bits(bits, move_upset_bit_);
       store_slot(move_upset_address_ & 0x1FFF, bits);
     }
 
@@ -498,7 +496,7 @@ bool Model::carry_out_path(const std::vector<Resident>& path, InsertJob& job) {
 
     // Stop at a move of the rule's own copy that finds its entry failing. The bucket it left is
     // still written with the copy taken out, so the move is whole and nothing is put in.
-    if (mover.rule == job.rule.number && !dir_parity_ok(directory_[mover.rule & 0x1FFF])) {
+    if (mover.rule == job.rule.number && dir_status(directory_[mover.rule & 0x1FFF]) == kEccUncorrectable) {
       dir_failed_ = true;
       engine_only_ = false;
       clear_copy({false, mover.address()}, mover.pair);
@@ -690,11 +688,11 @@ Completion Model::do_insert(const Command& command) {
       rule.dport_low > rule.dport_high || rule.frame_len_low > rule.frame_len_high)
     return finish(kBadArg, InsertCause::kNone);
   uint64_t directory_word = directory_[rule.number];
-  if (!dir_parity_ok(directory_word)) {
+  if (dir_status(directory_word) == kEccUncorrectable) {
     completion.data[0] = EngineError{true, kErrDirectory, rule.number}.data();
-    return finish(kParity, InsertCause::kParity);
+    return finish(kEcc, InsertCause::kEcc);
   }
-  if (DirEntry::unpack(directory_word).used) return finish(kRuleExists, InsertCause::kNone);
+  if (DirEntry::unpack(directory_entry(rule.number)).used) return finish(kRuleExists, InsertCause::kNone);
 
   // Move ranges to checkers while the prefix product is above the limit. On a tie the source
   // range moves, unless it cannot get a checker and the destination range takes its place.
@@ -784,12 +782,12 @@ Completion Model::do_insert(const Command& command) {
   auto stop_at_entry = [&]() {
     trace.where = InsertWhere::kNone;
     completion.data[0] = EngineError{true, kErrDirectory, rule.number}.data();
-    return finish(kParity, InsertCause::kParity);
+    return finish(kEcc, InsertCause::kEcc);
   };
   if (dir_failed_) return stop_at_entry();
 
   // A clean-up walk that met an error ends the insert before the TCAM
-  if (walk_error_.met) return refuse(kParity, InsertCause::kParity, walk_error_);
+  if (walk_error_.met) return refuse(kEcc, InsertCause::kEcc, walk_error_);
 
   // Spill to the TCAM
   if (placed) {
@@ -810,16 +808,16 @@ Completion Model::do_insert(const Command& command) {
   if (checked.met) {
     EngineError cleaned = clean_up_copies(rule.number, job.pair(), 1u << kPending);
     if (dir_failed_) return stop_at_entry();
-    return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : checked);
+    return refuse(kEcc, InsertCause::kEcc, cleaned.met && cleaned.kind != kErrSlot ? cleaned : checked);
   }
 
   // Clear the counter pair, then turn the copies valid from the head, checking each copy again
-  counters_[rule.number] = CounterPair();
+  counters_[rule.number] = CounterWords();
   for (const std::pair<unsigned, unsigned>& upset : between_upsets_) {
     if (upset.first >= list.size() || list[upset.first].tcam) continue;
     unsigned target = list[upset.first].addr + (upset.second >= kSlotW && job.pair() ? 1 : 0);
     SlotBits bits = banks_[target];
-    bits.set_bit(upset.second % kSlotW, !bits.bit(upset.second % kSlotW));
+    flip_slot_bits(bits, upset.second % kSlotW);
     store_slot(target, bits);
   }
   between_upsets_.clear();
@@ -834,19 +832,20 @@ Completion Model::do_insert(const Command& command) {
     const CopyAddr& copy = order[i];
     unsigned halves = job.pair() ? 2u : 1u;
 
-    // Link parity and list form as in the first check, then the slot parity
-    uint32_t word = link(copy);
+    // Link status and list form as in the first check, then the slot status
+    unsigned link_found = kEccClean;
+    uint32_t word = link_data(copy, &link_found);
     Link found = Link::unpack(word);
     bool last = i + 1 == order.size();
     bool back = i == 0 ? !found.prev_valid : found.prev_valid && found.prev == order[i - 1].addr;
-    if (!copy.tcam && !link_parity_ok(word)) {
+    if (link_found == kEccUncorrectable) {
       second = {true, kErrLink, copy.addr};
     } else if (!back || found.next_valid == last) {
       second = {true, kErrMismatch, copy.addr};
     } else if (!copy.tcam) {
       unsigned failing = kNoChecker;
       for (unsigned half = 0; half < halves; ++half)
-        if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+        if (slot_status_[copy.addr + half] == kEccUncorrectable) failing = std::min(failing, copy.addr + half);
       if (failing != kNoChecker) second = {true, kErrSlot, failing};
     }
     if (second.met) break;
@@ -857,9 +856,9 @@ Completion Model::do_insert(const Command& command) {
         bits.put(370, 2, kValid);
         store_tcam(copy.addr + half, bits);
       } else {
-        SlotBits bits = banks_[copy.addr + half];
+        SlotBits bits = slot_data_[copy.addr + half];
         bits.put(296, 2, kValid);
-        store_slot(copy.addr + half, with_good_parity(bits));
+        write_slot(copy.addr + half, bits);
       }
     }
   }
@@ -873,7 +872,7 @@ Completion Model::do_insert(const Command& command) {
       installed_[rule.number] = rule;
       return stop_at_entry();
     }
-    return refuse(kParity, InsertCause::kParity, cleaned.met && cleaned.kind != kErrSlot ? cleaned : second);
+    return refuse(kEcc, InsertCause::kEcc, cleaned.met && cleaned.kind != kErrSlot ? cleaned : second);
   }
 
   // The entry already names every copy and checker, and is not written again, so an upset that
@@ -896,24 +895,24 @@ void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool betwee
 void Model::arm_retry_upset(bool after_write, unsigned entry_bit) {
   retry_upset_armed_ = true;
   retry_upset_after_ = after_write;
-  retry_upset_bit_ = entry_bit % kDirEntryW;
+  retry_upset_bit_ = entry_bit % kDirWordW;
 }
 
 void Model::arm_link_upset(unsigned copies_linked, unsigned copy_index, unsigned link_bit, bool between_checks) {
   if (between_checks) {
-    between_link_upsets_.push_back({copy_index, link_bit % 29});
+    between_link_upsets_.push_back({copy_index, link_bit % kLinkWordW});
     return;
   }
   link_upset_armed_ = true;
   link_upset_after_ = copies_linked;
   link_upset_copy_ = copy_index;
-  link_upset_bit_ = link_bit % 29;
+  link_upset_bit_ = link_bit % kLinkWordW;
 }
 
 void Model::arm_directory_upset(unsigned copies_linked, unsigned entry_bit) {
   dir_upset_armed_ = true;
   dir_upset_after_ = copies_linked;
-  dir_upset_bit_ = entry_bit % 39;
+  dir_upset_bit_ = entry_bit % kDirWordW;
 }
 
 void Model::after_engine_command() const {

@@ -188,14 +188,6 @@ Action Action::unpack(uint32_t bits) {
   return action;
 }
 
-uint32_t action_word(const Action& action, bool parity_flip) {
-  uint32_t body = action.pack();
-  bool parity = __builtin_parity(body) != 0;
-  return body | uint32_t{parity != parity_flip} << 31;
-}
-
-bool action_word_parity_ok(uint32_t word) { return __builtin_parity(word) == 0; }
-
 Result result_from_action(const Action& action) {
   Result result;
   result.permit = action.permit;
@@ -213,8 +205,8 @@ Result result_from_action(const Action& action) {
 
 SlotBits Slot::pack() const {
   SlotBits bits;
-  bits.put(319, 1, parity);
-  bits.put(308, 11, rsvd_hi);
+  bits.put(310, 10, ecc);
+  bits.put(308, 2, rsvd_hi);
   bits.put(300, 8, alt_bucket);
   bits.put(298, 2, kind);
   bits.put(296, 2, state);
@@ -246,8 +238,8 @@ SlotBits Slot::pack() const {
 
 Slot Slot::unpack(const SlotBits& bits) {
   Slot slot;
-  slot.parity = bits.get(319, 1);
-  slot.rsvd_hi = static_cast<unsigned>(bits.get(308, 11));
+  slot.ecc = static_cast<unsigned>(bits.get(310, 10));
+  slot.rsvd_hi = static_cast<unsigned>(bits.get(308, 2));
   slot.alt_bucket = static_cast<unsigned>(bits.get(300, 8));
   slot.kind = static_cast<unsigned>(bits.get(298, 2));
   slot.state = static_cast<unsigned>(bits.get(296, 2));
@@ -276,14 +268,6 @@ Slot Slot::unpack(const SlotBits& bits) {
   slot.addr = bits.get128(0);
   return slot;
 }
-
-SlotBits with_good_parity(SlotBits bits) {
-  bits.set_bit(319, false);
-  bits.set_bit(319, bits.parity());
-  return bits;
-}
-
-bool slot_parity_ok(const SlotBits& bits) { return !bits.parity(); }
 
 Word128 slot_raw_word(const SlotBits& bits, unsigned word) {
   if (word < 2) return bits.get128(128 * word);
@@ -484,28 +468,23 @@ const char* opcode_name(unsigned opcode) {
       "READ_POLICER",  "WRITE_POLICER",   "SETUP_PARTITION", "WRITE_ACTION",  "WRITE_DEFAULT",  "WRITE_DSCP_COLOR",
       "RAW_SLOT_READ", "RAW_SLOT_WRITE",  "RAW_TCAM_READ",  "RAW_TCAM_WRITE", "RAW_RANGE_READ", "RAW_RANGE_WRITE",
       "RAW_DIR_READ",  "RAW_DIR_WRITE",   "RAW_CNT_WRITE",  "READ_ACTION",
-      "RAW_LINK_READ", "RAW_LINK_WRITE"};
+      "RAW_LINK_READ", "RAW_LINK_WRITE", "RAW_CNT_READ"};
   return opcode < sizeof kNames / sizeof kNames[0] ? kNames[opcode] : "UNKNOWN";
 }
 
 const char* status_name(unsigned status) {
   static const char* const kNames[] = {"DONE",           "RULE_EXISTS", "RULE_NOT_FOUND", "TABLE_FULL",
-                                       "NO_RANGE",       "PART_NOT_EMPTY", "BAD_ARG",     "PARITY"};
+                                       "NO_RANGE",       "PART_NOT_EMPTY", "BAD_ARG",     "ECC"};
   return status < 8 ? kNames[status] : "UNKNOWN";
 }
 
 std::string to_string(const Completion& completion) {
   char text[160];
-  std::snprintf(text, sizeof text, "%s tag=%u %s flags=%u%u%u data=%08x_%08x_%08x_%08x",
+  std::snprintf(text, sizeof text, "%s tag=%u %s flags=%u%u%u%u data=%08x_%08x_%08x_%08x",
                 opcode_name(completion.opcode), completion.tag, status_name(completion.status),
-                completion.sat_packets, completion.sat_bytes, completion.parity, completion.data[3],
-                completion.data[2], completion.data[1], completion.data[0]);
+                completion.sat_packets, completion.sat_bytes, completion.uncorrectable, completion.corrected,
+                completion.data[3], completion.data[2], completion.data[1], completion.data[0]);
   return text;
-}
-
-bool ParityEvent::operator==(const ParityEvent& other) const {
-  if (valid != other.valid) return false;
-  return !valid || (more == other.more && source == other.source && addr == other.addr);
 }
 
 // Command builders
@@ -588,10 +567,11 @@ Command cmd_setup_partition(unsigned partition, const PartCfg& cfg, unsigned tag
   return command;
 }
 
-Command cmd_write_action(unsigned index, const Action& action, bool parity_flip, unsigned tag) {
+Command cmd_write_action(unsigned index, const Action& action, bool raw, unsigned check, unsigned tag) {
   Command command = make(kOpWriteAction, tag);
-  command.args[0] = (index & 0x7FF) | uint32_t{parity_flip} << 16;
+  command.args[0] = (index & 0x7FF) | uint32_t{raw} << 16;
   command.args[1] = action.pack();
+  command.args[2] = raw ? check & 0x7F : 0;
   return command;
 }
 
@@ -614,10 +594,9 @@ Command cmd_raw_slot_read(unsigned address, unsigned word, unsigned tag) {
   return command;
 }
 
-Command cmd_raw_slot_write(unsigned address, unsigned word, const Word128& data, bool parity_flip,
-                           unsigned tag) {
+Command cmd_raw_slot_write(unsigned address, unsigned word, const Word128& data, bool raw, unsigned tag) {
   Command command = make(kOpRawSlotWrite, tag);
-  command.args[0] = (address & 0x1FFF) | (word & 3) << 16 | uint32_t{parity_flip} << 24;
+  command.args[0] = (address & 0x1FFF) | (word & 3) << 16 | uint32_t{raw} << 24;
   put_word128(command, 1, data);
   return command;
 }
@@ -655,23 +634,38 @@ Command cmd_raw_dir_read(unsigned rule, unsigned tag) {
   return command;
 }
 
-Command cmd_raw_dir_write(unsigned rule, uint64_t entry, bool parity_flip, unsigned tag) {
+Command cmd_raw_dir_write(unsigned rule, uint64_t entry, bool raw, unsigned check, unsigned tag) {
   Command command = make(kOpRawDirWrite, tag);
-  command.args[0] = (rule & 0x1FFF) | uint32_t{parity_flip} << 24;
-  command.args[1] = static_cast<uint32_t>(entry) & 0x7FFFFFFFu;
-  command.args[2] = static_cast<uint32_t>(entry >> 32) & 0x7F;
+  command.args[0] = (rule & 0x1FFF) | uint32_t{raw} << 24;
+  command.args[1] = static_cast<uint32_t>(entry);
+  command.args[2] = static_cast<uint32_t>(entry >> 32) & 0x3F;
+  command.args[3] = raw ? check & 0x7F : 0;
   return command;
 }
 
 Command cmd_raw_cnt_write(unsigned rule, uint64_t packets, uint64_t bytes, bool sat_packets, bool sat_bytes,
-                          bool parity_flip, unsigned tag) {
+                          bool error, unsigned tag) {
   Command command = make(kOpRawCntWrite, tag);
-  command.args[0] = (rule & 0x1FFF) | uint32_t{parity_flip} << 16 | uint32_t{sat_packets} << 17 |
-                    uint32_t{sat_bytes} << 18;
+  command.args[0] = (rule & 0x1FFF) | uint32_t{sat_packets} << 17 | uint32_t{sat_bytes} << 18 |
+                    uint32_t{error} << 19;
   command.args[1] = static_cast<uint32_t>(packets);
   command.args[2] = static_cast<uint32_t>(packets >> 32);
   command.args[3] = static_cast<uint32_t>(bytes);
   command.args[4] = static_cast<uint32_t>(bytes >> 32);
+  return command;
+}
+
+Command cmd_raw_cnt_write_raw(unsigned rule, const CounterWords& stored, unsigned tag) {
+  Command command = cmd_raw_cnt_write(rule, stored.packets, stored.bytes, stored.sat_packets, stored.sat_bytes,
+                                      stored.error, tag);
+  command.args[0] |= 1u << 16;
+  command.args[5] = (stored.packet_check & 0xFF) | (stored.byte_check & 0xFF) << 8;
+  return command;
+}
+
+Command cmd_raw_cnt_read(unsigned rule, bool byte_word, unsigned tag) {
+  Command command = make(kOpRawCntRead, tag);
+  command.args[0] = (rule & 0x1FFF) | uint32_t{byte_word} << 16;
   return command;
 }
 
@@ -687,10 +681,11 @@ Command cmd_raw_link_read(unsigned address, bool tcam, unsigned tag) {
   return command;
 }
 
-Command cmd_raw_link_write(unsigned address, bool tcam, uint32_t link, bool parity_flip, unsigned tag) {
+Command cmd_raw_link_write(unsigned address, bool tcam, uint32_t link, bool raw, unsigned check, unsigned tag) {
   Command command = make(kOpRawLinkWrite, tag);
-  command.args[0] = (address & (tcam ? 0x7F : 0x1FFF)) | uint32_t{tcam} << 15 | uint32_t{parity_flip} << 24;
+  command.args[0] = (address & (tcam ? 0x7F : 0x1FFF)) | uint32_t{tcam} << 15 | uint32_t{raw} << 24;
   command.args[1] = link & 0x0FFFFFFF;
+  command.args[2] = raw ? check & 0x7F : 0;
   return command;
 }
 

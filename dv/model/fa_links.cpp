@@ -8,21 +8,20 @@ namespace fa {
 
 namespace {
 
-constexpr uint64_t kDirMask = (uint64_t{1} << kDirEntryW) - 1;
-constexpr unsigned kDirParityBit = 31;
-constexpr uint32_t kLinkMask = (1u << 29) - 1;
-constexpr uint32_t kLinkFieldMask = (1u << 28) - 1;
-constexpr unsigned kLinkParityBit = 28;
+constexpr uint64_t kDirEntryMask = (uint64_t{1} << kDirEntryW) - 1;
+constexpr uint64_t kDirWordMask = (uint64_t{1} << kDirWordW) - 1;
+constexpr uint64_t kLinkWordMask = (uint64_t{1} << kLinkWordW) - 1;
+constexpr uint32_t kLinkFieldMask = (1u << kLinkW) - 1;
 constexpr unsigned kNone = ~0u;
 
 constexpr unsigned kStatesPending = 1u << kPending;
 constexpr unsigned kStatesValid = 1u << kValid;
 
-bool odd_parity(uint64_t bits) { return __builtin_parityll(bits); }
+bool uncorrectable(unsigned status) { return status == kEccUncorrectable; }
 
 // A walk of delete or modify action that found the entry failing has written nothing
 Completion entry_failed(Completion completion, unsigned rule) {
-  completion.status = kParity;
+  completion.status = kEcc;
   completion.data[0] = EngineError{true, kErrDirectory, rule & 0x1FFF}.data();
   return completion;
 }
@@ -32,15 +31,14 @@ Completion entry_failed(Completion completion, unsigned rule) {
 // Directory entry and link word formats
 
 uint64_t DirEntry::pack() const {
-  return uint64_t(copies & 0x7F) << 32 | uint64_t{parity} << 31 | uint64_t(len_range & 0x1F) << 26 |
+  return uint64_t(copies & 0x7F) << 31 | uint64_t(len_range & 0x1F) << 26 |
          uint64_t(dport_range & 0x1F) << 21 | uint64_t(sport_range & 0x1F) << 16 | uint64_t(head & 0x3FFF) << 2 |
          uint64_t(profile & 1) << 1 | uint64_t{used};
 }
 
 DirEntry DirEntry::unpack(uint64_t bits) {
   DirEntry entry;
-  entry.copies = (bits >> 32) & 0x7F;
-  entry.parity = (bits >> 31) & 1;
+  entry.copies = (bits >> 31) & 0x7F;
   entry.len_range = (bits >> 26) & 0x1F;
   entry.dport_range = (bits >> 21) & 0x1F;
   entry.sport_range = (bits >> 16) & 0x1F;
@@ -50,21 +48,13 @@ DirEntry DirEntry::unpack(uint64_t bits) {
   return entry;
 }
 
-uint64_t dir_with_parity(uint64_t bits) {
-  bits &= kDirMask & ~(uint64_t{1} << kDirParityBit);
-  return bits | uint64_t{odd_parity(bits)} << kDirParityBit;
-}
-
-bool dir_parity_ok(uint64_t bits) { return !odd_parity(bits & kDirMask); }
-
 uint32_t Link::pack() const {
-  return uint32_t{parity} << 28 | uint32_t{next_valid} << 27 | (next & 0x1FFF) << 14 | uint32_t{prev_valid} << 13 |
+  return uint32_t{next_valid} << 27 | (next & 0x1FFF) << 14 | uint32_t{prev_valid} << 13 |
          (prev & 0x1FFF);
 }
 
 Link Link::unpack(uint32_t bits) {
   Link link;
-  link.parity = (bits >> 28) & 1;
   link.next_valid = (bits >> 27) & 1;
   link.next = (bits >> 14) & 0x1FFF;
   link.prev_valid = (bits >> 13) & 1;
@@ -72,17 +62,25 @@ Link Link::unpack(uint32_t bits) {
   return link;
 }
 
-uint32_t link_with_parity(uint32_t bits) {
-  bits &= kLinkFieldMask;
-  return bits | uint32_t{odd_parity(bits)} << kLinkParityBit;
-}
-
-bool link_parity_ok(uint32_t bits) { return !odd_parity(bits & kLinkMask); }
-
 // Stored words
 
-uint32_t Model::link(const CopyAddr& copy) const {
+uint64_t Model::link(const CopyAddr& copy) const {
   return copy.tcam ? tcam_links_[copy.addr & 0x7F] : slot_links_[copy.addr & 0x1FFF];
+}
+
+uint32_t Model::link_data(const CopyAddr& copy, unsigned* status) const {
+  if (copy.tcam) {
+    if (status) *status = kEccClean;
+    return tcam_links_[copy.addr & 0x7F] & kLinkFieldMask;
+  }
+  unsigned found = kEccClean;
+  uint64_t word = ecc_decode64(kCodeLink, slot_links_[copy.addr & 0x1FFF], &found);
+  if (status) *status = found;
+  return static_cast<uint32_t>(word) & kLinkFieldMask;
+}
+
+uint64_t Model::directory_entry(unsigned rule) const {
+  return ecc_decode64(kCodeDir, directory_[rule & 0x1FFF], nullptr) & kDirEntryMask;
 }
 
 bool Model::link_known(const CopyAddr& copy) const {
@@ -104,18 +102,18 @@ bool Model::link_readable(const CopyAddr& copy) const {
   return state != kEmpty && (kind == kKindIpv4 || (kind == kKindIpv6First && even));
 }
 
-void Model::store_link(const CopyAddr& copy, uint32_t bits, bool known) {
+void Model::store_link(const CopyAddr& copy, uint64_t bits, bool known) {
   if (copy.tcam) {
-    tcam_links_[copy.addr & 0x7F] = bits & kLinkFieldMask;
+    tcam_links_[copy.addr & 0x7F] = static_cast<uint32_t>(bits) & kLinkFieldMask;
     tcam_link_known_[copy.addr & 0x7F] = known;
   } else {
-    slot_links_[copy.addr & 0x1FFF] = bits & kLinkMask;
+    slot_links_[copy.addr & 0x1FFF] = bits & kLinkWordMask;
     slot_link_known_[copy.addr & 0x1FFF] = known;
   }
 }
 
 void Model::store_directory(unsigned rule, const DirEntry& entry) {
-  directory_[rule & 0x1FFF] = dir_with_parity(entry.pack());
+  directory_[rule & 0x1FFF] = dir_word(entry.pack());
 }
 
 // List walks
@@ -124,7 +122,7 @@ bool Model::copy_of_rule(unsigned rule, bool pair, const CopyAddr& copy, unsigne
   if (copy.tcam && copy.addr >= kNumTcamEntries) return false;
   if (pair && (copy.addr & 1)) return false;
 
-  // Compare state, kind and rule number as stored, whatever the parity
+  // Compare state, kind and rule number as decoded, whatever the status
   auto holds = [&](unsigned index, unsigned kind) {
     unsigned state = copy.tcam ? tcam_fields_[index].state : slot_fields_[index].state;
     unsigned held_kind = copy.tcam ? tcam_fields_[index].kind : slot_fields_[index].kind;
@@ -145,9 +143,10 @@ Model::ListWalk Model::walk_list(unsigned rule, const DirEntry& entry, unsigned 
       walk.error = {true, kErrMismatch, copy.addr};
       return walk;
     }
-    uint32_t word = link(copy);
+    unsigned status = kEccClean;
+    uint32_t word = link_data(copy, &status);
     if (!link_known(copy)) walk.unknown_link = true;
-    if (!copy.tcam && !link_parity_ok(word)) {
+    if (uncorrectable(status)) {
       walk.error = {true, kErrLink, copy.addr};
       return walk;
     }
@@ -169,7 +168,7 @@ Model::ListWalk Model::walk_list(unsigned rule, const DirEntry& entry, unsigned 
 }
 
 std::vector<CopyAddr> Model::linked_copies(unsigned rule, EngineError* error) const {
-  DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
+  DirEntry entry = DirEntry::unpack(directory_entry(rule));
   ListWalk walk;
   if (entry.used) walk = walk_list(rule & 0x1FFF, entry, kStatesValid);
   if (error) *error = walk.error;
@@ -189,30 +188,31 @@ void Model::open_directory(unsigned rule, unsigned profile) {
 // Put a placed copy at the head of the list. A failing entry stops the insert and leaves the
 // copy where it was written, with no link word.
 void Model::link_new_copy(unsigned rule, const CopyAddr& copy) {
-  if (!dir_parity_ok(directory_[rule & 0x1FFF])) {
+  if (uncorrectable(dir_status(directory_[rule & 0x1FFF]))) {
     dir_failed_ = true;
     engine_only_ = false;
     return;
   }
   copy_lists_[rule & 0x1FFF].push_back(copy);
-  DirEntry entry = DirEntry::unpack(directory_[rule & 0x1FFF]);
+  DirEntry entry = DirEntry::unpack(directory_entry(rule));
   Link fresh;
   if (entry.copies > 0) {
     CopyAddr head{((entry.head >> 13) & 1) != 0, entry.head & 0x1FFF};
     fresh.next_valid = true;
     fresh.next = head.addr;
-    // Patch the old head's link only when it passes its parity
-    uint32_t word = link(head);
-    if (head.tcam || link_parity_ok(word)) {
+    // Patch the old head's link only when it decodes
+    unsigned status = kEccClean;
+    uint32_t word = link_data(head, &status);
+    if (!uncorrectable(status)) {
       Link old = Link::unpack(word);
       old.prev_valid = true;
       old.prev = copy.addr;
-      store_link(head, copy.tcam ? old.pack() : link_with_parity(old.pack()));
+      store_link(head, copy.tcam ? old.pack() : link_word(old.pack()));
     } else {
       engine_only_ = false;
     }
   }
-  store_link(copy, copy.tcam ? fresh.pack() : link_with_parity(fresh.pack()));
+  store_link(copy, copy.tcam ? fresh.pack() : link_word(fresh.pack()));
   entry.head = copy.encode();
   entry.copies += 1;
   store_directory(rule, entry);
@@ -229,7 +229,8 @@ void Model::link_new_copy(unsigned rule, const CopyAddr& copy) {
   // Apply an armed upset to the entry
   if (dir_upset_armed_ && entry.copies == dir_upset_after_) {
     dir_upset_armed_ = false;
-    directory_[rule & 0x1FFF] ^= uint64_t{1} << dir_upset_bit_;
+    upset_directory(rule, dir_upset_bit_);
+    engine_only_ = false;
   }
 }
 
@@ -243,29 +244,33 @@ void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to)
     break;
   }
 
-  uint32_t moved = link(from);
-  store_link(to, moved, link_known(from));
-  if (!link_known(from)) return;
-  if (!link_parity_ok(moved)) {
+  // An uncorrectable moved word is copied with its stored check bits, a good one re-encoded
+  unsigned moved_status = kEccClean;
+  uint32_t moved = link_data(from, &moved_status);
+  if (uncorrectable(moved_status)) {
+    store_link(to, link(from), link_known(from));
     engine_only_ = false;
     return;
   }
+  store_link(to, link_word(moved), link_known(from));
+  if (!link_known(from)) return;
 
   Link carried = Link::unpack(moved);
   if (carried.prev_valid) {
     CopyAddr prev{false, carried.prev};
-    uint32_t word = link(prev);
-    if (link_known(prev) && link_parity_ok(word)) {
+    unsigned status = kEccClean;
+    uint32_t word = link_data(prev, &status);
+    if (link_known(prev) && !uncorrectable(status)) {
       Link neighbour = Link::unpack(word);
       neighbour.next = to.addr;
-      store_link(prev, link_with_parity(neighbour.pack()));
+      store_link(prev, link_word(neighbour.pack()));
     } else {
       engine_only_ = false;
     }
   } else {
     uint64_t word = directory_[rule & 0x1FFF];
-    DirEntry entry = DirEntry::unpack(word);
-    if (dir_parity_ok(word) && entry.used) {
+    DirEntry entry = DirEntry::unpack(directory_entry(rule));
+    if (!uncorrectable(dir_status(word)) && entry.used) {
       entry.head = to.encode();
       store_directory(rule, entry);
     } else {
@@ -274,11 +279,12 @@ void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to)
   }
   if (carried.next_valid) {
     CopyAddr next{false, carried.next};
-    uint32_t word = link(next);
-    if (link_known(next) && link_parity_ok(word)) {
+    unsigned status = kEccClean;
+    uint32_t word = link_data(next, &status);
+    if (link_known(next) && !uncorrectable(status)) {
       Link neighbour = Link::unpack(word);
       neighbour.prev = to.addr;
-      store_link(next, link_with_parity(neighbour.pack()));
+      store_link(next, link_word(neighbour.pack()));
     } else {
       engine_only_ = false;
     }
@@ -295,8 +301,8 @@ bool Model::start_walk(unsigned rule, DirEntry* entry) {
   }
   ++walks_;
   uint64_t word = directory_[rule & 0x1FFF];
-  *entry = DirEntry::unpack(word);
-  if (dir_parity_ok(word)) return true;
+  *entry = DirEntry::unpack(directory_entry(rule));
+  if (!uncorrectable(dir_status(word))) return true;
   dir_failed_ = true;
   engine_only_ = false;
   return false;
@@ -305,10 +311,10 @@ bool Model::start_walk(unsigned rule, DirEntry* entry) {
 void Model::arm_walk_upset(unsigned walk, unsigned entry_bit) {
   walk_upset_armed_ = true;
   walk_upset_index_ = walk;
-  walk_upset_bit_ = entry_bit % kDirEntryW;
+  walk_upset_bit_ = entry_bit % kDirWordW;
 }
 
-// Clear the copies of the list from the head. A copy that fails only its slot parity is
+// Clear the copies of the list from the head. A copy whose only fault is an uncorrectable slot is
 // cleared too, and the walk stops at a copy that fails the link or mismatch check. A LINK or
 // MISMATCH error is reported before the lowest failing slot.
 EngineError Model::clean_up_copies(unsigned rule, bool pair, unsigned states) {
@@ -319,7 +325,7 @@ EngineError Model::clean_up_copies(unsigned rule, bool pair, unsigned states) {
   for (const CopyAddr& copy : walk.copies) {
     if (!copy.tcam) {
       for (unsigned half = 0; half < (pair ? 2u : 1u); ++half)
-        if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+        if (uncorrectable(slot_status_[copy.addr + half])) failing = std::min(failing, copy.addr + half);
     }
     clear_copy(copy, pair);
   }
@@ -354,7 +360,7 @@ EngineError Model::check_placed(unsigned rule, bool pair, std::vector<CopyAddr>*
   for (const CopyAddr& copy : walk.copies) {
     if (copy.tcam) continue;
     for (unsigned half = 0; half < (pair ? 2u : 1u); ++half)
-      if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+      if (uncorrectable(slot_status_[copy.addr + half])) failing = std::min(failing, copy.addr + half);
   }
   return failing == kNone ? EngineError() : EngineError{true, kErrSlot, failing};
 }
@@ -375,10 +381,10 @@ Completion Model::do_delete(const Command& command) {
   Completion completion;
   unsigned rule = command.args[0] & 0x1FFF;
   uint64_t word = directory_[rule];
-  DirEntry entry = DirEntry::unpack(word);
-  if (!dir_parity_ok(word)) {
+  DirEntry entry = DirEntry::unpack(directory_entry(rule));
+  if (uncorrectable(dir_status(word))) {
     pass_upset_armed_ = false;
-    completion.status = kParity;
+    completion.status = kEcc;
     completion.data[0] = EngineError{true, kErrDirectory, rule}.data();
     return completion;
   }
@@ -395,7 +401,7 @@ Completion Model::do_delete(const Command& command) {
   completion.unpredictable = walk.unknown_link;
   if (walk.error.met) {
     pass_upset_armed_ = false;
-    completion.status = kParity;
+    completion.status = kEcc;
     completion.data[0] = walk.error.data();
     return completion;
   }
@@ -403,7 +409,7 @@ Completion Model::do_delete(const Command& command) {
   apply_pass_upset(walk, pair);
   if (!start_walk(rule, &entry)) return entry_failed(completion, rule);
 
-  // Clear every copy, bad parity or not, each checked again first
+  // Clear every copy, uncorrectable or not, each checked again first
   unsigned failing = kNone;
   for (size_t i = 0; i < walk.copies.size(); ++i) {
     const CopyAddr& copy = walk.copies[i];
@@ -413,18 +419,18 @@ Completion Model::do_delete(const Command& command) {
       engine_only_ = false;
       std::vector<CopyAddr>& list = copy_lists_[rule];
       for (size_t j = 0; j < i; ++j) list.erase(std::remove(list.begin(), list.end(), walk.copies[j]), list.end());
-      completion.status = kParity;
+      completion.status = kEcc;
       completion.data[0] = again.data();
       return completion;
     }
     if (!copy.tcam) {
       for (unsigned half = 0; half < (pair ? 2u : 1u); ++half)
-        if (!slot_ok_[copy.addr + half]) failing = std::min(failing, copy.addr + half);
+        if (uncorrectable(slot_status_[copy.addr + half])) failing = std::min(failing, copy.addr + half);
     }
     clear_copy(copy, pair);
   }
   if (failing != kNone) {
-    completion.status = kParity;
+    completion.status = kEcc;
     completion.data[0] = EngineError{true, kErrSlot, failing}.data();
   }
 
@@ -443,10 +449,10 @@ Completion Model::do_modify_action(const Command& command) {
   unsigned rule = command.args[0] & 0x1FFF;
   unsigned action = (command.args[0] >> 16) & 0x7FF;
   uint64_t word = directory_[rule];
-  DirEntry entry = DirEntry::unpack(word);
-  if (!dir_parity_ok(word)) {
+  DirEntry entry = DirEntry::unpack(directory_entry(rule));
+  if (uncorrectable(dir_status(word))) {
     pass_upset_armed_ = false;
-    completion.status = kParity;
+    completion.status = kEcc;
     completion.data[0] = EngineError{true, kErrDirectory, rule}.data();
     return completion;
   }
@@ -462,7 +468,7 @@ Completion Model::do_modify_action(const Command& command) {
   completion.unpredictable = walk.unknown_link;
   if (walk.error.met) {
     pass_upset_armed_ = false;
-    completion.status = kParity;
+    completion.status = kEcc;
     completion.data[0] = walk.error.data();
     return completion;
   }
@@ -477,12 +483,12 @@ Completion Model::do_modify_action(const Command& command) {
     EngineError again = check_copy_again(rule, pair, walk, i);
     if (again.met) {
       engine_only_ = false;
-      completion.status = kParity;
+      completion.status = kEcc;
       completion.data[0] = again.data();
       return completion;
     }
 
-    // Rewrite TCAM copies, which carry no parity
+    // Rewrite TCAM copies, which carry no code
     if (copy.tcam) {
       for (unsigned half = 0; half < halves; ++half) {
         unsigned index = (copy.addr + half) & 0x7F;
@@ -496,20 +502,20 @@ Completion Model::do_modify_action(const Command& command) {
     // Skip a slot copy with a failing half
     unsigned first_bad = kNone;
     for (unsigned half = 0; half < halves; ++half)
-      if (!slot_ok_[copy.addr + half]) first_bad = std::min(first_bad, copy.addr + half);
+      if (uncorrectable(slot_status_[copy.addr + half])) first_bad = std::min(first_bad, copy.addr + half);
     if (first_bad != kNone) {
       failing = std::min(failing, first_bad);
       continue;
     }
     for (unsigned half = 0; half < halves; ++half) {
-      SlotBits bits = banks_[copy.addr + half];
+      SlotBits bits = slot_data_[copy.addr + half];
       bits.put(285, 11, action);
-      store_slot(copy.addr + half, with_good_parity(bits));
+      write_slot(copy.addr + half, bits);
     }
   }
 
   if (failing != kNone) {
-    completion.status = kParity;
+    completion.status = kEcc;
     completion.data[0] = EngineError{true, kErrSlot, failing}.data();
   }
   auto found = installed_.find(rule);
@@ -522,8 +528,9 @@ Completion Model::do_modify_action(const Command& command) {
 EngineError Model::check_copy_again(unsigned rule, bool pair, const ListWalk& walk, size_t index) const {
   const CopyAddr& copy = walk.copies[index];
   if (!copy_of_rule(rule, pair, copy, kStatesValid)) return {true, kErrMismatch, copy.addr};
-  uint32_t word = link(copy);
-  if (!copy.tcam && !link_parity_ok(word)) return {true, kErrLink, copy.addr};
+  unsigned status = kEccClean;
+  uint32_t word = link_data(copy, &status);
+  if (uncorrectable(status)) return {true, kErrLink, copy.addr};
   Link found = Link::unpack(word);
   bool last = index + 1 == walk.copies.size();
   bool back = index == 0 ? !found.prev_valid : found.prev_valid && found.prev == walk.copies[index - 1].addr;
@@ -541,7 +548,7 @@ void Model::apply_pass_upset(const ListWalk& walk, bool pair) {
   }
   unsigned target = walk.copies[pass_upset_copy_].addr + (pass_upset_bit_ >= kSlotW && pair ? 1 : 0);
   SlotBits bits = banks_[target];
-  bits.set_bit(pass_upset_bit_ % kSlotW, !bits.bit(pass_upset_bit_ % kSlotW));
+  flip_slot_bits(bits, pass_upset_bit_ % kSlotW);
   store_slot(target, bits);
   engine_only_ = false;
 }
@@ -555,18 +562,31 @@ void Model::arm_pass_upset(unsigned copy_index, unsigned slot_bit, bool link) {
 
 void Model::upset_slot(unsigned address, unsigned slot_bit) {
   SlotBits bits = banks_[address & 0x1FFF];
-  bits.set_bit(slot_bit % kSlotW, !bits.bit(slot_bit % kSlotW));
+  flip_slot_bits(bits, slot_bit % kSlotW);
   store_slot(address & 0x1FFF, bits);
   engine_only_ = false;
 }
 
+// Invert the bit and, for a wider upset, the covered bits after it
+void Model::flip_slot_bits(SlotBits& bits, unsigned slot_bit) const {
+  unsigned bit = slot_bit % kSlotW;
+  for (unsigned flipped = 0; flipped < upset_bits_;) {
+    bool covered = !(bit >= 250 && bit < 256) && bit != 308 && bit != 309;
+    if (covered || flipped == 0) {
+      bits.set_bit(bit, !bits.bit(bit));
+      ++flipped;
+    }
+    bit = (bit + 1) % kSlotW;
+  }
+}
+
 void Model::upset_link(unsigned address, unsigned link_bit) {
-  slot_links_[address & 0x1FFF] ^= 1u << (link_bit % 29);
+  for (unsigned i = 0; i < upset_bits_; ++i) slot_links_[address & 0x1FFF] ^= uint64_t{1} << ((link_bit + i) % kLinkWordW);
   engine_only_ = false;
 }
 
 void Model::upset_directory(unsigned rule, unsigned entry_bit) {
-  directory_[rule & 0x1FFF] ^= uint64_t{1} << (entry_bit % kDirEntryW);
+  for (unsigned i = 0; i < upset_bits_; ++i) directory_[rule & 0x1FFF] ^= uint64_t{1} << ((entry_bit + i) % kDirWordW);
   engine_only_ = false;
 }
 
@@ -574,10 +594,10 @@ void Model::upset_directory(unsigned rule, unsigned entry_bit) {
 
 Completion Model::do_raw_dir_write(const Command& command) {
   Completion completion;
-  uint64_t bits = (command.args[1] & 0x7FFFFFFFu) | uint64_t(command.args[2] & 0x7F) << 32;
-  bits = dir_with_parity(bits);
-  if ((command.args[0] >> 24) & 1) bits ^= uint64_t{1} << kDirParityBit;
-  directory_[command.args[0] & 0x1FFF] = bits;
+  uint64_t entry = command.args[1] | uint64_t(command.args[2] & 0x3F) << 32;
+  bool raw = (command.args[0] >> 24) & 1;
+  directory_[command.args[0] & 0x1FFF] =
+      raw ? (entry | uint64_t(command.args[3] & 0x7F) << kDirEntryW) & kDirWordMask : dir_word(entry);
   engine_only_ = false;
   return completion;
 }
@@ -586,9 +606,12 @@ Completion Model::do_raw_link_read(const Command& command) const {
   Completion completion;
   bool tcam = (command.args[0] >> 15) & 1;
   CopyAddr copy{tcam, command.args[0] & (tcam ? 0x7Fu : 0x1FFFu)};
-  uint32_t word = link(copy);
-  completion.data[0] = word;
-  completion.parity = !tcam && !link_parity_ok(word);
+  uint64_t word = link(copy);
+  unsigned status = tcam ? unsigned{kEccClean} : link_status(word);
+  completion.data[0] = static_cast<uint32_t>(word) & kLinkFieldMask;
+  completion.data[1] = tcam ? 0 : static_cast<uint32_t>(word >> kLinkW) & 0x7F;
+  completion.uncorrectable = uncorrectable(status);
+  completion.corrected = status == kEccCorrected;
   completion.unpredictable = !link_readable(copy);
   return completion;
 }
@@ -598,11 +621,13 @@ Completion Model::do_raw_link_write(const Command& command) {
   bool tcam = (command.args[0] >> 15) & 1;
   CopyAddr copy{tcam, command.args[0] & (tcam ? 0x7Fu : 0x1FFFu)};
   uint32_t bits = command.args[1] & kLinkFieldMask;
-  if (!tcam) {
-    bits = link_with_parity(bits);
-    if ((command.args[0] >> 24) & 1) bits ^= 1u << kLinkParityBit;
-  }
-  store_link(copy, bits);
+  bool raw = (command.args[0] >> 24) & 1;
+  if (tcam)
+    store_link(copy, bits);
+  else if (raw)
+    store_link(copy, bits | uint64_t(command.args[2] & 0x7F) << kLinkW);
+  else
+    store_link(copy, link_word(bits));
   engine_only_ = false;
   return completion;
 }

@@ -23,6 +23,7 @@ bool unbuilt_in_rtl(unsigned opcode, const ModelOptions& options) {
     case kOpReadClearCnt:
     case kOpReadCnt:
     case kOpRawCntWrite:
+    case kOpRawCntRead:
       return !options.counter_commands;
     default:
       return false;
@@ -77,12 +78,19 @@ unsigned Policer::meter(unsigned frame_len, uint64_t time, unsigned pre_color) {
 
 // Model state
 
-Model::Model(const ModelOptions& options) : options_(options) { reset(); }
+namespace {
+unsigned default_upset_bits = 1;
+}  // namespace
+
+Model::Model(const ModelOptions& options) : options_(options), upset_bits_(default_upset_bits) { reset(); }
+
+void Model::set_default_upset_bits(unsigned bits) { default_upset_bits = std::max(1u, bits); }
 
 void Model::reset() {
   banks_.assign(kNumBanks * kNumBuckets * kSlotsPerBucket, SlotBits());
+  slot_data_.assign(banks_.size(), SlotBits());
   slot_fields_.assign(banks_.size(), Slot::unpack(SlotBits()));
-  slot_ok_.assign(banks_.size(), 1);
+  slot_status_.assign(banks_.size(), kEccClean);
   tcam_.fill(TcamBits());
   tcam_fields_.fill(TcamEntry::unpack(TcamBits()));
   ranges_.fill(RangeCfg());
@@ -92,12 +100,14 @@ void Model::reset() {
   fail_safe_.fill(Action());
   dscp_color_.fill(0);
   directory_.assign(kNumRules, 0);
+
+  // The initialization writes every slot link word to zero, a codeword
   slot_links_.assign(kNumBanks * kNumBuckets * kSlotsPerBucket, 0);
-  slot_link_known_.assign(slot_links_.size(), 0);
+  slot_link_known_.assign(slot_links_.size(), 1);
   tcam_links_.fill(0);
   tcam_link_known_.fill(0);
   walk_error_ = EngineError();
-  counters_.assign(kNumRules, CounterPair());
+  counters_.assign(kNumRules, CounterWords());
   policers_.assign(kNumPolicers, Policer());
   installed_.clear();
   copy_lists_.assign(kNumRules, {});
@@ -114,11 +124,17 @@ void Model::reset() {
   between_link_upsets_.clear();
   link_upset_armed_ = false;
   range_limit_ = kRangeLimitDefault;
-  par_valid_ = false;
-  par_more_ = false;
-  par_source_ = 0;
-  par_addr_ = 0;
-  par_count_ = 0;
+  unc_ = EccRecord();
+  cor_ = EccRecord();
+  hard_addr_ = 0;
+  hard_count_ = 0;
+  fix_drops_ = 0;
+  irq_events_ = 0;
+  hard_table_.clear();
+  scrub_pointer_ = 0;
+  scrub_passes_ = 0;
+  walk_pointer_ = 0;
+  walk_passes_ = 0;
 }
 
 const SlotBits& Model::slot(unsigned bank, unsigned bucket, unsigned slot) const {
@@ -129,9 +145,22 @@ void Model::store_slot(unsigned address, const SlotBits& bits) {
   unsigned& occupancy = bank_occ_[(address >> 10) & 7];
   occupancy -= slot_fields_[address].state != kEmpty;
   banks_[address] = bits;
-  slot_fields_[address] = Slot::unpack(bits);
-  slot_ok_[address] = slot_parity_ok(bits);
+  unsigned status = kEccClean;
+  slot_data_[address] = decode_slot(bits, &status);
+  slot_status_[address] = static_cast<uint8_t>(status);
+  slot_fields_[address] = Slot::unpack(slot_data_[address]);
   occupancy += slot_fields_[address].state != kEmpty;
+}
+
+void Model::repair_bucket_slots(unsigned address) {
+  unsigned base = address & ~3u;
+  for (unsigned s = 0; s < kSlotsPerBucket; ++s)
+    if (slot_status_[base + s] == kEccCorrected) store_slot(base + s, encode_slot(slot_data_[base + s]));
+}
+
+void Model::write_slot(unsigned address, const SlotBits& bits) {
+  store_slot(address, encode_slot(bits));
+  repair_bucket_slots(address);
 }
 
 void Model::store_tcam(unsigned entry, const TcamBits& bits) {
@@ -151,28 +180,56 @@ uint32_t Model::part_pos_register(unsigned partition, unsigned k) const {
   return cfg.pos[2 * (k & 7)] | uint32_t{cfg.pos[2 * (k & 7) + 1]} << 16;
 }
 
-// Parity status
+// Event recording
 
-void Model::record_parity(const ParityEvent& event) {
-  if (!event.valid) return;
-  if (par_count_ != 0xFFFFFFFFu) ++par_count_;
-  if (par_valid_) {
-    par_more_ = true;
+namespace {
+
+void record(EccRecord& status, const EccEvent& event) {
+  if (status.count != 0xFFFFFFFFu) ++status.count;
+  if (status.valid) {
+    status.more = true;
     return;
   }
-  par_valid_ = true;
-  par_more_ = event.more;
-  par_source_ = event.source;
-  par_addr_ = event.addr;
+  status.valid = true;
+  status.more = event.more;
+  status.source = event.source & 7;
+  status.addr = event.addr & 0x1FFF;
 }
 
-void Model::clear_parity_status() {
-  par_valid_ = false;
-  par_more_ = false;
+}  // namespace
+
+void Model::record_uncorrectable(const EccEvent& event) {
+  if (!event.valid) return;
+  record(unc_, event);
+  irq_events_ |= kIrqEventUncorrectable;
 }
 
-uint32_t Model::par_status() const {
-  return uint32_t{par_valid_} | uint32_t{par_more_} << 1 | (par_source_ & 3) << 2;
+void Model::record_corrected(const EccEvent& event) {
+  if (!event.valid) return;
+  record(cor_, event);
+  irq_events_ |= kIrqEventCorrected;
+}
+
+void Model::clear_ecc_status(bool uncorrectable, bool corrected) {
+  if (uncorrectable) {
+    unc_.valid = false;
+    unc_.more = false;
+  }
+  if (corrected) {
+    cor_.valid = false;
+    cor_.more = false;
+  }
+}
+
+void Model::record_hard_error(uint32_t address) {
+  if (hard_count_ != 0xFFFFFFFFu) ++hard_count_;
+  hard_addr_ = address;
+  irq_events_ |= kIrqEventHardError;
+}
+
+uint32_t Model::ecc_status() const {
+  return uint32_t{unc_.valid} | uint32_t{unc_.more} << 1 | (unc_.source & 7) << 2 | uint32_t{cor_.valid} << 8 |
+         uint32_t{cor_.more} << 9 | (cor_.source & 7) << 10;
 }
 
 // Slot and TCAM compare
@@ -222,10 +279,11 @@ bool Model::tcam_matches(unsigned entry, const LookupKey& lkey, const Word128& l
 
 // Lookup
 
-Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* failing) const {
+Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* uncorrectable,
+                              std::vector<unsigned>* corrected) const {
   Candidate winner;
 
-  // Probe slots
+  // Probe slots on their corrected data, and list the matching slots by status
   for (unsigned p = 0; p < kNumPartitions; ++p) {
     const PartCfg& cfg = parts_[p];
     if (!cfg.enable || cfg.profile != lkey.profile) continue;
@@ -238,16 +296,22 @@ Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* fail
       bool own[kSlotsPerBucket];
       for (unsigned s = 0; s < kSlotsPerBucket; ++s) own[s] = slot_matches(base + s, s, lkey);
 
+      auto note = [&](unsigned address) {
+        if (slot_status_[address] == kEccUncorrectable) uncorrectable->push_back(address);
+        if (slot_status_[address] == kEccCorrected) corrected->push_back(address);
+      };
       for (unsigned s = 0; s < kSlotsPerBucket; ++s) {
         unsigned rule = slot_fields_[base + s].rule;
         bool matched = false;
         if (lkey.profile == kIpv4) {
           matched = own[s];
-          if (matched && !slot_ok_[base + s]) failing->push_back(base + s);
+          if (matched) note(base + s);
         } else if (s % 2 == 0) {
           matched = own[s] && own[s + 1] && slot_fields_[base + s + 1].rule == rule;
-          if (matched && !slot_ok_[base + s]) failing->push_back(base + s);
-          if (matched && !slot_ok_[base + s + 1]) failing->push_back(base + s + 1);
+          if (matched) {
+            note(base + s);
+            note(base + s + 1);
+          }
         }
         if (matched && (!winner.valid || rule < winner.rule)) winner = {true, rule, slot_fields_[base + s].action};
       }
@@ -276,18 +340,26 @@ Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* fail
 
 Outcome Model::lookup(const Key& key) const {
   LookupKey lkey = build_lookup_key(key, ranges_);
-  std::vector<unsigned> failing;
-  Candidate winner = probe(lkey, &failing);
+  std::vector<unsigned> uncorrectable;
+  std::vector<unsigned> corrected;
+  Candidate winner = probe(lkey, &uncorrectable, &corrected);
+  std::sort(uncorrectable.begin(), uncorrectable.end());
+  std::sort(corrected.begin(), corrected.end());
+
+  // Decode the winner's action word
+  unsigned action_status = kEccClean;
+  uint64_t action_bits = 0;
+  if (winner.valid) action_bits = ecc_decode64(kCodeAction, actions_[winner.action & 0x7FF], &action_status);
 
   // Form the result
   Outcome outcome;
-  bool action_error = winner.valid && !action_word_parity_ok(actions_[winner.action]);
-  bool slot_error = !failing.empty();
+  bool action_error = action_status == kEccUncorrectable;
+  bool slot_error = !uncorrectable.empty();
   Action carried;
   if (slot_error || action_error)
     carried = fail_safe_[lkey.profile];
   else if (winner.valid)
-    carried = Action::unpack(actions_[winner.action] & 0x7FFFFFFF);
+    carried = Action::unpack(static_cast<uint32_t>(action_bits) & 0x7FFFFFFF);
   else
     carried = default_[lkey.profile];
 
@@ -298,17 +370,36 @@ Outcome Model::lookup(const Key& key) const {
   outcome.policer_en = carried.policer_en;
   outcome.policer_idx = carried.policer_idx;
 
-  if (slot_error) {
-    outcome.parity = {true, failing.size() > 1 || action_error, kParSlot, failing.front()};
-  } else if (action_error) {
-    outcome.parity = {true, false, kParAction, winner.action};
+  // One event of each class, slots before the action word
+  size_t unc_words = uncorrectable.size() + (action_error ? 1 : 0);
+  if (slot_error)
+    outcome.unc = {true, unc_words > 1, kSrcSlot, uncorrectable.front()};
+  else if (action_error)
+    outcome.unc = {true, false, kSrcAction, winner.action & 0x7FF};
+  bool action_corrected = action_status == kEccCorrected;
+  size_t cor_words = corrected.size() + (action_corrected ? 1 : 0);
+  if (!corrected.empty())
+    outcome.cor = {true, cor_words > 1, kSrcSlot, corrected.front()};
+  else if (action_corrected)
+    outcome.cor = {true, false, kSrcAction, winner.action & 0x7FF};
+
+  // Post the lowest corrected matching slot's bucket and a corrected action word
+  if (!corrected.empty()) {
+    outcome.posts.bucket_valid = true;
+    outcome.posts.bank_mask = 1u << ((corrected.front() >> 10) & 7);
+    outcome.posts.bucket = (corrected.front() >> 2) & 0xFF;
+  }
+  if (action_corrected) {
+    outcome.posts.action_valid = true;
+    outcome.posts.action = winner.action & 0x7FF;
   }
   return outcome;
 }
 
 Outcome Model::process(const Key& key, uint64_t time) {
   Outcome outcome = lookup(key);
-  record_parity(outcome.parity);
+  record_uncorrectable(outcome.unc);
+  record_corrected(outcome.cor);
 
   if (outcome.policer_en && options_.meter_colors) {
     unsigned pre_color = dscp_color_[key.dscp & 0x3F];
@@ -317,9 +408,8 @@ Outcome Model::process(const Key& key, uint64_t time) {
   }
 
   if (outcome.result.hit && options_.count_hits) {
-    outcome.counter_parity = check_counter_parity(outcome.result.rule);
-    record_parity(outcome.counter_parity);
-    outcome.counter_sat = count_hit(outcome.result.rule, key.frame_len & 0x3FFF);
+    outcome.counter_sat = count_hit(outcome.result.rule, key.frame_len & 0x3FFF, &outcome.counter_unc,
+                                    &outcome.counter_cor);
   }
   return outcome;
 }
@@ -328,59 +418,290 @@ Outcome Model::count_result(const Result& result, unsigned frame_len) {
   Outcome outcome;
   outcome.result = result;
   if (!result.hit || result.error || !options_.count_hits) return outcome;
-  outcome.counter_parity = check_counter_parity(result.rule & 0x1FFF);
-  record_parity(outcome.counter_parity);
-  outcome.counter_sat = count_hit(result.rule & 0x1FFF, frame_len & 0x3FFF);
+  outcome.counter_sat =
+      count_hit(result.rule & 0x1FFF, frame_len & 0x3FFF, &outcome.counter_unc, &outcome.counter_cor);
   return outcome;
 }
 
-ParityEvent Model::scrub(unsigned bucket) const {
-  ParityEvent event;
-  unsigned failures = 0;
+// Scrub reads
+
+ScrubRead Model::peek_scrub(unsigned index) const {
+  ScrubRead read;
+  read.index = index & 0x1FFF;
+  unsigned bucket = index & 0xFF;
+  unsigned action = index & 0x7FF;
+  unsigned unc_words = 0;
+  unsigned cor_words = 0;
+
+  // Every slot of the bucket in all eight banks, in address order
   for (unsigned bank = 0; bank < kNumBanks; ++bank) {
     for (unsigned s = 0; s < kSlotsPerBucket; ++s) {
       unsigned address = slot_address(bank, bucket, s);
-      if (slot_ok_[address]) continue;
-      if (failures++ == 0) event = {true, false, kParScrub, address};
+      if (slot_status_[address] == kEccUncorrectable && unc_words++ == 0) read.unc = {true, false, kSrcScrubSlot, address};
+      if (slot_status_[address] == kEccCorrected) {
+        if (cor_words++ == 0) read.cor = {true, false, kSrcScrubSlot, address};
+        read.posts.bucket_valid = true;
+        read.posts.bank_mask |= 1u << bank;
+        read.posts.bucket = bucket;
+      }
     }
   }
-  event.more = failures > 1;
-  return event;
+
+  // Then the action word
+  unsigned status = action_word_status(actions_[action]);
+  if (status == kEccUncorrectable && unc_words++ == 0) read.unc = {true, false, kSrcScrubAction, action};
+  if (status == kEccCorrected) {
+    if (cor_words++ == 0) read.cor = {true, false, kSrcScrubAction, action};
+    read.posts.action_valid = true;
+    read.posts.action = action;
+  }
+  read.unc.more = unc_words > 1;
+  read.cor.more = cor_words > 1;
+
+  // The counter pair's events, as the read-correct-write will record them
+  unsigned pair_status = kEccClean;
+  decode_counter(counters_[read.index], &pair_status);
+  if (pair_status == kEccUncorrectable) read.counter_unc = {true, false, kSrcCounter, read.index};
+  if (pair_status == kEccCorrected) read.counter_cor = {true, false, kSrcCounter, read.index};
+  return read;
+}
+
+ScrubRead Model::scrub_read(unsigned index) {
+  ScrubRead read = peek_scrub(index);
+  record_uncorrectable(read.unc);
+  record_corrected(read.cor);
+  EccEvent unc;
+  EccEvent cor;
+  unsigned status = kEccClean;
+  read_counter(read.index, &unc, &cor, &status);
+  record_uncorrectable(unc);
+  record_corrected(cor);
+  post_fixes(read.posts);
+  return read;
+}
+
+std::vector<ScrubRead> Model::scrub(unsigned reads) {
+  std::vector<ScrubRead> done;
+  for (unsigned i = 0; i < reads; ++i) {
+    done.push_back(scrub_read(scrub_pointer_));
+    scrub_pointer_ = (scrub_pointer_ + 1) & 0x1FFF;
+    if ((scrub_pointer_ & 0xFF) == 0) {
+      scrub_passes_ = (scrub_passes_ + 1) & 0xFFFF;
+      hard_table_.clear();
+    }
+  }
+  return done;
+}
+
+// Repair
+
+void Model::post_fixes(const FixPosts& posts) {
+  // A post of an address repaired in this pass is a hard error the first time, then filtered
+  auto filtered = [&](bool action, unsigned index, unsigned bank_mask) {
+    for (HardEntry& entry : hard_table_) {
+      if (entry.action != action || entry.index != index) continue;
+      if (!action && (entry.bank_mask & bank_mask) == 0) continue;
+      if (!entry.reported) {
+        entry.reported = true;
+        record_hard_error(action ? (index & 0x7FF) | 1u << 31 : (index & 0xFF) | (bank_mask & 0xFF) << 16);
+      }
+      return true;
+    }
+    return false;
+  };
+  auto remember = [&](bool action, unsigned index, unsigned bank_mask) {
+    if (hard_table_.size() < kHardTableEntries) hard_table_.push_back({action, index, bank_mask, false});
+  };
+
+  if (posts.bucket_valid && !filtered(false, posts.bucket, posts.bank_mask)) {
+    unsigned written = 0;
+    for (unsigned bank = 0; bank < kNumBanks; ++bank)
+      if (((posts.bank_mask >> bank) & 1) && fix_bucket(1u << bank, posts.bucket)) written |= 1u << bank;
+    if (written) remember(false, posts.bucket, written);
+  }
+  if (posts.action_valid && !filtered(true, posts.action, 0)) {
+    if (fix_action(posts.action)) remember(true, posts.action, 0);
+  }
+}
+
+bool Model::fix_bucket(unsigned bank_mask, unsigned bucket) {
+  bool wrote = false;
+  for (unsigned bank = 0; bank < kNumBanks; ++bank) {
+    if (!((bank_mask >> bank) & 1)) continue;
+    unsigned base = slot_address(bank, bucket, 0);
+    bool any = false;
+    for (unsigned s = 0; s < kSlotsPerBucket; ++s) any = any || slot_status_[base + s] == kEccCorrected;
+    if (!any) continue;
+    repair_bucket_slots(base);
+    wrote = true;
+  }
+  return wrote;
+}
+
+bool Model::fix_action(unsigned index) {
+  uint64_t& word = actions_[index & 0x7FF];
+  unsigned status = kEccClean;
+  uint64_t corrected = ecc_decode64(kCodeAction, word, &status);
+  if (status != kEccCorrected) return false;
+  word = ecc_encode64(kCodeAction, corrected);
+  return true;
+}
+
+void Model::repair_all() {
+  for (unsigned address = 0; address < banks_.size(); address += kSlotsPerBucket) repair_bucket_slots(address);
+  for (unsigned index = 0; index < kNumActions; ++index) fix_action(index);
+}
+
+// Directory and link walk
+
+WalkStep Model::peek_walk(unsigned index) const {
+  WalkStep step;
+  step.index = index & 0x1FFF;
+  unsigned dir = dir_status(directory_[step.index]);
+  unsigned link = link_status(slot_links_[step.index]);
+  if (dir == kEccUncorrectable)
+    step.unc = {true, link == kEccUncorrectable, kSrcDirectory, step.index};
+  else if (link == kEccUncorrectable)
+    step.unc = {true, false, kSrcLink, step.index};
+  if (dir == kEccCorrected)
+    step.cor = {true, link == kEccCorrected, kSrcDirectory, step.index};
+  else if (link == kEccCorrected)
+    step.cor = {true, false, kSrcLink, step.index};
+  step.dir_written = dir == kEccCorrected;
+  step.link_written = link == kEccCorrected;
+  return step;
+}
+
+WalkStep Model::walk_step() {
+  WalkStep step = peek_walk(walk_pointer_);
+  record_uncorrectable(step.unc);
+  record_corrected(step.cor);
+  if (step.dir_written) directory_[step.index] = dir_word(directory_entry(step.index));
+  if (step.link_written) slot_links_[step.index] = link_word(link_data({false, step.index}));
+  walk_pointer_ = (walk_pointer_ + 1) & 0x1FFF;
+  if (walk_pointer_ == 0) walk_passes_ = (walk_passes_ + 1) & 0xFFFF;
+  return step;
+}
+
+std::vector<WalkStep> Model::walk(unsigned steps) {
+  std::vector<WalkStep> done;
+  for (unsigned i = 0; i < steps; ++i) done.push_back(walk_step());
+  return done;
 }
 
 // Counters
 
-ParityEvent Model::check_counter_parity(unsigned rule) {
-  CounterPair& pair = counters_[rule];
-  if (!pair.stored_parity_bad) return ParityEvent();
-  pair.parity_flag = true;
-  pair.stored_parity_bad = false;
-  return {true, false, kParCounter, rule};
+CounterPair Model::counter(unsigned rule, unsigned* status) const {
+  return decode_counter(counters_[rule & 0x1FFF], status);
 }
 
-bool Model::count_hit(unsigned rule, unsigned frame_len) {
-  CounterPair& pair = counters_[rule];
+// Decode the pair, flag an uncorrectable one and write it back re-encoded
+CounterPair Model::read_counter(unsigned rule, EccEvent* unc, EccEvent* cor, unsigned* status) {
+  CounterPair pair = decode_counter(counters_[rule], status);
+  if (*status == kEccUncorrectable) {
+    pair.error = true;
+    *unc = {true, false, kSrcCounter, rule};
+  } else if (*status == kEccCorrected) {
+    *cor = {true, false, kSrcCounter, rule};
+  }
+  counters_[rule] = encode_counter(pair);
+  return pair;
+}
+
+bool Model::count_hit(unsigned rule, unsigned frame_len, EccEvent* unc, EccEvent* cor) {
+  unsigned status = kEccClean;
+  CounterPair pair = read_counter(rule, unc, cor, &status);
+  record_uncorrectable(*unc);
+  record_corrected(*cor);
   bool was_packets = pair.sat_packets;
   bool was_bytes = pair.sat_bytes;
   if (saturating_add(pair.packets, 1)) pair.sat_packets = true;
   if (saturating_add(pair.bytes, frame_len)) pair.sat_bytes = true;
-  return (pair.sat_packets && !was_packets) || (pair.sat_bytes && !was_bytes);
+  counters_[rule] = encode_counter(pair);
+  bool saturated = (pair.sat_packets && !was_packets) || (pair.sat_bytes && !was_bytes);
+  if (saturated) irq_events_ |= kIrqEventCounterSat;
+  return saturated;
 }
 
 Completion Model::do_read_counter(const Command& command, bool clear) {
   Completion completion;
   unsigned rule = command.args[0] & 0x1FFF;
-  CounterPair& pair = counters_[rule];
-  bool stored_bad = pair.stored_parity_bad;
-  record_parity(check_counter_parity(rule));
+  EccEvent unc;
+  EccEvent cor;
+  unsigned status = kEccClean;
+  CounterPair pair = read_counter(rule, &unc, &cor, &status);
+  record_uncorrectable(unc);
+  record_corrected(cor);
 
   completion.data = {static_cast<uint32_t>(pair.packets), static_cast<uint32_t>(pair.packets >> 32),
                      static_cast<uint32_t>(pair.bytes), static_cast<uint32_t>(pair.bytes >> 32)};
   completion.sat_packets = pair.sat_packets;
   completion.sat_bytes = pair.sat_bytes;
-  completion.parity = pair.parity_flag || stored_bad;
-  if (clear) pair = CounterPair();
+  completion.uncorrectable = pair.error;
+  completion.corrected = status == kEccCorrected;
+  if (clear) counters_[rule] = CounterWords();
   return completion;
+}
+
+Completion Model::do_raw_cnt_write(const Command& command) {
+  Completion completion;
+  CounterWords stored;
+  stored.packets = command.args[1] | uint64_t{command.args[2]} << 32;
+  stored.bytes = command.args[3] | uint64_t{command.args[4]} << 32;
+  stored.sat_packets = (command.args[0] >> 17) & 1;
+  stored.sat_bytes = (command.args[0] >> 18) & 1;
+  stored.error = (command.args[0] >> 19) & 1;
+  if ((command.args[0] >> 16) & 1) {
+    stored.packet_check = command.args[5] & 0xFF;
+    stored.byte_check = (command.args[5] >> 8) & 0xFF;
+  } else {
+    stored = encode_counter({stored.packets, stored.bytes, stored.sat_packets, stored.sat_bytes, stored.error});
+  }
+  counters_[command.args[0] & 0x1FFF] = stored;
+  return completion;
+}
+
+Completion Model::do_raw_cnt_read(const Command& command) const {
+  Completion completion;
+  const CounterWords& stored = counters_[command.args[0] & 0x1FFF];
+  bool byte_word = (command.args[0] >> 16) & 1;
+  unsigned packet_status = kEccClean;
+  unsigned byte_status = kEccClean;
+  decode_counter(stored, nullptr, &packet_status, &byte_status);
+  unsigned status = byte_word ? byte_status : packet_status;
+  uint64_t count = byte_word ? stored.bytes : stored.packets;
+  completion.data[0] = static_cast<uint32_t>(count);
+  completion.data[1] = static_cast<uint32_t>(count >> 32);
+  completion.data[2] = byte_word ? uint32_t{stored.sat_bytes} | uint32_t{stored.error} << 1 | (stored.byte_check & 0xFF) << 8
+                                 : uint32_t{stored.sat_packets} | (stored.packet_check & 0xFF) << 8;
+  completion.uncorrectable = status == kEccUncorrectable;
+  completion.corrected = status == kEccCorrected;
+  return completion;
+}
+
+void Model::upset_counter(unsigned rule, unsigned first_bit) {
+  for (unsigned i = 0; i < upset_bits_; ++i) flip_counter_bit(counters_[rule & 0x1FFF], (first_bit + i) % 147);
+}
+
+void Model::flip_counter_bit(CounterWords& stored, unsigned bit) {
+  if (bit < 64)
+    stored.packets ^= uint64_t{1} << bit;
+  else if (bit == 64)
+    stored.sat_packets = !stored.sat_packets;
+  else if (bit < 73)
+    stored.packet_check ^= 1u << (bit - 65);
+  else if (bit < 137)
+    stored.bytes ^= uint64_t{1} << (bit - 73);
+  else if (bit == 137)
+    stored.sat_bytes = !stored.sat_bytes;
+  else if (bit == 138)
+    stored.error = !stored.error;
+  else
+    stored.byte_check ^= 1u << (bit - 139);
+}
+
+void Model::upset_action(unsigned index, unsigned word_bit) {
+  for (unsigned i = 0; i < upset_bits_; ++i) actions_[index & 0x7FF] ^= uint64_t{1} << ((word_bit + i) % kActionWordW);
 }
 
 // Policer commands
@@ -441,16 +762,23 @@ Completion Model::do_raw_slot_write(const Command& command) {
   Completion completion;
   unsigned address = command.args[0] & 0x1FFF;
   unsigned word = (command.args[0] >> 16) & 3;
-  bool flip = (command.args[0] >> 24) & 1;
+  bool raw = (command.args[0] >> 24) & 1;
   if (word == 3) {
     completion.status = kBadArg;
     return completion;
   }
-  SlotBits bits = banks_[address];
-  set_slot_raw_word(bits, word, arg_word128(command, 1));
-  bits = with_good_parity(bits);
-  if (flip) bits.set_bit(319, !bits.bit(319));
-  store_slot(address, bits);
+
+  // Raw mode changes the stored word alone. Encoded mode writes the slot's corrected data with
+  // the word replaced, and the bucket write re-encodes the other corrected slots.
+  if (raw) {
+    SlotBits bits = banks_[address];
+    set_slot_raw_word(bits, word, arg_word128(command, 1));
+    store_slot(address, bits);
+  } else {
+    SlotBits bits = slot_data_[address];
+    set_slot_raw_word(bits, word, arg_word128(command, 1));
+    write_slot(address, bits);
+  }
   engine_only_ = false;
   return completion;
 }
@@ -499,10 +827,13 @@ Completion Model::execute(const Command& command, uint64_t time) {
       case kOpSetupPartition:
         completion = do_setup_partition(command);
         break;
-      case kOpWriteAction:
-        actions_[command.args[0] & 0x7FF] =
-            action_word(Action::unpack(command.args[1] & 0x7FFFFFFF), (command.args[0] >> 16) & 1);
+      case kOpWriteAction: {
+        uint64_t word = action_word(Action::unpack(command.args[1] & 0x7FFFFFFF));
+        if ((command.args[0] >> 16) & 1)
+          word = (command.args[1] & 0x7FFFFFFFu) | uint64_t(command.args[2] & 0x7F) << kActionW;
+        actions_[command.args[0] & 0x7FF] = word;
         break;
+      }
       case kOpWriteDefault: {
         Action action = Action::unpack(command.args[1] & 0x7FFFFFFF);
         if ((command.args[0] >> 1) & 1)
@@ -522,7 +853,8 @@ Completion Model::execute(const Command& command, uint64_t time) {
           break;
         }
         put_data128(completion, slot_raw_word(banks_[address], word));
-        completion.parity = !slot_ok_[address];
+        completion.uncorrectable = slot_status_[address] == kEccUncorrectable;
+        completion.corrected = slot_status_[address] == kEccCorrected;
         break;
       }
       case kOpRawSlotWrite:
@@ -555,10 +887,13 @@ Completion Model::execute(const Command& command, uint64_t time) {
         break;
       }
       case kOpRawDirRead: {
-        uint64_t entry = directory_[command.args[0] & 0x1FFF];
-        completion.data[0] = static_cast<uint32_t>(entry);
-        completion.data[1] = static_cast<uint32_t>(entry >> 32) & 0x7F;
-        completion.parity = !dir_parity_ok(entry);
+        uint64_t word = directory_[command.args[0] & 0x1FFF];
+        unsigned status = dir_status(word);
+        completion.data[0] = static_cast<uint32_t>(word);
+        completion.data[1] = static_cast<uint32_t>(word >> 32) & 0x3F;
+        completion.data[2] = static_cast<uint32_t>(word >> kDirEntryW) & 0x7F;
+        completion.uncorrectable = status == kEccUncorrectable;
+        completion.corrected = status == kEccCorrected;
         break;
       }
       case kOpRawDirWrite:
@@ -570,20 +905,19 @@ Completion Model::execute(const Command& command, uint64_t time) {
       case kOpRawLinkWrite:
         completion = do_raw_link_write(command);
         break;
-      case kOpRawCntWrite: {
-        CounterPair& pair = counters_[command.args[0] & 0x1FFF];
-        pair.packets = command.args[1] | uint64_t{command.args[2]} << 32;
-        pair.bytes = command.args[3] | uint64_t{command.args[4]} << 32;
-        pair.sat_packets = (command.args[0] >> 17) & 1;
-        pair.sat_bytes = (command.args[0] >> 18) & 1;
-        pair.parity_flag = false;
-        pair.stored_parity_bad = (command.args[0] >> 16) & 1;
+      case kOpRawCntWrite:
+        completion = do_raw_cnt_write(command);
         break;
-      }
+      case kOpRawCntRead:
+        completion = do_raw_cnt_read(command);
+        break;
       case kOpReadAction: {
-        uint32_t word = actions_[command.args[0] & 0x7FF];
-        completion.data[0] = word;
-        completion.parity = !action_word_parity_ok(word);
+        uint64_t word = actions_[command.args[0] & 0x7FF];
+        unsigned status = action_word_status(word);
+        completion.data[0] = static_cast<uint32_t>(word) & 0x7FFFFFFF;
+        completion.data[1] = static_cast<uint32_t>(word >> kActionW) & 0x7F;
+        completion.uncorrectable = status == kEccUncorrectable;
+        completion.corrected = status == kEccCorrected;
         break;
       }
       default:

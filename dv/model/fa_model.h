@@ -36,7 +36,12 @@ constexpr unsigned kActionW = 31;
 constexpr unsigned kSlotW = 320;
 constexpr unsigned kTcamEntryW = 464;
 constexpr unsigned kCommonW = 90;
-constexpr unsigned kDirEntryW = 39;
+constexpr unsigned kDirEntryW = 38;
+constexpr unsigned kDirWordW = 45;
+constexpr unsigned kLinkW = 28;
+constexpr unsigned kLinkWordW = 35;
+constexpr unsigned kActionWordW = 38;
+constexpr unsigned kSlotCheckLsb = 310;
 
 // Encodings
 enum Profile : unsigned { kIpv4 = 0, kIpv6 = 1 };
@@ -44,7 +49,15 @@ enum SlotState : unsigned { kEmpty = 0, kPending = 1, kValid = 2, kBadState = 3 
 enum SlotKind : unsigned { kKindIpv4 = 0, kKindIpv6First = 1, kKindIpv6Second = 2, kKindBad = 3 };
 enum Color : unsigned { kColorNone = 0, kGreen = 1, kYellow = 2, kRed = 3 };
 enum RangeField : unsigned { kRangeOff = 0, kRangeSport = 1, kRangeDport = 2, kRangeFrameLen = 3 };
-enum ParitySource : unsigned { kParSlot = 0, kParAction = 1, kParCounter = 2, kParScrub = 3 };
+enum EccSource : unsigned {
+  kSrcSlot = 0,
+  kSrcAction = 1,
+  kSrcCounter = 2,
+  kSrcScrubSlot = 3,
+  kSrcScrubAction = 4,
+  kSrcDirectory = 5,
+  kSrcLink = 6
+};
 
 enum Opcode : unsigned {
   kOpNop = 0x00,
@@ -70,7 +83,8 @@ enum Opcode : unsigned {
   kOpRawCntWrite = 0x14,
   kOpReadAction = 0x15,
   kOpRawLinkRead = 0x16,
-  kOpRawLinkWrite = 0x17
+  kOpRawLinkWrite = 0x17,
+  kOpRawCntRead = 0x18
 };
 
 enum Status : unsigned {
@@ -81,10 +95,20 @@ enum Status : unsigned {
   kNoRange = 4,
   kPartNotEmpty = 5,
   kBadArg = 6,
-  kParity = 7
+  kEcc = 7
 };
 
-// Error kinds of a PARITY completion, in data0[17:16]
+// IRQ_STATUS bits that events set
+constexpr uint32_t kIrqEventUncorrectable = 1u << 1;
+constexpr uint32_t kIrqEventCounterSat = 1u << 4;
+constexpr uint32_t kIrqEventCorrected = 1u << 5;
+constexpr uint32_t kIrqEventHardError = 1u << 6;
+
+// Repair
+constexpr unsigned kFixQueueEntries = 8;
+constexpr unsigned kHardTableEntries = 8;
+
+// Error kinds of an ECC completion, in data0[17:16]
 enum ErrorKind : unsigned { kErrSlot = 0, kErrDirectory = 1, kErrLink = 2, kErrMismatch = 3 };
 
 // 128-bit value
@@ -176,6 +200,39 @@ using TcamBits = Bits<kTcamEntryW>;
 using CommonBits = Bits<kCommonW>;
 using GatherBits = Bits<kGatherSpaceW>;
 
+// SECDED codes, one per word class, with the columns of fa_ecc_matrix.h
+enum EccStatus : unsigned { kEccClean = 0, kEccCorrected = 1, kEccUncorrectable = 2 };
+enum EccCodeId : unsigned { kCodeSlot, kCodeAction, kCodeLink, kCodeDir, kCodeCntPacket, kCodeCntByte };
+
+struct EccCode {
+  unsigned data_w;
+  unsigned check_w;
+  const uint16_t* columns;
+};
+
+const EccCode& ecc_code(unsigned id);
+unsigned ecc_worse(unsigned a, unsigned b);
+const char* ecc_status_name(unsigned status);
+
+// Data bits as 32-bit words, bit 0 first
+unsigned ecc_check(const EccCode& code, const uint32_t* data);
+
+// Outcome of a decode. A corrected word names the flipped data bit, or the flipped check bit
+// with data_bit at -1.
+struct EccDecode {
+  unsigned status = kEccClean;
+  int data_bit = -1;
+  int check_bit = -1;
+};
+
+// Decodes and corrects data in place; an uncorrectable word is left as stored
+EccDecode ecc_decode(const EccCode& code, uint32_t* data, unsigned check);
+
+// Words of up to 64 data bits: stored word {check, data}
+uint64_t ecc_encode64(unsigned id, uint64_t data);
+// Corrected stored word (data and stored check bits) and the status
+uint64_t ecc_decode64(unsigned id, uint64_t stored, unsigned* status);
+
 // Parsed header, fa_key_t
 struct Key {
   unsigned profile = kIpv4;
@@ -238,12 +295,13 @@ struct Action {
   bool operator==(const Action& other) const { return pack() == other.pack(); }
 };
 
-uint32_t action_word(const Action& action, bool parity_flip = false);
-bool action_word_parity_ok(uint32_t word);
+// Stored action word {check[6:0], action[30:0]}
+uint64_t action_word(const Action& action);
+unsigned action_word_status(uint64_t word);
 
 // Rule slot, fa_slot_t
 struct Slot {
-  bool parity = false;
+  unsigned ecc = 0;
   unsigned rsvd_hi = 0;
   unsigned alt_bucket = 0;
   unsigned kind = kKindIpv4;
@@ -276,8 +334,14 @@ struct Slot {
   static Slot unpack(const SlotBits& bits);
 };
 
-SlotBits with_good_parity(SlotBits bits);
-bool slot_parity_ok(const SlotBits& bits);
+// Slot code over d[301:0] = {slot[307:256], slot[249:0]}, check bits in slot[319:310]
+void slot_code_data(const SlotBits& bits, uint32_t* data);
+SlotBits encode_slot(SlotBits bits);
+// Corrected slot with the stored check bits, and the status
+SlotBits decode_slot(const SlotBits& stored, unsigned* status);
+unsigned slot_status(const SlotBits& stored);
+// Slot bit of data bit i of the slot code
+unsigned slot_code_bit(unsigned i);
 Word128 slot_raw_word(const SlotBits& bits, unsigned word);
 void set_slot_raw_word(SlotBits& bits, unsigned word, const Word128& value);
 
@@ -395,7 +459,8 @@ struct Completion {
   unsigned status = kDone;
   bool sat_packets = false;
   bool sat_bytes = false;
-  bool parity = false;
+  bool uncorrectable = false;
+  bool corrected = false;
   std::array<uint32_t, 4> data{};
 
   // The data depends on link words that the model does not know (a link read of a slot that
@@ -417,32 +482,52 @@ Command cmd_read_policer(unsigned policer, unsigned tag = 0);
 Command cmd_write_policer(unsigned policer, bool color_aware, uint32_t cir, uint32_t pir, uint32_t cbs,
                           uint32_t pbs, unsigned tag = 0);
 Command cmd_setup_partition(unsigned partition, const PartCfg& cfg, unsigned tag = 0);
-Command cmd_write_action(unsigned index, const Action& action, bool parity_flip = false, unsigned tag = 0);
+// In raw mode the given check bits are stored as they are, otherwise they are computed
+Command cmd_write_action(unsigned index, const Action& action, bool raw = false, unsigned check = 0,
+                         unsigned tag = 0);
 Command cmd_write_default(unsigned profile, bool fail_safe, const Action& action, unsigned tag = 0);
 Command cmd_write_dscp_color(unsigned dscp, unsigned color, unsigned tag = 0);
 Command cmd_raw_slot_read(unsigned address, unsigned word, unsigned tag = 0);
-Command cmd_raw_slot_write(unsigned address, unsigned word, const Word128& data, bool parity_flip = false,
+// Word 2 carries the check bits in data bits 63:54, stored only in raw mode
+Command cmd_raw_slot_write(unsigned address, unsigned word, const Word128& data, bool raw = false,
                            unsigned tag = 0);
 Command cmd_raw_tcam_read(unsigned entry, unsigned word, unsigned tag = 0);
 Command cmd_raw_tcam_write(unsigned entry, unsigned word, const Word128& data, unsigned tag = 0);
 Command cmd_raw_range_read(unsigned checker, unsigned tag = 0);
 Command cmd_raw_range_write(unsigned checker, const RangeCfg& cfg, unsigned tag = 0);
 Command cmd_raw_dir_read(unsigned rule, unsigned tag = 0);
-Command cmd_raw_dir_write(unsigned rule, uint64_t entry, bool parity_flip = false, unsigned tag = 0);
+Command cmd_raw_dir_write(unsigned rule, uint64_t entry, bool raw = false, unsigned check = 0, unsigned tag = 0);
 Command cmd_raw_cnt_write(unsigned rule, uint64_t packets, uint64_t bytes, bool sat_packets, bool sat_bytes,
-                          bool parity_flip = false, unsigned tag = 0);
+                          bool error = false, unsigned tag = 0);
+// Raw mode: the stored bits of both words as given
+struct CounterWords;
+Command cmd_raw_cnt_write_raw(unsigned rule, const CounterWords& stored, unsigned tag = 0);
+Command cmd_raw_cnt_read(unsigned rule, bool byte_word, unsigned tag = 0);
 Command cmd_read_action(unsigned index, unsigned tag = 0);
 Command cmd_raw_link_read(unsigned address, bool tcam, unsigned tag = 0);
-Command cmd_raw_link_write(unsigned address, bool tcam, uint32_t link, bool parity_flip = false, unsigned tag = 0);
+Command cmd_raw_link_write(unsigned address, bool tcam, uint32_t link, bool raw = false, unsigned check = 0,
+                           unsigned tag = 0);
 
-// Parity report of one lookup or scrub
-struct ParityEvent {
+// One corrected or uncorrectable event
+struct EccEvent {
   bool valid = false;
   bool more = false;
-  unsigned source = kParSlot;
+  unsigned source = kSrcSlot;
   unsigned addr = 0;
 
-  bool operator==(const ParityEvent& other) const;
+  bool operator==(const EccEvent& other) const;
+  bool operator!=(const EccEvent& other) const { return !(*this == other); }
+};
+
+std::string to_string(const EccEvent& event);
+
+// Fix posts of one lookup or scrub read: a bucket with a bank mask, and an action word
+struct FixPosts {
+  bool bucket_valid = false;
+  unsigned bank_mask = 0;
+  unsigned bucket = 0;
+  bool action_valid = false;
+  unsigned action = 0;
 };
 
 // Counters and policers
@@ -451,9 +536,29 @@ struct CounterPair {
   uint64_t bytes = 0;
   bool sat_packets = false;
   bool sat_bytes = false;
-  bool parity_flag = false;
-  bool stored_parity_bad = false;
+  bool error = false;
+
+  bool operator==(const CounterPair& other) const;
 };
+
+// Stored bits of a counter pair: the packet word {sat_packets, packets} and the byte word
+// {error, sat_bytes, bytes}, each with its check bits
+struct CounterWords {
+  uint64_t packets = 0;
+  bool sat_packets = false;
+  unsigned packet_check = 0;
+  uint64_t bytes = 0;
+  bool sat_bytes = false;
+  bool error = false;
+  unsigned byte_check = 0;
+
+  bool operator==(const CounterWords& other) const;
+};
+
+CounterWords encode_counter(const CounterPair& pair);
+// Corrected pair; the status of the pair is the worse of its words
+CounterPair decode_counter(const CounterWords& stored, unsigned* status, unsigned* packet_status = nullptr,
+                           unsigned* byte_status = nullptr);
 
 struct Policer {
   uint32_t cir = 0;
@@ -472,11 +577,42 @@ struct Policer {
 // What one lookup gives. lookup() leaves color at NONE, process() meters and counts.
 struct Outcome {
   Result result;
-  ParityEvent parity;
+  EccEvent unc;
+  EccEvent cor;
+  FixPosts posts;
   bool policer_en = false;
   unsigned policer_idx = 0;
-  ParityEvent counter_parity;
+  EccEvent counter_unc;
+  EccEvent counter_cor;
   bool counter_sat = false;
+};
+
+// What one scrub read finds and does
+struct ScrubRead {
+  unsigned index = 0;
+  EccEvent unc;
+  EccEvent cor;
+  FixPosts posts;
+  EccEvent counter_unc;
+  EccEvent counter_cor;
+};
+
+// What one step of the directory and link walk finds and does
+struct WalkStep {
+  unsigned index = 0;
+  EccEvent unc;
+  EccEvent cor;
+  bool dir_written = false;
+  bool link_written = false;
+};
+
+// Recorded state of one event class, as ECC_STATUS and the ADDR and COUNT registers show it
+struct EccRecord {
+  bool valid = false;
+  bool more = false;
+  unsigned source = 0;
+  uint32_t addr = 0;
+  uint32_t count = 0;
 };
 
 // Options for builds of the design that lack the placement engine, counters or policers.
@@ -506,10 +642,9 @@ struct CopyAddr {
   bool operator!=(const CopyAddr& other) const { return !(*this == other); }
 };
 
-// Rule directory entry, fa_dir_entry_t, with parity in bit 31
+// Rule directory entry, fa_dir_entry_t, stored as {check[6:0], entry[37:0]}
 struct DirEntry {
   unsigned copies = 0;
-  bool parity = false;
   unsigned len_range = 0;
   unsigned dport_range = 0;
   unsigned sport_range = 0;
@@ -521,13 +656,13 @@ struct DirEntry {
   static DirEntry unpack(uint64_t bits);
 };
 
-// Entry bits with bit 31 set for even parity over the 39 bits
-uint64_t dir_with_parity(uint64_t bits);
-bool dir_parity_ok(uint64_t bits);
+// Stored directory word of 38 entry bits, and its status
+uint64_t dir_word(uint64_t entry);
+unsigned dir_status(uint64_t word);
 
-// Copy link word, fa_link_t, with parity in bit 28 (0 for a TCAM entry's link)
+// Copy link word, fa_link_t, stored as {check[6:0], link[27:0]} for a slot (no check bits for
+// a TCAM entry's link)
 struct Link {
-  bool parity = false;
   bool next_valid = false;
   unsigned next = 0;
   bool prev_valid = false;
@@ -537,8 +672,8 @@ struct Link {
   static Link unpack(uint32_t bits);
 };
 
-uint32_t link_with_parity(uint32_t bits);
-bool link_parity_ok(uint32_t bits);
+uint64_t link_word(uint32_t link);
+unsigned link_status(uint64_t word);
 
 // First error that a command of the engine met
 struct EngineError {
@@ -551,7 +686,7 @@ struct EngineError {
 
 // How one INSERT went in the engine's placement
 enum class InsertWhere { kNone, kPartition, kTcam };
-enum class InsertCause { kNone, kNoPartition, kBucketsFull, kTcamFull, kNoRange, kParity };
+enum class InsertCause { kNone, kNoPartition, kBucketsFull, kTcamFull, kNoRange, kEcc };
 
 struct Move {
   unsigned rule = 0;
@@ -596,7 +731,36 @@ class Model {
   Outcome process(const Key& key, uint64_t time);
   // Count a result whose lookup was checked elsewhere
   Outcome count_result(const Result& result, unsigned frame_len);
-  ParityEvent scrub(unsigned bucket) const;
+
+  // Scrub reads. peek_scrub gives what a read of index would find without changing anything.
+  // scrub_read carries one out: the counter pair is read, corrected and written back, the
+  // events are recorded and the posts are handed to post_fixes. scrub runs reads from the
+  // scrub pointer on, which advances by one a read and clears the hard-error table when the
+  // bucket pointer wraps.
+  ScrubRead peek_scrub(unsigned index) const;
+  ScrubRead scrub_read(unsigned index);
+  std::vector<ScrubRead> scrub(unsigned reads);
+  unsigned scrub_pointer() const { return scrub_pointer_; }
+  uint32_t scrub_passes() const { return scrub_passes_; }
+
+  // Repair. post_fixes applies the hard-error table's filter to the posts and carries out the
+  // fix of each post that passes it at once, as an empty fix queue does. fix_bucket and
+  // fix_action write back a bucket or an action word that still holds a corrected word and
+  // return whether they wrote. drop_fix counts a post that a full queue dropped.
+  void post_fixes(const FixPosts& posts);
+  bool fix_bucket(unsigned bank_mask, unsigned bucket);
+  bool fix_action(unsigned index);
+  void drop_fix() { fix_drops_ += fix_drops_ != 0xFFFFFFFFu; }
+  // Every corrected word of the banks and the action table written back, as enough scrub
+  // passes do when no post is dropped
+  void repair_all();
+  void clear_hard_table() { hard_table_.clear(); }
+
+  // Directory and link walk, one step at the walk pointer
+  WalkStep peek_walk(unsigned index) const;
+  WalkStep walk_step();
+  std::vector<WalkStep> walk(unsigned steps);
+  unsigned walk_pointer() const { return walk_pointer_; }
 
   // Rule-level view: the installed rules with their actions, and the linear search over them
   // as rule number and action index. A miss gives rule 0 with hit clear.
@@ -660,14 +824,28 @@ class Model {
   // copy when it no longer passes the check. Bits 320 to 639 fall in the second half of a pair.
   // With link set, bit slot_bit of the copy's link word is inverted instead.
   void arm_pass_upset(unsigned copy_index, unsigned slot_bit, bool link = false);
+  // Stored bits that each upset inverts: the bit given and the covered bits after it. One bit
+  // gives a corrected word, two an uncorrectable one, as release 1.0's parity errors.
+  void set_upset_bits(unsigned bits) { upset_bits_ = std::max(1u, bits); }
+  // Upset width of the models made from then on
+  static void set_default_upset_bits(unsigned bits);
+  unsigned upset_bits() const { return upset_bits_; }
   // Upsets that land outside any command: one stored bit of a slot, a directory entry or a slot's
   // link word inverted
   void upset_slot(unsigned address, unsigned slot_bit);
+  // Upset of a stored action word bit (38 bits) or counter word bit (packet word 0 to 72, byte
+  // word 73 to 146, data bits first and check bits last in each)
+  void upset_action(unsigned index, unsigned word_bit);
+  void upset_counter(unsigned rule, unsigned bit);
   void upset_directory(unsigned rule, unsigned entry_bit);
   void upset_link(unsigned address, unsigned link_bit);
+  // Stored directory word {check, entry}, and the entry as the engine reads it, corrected
   uint64_t directory(unsigned rule) const { return directory_[rule & 0x1FFF]; }
+  uint64_t directory_entry(unsigned rule) const;
   // Stored link word of a slot address or TCAM entry, and whether a command has written it
-  uint32_t link(const CopyAddr& copy) const;
+  uint64_t link(const CopyAddr& copy) const;
+  // Link as the engine reads it, corrected, and its status
+  uint32_t link_data(const CopyAddr& copy, unsigned* status = nullptr) const;
   bool link_known(const CopyAddr& copy) const;
   // A raw link read of the address is predictable: the word is known and a copy starts there
   bool link_readable(const CopyAddr& copy) const;
@@ -678,11 +856,28 @@ class Model {
   // Registers
   void set_range_limit(unsigned limit) { range_limit_ = limit; }
   unsigned range_limit() const { return range_limit_; }
-  void record_parity(const ParityEvent& event);
-  void clear_parity_status();
-  uint32_t par_status() const;
-  uint32_t par_addr() const { return par_addr_; }
-  uint32_t par_count() const { return par_count_; }
+  // Event recording, as the ECC registers show it. A clear acts before an event of its cycle.
+  void record_uncorrectable(const EccEvent& event);
+  void record_corrected(const EccEvent& event);
+  void clear_ecc_status(bool uncorrectable, bool corrected);
+  void record_hard_error(uint32_t address);
+  const EccRecord& uncorrectable_record() const { return unc_; }
+  const EccRecord& corrected_record() const { return cor_; }
+  uint32_t ecc_status() const;
+  uint32_t unc_addr() const { return unc_.addr; }
+  uint32_t unc_count() const { return unc_.count; }
+  uint32_t cor_addr() const { return cor_.addr; }
+  uint32_t cor_count() const { return cor_.count; }
+  uint32_t hard_addr() const { return hard_addr_; }
+  uint32_t hard_count() const { return hard_count_; }
+  uint32_t fix_drops() const { return fix_drops_; }
+  uint32_t scrub_status() const { return (scrub_pointer_ & 0xFF) | (scrub_passes_ & 0xFFFF) << 16; }
+  uint32_t scrub_pos() const { return (scrub_pointer_ & 0x7FF) | (scrub_pointer_ & 0x1FFF) << 16; }
+  uint32_t walk_status() const { return (walk_pointer_ & 0x1FFF) | (walk_passes_ & 0xFFFF) << 16; }
+  // IRQ_STATUS bits that events set since the last take: UNCORRECTABLE, COUNTER_SAT, CORRECTED,
+  // HARD_ERROR
+  uint32_t irq_events() const { return irq_events_; }
+  void clear_irq_events(uint32_t mask) { irq_events_ &= ~mask; }
   unsigned bank_occupancy(unsigned bank) const { return bank_occ_[bank & 7]; }
   unsigned tcam_occupancy() const { return tcam_occ_; }
   uint32_t part_cfg_register(unsigned partition) const;
@@ -691,14 +886,19 @@ class Model {
   // State
   const SlotBits& slot(unsigned bank, unsigned bucket, unsigned slot) const;
   const SlotBits& slot_at(unsigned address) const { return banks_[address & 0x1FFF]; }
+  // Corrected slot (stored bits when uncorrectable) with the stored check bits, and its status
+  const SlotBits& slot_data(unsigned address) const { return slot_data_[address & 0x1FFF]; }
+  unsigned slot_status_at(unsigned address) const { return slot_status_[address & 0x1FFF]; }
   const TcamBits& tcam(unsigned entry) const { return tcam_[entry]; }
   const RangeCfg& range(unsigned checker) const { return ranges_[checker]; }
   const std::array<RangeCfg, kNumRanges>& ranges() const { return ranges_; }
   const PartCfg& partition(unsigned p) const { return parts_[p]; }
-  uint32_t action_word_at(unsigned index) const { return actions_[index]; }
+  uint64_t action_word_at(unsigned index) const { return actions_[index & 0x7FF]; }
   const Action& default_action(unsigned profile) const { return default_[profile & 1]; }
   const Action& fail_safe_action(unsigned profile) const { return fail_safe_[profile & 1]; }
-  const CounterPair& counter(unsigned rule) const { return counters_[rule]; }
+  // Counter pair as a read decodes it, its status and its stored bits
+  CounterPair counter(unsigned rule, unsigned* status = nullptr) const;
+  const CounterWords& counter_words(unsigned rule) const { return counters_[rule & 0x1FFF]; }
   const Policer& policer(unsigned index) const { return policers_[index]; }
   const std::map<unsigned, Rule>& installed_rules() const { return installed_; }
 
@@ -749,7 +949,7 @@ class Model {
   void apply_pass_upset(const ListWalk& walk, bool pair);
   bool copy_of_rule(unsigned rule, bool pair, const CopyAddr& copy, unsigned states) const;
   void store_directory(unsigned rule, const DirEntry& entry);
-  void store_link(const CopyAddr& copy, uint32_t bits, bool known = true);
+  void store_link(const CopyAddr& copy, uint64_t bits, bool known = true);
   void open_directory(unsigned rule, unsigned profile);
   void link_new_copy(unsigned rule, const CopyAddr& copy);
   bool start_walk(unsigned rule, DirEntry* entry);
@@ -764,33 +964,49 @@ class Model {
   Completion do_write_policer(const Command& command, uint64_t time);
   Completion do_setup_partition(const Command& command);
   Completion do_raw_slot_write(const Command& command);
-  bool count_hit(unsigned rule, unsigned frame_len);
-  ParityEvent check_counter_parity(unsigned rule);
-  Candidate probe(const LookupKey& lkey, std::vector<unsigned>* failing) const;
+  bool count_hit(unsigned rule, unsigned frame_len, EccEvent* unc, EccEvent* cor);
+  // Read-modify-write of a counter pair: the corrected pair and its events
+  CounterPair read_counter(unsigned rule, EccEvent* unc, EccEvent* cor, unsigned* status);
+  Completion do_raw_cnt_write(const Command& command);
+  Completion do_raw_cnt_read(const Command& command) const;
+  Candidate probe(const LookupKey& lkey, std::vector<unsigned>* uncorrectable, std::vector<unsigned>* corrected) const;
   void store_slot(unsigned address, const SlotBits& bits);
+  void flip_slot_bits(SlotBits& bits, unsigned slot_bit) const;
+  static void flip_counter_bit(CounterWords& stored, unsigned bit);
+  // A bucket write of the engine: the slot encoded, and every corrected slot of the bucket
+  // written back re-encoded
+  void write_slot(unsigned address, const SlotBits& bits);
+  void repair_bucket_slots(unsigned address);
+  struct HardEntry {
+    bool action = false;
+    unsigned index = 0;
+    unsigned bank_mask = 0;
+    bool reported = false;
+  };
   void store_tcam(unsigned entry, const TcamBits& bits);
   bool slot_matches(unsigned address, unsigned slot_index, const LookupKey& lkey) const;
   bool tcam_matches(unsigned entry, const LookupKey& lkey, const Word128& lane) const;
 
   ModelOptions options_;
   std::vector<SlotBits> banks_;
+  std::vector<SlotBits> slot_data_;
   std::vector<Slot> slot_fields_;
-  std::vector<uint8_t> slot_ok_;
+  std::vector<uint8_t> slot_status_;
   std::array<TcamBits, kNumTcamEntries> tcam_{};
   std::array<TcamEntry, kNumTcamEntries> tcam_fields_{};
   std::array<RangeCfg, kNumRanges> ranges_{};
   std::array<PartCfg, kNumPartitions> parts_{};
-  std::vector<uint32_t> actions_;
+  std::vector<uint64_t> actions_;
   std::array<Action, 2> default_{};
   std::array<Action, 2> fail_safe_{};
   std::array<unsigned, 64> dscp_color_{};
   std::vector<uint64_t> directory_;
-  std::vector<uint32_t> slot_links_;
+  std::vector<uint64_t> slot_links_;
   std::vector<uint8_t> slot_link_known_;
   std::array<uint32_t, kNumTcamEntries> tcam_links_{};
   std::array<uint8_t, kNumTcamEntries> tcam_link_known_{};
   EngineError walk_error_;
-  std::vector<CounterPair> counters_;
+  std::vector<CounterWords> counters_;
   std::vector<Policer> policers_;
   std::map<unsigned, Rule> installed_;
   std::vector<std::vector<CopyAddr>> copy_lists_;
@@ -823,16 +1039,23 @@ class Model {
   unsigned walk_upset_index_ = 0;
   unsigned walk_upset_bit_ = 0;
   unsigned walks_ = 0;
+  unsigned upset_bits_ = 1;
   bool pass_upset_armed_ = false;
   unsigned pass_upset_copy_ = 0;
   unsigned pass_upset_bit_ = 0;
   bool pass_upset_link_ = false;
   unsigned range_limit_ = kRangeLimitDefault;
-  bool par_valid_ = false;
-  bool par_more_ = false;
-  unsigned par_source_ = 0;
-  uint32_t par_addr_ = 0;
-  uint32_t par_count_ = 0;
+  EccRecord unc_;
+  EccRecord cor_;
+  uint32_t hard_addr_ = 0;
+  uint32_t hard_count_ = 0;
+  uint32_t fix_drops_ = 0;
+  uint32_t irq_events_ = 0;
+  std::vector<HardEntry> hard_table_;
+  unsigned scrub_pointer_ = 0;
+  uint32_t scrub_passes_ = 0;
+  unsigned walk_pointer_ = 0;
+  uint32_t walk_passes_ = 0;
 };
 
 // Sequential forward selection of one mask vector, after "DBS: A Bit-level Heuristic Packet

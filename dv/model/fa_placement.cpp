@@ -876,7 +876,7 @@ void Placer::emit(Placement& placement, const std::vector<Rule>& rules, const Ac
   // Write word 2 last so that a slot turns valid only when complete
   for (unsigned address = 0; address < slots_.size(); ++address) {
     if (!used_[address]) continue;
-    SlotBits bits = with_good_parity(slots_[address].pack());
+    SlotBits bits = encode_slot(slots_[address].pack());
     for (unsigned word = 0; word < 3; ++word)
       out.push_back(cmd_raw_slot_write(address, word, slot_raw_word(bits, word)));
   }

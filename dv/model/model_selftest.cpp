@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "../gen/fa_rulegen.h"
+#include "fa_ecc_matrix.h"
 #include "fa_model.h"
 
 using namespace fa;
@@ -36,11 +37,44 @@ std::string hex(uint64_t value) {
 
 Completion run(Model& model, const Command& command, uint64_t time = 0) { return model.execute(command, time); }
 
-void write_slot(Model& model, unsigned address, const Slot& slot, bool parity_flip = false) {
-  SlotBits bits = slot.pack();
+// Two flipped check bits make a word uncorrectable, as a parity error was
+constexpr unsigned kTwoChecks = 3;
+
+void write_slot(Model& model, unsigned address, const Slot& slot, bool uncorrectable = false) {
+  SlotBits bits = encode_slot(slot.pack());
   run(model, cmd_raw_slot_write(address, 0, slot_raw_word(bits, 0)));
   run(model, cmd_raw_slot_write(address, 1, slot_raw_word(bits, 1)));
-  run(model, cmd_raw_slot_write(address, 2, slot_raw_word(bits, 2), parity_flip));
+  run(model, cmd_raw_slot_write(address, 2, slot_raw_word(bits, 2)));
+  if (!uncorrectable) return;
+  Word128 word = slot_raw_word(model.slot_at(address), 2);
+  word.lo ^= uint64_t{kTwoChecks} << 54;
+  run(model, cmd_raw_slot_write(address, 2, word, true));
+}
+
+unsigned action_check(const Action& action) { return static_cast<unsigned>(action_word(action) >> kActionW); }
+
+Command spoil_slot(const Model& model, unsigned address) {
+  Word128 word = slot_raw_word(model.slot_at(address), 2);
+  word.lo ^= uint64_t{kTwoChecks} << 54;
+  return cmd_raw_slot_write(address, 2, word, true);
+}
+
+Command bad_action(unsigned index, const Action& action) {
+  return cmd_write_action(index, action, true, action_check(action) ^ kTwoChecks);
+}
+
+Command bad_directory(unsigned rule, uint64_t entry) {
+  return cmd_raw_dir_write(rule, entry, true, static_cast<unsigned>(dir_word(entry) >> kDirEntryW) ^ kTwoChecks);
+}
+
+Command bad_link(unsigned address, uint32_t link) {
+  return cmd_raw_link_write(address, false, link, true, static_cast<unsigned>(link_word(link) >> kLinkW) ^ kTwoChecks);
+}
+
+Command bad_counter(unsigned rule, uint64_t packets, uint64_t bytes) {
+  CounterWords stored = encode_counter({packets, bytes, false, false, false});
+  stored.packet_check ^= kTwoChecks;
+  return cmd_raw_cnt_write_raw(rule, stored);
 }
 
 void write_tcam(Model& model, unsigned entry, const TcamEntry& fields) {
@@ -152,8 +186,10 @@ void test_packing() {
   action.permit = true;
   action.policer_idx = 0x3FF;
   check(action.pack() == (1u | 0x3FFu << 21), "action permit and policer_idx bits");
-  check(action_word_parity_ok(action_word(action)) && !action_word_parity_ok(action_word(action, true)),
-        "action word parity and flip");
+  check(action_word_status(action_word(action)) == kEccClean &&
+            action_word_status(action_word(action) ^ uint64_t{1} << 31) == kEccCorrected &&
+            action_word_status(action_word(action) ^ uint64_t{3} << 31) == kEccUncorrectable,
+        "action word clean, one and two check bits flipped");
 
   Slot slot;
   slot.state = kValid;
@@ -164,7 +200,7 @@ void test_packing() {
   check(((word2.lo >> 40) & 3) == kValid && ((word2.lo >> 42) & 3) == kKindIpv6Second &&
             ((word2.lo >> 16) & 0x1FFF) == 0x1ABC && word2.hi == 0,
         "slot word 2 holds state, kind and rule");
-  check(slot_parity_ok(with_good_parity(slot_bits)), "slot parity fixed");
+  check(slot_status(encode_slot(slot_bits)) == kEccClean, "encoded slot decodes clean");
 
   TcamEntry entry;
   entry.state = kValid;
@@ -255,11 +291,10 @@ void test_directed_lookup() {
   outcome = model.lookup(key);
   check(outcome.result.error && !outcome.result.hit && outcome.result.rule == 0 && outcome.result.cpu_copy,
         "bad parity gives fail-safe: " + to_string(outcome.result));
-  check(outcome.parity.valid && outcome.parity.source == kParSlot && outcome.parity.addr == address &&
-            !outcome.parity.more,
-        "parity report names the slot");
+  check(outcome.unc.valid && outcome.unc.source == kSrcSlot && outcome.unc.addr == address && !outcome.unc.more,
+        "uncorrectable event names the slot");
   Completion read = run(model, cmd_raw_slot_read(address, 2));
-  check(read.parity && read.status == kDone, "raw read flags the bad slot");
+  check(read.uncorrectable && read.status == kDone, "raw read flags the bad slot");
   check(run(model, cmd_raw_slot_read(address, 3)).status == kBadArg, "raw read of word 3 refused");
   outcome = model.lookup(other);
   check(!outcome.result.error, "non-matching bad slot is not an error");
@@ -269,20 +304,22 @@ void test_directed_lookup() {
   unsigned address2 = slot_address(1, bucket1, 0);
   write_slot(model, address2, ipv4_slot(200, 5, 0, 0, 0xC0A80000, 24), true);
   outcome = model.lookup(key);
-  check(outcome.parity.valid && outcome.parity.addr == address && outcome.parity.more, "two failing slots set more");
-  ParityEvent scrub = model.scrub(hash_h0(gathered));
-  check(scrub.valid && scrub.source == kParScrub && scrub.addr == address, "scrub finds the slot");
+  check(outcome.unc.valid && outcome.unc.addr == address && outcome.unc.more, "two failing slots set more");
+  ScrubRead scrub = model.peek_scrub(hash_h0(gathered));
+  check(scrub.unc.valid && scrub.unc.source == kSrcScrubSlot && scrub.unc.addr == address, "scrub finds the slot");
 
   // Action word parity
   write_slot(model, address, ipv4_slot(100, 5, 0x0A010000, 16, 0, 0));
   write_slot(model, address2, Slot());
   run(model, cmd_raw_tcam_write(4, 2, Word128()));
-  run(model, cmd_write_action(5, permit, true));
+  run(model, bad_action(5, permit));
   outcome = model.lookup(key);
-  check(outcome.result.error && outcome.parity.source == kParAction && outcome.parity.addr == 5,
+  check(outcome.result.error && outcome.unc.source == kSrcAction && outcome.unc.addr == 5,
         "bad action word reported with its index");
   Completion action_read = run(model, cmd_read_action(5));
-  check(action_read.parity && action_read.data[0] == (action_word(permit) ^ 0x80000000u), "READ_ACTION shows flip");
+  check(action_read.uncorrectable && action_read.data[0] == permit.pack() &&
+            action_read.data[1] == (action_check(permit) ^ kTwoChecks),
+        "READ_ACTION shows the stored bits");
   run(model, cmd_write_action(5, permit));
 
   // Partition set up refused while occupied
@@ -322,7 +359,7 @@ void test_directed_lookup() {
   second.rule = 300;
   write_slot(model, base6 + 1, second, true);
   outcome = model.lookup(key6);
-  check(outcome.result.error && outcome.parity.addr == base6 + 1 && !outcome.parity.more,
+  check(outcome.result.error && outcome.unc.addr == base6 + 1 && !outcome.unc.more,
         "pair with bad second half reports the odd slot");
   write_slot(model, base6 + 1, second);
   outcome = model.lookup(key6);
@@ -381,14 +418,15 @@ void test_raw_commands() {
   key.frame_len = 1518;
   check(build_lookup_key(key, model.ranges()).common.get(74 + 15, 1) == 1, "frame length 1518 hits checker 15");
 
-  run(model, cmd_raw_dir_write(4000, 0x7FFFFFFFFFull));
+  run(model, cmd_raw_dir_write(4000, 0x3FFFFFFFFFull));
   read = run(model, cmd_raw_dir_read(4000));
-  check(read.data[0] == 0x7FFFFFFF && read.data[1] == 0x7F && !read.parity,
-        "39-bit directory entry round trip, bit 31 written as even parity");
+  check(read.data[0] == 0xFFFFFFFF && read.data[1] == 0x3F &&
+            read.data[2] == (dir_word(0x3FFFFFFFFFull) >> kDirEntryW) && !read.uncorrectable && !read.corrected,
+        "38-bit directory entry round trip with computed check bits");
   Completion forged = run(model, cmd_delete(4000));
-  check(forged.status == kParity && forged.data[0] == (kErrMismatch << 16 | 0x1FFF),
+  check(forged.status == kEcc && forged.data[0] == (kErrMismatch << 16 | 0x1FFF),
         "delete through a head in TCAM entry 0x1FFF is a mismatch");
-  check(run(model, cmd_raw_dir_read(4000)).data[1] == 0x7F, "the failed delete leaves the entry");
+  check(run(model, cmd_raw_dir_read(4000)).data[1] == 0x3F, "the failed delete leaves the entry");
   DirEntry forged_entry;
   forged_entry.used = true;
   forged_entry.sport_range = forged_entry.dport_range = forged_entry.len_range = 0x1F;
@@ -410,25 +448,31 @@ void test_raw_commands() {
   unsigned address = slot_address(3, 17, 2);
   run(model, cmd_raw_slot_write(address, 2, ones));
   read = run(model, cmd_raw_slot_read(address, 2));
-  check(!read.parity && read.data[2] == 0 && read.data[3] == 0 && (read.data[1] & 0x7FFFFFFF) == 0x7FFFFFFF,
-        "slot word 2 write keeps 64 bits with fresh parity");
+  check(!read.uncorrectable && !read.corrected && read.data[2] == 0 && read.data[3] == 0 &&
+            read.data[1] == (0xFFFFFFFFu & ~(0x3FFu << 22)) + (encode_slot(model.slot_data(address)).get(310, 10) << 22),
+        "encoded slot word 2 write keeps the data bits and computes the check bits");
   check(model.bank_occupancy(3) == 1, "slot with state 3 counted");
-  run(model, cmd_raw_slot_write(address, 0, ones, true));
-  check(run(model, cmd_raw_slot_read(address, 0)).parity, "flip leaves the slot with bad parity");
+  Word128 twice = slot_raw_word(model.slot_at(address), 0);
+  twice.lo ^= 0x11;
+  run(model, cmd_raw_slot_write(address, 0, twice, true));
+  check(run(model, cmd_raw_slot_read(address, 0)).uncorrectable, "two raw flips leave the slot uncorrectable");
 
   // First event is kept, later ones set MORE only
-  run(model, cmd_raw_slot_write(slot_address(5, 17, 0), 1, ones, true));
-  ParityEvent scrub = model.scrub(17);
-  check(scrub.valid && scrub.more && scrub.addr == address && scrub.source == kParScrub, "scrub sees two slots");
-  check(!model.scrub(18).valid, "clean bucket reports nothing");
-  model.record_parity({true, false, kParAction, 12});
-  model.record_parity(scrub);
-  check(model.par_status() == (1u | 2u | kParAction << 2) && model.par_addr() == 12 && model.par_count() == 2,
+  write_slot(model, slot_address(5, 17, 0), Slot(), true);
+  ScrubRead scrub = model.peek_scrub(17);
+  check(scrub.unc.valid && scrub.unc.more && scrub.unc.addr == address && scrub.unc.source == kSrcScrubSlot,
+        "scrub sees two slots");
+  check(!model.peek_scrub(18).unc.valid, "clean bucket reports nothing");
+  model.record_uncorrectable({true, false, kSrcAction, 12});
+  model.record_uncorrectable(scrub.unc);
+  check(model.ecc_status() == (1u | 2u | kSrcAction << 2) && model.unc_addr() == 12 && model.unc_count() == 2,
         "second event sets MORE and keeps the first");
-  model.clear_parity_status();
-  model.record_parity(scrub);
-  check(model.par_status() == (1u | 2u | kParScrub << 2) && model.par_addr() == address && model.par_count() == 3,
+  model.clear_ecc_status(true, false);
+  model.record_uncorrectable(scrub.unc);
+  check(model.ecc_status() == (1u | 2u | kSrcScrubSlot << 2) && model.unc_addr() == address &&
+            model.unc_count() == 3,
         "event after clear is recorded with its own MORE");
+  check(model.cor_count() == 0 && (model.ecc_status() >> 8) == 0, "the corrected class is apart");
 }
 
 // RFC 2698 colors on hand-worked cases
@@ -512,19 +556,18 @@ void test_counters() {
   check(read.data[0] == 1 && read.data[2] == 9000 && !read.sat_packets && !read.sat_bytes,
         "counting restarts from zero");
 
-  // Bad counter parity sets the flag and an event, counting goes on
-  run(model, cmd_raw_cnt_write(77, 5, 500, false, false, true));
+  // An uncorrectable counter sets the flag and an event, counting goes on
+  run(model, bad_counter(77, 5, 500));
   outcome = model.process(key, 3);
-  check(outcome.counter_parity.valid && outcome.counter_parity.source == kParCounter &&
-            outcome.counter_parity.addr == 77,
-        "counter parity event");
+  check(outcome.counter_unc.valid && outcome.counter_unc.source == kSrcCounter && outcome.counter_unc.addr == 77,
+        "counter uncorrectable event");
   read = run(model, cmd_read_counter(77, false));
-  check(read.parity && read.data[0] == 6 && read.data[2] == 9500, "parity flag sticky and count goes on");
-  check((model.par_status() & 1) && ((model.par_status() >> 2) & 3) == kParCounter && model.par_addr() == 77,
-        "PAR_STATUS records the counter event");
+  check(read.uncorrectable && read.data[0] == 6 && read.data[2] == 9500, "error flag sticky and count goes on");
+  check((model.ecc_status() & 1) && ((model.ecc_status() >> 2) & 7) == kSrcCounter && model.unc_addr() == 77,
+        "ECC_STATUS records the counter event");
 
   // Errors never count
-  run(model, cmd_write_action(1, Action(), true));
+  run(model, bad_action(1, Action()));
   model.process(key, 4);
   read = run(model, cmd_read_counter(77, false));
   check(read.data[0] == 6, "error result adds no hit");
@@ -789,12 +832,12 @@ void test_wildcards() {
         "copy in bank 0 bucket 0x87 slot 0 with alt_bucket 0x15");
   check(slot.addr == Word128{0x0A140000, 0} && slot.addr_len_a == 0 && slot.addr_len_b == 15 && slot.sport == 0 &&
             slot.sport_len == 1 && slot.dport_len == 0 && slot.proto_any && slot.vlan_any && slot.range_req == 0 &&
-            slot.rsvd_hi == 0 && slot.rsvd_mid == 0 && slot_parity_ok(model.slot_at(address)),
+            slot.rsvd_hi == 0 && slot.rsvd_mid == 0 && (slot_status(model.slot_at(address)) != kEccUncorrectable),
         "slot fields of the copy");
   DirEntry entry = dir_of(model, 20);
   check(entry.used && entry.copies == 1 && entry.head == address && entry.profile == kIpv4,
         "directory: one copy, head at the slot");
-  check(model.directory(20) == 0x100000871ull, "directory bits 0x1_0000_0871, parity 0");
+  check(model.directory(20) == dir_word(0x80000871ull), "directory entry 0x80000871, encoded");
 
   // 10.20.0.0/14 with any source port: wildcards at j = 14 and 15, copies 0x0285 to 0xC285
   Rule wide = any_rule(21, 6);
@@ -979,9 +1022,9 @@ void test_relocation() {
         "the new copy takes slot 1 of A");
   SlotBits expected_move = moved_before;
   expected_move.put(300, 8, 0x00);
-  check(moved.rule == 102 && model.slot_at(slot_address(1, 0x11, 2)) == with_good_parity(expected_move),
+  check(moved.rule == 102 && model.slot_at(slot_address(1, 0x11, 2)) == encode_slot(expected_move),
         "102 keeps every bit but alt_bucket (now 0x00) and parity");
-  check(far.rule == 109 && far.alt_bucket == 0x11 && slot_parity_ok(model.slot_at(slot_address(0, 0x30, 0))),
+  check(far.rule == 109 && far.alt_bucket == 0x11 && (slot_status(model.slot_at(slot_address(0, 0x30, 0))) != kEccUncorrectable),
         "109 names bank 1 bucket 0x11 as its alternate");
   check(dir_of(model, 50).head == slot_address(0, 0x00, 1), "head of rule 50");
   Key key;
@@ -1123,7 +1166,7 @@ void test_move_upset() {
   check(Slot::unpack(model.slot_at(slot_address(0, 4, 0))).rule == 204 &&
             Slot::unpack(model.slot_at(slot_address(1, 3, 0))).rule == 203 &&
             Slot::unpack(model.slot_at(slot_address(0, 2, 0))).rule == 202 &&
-            model.slot_at(slot_address(1, 1, 0)) == SlotBits() && !slot_parity_ok(model.slot_at(first)) &&
+            model.slot_at(slot_address(1, 1, 0)) == SlotBits() && !(slot_status(model.slot_at(first)) != kEccUncorrectable) &&
             Slot::unpack(model.slot_at(first)).rule == 201,
         "upset after one move: 202 leaves bank 1 bucket 1, 201 stays with bad parity");
 
@@ -1318,28 +1361,28 @@ void test_delete_modify() {
         "modify rules 60 and 62");
   check(Slot::unpack(model.slot_at(model.copies_of(60)[0].addr)).action == 9 &&
             Slot::unpack(model.slot_at(model.copies_of(60)[1].addr)).action == 9 &&
-            TcamEntry::unpack(model.tcam(0)).action == 9 && slot_parity_ok(model.slot_at(model.copies_of(60)[1].addr)),
+            TcamEntry::unpack(model.tcam(0)).action == 9 && (slot_status(model.slot_at(model.copies_of(60)[1].addr)) != kEccUncorrectable),
         "both slot copies and the TCAM entry hold action 9 with good parity");
   key.dst.lo = 0x0A000000;
   check(model.lookup(key).result.redirect_en, "the result carries the new action");
 
   // A copy with bad parity is skipped and reported
   unsigned bad = model.copies_of(60)[1].addr;
-  run(model, cmd_raw_slot_write(bad, 2, slot_raw_word(model.slot_at(bad), 2), true));
+  run(model, spoil_slot(model, bad));
   Completion modified = run(model, cmd_modify_action(60, 1));
-  check(modified.status == kParity && modified.data[0] == bad, "PARITY with the failing copy's address");
+  check(modified.status == kEcc && modified.data[0] == bad, "PARITY with the failing copy's address");
   check(Slot::unpack(model.slot_at(model.copies_of(60)[0].addr)).action == 1 &&
             Slot::unpack(model.slot_at(bad)).action == 9,
         "the good copy is rewritten, the failing one is not");
-  run(model, cmd_raw_slot_write(pair + 1, 0, slot_raw_word(model.slot_at(pair + 1), 0), true));
+  run(model, spoil_slot(model, pair + 1));
   modified = run(model, cmd_modify_action(61, 9));
-  check(modified.status == kParity && modified.data[0] == pair + 1 && Slot::unpack(model.slot_at(pair)).action == 1,
+  check(modified.status == kEcc && modified.data[0] == pair + 1 && Slot::unpack(model.slot_at(pair)).action == 1,
         "IPv6 copy with a failing second half: neither half written");
 
   // Delete clears every copy, bad parity or not, and leaves the counter
   unsigned occupancy = model.bank_occupancy(0) + model.bank_occupancy(1);
   Completion removed = run(model, cmd_delete(60));
-  check(removed.status == kParity && removed.data[0] == (kErrSlot << 16 | bad), "delete rule 60: PARITY, kind SLOT");
+  check(removed.status == kEcc && removed.data[0] == (kErrSlot << 16 | bad), "delete rule 60: PARITY, kind SLOT");
   check(model.slot_at(bad) == SlotBits() && model.bank_occupancy(0) + model.bank_occupancy(1) == occupancy - 2,
         "both copies all-zero, BANK_OCC down by 2");
   check(!dir_of(model, 60).used && model.directory(60) == 0 && model.range(0).field == kRangeOff,
@@ -1368,8 +1411,8 @@ void test_insert_upset() {
   model.arm_insert_upset(2, 5);
   Completion completion = run(model, cmd_insert(rule));
   const InsertTrace& trace = model.last_insert();
-  check(completion.status == kParity && completion.data[0] == trace.copy_addresses[2].addr &&
-            trace.refusal == InsertCause::kParity,
+  check(completion.status == kEcc && completion.data[0] == trace.copy_addresses[2].addr &&
+            trace.refusal == InsertCause::kEcc,
         "PARITY with the upset copy's address");
   check(model.bank_occupancy(0) + model.bank_occupancy(1) == 0 && model.directory(80) == 0 &&
             model.range(0).ref_count == 0 && run(model, cmd_read_counter(80, false)).data[0] == 7,
@@ -1381,7 +1424,7 @@ void test_insert_upset() {
   run(model, cmd_raw_cnt_write(80, 7, 70, false, false));
   model.arm_insert_upset(2, 300, true);
   completion = run(model, cmd_insert(rule));
-  check(completion.status == kParity && completion.data[0] == model.last_insert().copy_addresses[2].addr,
+  check(completion.status == kEcc && completion.data[0] == model.last_insert().copy_addresses[2].addr,
         "second check: PARITY with the upset copy's address");
   check(model.bank_occupancy(0) + model.bank_occupancy(1) == 0 && model.directory(80) == 0 &&
             model.range(0).ref_count == 0 && run(model, cmd_read_counter(80, false)).data[0] == 0,
@@ -1409,10 +1452,10 @@ void test_pass_upsets() {
   uint64_t entry = model.directory(80);
   model.arm_pass_upset(2, 296);
   Completion completion = run(model, cmd_delete(80));
-  check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | order[2].addr),
+  check(completion.status == kEcc && completion.data[0] == (kErrMismatch << 16 | order[2].addr),
         "delete: PARITY, kind MISMATCH at the third copy");
   check(model.slot_at(order[0].addr) == SlotBits() && model.slot_at(order[1].addr) == SlotBits() &&
-            Slot::unpack(model.slot_at(order[2].addr)).state == kBadState &&
+            Slot::unpack(model.slot_at(order[2].addr)).state == kPending &&
             Slot::unpack(model.slot_at(order[3].addr)).state == kValid && model.directory(80) == entry &&
             model.range(0).ref_count == 1,
         "delete: two copies cleared, two left, entry and checker kept");
@@ -1449,7 +1492,7 @@ void test_pass_upsets() {
   model.arm_insert_upset(0, 297, true);
   completion = run(model, cmd_insert(rule));
   const InsertTrace& trace = model.last_insert();
-  check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | trace.copy_addresses[0].addr),
+  check(completion.status == kEcc && completion.data[0] == (kErrMismatch << 16 | trace.copy_addresses[0].addr),
         "roll-back stopped by a mismatch reports it");
   check(Slot::unpack(model.slot_at(trace.copy_addresses[0].addr)).state == kBadState &&
             model.slot_at(trace.copy_addresses[1].addr) == SlotBits() && model.directory(80) == 0 &&
@@ -1495,21 +1538,20 @@ void test_directory_upset() {
 
   model.arm_directory_upset(1, 38);
   Completion completion = run(model, cmd_insert(four));
-  check(completion.status == kParity && completion.data[0] == (kErrDirectory << 16 | 20),
+  check(completion.status == kEcc && completion.data[0] == (kErrDirectory << 16 | 20),
         "PARITY, kind DIRECTORY, the rule number");
   uint64_t word = model.directory(20);
-  DirEntry entry = DirEntry::unpack(word ^ uint64_t{1} << 38);
-  check(!dir_parity_ok(word) && entry.used && entry.copies == 1 && entry.head == planned[0].encode(),
+  DirEntry entry = DirEntry::unpack(word ^ uint64_t{3} << 38);
+  check(!(dir_status(word) != kEccUncorrectable) && entry.used && entry.copies == 1 && entry.head == planned[0].encode(),
         "the entry keeps the upset and names the first copy");
   auto state = [&](unsigned copy) { return Slot::unpack(model.slot_at(planned[copy].addr)).state; };
   check(state(0) == kPending && state(1) == kPending && state(2) == kEmpty && state(3) == kEmpty,
         "the copy that met the entry stays pending and no further copy is placed");
-  check(model.copies_of(20).size() == 1 && model.link_known({false, planned[0].addr}) &&
-            !model.link_known({false, planned[1].addr}),
+  check(model.copies_of(20).size() == 1 && model.link({false, planned[1].addr}) == 0,
         "only the first copy is on the list");
   check(((run(model, cmd_raw_range_read(0)).data[1] >> 16) & 0x3FFF) == 1 && entry.len_range == 0x10,
         "the checker stays counted and named");
-  check(run(model, cmd_delete(20)).status == kParity, "delete meets the failing entry");
+  check(run(model, cmd_delete(20)).status == kEcc, "delete meets the failing entry");
 }
 
 // An upset of the rule's own entry at the start of a walk over its copy list stops the command
@@ -1548,9 +1590,9 @@ void test_walk_upsets() {
       Model model = plain;
       model.arm_walk_upset(walk, 38);
       Completion completion = run(model, remove ? cmd_delete(20) : cmd_modify_action(20, 7));
-      bool same = model.directory(20) == (installed ^ uint64_t{1} << 38) && checker_count(model) == 1;
+      bool same = model.directory(20) == (installed ^ uint64_t{3} << 38) && checker_count(model) == 1;
       for (const CopyAddr& copy : placed) same = same && model.slot_at(copy.addr) == plain.slot_at(copy.addr);
-      check(completion.status == kParity && completion.data[0] == directory_error && same &&
+      check(completion.status == kEcc && completion.data[0] == directory_error && same &&
                 model.last_walks() == walk + 1 && model.installed_rules().count(20) == 1,
             std::string(remove ? "delete" : "modify action") + " stopped at pass " + std::to_string(walk) +
                 ": DIRECTORY, nothing written");
@@ -1563,10 +1605,10 @@ void test_walk_upsets() {
     Model model = fresh();
     model.arm_walk_upset(walk, 38);
     Completion completion = run(model, cmd_insert(four));
-    DirEntry entry = DirEntry::unpack(model.directory(20) ^ uint64_t{1} << 38);
+    DirEntry entry = DirEntry::unpack(model.directory(20) ^ uint64_t{3} << 38);
     const CounterPair& pair = model.counter(20);
-    check(completion.status == kParity && completion.data[0] == directory_error &&
-              !dir_parity_ok(model.directory(20)) && entry.used && entry.copies == 4 && entry.len_range == 0x10 &&
+    check(completion.status == kEcc && completion.data[0] == directory_error &&
+              !(dir_status(model.directory(20)) != kEccUncorrectable) && entry.used && entry.copies == 4 && entry.len_range == 0x10 &&
               checker_count(model) == 1 && states(model, placed) == std::vector<unsigned>(4, kPending) &&
               model.installed_rules().count(20) == 0 && (pair.packets == (walk == 0 ? 5u : 0u)),
           "insert stopped at walk " + std::to_string(walk) + ": entry, checker and pending copies kept");
@@ -1584,9 +1626,9 @@ void test_walk_upsets() {
         "fourth copy blocked: clean-up walk, then the TCAM and two more walks");
   blocked.arm_walk_upset(0, 38);
   Completion completion = run(blocked, cmd_insert(four));
-  check(completion.status == kParity && completion.data[0] == directory_error && blocked.tcam_occupancy() == 0 &&
+  check(completion.status == kEcc && completion.data[0] == directory_error && blocked.tcam_occupancy() == 0 &&
             blocked.copies_of(20).size() == 3 && checker_count(blocked) == 1 &&
-            DirEntry::unpack(blocked.directory(20) ^ uint64_t{1} << 38).copies == 3,
+            DirEntry::unpack(blocked.directory(20) ^ uint64_t{3} << 38).copies == 3,
         "clean-up of the partition stopped: three pending copies, no TCAM entry");
 
   // A clean-up after a failed first check does not start
@@ -1594,8 +1636,8 @@ void test_walk_upsets() {
   checked.arm_insert_upset(1, 5);
   checked.arm_walk_upset(1, 38);
   completion = run(checked, cmd_insert(four));
-  check(completion.status == kParity && completion.data[0] == directory_error &&
-            states(checked, placed) == std::vector<unsigned>(4, kPending) && !slot_parity_ok(checked.slot_at(placed[1].addr)) &&
+  check(completion.status == kEcc && completion.data[0] == directory_error &&
+            states(checked, placed) == std::vector<unsigned>(4, kPending) && !(slot_status(checked.slot_at(placed[1].addr)) != kEccUncorrectable) &&
             checker_count(checked) == 1,
         "clean-up after the first check stopped: DIRECTORY, four pending copies");
 
@@ -1604,7 +1646,7 @@ void test_walk_upsets() {
   rolled.arm_insert_upset(0, 31, true);
   rolled.arm_walk_upset(2, 38);
   completion = run(rolled, cmd_insert(four));
-  check(completion.status == kParity && completion.data[0] == directory_error &&
+  check(completion.status == kEcc && completion.data[0] == directory_error &&
             states(rolled, placed) == std::vector<unsigned>({kPending, kValid, kValid, kValid}) &&
             rolled.installed_rules().count(20) == 1 && rolled.counter(20).packets == 0 && checker_count(rolled) == 1,
         "roll-back stopped: three copies valid, the oldest pending, the rule installed");
@@ -1647,9 +1689,9 @@ void test_retry_upset() {
   Model after = blocked;
   after.arm_retry_upset(true, 38);
   completion = run(after, cmd_insert(rule));
-  DirEntry entry = DirEntry::unpack(after.directory(40) ^ uint64_t{1} << 38);
+  DirEntry entry = DirEntry::unpack(after.directory(40) ^ uint64_t{3} << 38);
   unsigned first = plain.copies_of(40).front().addr;
-  check(completion.status == kParity && completion.data[0] == directory_error && !dir_parity_ok(after.directory(40)) &&
+  check(completion.status == kEcc && completion.data[0] == directory_error && !(dir_status(after.directory(40)) != kEccUncorrectable) &&
             entry.used && entry.copies == 0 && entry.sport_range == 0x10 &&
             Slot::unpack(after.slot_at(first)).state == kPending && after.installed_rules().count(40) == 0 &&
             ((run(after, cmd_raw_range_read(0)).data[1] >> 16) & 0x3FFF) == 1,
@@ -1704,23 +1746,23 @@ void test_directory_upset_at_move() {
 
   model.arm_directory_upset(2, 38);
   Completion completion = run(model, cmd_insert(four));
-  check(completion.status == kParity && completion.data[0] == (kErrDirectory << 16 | 20),
+  check(completion.status == kEcc && completion.data[0] == (kErrDirectory << 16 | 20),
         "PARITY, kind DIRECTORY, the rule number");
   check(model.last_insert().moves.size() == 1 && model.last_insert().moves[0].to == moved.to,
         "the move is made");
   uint64_t word = model.directory(20);
-  DirEntry entry = DirEntry::unpack(word ^ uint64_t{1} << 38);
-  check(!dir_parity_ok(word) && entry.used && entry.copies == 2 && entry.head == moved.from,
+  DirEntry entry = DirEntry::unpack(word ^ uint64_t{3} << 38);
+  check(!(dir_status(word) != kEccUncorrectable) && entry.used && entry.copies == 2 && entry.head == moved.from,
         "the entry keeps the upset and still names the old place");
   auto state = [&](unsigned address) { return Slot::unpack(model.slot_at(address)).state; };
   check(state(moved.to) == kPending && state(moved.from) == kEmpty, "the moved copy is pending at its new place");
   check(Slot::unpack(model.slot(0, 0x27, 0)).rule == 910 && Slot::unpack(model.slot(0, 0x27, 3)).state == kEmpty,
         "the third copy is not put in");
-  check(model.link_known({false, moved.to}) && link_parity_ok(model.link({false, moved.to})),
+  check(model.link_known({false, moved.to}) && (link_status(model.link({false, moved.to})) != kEccUncorrectable),
         "the link word moved with the copy");
   check(((run(model, cmd_raw_range_read(0)).data[1] >> 16) & 0x3FFF) == 1, "the checker stays counted");
   Completion removed = run(model, cmd_delete(20));
-  check(removed.status == kParity && removed.data[0] == (kErrDirectory << 16 | 20), "delete meets the failing entry");
+  check(removed.status == kEcc && removed.data[0] == (kErrDirectory << 16 | 20), "delete meets the failing entry");
 }
 
 // Directory parity, link words, the two passes of delete and modify, and the clean-up walk
@@ -1731,12 +1773,12 @@ void test_links() {
   run(model, cmd_setup_partition(1, partition_of(kIpv6, span(112, 16))));
 
   // Formats
-  check(link_with_parity(0x0FFFFFFF) == 0x0FFFFFFF && link_with_parity(1) == 0x10000001 &&
-            link_parity_ok(0x10000001) && !link_parity_ok(1),
-        "link parity is even over 29 bits");
-  check(dir_with_parity(1) == 0x80000001ull && dir_parity_ok(0x80000001ull) && !dir_parity_ok(1) &&
-            dir_parity_ok(0),
-        "directory parity is even over 39 bits, 0 is good");
+  check(link_word(1) == (1 | uint64_t{kEccLinkColumns[0]} << kLinkW) && link_status(link_word(1)) == kEccClean &&
+            link_status(1) == kEccCorrected && link_status(3) == kEccUncorrectable && link_word(0) == 0,
+        "link word {check, link}, 0 is a codeword");
+  check(dir_word(1) == (1 | uint64_t{kEccDirColumns[0]} << kDirEntryW) && dir_status(dir_word(1)) == kEccClean &&
+            dir_status(1) == kEccCorrected && dir_status(3) == kEccUncorrectable && dir_status(0) == kEccClean,
+        "directory word {check, entry}, 0 is a codeword");
 
   // Four copies at g = 0 to 3 form a list from the last placed
   Rule four = any_rule(20, 2);
@@ -1745,13 +1787,14 @@ void test_links() {
   check(run(model, cmd_insert(four)).status == kDone && model.copies_of(20).size() == 4, "rule 20 in four copies");
   std::vector<CopyAddr> placed = model.copies_of(20);
   DirEntry entry = DirEntry::unpack(model.directory(20));
-  check(entry.used && entry.copies == 4 && entry.head == placed[3].encode() && dir_parity_ok(model.directory(20)),
+  check(entry.used && entry.copies == 4 && entry.head == placed[3].encode() && (dir_status(model.directory(20)) != kEccUncorrectable),
         "directory head is the last copy placed");
   bool chain = true;
   for (unsigned i = 0; i < 4; ++i) {
     Completion read = run(model, cmd_raw_link_read(placed[i].addr, false));
     Link link = Link::unpack(read.data[0]);
-    chain = chain && !read.parity && !read.unpredictable && link_parity_ok(read.data[0]);
+    chain = chain && !read.uncorrectable && !read.corrected && !read.unpredictable &&
+            read.data[1] == (link_word(read.data[0]) >> kLinkW);
     chain = chain && link.next_valid == (i > 0) && (i == 0 || link.next == placed[i - 1].addr);
     chain = chain && link.prev_valid == (i < 3) && (i == 3 || link.prev == placed[i + 1].addr);
   }
@@ -1762,35 +1805,36 @@ void test_links() {
 
   // Raw directory write and read with a flipped parity
   uint64_t saved = model.directory(20);
-  run(model, cmd_raw_dir_write(20, saved, true));
+  run(model, bad_directory(20, saved));
   Completion read = run(model, cmd_raw_dir_read(20));
-  check(read.parity && (read.data[0] & 0x7FFFFFFF) == (saved & 0x7FFFFFFF) && read.data[1] == (saved >> 32),
-        "RAW_DIR_READ returns the word with its PARITY flag");
+  check(read.uncorrectable && read.data[0] == static_cast<uint32_t>(saved) && read.data[1] == ((saved >> 32) & 0x3F) &&
+            read.data[2] == ((saved >> kDirEntryW) ^ kTwoChecks),
+        "RAW_DIR_READ returns the stored word with its UNCORRECTABLE flag");
   std::vector<SlotBits> before;
   for (const CopyAddr& copy : placed) before.push_back(model.slot_at(copy.addr));
   Completion removed = run(model, cmd_delete(20));
   Completion modified = run(model, cmd_modify_action(20, 7));
   Completion inserted = run(model, cmd_insert(four));
   uint32_t directory_error = kErrDirectory << 16 | 20;
-  check(removed.status == kParity && removed.data[0] == directory_error && modified.status == kParity &&
-            modified.data[0] == directory_error && inserted.status == kParity && inserted.data[0] == directory_error,
+  check(removed.status == kEcc && removed.data[0] == directory_error && modified.status == kEcc &&
+            modified.data[0] == directory_error && inserted.status == kEcc && inserted.data[0] == directory_error,
         "insert, delete and modify: PARITY, kind DIRECTORY, the rule number");
   bool same = true;
   for (size_t i = 0; i < placed.size(); ++i) same = same && model.slot_at(placed[i].addr) == before[i];
-  check(same && model.directory(20) == (saved ^ 0x80000000ull), "nothing changed");
+  check(same && model.directory(20) == (saved ^ uint64_t{kTwoChecks} << kDirEntryW), "nothing changed");
   run(model, cmd_raw_dir_write(20, saved));
   check(model.directory(20) == saved, "rewrite with good parity restores the entry");
 
   // A link with bad parity stops both commands at the check pass
-  uint32_t middle = model.link({false, placed[2].addr});
-  run(model, cmd_raw_link_write(placed[2].addr, false, middle, true));
-  check(run(model, cmd_raw_link_read(placed[2].addr, false)).parity, "RAW_LINK_READ flags the flipped word");
+  uint64_t middle = model.link({false, placed[2].addr});
+  run(model, bad_link(placed[2].addr, middle));
+  check(run(model, cmd_raw_link_read(placed[2].addr, false)).uncorrectable, "RAW_LINK_READ flags the flipped word");
   uint32_t link_error = kErrLink << 16 | placed[2].addr;
   removed = run(model, cmd_delete(20));
   modified = run(model, cmd_modify_action(20, 7));
   same = true;
   for (size_t i = 0; i < placed.size(); ++i) same = same && model.slot_at(placed[i].addr) == before[i];
-  check(removed.status == kParity && removed.data[0] == link_error && modified.status == kParity &&
+  check(removed.status == kEcc && removed.data[0] == link_error && modified.status == kEcc &&
             modified.data[0] == link_error && same && model.directory(20) == saved,
         "delete and modify: PARITY, kind LINK at the copy, nothing changed");
   run(model, cmd_raw_link_write(placed[2].addr, false, middle));
@@ -1814,7 +1858,7 @@ void test_links() {
     removed = run(model, cmd_delete(20));
     modified = run(model, cmd_modify_action(20, 7));
     uint32_t mismatch = kErrMismatch << 16 | target;
-    check(removed.status == kParity && removed.data[0] == mismatch && modified.status == kParity &&
+    check(removed.status == kEcc && removed.data[0] == mismatch && modified.status == kEcc &&
               modified.data[0] == mismatch && Slot::unpack(model.slot_at(placed[0].addr)).action == 2 &&
               model.copies_of(21).size() == 1 && model.directory(20) == saved,
           "link to " + hex(target) + ": PARITY, kind MISMATCH, nothing changed");
@@ -1823,12 +1867,12 @@ void test_links() {
 
   // A list of the wrong form is a mismatch at the copy where the form breaks
   auto broken_form = [&](unsigned address, const Link& forged, const std::string& what) {
-    uint32_t kept = model.link({false, address});
+    uint64_t kept = model.link({false, address});
     run(model, cmd_raw_link_write(address, false, forged.pack()));
     Completion deleted = run(model, cmd_delete(20));
     Completion changed = run(model, cmd_modify_action(20, 7));
     uint32_t mismatch = kErrMismatch << 16 | address;
-    check(deleted.status == kParity && deleted.data[0] == mismatch && changed.status == kParity &&
+    check(deleted.status == kEcc && deleted.data[0] == mismatch && changed.status == kEcc &&
               changed.data[0] == mismatch && model.directory(20) == saved,
           what + ": PARITY, kind MISMATCH at " + hex(address));
     run(model, cmd_raw_link_write(address, false, kept));
@@ -1851,15 +1895,15 @@ void test_links() {
   short_entry.copies = 3;
   run(model, cmd_raw_dir_write(20, short_entry.pack()));
   removed = run(model, cmd_delete(20));
-  check(removed.status == kParity && removed.data[0] == (kErrMismatch << 16 | placed[1].addr),
+  check(removed.status == kEcc && removed.data[0] == (kErrMismatch << 16 | placed[1].addr),
         "count one short: MISMATCH at the third copy, which has a next copy");
   run(model, cmd_raw_dir_write(20, saved));
 
   // A LINK error of the check pass wins over a failing slot of the write pass
-  run(model, cmd_raw_slot_write(placed[3].addr, 0, slot_raw_word(model.slot_at(placed[3].addr), 0), true));
-  run(model, cmd_raw_link_write(placed[1].addr, false, model.link({false, placed[1].addr}), true));
+  run(model, spoil_slot(model, placed[3].addr));
+  run(model, bad_link(placed[1].addr, model.link({false, placed[1].addr})));
   removed = run(model, cmd_delete(20));
-  check(removed.status == kParity && removed.data[0] == (kErrLink << 16 | placed[1].addr) &&
+  check(removed.status == kEcc && removed.data[0] == (kErrLink << 16 | placed[1].addr) &&
             Slot::unpack(model.slot_at(placed[0].addr)).rule == 20,
         "LINK at the third copy is reported before the failing head slot, nothing cleared");
   run(model, cmd_raw_link_write(placed[1].addr, false, model.link({false, placed[1].addr})));
@@ -1868,20 +1912,20 @@ void test_links() {
   // The write pass of a delete reports the lowest failing slot and still removes the rule
   unsigned high = std::max(placed[0].addr, placed[1].addr);
   unsigned low = std::min(placed[0].addr, placed[1].addr);
-  run(model, cmd_raw_slot_write(high, 0, slot_raw_word(model.slot_at(high), 0), true));
-  run(model, cmd_raw_slot_write(low, 1, slot_raw_word(model.slot_at(low), 1), true));
+  run(model, spoil_slot(model, high));
+  run(model, spoil_slot(model, low));
   modified = run(model, cmd_modify_action(20, 8));
-  check(modified.status == kParity && modified.data[0] == low && Slot::unpack(model.slot_at(placed[3].addr)).action == 8,
+  check(modified.status == kEcc && modified.data[0] == low && Slot::unpack(model.slot_at(placed[3].addr)).action == 8,
         "modify: PARITY, kind SLOT at the lowest failing copy, the good copies written");
   removed = run(model, cmd_delete(20));
-  check(removed.status == kParity && removed.data[0] == low && model.slot_at(high) == SlotBits() &&
+  check(removed.status == kEcc && removed.data[0] == low && model.slot_at(high) == SlotBits() &&
             !DirEntry::unpack(model.directory(20)).used && run(model, cmd_delete(20)).status == kRuleNotFound,
         "delete: PARITY, kind SLOT at the lowest, and the rule is gone");
 
   // TCAM links have no parity
   run(model, cmd_raw_link_write(6, true, 0x0FFFFFFF, true));
   read = run(model, cmd_raw_link_read(6, true));
-  check(read.data[0] == 0x0FFFFFFF && !read.parity, "TCAM link: flip ignored, bit 28 reads 0");
+  check(read.data[0] == 0x0FFFFFFF && !read.uncorrectable, "TCAM link: flip ignored, bit 28 reads 0");
 }
 
 // The clean-up walk of a failed partition and a move whose link word is bad
@@ -1910,7 +1954,7 @@ void test_clean_up() {
   slot_upset.arm_insert_upset(1, 5);
   Completion completion = run(slot_upset, cmd_insert(four));
   unsigned second = slot_address(0, hash_h0(1), 0);
-  check(completion.status == kParity && completion.data[0] == (kErrSlot << 16 | second),
+  check(completion.status == kEcc && completion.data[0] == (kErrSlot << 16 | second),
         "walk meets the failing copy: PARITY, kind SLOT at " + hex(second));
   check(slot_upset.tcam_occupancy() == 0 && slot_upset.bank_occupancy(0) == 4 && slot_upset.directory(30) == 0 &&
             slot_upset.range(0).ref_count == 0 && slot_upset.slot_at(second) == SlotBits(),
@@ -1921,7 +1965,7 @@ void test_clean_up() {
   state_upset.arm_insert_upset(1, 296);
   completion = run(state_upset, cmd_insert(four));
   unsigned first = slot_address(0, hash_h0(0), 0);
-  check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | second),
+  check(completion.status == kEcc && completion.data[0] == (kErrMismatch << 16 | second),
         "walk meets a copy turned empty: PARITY, kind MISMATCH");
   check(Slot::unpack(state_upset.slot_at(first)).state == kPending &&
             state_upset.slot_at(slot_address(0, hash_h0(2), 0)) == SlotBits() && state_upset.tcam_occupancy() == 0 &&
@@ -1938,18 +1982,18 @@ void test_clean_up() {
   for (unsigned i = 0; i < 3; ++i) run(model, cmd_insert(host_at(41 + i, gathered_for(10, 40))));
   unsigned old_address = slot_address(0, 10, 0);
   check(model.copies_of(40) == std::vector<CopyAddr>{{false, old_address}}, "rule 40 in bank 0 bucket 10 slot 0");
-  uint32_t word = model.link({false, old_address});
-  run(model, cmd_raw_link_write(old_address, false, word, true));
+  uint64_t word = model.link({false, old_address});
+  run(model, bad_link(old_address, word));
   run(model, cmd_insert(host_at(50, gathered_for(10, 20))));
   unsigned new_address = slot_address(1, 41, 0);
   check(model.last_insert().moves.size() == 1 && model.last_insert().moves[0].to == new_address &&
             Slot::unpack(model.slot_at(new_address)).rule == 40,
         "rule 40 moves to bank 1 bucket 41");
   check(DirEntry::unpack(model.directory(40)).head == old_address &&
-            model.link({false, new_address}) == (word ^ 0x10000000u),
+            model.link({false, new_address}) == (word ^ uint64_t{kTwoChecks} << kLinkW),
         "head still names the old slot, the failing link is carried bit for bit");
   completion = run(model, cmd_delete(40));
-  check(completion.status == kParity && completion.data[0] == (kErrMismatch << 16 | old_address) &&
+  check(completion.status == kEcc && completion.data[0] == (kErrMismatch << 16 | old_address) &&
             Slot::unpack(model.slot_at(new_address)).rule == 40,
         "delete: PARITY, kind MISMATCH at the old slot, nothing changed");
 
@@ -1961,11 +2005,11 @@ void test_clean_up() {
   run(stale, cmd_insert(mover));
   for (unsigned i = 0; i < 3; ++i) run(stale, cmd_insert(host_at(41 + i, gathered_for(10, 40))));
   uint64_t entry_bits = stale.directory(40);
-  run(stale, cmd_raw_dir_write(40, entry_bits, true));
+  run(stale, bad_directory(40, entry_bits));
   run(stale, cmd_insert(host_at(50, gathered_for(10, 20))));
   completion = run(stale, cmd_delete(40));
-  check(stale.directory(40) == (entry_bits ^ 0x80000000ull) && stale.link({false, new_address}) == word &&
-            completion.status == kParity && completion.data[0] == (kErrDirectory << 16 | 40),
+  check(stale.directory(40) == (entry_bits ^ uint64_t{kTwoChecks} << kDirEntryW) && stale.link({false, new_address}) == word &&
+            completion.status == kEcc && completion.data[0] == (kErrDirectory << 16 | 40),
         "bad directory entry: left as it was, link carried, delete reports DIRECTORY");
   DirEntry repaired = DirEntry::unpack(entry_bits);
   repaired.head = new_address;
@@ -1987,9 +2031,9 @@ void test_clean_up() {
   run(neighbour, cmd_insert(two));
   std::vector<CopyAddr> two_copies = neighbour.copies_of(45);
   for (unsigned i = 0; i < 3; ++i) run(neighbour, cmd_insert(host_at(41 + i, gathered_for(10, 40))));
-  uint32_t tail_word = neighbour.link(two_copies[0]);
-  run(neighbour, cmd_raw_link_write(two_copies[1].addr, false, neighbour.link(two_copies[1]), true));
-  uint32_t head_word = neighbour.link(two_copies[1]);
+  uint64_t tail_word = neighbour.link(two_copies[0]);
+  run(neighbour, bad_link(two_copies[1].addr, neighbour.link(two_copies[1])));
+  uint64_t head_word = neighbour.link(two_copies[1]);
   run(neighbour, cmd_insert(host_at(50, gathered_for(10, 20))));
   const InsertTrace& moved = neighbour.last_insert();
   bool tail_moved = moved.moves.size() == 1 && moved.moves[0].from == two_copies[0].addr;
@@ -1997,7 +2041,7 @@ void test_clean_up() {
             neighbour.link({false, moved.moves[0].to}) == tail_word && neighbour.link(two_copies[1]) == head_word,
         "tail copy moves, its link is carried, the failing head link is left as it was");
   completion = run(neighbour, cmd_delete(45));
-  check(completion.status == kParity && completion.data[0] == (kErrLink << 16 | two_copies[1].addr),
+  check(completion.status == kEcc && completion.data[0] == (kErrLink << 16 | two_copies[1].addr),
         "delete then stops at the head with LINK");
 
   // A good move carries the link and points the head at the new slot
@@ -2141,7 +2185,7 @@ void test_engine_stream(RuleStyle style, uint64_t seed, unsigned commands) {
   } else {
     Slot slot = Slot::unpack(changed.slot_at(copy.addr));
     slot.action = (slot.action + 1) % kNumActions;
-    run(changed, cmd_raw_slot_write(copy.addr, 2, slot_raw_word(with_good_parity(slot.pack()), 2)));
+    run(changed, cmd_raw_slot_write(copy.addr, 2, slot_raw_word(encode_slot(slot.pack()), 2)));
   }
   KeyGenerator generator(seed);
   const Rule& target = model.installed_rules().at(victim);
@@ -2312,7 +2356,7 @@ void test_placement(RuleStyle style, unsigned count, uint64_t seed, double ipv6_
       Slot slot = Slot::unpack(model.slot_at(address));
       if (slot.state == kEmpty || slot.rule != target->number) continue;
       slot.action = new_action;
-      SlotBits bits = with_good_parity(slot.pack());
+      SlotBits bits = encode_slot(slot.pack());
       model.execute(cmd_raw_slot_write(address, 2, slot_raw_word(bits, 2)));
     }
     unsigned noticed = 0;
@@ -2362,6 +2406,8 @@ void test_tcam_only(uint64_t seed) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  // The upset tests of release 1.0 need uncorrectable words, two flipped bits each
+  Model::set_default_upset_bits(2);
   unsigned keys = argc > 1 ? static_cast<unsigned>(std::strtoul(argv[1], nullptr, 0)) : 20000;
 
   test_hashes();
