@@ -10,8 +10,8 @@
 
 namespace tb {
 
-constexpr unsigned kLatency = 20;
-constexpr unsigned kResultFifoDepth = 24;
+constexpr unsigned kLatency = 21;
+constexpr unsigned kResultFifoDepth = kLatency + 4;
 constexpr unsigned kQueueDepth = 16;
 constexpr unsigned kGuardSpacing = 64;
 

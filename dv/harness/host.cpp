@@ -70,7 +70,8 @@ fa::Completion Host::popHead() {
   seen.status = (head >> 16) & 0xf;
   seen.sat_packets = (head >> 20) & 1;
   seen.sat_bytes = (head >> 21) & 1;
-  seen.parity = (head >> 22) & 1;
+  seen.uncorrectable = (head >> 22) & 1;
+  seen.corrected = (head >> 23) & 1;
   for (unsigned i = 0; i < 4; ++i) seen.data[i] = env_.apb.read(uint16_t(reg::kCplData + 4 * i));
   env_.apb.write(reg::kCplPop, 1);
 

@@ -21,36 +21,51 @@ constexpr uint16_t kStatus = 0x008;
 constexpr uint16_t kRangeLimit = 0x00C;
 constexpr uint16_t kIrqStatus = 0x010;
 constexpr uint16_t kIrqEnable = 0x014;
-constexpr uint16_t kParStatus = 0x018;
-constexpr uint16_t kParAddr = 0x01C;
-constexpr uint16_t kParCount = 0x020;
+constexpr uint16_t kEccStatus = 0x018;
+constexpr uint16_t kUncAddr = 0x01C;
+constexpr uint16_t kUncCount = 0x020;
 constexpr uint16_t kCmdCount = 0x024;
 constexpr uint16_t kGuardCount = 0x028;
 constexpr uint16_t kOvfCount = 0x02C;
 constexpr uint16_t kScrubStatus = 0x030;
 constexpr uint16_t kTcamOcc = 0x034;
+constexpr uint16_t kCorAddr = 0x038;
+constexpr uint16_t kCorCount = 0x03C;
 constexpr uint16_t kBankOcc = 0x040;
 constexpr uint16_t kPartCfg = 0x060;
+constexpr uint16_t kHardAddr = 0x070;
+constexpr uint16_t kHardCount = 0x074;
+constexpr uint16_t kFixDrops = 0x078;
+constexpr uint16_t kScrubPos = 0x07C;
 constexpr uint16_t kPartPos = 0x080;
 constexpr uint16_t kCmd = 0x100;
 constexpr uint16_t kArg = 0x104;
 constexpr uint16_t kCplHead = 0x140;
 constexpr uint16_t kCplData = 0x144;
 constexpr uint16_t kCplPop = 0x154;
+constexpr uint16_t kWalkStatus = 0x158;
 
 constexpr uint32_t kIdValue = 0x46410100;
 constexpr uint32_t kCtrlEnable = 1u << 0;
 constexpr uint32_t kCtrlScrubEn = 1u << 1;
+constexpr uint32_t kCtrlWalkEn = 1u << 2;
 constexpr uint32_t kStatusInitBusy = 1u << 0;
 constexpr uint32_t kStatusEngineBusy = 1u << 1;
 constexpr uint32_t kStatusCmdqFull = 1u << 2;
 constexpr uint32_t kIrqCpl = 1u << 0;
-constexpr uint32_t kIrqParity = 1u << 1;
+constexpr uint32_t kIrqUncorrectable = 1u << 1;
 constexpr uint32_t kIrqCmdOverflow = 1u << 2;
 constexpr uint32_t kIrqInitDone = 1u << 3;
 constexpr uint32_t kIrqCounterSat = 1u << 4;
-constexpr uint32_t kParValid = 1u << 0;
-constexpr uint32_t kParMore = 1u << 1;
+constexpr uint32_t kIrqCorrected = 1u << 5;
+constexpr uint32_t kIrqHardError = 1u << 6;
+constexpr uint32_t kEccUncValid = 1u << 0;
+constexpr uint32_t kEccUncMore = 1u << 1;
+constexpr uint32_t kEccCorValid = 1u << 8;
+constexpr uint32_t kEccCorMore = 1u << 9;
+
+inline unsigned uncSource(uint32_t status) { return (status >> 2) & 7; }
+inline unsigned corSource(uint32_t status) { return (status >> 10) & 7; }
 
 inline unsigned cmdqCount(uint32_t status) { return (status >> 8) & 0x1f; }
 inline unsigned cplqCount(uint32_t status) { return (status >> 16) & 0x1f; }

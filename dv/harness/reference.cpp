@@ -116,7 +116,8 @@ bool Reference::onCompletion(const fa::Completion& seen, fa::Completion* expecte
               seen.status == expected->status;
   if (!expected->unpredictable && countsChecked) {
     same = same && seen.sat_packets == expected->sat_packets &&
-           seen.sat_bytes == expected->sat_bytes && seen.parity == expected->parity &&
+           seen.sat_bytes == expected->sat_bytes && seen.uncorrectable == expected->uncorrectable &&
+           seen.corrected == expected->corrected &&
            seen.data == expected->data;
   }
   return same;
@@ -150,7 +151,10 @@ bool Reference::settle(const fa::Model& after, const fa::Completion& expected, f
   *seen = deferredCompletion_;
   // The test's outcomes are computed before the push gives the command its tag
   bool same = seen->opcode == expected.opcode && seen->tag == deferredTag_ && seen->status == expected.status;
-  if (!expected.unpredictable) same = same && seen->parity == expected.parity && seen->data == expected.data;
+  if (!expected.unpredictable) {
+    same = same && seen->uncorrectable == expected.uncorrectable && seen->corrected == expected.corrected &&
+           seen->data == expected.data;
+  }
   *current_ = after;
   return same;
 }
