@@ -263,11 +263,11 @@ void loadCommands(Env& env, const std::vector<fa::Command>& commands) {
   env.host.drain();
 }
 
-void checkParityStatus(Env& env, const fa::ParityEvent& expected, const char* what) {
-  uint32_t status = env.apb.read(reg::kParStatus);
-  uint32_t address = env.apb.read(reg::kParAddr);
-  bool valid = status & reg::kParValid;
-  bool more = status & reg::kParMore;
+void checkParityStatus(Env& env, const fa::EccEvent& expected, const char* what) {
+  uint32_t status = env.apb.read(reg::kEccStatus);
+  uint32_t address = env.apb.read(reg::kUncAddr);
+  bool valid = status & reg::kEccUncValid;
+  bool more = status & reg::kEccUncMore;
   unsigned source = (status >> 2) & 3;
   env.check(valid == expected.valid, "%s: PAR_STATUS.VALID %u, expected %u", what, valid,
             expected.valid);
@@ -389,7 +389,7 @@ fa::Command randomCommand(Env& env, const std::vector<unsigned>& actionIndices) 
       unsigned address = rng.below(8192);
       unsigned word = rng.below(3);
       const fa::SlotBits& bits = model.slot(address >> 10, (address >> 2) & 0xff, address & 3);
-      if (!fa::slot_parity_ok(bits)) return fa::cmd_raw_slot_read(address, word);
+      if (!(fa::slot_status(bits) != fa::kEccUncorrectable)) return fa::cmd_raw_slot_read(address, word);
       return fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(bits, word));
     }
     case 6:

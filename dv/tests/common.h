@@ -65,7 +65,7 @@ fa::Key perturb(Rng& rng, fa::Key key);
 void loadCommands(Env& env, const std::vector<fa::Command>& commands);
 
 // Parity registers against a model event
-void checkParityStatus(Env& env, const fa::ParityEvent& expected, const char* what);
+void checkParityStatus(Env& env, const fa::EccEvent& expected, const char* what);
 
 }  // namespace tb
 

@@ -79,7 +79,7 @@ void fillPartition(Env& env) {
         unsigned index = (bank * fa::kNumBuckets + bucket) * fa::kSlotsPerBucket + slot;
         fa::Slot image = ipv4Slot(2000 + index, 1 + index % 60, 0x0b000000u | index, 32, 0x0c000000u | index, 32);
         image.alt_bucket = env.rng().below(fa::kNumBuckets);
-        fa::SlotBits bits = fa::with_good_parity(image.pack());
+        fa::SlotBits bits = fa::encode_slot(image.pack());
         unsigned address = fa::slot_address(bank, bucket, slot);
         for (unsigned word = 0; word < 3; ++word) {
           commands.push_back(fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(bits, word)));
@@ -176,7 +176,7 @@ TB_TEST(t_cmd_bound_insert, 701) {
   uint64_t cycles = env.cycle() - pushed;
   env.host.drain();
   env.check(flipped, "the head copy never turned valid");
-  env.check(env.host.history().back().status == fa::kParity, "the insert should roll back with PARITY");
+  env.check(env.host.history().back().status == fa::kEcc, "the insert should roll back with PARITY");
   checkBound(env, "INSERT of 64 copies rolled back after its second check", cycles, kInsertBound);
   keys.stop();
   place::checkTables(env, "after the roll-back", {rolled.number, cover.number});
@@ -194,7 +194,7 @@ TB_TEST(t_cmd_bound_walks, 702) {
   std::vector<fa::Command> commands;
   for (unsigned i = 0; i < kMaxCopies; ++i) {
     fa::Slot image = ipv4Slot(number, 7, 0x0d000000u | i, 32, 0x0e000000u | i, 32);
-    fa::SlotBits bits = fa::with_good_parity(image.pack());
+    fa::SlotBits bits = fa::encode_slot(image.pack());
     for (unsigned word = 0; word < 3; ++word) {
       commands.push_back(fa::cmd_raw_slot_write(addresses[i], word, fa::slot_raw_word(bits, word)));
     }

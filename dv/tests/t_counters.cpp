@@ -17,7 +17,7 @@ struct Counts {
   uint64_t bytes = 0;
   bool satPackets = false;
   bool satBytes = false;
-  bool parity = false;
+  bool uncorrectable = false;
 };
 
 Counts countsOf(const fa::Completion& completion) {
@@ -26,7 +26,7 @@ Counts countsOf(const fa::Completion& completion) {
   counts.bytes = completion.data[2] | uint64_t(completion.data[3]) << 32;
   counts.satPackets = completion.sat_packets;
   counts.satBytes = completion.sat_bytes;
-  counts.parity = completion.parity;
+  counts.uncorrectable = completion.uncorrectable;
   return counts;
 }
 
@@ -34,14 +34,14 @@ std::string countsText(const Counts& counts) {
   char buffer[160];
   std::snprintf(buffer, sizeof buffer, "packets 0x%016llx bytes 0x%016llx sat %u%u parity %u",
                 (unsigned long long)counts.packets, (unsigned long long)counts.bytes,
-                counts.satPackets, counts.satBytes, counts.parity);
+                counts.satPackets, counts.satBytes, counts.uncorrectable);
   return buffer;
 }
 
 void expectCounts(Env& env, const Counts& seen, const Counts& expected, const char* what) {
   bool same = seen.packets == expected.packets && seen.bytes == expected.bytes &&
               seen.satPackets == expected.satPackets && seen.satBytes == expected.satBytes &&
-              seen.parity == expected.parity;
+              seen.uncorrectable == expected.uncorrectable;
   env.check(same, "%s: expected %s, seen %s", what, countsText(expected).c_str(),
             countsText(seen).c_str());
 }
@@ -423,7 +423,7 @@ RaceStats race(Env& env, unsigned rule, const KeyTraffic& traffic, const ReadyPa
     ++stats.reads;
     Counts value = countsOf(completion);
     const char* name = command.op == RaceOp::kReadClear ? "READ_CLEAR_CNT" : "READ_CNT";
-    env.check(!value.satPackets && !value.satBytes && !value.parity, "%s of rule %u: flags in %s",
+    env.check(!value.satPackets && !value.satBytes && !value.uncorrectable, "%s of rule %u: flags in %s",
               name, rule, countsText(value).c_str());
     uint64_t run = value.packets - startPackets;
     uint64_t bytes = value.bytes - startBytes;
@@ -506,7 +506,7 @@ TB_TEST(t_counter_race, 119) {
                (unsigned long long)stats.splits);
   env.check(stats.splits >= 5, "only %llu reads landed inside the hit stream",
             (unsigned long long)stats.splits);
-  env.check(env.apb.read(reg::kParCount) == 0, "PAR_COUNT moved with good counter words");
+  env.check(env.apb.read(reg::kUncCount) == 0, "PAR_COUNT moved with good counter words");
   env.check(!counterSat(env), "IRQ_STATUS.COUNTER_SAT set with no count near saturation");
 }
 
@@ -665,7 +665,7 @@ TB_TEST(t_counter_saturation, 120) {
   expectCounts(env, readCounter(env, rule, false), counts(1, 9000), "hit after the sweep");
 }
 
-TB_TEST(t_counter_parity, 121) {
+TB_TEST(t_counter_unc, 121) {
   env.startUp();
   const unsigned rule = 1234;
   const unsigned other = 77;
@@ -677,16 +677,16 @@ TB_TEST(t_counter_parity, 121) {
                                  hostRule(slotRule, 3, slotDst)};
   installRules(env, rules, lowDestination(), counterActions());
   uint32_t parCount = 0;
-  const fa::ParityEvent counterEvent{true, false, fa::kParCounter, rule};
+  const fa::EccEvent counterEvent{true, false, fa::kSrcCounter, rule};
 
   // Let a read find the bad word first
   presetCounter(env, rule, counts(1000, 64000), true);
-  checkParityStatus(env, fa::ParityEvent(), "after the raw write");
+  checkParityStatus(env, fa::EccEvent(), "after the raw write");
   expectCounts(env, readCounter(env, rule, false), counts(1000, 64000, false, false, true),
                "first read of the bad word");
   checkParityStatus(env, counterEvent, "read of the bad word");
-  env.check(env.apb.read(reg::kParCount) == ++parCount, "PAR_COUNT after the read event");
-  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqParity, "IRQ_STATUS.PARITY not set");
+  env.check(env.apb.read(reg::kUncCount) == ++parCount, "PAR_COUNT after the read event");
+  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable, "IRQ_STATUS.PARITY not set");
 
   // Keep the flag and count on from the stored value
   expectCounts(env, readCounter(env, rule, false), counts(1000, 64000, false, false, true),
@@ -694,38 +694,38 @@ TB_TEST(t_counter_parity, 121) {
   sendOne(env, keyTo(env, dst, 700));
   expectCounts(env, readCounter(env, rule, true), counts(1001, 64700, false, false, true),
                "read-and-clear after a hit");
-  env.check(env.apb.read(reg::kParCount) == parCount, "PAR_COUNT moved without a bad word");
+  env.check(env.apb.read(reg::kUncCount) == parCount, "PAR_COUNT moved without a bad word");
   expectCounts(env, readCounter(env, rule, false), counts(0, 0), "read after the clear");
 
   // Let a hit find the bad word first
-  env.apb.write(reg::kParStatus, reg::kParValid);
-  env.apb.write(reg::kIrqStatus, reg::kIrqParity);
+  env.apb.write(reg::kEccStatus, reg::kEccUncValid);
+  env.apb.write(reg::kIrqStatus, reg::kIrqUncorrectable);
   presetCounter(env, rule, counts(7, 700), true);
   sendOne(env, keyTo(env, dst, 1500));
   checkParityStatus(env, counterEvent, "hit on the bad word");
-  env.check(env.apb.read(reg::kParCount) == ++parCount, "PAR_COUNT after the hit event");
-  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqParity, "IRQ_STATUS.PARITY not set by a hit");
+  env.check(env.apb.read(reg::kUncCount) == ++parCount, "PAR_COUNT after the hit event");
+  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable, "IRQ_STATUS.PARITY not set by a hit");
   sendOne(env, keyTo(env, dst, 100));
   expectCounts(env, readCounter(env, rule, false), counts(9, 2300, false, false, true),
                "read after two hits");
-  env.check(env.apb.read(reg::kParCount) == parCount, "PAR_COUNT moved on the repaired word");
+  env.check(env.apb.read(reg::kUncCount) == parCount, "PAR_COUNT moved on the repaired word");
 
   // Read saturation flags and the parity flag together
-  env.apb.write(reg::kParStatus, reg::kParValid);
+  env.apb.write(reg::kEccStatus, reg::kEccUncValid);
   presetCounter(env, rule, counts(kMax, kMax, true, true), true);
   expectCounts(env, readCounter(env, rule, true), counts(kMax, kMax, true, true, true),
                "read-and-clear of a saturated bad word");
   checkParityStatus(env, counterEvent, "read-and-clear of a saturated bad word");
-  env.check(env.apb.read(reg::kParCount) == ++parCount, "PAR_COUNT after the saturated word");
+  env.check(env.apb.read(reg::kUncCount) == ++parCount, "PAR_COUNT after the saturated word");
   expectCounts(env, readCounter(env, rule, false), counts(0, 0), "read after the clear");
 
   // Record a second event as MORE only
   presetCounter(env, other, counts(3, 300), true);
   sendOne(env, keyTo(env, otherDst, 200));
-  fa::ParityEvent more = counterEvent;
+  fa::EccEvent more = counterEvent;
   more.more = true;
   checkParityStatus(env, more, "second counter event");
-  env.check(env.apb.read(reg::kParCount) == ++parCount, "PAR_COUNT after the second event");
+  env.check(env.apb.read(reg::kUncCount) == ++parCount, "PAR_COUNT after the second event");
   expectCounts(env, readCounter(env, other, true), counts(4, 500, false, false, true),
                "other rule");
 
@@ -733,7 +733,7 @@ TB_TEST(t_counter_parity, 121) {
   presetCounter(env, rule, counts(50, 5000), true);
   presetCounter(env, rule, counts(60, 6000));
   expectCounts(env, readCounter(env, rule, true), counts(60, 6000), "rewritten word");
-  env.check(env.apb.read(reg::kParCount) == parCount, "PAR_COUNT moved after the rewrite");
+  env.check(env.apb.read(reg::kUncCount) == parCount, "PAR_COUNT moved after the rewrite");
 
   // Bring a counter event and a lookup event close together
   unsigned address = slotsOfRule(env.reference.current(), slotRule).at(0);
@@ -741,7 +741,7 @@ TB_TEST(t_counter_parity, 121) {
       env.reference.current().slot(address >> 10, (address >> 2) & 0xff, address & 3);
   runDone(env, fa::cmd_raw_slot_write(address, 0, fa::slot_raw_word(bits, 0), true));
   for (unsigned gap = 0; gap < 24; ++gap) {
-    env.apb.write(reg::kParStatus, reg::kParValid);
+    env.apb.write(reg::kEccStatus, reg::kEccUncValid);
     presetCounter(env, rule, counts(gap, gap), true);
     std::vector<fa::Key> keys = {keyTo(env, dst, 64)};
     for (unsigned i = 0; i < gap; ++i) keys.push_back(keyTo(env, 0x0c000000 + i, 64));
@@ -750,14 +750,14 @@ TB_TEST(t_counter_parity, 121) {
     traffic.mode = KeyMode::kFull;
     sendKeys(env, keys, traffic);
     parCount += 2;
-    env.check(env.apb.read(reg::kParCount) == parCount, "gap %u: PAR_COUNT %u, expected %u", gap,
-              env.apb.read(reg::kParCount), parCount);
-    uint32_t status = env.apb.read(reg::kParStatus);
-    uint32_t recorded = env.apb.read(reg::kParAddr) & 0x1fff;
+    env.check(env.apb.read(reg::kUncCount) == parCount, "gap %u: PAR_COUNT %u, expected %u", gap,
+              env.apb.read(reg::kUncCount), parCount);
+    uint32_t status = env.apb.read(reg::kEccStatus);
+    uint32_t recorded = env.apb.read(reg::kUncAddr) & 0x1fff;
     unsigned source = (status >> 2) & 3;
-    bool first = (source == fa::kParCounter && recorded == rule) ||
-                 (source == fa::kParSlot && recorded == address);
-    env.check((status & reg::kParValid) && (status & reg::kParMore) && first,
+    bool first = (source == fa::kSrcCounter && recorded == rule) ||
+                 (source == fa::kSrcSlot && recorded == address);
+    env.check((status & reg::kEccUncValid) && (status & reg::kEccUncMore) && first,
               "gap %u: PAR_STATUS 0x%08x PAR_ADDR 0x%04x, expected VALID, MORE and one of the two",
               gap, status, recorded);
     expectCounts(env, readCounter(env, rule, true), counts(gap + 1, gap + 64, false, false, true),

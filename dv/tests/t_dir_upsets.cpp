@@ -158,7 +158,7 @@ Outcome upsetAfter(const std::string& name, const Outcome& plain, unsigned rule)
 }
 
 bool directoryError(const fa::Completion& completion, unsigned rule) {
-  return completion.status == fa::kParity && completion.data[0] == (fa::kErrDirectory << 16 | rule);
+  return completion.status == fa::kEcc && completion.data[0] == (fa::kErrDirectory << 16 | rule);
 }
 
 void settle(Env& env, const Outcome& chosen, const char* what) {
@@ -218,7 +218,7 @@ std::string cycleList(const std::vector<uint64_t>& cycles) {
 // PARITY, kind DIRECTORY, and changes nothing
 void refuseFailing(Env& env, const std::vector<fa::Rule>& rules) {
   for (const fa::Rule& rule : rules) {
-    if (fa::dir_parity_ok(env.reference.current().directory(rule.number))) continue;
+    if ((fa::dir_status(env.reference.current().directory(rule.number)) != fa::kEccUncorrectable)) continue;
     fa::Completion removed = env.host.run(fa::cmd_delete(rule.number));
     fa::Completion modified = env.host.run(fa::cmd_modify_action(rule.number, 40));
     fa::Completion inserted = env.host.run(fa::cmd_insert(rule));
@@ -507,7 +507,7 @@ void readStopped(Env& env, const Four& four, const fa::InsertTrace& plan, const 
   place::readRanges(env);
   env.host.run(fa::cmd_read_counter(four.rule.number, false));
   fa::Completion entry = env.host.run(fa::cmd_raw_dir_read(four.rule.number));
-  env.check(entry.parity, "%s: RAW_DIR_READ of rule %u does not flag the upset entry", what, four.rule.number);
+  env.check(entry.uncorrectable, "%s: RAW_DIR_READ of rule %u does not flag the upset entry", what, four.rule.number);
 }
 
 // The follow-up commands are refused and change nothing, with keys at full rate
@@ -1021,7 +1021,7 @@ TB_TEST(t_dir_upset_retry, 718) {
   env.check(place::remove(env, cover.rule.number) == fa::kDone, "delete of rule %u", cover.rule.number);
   env.tick(300);
   for (const fa::Rule& rule : rules) {
-    if (!fa::dir_parity_ok(env.reference.current().directory(rule.number))) continue;
+    if (!(fa::dir_status(env.reference.current().directory(rule.number)) != fa::kEccUncorrectable)) continue;
     env.check(place::remove(env, rule.number) == fa::kDone, "delete of rule %u did not complete with DONE",
               rule.number);
   }

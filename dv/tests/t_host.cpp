@@ -116,9 +116,9 @@ TB_TEST(t_apb, 115) {
                                        {reg::kRangeLimit, 8},
                                        {reg::kIrqStatus, reg::kIrqInitDone},
                                        {reg::kIrqEnable, 0},
-                                       {reg::kParStatus, 0},
-                                       {reg::kParAddr, 0},
-                                       {reg::kParCount, 0},
+                                       {reg::kEccStatus, 0},
+                                       {reg::kUncAddr, 0},
+                                       {reg::kUncCount, 0},
                                        {reg::kCmdCount, 0},
                                        {reg::kGuardCount, 0},
                                        {reg::kOvfCount, 0},
@@ -140,8 +140,8 @@ TB_TEST(t_apb, 115) {
   env.progress("%zu reset values checked", resets.size());
 
   // Writes to read-only registers
-  const uint16_t readOnly[] = {reg::kId,           reg::kStatus,      reg::kParAddr,
-                               reg::kParCount,     reg::kCmdCount,    reg::kGuardCount,
+  const uint16_t readOnly[] = {reg::kId,           reg::kStatus,      reg::kUncAddr,
+                               reg::kUncCount,     reg::kCmdCount,    reg::kGuardCount,
                                reg::kOvfCount,     reg::kScrubStatus, reg::kTcamOcc,
                                reg::kBankOcc + 12, reg::kPartCfg + 4, reg::kPartPos + 0x4c,
                                reg::kCplHead,      reg::kCplData + 8};

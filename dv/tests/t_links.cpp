@@ -234,7 +234,7 @@ TB_TEST(t_dir_parity, 403) {
   runDone(env, fa::cmd_raw_dir_write(rule.number, entry, true));
   runDone(env, fa::cmd_raw_dir_write(fresh.number, 0, true));
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(rule.number));
-  env.check(read.parity, "RAW_DIR_READ does not flag the flipped entry");
+  env.check(read.uncorrectable, "RAW_DIR_READ does not flag the flipped entry");
   std::vector<unsigned> slots = slotAddresses(env.reference.current(), rule.number);
   std::vector<fa::SlotBits> before = slotImages(env.reference.current(), slots);
   unsigned occupancy = env.reference.current().bank_occupancy(0) + env.reference.current().bank_occupancy(1);
@@ -324,7 +324,7 @@ TB_TEST(t_cleanup_parity, 405) {
   fa::Model upset = env.reference.current();
   upset.arm_insert_upset(1, 31);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrSlot << 16 | address)) {
+  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrSlot << 16 | address)) {
     env.abort("scenario: an upset of slot 0x%04x should end the insert, model gives %s", address,
               fa::to_string(planned).c_str());
   }
@@ -340,7 +340,7 @@ TB_TEST(t_cleanup_parity, 405) {
   env.host.drain();
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s (model: %s)", fa::to_string(completion).c_str(), traceText(trace).c_str());
-  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrSlot << 16 | address),
+  env.check(completion.status == fa::kEcc && completion.data[0] == (fa::kErrSlot << 16 | address),
             "insert: expected PARITY kind SLOT at 0x%04x", address);
   env.tick(300);
   keys.stop();
@@ -385,7 +385,7 @@ TB_TEST(t_cleanup_mismatch, 410) {
   fa::Model upset = env.reference.current();
   upset.arm_insert_upset(1, bit);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrMismatch << 16 | second) ||
+  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrMismatch << 16 | second) ||
       fa::Slot::unpack(upset.slot_at(first)).state != fa::kPending) {
     env.abort("scenario: the walk should stop at slot 0x%04x, model gives %s", second,
               fa::to_string(planned).c_str());
@@ -517,9 +517,9 @@ TB_TEST(t_move_bad_entry, 511) {
   uint64_t entry = env.reference.current().directory(mover.number);
   runDone(env, fa::cmd_raw_dir_write(mover.number, entry, true));
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(mover.number));
-  env.check(read.parity && ((read.data[0] >> 2) & 0x1fff) == from,
+  env.check(read.uncorrectable && ((read.data[0] >> 2) & 0x1fff) == from,
             "entry of rule %u: parity flag %u and head 0x%04x, expected a failing entry at 0x%04x",
-            mover.number, read.parity, (read.data[0] >> 2) & 0x1fff, from);
+            mover.number, read.uncorrectable, (read.data[0] >> 2) & 0x1fff, from);
 
   // Insert with keys on the mover in every cycle, so both copies are looked up during the move
   keys.set(keysOf(env, {mover, incoming}, 16));
@@ -537,9 +537,9 @@ TB_TEST(t_move_bad_entry, 511) {
   env.host.run(fa::cmd_raw_link_read(to, false));
   env.host.run(fa::cmd_raw_link_read(from, false));
   read = env.host.run(fa::cmd_raw_dir_read(mover.number));
-  env.check(read.parity && ((read.data[0] >> 2) & 0x1fff) == from,
+  env.check(read.uncorrectable && ((read.data[0] >> 2) & 0x1fff) == from,
             "entry of rule %u after the move: parity flag %u and head 0x%04x, expected 1 and 0x%04x",
-            mover.number, read.parity, (read.data[0] >> 2) & 0x1fff, from);
+            mover.number, read.uncorrectable, (read.data[0] >> 2) & 0x1fff, from);
 
   // The entry itself fails, so both commands stop at their start
   expectError(env, fa::cmd_delete(mover.number), fa::kErrDirectory, mover.number, "delete of the mover");
@@ -701,7 +701,7 @@ void popOne(Env& env) {
   seen.status = (head >> 16) & 0xf;
   seen.sat_packets = (head >> 20) & 1;
   seen.sat_bytes = (head >> 21) & 1;
-  seen.parity = (head >> 22) & 1;
+  seen.uncorrectable = (head >> 22) & 1;
   for (unsigned i = 0; i < 4; ++i) seen.data[i] = env.apb.read(uint16_t(reg::kCplData + 4 * i));
   env.apb.write(reg::kCplPop, 1);
   fa::Completion expected;
@@ -858,7 +858,7 @@ TB_TEST(t_make_valid_parity, 501) {
   fa::Model upset = env.reference.current();
   upset.arm_insert_upset(0, bit, true);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrSlot << 16 | tail)) {
+  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrSlot << 16 | tail)) {
     env.abort("scenario: the second check should fail at slot 0x%04x, model gives %s", tail,
               fa::to_string(planned).c_str());
   }
@@ -979,7 +979,7 @@ TB_TEST(t_insert_dir_upset, 503) {
   fa::Model upset = env.reference.current();
   upset.arm_directory_upset(1, bit);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrDirectory << 16 | rule.number)) {
+  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrDirectory << 16 | rule.number)) {
     env.abort("scenario: the insert should stop at its entry, model gives %s", fa::to_string(planned).c_str());
   }
 
@@ -1002,7 +1002,7 @@ TB_TEST(t_insert_dir_upset, 503) {
   env.host.drain();
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s", fa::to_string(completion).c_str());
-  env.check(completion.status == fa::kParity &&
+  env.check(completion.status == fa::kEcc &&
                 completion.data[0] == (fa::kErrDirectory << 16 | rule.number),
             "insert: expected PARITY kind DIRECTORY for rule %u", rule.number);
   env.tick(300);
@@ -1088,7 +1088,7 @@ TB_TEST(t_move_own_entry_upset, 512) {
   fa::Model upset = env.reference.current();
   upset.arm_directory_upset(2, bit);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kParity || planned.data[0] != (fa::kErrDirectory << 16 | rule.number)) {
+  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrDirectory << 16 | rule.number)) {
     env.abort("scenario: the insert should stop at the move, model gives %s", fa::to_string(planned).c_str());
   }
 
@@ -1113,7 +1113,7 @@ TB_TEST(t_move_own_entry_upset, 512) {
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s, second copy moved from 0x%04x to 0x%04x", fa::to_string(completion).c_str(),
                moved.from, moved.to);
-  env.check(completion.status == fa::kParity && completion.data[0] == (fa::kErrDirectory << 16 | rule.number),
+  env.check(completion.status == fa::kEcc && completion.data[0] == (fa::kErrDirectory << 16 | rule.number),
             "insert: expected PARITY kind DIRECTORY for rule %u", rule.number);
   env.tick(300);
   keys.stop();
@@ -1125,8 +1125,8 @@ TB_TEST(t_move_own_entry_upset, 512) {
   place::readRanges(env);
   env.host.run(fa::cmd_raw_link_read(moved.to, false));
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(rule.number));
-  env.check(read.parity && ((read.data[0] >> 2) & 0x1fff) == moved.from,
-            "entry of rule %u: parity flag %u and head 0x%04x, expected 1 and 0x%04x", rule.number, read.parity,
+  env.check(read.uncorrectable && ((read.data[0] >> 2) & 0x1fff) == moved.from,
+            "entry of rule %u: parity flag %u and head 0x%04x, expected 1 and 0x%04x", rule.number, read.uncorrectable,
             (read.data[0] >> 2) & 0x1fff, moved.from);
   keys.start(KeyMode::kFull);
   expectError(env, fa::cmd_delete(rule.number), fa::kErrDirectory, rule.number, "delete");

@@ -120,12 +120,12 @@ Verdict verdictOf(Target target, bool met, const Region& region) {
   if (!met) return {};
   switch (target) {
     case Target::kOwnLink:
-      return {fa::kParity, fa::kErrMismatch << 16 | region.from};
+      return {fa::kEcc, fa::kErrMismatch << 16 | region.from};
     case Target::kPrevLink:
     case Target::kNextLink:
-      return {fa::kParity, fa::kErrLink << 16 | region.stays};
+      return {fa::kEcc, fa::kErrLink << 16 | region.stays};
     default:
-      return {fa::kParity, fa::kErrDirectory << 16 | region.resident.number};
+      return {fa::kEcc, fa::kErrDirectory << 16 | region.resident.number};
   }
 }
 
@@ -255,7 +255,7 @@ void sweepMove(Env& env, Target target) {
       fa::Completion modified = later.execute(fa::cmd_modify_action(region.resident.number, 22));
       fa::Completion removed = later.execute(fa::cmd_delete(region.resident.number));
       bool agree = modified.status == verdict.status && removed.status == verdict.status;
-      if (verdict.status == fa::kParity) {
+      if (verdict.status == fa::kEcc) {
         agree = agree && modified.data[0] == verdict.data && removed.data[0] == verdict.data;
       }
       env.check(agree, "model: run %u, outcome %s gives %s and %s to the resident's commands", run,
@@ -350,7 +350,7 @@ void sweepMove(Env& env, Target target) {
       env.progress("%s of rule %u: %s", remove ? "delete" : "modify action", region.resident.number,
                    fa::to_string(completion).c_str());
       bool right = completion.status == verdict.status &&
-                   (verdict.status != fa::kParity || completion.data[0] == verdict.data);
+                   (verdict.status != fa::kEcc || completion.data[0] == verdict.data);
       env.check(right, "%s: run %u, %s of rule %u: expected status %s with word 0x%05x", name, run,
                 remove ? "delete" : "modify action", region.resident.number, fa::status_name(verdict.status),
                 verdict.data);

@@ -42,7 +42,7 @@ TB_TEST(t_unknown_opcode, 510) {
     fa::Completion completion = env.host.run(command);
     env.progress("opcode 0x%02x: %s", command.opcode, fa::to_string(completion).c_str());
     env.check(completion.status == fa::kBadArg && completion.opcode == command.opcode &&
-                  completion.data == std::array<uint32_t, 4>{} && !completion.parity,
+                  completion.data == std::array<uint32_t, 4>{} && !completion.uncorrectable,
               "opcode 0x%02x: expected BAD_ARG with no data, seen opcode 0x%02x %s", command.opcode,
               completion.opcode, fa::status_name(completion.status));
     fa::Completion next = env.host.run(fa::cmd_nop());

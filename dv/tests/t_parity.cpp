@@ -46,8 +46,8 @@ void sendOne(Env& env, const fa::Key& key) {
 }
 
 void clearParity(Env& env) {
-  env.apb.write(reg::kParStatus, reg::kParValid);
-  env.check((env.apb.read(reg::kParStatus) & (reg::kParValid | reg::kParMore)) == 0,
+  env.apb.write(reg::kEccStatus, reg::kEccUncValid);
+  env.check((env.apb.read(reg::kEccStatus) & (reg::kEccUncValid | reg::kEccUncMore)) == 0,
             "PAR_STATUS not cleared by writing 1 to VALID");
 }
 
@@ -75,11 +75,11 @@ TB_TEST(t_parity_slot, 108) {
   env.progress("parity flipped on slot 0x%04x", address);
   fa::Key key = keyTo(env, host);
   fa::Outcome expected = env.reference.current().lookup(key);
-  env.check(expected.result.error && expected.parity.valid, "the model sees no error on the slot");
+  env.check(expected.result.error && expected.unc.valid, "the model sees no error on the slot");
   sendOne(env, key);
-  checkParityStatus(env, expected.parity, "first hit");
-  env.check(env.apb.read(reg::kParCount) == 1, "PAR_COUNT after one event");
-  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqParity, "IRQ_STATUS.PARITY not set");
+  checkParityStatus(env, expected.unc, "first hit");
+  env.check(env.apb.read(reg::kUncCount) == 1, "PAR_COUNT after one event");
+  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable, "IRQ_STATUS.PARITY not set");
 
   // More hits set MORE, clean rules still hit
   std::vector<fa::Key> keys;
@@ -87,16 +87,16 @@ TB_TEST(t_parity_slot, 108) {
   KeyTraffic traffic;
   traffic.mode = KeyMode::kGaps;
   sendKeys(env, keys, traffic);
-  fa::ParityEvent more = expected.parity;
+  fa::EccEvent more = expected.unc;
   more.more = true;
   checkParityStatus(env, more, "repeated hits");
-  env.check(env.apb.read(reg::kParCount) == 21, "PAR_COUNT after 21 events");
+  env.check(env.apb.read(reg::kUncCount) == 21, "PAR_COUNT after 21 events");
 
   // Read back every word of the reported slot
-  unsigned reported = env.apb.read(reg::kParAddr) & 0x1fff;
+  unsigned reported = env.apb.read(reg::kUncAddr) & 0x1fff;
   for (unsigned word = 0; word < 3; ++word) {
     fa::Completion completion = env.host.run(fa::cmd_raw_slot_read(reported, word));
-    env.check(completion.parity, "raw read of word %u does not flag the parity", word);
+    env.check(completion.uncorrectable, "raw read of word %u does not flag the parity", word);
   }
   fa::Completion badWord = env.host.run(fa::cmd_raw_slot_read(reported, 3));
   env.check(badWord.status == fa::kBadArg, "raw read of word 3 completed with %s",
@@ -104,12 +104,12 @@ TB_TEST(t_parity_slot, 108) {
 
   // Clear the status, then repair the slot
   clearParity(env);
-  env.check((env.apb.read(reg::kParAddr) & 0x1fff) == reported, "PAR_ADDR lost by the clear");
-  env.apb.write(reg::kIrqStatus, reg::kIrqParity);
-  env.check(!(env.apb.read(reg::kIrqStatus) & reg::kIrqParity), "IRQ_STATUS.PARITY not cleared");
+  env.check((env.apb.read(reg::kUncAddr) & 0x1fff) == reported, "PAR_ADDR lost by the clear");
+  env.apb.write(reg::kIrqStatus, reg::kIrqUncorrectable);
+  env.check(!(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable), "IRQ_STATUS.PARITY not cleared");
   setSlotParity(env, address, 2, false);
   sendKeys(env, keys, traffic);
-  checkParityStatus(env, fa::ParityEvent(), "after the repair");
+  checkParityStatus(env, fa::EccEvent(), "after the repair");
 }
 
 TB_TEST(t_parity_two, 109) {
@@ -133,18 +133,18 @@ TB_TEST(t_parity_two, 109) {
   setSlotParity(env, loser, 0, true);
   fa::Outcome expected = env.reference.current().lookup(key);
   sendOne(env, key);
-  checkParityStatus(env, expected.parity, "losing slot corrupted");
-  env.check(expected.parity.addr == loser, "the model reports 0x%04x, not the losing slot 0x%04x",
-            expected.parity.addr, loser);
+  checkParityStatus(env, expected.unc, "losing slot corrupted");
+  env.check(expected.unc.addr == loser, "the model reports 0x%04x, not the losing slot 0x%04x",
+            expected.unc.addr, loser);
   clearParity(env);
 
   // Corrupt both: the lowest address is recorded with MORE
   setSlotParity(env, winner, 2, true);
   expected = env.reference.current().lookup(key);
   sendOne(env, key);
-  checkParityStatus(env, expected.parity, "two slots corrupted");
-  env.check(expected.parity.more, "the model does not set MORE for two failing slots");
-  env.check(env.apb.read(reg::kParCount) == 2, "PAR_COUNT after two lookups");
+  checkParityStatus(env, expected.unc, "two slots corrupted");
+  env.check(expected.unc.more, "the model does not set MORE for two failing slots");
+  env.check(env.apb.read(reg::kUncCount) == 2, "PAR_COUNT after two lookups");
 }
 
 TB_TEST(t_parity_action, 110) {
@@ -158,13 +158,13 @@ TB_TEST(t_parity_action, 110) {
   // Flip the parity of the action word
   writeAction(env, 200, actions.table[200], true);
   fa::Completion word = env.host.run(fa::cmd_read_action(200));
-  env.check(word.parity, "READ_ACTION does not flag the flipped word");
+  env.check(word.uncorrectable, "READ_ACTION does not flag the flipped word");
   fa::Outcome expected = env.reference.current().lookup(key);
-  env.check(expected.parity.source == fa::kParAction, "the model reports no action error");
+  env.check(expected.unc.source == fa::kSrcAction, "the model reports no action error");
   sendOne(env, key);
-  checkParityStatus(env, expected.parity, "action word");
+  checkParityStatus(env, expected.unc, "action word");
   sendOne(env, keyTo(env, host + 1));
-  checkParityStatus(env, expected.parity, "clean rule after the action error");
+  checkParityStatus(env, expected.unc, "clean rule after the action error");
   clearParity(env);
 
   // A slot error and an action error in one lookup
@@ -172,14 +172,14 @@ TB_TEST(t_parity_action, 110) {
   setSlotParity(env, address, 0, true);
   expected = env.reference.current().lookup(key);
   sendOne(env, key);
-  checkParityStatus(env, expected.parity, "slot and action errors");
+  checkParityStatus(env, expected.unc, "slot and action errors");
   clearParity(env);
 
   // Repair both
   setSlotParity(env, address, 0, false);
   writeAction(env, 200, actions.table[200]);
   sendOne(env, key);
-  checkParityStatus(env, fa::ParityEvent(), "after the repair");
+  checkParityStatus(env, fa::EccEvent(), "after the repair");
 }
 
 TB_TEST(t_scrub, 117) {
@@ -193,7 +193,7 @@ TB_TEST(t_scrub, 117) {
   unsigned address = slotsOfRule(env.reference.current(), 29).at(0);
   setSlotParity(env, address, 1, true);
   unsigned bucket = (address >> 2) & 0xff;
-  fa::ParityEvent expected = env.reference.current().scrub(bucket);
+  fa::EccEvent expected = env.reference.current().peek_scrub(bucket).unc;
   env.check(expected.valid && expected.addr == address, "the model's scrub misses slot 0x%04x",
             address);
 
@@ -213,10 +213,10 @@ TB_TEST(t_scrub, 117) {
   env.progress("first scrub pass after %llu cycles", (unsigned long long)(env.cycle() - start));
 
   // The bad slot is reported again in every pass, so MORE may already be set
-  uint32_t status = env.apb.read(reg::kParStatus);
-  env.check((status & reg::kParValid) && ((status >> 2) & 3) == fa::kParScrub,
+  uint32_t status = env.apb.read(reg::kEccStatus);
+  env.check((status & reg::kEccUncValid) && ((status >> 2) & 3) == fa::kSrcScrubSlot,
             "PAR_STATUS 0x%08x after a scrub pass, expected VALID with source scrub", status);
-  env.check((env.apb.read(reg::kParAddr) & 0x1fff) == address, "PAR_ADDR after a scrub pass");
+  env.check((env.apb.read(reg::kUncAddr) & 0x1fff) == address, "PAR_ADDR after a scrub pass");
   waitResults(env);
   env.check(env.results.errorCount() == 0, "%llu results carried the error flag",
             (unsigned long long)env.results.errorCount());
@@ -239,14 +239,14 @@ TB_TEST(t_scrub, 117) {
   setSlotParity(env, empty, 0, true);
   uint32_t passes = env.apb.read(reg::kScrubStatus) >> 16;
   while ((env.apb.read(reg::kScrubStatus) >> 16) < passes + 2) env.tick(16);
-  status = env.apb.read(reg::kParStatus);
-  uint32_t recorded = env.apb.read(reg::kParAddr) & 0x1fff;
+  status = env.apb.read(reg::kEccStatus);
+  uint32_t recorded = env.apb.read(reg::kUncAddr) & 0x1fff;
   env.check(
-      (status & reg::kParValid) && (status & reg::kParMore) && ((status >> 2) & 3) == fa::kParScrub,
+      (status & reg::kEccUncValid) && (status & reg::kEccUncMore) && ((status >> 2) & 3) == fa::kSrcScrubSlot,
       "PAR_STATUS 0x%08x after two passes over two bad slots", status);
   env.check(recorded == address || recorded == empty,
             "PAR_ADDR 0x%04x names neither bad slot (0x%04x, 0x%04x)", recorded, address, empty);
-  uint32_t count = env.apb.read(reg::kParCount);
+  uint32_t count = env.apb.read(reg::kUncCount);
   env.check(count >= 3, "PAR_COUNT %u after at least three scrub events", count);
 
   // Stop the scrubber

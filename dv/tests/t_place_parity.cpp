@@ -23,8 +23,8 @@ std::vector<fa::Key> copyKeys(Env& env, const fa::Rule& rule) {
 }
 
 void clearParity(Env& env) {
-  env.apb.write(reg::kParStatus, reg::kParValid);
-  env.apb.write(reg::kIrqStatus, reg::kIrqParity);
+  env.apb.write(reg::kEccStatus, reg::kEccUncValid);
+  env.apb.write(reg::kIrqStatus, reg::kIrqUncorrectable);
 }
 
 // Let the scrubber run until it records an event or the cycle limit passes
@@ -34,8 +34,8 @@ uint32_t scrubFor(Env& env, unsigned cycles) {
   uint32_t status = 0;
   for (unsigned waited = 0; waited < cycles; waited += 16) {
     env.tick(16);
-    status = env.apb.read(reg::kParStatus);
-    if (status & reg::kParValid) break;
+    status = env.apb.read(reg::kEccStatus);
+    if (status & reg::kEccUncValid) break;
   }
   env.apb.write(reg::kCtrl, reg::kCtrlEnable);
   return status;
@@ -76,7 +76,7 @@ TB_TEST(t_place_parity_modify, 309) {
   // Modify while keys hit every copy, skipping the failing one
   fa::Completion completion = env.host.run(fa::cmd_modify_action(rule.number, 30));
   env.progress("modify action: %s", fa::to_string(completion).c_str());
-  env.check(completion.status == fa::kParity && (completion.data[0] & 0x1fff) == address,
+  env.check(completion.status == fa::kEcc && (completion.data[0] & 0x1fff) == address,
             "modify action: expected PARITY at 0x%04x", address);
   env.tick(400);
   keys.stop();
@@ -85,21 +85,21 @@ TB_TEST(t_place_parity_modify, 309) {
   // Let the scrubber find the copy that stays
   uint32_t status = scrubFor(env, 2000);
   unsigned source = (status >> 2) & 3;
-  unsigned reported = env.apb.read(reg::kParAddr) & 0x1fff;
-  env.check((status & reg::kParValid) && source == fa::kParScrub && reported == address,
+  unsigned reported = env.apb.read(reg::kUncAddr) & 0x1fff;
+  env.check((status & reg::kEccUncValid) && source == fa::kSrcScrubSlot && reported == address,
             "scrubber: PAR_STATUS 0x%x, PAR_ADDR 0x%04x, expected source scrub at 0x%04x", status,
             reported, address);
 
   // Delete the failing copy too, after which the scrubber finds nothing
   keys.start(KeyMode::kFull);
-  env.check(place::remove(env, rule.number) == fa::kParity,
+  env.check(place::remove(env, rule.number) == fa::kEcc,
             "delete of rule %u with a failing copy did not complete with PARITY", rule.number);
   keys.stop();
   place::checkTables(env, "after the delete", {rule.number});
   place::readBucket(env, address >> 10, (address >> 2) & 0xff);
   status = scrubFor(env, 1200);
-  env.check(!(status & reg::kParValid), "scrubber reports 0x%04x after the delete",
-            env.apb.read(reg::kParAddr) & 0x1fff);
+  env.check(!(status & reg::kEccUncValid), "scrubber reports 0x%04x after the delete",
+            env.apb.read(reg::kUncAddr) & 0x1fff);
 }
 
 TB_TEST(t_place_parity_insert, 310) {
@@ -166,7 +166,7 @@ TB_TEST(t_place_parity_insert, 310) {
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s (model: %s)", fa::to_string(completion).c_str(),
                traceText(trace).c_str());
-  env.check(completion.status == fa::kParity && (completion.data[0] & 0x1fff) == address,
+  env.check(completion.status == fa::kEcc && (completion.data[0] & 0x1fff) == address,
             "insert: expected PARITY at 0x%04x", address);
   env.tick(400);
   keys.stop();
@@ -177,8 +177,8 @@ TB_TEST(t_place_parity_insert, 310) {
     place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
   }
   uint32_t status = scrubFor(env, 1200);
-  env.check(!(status & reg::kParValid), "scrubber reports 0x%04x after the failed insert",
-            env.apb.read(reg::kParAddr) & 0x1fff);
+  env.check(!(status & reg::kEccUncValid), "scrubber reports 0x%04x after the failed insert",
+            env.apb.read(reg::kUncAddr) & 0x1fff);
 
   // Insert the rule again
   keys.start(KeyMode::kFull);

@@ -218,7 +218,7 @@ unsigned Layout::load(unsigned half, unsigned bucket) const {
   unsigned count = 0;
   for (unsigned slot = 0; slot < fa::kSlotsPerBucket; ++slot) {
     const fa::SlotBits& bits = model_.slot(bank(half), bucket, slot);
-    if (fa::Slot::unpack(bits).state != fa::kEmpty || !fa::slot_parity_ok(bits)) ++count;
+    if (fa::Slot::unpack(bits).state != fa::kEmpty || !(fa::slot_status(bits) != fa::kEccUncorrectable)) ++count;
   }
   return count;
 }
@@ -226,7 +226,7 @@ unsigned Layout::load(unsigned half, unsigned bucket) const {
 bool Layout::room(unsigned half, unsigned bucket) const {
   auto free = [&](unsigned slot) {
     const fa::SlotBits& bits = model_.slot(bank(half), bucket, slot);
-    return fa::Slot::unpack(bits).state == fa::kEmpty && fa::slot_parity_ok(bits);
+    return fa::Slot::unpack(bits).state == fa::kEmpty && (fa::slot_status(bits) != fa::kEccUncorrectable);
   };
   if (profile_ == fa::kIpv4) return free(0) || free(1) || free(2) || free(3);
   return (free(0) && free(1)) || (free(2) && free(3));

@@ -101,7 +101,7 @@ fa::Completion expectError(Env& env, const fa::Command& command, unsigned kind, 
   unsigned seenKind = (completion.data[0] >> 16) & 3;
   unsigned seenAddress = completion.data[0] & 0x1fff;
   env.progress("%s: %s", what, fa::to_string(completion).c_str());
-  env.check(completion.status == fa::kParity && seenKind == kind && seenAddress == address,
+  env.check(completion.status == fa::kEcc && seenKind == kind && seenAddress == address,
             "%s: expected PARITY kind %u at 0x%04x, seen %s kind %u at 0x%04x", what, kind, address,
             fa::status_name(completion.status), seenKind, seenAddress);
   return completion;
@@ -111,7 +111,7 @@ void expectInsertError(Env& env, unsigned kind, unsigned address) {
   env.host.drain();
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s", fa::to_string(completion).c_str());
-  env.check(completion.status == fa::kParity && completion.data[0] == (kind << 16 | address),
+  env.check(completion.status == fa::kEcc && completion.data[0] == (kind << 16 | address),
             "insert: expected PARITY kind %s at 0x%04x", kindName(kind), address);
 }
 

@@ -233,7 +233,7 @@ TB_TEST(t_upset_insert_link, 609) {
     outcomes[4].after.upset_link(oldest, kLinkBit);
     uint32_t stop = fa::kErrLink << 16 | oldest;
     for (unsigned i = 1; i < 4; ++i) {
-      if (outcomes[i].completion.status != fa::kParity || outcomes[i].completion.data[0] != stop) {
+      if (outcomes[i].completion.status != fa::kEcc || outcomes[i].completion.data[0] != stop) {
         env.abort("scenario: outcome %s should end with LINK at 0x%04x, model gives %s", names[i], oldest,
                   fa::to_string(outcomes[i].completion).c_str());
       }
@@ -489,7 +489,7 @@ TB_TEST(t_upset_rollback_mismatch, 605) {
   fa::Completion planned = twice.execute(fa::cmd_insert(rule));
   env.progress("second check alone: %s, with the roll-back upset: %s", fa::to_string(checkOnly).c_str(),
                fa::to_string(planned).c_str());
-  if (checkOnly.data[0] != (fa::kErrSlot << 16 | second) || planned.status != fa::kParity ||
+  if (checkOnly.data[0] != (fa::kErrSlot << 16 | second) || planned.status != fa::kEcc ||
       planned.data[0] != (fa::kErrMismatch << 16 | oldest)) {
     env.abort("scenario: the roll-back should stop at slot 0x%04x", oldest);
   }
