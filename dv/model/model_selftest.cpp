@@ -2405,6 +2405,435 @@ void test_tcam_only(uint64_t seed) {
 
 }  // namespace
 
+// Every single and double flip of one word, against the decoder's rules
+void test_code(unsigned id, const char* name, std::mt19937_64& rng) {
+  const EccCode& code = ecc_code(id);
+  unsigned width = code.data_w + code.check_w;
+  unsigned words = (code.data_w + 31) / 32;
+
+  // Columns: distinct, odd weight of at least 3
+  bool columns_ok = true;
+  for (unsigned i = 0; i < code.data_w; ++i) {
+    unsigned weight = __builtin_popcount(code.columns[i]);
+    columns_ok = columns_ok && weight >= 3 && weight % 2 == 1 && code.columns[i] < (1u << code.check_w);
+    for (unsigned j = 0; j < i; ++j) columns_ok = columns_ok && code.columns[i] != code.columns[j];
+  }
+  check(columns_ok, std::string(name) + ": data columns distinct, odd weight 3 or more");
+
+  unsigned clean = 0;
+  unsigned single = 0;
+  unsigned dual = 0;
+  unsigned tried = 0;
+  for (unsigned round = 0; round < 3; ++round) {
+    std::vector<uint32_t> data(10, 0);
+    for (unsigned w = 0; w < words; ++w) data[w] = round == 0 ? 0 : round == 1 ? 0xFFFFFFFFu : uint32_t(rng());
+    if (code.data_w % 32) data[words - 1] &= (1u << (code.data_w % 32)) - 1;
+    unsigned check_bits = ecc_check(code, data.data());
+
+    // Flip bit a of the stored word, data bits first, then check bits
+    auto flip = [&](std::vector<uint32_t>& stored, unsigned& stored_check, unsigned a) {
+      if (a < code.data_w)
+        stored[a / 32] ^= 1u << (a % 32);
+      else
+        stored_check ^= 1u << (a - code.data_w);
+    };
+    std::vector<uint32_t> copy = data;
+    EccDecode none = ecc_decode(code, copy.data(), check_bits);
+    clean += none.status == kEccClean && copy == data;
+    for (unsigned a = 0; a < width; ++a) {
+      std::vector<uint32_t> stored = data;
+      unsigned stored_check = check_bits;
+      flip(stored, stored_check, a);
+      EccDecode one = ecc_decode(code, stored.data(), stored_check);
+      bool named = a < code.data_w ? one.data_bit == int(a) : one.check_bit == int(a - code.data_w);
+      single += one.status == kEccCorrected && stored == data && named;
+      for (unsigned b = a + 1; b < width; ++b) {
+        std::vector<uint32_t> twice = data;
+        unsigned twice_check = check_bits;
+        flip(twice, twice_check, a);
+        flip(twice, twice_check, b);
+        std::vector<uint32_t> as_stored = twice;
+        EccDecode two = ecc_decode(code, twice.data(), twice_check);
+        dual += two.status == kEccUncorrectable && twice == as_stored;
+        ++tried;
+      }
+    }
+  }
+  check(clean == 3, std::string(name) + ": codewords decode clean");
+  check(single == 3 * width, std::string(name) + ": every single flip corrected, " + std::to_string(single) + " of " +
+                                 std::to_string(3 * width));
+  check(dual == tried, std::string(name) + ": every double flip uncorrectable and left as stored, " +
+                           std::to_string(dual) + " of " + std::to_string(tried));
+}
+
+void test_codes() {
+  std::printf("SECDED codes\n");
+  std::mt19937_64 rng(41);
+  test_code(kCodeSlot, "slot (302, 10)", rng);
+  test_code(kCodeAction, "action (31, 7)", rng);
+  test_code(kCodeLink, "link (28, 7)", rng);
+  test_code(kCodeDir, "directory (38, 7)", rng);
+  test_code(kCodeCntPacket, "counter packet word (65, 8)", rng);
+  test_code(kCodeCntByte, "counter byte word (66, 8)", rng);
+
+  // Odd weight that names no column is uncorrectable too
+  const EccCode& action = ecc_code(kCodeAction);
+  unsigned unused = 0;
+  for (unsigned syndrome = 1; syndrome < (1u << action.check_w) && !unused; ++syndrome) {
+    if (__builtin_popcount(syndrome) < 3 || __builtin_popcount(syndrome) % 2 == 0) continue;
+    bool used = false;
+    for (unsigned i = 0; i < action.data_w; ++i) used = used || action.columns[i] == syndrome;
+    if (!used) unused = syndrome;
+  }
+  uint32_t zero[2] = {0, 0};
+  check(unused != 0 && ecc_decode(action, zero, unused).status == kEccUncorrectable && zero[0] == 0,
+        "odd syndrome naming no column is uncorrectable");
+
+  // The slot code leaves the reserved bits out
+  SlotBits bits;
+  bits.put(250, 6, 0x3F);
+  bits.put(308, 2, 3);
+  check(encode_slot(bits).get(310, 10) == 0 && slot_status(bits) == kEccClean, "reserved slot bits are not covered");
+  check(slot_code_bit(249) == 249 && slot_code_bit(250) == 256 && slot_code_bit(301) == 307, "slot code data order");
+
+  // Counter words
+  CounterPair pair{0x0123456789ABCDEFull, 0xFEDCBA9876543210ull, true, false, true};
+  CounterWords stored = encode_counter(pair);
+  unsigned status = kEccClean;
+  check(decode_counter(stored, &status) == pair && status == kEccClean, "counter pair round trip");
+  CounterWords hit = stored;
+  hit.error = !hit.error;
+  unsigned packet_status = 0;
+  unsigned byte_status = 0;
+  check(decode_counter(hit, &status, &packet_status, &byte_status) == pair && status == kEccCorrected &&
+            packet_status == kEccClean && byte_status == kEccCorrected,
+        "flipped error flag corrected in the byte word");
+  hit.packet_check ^= 0x81;
+  decode_counter(hit, &status, &packet_status, &byte_status);
+  check(status == kEccUncorrectable && packet_status == kEccUncorrectable, "pair status is the worse word's");
+}
+
+// A matching IPv4 slot at bank 0, its address, and a key that hits it
+struct Planted {
+  Model model;
+  unsigned address = 0;
+  unsigned other = 0;
+  Key key;
+  Result clean;
+};
+
+Planted planted_slot() {
+  Planted planted;
+  Model& model = planted.model;
+  model.set_upset_bits(1);
+  PartCfg cfg;
+  cfg.enable = true;
+  for (unsigned j = 0; j < 16; ++j) cfg.pos[j] = static_cast<uint16_t>(48 + j);
+  run(model, cmd_setup_partition(0, cfg));
+  Action action;
+  action.permit = true;
+  action.redirect_en = true;
+  action.redirect_port = 9;
+  run(model, cmd_write_action(5, action));
+  Key key;
+  key.src.lo = 0x0A010203;
+  key.dst.lo = 0xC0A80001;
+  key.sport = 1000;
+  key.dport = 80;
+  key.proto = 6;
+  unsigned gathered = gather(build_lookup_key(key, model.ranges()).gather_space, cfg.pos);
+  planted.address = slot_address(0, hash_h0(gathered), 1);
+  planted.other = slot_address(0, hash_h0(gathered), 2);
+  Slot slot = ipv4_slot(100, 5, 0x0A010000, 16, 0xC0A80000, 24);
+  slot.sport = 1000;
+  slot.sport_len = 16;
+  slot.proto_any = false;
+  slot.proto = 6;
+  write_slot(model, planted.address, slot);
+  planted.key = key;
+  planted.clean = model.lookup(key).result;
+  return planted;
+}
+
+// DR-16: one flip anywhere in a matching slot leaves the result as it was
+void test_corrected_fields() {
+  std::printf("corrected slot fields\n");
+  Planted planted = planted_slot();
+  check(planted.clean.hit && planted.clean.rule == 100 && planted.clean.redirect_en, "clean slot hits rule 100");
+  unsigned same = 0;
+  unsigned events = 0;
+  unsigned covered = 0;
+  for (unsigned bit = 0; bit < kSlotW; ++bit) {
+    if ((bit >= 250 && bit < 256) || bit == 308 || bit == 309) continue;
+    ++covered;
+    Model model = planted.model;
+    model.upset_slot(planted.address, bit);
+    Outcome outcome = model.lookup(planted.key);
+    same += outcome.result == planted.clean && !outcome.result.error;
+    events += outcome.cor.valid && outcome.cor.source == kSrcSlot && outcome.cor.addr == planted.address &&
+              !outcome.cor.more && !outcome.unc.valid && outcome.posts.bucket_valid &&
+              outcome.posts.bank_mask == 1 && outcome.posts.bucket == ((planted.address >> 2) & 0xFF);
+  }
+  check(covered == 312 && same == covered, "every one of 312 single flips gives the clean result, " +
+                                               std::to_string(same) + " did");
+  check(events == covered, "every single flip gives one corrected SLOT event and a bucket post");
+
+  // Two flips give the fail-safe action and the uncorrectable event
+  Model model = planted.model;
+  model.set_upset_bits(2);
+  model.upset_slot(planted.address, 296);
+  Outcome outcome = model.lookup(planted.key);
+  check(!outcome.result.hit && !outcome.result.error, "two flips of the state leave a pending slot that no key matches");
+  model = planted.model;
+  model.set_upset_bits(2);
+  model.upset_slot(planted.address, 312);
+  outcome = model.lookup(planted.key);
+  check(outcome.result.error && !outcome.result.hit && outcome.unc.valid && outcome.unc.addr == planted.address &&
+            !outcome.cor.valid && !outcome.posts.bucket_valid,
+        "two check bit flips: fail-safe, uncorrectable event, no post");
+
+  // A corrected winner action word is reported and posted, the result unchanged
+  model = planted.model;
+  model.upset_action(5, 3);
+  outcome = model.lookup(planted.key);
+  check(outcome.result == planted.clean && outcome.cor.valid && outcome.cor.source == kSrcAction &&
+            outcome.cor.addr == 5 && outcome.posts.action_valid && outcome.posts.action == 5,
+        "corrected action word: clean result, ACTION event and post");
+  model.upset_slot(planted.address, 7);
+  outcome = model.lookup(planted.key);
+  check(outcome.cor.valid && outcome.cor.source == kSrcSlot && outcome.cor.more, "slot and action corrected: MORE");
+  model = planted.model;
+  model.upset_slot(planted.address, 7);
+  model.set_upset_bits(2);
+  model.upset_action(5, 3);
+  outcome = model.lookup(planted.key);
+  check(outcome.result.error && outcome.unc.source == kSrcAction && outcome.cor.valid && outcome.cor.source == kSrcSlot &&
+            !outcome.cor.more,
+        "uncorrectable action word with a corrected slot: one event of each class");
+}
+
+// Raw modes and the stored words of a bucket
+void test_raw_modes() {
+  std::printf("raw write modes\n");
+  Planted planted = planted_slot();
+  Model model = planted.model;
+  unsigned address = planted.address;
+
+  // DR-19: two planted errors in different words of one slot
+  Word128 word0 = slot_raw_word(model.slot_at(address), 0);
+  word0.lo ^= uint64_t{1} << 2;
+  run(model, cmd_raw_slot_write(address, 0, word0, true));
+  check(model.slot_status_at(address) == kEccCorrected, "raw flip of bit 2 leaves the slot corrected");
+  Completion read = run(model, cmd_raw_slot_read(address, 0));
+  check(read.corrected && !read.uncorrectable && read.data[0] == static_cast<uint32_t>(word0.lo),
+        "raw read returns the stored word and CORRECTED");
+  Word128 word2 = slot_raw_word(model.slot_at(address), 2);
+  word2.lo ^= uint64_t{1} << 57;
+  run(model, cmd_raw_slot_write(address, 2, word2, true));
+  check(model.slot_status_at(address) == kEccUncorrectable && slot_raw_word(model.slot_at(address), 0) == word0,
+        "a second raw write keeps the first error: uncorrectable");
+  Outcome outcome = model.lookup(planted.key);
+  check(outcome.result.error && outcome.unc.addr == address, "lookups see the double error");
+
+  // An encoded write starts from the corrected data of the slot
+  model = planted.model;
+  model.upset_slot(address, 10);
+  Word128 word1 = slot_raw_word(model.slot_at(address), 1);
+  run(model, cmd_raw_slot_write(address, 1, word1));
+  check(model.slot_status_at(address) == kEccClean &&
+            model.slot_at(address) == encode_slot(planted.model.slot_at(address)),
+        "encoded write of word 1 repairs word 0 from the corrected data");
+
+  // Neighbours: corrected ones re-encoded by an encoded write, carried as stored by a raw one
+  model = planted.model;
+  write_slot(model, planted.other, ipv4_slot(7, 1, 0, 0, 0, 0));
+  SlotBits neighbour = model.slot_at(planted.other);
+  model.upset_slot(planted.other, 20);
+  SlotBits flipped = model.slot_at(planted.other);
+  Word128 data = slot_raw_word(model.slot_at(address), 0);
+  run(model, cmd_raw_slot_write(address, 0, data, true));
+  check(model.slot_at(planted.other) == flipped, "raw write carries a corrected neighbour as stored");
+  run(model, cmd_raw_slot_write(address, 0, data));
+  check(model.slot_at(planted.other) == neighbour, "encoded write re-encodes a corrected neighbour");
+  model.set_upset_bits(2);
+  model.upset_slot(planted.other, 20);
+  flipped = model.slot_at(planted.other);
+  run(model, cmd_raw_slot_write(address, 0, data));
+  check(model.slot_at(planted.other) == flipped, "encoded write carries an uncorrectable neighbour as stored");
+  Word128 checks = slot_raw_word(model.slot_at(address), 2);
+  checks.lo ^= uint64_t{0x3FF} << 54;
+  run(model, cmd_raw_slot_write(address, 2, checks));
+  check(model.slot_status_at(address) == kEccClean, "encoded write ignores the given check bits");
+
+  // Action words
+  Action action;
+  action.dscp_en = true;
+  action.dscp = 12;
+  unsigned good = static_cast<unsigned>(action_word(action) >> kActionW);
+  run(model, cmd_write_action(7, action, true, good ^ 1));
+  read = run(model, cmd_read_action(7));
+  check(read.corrected && read.data[0] == action.pack() && read.data[1] == (good ^ 1u), "raw WRITE_ACTION stored as given");
+  run(model, cmd_write_action(7, action, false, good ^ 1));
+  read = run(model, cmd_read_action(7));
+  check(!read.corrected && !read.uncorrectable && read.data[1] == good, "encoded WRITE_ACTION ignores the check bits");
+
+  // Directory and links
+  run(model, cmd_raw_dir_write(30, 0x2512345678ull, true, 0x55));
+  read = run(model, cmd_raw_dir_read(30));
+  unsigned planted_status = dir_status(0x2512345678ull | uint64_t{0x55} << 38);
+  check(read.data[0] == 0x12345678 && read.data[1] == 0x25 && read.data[2] == 0x55 && planted_status != kEccClean &&
+            read.uncorrectable == (planted_status == kEccUncorrectable) &&
+            read.corrected == (planted_status == kEccCorrected),
+        "raw directory write and read with its flags");
+  run(model, cmd_raw_link_write(0x123, false, 0xABCDEF1, true, 0x2A));
+  read = run(model, cmd_raw_link_read(0x123, false));
+  check(read.data[0] == 0xABCDEF1 && read.data[1] == 0x2A, "raw link write and read");
+  run(model, cmd_raw_link_write(0x123, false, 0xABCDEF1));
+  read = run(model, cmd_raw_link_read(0x123, false));
+  check(read.data[1] == (link_word(0xABCDEF1) >> kLinkW) && !read.corrected, "encoded link write");
+  run(model, cmd_raw_link_write(9, true, 0xABCDEF1, true, 0x2A));
+  read = run(model, cmd_raw_link_read(9, true));
+  check(read.data[0] == 0xABCDEF1 && read.data[1] == 0 && !read.corrected && !read.uncorrectable,
+        "TCAM link: raw ignored, no check bits");
+
+  // Counters
+  CounterWords stored = encode_counter({1000, 64000, false, false, false});
+  stored.packets = 1000 ^ 8;
+  run(model, cmd_raw_cnt_write_raw(77, stored));
+  read = run(model, cmd_raw_cnt_read(77, false));
+  check(read.corrected && read.data[0] == (1000 ^ 8) && read.data[1] == 0 && read.data[2] == (stored.packet_check << 8),
+        "RAW_CNT_READ of the packet word: stored bits, CORRECTED");
+  read = run(model, cmd_raw_cnt_read(77, true));
+  check(!read.corrected && read.data[0] == 64000 && read.data[2] == (stored.byte_check << 8), "byte word clean");
+  check(model.counter_words(77) == stored, "RAW_CNT_READ changes nothing");
+  read = run(model, cmd_read_counter(77, false));
+  check(read.corrected && !read.uncorrectable && read.data[0] == 1000 && model.cor_count() == 1 &&
+            model.counter_words(77) == encode_counter({1000, 64000, false, false, false}),
+        "READ_CNT: corrected pair, CORRECTED, event, written back re-encoded");
+  run(model, cmd_raw_cnt_write(78, 5, 6, true, false, true));
+  read = run(model, cmd_raw_cnt_read(78, true));
+  check(read.data[2] == (2u | (encode_counter({5, 6, true, false, true}).byte_check << 8)),
+        "encoded RAW_CNT_WRITE sets the error flag");
+  read = run(model, cmd_read_counter(78, true));
+  check(read.uncorrectable && read.sat_packets && model.counter(78) == CounterPair(), "error flag read and cleared");
+}
+
+// Engine writes of a bucket with a corrected and an uncorrectable neighbour
+void test_engine_writes() {
+  std::printf("engine bucket writes\n");
+  Model model;
+  model.set_upset_bits(1);
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  Rule rule = any_rule(10, 1);
+  rule.dst = {0x0A000001, 0};
+  rule.dst_len = 32;
+  run(model, cmd_insert(rule));
+  CopyAddr copy = model.copies_of(10).at(0);
+  unsigned base = copy.addr & ~3u;
+  unsigned corrected = base + ((copy.addr + 1) & 3);
+  unsigned broken = base + ((copy.addr + 2) & 3);
+  write_slot(model, corrected, ipv4_slot(500, 1, 0x0B000000, 8, 0, 0));
+  write_slot(model, broken, ipv4_slot(501, 1, 0x0C000000, 8, 0, 0));
+  SlotBits good = model.slot_at(corrected);
+  model.upset_slot(corrected, 100);
+  model.set_upset_bits(2);
+  model.upset_slot(broken, 100);
+  SlotBits kept = model.slot_at(broken);
+  check(run(model, cmd_modify_action(10, 2)).status == kDone, "modify action of rule 10");
+  check(model.slot_at(corrected) == good && model.slot_at(broken) == kept,
+        "the modify's bucket write re-encodes the corrected slot and keeps the uncorrectable one");
+  model.set_upset_bits(1);
+  model.upset_slot(corrected, 101);
+  check(run(model, cmd_delete(10)).status == kDone && model.slot_at(copy.addr) == SlotBits() &&
+            model.slot_at(corrected) == good && model.slot_at(broken) == kept,
+        "delete's bucket write does the same");
+  check(model.directory(10) == 0, "deleted entry freed");
+}
+
+// Scrub reads, fixes, the hard-error table and the walk
+void test_repair() {
+  std::printf("scrub, repair and walk\n");
+  Planted planted = planted_slot();
+  Model model = planted.model;
+  unsigned address = planted.address;
+  unsigned bucket = (address >> 2) & 0xFF;
+  model.upset_slot(address, 40);
+  model.upset_slot(slot_address(6, bucket, 3), 2);
+  model.set_upset_bits(2);
+  model.upset_slot(slot_address(3, bucket, 0), 2);
+  model.set_upset_bits(1);
+  model.upset_action(bucket, 4);
+  model.upset_counter(bucket, 70);
+  ScrubRead peek = model.peek_scrub(bucket);
+  check(peek.cor.valid && peek.cor.source == kSrcScrubSlot && peek.cor.addr == address && peek.cor.more &&
+            peek.unc.valid && peek.unc.addr == slot_address(3, bucket, 0) && !peek.unc.more &&
+            peek.posts.bucket_valid && peek.posts.bank_mask == 0x41 && peek.posts.bucket == bucket &&
+            peek.posts.action_valid && peek.posts.action == bucket && peek.counter_cor.valid &&
+            peek.counter_cor.addr == bucket && !peek.counter_unc.valid,
+        "scrub read finds both classes, posts banks 0 and 6 and the action word, and the counter");
+
+  // One pass: the corrected words repaired, the uncorrectable one kept, events recorded once
+  SlotBits kept = model.slot_at(slot_address(3, bucket, 0));
+  std::vector<ScrubRead> reads = model.scrub(256);
+  check(model.slot_status_at(address) == kEccClean && model.slot_status_at(slot_address(6, bucket, 3)) == kEccClean &&
+            model.slot_at(slot_address(3, bucket, 0)) == kept && action_word_status(model.action_word_at(bucket)) == kEccClean,
+        "a pass repairs the corrected slots and the action word and keeps the uncorrectable slot");
+  check(model.cor_count() == 2 && model.unc_count() == 1 && model.corrected_record().source == kSrcScrubSlot &&
+            model.cor_addr() == address,
+        "one corrected bank event and one counter event, one uncorrectable event");
+  unsigned status = 0;
+  model.counter(bucket, &status);
+  check(status == kEccClean && model.scrub_pointer() == 256 && model.scrub_passes() == 1 &&
+            model.scrub_status() == (1u << 16) && model.scrub_pos() == (256u | 256u << 16),
+        "counter rewritten, pointers and passes advanced");
+
+  // A stuck bit: repaired once, then a hard error, then filtered until the pass ends
+  model.scrub(bucket);
+  model.upset_slot(address, 40);
+  model.scrub(1);
+  model.upset_slot(address, 40);
+  model.post_fixes(model.lookup(planted.key).posts);
+  check(model.hard_count() == 1 && model.hard_addr() == (bucket | 1u << 16) &&
+            (model.irq_events() & kIrqEventHardError) && model.slot_status_at(address) == kEccCorrected,
+        "a post of a slot repaired in this pass is a hard error and is not fixed");
+  model.post_fixes(model.lookup(planted.key).posts);
+  check(model.hard_count() == 1, "later posts of it are filtered");
+  model.scrub(256);
+  check(model.slot_status_at(address) == kEccClean && model.hard_count() == 1, "the next pass repairs it again");
+
+  // Uncorrectable counters are rewritten with the error flag
+  model.set_upset_bits(2);
+  model.upset_counter(300, 5);
+  model.scrub((300 - model.scrub_pointer()) & 0x1FFF);
+  std::vector<ScrubRead> counter_read = model.scrub(1);
+  CounterPair pair = model.counter(300, &status);
+  check(status == kEccClean && pair.error && counter_read[0].counter_unc.valid &&
+            counter_read[0].counter_unc.addr == 300 && model.unc_addr() != 300,
+        "scrubbed uncorrectable counter: error flag, re-encoded, event");
+
+  // Fix queue drops are counted by the test's word
+  model.drop_fix();
+  check(model.fix_drops() == 1, "FIX_DROPS counts a drop");
+
+  // Directory and link walk
+  Model walk = planted.model;
+  walk.set_upset_bits(1);
+  walk.upset_directory(3, 5);
+  walk.upset_link(3, 5);
+  walk.set_upset_bits(2);
+  walk.upset_directory(9, 5);
+  WalkStep step = walk.peek_walk(3);
+  check(step.cor.valid && step.cor.source == kSrcDirectory && step.cor.addr == 3 && step.cor.more && !step.unc.valid,
+        "walk step: DIRECTORY with MORE for a corrected entry and link");
+  walk.walk(10);
+  check(walk.directory(3) == 0 && walk.link({false, 3}) == 0 && walk.directory(9) != 0 && walk.cor_count() == 1 &&
+            walk.unc_count() == 1 && walk.uncorrectable_record().source == kSrcDirectory && walk.unc_addr() == 9 &&
+            walk.walk_status() == 10,
+        "walk repairs corrected words, keeps the uncorrectable entry and reports it");
+  walk.walk(8182);
+  check(walk.walk_status() == 1u << 16, "WALK_STATUS wraps and counts a pass");
+}
+
 int main(int argc, char** argv) {
   // The upset tests of release 1.0 need uncorrectable words, two flipped bits each
   Model::set_default_upset_bits(2);
@@ -2413,6 +2842,7 @@ int main(int argc, char** argv) {
   test_hashes();
   test_prefixes();
   test_packing();
+  test_codes();
   test_directed_lookup();
   test_raw_commands();
   test_policers();
@@ -2439,6 +2869,10 @@ int main(int argc, char** argv) {
   test_clean_up();
   test_checker_tie();
   test_engine_debug_check();
+  test_corrected_fields();
+  test_raw_modes();
+  test_engine_writes();
+  test_repair();
 
   std::printf("engine streams against the rule list\n");
   test_engine_stream(RuleStyle::kAcl, 1, 12000);
