@@ -26,8 +26,9 @@ TEST_PLAN := $(ROOT)/doc/test_plan.rst
 # Design sources
 RTL_DIR ?= $(ROOT)/rtl
 list_files = $(addprefix $(dir $(1)),$(shell sed -e 's://.*$$::' -e '/^[[:space:]]*$$/d' -e '/^[[:space:]]*[-+]/d' $(1)))
-RTL_ARGS := -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f $(ROOT)/dv/tests/backdoor.sv
-RTL_DEPS := $(RTL_DIR)/fa_acl.f $(RTL_DIR)/fa_macros_sim.f $(ROOT)/dv/tests/backdoor.sv \
+TB_SV := $(ROOT)/dv/tests/backdoor.sv $(ROOT)/dv/harness/ram_fill.sv
+RTL_ARGS := -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f $(TB_SV)
+RTL_DEPS := $(RTL_DIR)/fa_acl.f $(RTL_DIR)/fa_macros_sim.f $(TB_SV) \
   $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh $(RTL_DIR)/macros/*.sv)
 
 # Harness, tests, model and generator; files with their own main are left out
@@ -169,12 +170,12 @@ gate-inputs:
 	@test -f $(GATE_CELL_DIR)/empty.v || { echo "gate: FAIL: no cell models in $(GATE_CELL_DIR)"; exit 1; }
 	@test -f $(NETLIST) || { echo "gate: FAIL: no netlist at $(NETLIST), run make synth first"; exit 1; }
 
-$(GATE_BUILD)/fa_tb: $(NETLIST) $(TB_SRCS) $(TB_HDRS) $(ROOT)/dv/tests/backdoor.sv | gate-inputs
+$(GATE_BUILD)/fa_tb: $(NETLIST) $(TB_SRCS) $(TB_HDRS) $(TB_SV) | gate-inputs
 	@echo "Building the testbench on the netlist in $(GATE_BUILD)"
 	@rm -rf $@ $(GATE_BUILD)/obj
 	@mkdir -p $(GATE_BUILD)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(GATE_BUILD)/obj $(GATE_SOURCES) \
-	  $(ROOT)/dv/tests/backdoor.sv $(TB_SRCS)
+	  $(TB_SV) $(TB_SRCS)
 	cp $(GATE_BUILD)/obj/fa_tb $@
 
 gate-build: $(GATE_BUILD)/fa_tb

@@ -4,6 +4,8 @@
 
 #include <cstdio>
 
+#include "ram_fill.h"
+
 #include "Vfa_acl_top.h"
 #include "verilated.h"
 #if VM_COVERAGE
@@ -108,6 +110,13 @@ void Env::reset(unsigned cycles) {
   assertReset();
   tick(cycles);
   releaseReset();
+}
+
+void Env::fillRams(bool random) {
+  uint64_t seed = random ? rng_.next() | 1 : 0;
+  unsigned filled = fillMacros(seed);
+  if (filled == 0) abort("no memory macro registered for the fill");
+  progress("%s contents written to %u memory macros", random ? "random" : "zero", filled);
 }
 
 void Env::waitInit() {

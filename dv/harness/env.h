@@ -65,6 +65,10 @@ class Env {
   void releaseReset();
   void reset(unsigned cycles = 5);
   void startUp(bool enable = true);
+  // Overwrite every memory macro with bits drawn from the seed, or with zeros. The design
+  // starts from random flops and memories drawn from the test seed; call this while rst_ni is
+  // low to give the initialization other contents to start from.
+  void fillRams(bool random);
   void waitInit();
 
   void setWatchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }

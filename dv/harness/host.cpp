@@ -61,6 +61,87 @@ uint32_t Host::readStatus() {
   return response.data;
 }
 
+void Host::setControl(bool enable, bool scrub, bool walk) {
+  uint32_t value = (enable ? reg::kCtrlEnable : 0) | (scrub ? reg::kCtrlScrubEn : 0) |
+                   (walk ? reg::kCtrlWalkEn : 0);
+  env_.apb.write(reg::kCtrl, value);
+}
+
+EccRegisters Host::readEcc() {
+  EccRegisters found;
+  found.status = env_.apb.read(reg::kEccStatus);
+  found.uncAddr = env_.apb.read(reg::kUncAddr);
+  found.uncCount = env_.apb.read(reg::kUncCount);
+  found.corAddr = env_.apb.read(reg::kCorAddr);
+  found.corCount = env_.apb.read(reg::kCorCount);
+  found.hardAddr = env_.apb.read(reg::kHardAddr);
+  found.hardCount = env_.apb.read(reg::kHardCount);
+  found.fixDrops = env_.apb.read(reg::kFixDrops);
+  found.scrubStatus = env_.apb.read(reg::kScrubStatus);
+  found.scrubPos = env_.apb.read(reg::kScrubPos);
+  found.walkStatus = env_.apb.read(reg::kWalkStatus);
+  return found;
+}
+
+void Host::clearEcc(bool uncorrectable, bool corrected) {
+  uint32_t value = (uncorrectable ? reg::kEccUncValid : 0) | (corrected ? reg::kEccCorValid : 0);
+  ApbResponse response = env_.apb.transfer(true, reg::kEccStatus, value);
+  env_.check(!response.error, "ECC_STATUS write got PSLVERR");
+  env_.reference.current().clear_ecc_status(uncorrectable, corrected);
+}
+
+unsigned Host::checkEcc(const fa::Model& model, const char* what, bool corRange) {
+  EccRegisters seen = readEcc();
+  unsigned differences = 0;
+  auto compare = [&](const char* name, uint32_t found, uint32_t expected) {
+    if (found == expected) return;
+    ++differences;
+    env_.fail("%s: %s is 0x%08x, expected 0x%08x", what, name, found, expected);
+  };
+
+  // A recorded address is compared only while its class is valid
+  compare("ECC_STATUS", seen.status, model.ecc_status());
+  if (model.uncorrectable_record().valid) compare("UNC_ADDR", seen.uncAddr & 0x1fff, model.unc_addr());
+  compare("UNC_COUNT", seen.uncCount, model.unc_count());
+  if (model.corrected_record().valid) compare("COR_ADDR", seen.corAddr & 0x1fff, model.cor_addr());
+  if (!corRange) compare("COR_COUNT", seen.corCount, model.cor_count());
+  compare("HARD_COUNT", seen.hardCount, model.hard_count());
+  if (model.hard_count() != 0) compare("HARD_ADDR", seen.hardAddr, model.hard_addr());
+  compare("FIX_DROPS", seen.fixDrops, model.fix_drops());
+  return differences;
+}
+
+bool Host::checkCorCount(uint32_t low, uint32_t high, const char* what) {
+  uint32_t seen = env_.apb.read(reg::kCorCount);
+  bool within = seen >= low && seen <= high;
+  env_.check(within, "%s: COR_COUNT is %u, expected %u to %u", what, seen, low, high);
+  return within;
+}
+
+void Host::waitScrubPasses(unsigned passes, uint64_t cycleLimit) {
+  uint64_t start = env_.cycle();
+  uint32_t first = env_.apb.read(reg::kScrubStatus) >> 16;
+  while ((((env_.apb.read(reg::kScrubStatus) >> 16) - first) & 0xffff) < passes) {
+    if (env_.cycle() - start > cycleLimit) {
+      env_.abort("SCRUB_STATUS.PASSES grew by less than %u in %llu cycles", passes,
+                 (unsigned long long)cycleLimit);
+    }
+    env_.tick(64);
+  }
+}
+
+void Host::waitWalkPasses(unsigned passes, uint64_t cycleLimit) {
+  uint64_t start = env_.cycle();
+  uint32_t first = env_.apb.read(reg::kWalkStatus) >> 16;
+  while ((((env_.apb.read(reg::kWalkStatus) >> 16) - first) & 0xffff) < passes) {
+    if (env_.cycle() - start > cycleLimit) {
+      env_.abort("WALK_STATUS passes grew by less than %u in %llu cycles", passes,
+                 (unsigned long long)cycleLimit);
+    }
+    env_.tick(256);
+  }
+}
+
 fa::Completion Host::popHead() {
   fa::Completion seen;
   uint32_t head = env_.apb.read(reg::kCplHead);

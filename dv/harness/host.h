@@ -71,6 +71,21 @@ inline unsigned cmdqCount(uint32_t status) { return (status >> 8) & 0x1f; }
 inline unsigned cplqCount(uint32_t status) { return (status >> 16) & 0x1f; }
 }  // namespace reg
 
+// ECC status, repair and walk registers, read together
+struct EccRegisters {
+  uint32_t status = 0;
+  uint32_t uncAddr = 0;
+  uint32_t uncCount = 0;
+  uint32_t corAddr = 0;
+  uint32_t corCount = 0;
+  uint32_t hardAddr = 0;
+  uint32_t hardCount = 0;
+  uint32_t fixDrops = 0;
+  uint32_t scrubStatus = 0;
+  uint32_t scrubPos = 0;
+  uint32_t walkStatus = 0;
+};
+
 class Host {
  public:
   explicit Host(Env& env) : env_(env) {}
@@ -106,6 +121,21 @@ class Host {
   void readBackRule(unsigned rule);
 
   uint32_t readStatus();
+
+  // CTRL with its three enables
+  void setControl(bool enable, bool scrub, bool walk);
+  EccRegisters readEcc();
+  // Write 1 to ECC_STATUS bit 0 (uncorrectable) and bit 8 (corrected), and clear the same
+  // classes in the current model
+  void clearEcc(bool uncorrectable, bool corrected);
+  // Compare ECC_STATUS, UNC_*, COR_*, HARD_* and FIX_DROPS with a model's registers, COR_COUNT
+  // only when corRange is false. Returns the number of differences.
+  unsigned checkEcc(const fa::Model& model, const char* what, bool corRange = false);
+  // COR_COUNT between low and high, for corrected words that keys met before their fix landed
+  bool checkCorCount(uint32_t low, uint32_t high, const char* what);
+  // Wait until SCRUB_STATUS.PASSES, or WALK_STATUS's passes, has grown by the given number
+  void waitScrubPasses(unsigned passes, uint64_t cycleLimit = 2000000);
+  void waitWalkPasses(unsigned passes, uint64_t cycleLimit = 2000000);
   // Write CPL_POP until one is accepted and return the number refused
   unsigned popUntilTaken(unsigned attempts);
   const std::deque<fa::Completion>& history() const { return history_; }

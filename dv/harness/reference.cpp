@@ -13,7 +13,8 @@ Reference::Reference(Env& env) : env_(env) { reset(); }
 namespace {
 
 bool counterCommand(unsigned opcode) {
-  return opcode == fa::kOpReadClearCnt || opcode == fa::kOpReadCnt || opcode == fa::kOpRawCntWrite;
+  return opcode == fa::kOpReadClearCnt || opcode == fa::kOpReadCnt || opcode == fa::kOpRawCntWrite ||
+         opcode == fa::kOpRawCntRead;
 }
 
 bool meterCommand(unsigned opcode) {
