@@ -268,7 +268,7 @@ void checkParityStatus(Env& env, const fa::EccEvent& expected, const char* what)
   uint32_t address = env.apb.read(reg::kUncAddr);
   bool valid = status & reg::kEccUncValid;
   bool more = status & reg::kEccUncMore;
-  unsigned source = (status >> 2) & 3;
+  unsigned source = reg::uncSource(status);
   env.check(valid == expected.valid, "%s: PAR_STATUS.VALID %u, expected %u", what, valid,
             expected.valid);
   if (!expected.valid) return;
