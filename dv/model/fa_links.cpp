@@ -87,20 +87,9 @@ bool Model::link_known(const CopyAddr& copy) const {
   return copy.tcam ? tcam_link_known_[copy.addr & 0x7F] : slot_link_known_[copy.addr & 0x1FFF];
 }
 
-bool Model::link_readable(const CopyAddr& copy) const {
-  if (!link_known(copy)) return false;
-  unsigned state = 0;
-  unsigned kind = 0;
-  if (copy.tcam) {
-    state = tcam_fields_[copy.addr & 0x7F].state;
-    kind = tcam_fields_[copy.addr & 0x7F].kind;
-  } else {
-    state = slot_fields_[copy.addr & 0x1FFF].state;
-    kind = slot_fields_[copy.addr & 0x1FFF].kind;
-  }
-  bool even = (copy.addr & 1) == 0;
-  return state != kEmpty && (kind == kKindIpv4 || (kind == kKindIpv6First && even));
-}
+// A slot's link word keeps whatever was written last, zero after the initialization. A TCAM
+// entry's link has no initial value.
+bool Model::link_readable(const CopyAddr& copy) const { return link_known(copy); }
 
 void Model::store_link(const CopyAddr& copy, uint64_t bits, bool known) {
   if (copy.tcam) {

@@ -493,6 +493,37 @@ std::vector<ScrubRead> Model::scrub(unsigned reads) {
   return done;
 }
 
+std::vector<ScrubRead> Model::scrub_until(uint32_t scrub_status, uint32_t scrub_pos) {
+  uint64_t target = uint64_t(scrub_status >> 16 & 0xFFFF) * kNumBuckets + (scrub_status & 0xFF);
+  uint64_t now = uint64_t(scrub_passes_) * kNumBuckets + (scrub_pointer_ & 0xFF);
+  uint64_t reads = (target - now) & 0xFFFFFF;
+  std::vector<ScrubRead> done;
+  if (reads >= 0x800000 || ((scrub_pointer_ + reads) & 0x1FFF) != ((scrub_pos >> 16) & 0x1FFF)) return done;
+  return scrub(static_cast<unsigned>(reads));
+}
+
+std::vector<WalkStep> Model::walk_until(uint32_t walk_status) {
+  uint64_t target = uint64_t(walk_status >> 16 & 0xFFFF) * kNumRules + (walk_status & 0x1FFF);
+  uint64_t now = uint64_t(walk_passes_) * kNumRules + walk_pointer_;
+  uint64_t steps = (target - now) & ((uint64_t{1} << 29) - 1);
+  if (steps >= (uint64_t{1} << 28)) return {};
+  return walk(static_cast<unsigned>(steps));
+}
+
+Model::EventRange Model::lookup_events(const std::vector<Key>& keys) const {
+  EventRange range;
+  Model fixed = *this;
+  for (const Key& key : keys) {
+    Outcome outcome = lookup(key);
+    range.corrected_high += outcome.cor.valid;
+    range.uncorrectable += outcome.unc.valid;
+    Outcome first = fixed.lookup(key);
+    range.corrected_low += first.cor.valid;
+    fixed.post_fixes(first.posts);
+  }
+  return range;
+}
+
 // Repair
 
 void Model::post_fixes(const FixPosts& posts) {

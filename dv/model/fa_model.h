@@ -740,6 +740,9 @@ class Model {
   ScrubRead peek_scrub(unsigned index) const;
   ScrubRead scrub_read(unsigned index);
   std::vector<ScrubRead> scrub(unsigned reads);
+  // Scrub reads up to the position that SCRUB_STATUS and SCRUB_POS show, for a test that stopped
+  // the scrubber and read them. Returns the reads made, or none when the position is behind.
+  std::vector<ScrubRead> scrub_until(uint32_t scrub_status, uint32_t scrub_pos);
   unsigned scrub_pointer() const { return scrub_pointer_; }
   uint32_t scrub_passes() const { return scrub_passes_; }
 
@@ -761,6 +764,18 @@ class Model {
   WalkStep walk_step();
   std::vector<WalkStep> walk(unsigned steps);
   unsigned walk_pointer() const { return walk_pointer_; }
+  // Walk steps up to the position that WALK_STATUS shows
+  std::vector<WalkStep> walk_until(uint32_t walk_status);
+
+  // Corrected and uncorrectable events of a key sequence, looked up in order on this state.
+  // The corrected count lies between the count with every fix landing before the next key
+  // (low) and the count with none landing (high). The model is left unchanged.
+  struct EventRange {
+    uint32_t corrected_low = 0;
+    uint32_t corrected_high = 0;
+    uint32_t uncorrectable = 0;
+  };
+  EventRange lookup_events(const std::vector<Key>& keys) const;
 
   // Rule-level view: the installed rules with their actions, and the linear search over them
   // as rule number and action index. A miss gives rule 0 with hit clear.
@@ -847,7 +862,7 @@ class Model {
   // Link as the engine reads it, corrected, and its status
   uint32_t link_data(const CopyAddr& copy, unsigned* status = nullptr) const;
   bool link_known(const CopyAddr& copy) const;
-  // A raw link read of the address is predictable: the word is known and a copy starts there
+  // A raw link read of the address is predictable: the word is known
   bool link_readable(const CopyAddr& copy) const;
   // The copies that a delete of the rule would visit, from the head, as its check pass finds
   // them; error tells where the check pass stops

@@ -1800,8 +1800,10 @@ void test_links() {
   }
   check(chain, "links run from the head to the first copy placed, with good parity");
   check(model.linked_copies(20) == std::vector<CopyAddr>(placed.rbegin(), placed.rend()), "linked_copies follows them");
-  check(run(model, cmd_raw_link_read(slot_address(5, 9, 1), false)).unpredictable,
-        "link read of an empty slot is undefined");
+  Completion empty_link = run(model, cmd_raw_link_read(slot_address(5, 9, 1), false));
+  check(!empty_link.unpredictable && empty_link.data[0] == 0 && empty_link.data[1] == 0,
+        "link word of an empty slot reads 0 after the initialization");
+  check(run(model, cmd_raw_link_read(5, true)).unpredictable, "a TCAM entry's link is undefined until written");
 
   // Raw directory write and read with a flipped parity
   uint64_t saved = model.directory(20);
@@ -2832,6 +2834,20 @@ void test_repair() {
         "walk repairs corrected words, keeps the uncorrectable entry and reports it");
   walk.walk(8182);
   check(walk.walk_status() == 1u << 16, "WALK_STATUS wraps and counts a pass");
+  check(walk.walk_until(1u << 16 | 100).size() == 100 && walk.walk_pointer() == 100, "walk up to a WALK_STATUS");
+
+  // Positions read from the registers, and the range of corrected events of a key sequence
+  Model until = planted.model;
+  unsigned reads = 2 * 256 + 5;
+  check(until.scrub_until(2u << 16 | 5, (reads & 0x1FFF) << 16 | (reads & 0x7FF)).size() == reads &&
+            until.scrub_status() == (2u << 16 | 5),
+        "scrub up to a SCRUB_STATUS and SCRUB_POS");
+  check(until.scrub_until(0, 0).empty(), "a position behind the model's makes no read");
+  until.upset_slot(planted.address, 9);
+  Model::EventRange range = until.lookup_events({planted.key, planted.key, planted.key});
+  check(range.corrected_low == 1 && range.corrected_high == 3 && range.uncorrectable == 0 &&
+            until.slot_status_at(planted.address) == kEccCorrected,
+        "three keys on a corrected slot: one to three corrected events");
 }
 
 int main(int argc, char** argv) {
