@@ -571,6 +571,76 @@ Tests
      - Twenty-one runs each insert a fresh rule whose source range 0x0200 to 0x13FF gives four combinations, under a TCAM rule that wins every key of them, with keys at full rate. Slot 3 of the rule's bucket in bank 0 and the whole bucket in bank 1 hold slots that are neither free nor movable, so partition 0 fails at the fourth copy, the clean-up walk clears the other three, and the retry moves the source range to checker 0, writes the entry anew and places one copy. The read monitor counts the reads of the entry, and the retry's write shows in the macro as the valid bit of the entry's source range. Run 0, which has no upset, must show five reads before that write (the command, three links and the clean-up walk) and three after it. The other runs invert bit 38 of the entry 0 to 5 cycles after it counts three copies, 0 to 3 cycles after the clean-up walk has read it, 1 to 6 cycles before the retry's write as timed in the run before, or 0 to 8 cycles (3,000 in the last run) after that write shows. The reads seen, the valid bit and the low bit of the copy count name where the upset landed, and the model gives the outcome. Before the clean-up walk's read, the walk does not start (PARITY, kind DIRECTORY, three pending copies). Between that read and the retry's write, the write goes over the upset and the insert completes with DONE as without it. After the write, the retry's link or a later walk finds the entry failing (PARITY, kind DIRECTORY), and after the last read the upset stays in the installed rule's entry. The completion, the occupancy, the entry, both buckets and the checkers must equal the outcome. Rules left with a failing entry refuse DELETE, MODIFY_ACTION and INSERT with DIRECTORY. The TCAM rule is then deleted, so that keys reach the sweep rules, and the sweep rules whose entries pass their parity are deleted with DONE, which releases checker 0 down to the count of the stopped rules. Their counter pairs are read once the keys have stopped. The test prints where each upset landed and fails when none landed between the last read before the retry and the retry's write.
      - Upset written over by the retry's write, retry's link meets a failing entry
      - Partitions and copies (retry), Errors met by the engine (whole writes)
+   * - t_ecc_slot_fields
+     - 801
+     - One bit is flipped by a raw-mode write in each field of a valid IPv4 slot that compares every field, one field at a time, with a TCAM rule below it that would win if the slot dropped out. A key on the slot gives the linear-search result with the error flag clear, and ECC_STATUS, COR_ADDR, COR_COUNT and IRQ_STATUS.CORRECTED record one corrected event with source SLOT and the slot address, as the model gives. The fix posted by the key leaves the slot clean in a raw read, and a scrub pass closes the hard-error window before the next field. Full-rate hits then record nothing, and full-rate hits on a flipped rule bit give the linear search before and after the fix.
+     - Every slot field and the check bits, fix after a lookup, scrub pass after a fix, full-rate keys on a corrected slot
+     - DR-16
+   * - t_ecc_ipv6_half
+     - 802
+     - An IPv6 pair takes one flipped bit in its first half, then in its second half (the state), then in both. Each key gives the linear-search result, and the corrected event names the corrected half, or the even half with MORE when both are corrected. Each fix leaves both halves clean in raw reads.
+     - Corrected first half, second half, both halves
+     - DR-16
+   * - t_ecc_two_words
+     - 803
+     - Two bits are flipped in one slot by two raw-mode writes of different words (word 0 and the check bits in word 2, and words 0 and 1). Raw reads return both planted bits with the UNCORRECTABLE flag. Every lookup, one key and then 200 at full rate, takes the fail-safe action with the error flag and records one uncorrectable event, and the slots are never rewritten. One bit flipped in each half of an IPv6 pair by two raw writes reads back with both bits and the CORRECTED flag, and a key corrects both halves.
+     - Two words of one slot, uncorrectable at full rate, single errors in both IPv6 halves
+     - DR-19
+   * - t_ecc_action
+     - 804
+     - An action word written in raw mode with one flipped bit reads back with the CORRECTED flag, a key records a corrected event with source ACTION and the result is unchanged, and the posted fix leaves the word clean. With two flipped bits every hit at full rate takes the fail-safe action with the error flag and records an uncorrectable event with source ACTION, and the word is never rewritten. A corrected slot and an uncorrectable action word in one lookup record one event of each class, and an encoded WRITE_ACTION repairs the word.
+     - Corrected and uncorrectable action word, both classes in one lookup, encoded rewrite
+     - DR-16
+   * - t_ecc_scrub_repair
+     - 805
+     - Single errors in six banks, in two action words and in two counter pairs, and two-bit errors in two slots, an action word and a counter pair, all within the first pass, are scrubbed with no keys. The counts, ECC_STATUS, the addresses, SCRUB_STATUS and SCRUB_POS equal the model. Every single error reads back clean, the uncorrectable slots and action word read back as planted, and the uncorrectable counter pair carries its sticky error flag. A second pass reports only the uncorrectable words.
+     - Bank, action and counter scrub, bucket and action fixes, uncorrectable words kept
+     - Scrubbing and repair
+   * - t_ecc_fix_race
+     - 806
+     - Full-rate keys on every resident of two full buckets, each resident with a flipped bit, post fixes of both buckets while an insert relocates a resident out of one of them. The same is done to a bucket while a delete clears one of its rules and while a modify action rewrites another. Afterwards raw reads of every bucket involved equal the model, the deleted rule has no copy, no hard error or drop is counted, and keys give the linear search.
+     - Fix queued across a relocating insert, a delete and a modify action
+     - Fixes against commands
+   * - t_ecc_stuck_bit
+     - 807
+     - A bit of a hot rule's slot is stuck: the key source plants it again through the bank macro backdoor after every write of its cell. Under full key load with a command stream every command completes within the bound of the other opcodes plus one fix and one walk step, WALK_STATUS advances, HARD_COUNT is 1 with HARD_ADDR as the model gives, and FIX_DROPS stays 0. Without commands no key cycle is lost and no guard slot is taken. A scrub pass with no keys opens a new pass, and the hot keys then record the second hard error.
+     - Stuck cell at full load, command bound, walk progress, one hard error a pass, no lost cycle
+     - DR-15
+   * - t_ecc_fix_full
+     - 808
+     - Twelve corrected slots in different buckets are hit back to back at full rate, so the posts outrun the fixes. Every bucket left unfixed (seen in the bank macro) was a dropped post, FIX_DROPS and the other registers equal the model, the test does not hang, and the next scrub passes fix the dropped buckets.
+     - Fix queue full, drops, repair by a later pass
+     - Fix queue
+   * - t_ecc_cpl_full
+     - 809
+     - With the completion queue full and one command waiting behind it, a key on a corrected slot and a corrected action word posts fixes and the walk is enabled. The slot is fixed (seen in the bank macro) and the walk passes the whole directory while the queue stays full. Once the queue is emptied, the registers equal the model and the slot, the action word, the corrected directory entry and the corrected link word read back clean.
+     - Full completion queue during fixes and the walk
+     - DR-20
+   * - t_ecc_counter_raw
+     - 810
+     - Raw-mode counter writes with one or two flipped bits are followed by one hit at delays of 0 to 31 cycles, which must land on both sides of the write. The hit counts from the decoded pair or is overwritten, the read-and-clear after it returns the sticky error flag for two flipped bits, and exactly one event is recorded for each write. A RAW_CNT_READ and a READ_CLEAR_CNT at delays of 0 to 15 cycles after such a write return the stored bits and the decoded pair, compared with the model. A scrub read at offsets 0 to 23 from such a write, which must also land on both sides, records at most one event and leaves the stored bits that the model gives. A pair at 2\ :sup:`64`-2 with one flipped bit is hit by a 9,000-byte frame at delays of 0 to 23 cycles after a READ_CLEAR_CNT push: either the read returns 2\ :sup:`64`-1 with both flags and COUNTER_SAT, or it returns 2\ :sup:`64`-2 with the CORRECTED flag and the hit counts from zero, and one corrected event is recorded either way.
+     - Hit, raw read, read-and-clear and scrub at each distance from a raw-mode write, one and two flipped bits, 2\ :sup:`64`-2 corner case with a flipped bit
+     - DR-17, DR-22, requirements corner case
+   * - t_ecc_dir_links
+     - 811
+     - Delete and modify action of two-copy rules whose directory entry and link words each hold one flipped bit complete with DONE, and an insert that relocates a resident with a flipped bit in its entry and link word completes as without it, with no event recorded. Then single errors in three entries and four link words and two-bit errors in one entry and one link word are left to the walk for a whole pass. The counts and WALK_STATUS equal the model, the single errors read back clean, the two-bit errors stay, and the repaired rule is modified and deleted.
+     - Corrected entry and links met by delete, modify action and a move, walk repair, uncorrectable words left
+     - Directory and link walk
+   * - t_ecc_init_random
+     - 812
+     - The block leaves reset from the random bank contents that the harness draws from the seed, with CTRL.SCRUB_EN and CTRL.WALK_EN set by the first access after the release. No scrub read or walk step is made during the initialization, and after it the counts are 0. Raw reads of word 2 of every slot, every action word and every fourth directory entry, link word and counter word equal the empty model, the occupancy is 0, every partition can be set up, and 2,000 random keys miss.
+     - Random initial contents, repair enabled before the initialization ends, full table check
+     - DR-14
+   * - t_ecc_latency
+     - 813
+     - With a corrected slot, a corrected action word and an uncorrectable slot on the key path, every result at full rate comes exactly 21 cycles after its key, and with result_ready_i low the key port takes exactly 25 keys. ``t_latency`` and the backpressure tests cover the rest once they run at the new latency.
+     - Latency with decode errors, 25 credits
+     - DR-18
+   * - t_ecc_reset_traffic
+     - 814
+     - Sixteen corrected slots under full-rate keys, with scrubbing, the walk and commands running, fill the fix queue, and the block is reset. After the release with repair enabled the tables are checked as in ``t_ecc_init_random``.
+     - Reset with fixes queued
+     - DR-14
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.

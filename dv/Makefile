@@ -78,6 +78,10 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_dir_upset_delete_walks:711 t_dir_upset_modify_walks:712 t_dir_upset_first_check:713 \
   t_dir_upset_valid_walk:714 t_dir_upset_partition_cleanup:715 t_dir_upset_check_cleanup:716 \
   t_dir_upset_rollback:717 t_dir_upset_retry:718 \
+  t_ecc_slot_fields:801 t_ecc_ipv6_half:802 t_ecc_two_words:803 t_ecc_action:804 \
+  t_ecc_scrub_repair:805 t_ecc_fix_race:806 t_ecc_stuck_bit:807 t_ecc_fix_full:808 \
+  t_ecc_cpl_full:809 t_ecc_counter_raw:810 t_ecc_dir_links:811 t_ecc_init_random:812 \
+  t_ecc_latency:813 t_ecc_reset_traffic:814 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # Every test also runs on the second simulator, in make test all but the slowest there,
