@@ -593,7 +593,7 @@ Tests
      - DR-16
    * - t_ecc_scrub_repair
      - 805
-     - Single errors in six banks, in two action words and in two counter pairs, and two-bit errors in two slots, an action word and a counter pair, all within the first pass, are scrubbed with no keys. The counts, ECC_STATUS, the addresses, SCRUB_STATUS and SCRUB_POS equal the model. Every single error reads back clean, the uncorrectable slots and action word read back as planted, and the uncorrectable counter pair carries its sticky error flag. A second pass reports only the uncorrectable words.
+     - Single errors in six banks, in two action words and in two counter pairs, and two-bit errors in two slots, an action word and a counter pair, all within the first pass, are scrubbed with no keys. The counts, ECC_STATUS, the addresses, SCRUB_STATUS and SCRUB_POS equal the model. Every single error reads back clean, the uncorrectable slots and action word read back as planted, and the uncorrectable counter pair carries its sticky error flag. A second pass, over other action words and counter pairs, reports the uncorrectable slots again.
      - Bank, action and counter scrub, bucket and action fixes, uncorrectable words kept
      - Scrubbing and repair
    * - t_ecc_fix_race
