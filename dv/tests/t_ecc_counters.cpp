@@ -1,4 +1,4 @@
-// ECC tests of the counter pairs: raw-mode writes met by hits, reads and scrubs in the forwarding window
+// ECC counter tests
 
 #include "ecc.h"
 
@@ -50,8 +50,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
   KeyTraffic gaps;
   gaps.mode = KeyMode::kGaps;
 
-  // A hit at each distance from a raw-mode write: the hit lands before the write, or counts on
-  // from the decoded pair, and the word's event is recorded once
+  // Hit the pair at each delay after a raw-mode write
   unsigned before = 0;
   unsigned after = 0;
   for (unsigned delay = 0; delay < 32; ++delay) {
@@ -84,8 +83,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
   env.check(after > 0 && before > 0, "the delays did not place hits on both sides of the write");
   ecc::checkRegisters(env, "after the hits");
 
-  // A read-and-clear and a raw read at each distance from the write take the decoded pair and
-  // the stored bits
+  // Read and clear at each delay after the write
   for (unsigned delay = 0; delay < 16; ++delay) {
     bool twoBits = delay % 2;
     fa::CounterWords words = planted(env, 5000 + delay, 7000 + delay, twoBits);
@@ -99,7 +97,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
   }
   ecc::checkRegisters(env, "after the read-and-clears");
 
-  // A scrub read at each distance from the write: before it, or decoding it once
+  // Scrub the pair at each offset from the write
   unsigned scrubAfter = 0;
   unsigned scrubBefore = 0;
   fa::Model& model = env.reference.current();
@@ -123,7 +121,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
     uint64_t events = twoBits ? uncCount(env) - unc : corCount(env) - cor;
     env.check(events <= 1, "scrub offset %u: %llu events for one planted word", offset, (unsigned long long)events);
 
-    // Repeat the reads on the model on the side of the write that the block took
+    // Repeat the reads on the model, on the block's side of the write
     model.scrub(offset);
     if (events == 1) {
       ++scrubAfter;
@@ -144,7 +142,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
   env.progress("scrub reads after the write: %u, before it: %u", scrubAfter, scrubBefore);
   env.check(scrubAfter > 0 && scrubBefore > 0, "the offsets did not place scrub reads on both sides of the write");
 
-  // A pair at 2^64-2 with one flipped bit, hit by a 9,000-byte frame while it is read and cleared
+  // Hit a flipped pair at 2^64-2 with a 9,000-byte frame while it is read and cleared
   unsigned hitFirst = 0;
   unsigned clearFirst = 0;
   for (unsigned delay = 0; delay < 24; ++delay) {

@@ -1,4 +1,4 @@
-// ECC tests of the lookup path: slot fields, IPv6 halves, two planted words, action words, latency
+// ECC lookup tests
 
 #include "Vfa_acl_top.h"
 #include "ecc.h"
@@ -62,7 +62,7 @@ TB_TEST(t_ecc_slot_fields, 801) {
   place::insert(env, rules[1]);
   env.progress("rule 40 in slot 0x%04x, rule 90 in the TCAM below it", address);
 
-  // One flipped bit in each field, fixed before the next
+  // Flip each field in turn
   for (const ecc::SlotField& field : ecc::slotFields()) {
     unsigned span = field.low == 0 ? 32 : field.width;
     unsigned bit = field.low + env.rng().below(span);
@@ -79,20 +79,20 @@ TB_TEST(t_ecc_slot_fields, 801) {
     env.check(env.apb.read(reg::kIrqStatus) & fa::kIrqEventCorrected, "%s: IRQ_STATUS.CORRECTED clear",
               field.name);
 
-    // The fix leaves a clean slot, and a scrub pass ends the hard-error window
+    // Check the fix, and close the hard-error window by a scrub pass
     env.check(env.reference.current().slot_status_at(address) == fa::kEccClean,
               "%s: the model holds the error after the fix", field.name);
     place::readBucket(env, ecc::bankOf(address), ecc::bucketOf(address));
     ecc::runScrub(env, fa::kNumBuckets);
   }
 
-  // Full-rate hits and misses on the fixed table
+  // Send full-rate hits and misses on the fixed table
   std::vector<fa::Key> keys = place::hitsOf(env, rules[0], 300);
   std::vector<fa::Key> misses = place::missesOf(env, rules[0], 100);
   keys.insert(keys.end(), misses.begin(), misses.end());
   sendQuiet(env, keys, "after the fixes");
 
-  // Full-rate hits on a flipped rule bit give the linear search before and after the fix
+  // Hit a flipped rule bit at full rate
   ecc::flipSlotBits(env, address, {ecc::kSlotRuleLow + env.rng().below(13)});
   env.results.keepResults(true);
   sendCorrectedFull(env, place::hitsOf(env, rules[0], 200), address, "full rate on a flipped rule bit");
@@ -143,7 +143,7 @@ TB_TEST(t_ecc_two_words, 803) {
   unsigned addressC = ecc::insertAt(env, second);
   unsigned addressB = ecc::insertAt(env, pair);
 
-  // Two errors in one slot, each planted by a raw write of its own word
+  // Plant two errors in one slot by raw writes of two words
   struct Plant {
     unsigned address;
     unsigned bits[2];
@@ -158,7 +158,7 @@ TB_TEST(t_ecc_two_words, 803) {
     env.check(env.reference.current().slot_status_at(plant.address) == fa::kEccUncorrectable,
               "the model does not hold slot 0x%04x as uncorrectable", plant.address);
 
-    // Both planted bits read back
+    // Read back both planted bits
     for (unsigned bit : plant.bits) {
       fa::Completion read = env.host.run(fa::cmd_raw_slot_read(plant.address, bit / 128));
       fa::Word128 expected = fa::slot_raw_word(clean, bit / 128);
@@ -169,7 +169,7 @@ TB_TEST(t_ecc_two_words, 803) {
     }
   }
 
-  // Each lookup takes the fail-safe action and records an uncorrectable event
+  // Take the fail-safe action on every lookup
   fa::Outcome outcome = ecc::sendChecked(env, place::hitsOf(env, first, 1).front(), "two errors in one slot");
   ecc::expectEvent(env, outcome.unc, fa::kSrcSlot, addressA, false, "two errors in one slot");
   std::vector<fa::Key> keys = place::hitsOf(env, first, 100);
@@ -182,7 +182,7 @@ TB_TEST(t_ecc_two_words, 803) {
   place::readBucket(env, ecc::bankOf(addressA), ecc::bucketOf(addressA));
   place::readBucket(env, ecc::bankOf(addressC), ecc::bucketOf(addressC));
 
-  // One error in each half of an IPv6 pair by two raw writes, read back, then corrected
+  // Plant one error in each half of an IPv6 pair, read both back and correct them
   fa::SlotBits even = env.reference.current().slot_at(addressB);
   fa::SlotBits odd = env.reference.current().slot_at(addressB + 1);
   ecc::flipSlotBits(env, addressB, {20});
@@ -212,7 +212,7 @@ TB_TEST(t_ecc_action, 804) {
   unsigned address = ecc::insertAt(env, rule);
   ecc::insertAt(env, other);
 
-  // One flipped bit, data or check, corrected under a key and then fixed
+  // Correct one flipped bit under a key, then fix it
   unsigned bit = env.rng().below(fa::kActionWordW);
   ecc::flipActionBits(env, 20, {bit});
   env.progress("bit %u of action word 20 flipped", bit);
@@ -228,7 +228,7 @@ TB_TEST(t_ecc_action, 804) {
   env.check(!word.corrected && !word.uncorrectable, "action word 20 not fixed");
   ecc::runScrub(env, fa::kNumBuckets);
 
-  // Two flipped bits: fail-safe with the error flag for every hit, never fixed
+  // Flip two bits, which every hit reports and no fix rewrites
   unsigned low = env.rng().below(fa::kActionW);
   unsigned high = fa::kActionW + env.rng().below(fa::kActionWordW - fa::kActionW);
   ecc::flipActionBits(env, 20, {low, high});
@@ -247,14 +247,14 @@ TB_TEST(t_ecc_action, 804) {
   word = env.host.run(fa::cmd_read_action(20));
   env.check(word.uncorrectable, "action word 20 rewritten after two flipped bits");
 
-  // A corrected slot and an uncorrectable action word in one lookup
+  // Meet a corrected slot and an uncorrectable action word in one lookup
   ecc::flipSlotBits(env, address, {env.rng().below(32)});
   outcome = ecc::sendChecked(env, place::hitsOf(env, rule, 1).front(), "slot and action");
   ecc::expectEvent(env, outcome.cor, fa::kSrcSlot, address, false, "slot and action");
   ecc::expectEvent(env, outcome.unc, fa::kSrcAction, 20, false, "slot and action");
   place::readBucket(env, ecc::bankOf(address), ecc::bucketOf(address));
 
-  // An encoded write repairs the word
+  // Repair the word by an encoded write
   writeAction(env, 20, action(true, 20));
   env.results.keepResults(true);
   sendQuiet(env, place::hitsOf(env, rule, 100), "after the rewrite");
@@ -268,14 +268,14 @@ TB_TEST(t_ecc_latency, 813) {
   for (unsigned i = 0; i < 4; ++i) rules.push_back(ecc::ipv6At(200 + i, 30 + i, 0x6000 + 53 * i));
   for (const fa::Rule& rule : rules) ecc::insertAt(env, rule);
 
-  // A corrected slot, a corrected action word and an uncorrectable slot on the key path
+  // Put corrected and uncorrectable words on the key path
   ecc::flipSlotBits(env, env.reference.current().copies_of(100).front().addr, {3});
   ecc::flipActionBits(env, 2, {9});
   unsigned bad = env.reference.current().copies_of(102).front().addr;
   ecc::flipSlotBits(env, bad, {4});
   ecc::flipSlotBits(env, bad, {200});
 
-  // Fixed latency at full rate with result_ready_i high
+  // Check the fixed latency at full rate
   std::vector<fa::Key> keys;
   for (const fa::Rule& rule : rules) {
     std::vector<fa::Key> some = place::hitsOf(env, rule, 100);
@@ -292,7 +292,7 @@ TB_TEST(t_ecc_latency, 813) {
   }
   env.check(histogram.size() == 1 && histogram.begin()->first == 21, "latency not fixed at 21 cycles");
 
-  // With result_ready_i low the key port takes exactly the 25 credits
+  // Hold result_ready_i low until the credits are taken
   const size_t credits = 25;
   env.results.forceReady(0);
   KeyTraffic full;

@@ -1,4 +1,4 @@
-// ECC repair tests: scrub passes, fixes against commands, stuck bits, full queues
+// ECC repair tests
 
 #include "Vfa_acl_top.h"
 #include "ecc.h"
@@ -30,7 +30,7 @@ TB_TEST(t_ecc_scrub_repair, 805) {
   ecc::setUp(env);
   for (unsigned i = 0; i < 8; ++i) ecc::insertAt(env, ecc::ipv4At(300 + i, 1 + i, 0x7000 + 0x111 * i));
 
-  // Single errors in six banks, two-bit errors in the other two, in buckets of the first pass
+  // Plant single errors in six banks and two-bit errors in two, all in the first pass
   std::vector<unsigned> singles;
   std::vector<unsigned> doubles;
   for (unsigned bank = 0; bank < 6; ++bank) {
@@ -46,7 +46,7 @@ TB_TEST(t_ecc_scrub_repair, 805) {
   std::vector<fa::SlotBits> planted;
   for (unsigned address : doubles) planted.push_back(env.reference.current().slot_at(address));
 
-  // Action words and counter pairs read in the same pass
+  // Plant errors in action words and counter pairs of the same pass
   ecc::flipActionBits(env, 30, {env.rng().below(fa::kActionWordW)});
   ecc::flipActionBits(env, 150, {env.rng().below(fa::kActionWordW)});
   ecc::flipActionBits(env, 90, {3, 33});
@@ -58,7 +58,7 @@ TB_TEST(t_ecc_scrub_repair, 805) {
   ecc::clearRecord(env);
   ecc::checkRegisters(env, "before the scrub");
 
-  // One pass finds them all and fixes the single errors
+  // Scrub one pass, which fixes the single errors
   ecc::runScrub(env, fa::kNumBuckets);
   const fa::Model& model = env.reference.current();
   for (unsigned address : singles) {
@@ -82,7 +82,7 @@ TB_TEST(t_ecc_scrub_repair, 805) {
               pair.uncorrectable);
   }
 
-  // The next pass reads other action words and counter pairs and reports the uncorrectable slots again
+  // Scrub the next pass, which reports the uncorrectable slots again
   ecc::runScrub(env, fa::kNumBuckets);
   readSlotBuckets(env, doubles);
 }
@@ -92,8 +92,9 @@ TB_TEST(t_ecc_fix_race, 806) {
   place::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
 
-  // Two full buckets that a new rule can enter only by a move, and one rule in each of two more.
-  // Each phase uses buckets of its own, since a bucket fixed twice in one scrub pass is a hard error.
+  // Build two full buckets that a new rule enters only by a move, and one rule in each of two
+  // more buckets. Each phase uses buckets of its own, because a bucket fixed twice in one scrub
+  // pass is a hard error.
   constexpr unsigned kBucketA = 10;
   constexpr unsigned kBucketB = 20;
   constexpr unsigned kBucketC = 30;
@@ -112,7 +113,7 @@ TB_TEST(t_ecc_fix_race, 806) {
 
   place::KeyPool pool(env);
   for (unsigned phase = 0; phase < 3; ++phase) {
-    // Single errors in every slot of the buckets that the command writes
+    // Flip a bit in every valid slot of the buckets that the command writes
     std::vector<std::pair<unsigned, unsigned>> buckets;
     if (phase == 0) buckets = {{0, kBucketA}, {1, kBucketB}};
     if (phase == 1) buckets = {{0, kBucketC}};
@@ -126,7 +127,7 @@ TB_TEST(t_ecc_fix_race, 806) {
       }
     }
 
-    // Hits post fixes of those buckets while the command runs
+    // Post fixes of those buckets by hits while the command runs
     pool.set(hitsOfAll(env, rules, 8));
     pool.start(KeyMode::kFull);
     env.tick(100);
@@ -151,7 +152,7 @@ TB_TEST(t_ecc_fix_race, 806) {
     pool.stop();
     ecc::settleFixes(env);
 
-    // The fixes leave every bucket as the command wrote it, with no copy brought back
+    // Compare every bucket with the model, which brings back no copy
     for (const auto& bucket : buckets) env.reference.current().fix_bucket(0xff, bucket.second);
     for (const auto& bucket : buckets) place::readBucket(env, bucket.first, bucket.second);
     for (unsigned bucket = 21; bucket < 25; ++bucket) place::readBucket(env, 1, bucket);
@@ -176,8 +177,8 @@ TB_TEST(t_ecc_stuck_bit, 807) {
   auto backdoor = std::make_shared<place::BankBackdoor>();
   if (!backdoor->attach(env)) env.abort("no bank macro backdoor");
 
-  // The stuck cell holds a flipped bit of the hot rule's slot; the key source plants it again
-  // after every write of the cell
+  // Stick a bit of the hot rule's slot. The key source plants it again after every write of its
+  // cell.
   const unsigned stuckBit = 7;
   place::BankBackdoor::Location cell = ecc::plantTracked(env, *backdoor, address, stuckBit);
   const bool stuck = backdoor->read(cell);
@@ -197,7 +198,7 @@ TB_TEST(t_ecc_stuck_bit, 807) {
   env.apb.write(reg::kIrqStatus, fa::kIrqEventHardError);
   uint64_t walkStart = ecc::walkSteps(env);
 
-  // Full key load with a command stream
+  // Run full key load with a command stream
   KeyTraffic full;
   full.mode = KeyMode::kFull;
   env.keys.setTraffic(full);
@@ -231,7 +232,8 @@ TB_TEST(t_ecc_stuck_bit, 807) {
   env.progress("the walk took %llu steps", (unsigned long long)walked);
   env.check(walked > 0, "WALK_STATUS did not move under full load");
 
-  // One hard error in the pass: the first post is fixed, the next names a repaired address
+  // Count one hard error in the pass. The first post is fixed and the next names a repaired
+  // address.
   fa::Model& model = env.reference.current();
   fa::FixPosts posts = model.lookup(hot.front()).posts;
   auto hotPosts = [&]() {
@@ -246,7 +248,7 @@ TB_TEST(t_ecc_stuck_bit, 807) {
   env.check(env.apb.read(reg::kIrqStatus) & fa::kIrqEventHardError, "IRQ_STATUS.HARD_ERROR clear");
   env.check(env.apb.read(ecc::kFixDrops) == 0, "fix posts dropped");
 
-  // Throughput without commands stays one key a cycle
+  // Measure the throughput without commands
   uint32_t guards = env.apb.read(reg::kGuardCount);
   env.keys.clearStats();
   env.keys.setBudget(20000);
@@ -257,8 +259,7 @@ TB_TEST(t_ecc_stuck_bit, 807) {
             "%llu key cycles lost and %u guard slots taken without commands",
             (unsigned long long)env.keys.stallCycles(), env.apb.read(reg::kGuardCount) - guards);
 
-  // A scrub pass with no keys fixes the cell once more and opens a new pass, whose hot keys
-  // record the second hard error
+  // Scrub with no keys, which fixes the cell once more and opens a new pass
   env.apb.write(reg::kCtrl, reg::kCtrlEnable);
   uint64_t walkedSteps = ecc::walkSteps(env) - walkStart;
   model.walk(unsigned(walkedSteps));
@@ -298,7 +299,7 @@ TB_TEST(t_ecc_fix_full, 808) {
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro backdoor");
 
-  // A corrected slot in twelve buckets, hit back to back so that the posts outrun the fixes
+  // Hit twelve corrected slots back to back, so that the posts outrun the fixes
   std::vector<place::BankBackdoor::Location> cells;
   std::vector<bool> planted;
   for (unsigned address : addresses) {
@@ -313,7 +314,7 @@ TB_TEST(t_ecc_fix_full, 808) {
   ecc::settleFixes(env, 2000);
   ecc::checkLinear(env, rules, "burst over twelve corrected slots");
 
-  // Every post left unfixed was dropped and counted; the events are one a key
+  // Match every unfixed bucket with a dropped post
   fa::Model& model = env.reference.current();
   for (const fa::Key& key : burst) model.record_corrected(model.lookup(key).cor);
   unsigned unfixed = 0;
@@ -331,7 +332,7 @@ TB_TEST(t_ecc_fix_full, 808) {
   ecc::checkRegisters(env, "after the burst");
   readSlotBuckets(env, addresses);
 
-  // Scrub passes fix what was dropped
+  // Fix the dropped buckets by scrub passes
   ecc::runScrub(env, 2 * fa::kNumBuckets);
   for (unsigned address : addresses) {
     env.check(model.slot_status_at(address) == fa::kEccClean, "slot 0x%04x not fixed by the scrub", address);
@@ -348,7 +349,7 @@ TB_TEST(t_ecc_cpl_full, 809) {
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro backdoor");
 
-  // A corrected slot and action word for the keys, a directory entry and a link word for the walk
+  // Plant errors for the key and for the walk
   place::BankBackdoor::Location cell = ecc::plantTracked(env, backdoor, address, 9);
   bool planted = backdoor.read(cell);
   ecc::flipActionBits(env, 33, {12});
@@ -364,7 +365,7 @@ TB_TEST(t_ecc_cpl_full, 809) {
   env.check(reg::cplqCount(status) == kQueueDepth && reg::cmdqCount(status) + ((status >> 1) & 1) >= 1,
             "STATUS 0x%08x, expected a full completion queue and a waiting command", status);
 
-  // A key posts the fixes, and the walk runs while the queue stays full
+  // Post fixes by a key and run the walk while the queue stays full
   fa::Key key = place::hitsOf(env, rule, 1).front();
   fa::Outcome outcome = env.reference.current().lookup(key);
   KeyTraffic gaps;

@@ -1,4 +1,4 @@
-// ECC tests of reset: random initial contents and a reset with fixes queued
+// ECC reset tests
 
 #include "ecc.h"
 
@@ -40,7 +40,7 @@ void releaseWithRepair(Env& env) {
 TB_TEST(t_ecc_init_random, 812) {
   env.setWatchdog(20000000);
 
-  // The bank macros start from the contents that the harness draws from the seed
+  // Check that the bank macros start from random contents
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro backdoor");
   std::vector<uint32_t> contents = backdoor.snapshot();
@@ -67,7 +67,7 @@ TB_TEST(t_ecc_reset_traffic, 814) {
   ecc::flipActionBits(env, 3, {7});
   ecc::flipDirectoryBits(env, 105, {11});
 
-  // Full-rate hits post more fixes than the queue holds, with commands and repair running
+  // Post more fixes than the queue holds, with commands and repair running
   place::KeyPool pool(env);
   std::vector<fa::Key> keys;
   for (const fa::Rule& rule : rules) {

@@ -310,7 +310,7 @@ void checkEmpty(Env& env, unsigned stride) {
   env.reference.setSnapshots(true);
   env.host.checkOccupancy("tables after the reset");
 
-  // Every bank empty, and every key a miss
+  // Set up every partition and miss with every key
   for (unsigned p = 0; p < fa::kNumPartitions; ++p) {
     fa::PartCfg config = partition(p % 2, positionsFrom(p < 2 ? kPosLane0 : kPosSport));
     runDone(env, fa::cmd_setup_partition(p, config));

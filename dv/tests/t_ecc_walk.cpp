@@ -1,4 +1,4 @@
-// ECC tests of the rule directory and copy links: engine commands and the walk
+// ECC directory and link tests
 
 #include "ecc.h"
 
@@ -33,7 +33,7 @@ TB_TEST(t_ecc_dir_links, 811) {
   place::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
 
-  // Two full buckets that the next insert enters by a move, and two rules of two copies each
+  // Build two full buckets that the next insert enters by a move, and two rules of two copies
   place::Layout layout(env, 0, fa::kIpv4, 200, 201);
   for (unsigned i = 0; i < 4; ++i) layout.put(10, 21 + i, 0);
   for (unsigned i = 0; i < 4; ++i) layout.put(11 + i, 20, 1);
@@ -49,7 +49,7 @@ TB_TEST(t_ecc_dir_links, 811) {
   rules.push_back(modified);
   ecc::clearRecord(env);
 
-  // Delete and modify action walk the corrected words as if they were clean
+  // Delete and modify rules over corrected words
   flipRuleWords(env, deleted.number);
   env.check(place::remove(env, deleted.number) == fa::kDone, "delete of rule %u over corrected words failed",
             deleted.number);
@@ -60,7 +60,7 @@ TB_TEST(t_ecc_dir_links, 811) {
   place::readRule(env, modified.number);
   env.host.run(fa::cmd_raw_dir_read(deleted.number));
 
-  // An insert moves a resident whose entry and link word are corrected
+  // Insert a rule that moves a resident with corrected words
   fa::Rule mover = layout.rule(900, 10, 20);
   fa::Model trial = env.reference.current();
   trial.execute(fa::cmd_insert(mover));
@@ -79,7 +79,7 @@ TB_TEST(t_ecc_dir_links, 811) {
   ecc::sendFull(env, hitsOfAll(env, rules, 10));
   ecc::checkLinear(env, rules, "after the commands");
 
-  // The walk fixes single errors and reports each word, and leaves two-bit errors as stored
+  // Leave single and two-bit errors to the walk
   std::vector<unsigned> entries = {modified.number, resident, 5000};
   std::vector<unsigned> links;
   for (const fa::CopyAddr& copy : env.reference.current().copies_of(modified.number)) links.push_back(copy.addr);
@@ -105,7 +105,7 @@ TB_TEST(t_ecc_dir_links, 811) {
               "link word of slot 0x%04x after the walk: flags %u %u", address, link.corrected, link.uncorrectable);
   }
 
-  // The repaired words serve the next commands
+  // Modify and delete over the repaired words
   env.check(place::modify(env, modified.number, 47) == fa::kDone, "modify action after the walk failed");
   rules.back().action = 47;
   env.check(place::remove(env, resident) == fa::kDone, "delete of rule %u after the walk failed", resident);
