@@ -262,6 +262,9 @@ TB_TEST(t_ecc_action, 804) {
 }
 
 TB_TEST(t_ecc_latency, 813) {
+  env.check(kLatency == 21 && kResultFifoDepth == 25,
+            "the harness expects latency %u and %u credits, the specification gives 21 and 25", kLatency,
+            kResultFifoDepth);
   ecc::setUp(env);
   std::vector<fa::Rule> rules;
   for (unsigned i = 0; i < 24; ++i) rules.push_back(ecc::ipv4At(100 + i, 1 + i, 0x5000 + 37 * i));
@@ -290,10 +293,11 @@ TB_TEST(t_ecc_latency, 813) {
     env.progress("latency %llu cycles: %llu results", (unsigned long long)item.first,
                  (unsigned long long)item.second);
   }
-  env.check(histogram.size() == 1 && histogram.begin()->first == 21, "latency not fixed at 21 cycles");
+  env.check(histogram.size() == 1 && histogram.begin()->first == kLatency, "latency not fixed at %u cycles",
+            kLatency);
 
   // Hold result_ready_i low until the credits are taken
-  const size_t credits = 25;
+  const size_t credits = kResultFifoDepth;
   env.results.forceReady(0);
   KeyTraffic full;
   full.mode = KeyMode::kFull;
