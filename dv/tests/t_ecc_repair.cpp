@@ -130,7 +130,7 @@ TB_TEST(t_ecc_fix_race, 806) {
     // Post fixes of those buckets by hits while the command runs
     pool.set(hitsOfAll(env, rules, 8));
     pool.start(KeyMode::kFull);
-    env.tick(100);
+    env.tick(2 * kLatency);
     const char* name = phase == 0 ? "insert with a move" : phase == 1 ? "delete" : "modify action";
     env.progress("%s with fixes of its buckets queued", name);
     if (phase == 0) {
