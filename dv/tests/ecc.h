@@ -11,19 +11,6 @@
 namespace tb {
 namespace ecc {
 
-// ECC status registers and the bits that the tests use
-constexpr uint16_t kEccStatus = 0x018;
-constexpr uint16_t kUncAddr = 0x01C;
-constexpr uint16_t kUncCount = 0x020;
-constexpr uint16_t kCorAddr = 0x038;
-constexpr uint16_t kCorCount = 0x03C;
-constexpr uint16_t kHardAddr = 0x070;
-constexpr uint16_t kHardCount = 0x074;
-constexpr uint16_t kFixDrops = 0x078;
-constexpr uint16_t kScrubPos = 0x07C;
-constexpr uint16_t kWalkStatus = 0x158;
-constexpr uint32_t kCtrlWalkEn = 1u << 2;
-
 // Slot bits of the fields that a key compares or the lookup uses
 struct SlotField {
   const char* name;

@@ -37,8 +37,8 @@ fa::CounterWords planted(Env& env, uint64_t packets, uint64_t bytes, bool twoBit
   return ecc::flippedCounter(words, bits);
 }
 
-uint64_t uncCount(Env& env) { return env.apb.read(ecc::kUncCount); }
-uint64_t corCount(Env& env) { return env.apb.read(ecc::kCorCount); }
+uint64_t uncCount(Env& env) { return env.apb.read(reg::kUncCount); }
+uint64_t corCount(Env& env) { return env.apb.read(reg::kCorCount); }
 
 }  // namespace
 

@@ -41,10 +41,10 @@ void sendCorrectedFull(Env& env, const std::vector<fa::Key>& keys, unsigned addr
   fa::Model& model = env.reference.current();
   fa::Outcome outcome = model.lookup(keys.front());
   ecc::expectEvent(env, outcome.cor, fa::kSrcSlot, address, false, what);
-  uint32_t before = env.apb.read(ecc::kCorCount);
+  uint32_t before = env.apb.read(reg::kCorCount);
   ecc::sendFull(env, keys);
   ecc::settleFixes(env);
-  uint32_t events = env.apb.read(ecc::kCorCount) - before;
+  uint32_t events = env.apb.read(reg::kCorCount) - before;
   env.progress("%s: %u of %zu keys found the corrected slot before its fix", what, events, keys.size());
   env.check(events >= 1 && events <= keys.size(), "%s: COR_COUNT grew by %u for %zu keys", what, events,
             keys.size());
@@ -70,13 +70,13 @@ TB_TEST(t_ecc_slot_fields, 801) {
     env.progress("slot bit %u (%s) flipped", bit, field.name);
 
     env.results.keepResults(true);
-    env.apb.write(reg::kIrqStatus, fa::kIrqEventCorrected);
+    env.apb.write(reg::kIrqStatus, reg::kIrqCorrected);
     fa::Outcome outcome = ecc::sendChecked(env, place::hitsOf(env, rules[0], 1).front(), field.name);
     ecc::expectEvent(env, outcome.cor, fa::kSrcSlot, address, false, field.name);
     env.check(!outcome.unc.valid && !outcome.result.error, "%s: the model gives an uncorrectable event",
               field.name);
     ecc::checkLinear(env, rules, field.name);
-    env.check(env.apb.read(reg::kIrqStatus) & fa::kIrqEventCorrected, "%s: IRQ_STATUS.CORRECTED clear",
+    env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqCorrected, "%s: IRQ_STATUS.CORRECTED clear",
               field.name);
 
     // Check the fix, and close the hard-error window by a scrub pass

@@ -157,9 +157,9 @@ TB_TEST(t_ecc_fix_race, 806) {
     for (const auto& bucket : buckets) place::readBucket(env, bucket.first, bucket.second);
     for (unsigned bucket = 21; bucket < 25; ++bucket) place::readBucket(env, 1, bucket);
     for (unsigned bucket = 11; bucket < 15; ++bucket) place::readBucket(env, 0, bucket);
-    env.check(env.apb.read(ecc::kHardCount) == 0 && env.apb.read(ecc::kFixDrops) == 0,
-              "%s: HARD_COUNT %u and FIX_DROPS %u", name, env.apb.read(ecc::kHardCount),
-              env.apb.read(ecc::kFixDrops));
+    env.check(env.apb.read(reg::kHardCount) == 0 && env.apb.read(reg::kFixDrops) == 0,
+              "%s: HARD_COUNT %u and FIX_DROPS %u", name, env.apb.read(reg::kHardCount),
+              env.apb.read(reg::kFixDrops));
     env.check(phase == 0 || slotsOfRule(env.reference.current(), deleted.number).empty(),
               "the model keeps a copy of the deleted rule");
     env.results.keepResults(true);
@@ -194,8 +194,8 @@ TB_TEST(t_ecc_stuck_bit, 807) {
     return (*keys)[environment->rng().below(uint32_t(keys->size()))];
   });
   ecc::clearRecord(env);
-  env.apb.write(reg::kCtrl, reg::kCtrlEnable | ecc::kCtrlWalkEn);
-  env.apb.write(reg::kIrqStatus, fa::kIrqEventHardError);
+  env.apb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlWalkEn);
+  env.apb.write(reg::kIrqStatus, reg::kIrqHardError);
   uint64_t walkStart = ecc::walkSteps(env);
 
   // Run full key load with a command stream
@@ -242,11 +242,11 @@ TB_TEST(t_ecc_stuck_bit, 807) {
     model.post_fixes(posts);
   };
   hotPosts();
-  env.check(env.apb.read(ecc::kHardCount) == 1 && env.apb.read(ecc::kHardAddr) == model.hard_addr(),
-            "HARD_COUNT %u HARD_ADDR 0x%08x, expected 1 and 0x%08x", env.apb.read(ecc::kHardCount),
-            env.apb.read(ecc::kHardAddr), model.hard_addr());
-  env.check(env.apb.read(reg::kIrqStatus) & fa::kIrqEventHardError, "IRQ_STATUS.HARD_ERROR clear");
-  env.check(env.apb.read(ecc::kFixDrops) == 0, "fix posts dropped");
+  env.check(env.apb.read(reg::kHardCount) == 1 && env.apb.read(reg::kHardAddr) == model.hard_addr(),
+            "HARD_COUNT %u HARD_ADDR 0x%08x, expected 1 and 0x%08x", env.apb.read(reg::kHardCount),
+            env.apb.read(reg::kHardAddr), model.hard_addr());
+  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqHardError, "IRQ_STATUS.HARD_ERROR clear");
+  env.check(env.apb.read(reg::kFixDrops) == 0, "fix posts dropped");
 
   // Measure the throughput without commands
   uint32_t guards = env.apb.read(reg::kGuardCount);
@@ -279,13 +279,13 @@ TB_TEST(t_ecc_stuck_bit, 807) {
     model.scrub(1);
     if (model.slot_status_at(address) == fa::kEccClean) model.upset_slot(address, stuckBit);
   }
-  env.check(env.apb.read(ecc::kHardCount) == model.hard_count(), "HARD_COUNT %u after the scrub, the model %u",
-            env.apb.read(ecc::kHardCount), model.hard_count());
+  env.check(env.apb.read(reg::kHardCount) == model.hard_count(), "HARD_COUNT %u after the scrub, the model %u",
+            env.apb.read(reg::kHardCount), model.hard_count());
   env.keys.setBudget(2000);
   waitResults(env);
   hotPosts();
-  env.check(env.apb.read(ecc::kHardCount) == model.hard_count() && model.hard_count() == 2,
-            "HARD_COUNT %u in the second pass, the model %u", env.apb.read(ecc::kHardCount), model.hard_count());
+  env.check(env.apb.read(reg::kHardCount) == model.hard_count() && model.hard_count() == 2,
+            "HARD_COUNT %u in the second pass, the model %u", env.apb.read(reg::kHardCount), model.hard_count());
 }
 
 TB_TEST(t_ecc_fix_full, 808) {
@@ -327,7 +327,7 @@ TB_TEST(t_ecc_fix_full, 808) {
     }
   }
   env.progress("%u of %zu buckets left unfixed, FIX_DROPS %u", unfixed, addresses.size(),
-               env.apb.read(ecc::kFixDrops));
+               env.apb.read(reg::kFixDrops));
   env.check(unfixed > 0, "every post was fixed, so the queue never filled");
   ecc::checkRegisters(env, "after the burst");
   readSlotBuckets(env, addresses);
@@ -372,7 +372,7 @@ TB_TEST(t_ecc_cpl_full, 809) {
   gaps.mode = KeyMode::kGaps;
   sendKeys(env, {key}, gaps);
   uint64_t first = ecc::walkSteps(env);
-  env.apb.write(reg::kCtrl, reg::kCtrlEnable | ecc::kCtrlWalkEn);
+  env.apb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlWalkEn);
   env.tick(3000);
   env.check(backdoor.read(cell) != planted, "the slot was not fixed while the completion queue was full");
   env.check(ecc::walkSteps(env) > first, "the walk made %llu steps while the completion queue was full",
@@ -387,7 +387,7 @@ TB_TEST(t_ecc_cpl_full, 809) {
   }
   env.apb.write(reg::kCtrl, reg::kCtrlEnable);
   env.tick(100);
-  uint32_t cor = env.apb.read(ecc::kCorCount);
+  uint32_t cor = env.apb.read(reg::kCorCount);
   env.host.drain();
   ecc::recordLookups(env, {key});
   ecc::expectEvent(env, outcome.cor, fa::kSrcSlot, address, true, "slot and action word");

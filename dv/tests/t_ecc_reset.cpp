@@ -5,7 +5,7 @@
 namespace tb {
 namespace {
 
-constexpr uint32_t kRepairOn = reg::kCtrlEnable | reg::kCtrlScrubEn | ecc::kCtrlWalkEn;
+constexpr uint32_t kRepairOn = reg::kCtrlEnable | reg::kCtrlScrubEn | reg::kCtrlWalkEn;
 
 // Release the reset with scrubbing and the walk enabled by the first access, let them run past the
 // initialization, then stop them and bring the model's pointers to the block's
@@ -80,7 +80,7 @@ TB_TEST(t_ecc_reset_traffic, 814) {
   for (unsigned i = 0; i < 6; ++i) env.host.push(fa::cmd_read_action(1 + i));
   env.tick(120);
   env.progress("reset with %zu keys in flight, FIX_DROPS %u", env.results.outstanding(),
-               env.apb.read(ecc::kFixDrops));
+               env.apb.read(reg::kFixDrops));
   env.assertReset();
   env.tick(8);
   releaseWithRepair(env);

@@ -88,9 +88,9 @@ void flipLinkBits(Env& env, unsigned address, const std::vector<unsigned>& bits)
 }
 
 void clearRecord(Env& env) {
-  env.apb.write(kEccStatus, 1u | 1u << 8);
+  env.apb.write(reg::kEccStatus, 1u | 1u << 8);
   env.reference.current().clear_ecc_status(true, true);
-  uint32_t status = env.apb.read(kEccStatus);
+  uint32_t status = env.apb.read(reg::kEccStatus);
   env.check((status & 0x303) == 0, "ECC_STATUS 0x%08x after the clear", status);
 }
 
@@ -116,14 +116,14 @@ void checkRegisters(Env& env, const char* what) {
     uint16_t address;
     uint32_t expected;
   };
-  const Item items[] = {{"ECC_STATUS", kEccStatus, model.ecc_status()},
-                        {"UNC_ADDR", kUncAddr, model.unc_addr()},
-                        {"UNC_COUNT", kUncCount, model.unc_count()},
-                        {"COR_ADDR", kCorAddr, model.cor_addr()},
-                        {"COR_COUNT", kCorCount, model.cor_count()},
-                        {"HARD_ADDR", kHardAddr, model.hard_addr()},
-                        {"HARD_COUNT", kHardCount, model.hard_count()},
-                        {"FIX_DROPS", kFixDrops, model.fix_drops()}};
+  const Item items[] = {{"ECC_STATUS", reg::kEccStatus, model.ecc_status()},
+                        {"UNC_ADDR", reg::kUncAddr, model.unc_addr()},
+                        {"UNC_COUNT", reg::kUncCount, model.unc_count()},
+                        {"COR_ADDR", reg::kCorAddr, model.cor_addr()},
+                        {"COR_COUNT", reg::kCorCount, model.cor_count()},
+                        {"HARD_ADDR", reg::kHardAddr, model.hard_addr()},
+                        {"HARD_COUNT", reg::kHardCount, model.hard_count()},
+                        {"FIX_DROPS", reg::kFixDrops, model.fix_drops()}};
   for (const Item& item : items) {
     uint32_t seen = env.apb.read(item.address);
     env.check(seen == item.expected, "%s: %s 0x%08x, the model gives 0x%08x", what, item.name, seen,
@@ -173,7 +173,7 @@ uint64_t scrubReads(Env& env) {
 }
 
 uint64_t walkSteps(Env& env) {
-  uint32_t status = env.apb.read(kWalkStatus);
+  uint32_t status = env.apb.read(reg::kWalkStatus);
   return uint64_t(status >> 16) * fa::kNumRules + (status & 0x1fff);
 }
 
@@ -201,7 +201,7 @@ void runScrub(Env& env, unsigned reads) {
   settleFixes(env);
   uint64_t last = scrubReads(env);
   model.scrub(unsigned(last - first));
-  uint32_t position = env.apb.read(kScrubPos);
+  uint32_t position = env.apb.read(reg::kScrubPos);
   env.check(position == model.scrub_pos(), "SCRUB_POS 0x%08x after %llu scrub reads, the model 0x%08x",
             position, (unsigned long long)(last - first), model.scrub_pos());
   env.progress("scrub reads %llu to %llu done", (unsigned long long)first, (unsigned long long)last - 1);
@@ -213,7 +213,7 @@ void runWalk(Env& env, unsigned steps) {
   fa::Model& model = env.reference.current();
   uint64_t first = walkSteps(env);
   uint32_t ctrl = env.apb.read(reg::kCtrl);
-  env.apb.write(reg::kCtrl, ctrl | kCtrlWalkEn);
+  env.apb.write(reg::kCtrl, ctrl | reg::kCtrlWalkEn);
   uint64_t start = env.cycle();
   while (walkSteps(env) < first + steps) {
     if (env.cycle() - start > 40ull * steps + 20000) {
@@ -222,11 +222,11 @@ void runWalk(Env& env, unsigned steps) {
     }
     env.tick(64);
   }
-  env.apb.write(reg::kCtrl, ctrl & ~kCtrlWalkEn);
+  env.apb.write(reg::kCtrl, ctrl & ~reg::kCtrlWalkEn);
   settleFixes(env, 100);
   uint64_t last = walkSteps(env);
   model.walk(unsigned(last - first));
-  uint32_t status = env.apb.read(kWalkStatus);
+  uint32_t status = env.apb.read(reg::kWalkStatus);
   env.check(status == model.walk_status(), "WALK_STATUS 0x%08x, the model 0x%08x", status,
             model.walk_status());
   env.progress("walk steps %llu to %llu done", (unsigned long long)first, (unsigned long long)last - 1);
