@@ -33,16 +33,14 @@ void writeCounterRaw(Env& env, unsigned rule, const fa::CounterWords& words);
 void flipDirectoryBits(Env& env, unsigned rule, const std::vector<unsigned>& bits);
 void flipLinkBits(Env& env, unsigned address, const std::vector<unsigned>& bits);
 
-// Registers against the model's record. The harness's model counts hits and runs commands, the
-// tests add the lookup, scrub and walk events that they cause.
-void clearRecord(Env& env);
-void checkRegisters(Env& env, const char* what);
+// Check an event that the model gives against the one the test means to plant
 std::string eventText(const fa::EccEvent& event);
 void expectEvent(Env& env, const fa::EccEvent& event, unsigned source, unsigned address, bool more,
                  const char* what);
 
 // Record the lookup events of keys on the model's current state, and post each fix once, as the
-// block does once the keys are through. Keys at full rate that find a corrected word are counted
+// block does once the keys are through. The harness's model counts hits and runs commands, so
+// the tests add the lookup, scrub and walk events before they compare the registers with it. Keys at full rate that find a corrected word are counted
 // until its fix lands, so this serves only keys that find none, or keys sent one at a time.
 void recordLookups(Env& env, const std::vector<fa::Key>& keys);
 

@@ -81,7 +81,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
   }
   env.progress("hits after the write: %u, before it: %u", after, before);
   env.check(after > 0 && before > 0, "the delays did not place hits on both sides of the write");
-  ecc::checkRegisters(env, "after the hits");
+  env.host.checkEcc(env.reference.current(), "after the hits");
 
   // Read and clear at each delay after the write
   for (unsigned delay = 0; delay < 16; ++delay) {
@@ -95,7 +95,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
     env.host.push(fa::cmd_raw_cnt_read(r, false));
     env.host.drain();
   }
-  ecc::checkRegisters(env, "after the read-and-clears");
+  env.host.checkEcc(env.reference.current(), "after the read-and-clears");
 
   // Scrub the pair at each offset from the write
   unsigned scrubAfter = 0;
@@ -137,7 +137,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
     env.host.push(fa::cmd_raw_cnt_read(index, true));
     env.host.push(fa::cmd_read_counter(index, false));
     env.host.drain();
-    ecc::checkRegisters(env, "after a scrub read near the write");
+    env.host.checkEcc(env.reference.current(), "after a scrub read near the write");
   }
   env.progress("scrub reads after the write: %u, before it: %u", scrubAfter, scrubBefore);
   env.check(scrubAfter > 0 && scrubBefore > 0, "the offsets did not place scrub reads on both sides of the write");
@@ -180,7 +180,7 @@ TB_TEST(t_ecc_counter_raw, 810) {
   }
   env.progress("corner case: hit first %u times, clear first %u times", hitFirst, clearFirst);
   env.check(hitFirst > 0 && clearFirst > 0, "the delays did not place the hit on both sides of the clear");
-  ecc::checkRegisters(env, "after the corner case");
+  env.host.checkEcc(env.reference.current(), "after the corner case");
 }
 
 }  // namespace tb

@@ -32,7 +32,7 @@ void sendQuiet(Env& env, const std::vector<fa::Key>& keys, const char* what) {
   ecc::recordLookups(env, keys);
   ecc::sendFull(env, keys);
   ecc::settleFixes(env);
-  ecc::checkRegisters(env, what);
+  env.host.checkEcc(env.reference.current(), what);
 }
 
 // Full-rate keys on a corrected slot count an event until the fix lands, so the count is taken
@@ -50,7 +50,7 @@ void sendCorrectedFull(Env& env, const std::vector<fa::Key>& keys, unsigned addr
             keys.size());
   for (uint32_t i = 0; i < events; ++i) model.record_corrected(outcome.cor);
   model.post_fixes(outcome.posts);
-  ecc::checkRegisters(env, what);
+  env.host.checkEcc(env.reference.current(), what);
 }
 
 }  // namespace
@@ -236,7 +236,7 @@ TB_TEST(t_ecc_action, 804) {
   word = env.host.run(fa::cmd_read_action(20));
   env.check(word.uncorrectable, "READ_ACTION does not flag two flipped bits");
   std::vector<fa::Key> keys = place::hitsOf(env, rule, 150);
-  ecc::clearRecord(env);
+  env.host.clearEcc(true, true);
   uint64_t errors = env.results.errorCount();
   sendQuiet(env, keys, "full rate on an uncorrectable action word");
   env.check(env.results.errorCount() - errors == keys.size(), "%llu of %zu results carried the error flag",

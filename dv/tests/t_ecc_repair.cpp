@@ -55,8 +55,8 @@ TB_TEST(t_ecc_scrub_repair, 805) {
   ecc::writeCounterRaw(env, 200, ecc::flippedCounter(counts, {73 + env.rng().below(74)}));
   ecc::writeCounterRaw(env, 120, ecc::flippedCounter(counts, {5, 40}));
   env.progress("planted 6 single and 2 double slot errors, 3 action words and 3 counter pairs");
-  ecc::clearRecord(env);
-  ecc::checkRegisters(env, "before the scrub");
+  env.host.clearEcc(true, true);
+  env.host.checkEcc(env.reference.current(), "before the scrub");
 
   // Scrub one pass, which fixes the single errors
   ecc::runScrub(env, fa::kNumBuckets);
@@ -193,7 +193,7 @@ TB_TEST(t_ecc_stuck_bit, 807) {
     if (backdoor->read(cell) != stuck) backdoor->flip(cell);
     return (*keys)[environment->rng().below(uint32_t(keys->size()))];
   });
-  ecc::clearRecord(env);
+  env.host.clearEcc(true, true);
   env.apb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlWalkEn);
   env.apb.write(reg::kIrqStatus, reg::kIrqHardError);
   uint64_t walkStart = ecc::walkSteps(env);
@@ -308,7 +308,7 @@ TB_TEST(t_ecc_fix_full, 808) {
   }
   std::vector<fa::Key> burst;
   for (const fa::Rule& rule : rules) burst.push_back(place::hitsOf(env, rule, 1).front());
-  ecc::clearRecord(env);
+  env.host.clearEcc(true, true);
   env.results.keepResults(true);
   ecc::sendFull(env, burst);
   ecc::settleFixes(env, 2000);
@@ -329,7 +329,7 @@ TB_TEST(t_ecc_fix_full, 808) {
   env.progress("%u of %zu buckets left unfixed, FIX_DROPS %u", unfixed, addresses.size(),
                env.apb.read(reg::kFixDrops));
   env.check(unfixed > 0, "every post was fixed, so the queue never filled");
-  ecc::checkRegisters(env, "after the burst");
+  env.host.checkEcc(env.reference.current(), "after the burst");
   readSlotBuckets(env, addresses);
 
   // Fix the dropped buckets by scrub passes
@@ -355,7 +355,7 @@ TB_TEST(t_ecc_cpl_full, 809) {
   ecc::flipActionBits(env, 33, {12});
   ecc::flipDirectoryBits(env, 600, {4});
   ecc::flipLinkBits(env, linkAddress, {20});
-  ecc::clearRecord(env);
+  env.host.clearEcc(true, true);
 
   // Fill the completion queue and leave one command waiting behind it
   for (unsigned i = 0; i < kQueueDepth; ++i) env.host.push(fa::cmd_nop());
@@ -393,7 +393,7 @@ TB_TEST(t_ecc_cpl_full, 809) {
   ecc::expectEvent(env, outcome.cor, fa::kSrcSlot, address, true, "slot and action word");
   model.walk(unsigned(ecc::walkSteps(env) - first));
   env.check(cor == model.cor_count(), "COR_COUNT %u with the queue full, the model %u", cor, model.cor_count());
-  ecc::checkRegisters(env, "after the full completion queue");
+  env.host.checkEcc(env.reference.current(), "after the full completion queue");
   place::readBucket(env, ecc::bankOf(address), ecc::bucketOf(address));
   fa::Completion word = env.host.run(fa::cmd_read_action(33));
   env.check(!word.corrected, "action word 33 not fixed");

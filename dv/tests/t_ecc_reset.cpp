@@ -32,7 +32,7 @@ void releaseWithRepair(Env& env) {
   env.check(scrubs >= fa::kNumBuckets && steps > 0, "the scrubber or the walk did not run after the initialization");
   model.scrub(unsigned(scrubs));
   model.walk(unsigned(steps));
-  ecc::checkRegisters(env, "after the initialization");
+  env.host.checkEcc(env.reference.current(), "after the initialization");
 }
 
 }  // namespace
@@ -40,20 +40,20 @@ void releaseWithRepair(Env& env) {
 TB_TEST(t_ecc_init_random, 812) {
   env.setWatchdog(20000000);
 
-  // Check that the bank macros start from random contents
+  // Fill every macro with random contents and check them in the banks
+  env.assertReset();
+  env.fillRams(true);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro backdoor");
   std::vector<uint32_t> contents = backdoor.snapshot();
   size_t nonzero = 0;
   for (uint32_t word : contents) nonzero += word != 0;
-  env.progress("%zu of %zu bank words hold bits before the reset", nonzero, contents.size());
-  env.check(nonzero > contents.size() / 2, "the bank macros do not start from random contents");
-
-  env.assertReset();
+  env.progress("%zu of %zu bank words hold bits in reset", nonzero, contents.size());
+  env.check(nonzero > contents.size() / 2, "the bank macros do not hold random contents");
   env.tick(5);
   releaseWithRepair(env);
   ecc::checkEmpty(env, 4);
-  ecc::checkRegisters(env, "after the table check");
+  env.host.checkEcc(env.reference.current(), "after the table check");
 }
 
 TB_TEST(t_ecc_reset_traffic, 814) {
@@ -82,10 +82,11 @@ TB_TEST(t_ecc_reset_traffic, 814) {
   env.progress("reset with %zu keys in flight, FIX_DROPS %u", env.results.outstanding(),
                env.apb.read(reg::kFixDrops));
   env.assertReset();
+  env.fillRams(true);
   env.tick(8);
   releaseWithRepair(env);
   ecc::checkEmpty(env, 4);
-  ecc::checkRegisters(env, "after the table check");
+  env.host.checkEcc(env.reference.current(), "after the table check");
 }
 
 }  // namespace tb

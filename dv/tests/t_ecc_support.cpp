@@ -87,13 +87,6 @@ void flipLinkBits(Env& env, unsigned address, const std::vector<unsigned>& bits)
   runDone(env, fa::cmd_raw_link_write(address, false, link, true, unsigned(stored >> fa::kLinkW) & 0x7f));
 }
 
-void clearRecord(Env& env) {
-  env.apb.write(reg::kEccStatus, 1u | 1u << 8);
-  env.reference.current().clear_ecc_status(true, true);
-  uint32_t status = env.apb.read(reg::kEccStatus);
-  env.check((status & 0x303) == 0, "ECC_STATUS 0x%08x after the clear", status);
-}
-
 std::string eventText(const fa::EccEvent& event) {
   if (!event.valid) return "none";
   char text[64];
@@ -107,28 +100,6 @@ void expectEvent(Env& env, const fa::EccEvent& event, unsigned source, unsigned 
   env.check(event.valid && event.source == source && event.addr == address && event.more == more,
             "%s: the model gives %s, expected source %u address 0x%04x%s", what,
             eventText(event).c_str(), source, address, more ? " more" : "");
-}
-
-void checkRegisters(Env& env, const char* what) {
-  const fa::Model& model = env.reference.current();
-  struct Item {
-    const char* name;
-    uint16_t address;
-    uint32_t expected;
-  };
-  const Item items[] = {{"ECC_STATUS", reg::kEccStatus, model.ecc_status()},
-                        {"UNC_ADDR", reg::kUncAddr, model.unc_addr()},
-                        {"UNC_COUNT", reg::kUncCount, model.unc_count()},
-                        {"COR_ADDR", reg::kCorAddr, model.cor_addr()},
-                        {"COR_COUNT", reg::kCorCount, model.cor_count()},
-                        {"HARD_ADDR", reg::kHardAddr, model.hard_addr()},
-                        {"HARD_COUNT", reg::kHardCount, model.hard_count()},
-                        {"FIX_DROPS", reg::kFixDrops, model.fix_drops()}};
-  for (const Item& item : items) {
-    uint32_t seen = env.apb.read(item.address);
-    env.check(seen == item.expected, "%s: %s 0x%08x, the model gives 0x%08x", what, item.name, seen,
-              item.expected);
-  }
 }
 
 void recordLookups(Env& env, const std::vector<fa::Key>& keys) {
@@ -151,14 +122,14 @@ void recordLookups(Env& env, const std::vector<fa::Key>& keys) {
 }
 
 fa::Outcome sendChecked(Env& env, const fa::Key& key, const char* what) {
-  clearRecord(env);
+  env.host.clearEcc(true, true);
   fa::Outcome outcome = env.reference.current().lookup(key);
   KeyTraffic traffic;
   traffic.mode = KeyMode::kGaps;
   sendKeys(env, {key}, traffic);
   settleFixes(env);
   recordLookups(env, {key});
-  checkRegisters(env, what);
+  env.host.checkEcc(env.reference.current(), what);
   return outcome;
 }
 
@@ -205,7 +176,7 @@ void runScrub(Env& env, unsigned reads) {
   env.check(position == model.scrub_pos(), "SCRUB_POS 0x%08x after %llu scrub reads, the model 0x%08x",
             position, (unsigned long long)(last - first), model.scrub_pos());
   env.progress("scrub reads %llu to %llu done", (unsigned long long)first, (unsigned long long)last - 1);
-  checkRegisters(env, "after the scrub reads");
+  env.host.checkEcc(env.reference.current(), "after the scrub reads");
 }
 
 void runWalk(Env& env, unsigned steps) {
@@ -230,7 +201,7 @@ void runWalk(Env& env, unsigned steps) {
   env.check(status == model.walk_status(), "WALK_STATUS 0x%08x, the model 0x%08x", status,
             model.walk_status());
   env.progress("walk steps %llu to %llu done", (unsigned long long)first, (unsigned long long)last - 1);
-  checkRegisters(env, "after the walk steps");
+  env.host.checkEcc(env.reference.current(), "after the walk steps");
 }
 
 void setUp(Env& env) {

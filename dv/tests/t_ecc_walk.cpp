@@ -47,7 +47,7 @@ TB_TEST(t_ecc_dir_links, 811) {
               place::traceText(trace).c_str());
   }
   rules.push_back(modified);
-  ecc::clearRecord(env);
+  env.host.clearEcc(true, true);
 
   // Delete and modify rules over corrected words
   flipRuleWords(env, deleted.number);
@@ -74,7 +74,7 @@ TB_TEST(t_ecc_dir_links, 811) {
   rules.push_back(mover);
   place::readRule(env, resident);
   place::readRule(env, mover.number);
-  ecc::checkRegisters(env, "engine commands over corrected words");
+  env.host.checkEcc(env.reference.current(), "engine commands over corrected words");
   env.results.keepResults(true);
   ecc::sendFull(env, hitsOfAll(env, rules, 10));
   ecc::checkLinear(env, rules, "after the commands");
@@ -90,7 +90,7 @@ TB_TEST(t_ecc_dir_links, 811) {
   ecc::flipLinkBits(env, fa::slot_address(6, 3, 2), {0, 30});
   ecc::flipDirectoryBits(env, 6000, {1});
   ecc::flipLinkBits(env, 6000, {5});
-  ecc::clearRecord(env);
+  env.host.clearEcc(true, true);
   ecc::runWalk(env, fa::kNumRules + 16);
   for (unsigned rule : {modified.number, resident, 5000u, 5001u, 6000u}) {
     fa::Completion entry = env.host.run(fa::cmd_raw_dir_read(rule));
