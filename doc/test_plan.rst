@@ -628,7 +628,7 @@ Tests
      - Directory and link walk
    * - t_ecc_init_random
      - 812
-     - The block leaves reset from the random bank contents that the harness draws from the seed, with CTRL.SCRUB_EN and CTRL.WALK_EN set by the first access after the release. No scrub read or walk step is made during the initialization, and after it the counts are 0. Raw reads of word 2 of every slot, every action word and every fourth directory entry, link word and counter word equal the empty model, the occupancy is 0, every partition can be set up, and 2,000 random keys miss.
+     - Every memory macro is filled with bits drawn from the seed while the block is in reset, and the block leaves reset with CTRL.SCRUB_EN and CTRL.WALK_EN set by the first access after the release. No scrub read or walk step is made during the initialization, and after it the counts are 0. Raw reads of word 2 of every slot, every action word and every fourth directory entry, link word and counter word equal the empty model, the occupancy is 0, every partition can be set up, and 2,000 random keys miss.
      - Random initial contents, repair enabled before the initialization ends, full table check
      - DR-14
    * - t_ecc_latency
@@ -638,7 +638,7 @@ Tests
      - DR-18
    * - t_ecc_reset_traffic
      - 814
-     - Sixteen corrected slots under full-rate keys, with scrubbing, the walk and commands running, fill the fix queue, and the block is reset. After the release with repair enabled the tables are checked as in ``t_ecc_init_random``.
+     - Sixteen corrected slots under full-rate keys, with scrubbing, the walk and commands running, fill the fix queue, and the block is reset and its macros filled with random bits. After the release with repair enabled the tables are checked as in ``t_ecc_init_random``.
      - Reset with fixes queued
      - DR-14
 
