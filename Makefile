@@ -178,7 +178,7 @@ ifeq ($(FORMAL_FULL),1)
 FORMAL_JOBS += counter.sby:prove placer.sby:deep placer.sby:cover_full
 endif
 FORMAL_COUNTER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_ram_1r1w.sv macros/fakeregfile_128x64.sv \
-  fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
+  fa_secded_enc.sv fa_secded_dec.sv fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
 FORMAL_PLACER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_search.sv fa_place_move.sv \
   fa_slot_placer.sv) $(addprefix $(FORMAL_DIR)/,fv_placer.sv fv_write_sva.sv fv_placer_sva.sv tb_fv_placer.sv)
 FORMAL_FLOW_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_slot_arbiter.sv fa_result_fifo.sv) \

@@ -12,14 +12,19 @@ cover: mode cover
 cover: depth 14
 
 [engines]
-smtbmc yices
+bmc: abc bmc3
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -I . fa_pkg.sv fa_counter.sv fv_ram_tracked.sv fv_counter_ref.sv fv_counter.sv --top fv_counter
+read_slang -DSYNTHESIS -I . fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fa_counter.sv fv_ram_tracked.sv fv_counter_ref.sv fv_counter.sv --top fv_counter
 prep -top fv_counter
 
 [files]
 ../../rtl/fa_pkg.sv
+../../rtl/fa_ecc_matrix.svh
+../../rtl/fa_secded_enc.sv
+../../rtl/fa_secded_dec.sv
 ../../rtl/fa_counter.sv
 ../../rtl/fa_assert.svh
 fv_ram_tracked.sv
