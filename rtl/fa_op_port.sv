@@ -384,6 +384,12 @@ module fa_op_port
   // A slot with its keep bit set is written as given, stored check bits included, so that an
   // uncorrectable slot or a raw-mode write keeps its bits. Every other slot gets fresh check bits.
   logic [BucketW-1:0] owner_encoded;
+  logic               encode;
+
+  // Take the kind from the port once the operation is loaded, because a requester may move on to
+  // its next operation while the write data still settles
+  assign encode = (port_valid_q || !settle_idle) ? port_op_q.kind == OP_BANK_WRITE :
+      owner_op.kind == OP_BANK_WRITE;
 
   for (genvar s = 0; s < SlotsPerBucket; s++) begin : g_slot_enc
     fa_slot_t                  slot;
@@ -402,7 +408,7 @@ module fa_op_port
 
     always_comb begin
       slot_encoded = slot;
-      if (owner_op.kind == OP_BANK_WRITE && !owner_keep[s]) begin
+      if (encode && !owner_keep[s]) begin
         slot_encoded.ecc = check;
       end
     end
