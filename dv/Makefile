@@ -26,8 +26,9 @@ TEST_PLAN := $(ROOT)/doc/test_plan.rst
 # Design sources
 RTL_DIR ?= $(ROOT)/rtl
 list_files = $(addprefix $(dir $(1)),$(shell sed -e 's://.*$$::' -e '/^[[:space:]]*$$/d' -e '/^[[:space:]]*[-+]/d' $(1)))
-RTL_ARGS := -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f $(ROOT)/dv/tests/backdoor.sv
-RTL_DEPS := $(RTL_DIR)/fa_acl.f $(RTL_DIR)/fa_macros_sim.f $(ROOT)/dv/tests/backdoor.sv \
+TB_SV := $(ROOT)/dv/tests/backdoor.sv $(ROOT)/dv/harness/ram_fill.sv
+RTL_ARGS := -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f $(TB_SV)
+RTL_DEPS := $(RTL_DIR)/fa_acl.f $(RTL_DIR)/fa_macros_sim.f $(TB_SV) \
   $(wildcard $(RTL_DIR)/*.sv $(RTL_DIR)/*.svh $(RTL_DIR)/macros/*.sv)
 
 # Harness, tests, model and generator; files with their own main are left out
@@ -78,6 +79,10 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_dir_upset_delete_walks:711 t_dir_upset_modify_walks:712 t_dir_upset_first_check:713 \
   t_dir_upset_valid_walk:714 t_dir_upset_partition_cleanup:715 t_dir_upset_check_cleanup:716 \
   t_dir_upset_rollback:717 t_dir_upset_retry:718 \
+  t_ecc_slot_fields:801 t_ecc_ipv6_half:802 t_ecc_two_words:803 t_ecc_action:804 \
+  t_ecc_scrub_repair:805 t_ecc_fix_race:806 t_ecc_stuck_bit:807 t_ecc_fix_full:808 \
+  t_ecc_cpl_full:809 t_ecc_counter_raw:810 t_ecc_dir_links:811 t_ecc_init_random:812 \
+  t_ecc_latency:813 t_ecc_reset_traffic:814 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # Every test also runs on the second simulator, in make test all but the slowest there,
@@ -169,12 +174,12 @@ gate-inputs:
 	@test -f $(GATE_CELL_DIR)/empty.v || { echo "gate: FAIL: no cell models in $(GATE_CELL_DIR)"; exit 1; }
 	@test -f $(NETLIST) || { echo "gate: FAIL: no netlist at $(NETLIST), run make synth first"; exit 1; }
 
-$(GATE_BUILD)/fa_tb: $(NETLIST) $(TB_SRCS) $(TB_HDRS) $(ROOT)/dv/tests/backdoor.sv | gate-inputs
+$(GATE_BUILD)/fa_tb: $(NETLIST) $(TB_SRCS) $(TB_HDRS) $(TB_SV) | gate-inputs
 	@echo "Building the testbench on the netlist in $(GATE_BUILD)"
 	@rm -rf $@ $(GATE_BUILD)/obj
 	@mkdir -p $(GATE_BUILD)
 	$(SIM_VERILATE) $(VERILATE_FLAGS) --Mdir $(GATE_BUILD)/obj $(GATE_SOURCES) \
-	  $(ROOT)/dv/tests/backdoor.sv $(TB_SRCS)
+	  $(TB_SV) $(TB_SRCS)
 	cp $(GATE_BUILD)/obj/fa_tb $@
 
 gate-build: $(GATE_BUILD)/fa_tb
@@ -195,11 +200,13 @@ gate:
 # Unit testbenches, at the chip's size and at each reduced size of the layouts
 UNIT_COUNTER_SEED ?= 201
 UNIT_POLICER_SEED ?= 202
-UNIT_COUNTER_REDUCED_SEED ?= 203
+UNIT_COUNTER_SEED_1024 ?= 203
+UNIT_COUNTER_SEED_2048 ?= 205
 UNIT_POLICER_REDUCED_SEED ?= 204
 
 UNIT_counter_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
-  $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_counter.sv \
+  $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_secded_enc.sv \
+  $(RTL_DIR)/fa_secded_dec.sv $(RTL_DIR)/fa_counter.sv \
   $(ROOT)/dv/unit/counter/tb_counter.sv
 UNIT_policer_SRCS := $(RTL_DIR)/fa_pkg.sv $(RTL_DIR)/fa_ram_1r1w.sv \
   $(RTL_DIR)/macros/fakeregfile_128x64.sv $(RTL_DIR)/fa_policer_refill.sv \
@@ -243,7 +250,7 @@ endef
 
 $(eval $(call unit_testbench,unit-counter,counter,$(UNIT_COUNTER_SEED),))
 $(eval $(call unit_testbench,unit-policer,policer,$(UNIT_POLICER_SEED),))
-$(foreach size,$(UNIT_COUNTER_SIZES),$(eval $(call unit_testbench,unit-counter-$(size),counter,$(UNIT_COUNTER_REDUCED_SEED),NumPairs=$(size))))
+$(foreach size,$(UNIT_COUNTER_SIZES),$(eval $(call unit_testbench,unit-counter-$(size),counter,$(or $(UNIT_COUNTER_SEED_$(size)),$(error no seed for unit-counter-$(size))),NumPairs=$(size))))
 $(foreach size,$(UNIT_POLICER_SIZES),$(eval $(call unit_testbench,unit-policer-$(size),policer,$(UNIT_POLICER_REDUCED_SEED),NumMeters=$(size))))
 
 # Build and run one test on a mutated copy of the design
