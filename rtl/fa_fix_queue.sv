@@ -22,8 +22,8 @@ module fa_fix_queue
     output logic                            head_valid_o,
     output logic                            head_action_o,
     output logic           [ActionIdxW-1:0] head_index_o,
-    output logic           [  NumBanks-1:0] head_banks_o,
     input  logic                            pop_i,
+    output logic           [  NumBanks-1:0] active_banks_o,
     // Progress of the fix in flight
     input  logic                            fix_write_i,
     input  logic                            fix_done_i,
@@ -50,15 +50,30 @@ module fa_fix_queue
     return held.key == post ? (post.action ? NumBanks'(1) : held.banks) : '0;
   endfunction
 
-  fix_addr_t bucket_post;
-  fix_addr_t action_post;
+  fix_addr_t      bucket_post;
+  fix_addr_t      action_post;
+  fa_fix_bucket_t bucket_in_q;
+  fa_fix_action_t action_in_q;
+
+  // Register the posts, which arrive late in their cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bucket_in_q <= '0;
+      action_in_q <= '0;
+    end else begin
+      bucket_in_q       <= fix_bucket_i;
+      action_in_q       <= fix_action_i;
+      bucket_in_q.valid <= fix_bucket_i.valid && !init_busy_i;
+      action_in_q.valid <= fix_action_i.valid && !init_busy_i;
+    end
+  end
 
   always_comb begin
     bucket_post.key.action = 1'b0;
-    bucket_post.key.index  = ActionIdxW'(fix_bucket_i.bucket);
-    bucket_post.banks      = fix_bucket_i.bank_mask;
+    bucket_post.key.index  = ActionIdxW'(bucket_in_q.bucket);
+    bucket_post.banks      = bucket_in_q.bank_mask;
     action_post.key.action = 1'b1;
-    action_post.key.index  = fix_action_i.index;
+    action_post.key.index  = action_in_q.index;
     action_post.banks      = NumBanks'(1);
   end
 
@@ -102,9 +117,10 @@ module fa_fix_queue
 
   assign head_addr = entry_q[head_q];
 
-  // A post meets the fix in flight, or the head that it takes in this cycle
-  assign fly_valid = pop_i || active_q;
-  assign fly_addr  = pop_i ? head_addr : active_addr_q;
+  // A post meets the fix in flight. A post that meets the head in the cycle in which the head is
+  // taken merges into it and goes along with it, so the pop stays off the classification.
+  assign fly_valid = active_q;
+  assign fly_addr  = active_addr_q;
 
   // Classify one post
   function automatic post_t classify(logic valid, fix_addr_t post);
@@ -127,8 +143,7 @@ module fa_fix_queue
     for (int i = 0; i < NumEntries; i++) begin
       result.hard_hit[i] = hard_valid_q[i] && hard_q[i].key == result.addr.key &&
           (result.addr.key.action || (hard_q[i].banks & result.addr.banks) != '0);
-      result.merge_hit[i] = valid_q[i] && entry_q[i].key == result.addr.key &&
-          !(pop_i && EntryIdxW'(i) == head_q);
+      result.merge_hit[i] = valid_q[i] && entry_q[i].key == result.addr.key;
     end
     if (!result.valid || result.stale) begin
       result.hard_hit  = '0;
@@ -144,8 +159,8 @@ module fa_fix_queue
 
   // Function bodies read module state, so the calls sit in a process that is sensitive to it
   always_comb begin
-    bucket_dec = classify(fix_bucket_i.valid, bucket_post);
-    action_dec = classify(fix_action_i.valid, action_post);
+    bucket_dec = classify(bucket_in_q.valid, bucket_post);
+    action_dec = classify(action_in_q.valid, action_post);
   end
 
   // Take free entries, the bucket post first
@@ -201,15 +216,16 @@ module fa_fix_queue
     end
   end
 
-  assign head_valid_o  = valid_q[head_q];
-  assign head_action_o = head_addr.key.action;
-  assign head_index_o  = head_addr.key.index;
-  assign head_banks_o  = head_addr.banks;
+  assign head_valid_o   = valid_q[head_q];
+  assign head_action_o  = head_addr.key.action;
+  assign head_index_o   = head_addr.key.index;
+  assign active_banks_o = active_addr_q.banks;
 
   // Follow the fix in flight
-  // Items that entered S1 before a write of the fix post PostDistance cycles after their S1, so
-  // the fence drops posts of the address for PostDistance - 1 cycles after each write.
-  localparam logic [FenceW-1:0] FenceLoad = FenceW'(PostDistance - 1);
+  // An item that entered S1 before a write of the fix posts PostDistance cycles after its S1,
+  // and its post is classified one cycle later, so the fence drops posts of the address for
+  // PostDistance cycles after each write.
+  localparam logic [FenceW-1:0] FenceLoad = FenceW'(PostDistance);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,6 +248,9 @@ module fa_fix_queue
   always_ff @(posedge clk_i) begin
     if (pop_i) begin
       active_addr_q <= head_addr;
+      if (bucket_dec.merge_hit[head_q]) begin
+        active_addr_q.banks <= head_addr.banks | bucket_dec.addr.banks;
+      end
     end
     if (fix_write_i) begin
       fence_addr_q <= active_addr_q;
@@ -366,7 +385,7 @@ module fa_fix_queue
   `FA_ASSERT(CountMatchesValid, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
   `FA_ASSERT(NoOverflow, count_q <= CountW'(NumEntries), clk_i, rst_ni)
   `FA_ASSERT(PopOnlyHead, pop_i |-> head_valid_o && !active_q, clk_i, rst_ni)
-  `FA_ASSERT(EntryNamesWork, head_valid_o |-> head_action_o || head_banks_o != '0, clk_i, rst_ni)
+  `FA_ASSERT(EntryNamesWork, head_valid_o |-> head_action_o || head_addr.banks != '0, clk_i, rst_ni)
   `FA_ASSERT(WriteWithinFix, fix_write_i |-> active_q, clk_i, rst_ni)
   `FA_ASSERT(DoneWithinFix, fix_done_i |-> active_q, clk_i, rst_ni)
   `FA_ASSERT(

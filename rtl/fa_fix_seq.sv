@@ -35,8 +35,9 @@ module fa_fix_seq
     input  fa_ecc_status_e                      action_status_i
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
+    ST_LOAD,
     ST_READ,
     ST_WAIT,
     ST_WRITE
@@ -92,9 +93,10 @@ module fa_fix_seq
     unique case (state_q)
       ST_IDLE: begin
         if (start_i) begin
-          state_d = ST_READ;
+          state_d = ST_LOAD;
         end
       end
+      ST_LOAD: state_d = ST_READ;
       ST_READ: begin
         if (accept) begin
           state_d = ST_WAIT;
@@ -129,9 +131,12 @@ module fa_fix_seq
     end else begin
       state_q <= state_d;
       if (start_i) begin
-        left_q           <= banks_i;
         written_q        <= '0;
         action_written_q <= 1'b0;
+      end
+      // Take the banks a cycle after the start, once a post of the start cycle has merged in
+      if (state_q == ST_LOAD) begin
+        left_q <= banks_i;
       end else if (state_q == ST_WRITE && accept) begin
         left_q[bank] <= 1'b0;
         if (action_q) begin
@@ -231,7 +236,7 @@ module fa_fix_seq
 `endif
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
-  `FA_ASSERT(StartWithWork, start_i |-> action_i || banks_i != '0, clk_i, rst_ni)
+  `FA_ASSERT(LoadWithWork, state_q == ST_LOAD |-> action_q || banks_i != '0, clk_i, rst_ni)
   `FA_ASSERT(OpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
                      (op_wdata_o) && $stable(op_keep_o), clk_i, rst_ni)
   `FA_ASSERT(BankReadsOne, op_valid_o && !action_q |-> $onehot(op_o.bank_mask), clk_i, rst_ni)
@@ -240,7 +245,8 @@ module fa_fix_seq
   `FA_ASSERT(StoredFollowsRead, bank_rd_valid_i |=> bank_dec_valid_i, clk_i, rst_ni)
   `FA_ASSERT(UncorrectableKeptAsStored, bank_dec_valid_i && !action_q |-> stored_kept, clk_i,
              rst_ni)
-  `FA_ASSERT(LeftOnlyShrinks, busy_o && !start_i |=> (left_q & ~$past(left_q)) == '0, clk_i, rst_ni)
+  `FA_ASSERT(LeftOnlyShrinks, busy_o && state_q != ST_LOAD |=> (left_q & ~$past(left_q)) == '0,
+             clk_i, rst_ni)
   `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `FA_COVER(BucketFixWritten, write_o && !action_q, clk_i, rst_ni)

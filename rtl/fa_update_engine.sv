@@ -112,7 +112,7 @@ module fa_update_engine
   logic                                fix_head_valid;
   logic                                fix_head_action;
   logic           [    ActionIdxW-1:0] fix_head_index;
-  logic           [      NumBanks-1:0] fix_head_banks;
+  logic           [      NumBanks-1:0] fix_banks;
   logic                                fix_start;
   logic                                fix_busy;
   logic                                fix_write;
@@ -607,8 +607,8 @@ module fa_update_engine
       .head_valid_o        (fix_head_valid),
       .head_action_o       (fix_head_action),
       .head_index_o        (fix_head_index),
-      .head_banks_o        (fix_head_banks),
       .pop_i               (fix_start),
+      .active_banks_o      (fix_banks),
       .fix_write_i         (fix_write),
       .fix_done_i          (fix_done),
       .fix_written_i       (fix_written),
@@ -624,7 +624,7 @@ module fa_update_engine
       .start_i          (fix_start),
       .action_i         (fix_head_action),
       .index_i          (fix_head_index),
-      .banks_i          (fix_head_banks),
+      .banks_i          (fix_banks),
       .busy_o           (fix_busy),
       .write_o          (fix_write),
       .done_o           (fix_done),
