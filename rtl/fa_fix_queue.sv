@@ -9,7 +9,9 @@ module fa_fix_queue
     localparam int unsigned NumEntries   = 8,
     localparam int unsigned EntryIdxW    = $clog2(NumEntries),
     localparam int unsigned CountW       = $clog2(NumEntries + 1),
-    localparam int unsigned FenceW       = $clog2(PostDistance + 1)
+    localparam int unsigned FenceW       = $clog2(PostDistance + 1),
+    localparam int unsigned EventDepth   = 4,
+    localparam int unsigned EventIdxW    = $clog2(EventDepth)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -91,9 +93,10 @@ module fa_fix_queue
   fix_addr_t                       fence_addr_q;
 
   // Hard-error table
-  logic           [NumEntries-1:0] hard_valid_q;
+  // Hard-error table, entries in the order added
+  logic           [    CountW-1:0] hard_count_q;
+  logic           [NumEntries-1:0] hard_valid;
   logic           [NumEntries-1:0] hard_reported_q;
-  logic           [NumEntries-1:0] hard_pending_q;
   fix_addr_t                       hard_q          [NumEntries];
   fa_hard_event_t                  hard_event_q;
   logic           [           1:0] drop_q;
@@ -141,7 +144,7 @@ module fa_fix_queue
     end
     result.stale = post.key.action ? stale_banks[0] : (result.addr.banks == '0);
     for (int i = 0; i < NumEntries; i++) begin
-      result.hard_hit[i] = hard_valid_q[i] && hard_q[i].key == result.addr.key &&
+      result.hard_hit[i] = hard_valid[i] && hard_q[i].key == result.addr.key &&
           (result.addr.key.action || (hard_q[i].banks & result.addr.banks) != '0);
       result.merge_hit[i] = valid_q[i] && entry_q[i].key == result.addr.key;
     end
@@ -149,6 +152,8 @@ module fa_fix_queue
       result.hard_hit  = '0;
       result.merge_hit = '0;
     end
+    // The oldest repaired entry that the post names decides, as the table is searched in order
+    result.hard_hit = result.hard_hit & (~result.hard_hit + 1'b1);
     if (result.hard_hit != '0) begin
       result.merge_hit = '0;
     end
@@ -259,12 +264,10 @@ module fa_fix_queue
 
   // Record repaired addresses and report the first repeat of each
   fix_addr_t                  done_addr;
-  logic      [NumEntries-1:0] done_hit;
-  logic      [NumEntries-1:0] hard_free;
-  logic      [NumEntries-1:0] hard_alloc;
-  logic      [NumEntries-1:0] hard_mark;
-  logic      [NumEntries-1:0] hard_emit;
   logic                       done_wrote;
+  logic                       hard_add;
+  logic      [ EntryIdxW-1:0] hard_slot;
+  logic      [NumEntries-1:0] hard_mark;
 
   assign done_wrote = fix_done_i && (fix_written_i != '0 || fix_action_written_i);
 
@@ -277,78 +280,85 @@ module fa_fix_queue
 
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
-      done_hit[i]  = hard_valid_q[i] && hard_q[i].key == done_addr.key && !scrub_wrap_i;
-      hard_free[i] = !(hard_valid_q[i] && !scrub_wrap_i) && !hard_pending_q[i];
-    end
-    hard_alloc = '0;
-    if (done_wrote && done_hit == '0) begin
-      for (int i = NumEntries - 1; i >= 0; i--) begin
-        if (hard_free[i]) begin
-          hard_alloc = NumEntries'(1) << i;
-        end
-      end
-    end
-    hard_mark = (bucket_dec.hard_hit | action_dec.hard_hit) & ~hard_reported_q;
-    hard_emit = '0;
-    for (int i = NumEntries - 1; i >= 0; i--) begin
-      if (hard_pending_q[i]) begin
-        hard_emit = NumEntries'(1) << i;
-      end
+      hard_valid[i] = CountW'(i) < hard_count_q;
     end
   end
 
+  // The table is cleared when the scrub wraps, and an entry added in that cycle goes first
+  assign hard_add  = done_wrote && (scrub_wrap_i || hard_count_q != CountW'(NumEntries));
+  assign hard_slot = scrub_wrap_i ? '0 : EntryIdxW'(hard_count_q);
+  assign hard_mark = (bucket_dec.hard_hit | action_dec.hard_hit) & ~hard_reported_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hard_valid_q    <= '0;
+      hard_count_q    <= '0;
       hard_reported_q <= '0;
-      hard_pending_q  <= '0;
     end else begin
       if (scrub_wrap_i) begin
-        hard_valid_q    <= '0;
+        hard_count_q    <= CountW'(hard_add);
         hard_reported_q <= '0;
       end else begin
+        hard_count_q    <= hard_count_q + CountW'(hard_add);
         hard_reported_q <= hard_reported_q | hard_mark;
       end
-      hard_valid_q   <= (scrub_wrap_i ? '0 : hard_valid_q) | hard_alloc;
-      hard_pending_q <= (hard_pending_q & ~hard_emit) | (hard_mark & ~{NumEntries{scrub_wrap_i}});
-      if (hard_alloc != '0) begin
-        for (int i = 0; i < NumEntries; i++) begin
-          if (hard_alloc[i]) begin
-            hard_reported_q[i] <= 1'b0;
-          end
-        end
+      if (hard_add) begin
+        hard_reported_q[hard_slot] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < NumEntries; i++) begin
-      if (hard_alloc[i]) begin
-        hard_q[i] <= done_addr;
-      end else if (done_wrote && done_hit[i]) begin
-        hard_q[i].banks <= hard_q[i].banks | done_addr.banks;
-      end
+    if (hard_add) begin
+      hard_q[hard_slot] <= done_addr;
+    end
+  end
+
+  // Queue the hard errors, since a bucket post and an action post can both report in one cycle
+  logic                      bucket_event;
+  logic                      action_event;
+  fix_addr_t                 event_q       [EventDepth];
+  logic      [EventIdxW-1:0] event_rd_q;
+  logic      [EventIdxW-1:0] event_wr_q;
+  logic      [  EventIdxW:0] event_count_q;
+  logic                      event_pop;
+
+  assign bucket_event = (bucket_dec.hard_hit & ~hard_reported_q) != '0;
+  assign action_event = (action_dec.hard_hit & ~hard_reported_q) != '0;
+  assign event_pop    = event_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_rd_q    <= '0;
+      event_wr_q    <= '0;
+      event_count_q <= '0;
+    end else begin
+      event_rd_q <= event_rd_q + EventIdxW'(event_pop);
+      event_wr_q <= event_wr_q + EventIdxW'(bucket_event) + EventIdxW'(action_event);
+      event_count_q <= event_count_q + (EventIdxW + 1)'(bucket_event) +
+          (EventIdxW + 1)'(action_event) - (EventIdxW + 1)'(event_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bucket_event) begin
+      event_q[event_wr_q] <= bucket_dec.addr;
+    end
+    if (action_event) begin
+      event_q[event_wr_q+EventIdxW'(bucket_event)] <= action_dec.addr;
     end
   end
 
   // Register the outputs
   fix_addr_t emit_addr;
 
-  always_comb begin
-    emit_addr = '0;
-    for (int i = 0; i < NumEntries; i++) begin
-      if (hard_emit[i]) begin
-        emit_addr = hard_q[i];
-      end
-    end
-  end
+  assign emit_addr = event_q[event_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hard_event_q <= '0;
       drop_q       <= '0;
     end else begin
-      hard_event_q.valid     <= hard_emit != '0;
+      hard_event_q.valid     <= event_pop;
       hard_event_q.is_action <= emit_addr.key.action;
       hard_event_q.bank_mask <= emit_addr.key.action ? '0 : emit_addr.banks;
       hard_event_q.index     <= emit_addr.key.index;
@@ -372,7 +382,8 @@ module fa_fix_queue
         if (valid_q[i] && valid_q[j] && entry_q[i].key == entry_q[j].key) begin
           same_pairs[i] = 1'b1;
         end
-        if (hard_valid_q[i] && hard_valid_q[j] && hard_q[i].key == hard_q[j].key) begin
+        if (hard_valid[i] && hard_valid[j] && hard_q[i].key == hard_q[j].key &&
+            (hard_q[i].key.action || (hard_q[i].banks & hard_q[j].banks) != '0)) begin
           same_hard[i] = 1'b1;
         end
       end
@@ -381,7 +392,9 @@ module fa_fix_queue
 `endif
 
   `FA_ASSERT(NoDuplicateEntries, same_pairs == '0, clk_i, rst_ni)
-  `FA_ASSERT(NoDuplicateRepaired, same_hard == '0, clk_i, rst_ni)
+  `FA_ASSERT(RepairedBanksDisjoint, same_hard == '0, clk_i, rst_ni)
+  `FA_ASSERT(HardTableBounded, hard_count_q <= CountW'(NumEntries), clk_i, rst_ni)
+  `FA_ASSERT(NoEventOverflow, event_count_q <= (EventIdxW + 1)'(EventDepth), clk_i, rst_ni)
   `FA_ASSERT(CountMatchesValid, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
   `FA_ASSERT(NoOverflow, count_q <= CountW'(NumEntries), clk_i, rst_ni)
   `FA_ASSERT(PopOnlyHead, pop_i |-> head_valid_o && !active_q, clk_i, rst_ni)
@@ -421,7 +434,8 @@ module fa_fix_queue
   `FA_COVER(HardError, hard_mark != '0, clk_i, rst_ni)
   `FA_COVER(HardFiltered, ((bucket_dec.hard_hit | action_dec.hard_hit) & hard_reported_q) != '0,
             clk_i, rst_ni)
-  `FA_COVER(HardTableFull, done_wrote && done_hit == '0 && hard_alloc == '0, clk_i, rst_ni)
-  `FA_COVER(HardTableCleared, scrub_wrap_i && hard_valid_q != '0, clk_i, rst_ni)
+  `FA_COVER(HardTableFull, done_wrote && !hard_add, clk_i, rst_ni)
+  `FA_COVER(HardTableCleared, scrub_wrap_i && hard_count_q != '0, clk_i, rst_ni)
+  `FA_COVER(TwoHardErrors, bucket_event && action_event, clk_i, rst_ni)
 
 endmodule
