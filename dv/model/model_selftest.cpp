@@ -2776,7 +2776,7 @@ void test_repair() {
 
   // One pass: the corrected words repaired, the uncorrectable one kept, events recorded once
   SlotBits kept = model.slot_at(slot_address(3, bucket, 0));
-  std::vector<ScrubRead> reads = model.scrub(256);
+  model.scrub(256);
   check(model.slot_status_at(address) == kEccClean && model.slot_status_at(slot_address(6, bucket, 3)) == kEccClean &&
             model.slot_at(slot_address(3, bucket, 0)) == kept && action_word_status(model.action_word_at(bucket)) == kEccClean,
         "a pass repairs the corrected slots and the action word and keeps the uncorrectable slot");
@@ -2838,8 +2838,8 @@ void test_repair() {
 
   // Positions read from the registers, and the range of corrected events of a key sequence
   Model until = planted.model;
-  unsigned reads = 2 * 256 + 5;
-  check(until.scrub_until(2u << 16 | 5, (reads & 0x1FFF) << 16 | (reads & 0x7FF)).size() == reads &&
+  unsigned until_reads = 2 * 256 + 5;
+  check(until.scrub_until(2u << 16 | 5, (until_reads & 0x1FFF) << 16 | (until_reads & 0x7FF)).size() == until_reads &&
             until.scrub_status() == (2u << 16 | 5),
         "scrub up to a SCRUB_STATUS and SCRUB_POS");
   check(until.scrub_until(0, 0).empty(), "a position behind the model's makes no read");
