@@ -35,19 +35,21 @@ void sendQuiet(Env& env, const std::vector<fa::Key>& keys, const char* what) {
   env.host.checkEcc(env.reference.current(), what);
 }
 
-// Full-rate keys on a corrected slot count an event until the fix lands, so the count is taken
-// from the block within its bounds and the model is brought in step
+// Full-rate keys on a corrected slot count an event until the fix lands, so the count must lie in
+// the model's range, and the model then takes the count that the block made
 void sendCorrectedFull(Env& env, const std::vector<fa::Key>& keys, unsigned address, const char* what) {
   fa::Model& model = env.reference.current();
   fa::Outcome outcome = model.lookup(keys.front());
   ecc::expectEvent(env, outcome.cor, fa::kSrcSlot, address, false, what);
+  fa::Model::EventRange range = model.lookup_events(keys);
   uint32_t before = env.apb.read(reg::kCorCount);
   ecc::sendFull(env, keys);
   ecc::settleFixes(env);
   uint32_t events = env.apb.read(reg::kCorCount) - before;
   env.progress("%s: %u of %zu keys found the corrected slot before its fix", what, events, keys.size());
-  env.check(events >= 1 && events <= keys.size(), "%s: COR_COUNT grew by %u for %zu keys", what, events,
-            keys.size());
+  env.check(events >= range.corrected_low && events <= range.corrected_high,
+            "%s: COR_COUNT grew by %u, the model allows %u to %u", what, events, range.corrected_low,
+            range.corrected_high);
   for (uint32_t i = 0; i < events; ++i) model.record_corrected(outcome.cor);
   model.post_fixes(outcome.posts);
   env.host.checkEcc(env.reference.current(), what);
