@@ -28,6 +28,7 @@ module fa_secded_dec
   logic [CheckW-1:0] expected;
   logic [CheckW-1:0] syndrome;
   logic [ DataW-1:0] flip;
+  logic [CheckW-1:0] unit_hit;
   logic              check_flipped;
   logic              data_flipped;
 
@@ -55,7 +56,12 @@ module fa_secded_dec
 
   // Classify the word
   assign data_flipped = |flip;
-  assign check_flipped = $onehot(syndrome);
+
+  for (genvar j = 0; j < CheckW; j++) begin : g_unit
+    assign unit_hit[j] = (syndrome == CheckW'(1 << j));
+  end
+
+  assign check_flipped = |unit_hit;
 
   always_comb begin
     if (syndrome == '0) begin
