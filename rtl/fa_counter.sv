@@ -48,7 +48,7 @@ module fa_counter
     );
   end
 
-  function automatic logic reads_pair(fa_cnt_op_e op);
+  function automatic logic uses_old(fa_cnt_op_e op);
     return op inside {CNT_HIT, CNT_READ, CNT_READ_CLEAR, CNT_SCRUB, CNT_RAW_READ};
   endfunction
 
@@ -148,7 +148,7 @@ module fa_counter
   logic           [   RamAddrW-1:0] bank_waddr_q       [NumRamBanks];
   logic           [      WordW-1:0] bank_wdata_q       [NumRamBanks];
 
-  assign ram_re = req_valid_i && reads_pair(req_i.op);
+  assign ram_re = req_valid_i && uses_old(req_i.op);
   assign read_bank = req_i.rule[PairIdxW-1-:RamBankW];
   assign write_bank = c4_rule_q[PairIdxW-1-:RamBankW];
   assign c1_bank = c1_req_q.rule[PairIdxW-1-:RamBankW];
@@ -325,8 +325,8 @@ module fa_counter
       c2_kept_q     <= c1_kept;
       c2_from_ram_q <= c1_from_ram;
       c2_hit_q      <= c1_req_q.op == CNT_HIT;
-      c2_same1_q    <= reads_pair(c1_req_q.op) && c1_same2;
-      c2_same2_q    <= reads_pair(c1_req_q.op) && c1_same3;
+      c2_same1_q    <= uses_old(c1_req_q.op) && c1_same2;
+      c2_same2_q    <= uses_old(c1_req_q.op) && c1_same3;
     end
   end
 
@@ -386,25 +386,32 @@ module fa_counter
   // C2 to C3
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c3_valid_q     <= 1'b0;
-      c3_op_q        <= CNT_HIT;
-      c3_rule_q      <= '0;
+      c3_valid_q <= 1'b0;
+      c3_op_q    <= CNT_HIT;
+      c3_rule_q  <= '0;
+      c3_zero_q  <= 1'b0;
+      c3_same1_q <= 1'b0;
+    end else begin
+      c3_valid_q <= c2_valid_q;
+      c3_op_q    <= c2_req_q.op;
+      c3_rule_q  <= c2_req_q.rule;
+      c3_zero_q  <= c2_req_q.op inside {CNT_READ_CLEAR, CNT_CLEAR};
+      c3_same1_q <= c2_same1_q;
+    end
+  end
+
+  // Carry the status found, and whether it came by forwarding
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       c3_status_q    <= ECC_CLEAN;
       c3_keeps_q     <= 1'b0;
       c3_forwarded_q <= 1'b0;
       c3_unc_q       <= 1'b0;
-      c3_zero_q      <= 1'b0;
-      c3_same1_q     <= 1'b0;
     end else begin
-      c3_valid_q     <= c2_valid_q;
-      c3_op_q        <= c2_req_q.op;
-      c3_rule_q      <= c2_req_q.rule;
       c3_status_q    <= c2_status;
       c3_keeps_q     <= c2_keeps;
-      c3_forwarded_q <= reads_pair(c2_req_q.op) && (!c2_from_ram_q || c2_same1_q || c2_same2_q);
+      c3_forwarded_q <= uses_old(c2_req_q.op) && (!c2_from_ram_q || c2_same1_q || c2_same2_q);
       c3_unc_q       <= records(c2_req_q.op) && c2_status == ECC_UNCORRECTABLE;
-      c3_zero_q      <= c2_req_q.op inside {CNT_READ_CLEAR, CNT_CLEAR};
-      c3_same1_q     <= c2_same1_q;
     end
   end
 
@@ -676,7 +683,7 @@ module fa_counter
   `FA_ASSERT(ReadSeesLastWrite, c4_read |-> read_matches, clk_i, rst_ni)
   `FA_ASSERT(RawReadSeesStoredBits,
              c4_read && c4_op_q == CNT_RAW_READ |-> raw_o == shadow_word_q[c4_pair], clk_i, rst_ni)
-  `FA_ASSERT(ErrorRecordedOnce, c4_checked && reads_pair(c4_op_q) |-> c4_status_q == shadow_status,
+  `FA_ASSERT(ErrorRecordedOnce, c4_checked && uses_old(c4_op_q) |-> c4_status_q == shadow_status,
              clk_i, rst_ni)
   `FA_ASSERT(HitAddsOnePacket, c4_hit |-> hit_packets_ok, clk_i, rst_ni)
   `FA_ASSERT(HitNeverLowersBytes, c4_hit |-> c4_seen_q.bytes >= shadow.bytes, clk_i, rst_ni)
@@ -703,7 +710,7 @@ module fa_counter
   `FA_ASSERT_KNOWN(EventsKnown, {cor_event_o.valid, unc_event_o.valid}, clk_i, rst_ni)
   `FA_COVER(ForwardFromC3, c2_valid_q && c2_same1_q, clk_i, rst_ni)
   `FA_COVER(ForwardFromC4, c2_valid_q && c2_same2_q && !c2_same1_q, clk_i, rst_ni)
-  `FA_COVER(ForwardAtRead, c1_valid_q && reads_pair(c1_req_q.op
+  `FA_COVER(ForwardAtRead, c1_valid_q && uses_old(c1_req_q.op
             ) && (c1_same4 || c1_same5 || c1_same6), clk_i, rst_ni)
   `FA_COVER(SaturationInFlight, c3_valid_q && c3_same1_q && (c4_ones_packets_q || c4_ones_bytes_q),
             clk_i, rst_ni)
@@ -714,7 +721,7 @@ module fa_counter
   `FA_COVER(ForwardFromRawWrite, c4_records && c4_forwarded_q && c4_status_q != ECC_CLEAN, clk_i,
             rst_ni)
   `FA_COVER(
-      ForwardedStatusIgnored, (c1_valid_q && reads_pair(c1_req_q.op
+      ForwardedStatusIgnored, (c1_valid_q && uses_old(c1_req_q.op
       ) && !c1_from_ram && c1_dec_status != ECC_CLEAN) || (c2_valid_q && (c2_same1_q || c2_same2_q) && c2_from_ram_q && c2_status_q != ECC_CLEAN),
       clk_i, rst_ni)
   `FA_COVER(ScrubRepair, c4_records && c4_op_q == CNT_SCRUB && c4_status_q != ECC_CLEAN, clk_i,

@@ -124,7 +124,7 @@ module fv_counter
   ReadReturnsShadow :
   assert property (@(posedge clk_i)
       !tracked_reads || (rd_valid && rdata == c4_seen && status == c4_status));
-  RawReadReturnsStoredBits :
+  RawReadReturnsBits :
   assert property (@(posedge clk_i) !(tracked_reads && c4_op == CNT_RAW_READ) || raw == c4_word);
   EventsMatch :
   assert property (@(posedge clk_i)

@@ -44,7 +44,7 @@ module fv_counter_sva
     ) |-> ##3 (rd_valid_i && rdata_i == expected && status_i == expected_status);
   endproperty
 
-  property RawReadReturnsStoredBitsP;
+  property RawReadReturnsBitsP;
     fa_cnt_word_t expected;
     @(posedge clk_i) disable iff (!rst_ni) (c1_valid_i && c1_op_i == CNT_RAW_READ,
     expected = c1_word_i
@@ -92,9 +92,9 @@ module fv_counter_sva
   ReadReturnsShadow :
   assert property (ReadReturnsShadowP)
   else $error("ReadReturnsShadow failed");
-  RawReadReturnsStoredBits :
-  assert property (RawReadReturnsStoredBitsP)
-  else $error("RawReadReturnsStoredBits failed");
+  RawReadReturnsBits :
+  assert property (RawReadReturnsBitsP)
+  else $error("RawReadReturnsBits failed");
   EventsMatch :
   assert property (EventsMatchP)
   else $error("EventsMatch failed");
