@@ -13,7 +13,8 @@ Reference::Reference(Env& env) : env_(env) { reset(); }
 namespace {
 
 bool counterCommand(unsigned opcode) {
-  return opcode == fa::kOpReadClearCnt || opcode == fa::kOpReadCnt || opcode == fa::kOpRawCntWrite;
+  return opcode == fa::kOpReadClearCnt || opcode == fa::kOpReadCnt || opcode == fa::kOpRawCntWrite ||
+         opcode == fa::kOpRawCntRead;
 }
 
 bool meterCommand(unsigned opcode) {
@@ -116,7 +117,8 @@ bool Reference::onCompletion(const fa::Completion& seen, fa::Completion* expecte
               seen.status == expected->status;
   if (!expected->unpredictable && countsChecked) {
     same = same && seen.sat_packets == expected->sat_packets &&
-           seen.sat_bytes == expected->sat_bytes && seen.parity == expected->parity &&
+           seen.sat_bytes == expected->sat_bytes && seen.uncorrectable == expected->uncorrectable &&
+           seen.corrected == expected->corrected &&
            seen.data == expected->data;
   }
   return same;
@@ -150,7 +152,10 @@ bool Reference::settle(const fa::Model& after, const fa::Completion& expected, f
   *seen = deferredCompletion_;
   // The test's outcomes are computed before the push gives the command its tag
   bool same = seen->opcode == expected.opcode && seen->tag == deferredTag_ && seen->status == expected.status;
-  if (!expected.unpredictable) same = same && seen->parity == expected.parity && seen->data == expected.data;
+  if (!expected.unpredictable) {
+    same = same && seen->uncorrectable == expected.uncorrectable && seen->corrected == expected.corrected &&
+           seen->data == expected.data;
+  }
   *current_ = after;
   return same;
 }
