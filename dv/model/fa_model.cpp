@@ -131,6 +131,7 @@ void Model::reset() {
   fix_drops_ = 0;
   irq_events_ = 0;
   hard_table_.clear();
+  fix_queue_.clear();
   scrub_pointer_ = 0;
   scrub_passes_ = 0;
   walk_pointer_ = 0;
@@ -526,33 +527,64 @@ Model::EventRange Model::lookup_events(const std::vector<Key>& keys) const {
 
 // Repair
 
-void Model::post_fixes(const FixPosts& posts) {
-  // A post of an address repaired in this pass is a hard error the first time, then filtered
-  auto filtered = [&](bool action, unsigned index, unsigned bank_mask) {
-    for (HardEntry& entry : hard_table_) {
-      if (entry.action != action || entry.index != index) continue;
-      if (!action && (entry.bank_mask & bank_mask) == 0) continue;
-      if (!entry.reported) {
-        entry.reported = true;
-        record_hard_error(action ? (index & 0x7FF) | 1u << 31 : (index & 0xFF) | (bank_mask & 0xFF) << 16);
-      }
-      return true;
+// A post of an address repaired in this pass is a hard error the first time, then filtered
+bool Model::hard_filtered(bool action, unsigned index, unsigned bank_mask) {
+  for (HardEntry& entry : hard_table_) {
+    if (entry.action != action || entry.index != index) continue;
+    if (!action && (entry.bank_mask & bank_mask) == 0) continue;
+    if (!entry.reported) {
+      entry.reported = true;
+      record_hard_error(action ? (index & 0x7FF) | 1u << 31 : (index & 0xFF) | (bank_mask & 0xFF) << 16);
     }
-    return false;
-  };
-  auto remember = [&](bool action, unsigned index, unsigned bank_mask) {
-    if (hard_table_.size() < kHardTableEntries) hard_table_.push_back({action, index, bank_mask, false});
-  };
+    return true;
+  }
+  return false;
+}
 
-  if (posts.bucket_valid && !filtered(false, posts.bucket, posts.bank_mask)) {
-    unsigned written = 0;
+// Write back what is still corrected, and list the address when something was written
+void Model::carry_out_fix(const FixEntry& entry) {
+  bool wrote = false;
+  unsigned written = 0;
+  if (entry.action) {
+    wrote = fix_action(entry.index);
+  } else {
     for (unsigned bank = 0; bank < kNumBanks; ++bank)
-      if (((posts.bank_mask >> bank) & 1) && fix_bucket(1u << bank, posts.bucket)) written |= 1u << bank;
-    if (written) remember(false, posts.bucket, written);
+      if (((entry.bank_mask >> bank) & 1) && fix_bucket(1u << bank, entry.index)) written |= 1u << bank;
+    wrote = written != 0;
   }
-  if (posts.action_valid && !filtered(true, posts.action, 0)) {
-    if (fix_action(posts.action)) remember(true, posts.action, 0);
-  }
+  if (wrote && hard_table_.size() < kHardTableEntries)
+    hard_table_.push_back({entry.action, entry.index, entry.action ? 0u : written, false});
+}
+
+void Model::post_fixes(const FixPosts& posts) {
+  if (posts.bucket_valid && !hard_filtered(false, posts.bucket, posts.bank_mask))
+    carry_out_fix({false, posts.bucket, posts.bank_mask});
+  if (posts.action_valid && !hard_filtered(true, posts.action, 0)) carry_out_fix({true, posts.action, 0});
+}
+
+void Model::queue_fixes(const FixPosts& posts) {
+  auto queue = [&](const FixEntry& post) {
+    for (FixEntry& entry : fix_queue_) {
+      if (entry.action != post.action || entry.index != post.index) continue;
+      entry.bank_mask |= post.bank_mask;
+      return;
+    }
+    if (fix_queue_.size() < kFixQueueEntries)
+      fix_queue_.push_back(post);
+    else
+      drop_fix();
+  };
+  if (posts.bucket_valid && !hard_filtered(false, posts.bucket, posts.bank_mask))
+    queue({false, posts.bucket & 0xFF, posts.bank_mask & 0xFF});
+  if (posts.action_valid && !hard_filtered(true, posts.action, 0)) queue({true, posts.action & 0x7FF, 0});
+}
+
+bool Model::run_fix() {
+  if (fix_queue_.empty()) return false;
+  FixEntry entry = fix_queue_.front();
+  fix_queue_.erase(fix_queue_.begin());
+  carry_out_fix(entry);
+  return true;
 }
 
 bool Model::fix_bucket(unsigned bank_mask, unsigned bucket) {

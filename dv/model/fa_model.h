@@ -587,6 +587,13 @@ struct Outcome {
   bool counter_sat = false;
 };
 
+// One entry of the fix queue: a bucket with its banks, or an action word
+struct FixEntry {
+  bool action = false;
+  unsigned index = 0;
+  unsigned bank_mask = 0;
+};
+
 // What one scrub read finds and does
 struct ScrubRead {
   unsigned index = 0;
@@ -751,6 +758,13 @@ class Model {
   // fix_action write back a bucket or an action word that still holds a corrected word and
   // return whether they wrote. drop_fix counts a post that a full queue dropped.
   void post_fixes(const FixPosts& posts);
+  // The fix queue step by step, for a test that controls when fixes land: queue_fixes applies
+  // the hard-error filter and queues the posts (a bucket already held takes the new banks, an
+  // action index already held is a duplicate, a post on a full queue is dropped and counted in
+  // FIX_DROPS), and run_fix carries out the oldest entry. Returns whether a fix ran.
+  void queue_fixes(const FixPosts& posts);
+  bool run_fix();
+  const std::vector<FixEntry>& fix_queue() const { return fix_queue_; }
   bool fix_bucket(unsigned bank_mask, unsigned bucket);
   bool fix_action(unsigned index);
   void drop_fix() { fix_drops_ += fix_drops_ != 0xFFFFFFFFu; }
@@ -1067,6 +1081,9 @@ class Model {
   uint32_t fix_drops_ = 0;
   uint32_t irq_events_ = 0;
   std::vector<HardEntry> hard_table_;
+  std::vector<FixEntry> fix_queue_;
+  bool hard_filtered(bool action, unsigned index, unsigned bank_mask);
+  void carry_out_fix(const FixEntry& entry);
   unsigned scrub_pointer_ = 0;
   uint32_t scrub_passes_ = 0;
   unsigned walk_pointer_ = 0;

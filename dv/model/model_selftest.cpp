@@ -2813,7 +2813,40 @@ void test_repair() {
             counter_read[0].counter_unc.addr == 300 && model.unc_addr() != 300,
         "scrubbed uncorrectable counter: error flag, re-encoded, event");
 
-  // Fix queue drops are counted by the test's word
+  // The fix queue: banks of a held bucket merge, a held action is a duplicate, a full queue drops
+  Model queued = planted.model;
+  for (unsigned i = 0; i < 7; ++i) {
+    FixPosts posts;
+    posts.bucket_valid = true;
+    posts.bucket = 10 + i;
+    posts.bank_mask = 1;
+    queued.queue_fixes(posts);
+  }
+  FixPosts merge;
+  merge.bucket_valid = true;
+  merge.bucket = 10;
+  merge.bank_mask = 4;
+  merge.action_valid = true;
+  merge.action = 99;
+  queued.queue_fixes(merge);
+  FixPosts again;
+  again.action_valid = true;
+  again.action = 99;
+  queued.queue_fixes(again);
+  check(queued.fix_queue().size() == 8 && queued.fix_queue()[0].bank_mask == 5 && queued.fix_drops() == 0,
+        "eight entries: merged banks, a duplicate action index not counted");
+  FixPosts full;
+  full.bucket_valid = true;
+  full.bucket = 200;
+  full.bank_mask = 2;
+  queued.queue_fixes(full);
+  check(queued.fix_queue().size() == 8 && queued.fix_drops() == 1, "a post on a full queue is dropped and counted");
+  queued.upset_slot(slot_address(2, 10, 1), 33);
+  check(queued.run_fix() && queued.fix_queue().size() == 7 && queued.slot_status_at(slot_address(2, 10, 1)) == kEccClean,
+        "the oldest entry runs first and repairs bank 2 of bucket 10");
+  while (queued.run_fix()) {
+  }
+  check(!queued.run_fix(), "an empty queue runs nothing");
   model.drop_fix();
   check(model.fix_drops() == 1, "FIX_DROPS counts a drop");
 
