@@ -9,7 +9,9 @@ module fa_fix_queue
     localparam int unsigned NumEntries   = 8,
     localparam int unsigned EntryIdxW    = $clog2(NumEntries),
     localparam int unsigned CountW       = $clog2(NumEntries + 1),
-    localparam int unsigned FenceW       = $clog2(PostDistance + 1)
+    localparam int unsigned FenceW       = $clog2(PostDistance + 1),
+    localparam int unsigned EventDepth   = 4,
+    localparam int unsigned EventIdxW    = $clog2(EventDepth)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
@@ -22,8 +24,8 @@ module fa_fix_queue
     output logic                            head_valid_o,
     output logic                            head_action_o,
     output logic           [ActionIdxW-1:0] head_index_o,
-    output logic           [  NumBanks-1:0] head_banks_o,
     input  logic                            pop_i,
+    output logic           [  NumBanks-1:0] active_banks_o,
     // Progress of the fix in flight
     input  logic                            fix_write_i,
     input  logic                            fix_done_i,
@@ -50,15 +52,30 @@ module fa_fix_queue
     return held.key == post ? (post.action ? NumBanks'(1) : held.banks) : '0;
   endfunction
 
-  fix_addr_t bucket_post;
-  fix_addr_t action_post;
+  fix_addr_t      bucket_post;
+  fix_addr_t      action_post;
+  fa_fix_bucket_t bucket_in_q;
+  fa_fix_action_t action_in_q;
+
+  // Register the posts, which arrive late in their cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bucket_in_q <= '0;
+      action_in_q <= '0;
+    end else begin
+      bucket_in_q       <= fix_bucket_i;
+      action_in_q       <= fix_action_i;
+      bucket_in_q.valid <= fix_bucket_i.valid && !init_busy_i;
+      action_in_q.valid <= fix_action_i.valid && !init_busy_i;
+    end
+  end
 
   always_comb begin
     bucket_post.key.action = 1'b0;
-    bucket_post.key.index  = ActionIdxW'(fix_bucket_i.bucket);
-    bucket_post.banks      = fix_bucket_i.bank_mask;
+    bucket_post.key.index  = ActionIdxW'(bucket_in_q.bucket);
+    bucket_post.banks      = bucket_in_q.bank_mask;
     action_post.key.action = 1'b1;
-    action_post.key.index  = fix_action_i.index;
+    action_post.key.index  = action_in_q.index;
     action_post.banks      = NumBanks'(1);
   end
 
@@ -76,9 +93,10 @@ module fa_fix_queue
   fix_addr_t                       fence_addr_q;
 
   // Hard-error table
-  logic           [NumEntries-1:0] hard_valid_q;
+  // Hard-error table, entries in the order added
+  logic           [    CountW-1:0] hard_count_q;
+  logic           [NumEntries-1:0] hard_valid;
   logic           [NumEntries-1:0] hard_reported_q;
-  logic           [NumEntries-1:0] hard_pending_q;
   fix_addr_t                       hard_q          [NumEntries];
   fa_hard_event_t                  hard_event_q;
   logic           [           1:0] drop_q;
@@ -102,9 +120,10 @@ module fa_fix_queue
 
   assign head_addr = entry_q[head_q];
 
-  // A post meets the fix in flight, or the head that it takes in this cycle
-  assign fly_valid = pop_i || active_q;
-  assign fly_addr  = pop_i ? head_addr : active_addr_q;
+  // A post meets the fix in flight. A post that meets the head in the cycle in which the head is
+  // taken merges into it and goes along with it, so the pop stays off the classification.
+  assign fly_valid = active_q;
+  assign fly_addr  = active_addr_q;
 
   // Classify one post
   function automatic post_t classify(logic valid, fix_addr_t post);
@@ -125,15 +144,16 @@ module fa_fix_queue
     end
     result.stale = post.key.action ? stale_banks[0] : (result.addr.banks == '0);
     for (int i = 0; i < NumEntries; i++) begin
-      result.hard_hit[i] = hard_valid_q[i] && hard_q[i].key == result.addr.key &&
+      result.hard_hit[i] = hard_valid[i] && hard_q[i].key == result.addr.key &&
           (result.addr.key.action || (hard_q[i].banks & result.addr.banks) != '0);
-      result.merge_hit[i] = valid_q[i] && entry_q[i].key == result.addr.key &&
-          !(pop_i && EntryIdxW'(i) == head_q);
+      result.merge_hit[i] = valid_q[i] && entry_q[i].key == result.addr.key;
     end
     if (!result.valid || result.stale) begin
       result.hard_hit  = '0;
       result.merge_hit = '0;
     end
+    // The oldest repaired entry that the post names decides, as the table is searched in order
+    result.hard_hit = result.hard_hit & (~result.hard_hit + 1'b1);
     if (result.hard_hit != '0) begin
       result.merge_hit = '0;
     end
@@ -144,8 +164,8 @@ module fa_fix_queue
 
   // Function bodies read module state, so the calls sit in a process that is sensitive to it
   always_comb begin
-    bucket_dec = classify(fix_bucket_i.valid, bucket_post);
-    action_dec = classify(fix_action_i.valid, action_post);
+    bucket_dec = classify(bucket_in_q.valid, bucket_post);
+    action_dec = classify(action_in_q.valid, action_post);
   end
 
   // Take free entries, the bucket post first
@@ -201,15 +221,16 @@ module fa_fix_queue
     end
   end
 
-  assign head_valid_o  = valid_q[head_q];
-  assign head_action_o = head_addr.key.action;
-  assign head_index_o  = head_addr.key.index;
-  assign head_banks_o  = head_addr.banks;
+  assign head_valid_o   = valid_q[head_q];
+  assign head_action_o  = head_addr.key.action;
+  assign head_index_o   = head_addr.key.index;
+  assign active_banks_o = active_addr_q.banks;
 
   // Follow the fix in flight
-  // Items that entered S1 before a write of the fix post PostDistance cycles after their S1, so
-  // the fence drops posts of the address for PostDistance - 1 cycles after each write.
-  localparam logic [FenceW-1:0] FenceLoad = FenceW'(PostDistance - 1);
+  // An item that entered S1 before a write of the fix posts PostDistance cycles after its S1,
+  // and its post is classified one cycle later, so the fence drops posts of the address for
+  // PostDistance cycles after each write.
+  localparam logic [FenceW-1:0] FenceLoad = FenceW'(PostDistance);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -232,6 +253,9 @@ module fa_fix_queue
   always_ff @(posedge clk_i) begin
     if (pop_i) begin
       active_addr_q <= head_addr;
+      if (bucket_dec.merge_hit[head_q]) begin
+        active_addr_q.banks <= head_addr.banks | bucket_dec.addr.banks;
+      end
     end
     if (fix_write_i) begin
       fence_addr_q <= active_addr_q;
@@ -240,12 +264,10 @@ module fa_fix_queue
 
   // Record repaired addresses and report the first repeat of each
   fix_addr_t                  done_addr;
-  logic      [NumEntries-1:0] done_hit;
-  logic      [NumEntries-1:0] hard_free;
-  logic      [NumEntries-1:0] hard_alloc;
-  logic      [NumEntries-1:0] hard_mark;
-  logic      [NumEntries-1:0] hard_emit;
   logic                       done_wrote;
+  logic                       hard_add;
+  logic      [ EntryIdxW-1:0] hard_slot;
+  logic      [NumEntries-1:0] hard_mark;
 
   assign done_wrote = fix_done_i && (fix_written_i != '0 || fix_action_written_i);
 
@@ -258,78 +280,85 @@ module fa_fix_queue
 
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
-      done_hit[i]  = hard_valid_q[i] && hard_q[i].key == done_addr.key && !scrub_wrap_i;
-      hard_free[i] = !(hard_valid_q[i] && !scrub_wrap_i) && !hard_pending_q[i];
-    end
-    hard_alloc = '0;
-    if (done_wrote && done_hit == '0) begin
-      for (int i = NumEntries - 1; i >= 0; i--) begin
-        if (hard_free[i]) begin
-          hard_alloc = NumEntries'(1) << i;
-        end
-      end
-    end
-    hard_mark = (bucket_dec.hard_hit | action_dec.hard_hit) & ~hard_reported_q;
-    hard_emit = '0;
-    for (int i = NumEntries - 1; i >= 0; i--) begin
-      if (hard_pending_q[i]) begin
-        hard_emit = NumEntries'(1) << i;
-      end
+      hard_valid[i] = CountW'(i) < hard_count_q;
     end
   end
 
+  // The table is cleared when the scrub wraps, and an entry added in that cycle goes first
+  assign hard_add  = done_wrote && (scrub_wrap_i || hard_count_q != CountW'(NumEntries));
+  assign hard_slot = scrub_wrap_i ? '0 : EntryIdxW'(hard_count_q);
+  assign hard_mark = (bucket_dec.hard_hit | action_dec.hard_hit) & ~hard_reported_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hard_valid_q    <= '0;
+      hard_count_q    <= '0;
       hard_reported_q <= '0;
-      hard_pending_q  <= '0;
     end else begin
       if (scrub_wrap_i) begin
-        hard_valid_q    <= '0;
+        hard_count_q    <= CountW'(hard_add);
         hard_reported_q <= '0;
       end else begin
+        hard_count_q    <= hard_count_q + CountW'(hard_add);
         hard_reported_q <= hard_reported_q | hard_mark;
       end
-      hard_valid_q   <= (scrub_wrap_i ? '0 : hard_valid_q) | hard_alloc;
-      hard_pending_q <= (hard_pending_q & ~hard_emit) | (hard_mark & ~{NumEntries{scrub_wrap_i}});
-      if (hard_alloc != '0) begin
-        for (int i = 0; i < NumEntries; i++) begin
-          if (hard_alloc[i]) begin
-            hard_reported_q[i] <= 1'b0;
-          end
-        end
+      if (hard_add) begin
+        hard_reported_q[hard_slot] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < NumEntries; i++) begin
-      if (hard_alloc[i]) begin
-        hard_q[i] <= done_addr;
-      end else if (done_wrote && done_hit[i]) begin
-        hard_q[i].banks <= hard_q[i].banks | done_addr.banks;
-      end
+    if (hard_add) begin
+      hard_q[hard_slot] <= done_addr;
+    end
+  end
+
+  // Queue the hard errors, since a bucket post and an action post can both report in one cycle
+  logic                      bucket_event;
+  logic                      action_event;
+  fix_addr_t                 event_q       [EventDepth];
+  logic      [EventIdxW-1:0] event_rd_q;
+  logic      [EventIdxW-1:0] event_wr_q;
+  logic      [  EventIdxW:0] event_count_q;
+  logic                      event_pop;
+
+  assign bucket_event = (bucket_dec.hard_hit & ~hard_reported_q) != '0;
+  assign action_event = (action_dec.hard_hit & ~hard_reported_q) != '0;
+  assign event_pop    = event_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_rd_q    <= '0;
+      event_wr_q    <= '0;
+      event_count_q <= '0;
+    end else begin
+      event_rd_q <= event_rd_q + EventIdxW'(event_pop);
+      event_wr_q <= event_wr_q + EventIdxW'(bucket_event) + EventIdxW'(action_event);
+      event_count_q <= event_count_q + (EventIdxW + 1)'(bucket_event) +
+          (EventIdxW + 1)'(action_event) - (EventIdxW + 1)'(event_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bucket_event) begin
+      event_q[event_wr_q] <= bucket_dec.addr;
+    end
+    if (action_event) begin
+      event_q[event_wr_q+EventIdxW'(bucket_event)] <= action_dec.addr;
     end
   end
 
   // Register the outputs
   fix_addr_t emit_addr;
 
-  always_comb begin
-    emit_addr = '0;
-    for (int i = 0; i < NumEntries; i++) begin
-      if (hard_emit[i]) begin
-        emit_addr = hard_q[i];
-      end
-    end
-  end
+  assign emit_addr = event_q[event_rd_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hard_event_q <= '0;
       drop_q       <= '0;
     end else begin
-      hard_event_q.valid     <= hard_emit != '0;
+      hard_event_q.valid     <= event_pop;
       hard_event_q.is_action <= emit_addr.key.action;
       hard_event_q.bank_mask <= emit_addr.key.action ? '0 : emit_addr.banks;
       hard_event_q.index     <= emit_addr.key.index;
@@ -353,7 +382,8 @@ module fa_fix_queue
         if (valid_q[i] && valid_q[j] && entry_q[i].key == entry_q[j].key) begin
           same_pairs[i] = 1'b1;
         end
-        if (hard_valid_q[i] && hard_valid_q[j] && hard_q[i].key == hard_q[j].key) begin
+        if (hard_valid[i] && hard_valid[j] && hard_q[i].key == hard_q[j].key &&
+            (hard_q[i].key.action || (hard_q[i].banks & hard_q[j].banks) != '0)) begin
           same_hard[i] = 1'b1;
         end
       end
@@ -362,11 +392,13 @@ module fa_fix_queue
 `endif
 
   `FA_ASSERT(NoDuplicateEntries, same_pairs == '0, clk_i, rst_ni)
-  `FA_ASSERT(NoDuplicateRepaired, same_hard == '0, clk_i, rst_ni)
+  `FA_ASSERT(RepairedBanksDisjoint, same_hard == '0, clk_i, rst_ni)
+  `FA_ASSERT(HardTableBounded, hard_count_q <= CountW'(NumEntries), clk_i, rst_ni)
+  `FA_ASSERT(NoEventOverflow, event_count_q <= (EventIdxW + 1)'(EventDepth), clk_i, rst_ni)
   `FA_ASSERT(CountMatchesValid, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
   `FA_ASSERT(NoOverflow, count_q <= CountW'(NumEntries), clk_i, rst_ni)
   `FA_ASSERT(PopOnlyHead, pop_i |-> head_valid_o && !active_q, clk_i, rst_ni)
-  `FA_ASSERT(EntryNamesWork, head_valid_o |-> head_action_o || head_banks_o != '0, clk_i, rst_ni)
+  `FA_ASSERT(EntryNamesWork, head_valid_o |-> head_action_o || head_addr.banks != '0, clk_i, rst_ni)
   `FA_ASSERT(WriteWithinFix, fix_write_i |-> active_q, clk_i, rst_ni)
   `FA_ASSERT(DoneWithinFix, fix_done_i |-> active_q, clk_i, rst_ni)
   `FA_ASSERT(
@@ -402,7 +434,8 @@ module fa_fix_queue
   `FA_COVER(HardError, hard_mark != '0, clk_i, rst_ni)
   `FA_COVER(HardFiltered, ((bucket_dec.hard_hit | action_dec.hard_hit) & hard_reported_q) != '0,
             clk_i, rst_ni)
-  `FA_COVER(HardTableFull, done_wrote && done_hit == '0 && hard_alloc == '0, clk_i, rst_ni)
-  `FA_COVER(HardTableCleared, scrub_wrap_i && hard_valid_q != '0, clk_i, rst_ni)
+  `FA_COVER(HardTableFull, done_wrote && !hard_add, clk_i, rst_ni)
+  `FA_COVER(HardTableCleared, scrub_wrap_i && hard_count_q != '0, clk_i, rst_ni)
+  `FA_COVER(TwoHardErrors, bucket_event && action_event, clk_i, rst_ni)
 
 endmodule
