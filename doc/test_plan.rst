@@ -623,7 +623,7 @@ Tests
      - DR-17, DR-22, requirements corner case
    * - t_ecc_dir_links
      - 811
-     - Delete and modify action of two-copy rules whose directory entry and link words each hold one flipped bit complete with DONE, and an insert that relocates a resident with a flipped bit in its entry and link word completes as without it, with no event recorded. Then single errors in three entries and four link words and two-bit errors in one entry and one link word are left to the walk for a whole pass. The counts and WALK_STATUS equal the model, the single errors read back clean, the two-bit errors stay, and the repaired rule is modified and deleted.
+     - Delete and modify action of two-copy rules whose directory entry and link words each hold one flipped bit complete with DONE, and an insert that relocates a resident with a flipped bit in its entry and link word completes as without it, with no event recorded. Then single errors in three more entries and three more link words, and two-bit errors in one entry and one link word, are left to the walk for a whole pass together with the words that the commands left corrected. The counts and WALK_STATUS equal the model, every single error reads back clean, the two-bit errors stay, and the repaired rules are modified and deleted.
      - Corrected entry and links met by delete, modify action and a move, walk repair, uncorrectable words left
      - Directory and link walk
    * - t_ecc_init_random

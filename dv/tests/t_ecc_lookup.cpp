@@ -145,12 +145,13 @@ TB_TEST(t_ecc_two_words, 803) {
   unsigned addressC = ecc::insertAt(env, second);
   unsigned addressB = ecc::insertAt(env, pair);
 
-  // Plant two errors in one slot by raw writes of two words
+  // Plant two errors in one slot by raw writes of two words. The bits lie where the rules compare
+  // nothing (the source address and the VLAN), because an uncorrectable slot is compared as stored.
   struct Plant {
     unsigned address;
     unsigned bits[2];
   };
-  const Plant plants[2] = {{addressA, {10, fa::kSlotCheckLsb + 3}}, {addressC, {5, 140}}};
+  const Plant plants[2] = {{addressA, {40, fa::kSlotCheckLsb + 3}}, {addressC, {45, 240}}};
   for (const Plant& plant : plants) {
     fa::SlotBits clean = env.reference.current().slot_at(plant.address);
     ecc::flipSlotBits(env, plant.address, {plant.bits[0]});

@@ -364,6 +364,7 @@ TB_TEST(t_ecc_cpl_full, 809) {
   uint32_t status = env.host.readStatus();
   env.check(reg::cplqCount(status) == kQueueDepth && reg::cmdqCount(status) + ((status >> 1) & 1) >= 1,
             "STATUS 0x%08x, expected a full completion queue and a waiting command", status);
+  env.progress("completion queue full, %u commands waiting", reg::cmdqCount(status));
 
   // Post fixes by a key and run the walk while the queue stays full
   fa::Key key = place::hitsOf(env, rule, 1).front();
@@ -375,6 +376,9 @@ TB_TEST(t_ecc_cpl_full, 809) {
   env.apb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlWalkEn);
   env.tick(3000);
   env.check(backdoor.read(cell) != planted, "the slot was not fixed while the completion queue was full");
+  env.progress("slot %s and %llu walk steps made while the completion queue is full",
+               backdoor.read(cell) != planted ? "fixed" : "not fixed",
+               (unsigned long long)(ecc::walkSteps(env) - first));
   env.check(ecc::walkSteps(env) > first, "the walk made %llu steps while the completion queue was full",
             (unsigned long long)(ecc::walkSteps(env) - first));
 
@@ -387,6 +391,7 @@ TB_TEST(t_ecc_cpl_full, 809) {
   }
   env.apb.write(reg::kCtrl, reg::kCtrlEnable);
   env.tick(100);
+  env.progress("walk pass done with the completion queue still full");
   uint32_t cor = env.apb.read(reg::kCorCount);
   env.host.drain();
   ecc::recordLookups(env, {key});

@@ -79,35 +79,37 @@ TB_TEST(t_ecc_dir_links, 811) {
   ecc::sendFull(env, hitsOfAll(env, rules, 10));
   ecc::checkLinear(env, rules, "after the commands");
 
-  // Leave single and two-bit errors to the walk
-  std::vector<unsigned> entries = {modified.number, resident, 5000};
-  std::vector<unsigned> links;
-  for (const fa::CopyAddr& copy : env.reference.current().copies_of(modified.number)) links.push_back(copy.addr);
-  links.push_back(fa::slot_address(5, 77, 1));
-  for (unsigned rule : entries) ecc::flipDirectoryBits(env, rule, {env.rng().below(kDirWordBits)});
-  for (unsigned address : links) ecc::flipLinkBits(env, address, {env.rng().below(kLinkWordBits)});
+  // Leave single and two-bit errors to the walk, besides those that the commands left
+  unsigned fresh = rules.front().number == resident ? rules.back().number : rules.front().number;
+  unsigned freshCopy = env.reference.current().copies_of(fresh).front().addr;
+  unsigned doubleLink = fa::slot_address(6, 3, 2);
+  for (unsigned rule : {fresh, 5000u, 6000u}) ecc::flipDirectoryBits(env, rule, {env.rng().below(kDirWordBits)});
+  for (unsigned address : {freshCopy, fa::slot_address(5, 77, 1), 6000u}) {
+    ecc::flipLinkBits(env, address, {env.rng().below(kLinkWordBits)});
+  }
   ecc::flipDirectoryBits(env, 5001, {2, 9});
-  ecc::flipLinkBits(env, fa::slot_address(6, 3, 2), {0, 30});
-  ecc::flipDirectoryBits(env, 6000, {1});
-  ecc::flipLinkBits(env, 6000, {5});
+  ecc::flipLinkBits(env, doubleLink, {0, 30});
   env.host.clearEcc(true, true);
   ecc::runWalk(env, fa::kNumRules + 16);
-  for (unsigned rule : {modified.number, resident, 5000u, 5001u, 6000u}) {
+  for (unsigned rule : {modified.number, resident, fresh, 5000u, 5001u, 6000u}) {
     fa::Completion entry = env.host.run(fa::cmd_raw_dir_read(rule));
     env.check(!entry.corrected && entry.uncorrectable == (rule == 5001), "entry %u after the walk: flags %u %u",
               rule, entry.corrected, entry.uncorrectable);
   }
-  links.push_back(fa::slot_address(6, 3, 2));
-  links.push_back(6000);
+  std::vector<unsigned> links = {freshCopy, fa::slot_address(5, 77, 1), 6000, doubleLink};
+  for (const fa::CopyAddr& copy : env.reference.current().copies_of(modified.number)) links.push_back(copy.addr);
+  for (const fa::CopyAddr& copy : env.reference.current().copies_of(resident)) links.push_back(copy.addr);
   for (unsigned address : links) {
     fa::Completion link = env.host.run(fa::cmd_raw_link_read(address, false));
-    env.check(!link.corrected && link.uncorrectable == (address == fa::slot_address(6, 3, 2)),
+    env.check(!link.corrected && link.uncorrectable == (address == doubleLink),
               "link word of slot 0x%04x after the walk: flags %u %u", address, link.corrected, link.uncorrectable);
   }
 
   // Modify and delete over the repaired words
   env.check(place::modify(env, modified.number, 47) == fa::kDone, "modify action after the walk failed");
-  rules.back().action = 47;
+  for (fa::Rule& rule : rules) {
+    if (rule.number == modified.number) rule.action = 47;
+  }
   env.check(place::remove(env, resident) == fa::kDone, "delete of rule %u after the walk failed", resident);
   for (size_t i = 0; i < rules.size(); ++i) {
     if (rules[i].number == resident) rules.erase(rules.begin() + long(i));
