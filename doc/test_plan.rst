@@ -618,7 +618,7 @@ Tests
      - DR-20
    * - t_ecc_counter_raw
      - 810
-     - Raw-mode counter writes with one or two flipped bits are followed by one hit at delays of 0 to 31 cycles, which must land on both sides of the write. The hit counts from the decoded pair or is overwritten, the read-and-clear after it returns the sticky error flag for two flipped bits, and exactly one event is recorded for each write. A RAW_CNT_READ and a READ_CLEAR_CNT at delays of 0 to 15 cycles after such a write return the stored bits and the decoded pair, compared with the model. A scrub read at offsets 0 to 23 from such a write, which must also land on both sides, records at most one event and leaves the stored bits that the model gives. A pair at 2\ :sup:`64`-2 with one flipped bit is hit by a 9,000-byte frame at delays of 0 to 23 cycles after a READ_CLEAR_CNT push: either the read returns 2\ :sup:`64`-1 with both flags and COUNTER_SAT, or it returns 2\ :sup:`64`-2 with the CORRECTED flag and the hit counts from zero, and one corrected event is recorded either way.
+     - Raw-mode counter writes with one or two flipped bits are followed by one hit at delays of 0 to 31 cycles, which must land on both sides of the write. The hit counts from the decoded pair or is overwritten, the read-and-clear after it returns the sticky error flag for two flipped bits, and exactly one event is recorded for each write. Forty hits back to back on such a pair record one event, and the counts equal the model. A RAW_CNT_READ and a READ_CLEAR_CNT at delays of 0 to 15 cycles after such a write return the stored bits and the decoded pair, compared with the model. A scrub read at offsets 0 to 23 from such a write, which must also land on both sides, records at most one event and leaves the stored bits that the model gives. A pair at 2\ :sup:`64`-2 with one flipped bit is hit by a 9,000-byte frame at delays of 0 to 23 cycles after a READ_CLEAR_CNT push: either the read returns 2\ :sup:`64`-1 with both flags and COUNTER_SAT, or it returns 2\ :sup:`64`-2 with the CORRECTED flag and the hit counts from zero, and one corrected event is recorded either way.
      - Hit, raw read, read-and-clear and scrub at each distance from a raw-mode write, one and two flipped bits, 2\ :sup:`64`-2 corner case with a flipped bit
      - DR-17, DR-22, requirements corner case
    * - t_ecc_dir_links

@@ -83,6 +83,21 @@ TB_TEST(t_ecc_counter_raw, 810) {
   env.check(after > 0 && before > 0, "the delays did not place hits on both sides of the write");
   env.host.checkEcc(env.reference.current(), "after the hits");
 
+  // Hit a planted pair back to back, so that every hit after the first takes the pair forwarded
+  for (bool twoBits : {false, true}) {
+    ecc::writeCounterRaw(env, r, planted(env, 9000, 90000, twoBits));
+    uint64_t cor = corCount(env);
+    uint64_t unc = uncCount(env);
+    ecc::sendFull(env, place::hitsOf(env, rule, 40));
+    uint64_t events = twoBits ? uncCount(env) - unc : corCount(env) - cor;
+    env.progress("%s pair hit back to back: %llu events", twoBits ? "uncorrectable" : "corrected",
+                 (unsigned long long)events);
+    env.check(events == 1, "%llu events for one planted word under back-to-back hits", (unsigned long long)events);
+    fa::Completion read = env.host.run(fa::cmd_read_counter(r, true));
+    env.check(read.uncorrectable == twoBits, "read-and-clear after the hits: UNCORRECTABLE %u", read.uncorrectable);
+  }
+  env.host.checkEcc(env.reference.current(), "after the back-to-back hits");
+
   // Read and clear at each delay after the write
   for (unsigned delay = 0; delay < 16; ++delay) {
     bool twoBits = delay % 2;
