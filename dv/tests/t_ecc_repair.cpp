@@ -128,11 +128,14 @@ TB_TEST(t_ecc_fix_race, 806) {
     }
 
     // Post fixes of those buckets by hits while the command runs
+    uint32_t corrected = env.apb.read(reg::kCorCount);
     pool.set(hitsOfAll(env, rules, 8));
     pool.start(KeyMode::kFull);
     env.tick(2 * kLatency);
     const char* name = phase == 0 ? "insert with a move" : phase == 1 ? "delete" : "modify action";
-    env.progress("%s with fixes of its buckets queued", name);
+    corrected = env.apb.read(reg::kCorCount) - corrected;
+    env.progress("%s pushed after %u corrected events", name, corrected);
+    env.check(corrected > 0, "%s: no key found a corrected slot before the push", name);
     if (phase == 0) {
       fa::InsertTrace trace = place::insert(env, mover);
       env.progress("%s", place::traceText(trace).c_str());
