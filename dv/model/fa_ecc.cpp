@@ -21,16 +21,21 @@ const EccCode kCodes[] = {
 };
 constexpr unsigned kNumCodes = sizeof kCodes / sizeof kCodes[0];
 
-// Data bit named by each syndrome, -1 for none
-const std::vector<int>& syndrome_table(const EccCode& code) {
+// Data bit named by a syndrome, -1 for none. The tables of the six codes are built once.
+int named_bit(const EccCode& code, unsigned syndrome) {
   static std::array<std::vector<int>, kNumCodes> tables;
-  unsigned id = static_cast<unsigned>(&code - kCodes);
-  std::vector<int>& table = tables[id < kNumCodes ? id : 0];
-  if (table.empty()) {
-    table.assign(1u << code.check_w, -1);
-    for (unsigned i = 0; i < code.data_w; ++i) table[code.columns[i]] = static_cast<int>(i);
+  for (unsigned id = 0; id < kNumCodes; ++id) {
+    if (kCodes[id].columns != code.columns) continue;
+    std::vector<int>& table = tables[id];
+    if (table.empty()) {
+      table.assign(1u << code.check_w, -1);
+      for (unsigned i = 0; i < code.data_w; ++i) table[code.columns[i]] = static_cast<int>(i);
+    }
+    return table[syndrome];
   }
-  return table;
+  for (unsigned i = 0; i < code.data_w; ++i)
+    if (code.columns[i] == syndrome) return static_cast<int>(i);
+  return -1;
 }
 
 bool data_bit(const uint32_t* data, unsigned i) { return (data[i / 32] >> (i % 32)) & 1u; }
@@ -72,7 +77,7 @@ EccDecode ecc_decode(const EccCode& code, uint32_t* data, unsigned check) {
     decode.check_bit = __builtin_ctz(syndrome);
     return decode;
   }
-  int bit = syndrome_table(code)[syndrome];
+  int bit = named_bit(code, syndrome);
   if (bit < 0) {
     decode.status = kEccUncorrectable;
     return decode;

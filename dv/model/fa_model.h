@@ -179,17 +179,6 @@ struct Bits {
     put(lsb + 64, 64, value.hi);
   }
 
-  bool parity() const {
-    uint32_t folded = 0;
-    for (uint32_t w : word) folded ^= w;
-    folded ^= folded >> 16;
-    folded ^= folded >> 8;
-    folded ^= folded >> 4;
-    folded ^= folded >> 2;
-    folded ^= folded >> 1;
-    return folded & 1u;
-  }
-
   bool operator==(const Bits& other) const { return word == other.word; }
   bool operator!=(const Bits& other) const { return word != other.word; }
 };
