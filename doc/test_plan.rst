@@ -691,9 +691,9 @@ another one in use.
    * - unit-counter
      - 201
      - ``NumPairs=8192``
-     - The chip's counter, eight banks of eight macro rows. All 8,192 pairs, then the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at distances 0 to 5, carries, saturation in flight, parity flips and 200,000 random cycles on rules 7, 8, 8191 and 0.
+     - The chip's counter, eight banks of eight macro rows. All 8,192 pairs by encoded and raw-mode writes, raw reads, hits and read-and-clears, then the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at distances 0 to 5, clean and with one flipped bit, carries, saturation in flight, raw-mode writes with one and two flipped bits followed at distances 0 to 6 by a hit, read-and-clear, scrub, raw read or read, one uncorrectable and one corrected word each recorded once under forwarding, and 200,000 random cycles of all seven operations on rules 7, 8, 8191 and 0.
    * - unit-counter-2048
-     - 203
+     - 205
      - ``NumPairs=2048``
      - The counter of its own layout, two macro rows a bank. All 2,048 pairs, each reached through all four of its rules, and the same directed and random parts with rule 2055 sharing the pair of rule 7.
    * - unit-counter-1024
