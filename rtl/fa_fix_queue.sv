@@ -284,9 +284,25 @@ module fa_fix_queue
     end
   end
 
-  // The table is cleared when the scrub wraps, and an entry added in that cycle goes first
-  assign hard_add  = done_wrote && (scrub_wrap_i || hard_count_q != CountW'(NumEntries));
-  assign hard_slot = scrub_wrap_i ? '0 : EntryIdxW'(hard_count_q);
+  // Delay the end of the pass to the cycle in which the post of its last scrub read is classified.
+  // The scrubber reports the wrap a cycle after that read's S1, so PostDistance - 1 more cycles
+  // bring it level with the post, which still meets the old table.
+  logic [PostDistance-2:0] wrap_q;
+  logic                    pass_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrap_q <= '0;
+    end else begin
+      wrap_q <= {wrap_q[PostDistance-3:0], scrub_wrap_i};
+    end
+  end
+
+  assign pass_end  = wrap_q[PostDistance-2];
+
+  // The table is cleared at the end of the pass, and an entry added in that cycle goes first
+  assign hard_add  = done_wrote && (pass_end || hard_count_q != CountW'(NumEntries));
+  assign hard_slot = pass_end ? '0 : EntryIdxW'(hard_count_q);
   assign hard_mark = (bucket_dec.hard_hit | action_dec.hard_hit) & ~hard_reported_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -294,7 +310,7 @@ module fa_fix_queue
       hard_count_q    <= '0;
       hard_reported_q <= '0;
     end else begin
-      if (scrub_wrap_i) begin
+      if (pass_end) begin
         hard_count_q    <= CountW'(hard_add);
         hard_reported_q <= '0;
       end else begin
@@ -435,7 +451,7 @@ module fa_fix_queue
   `FA_COVER(HardFiltered, ((bucket_dec.hard_hit | action_dec.hard_hit) & hard_reported_q) != '0,
             clk_i, rst_ni)
   `FA_COVER(HardTableFull, done_wrote && !hard_add, clk_i, rst_ni)
-  `FA_COVER(HardTableCleared, scrub_wrap_i && hard_count_q != '0, clk_i, rst_ni)
+  `FA_COVER(HardTableCleared, pass_end && hard_count_q != '0, clk_i, rst_ni)
   `FA_COVER(TwoHardErrors, bucket_event && action_event, clk_i, rst_ni)
 
 endmodule
