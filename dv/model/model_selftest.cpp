@@ -2776,7 +2776,7 @@ void test_repair() {
 
   // One pass: the corrected words repaired, the uncorrectable one kept, events recorded once
   SlotBits kept = model.slot_at(slot_address(3, bucket, 0));
-  std::vector<ScrubRead> reads = model.scrub(256);
+  model.scrub(256);
   check(model.slot_status_at(address) == kEccClean && model.slot_status_at(slot_address(6, bucket, 3)) == kEccClean &&
             model.slot_at(slot_address(3, bucket, 0)) == kept && action_word_status(model.action_word_at(bucket)) == kEccClean,
         "a pass repairs the corrected slots and the action word and keeps the uncorrectable slot");
@@ -2813,7 +2813,40 @@ void test_repair() {
             counter_read[0].counter_unc.addr == 300 && model.unc_addr() != 300,
         "scrubbed uncorrectable counter: error flag, re-encoded, event");
 
-  // Fix queue drops are counted by the test's word
+  // The fix queue: banks of a held bucket merge, a held action is a duplicate, a full queue drops
+  Model queued = planted.model;
+  for (unsigned i = 0; i < 7; ++i) {
+    FixPosts posts;
+    posts.bucket_valid = true;
+    posts.bucket = 10 + i;
+    posts.bank_mask = 1;
+    queued.queue_fixes(posts);
+  }
+  FixPosts merge;
+  merge.bucket_valid = true;
+  merge.bucket = 10;
+  merge.bank_mask = 4;
+  merge.action_valid = true;
+  merge.action = 99;
+  queued.queue_fixes(merge);
+  FixPosts again;
+  again.action_valid = true;
+  again.action = 99;
+  queued.queue_fixes(again);
+  check(queued.fix_queue().size() == 8 && queued.fix_queue()[0].bank_mask == 5 && queued.fix_drops() == 0,
+        "eight entries: merged banks, a duplicate action index not counted");
+  FixPosts full;
+  full.bucket_valid = true;
+  full.bucket = 200;
+  full.bank_mask = 2;
+  queued.queue_fixes(full);
+  check(queued.fix_queue().size() == 8 && queued.fix_drops() == 1, "a post on a full queue is dropped and counted");
+  queued.upset_slot(slot_address(2, 10, 1), 33);
+  check(queued.run_fix() && queued.fix_queue().size() == 7 && queued.slot_status_at(slot_address(2, 10, 1)) == kEccClean,
+        "the oldest entry runs first and repairs bank 2 of bucket 10");
+  while (queued.run_fix()) {
+  }
+  check(!queued.run_fix(), "an empty queue runs nothing");
   model.drop_fix();
   check(model.fix_drops() == 1, "FIX_DROPS counts a drop");
 
@@ -2838,8 +2871,8 @@ void test_repair() {
 
   // Positions read from the registers, and the range of corrected events of a key sequence
   Model until = planted.model;
-  unsigned reads = 2 * 256 + 5;
-  check(until.scrub_until(2u << 16 | 5, (reads & 0x1FFF) << 16 | (reads & 0x7FF)).size() == reads &&
+  unsigned until_reads = 2 * 256 + 5;
+  check(until.scrub_until(2u << 16 | 5, (until_reads & 0x1FFF) << 16 | (until_reads & 0x7FF)).size() == until_reads &&
             until.scrub_status() == (2u << 16 | 5),
         "scrub up to a SCRUB_STATUS and SCRUB_POS");
   check(until.scrub_until(0, 0).empty(), "a position behind the model's makes no read");
