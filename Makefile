@@ -51,7 +51,7 @@ help:
 	@echo "  coverage    line, branch and cover point figures of the last test run"
 	@echo "  sim         every top-level test on the second simulator"
 	@echo "  gate        the synthesized netlist: reset from unknown state and t_smoke"
-	@echo "  formal      key flow, counter and relocation proofs, and their properties in the simulator"
+	@echo "  formal      key flow, counter, relocation and SECDED code proofs, and their properties in the simulator"
 	@echo "  mutants     mutant table in dv/mutants/mutants.tsv"
 	@echo "  synth       full-size synthesis and the TCAM alone, report in build/synth/report.txt"
 	@echo "  synth-UNIT  synthesis of one unit on its own"
@@ -174,6 +174,11 @@ FORMAL_SEED ?= 401
 FORMAL_PARALLEL ?= 2
 FORMAL_JOBS := flow.sby:prove flow.sby:cover counter.sby:bmc counter.sby:cover \
   search.sby:prove search.sby:cover move.sby:prove move.sby:cover placer.sby:bmc placer.sby:cover
+FORMAL_SECDED := $(foreach row,0 1 2 3 4 5 6 7 8 9,slot_row$(row)) \
+  $(foreach code,action link dir,$(foreach row,0 1 2 3 4 5 6,$(code)_row$(row))) \
+  $(foreach code,packets bytes,$(foreach row,0 1 2 3 4 5 6 7,$(code)_row$(row))) \
+  $(foreach code,slot action link dir packets bytes,$(code)_prove $(code)_cover)
+FORMAL_JOBS += $(addprefix secded.sby:,$(FORMAL_SECDED))
 ifeq ($(FORMAL_FULL),1)
 FORMAL_JOBS += counter.sby:prove placer.sby:deep placer.sby:cover_full
 endif
@@ -185,16 +190,19 @@ FORMAL_FLOW_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_slot_arbiter.sv fa_resu
   $(addprefix $(FORMAL_DIR)/,fv_flow.sv fv_flow_sva.sv tb_fv_flow.sv)
 FORMAL_MOVE_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv) \
   $(addprefix $(FORMAL_DIR)/,fv_move.sv fv_write_sva.sv fv_move_sva.sv tb_fv_move.sv)
+FORMAL_SECDED_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv) \
+  $(addprefix $(FORMAL_DIR)/,fv_secded.sv fv_secded_sva.sv tb_fv_secded.sv)
 FORMAL_FLOW_SIM := $(call formal_sim,tb_fv_flow,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_FLOW_SRCS))
 FORMAL_COUNTER_SIM := $(call formal_sim,tb_fv_counter,$(FORMAL_SEED),$(RTL_DIR),$(FORMAL_COUNTER_SRCS))
 FORMAL_PLACER_SIM := $(call formal_sim,tb_fv_placer,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_PLACER_SRCS))
 FORMAL_MOVE_SIM := $(call formal_sim,tb_fv_move,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_MOVE_SRCS))
+FORMAL_SECDED_SIM := $(call formal_sim,tb_fv_secded,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_SECDED_SRCS))
 
 formal:
 	@echo "formal: proofs $(FORMAL_JOBS), then the properties in the simulator with seed $(FORMAL_SEED)"
 	@FORMAL_OUT=$(FORMAL_OUT) FORMAL_PARALLEL=$(FORMAL_PARALLEL) SBY=$(SBY) bash $(FORMAL_DIR)/run.sh "$(FORMAL_JOBS)" \
 	  flow "$(FORMAL_FLOW_SIM)" counter "$(FORMAL_COUNTER_SIM)" placer "$(FORMAL_PLACER_SIM)" \
-	  move "$(FORMAL_MOVE_SIM)"
+	  move "$(FORMAL_MOVE_SIM)" secded "$(FORMAL_SECDED_SIM)"
 
 mutants:
 	@echo "mutants: running the mutant table"

@@ -20,6 +20,7 @@ prep -top fv_counter
 
 [files]
 ../../rtl/fa_pkg.sv
+../../rtl/fa_ecc_matrix.svh
 ../../rtl/fa_counter.sv
 ../../rtl/fa_assert.svh
 fv_ram_tracked.sv

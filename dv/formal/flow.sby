@@ -23,6 +23,7 @@ opt -full
 
 [files]
 ../../rtl/fa_pkg.sv
+../../rtl/fa_ecc_matrix.svh
 ../../rtl/fa_assert.svh
 ../../rtl/fa_slot_arbiter.sv
 ../../rtl/fa_result_fifo.sv

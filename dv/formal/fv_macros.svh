@@ -6,3 +6,4 @@
 `define FA_ASSERT(name, prop, clk, rst_n)
 `define FA_ASSERT_KNOWN(name, sig, clk, rst_n)
 `define FA_COVER(name, prop, clk, rst_n)
+`define FA_ASSERT_COMB(name, prop)

@@ -26,6 +26,7 @@ opt -full
 
 [files]
 ../../rtl/fa_pkg.sv
+../../rtl/fa_ecc_matrix.svh
 ../../rtl/fa_assert.svh
 ../../rtl/fa_bucket_summary.sv
 ../../rtl/fa_place_move.sv

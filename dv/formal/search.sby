@@ -17,6 +17,7 @@ prep -top fv_search
 
 [files]
 ../../rtl/fa_pkg.sv
+../../rtl/fa_ecc_matrix.svh
 ../../rtl/fa_assert.svh
 ../../rtl/fa_place_search.sv
 fv_path.svh
