@@ -512,7 +512,9 @@ of RANGE_LIMIT with byte 0 enabled and ``pwdata[4:0]`` outside 1 to 16 gets
 PSLVERR and leaves the register unchanged. Bits 31:5 of the write are ignored.
 PART_CFG and PART_POS show the configuration written by the set up partition
 command. The occupancy registers count the slots and entries whose state is not
-0, and they follow all writes of the engine, raw writes included. They are up to
+0, and they follow all writes of the engine, raw writes included. A slot's state
+is taken as the decoder gives it, corrected when the slot is corrected and as
+stored when it is uncorrectable. They are up to
 date when the completion of the writing command is posted.
 
 Command queue
