@@ -803,7 +803,8 @@ S5      c5      Slot compare part 2, IPv6 pairing, slot outcomes, TCAM minimum  
 S6      c6      Merge level 1, TCAM minimum                                      ..
 S7      c7      Merge level 2, winner, action table address                      Action word, action init
 S8      c8      Action data and decode, default or fail-safe select              Default and fail-safe action
-S9-S20  c9-c20  Policer and delay line, counters off the result path             Policer, DSCP map, counter pair
+S9      c9      Result and events registered, counter and policer requests       DSCP map
+S10-S20 c10-c20 Policer and delay line, counters off the result path             Policer, counter pair
 Out     c21     ``result_valid_o`` for the key accepted in c0                    ..
 ======= ======= ================================================================ ====================================
 
