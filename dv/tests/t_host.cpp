@@ -124,6 +124,13 @@ TB_TEST(t_apb, 115) {
                                        {reg::kOvfCount, 0},
                                        {reg::kScrubStatus, 0},
                                        {reg::kTcamOcc, 0},
+                                       {reg::kCorAddr, 0},
+                                       {reg::kCorCount, 0},
+                                       {reg::kHardAddr, 0},
+                                       {reg::kHardCount, 0},
+                                       {reg::kFixDrops, 0},
+                                       {reg::kScrubPos, 0},
+                                       {reg::kWalkStatus, 0},
                                        {reg::kCplHead, 0},
                                        {reg::kCmd, 0},
                                        {reg::kCplPop, 0}};
@@ -144,7 +151,9 @@ TB_TEST(t_apb, 115) {
                                reg::kUncCount,     reg::kCmdCount,    reg::kGuardCount,
                                reg::kOvfCount,     reg::kScrubStatus, reg::kTcamOcc,
                                reg::kBankOcc + 12, reg::kPartCfg + 4, reg::kPartPos + 0x4c,
-                               reg::kCplHead,      reg::kCplData + 8};
+                               reg::kCplHead,      reg::kCplData + 8, reg::kCorAddr,
+                               reg::kCorCount,     reg::kHardAddr,    reg::kHardCount,
+                               reg::kFixDrops,     reg::kScrubPos,    reg::kWalkStatus};
   for (uint16_t address : readOnly) {
     uint32_t before = env.apb.read(address);
     env.apb.writeError(address, 0xffffffff);
@@ -152,7 +161,7 @@ TB_TEST(t_apb, 115) {
   }
 
   // Unmapped offsets
-  const uint16_t unmapped[] = {0x038, 0x03c, 0x060 + 16, 0x07c, 0x158, 0x200, 0x7fc, 0xffc};
+  const uint16_t unmapped[] = {0x15c, 0x160, 0x1fc, 0x200, 0x7fc, 0xffc};
   for (uint16_t address : unmapped) {
     ApbResponse response = env.apb.readError(address);
     env.check(response.data == 0, "unmapped read of 0x%03x returned 0x%08x", address,
@@ -167,7 +176,7 @@ TB_TEST(t_apb, 115) {
   env.apb.write(reg::kCtrl, 0x3, 0x0);
   env.check(env.apb.read(reg::kCtrl) == 0, "CTRL written with no byte strobe");
   env.apb.write(reg::kIrqEnable, 0xffffffff);
-  env.check(env.apb.read(reg::kIrqEnable) == 0x1f, "IRQ_ENABLE keeps bits above 4");
+  env.check(env.apb.read(reg::kIrqEnable) == 0x7f, "IRQ_ENABLE keeps bits above 6");
   env.apb.write(reg::kIrqEnable, 0);
   env.apb.writeError(reg::kRangeLimit, 0);
   env.apb.writeError(reg::kRangeLimit, 17);
