@@ -28,8 +28,9 @@ void setupPartition(Env& env, unsigned partition, unsigned profile, const Positi
   runDone(env, fa::cmd_setup_partition(partition, config));
 }
 
-void writeAction(Env& env, unsigned index, const fa::Action& action, bool flipParity) {
-  runDone(env, fa::cmd_write_action(index, action, flipParity));
+void writeAction(Env& env, unsigned index, const fa::Action& action, unsigned upsetBits) {
+  unsigned check = unsigned(fa::action_word(action) >> fa::kActionW) & 0x7f;
+  runDone(env, fa::cmd_write_action(index, action, upsetBits > 0, check ^ ((1u << upsetBits) - 1)));
 }
 
 void writeDefault(Env& env, unsigned profile, bool failSafe, const fa::Action& action) {
@@ -69,17 +70,39 @@ fa::Slot ipv6Half(unsigned rule, unsigned action, bool second, const fa::Word128
   return slot;
 }
 
-void pushSlot(Env& env, unsigned address, const fa::Slot& image, bool flipParity) {
-  fa::SlotBits bits = image.pack();
+void pushSlot(Env& env, unsigned address, const fa::Slot& image, unsigned upsetBits) {
+  fa::SlotBits bits = fa::encode_slot(image.pack());
+  for (unsigned i = 0; i < upsetBits; ++i) {
+    bits.set_bit(fa::kSlotCheckLsb + i, !bits.bit(fa::kSlotCheckLsb + i));
+  }
   env.host.push(fa::cmd_raw_slot_write(address, 0, fa::slot_raw_word(bits, 0)));
   env.host.push(fa::cmd_raw_slot_write(address, 1, fa::slot_raw_word(bits, 1)));
-  env.host.push(fa::cmd_raw_slot_write(address, 2, fa::slot_raw_word(bits, 2), flipParity));
+  env.host.push(fa::cmd_raw_slot_write(address, 2, fa::slot_raw_word(bits, 2), upsetBits > 0));
+}
+
+unsigned quietSlotBit(unsigned word) {
+  static const unsigned bits[3] = {32, 237, fa::kSlotCheckLsb};
+  return bits[word % 3];
+}
+
+void plantSlotUpset(Env& env, unsigned address, unsigned word, unsigned bits) {
+  fa::SlotBits image = env.reference.current().slot_at(address);
+  for (unsigned i = 0; i < bits; ++i) {
+    unsigned bit = quietSlotBit(word) + i;
+    image.set_bit(bit, !image.bit(bit));
+  }
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(image, word), true));
+}
+
+void rewriteSlotWord(Env& env, unsigned address, unsigned word) {
+  fa::SlotBits image = env.reference.current().slot_data(address);
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(image, word)));
 }
 
 unsigned writeSlot(Env& env, unsigned bank, unsigned bucket, unsigned slot, const fa::Slot& image,
-                   bool flipParity) {
+                   unsigned upsetBits) {
   unsigned address = fa::slot_address(bank, bucket, slot);
-  pushSlot(env, address, image, flipParity);
+  pushSlot(env, address, image, upsetBits);
   env.host.drain();
   return address;
 }

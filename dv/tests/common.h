@@ -26,7 +26,8 @@ fa::Word128 word128(uint64_t high, uint64_t low);
 // Commands that must complete with DONE
 void runDone(Env& env, const fa::Command& command);
 void setupPartition(Env& env, unsigned partition, unsigned profile, const Positions& positions);
-void writeAction(Env& env, unsigned index, const fa::Action& action, bool flipParity = false);
+// With upset bits, the action word is stored in raw mode with that many check bits inverted
+void writeAction(Env& env, unsigned index, const fa::Action& action, unsigned upsetBits = 0);
 void writeDefault(Env& env, unsigned profile, bool failSafe, const fa::Action& action);
 void writeRange(Env& env, unsigned checker, unsigned field, uint16_t low, uint16_t high);
 
@@ -36,10 +37,19 @@ fa::Slot ipv4Slot(unsigned rule, unsigned action, uint32_t src, unsigned srcLen,
 fa::Slot ipv6Half(unsigned rule, unsigned action, bool second, const fa::Word128& address,
                   unsigned length);
 
-// Raw slot write, word 2 (state) last; returns the slot address
+// Raw slot write, word 2 (state) last; returns the slot address. With upset bits, word 2 is
+// stored in raw mode with that many check bits inverted.
 unsigned writeSlot(Env& env, unsigned bank, unsigned bucket, unsigned slot, const fa::Slot& image,
-                   bool flipParity = false);
-void pushSlot(Env& env, unsigned address, const fa::Slot& image, bool flipParity = false);
+                   unsigned upsetBits = 0);
+void pushSlot(Env& env, unsigned address, const fa::Slot& image, unsigned upsetBits = 0);
+
+// Upset of one stored bit (corrected) or two (uncorrectable) in one word of a slot, planted by a
+// raw-mode write. The bits are ones that a host rule's match ignores: the source address in word
+// 0, the VLAN value in word 1 and the check bits in word 2.
+unsigned quietSlotBit(unsigned word);
+void plantSlotUpset(Env& env, unsigned address, unsigned word, unsigned bits);
+// Rewrite one word of a slot, encoded, from the model's corrected data
+void rewriteSlotWord(Env& env, unsigned address, unsigned word);
 void writeTcam(Env& env, unsigned entry, const fa::TcamEntry& image);
 
 // Bucket that a key probes in bank 2p + half, from the model's configuration
