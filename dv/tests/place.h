@@ -148,9 +148,14 @@ class DirBackdoor {
   std::vector<void*> memories_;
 };
 
-// Macro bit that holds one bit of an empty slot, found by two raw writes of the bit's word and
-// a third that clears it again. The bit must not be bit 0 of its word.
+// Macro bit that holds one bit of an empty slot, found by two raw-mode writes of the bit's word
+// and a third that clears it again
 BankBackdoor::Location locateSlotBit(Env& env, BankBackdoor& backdoor, unsigned address, unsigned slotBit);
+
+// Macro bits of an upset as the model makes it: the slot bit given and the covered bits after it
+unsigned nextCoveredSlotBit(unsigned slotBit);
+std::vector<BankBackdoor::Location> locateSlotUpset(Env& env, BankBackdoor& backdoor, unsigned address,
+                                                    unsigned slotBit, unsigned bits);
 
 }  // namespace place
 }  // namespace tb

@@ -414,27 +414,53 @@ void DirBackdoor::flip(const Location& location) {
 BankBackdoor::Location locateSlotBit(Env& env, BankBackdoor& backdoor, unsigned address, unsigned slotBit) {
   unsigned word = slotBit / 128;
   unsigned bit = slotBit % 128;
-  auto single = [](unsigned position, uint64_t value) {
-    return position < 64 ? fa::Word128{value << position, 0} : fa::Word128{0, value << (position - 64)};
+  unsigned neighbour = bit == 0 ? 1 : bit - 1;
+  auto single = [](unsigned position) {
+    return position < 64 ? fa::Word128{uint64_t{1} << position, 0} : fa::Word128{0, uint64_t{1} << (position - 64)};
   };
+  auto pair = [&](unsigned first, unsigned second) {
+    fa::Word128 a = single(first);
+    fa::Word128 b = single(second);
+    return fa::Word128{a.lo | b.lo, a.hi | b.hi};
+  };
+
+  // Write raw, so that no check bit changes with the data bit
   std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit, 1)));
+  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit), true));
   std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, single(bit - 1, 3)));
+  runDone(env, fa::cmd_raw_slot_write(address, word, pair(bit, neighbour), true));
   std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_slot_write(address, word, fa::Word128{}));
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::Word128{}, true));
   std::vector<BankBackdoor::Location> firstChange = backdoor.changes(clean, one);
   std::vector<BankBackdoor::Location> secondChange = backdoor.changes(one, two);
-  if (firstChange.size() != 2 || secondChange.size() != 2) {
-    env.abort("backdoor: raw writes of slot 0x%04x changed %zu and %zu macro bits, expected 2 and 2", address,
-              firstChange.size(), secondChange.size());
-  }
+  std::vector<BankBackdoor::Location> left = backdoor.changes(clean, backdoor.snapshot());
   auto same = [](const BankBackdoor::Location& a, const BankBackdoor::Location& b) {
     return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
   };
-  BankBackdoor::Location target = firstChange[0];
-  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) target = firstChange[1];
-  return target;
+  if (firstChange.size() != 1 || secondChange.size() != 1 || !left.empty() ||
+      same(firstChange[0], secondChange[0])) {
+    env.abort("backdoor: raw writes of slot 0x%04x changed %zu, %zu and %zu macro bits, expected 1, 1 and 0",
+              address, firstChange.size(), secondChange.size(), left.size());
+  }
+  return firstChange[0];
+}
+
+unsigned nextCoveredSlotBit(unsigned slotBit) {
+  unsigned bit = (slotBit + 1) % fa::kSlotW;
+  while ((bit >= 250 && bit < 256) || bit == 308 || bit == 309) bit = (bit + 1) % fa::kSlotW;
+  return bit;
+}
+
+std::vector<BankBackdoor::Location> locateSlotUpset(Env& env, BankBackdoor& backdoor, unsigned address,
+                                                    unsigned slotBit, unsigned bits) {
+  std::vector<BankBackdoor::Location> locations;
+  for (unsigned i = 0; i < bits; ++i) {
+    locations.push_back(locateSlotBit(env, backdoor, address, slotBit));
+    env.progress("slot 0x%04x bit %u is macro %u row %u bit %u", address, slotBit, locations.back().memory,
+                 locations.back().row, locations.back().bit);
+    slotBit = nextCoveredSlotBit(slotBit);
+  }
+  return locations;
 }
 
 }  // namespace place
