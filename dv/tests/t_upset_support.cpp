@@ -34,52 +34,97 @@ fa::InsertTrace planFourCopies(Env& env, const fa::Rule& rule) {
   return plan;
 }
 
+// The link word is written raw, so the first write changes the bit alone and the second one
+// neighbour bit, check bits included
 Location locateLinkBit(Env& env, place::DirBackdoor& backdoor, unsigned address, unsigned bit) {
-  runDone(env, fa::cmd_raw_link_write(address, false, 0));
+  auto write = [&](uint64_t word) {
+    runDone(env, fa::cmd_raw_link_write(address, false, uint32_t(word & ((1u << fa::kLinkW) - 1)), true,
+                                        unsigned(word >> fa::kLinkW) & 0x7f));
+  };
+  unsigned neighbourBit = bit == 0 ? 1 : bit - 1;
+  write(0);
   std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_link_write(address, false, 1u << bit));
+  write(uint64_t{1} << bit);
   std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_link_write(address, false, 3u << (bit - 1)));
+  write(uint64_t{1} << bit | uint64_t{1} << neighbourBit);
   std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_link_write(address, false, 0));
-  std::vector<Location> firstChange = backdoor.changes(clean, one);
-  std::vector<Location> secondChange = backdoor.changes(one, two);
-  if (firstChange.size() != 2 || secondChange.size() != 2) {
-    env.abort("backdoor: raw link writes of slot 0x%04x changed %zu and %zu macro bits, expected 2 and 2",
-              address, firstChange.size(), secondChange.size());
-  }
-  Location target = firstChange[0];
-  if (sameLocation(firstChange[0], secondChange[0]) || sameLocation(firstChange[0], secondChange[1])) {
-    target = firstChange[1];
-  }
-  return target;
-}
-
-// The first write changes the bit and the parity bit, the second a neighbour bit and the parity
-// bit, so the parity bit 31 itself cannot be found this way
-Location locateEntryBit(Env& env, place::DirBackdoor& backdoor, unsigned rule, unsigned entryBit) {
-  unsigned neighbourBit = entryBit == 38 || entryBit + 1 == 31 ? entryBit - 1 : entryBit + 1;
-  uint64_t saved = env.reference.current().directory(rule);
-  std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, uint64_t{1} << entryBit));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, uint64_t{1} << entryBit | uint64_t{1} << neighbourBit));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, saved));
+  write(0);
   std::vector<Location> firstChange = backdoor.changes(clean, one);
   std::vector<Location> secondChange = backdoor.changes(one, two);
   std::vector<Location> left = backdoor.changes(clean, backdoor.snapshot());
-  if (firstChange.size() != 2 || secondChange.size() != 2 || !left.empty()) {
-    env.abort("backdoor: raw directory writes changed %zu, %zu and %zu macro bits, expected 2, 2 and 0",
+  if (firstChange.size() != 1 || secondChange.size() != 1 || !left.empty() ||
+      sameLocation(firstChange[0], secondChange[0])) {
+    env.abort("backdoor: raw link writes of slot 0x%04x changed %zu, %zu and %zu macro bits, expected 1, 1 and 0",
+              address, firstChange.size(), secondChange.size(), left.size());
+  }
+  return firstChange[0];
+}
+
+// The entry is written raw from zero, so each write changes the bit or its neighbour alone, and
+// the stored word is put back as it was
+Location locateEntryBit(Env& env, place::DirBackdoor& backdoor, unsigned rule, unsigned entryBit) {
+  auto write = [&](uint64_t word) {
+    runDone(env, fa::cmd_raw_dir_write(rule, word & ((uint64_t{1} << fa::kDirEntryW) - 1), true,
+                                       unsigned(word >> fa::kDirEntryW) & 0x7f));
+  };
+  unsigned neighbourBit = entryBit == 0 ? 1 : entryBit - 1;
+  uint64_t saved = env.reference.current().directory(rule);
+  std::vector<uint32_t> original = backdoor.snapshot();
+  write(0);
+  std::vector<uint32_t> clean = backdoor.snapshot();
+  write(uint64_t{1} << entryBit);
+  std::vector<uint32_t> one = backdoor.snapshot();
+  write(uint64_t{1} << entryBit | uint64_t{1} << neighbourBit);
+  std::vector<uint32_t> two = backdoor.snapshot();
+  write(saved);
+  std::vector<Location> firstChange = backdoor.changes(clean, one);
+  std::vector<Location> secondChange = backdoor.changes(one, two);
+  std::vector<Location> left = backdoor.changes(original, backdoor.snapshot());
+  if (firstChange.size() != 1 || secondChange.size() != 1 || !left.empty() ||
+      sameLocation(firstChange[0], secondChange[0])) {
+    env.abort("backdoor: raw directory writes changed %zu, %zu and %zu macro bits, expected 1, 1 and 0",
               firstChange.size(), secondChange.size(), left.size());
   }
   Location target = firstChange[0];
-  if (sameLocation(firstChange[0], secondChange[0]) || sameLocation(firstChange[0], secondChange[1])) {
-    target = firstChange[1];
-  }
   env.progress("entry %u bit %u is macro %u row %u bit %u", rule, entryBit, target.memory, target.row,
                target.bit);
   return target;
+}
+
+std::vector<Location> locateEntryUpset(Env& env, place::DirBackdoor& backdoor, unsigned rule, unsigned entryBit,
+                                       unsigned bits) {
+  std::vector<Location> locations;
+  for (unsigned i = 0; i < bits; ++i) {
+    locations.push_back(locateEntryBit(env, backdoor, rule, (entryBit + i) % fa::kDirWordW));
+  }
+  return locations;
+}
+
+std::vector<Location> locateLinkUpset(Env& env, place::DirBackdoor& backdoor, unsigned address, unsigned bit,
+                                      unsigned bits) {
+  std::vector<Location> locations;
+  for (unsigned i = 0; i < bits; ++i) {
+    locations.push_back(locateLinkBit(env, backdoor, address, (bit + i) % fa::kLinkWordW));
+  }
+  return locations;
+}
+
+void plantLinkUpset(Env& env, unsigned address, unsigned bits) {
+  uint32_t link = env.reference.current().link_data({false, address});
+  unsigned check = unsigned(fa::link_word(link) >> fa::kLinkW) & 0x7f;
+  runDone(env, fa::cmd_raw_link_write(address, false, link, bits > 0, check ^ ((1u << bits) - 1)));
+}
+
+void plantEntryUpset(Env& env, unsigned rule, uint64_t entry, unsigned bits) {
+  entry &= (uint64_t{1} << fa::kDirEntryW) - 1;
+  unsigned check = unsigned(fa::dir_word(entry) >> fa::kDirEntryW) & 0x7f;
+  runDone(env, fa::cmd_raw_dir_write(rule, entry, bits > 0, check ^ ((1u << bits) - 1)));
+}
+
+void setUpsetBits(Env& env, unsigned bits) {
+  fa::Model::set_default_upset_bits(bits);
+  env.reference.current().set_upset_bits(bits);
+  env.progress("upsets flip %u stored bit%s", bits, bits == 1 ? "" : "s");
 }
 
 Outcome outcome(const char* name, fa::Model model, const fa::Command& command) {
@@ -102,7 +147,7 @@ fa::Completion expectError(Env& env, const fa::Command& command, unsigned kind, 
   unsigned seenAddress = completion.data[0] & 0x1fff;
   env.progress("%s: %s", what, fa::to_string(completion).c_str());
   env.check(completion.status == fa::kEcc && seenKind == kind && seenAddress == address,
-            "%s: expected PARITY kind %u at 0x%04x, seen %s kind %u at 0x%04x", what, kind, address,
+            "%s: expected ECC kind %u at 0x%04x, seen %s kind %u at 0x%04x", what, kind, address,
             fa::status_name(completion.status), seenKind, seenAddress);
   return completion;
 }
@@ -112,7 +157,7 @@ void expectInsertError(Env& env, unsigned kind, unsigned address) {
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s", fa::to_string(completion).c_str());
   env.check(completion.status == fa::kEcc && completion.data[0] == (kind << 16 | address),
-            "insert: expected PARITY kind %s at 0x%04x", kindName(kind), address);
+            "insert: expected ECC kind %s at 0x%04x", kindName(kind), address);
 }
 
 void readLinks(Env& env, unsigned rule) {

@@ -25,10 +25,25 @@ fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule);
 // Plan a rule that must take four bank copies without moves, and abort when it would not
 fa::InsertTrace planFourCopies(Env& env, const fa::Rule& rule);
 
-// Macro bit of one bit of a slot's link word or of a directory entry, found as for slots by two
-// raw writes of the word. The link word is left 0 and the entry as the model holds it.
+// Macro bit of one stored bit of a slot's link word (0 to 34) or of a directory word (0 to 44,
+// check bits from 38), found as for slots by raw-mode writes. The link word is left 0 and the
+// directory word as the model holds it.
 Location locateLinkBit(Env& env, place::DirBackdoor& backdoor, unsigned address, unsigned bit);
 Location locateEntryBit(Env& env, place::DirBackdoor& backdoor, unsigned rule, unsigned entryBit);
+
+// Macro bits of an upset as the model makes it: the bit given and the bits after it
+std::vector<Location> locateEntryUpset(Env& env, place::DirBackdoor& backdoor, unsigned rule, unsigned entryBit,
+                                       unsigned bits);
+std::vector<Location> locateLinkUpset(Env& env, place::DirBackdoor& backdoor, unsigned address, unsigned bit,
+                                      unsigned bits);
+
+// Upset a link word or a directory entry by raw-mode writes with that many check bits inverted,
+// or rewrite it encoded with none
+void plantLinkUpset(Env& env, unsigned address, unsigned bits);
+void plantEntryUpset(Env& env, unsigned rule, uint64_t entry, unsigned bits);
+
+// Flipped bits of every upset from now on: one is corrected, two are uncorrectable
+void setUpsetBits(Env& env, unsigned bits);
 
 // Tick until a bank or directory macro bit leaves its value, and give the cycles waited
 template <typename Backdoor>
