@@ -1,6 +1,7 @@
 // Parity and scrubber tests
 
 #include "common.h"
+#include "ecc.h"
 
 namespace tb {
 namespace {
@@ -26,12 +27,6 @@ fa::ActionSet parityActions() {
   return actions;
 }
 
-// Rewrite one word of a slot with its own contents, flipping the stored parity or not
-void setSlotParity(Env& env, unsigned address, unsigned word, bool bad) {
-  const fa::SlotBits& bits =
-      env.reference.current().slot(address >> 10, (address >> 2) & 0xff, address & 3);
-  runDone(env, fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(bits, word), bad));
-}
 
 fa::Key keyTo(Env& env, uint32_t dst) {
   fa::Key key = randomKey(env.rng(), fa::kIpv4);
@@ -48,7 +43,38 @@ void sendOne(Env& env, const fa::Key& key) {
 void clearParity(Env& env) {
   env.apb.write(reg::kEccStatus, reg::kEccUncValid);
   env.check((env.apb.read(reg::kEccStatus) & (reg::kEccUncValid | reg::kEccUncMore)) == 0,
-            "PAR_STATUS not cleared by writing 1 to VALID");
+            "ECC_STATUS.UNC_VALID not cleared by writing 1 to it");
+}
+
+void clearCorrected(Env& env) {
+  env.host.clearEcc(false, true);
+  env.check((env.apb.read(reg::kEccStatus) & (reg::kEccCorValid | reg::kEccCorMore)) == 0,
+            "ECC_STATUS.COR_VALID not cleared by writing 1 to it");
+}
+
+// Corrected status registers against a model event
+void checkCorrectedStatus(Env& env, const fa::EccEvent& expected, const char* what) {
+  uint32_t status = env.apb.read(reg::kEccStatus);
+  uint32_t address = env.apb.read(reg::kCorAddr) & 0x1fff;
+  bool valid = status & reg::kEccCorValid;
+  bool more = status & reg::kEccCorMore;
+  env.check(valid == expected.valid, "%s: ECC_STATUS.COR_VALID %u, expected %u", what, valid, expected.valid);
+  env.check(!(status & reg::kEccUncValid), "%s: an uncorrectable event was recorded", what);
+  if (!expected.valid) return;
+  env.check(more == expected.more, "%s: ECC_STATUS.COR_MORE %u, expected %u", what, more, expected.more);
+  env.check(reg::corSource(status) == expected.source, "%s: ECC_STATUS.COR_SOURCE %u, expected %u", what,
+            reg::corSource(status), expected.source);
+  env.check(address == expected.addr, "%s: COR_ADDR 0x%04x, expected 0x%04x", what, address, expected.addr);
+}
+
+// Every word of a slot reads back with the given flags
+void readSlotFlags(Env& env, unsigned address, bool corrected, bool uncorrectable, const char* what) {
+  for (unsigned word = 0; word < 3; ++word) {
+    fa::Completion completion = env.host.run(fa::cmd_raw_slot_read(address, word));
+    env.check(completion.corrected == corrected && completion.uncorrectable == uncorrectable,
+              "%s: raw read of word %u flags corrected %u uncorrectable %u, expected %u and %u", what, word,
+              completion.corrected, completion.uncorrectable, corrected, uncorrectable);
+  }
 }
 
 std::array<fa::PartCfg, fa::kNumPartitions> lowDestination() {
@@ -57,9 +83,7 @@ std::array<fa::PartCfg, fa::kNumPartitions> lowDestination() {
   return parts;
 }
 
-}  // namespace
-
-TB_TEST(t_parity_slot, 108) {
+void slotUpset(Env& env, unsigned bits) {
   env.startUp();
   const uint32_t host = 0x0a060001;
   std::vector<fa::Rule> rules = {hostRule(10, 1, host), hostRule(11, 2, host + 1),
@@ -70,49 +94,75 @@ TB_TEST(t_parity_slot, 108) {
   if (slots.empty()) return;
   unsigned address = slots[0];
 
-  // Flip the parity of the matched slot without changing its contents
-  setSlotParity(env, address, 1, true);
-  env.progress("parity flipped on slot 0x%04x", address);
+  // Upset the matched slot where the match does not look
+  plantSlotUpset(env, address, 1, bits);
+  env.progress("%u bits flipped in slot 0x%04x", bits, address);
   fa::Key key = keyTo(env, host);
   fa::Outcome expected = env.reference.current().lookup(key);
-  env.check(expected.result.error && expected.unc.valid, "the model sees no error on the slot");
-  sendOne(env, key);
-  checkParityStatus(env, expected.unc, "first hit");
-  env.check(env.apb.read(reg::kUncCount) == 1, "PAR_COUNT after one event");
-  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable, "IRQ_STATUS.PARITY not set");
-
-  // More hits set MORE, clean rules still hit
   std::vector<fa::Key> keys;
   for (unsigned i = 0; i < 60; ++i) keys.push_back(keyTo(env, host + i % 3));
   KeyTraffic traffic;
   traffic.mode = KeyMode::kGaps;
+
+  if (bits == 1) {
+    // The hit is corrected, counted and repaired, so later hits are clean
+    env.check(!expected.result.error && !expected.unc.valid && expected.cor.valid && expected.cor.addr == address,
+              "the model does not correct the slot: cor %s unc %s", ecc::eventText(expected.cor).c_str(),
+              ecc::eventText(expected.unc).c_str());
+    ecc::sendChecked(env, key, "first hit");
+    checkCorrectedStatus(env, expected.cor, "first hit");
+    env.check(env.apb.read(reg::kCorCount) == 1, "COR_COUNT after one event");
+    env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqCorrected, "IRQ_STATUS.CORRECTED not set");
+    env.check(!(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable), "IRQ_STATUS.UNCORRECTABLE set");
+    sendKeys(env, keys, traffic);
+    checkCorrectedStatus(env, expected.cor, "hits after the repair");
+    env.check(env.apb.read(reg::kCorCount) == 1, "COR_COUNT grew after the repair");
+    env.check(env.results.errorCount() == 0, "%llu results carried the error flag",
+              (unsigned long long)env.results.errorCount());
+    readSlotFlags(env, address, false, false, "repaired slot");
+    fa::Completion badWord = env.host.run(fa::cmd_raw_slot_read(address, 3));
+    env.check(badWord.status == fa::kBadArg, "raw read of word 3 completed with %s",
+              fa::status_name(badWord.status));
+    unsigned recorded = env.apb.read(reg::kCorAddr) & 0x1fff;
+    clearCorrected(env);
+    env.check(recorded == address && (env.apb.read(reg::kCorAddr) & 0x1fff) == address,
+              "COR_ADDR lost by the clear");
+    env.apb.write(reg::kIrqStatus, reg::kIrqCorrected);
+    env.check(!(env.apb.read(reg::kIrqStatus) & reg::kIrqCorrected), "IRQ_STATUS.CORRECTED not cleared");
+    return;
+  }
+
+  env.check(expected.result.error && expected.unc.valid, "the model sees no error on the slot");
+  sendOne(env, key);
+  checkParityStatus(env, expected.unc, "first hit");
+  env.check(env.apb.read(reg::kUncCount) == 1, "UNC_COUNT after one event");
+  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable, "IRQ_STATUS.UNCORRECTABLE not set");
+
+  // More hits set MORE, clean rules still hit
   sendKeys(env, keys, traffic);
   fa::EccEvent more = expected.unc;
   more.more = true;
   checkParityStatus(env, more, "repeated hits");
-  env.check(env.apb.read(reg::kUncCount) == 21, "PAR_COUNT after 21 events");
+  env.check(env.apb.read(reg::kUncCount) == 21, "UNC_COUNT after 21 events");
 
   // Read back every word of the reported slot
   unsigned reported = env.apb.read(reg::kUncAddr) & 0x1fff;
-  for (unsigned word = 0; word < 3; ++word) {
-    fa::Completion completion = env.host.run(fa::cmd_raw_slot_read(reported, word));
-    env.check(completion.uncorrectable, "raw read of word %u does not flag the parity", word);
-  }
+  readSlotFlags(env, reported, false, true, "reported slot");
   fa::Completion badWord = env.host.run(fa::cmd_raw_slot_read(reported, 3));
   env.check(badWord.status == fa::kBadArg, "raw read of word 3 completed with %s",
             fa::status_name(badWord.status));
 
   // Clear the status, then repair the slot
   clearParity(env);
-  env.check((env.apb.read(reg::kUncAddr) & 0x1fff) == reported, "PAR_ADDR lost by the clear");
+  env.check((env.apb.read(reg::kUncAddr) & 0x1fff) == reported, "UNC_ADDR lost by the clear");
   env.apb.write(reg::kIrqStatus, reg::kIrqUncorrectable);
-  env.check(!(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable), "IRQ_STATUS.PARITY not cleared");
-  setSlotParity(env, address, 2, false);
+  env.check(!(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable), "IRQ_STATUS.UNCORRECTABLE not cleared");
+  rewriteSlotWord(env, address, 1);
   sendKeys(env, keys, traffic);
   checkParityStatus(env, fa::EccEvent(), "after the repair");
 }
 
-TB_TEST(t_parity_two, 109) {
+void twoSlots(Env& env, unsigned bits) {
   env.startUp();
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
   fa::ActionSet actions = parityActions();
@@ -129,25 +179,47 @@ TB_TEST(t_parity_two, 109) {
   unsigned loser = writeSlot(env, 0, bucket0, 1, ipv4Slot(50, 2, 0, 0, host, 32));
   sendOne(env, key);
 
-  // Corrupt the slot that does not win
-  setSlotParity(env, loser, 0, true);
+  // Upset the slot that does not win
+  plantSlotUpset(env, loser, 0, bits);
   fa::Outcome expected = env.reference.current().lookup(key);
-  sendOne(env, key);
-  checkParityStatus(env, expected.unc, "losing slot corrupted");
-  env.check(expected.unc.addr == loser, "the model reports 0x%04x, not the losing slot 0x%04x",
-            expected.unc.addr, loser);
-  clearParity(env);
+  const fa::EccEvent& event = bits == 1 ? expected.cor : expected.unc;
+  env.check(event.valid && event.addr == loser, "the model reports %s, not the losing slot 0x%04x",
+            ecc::eventText(event).c_str(), loser);
+  if (bits == 1) {
+    env.check(!expected.result.error && expected.result.hit && expected.result.rule == 10,
+              "the model does not give rule 10 for a corrected loser");
+    ecc::sendChecked(env, key, "losing slot corrected");
+    checkCorrectedStatus(env, event, "losing slot corrected");
+    clearCorrected(env);
+  } else {
+    sendOne(env, key);
+    checkParityStatus(env, event, "losing slot corrupted");
+    clearParity(env);
+  }
 
-  // Corrupt both: the lowest address is recorded with MORE
-  setSlotParity(env, winner, 2, true);
+  // Upset both: the lowest address is recorded with MORE. A corrected loser was repaired after
+  // the first key, so it is upset again.
+  if (bits == 1) plantSlotUpset(env, loser, 0, bits);
+  plantSlotUpset(env, winner, 2, bits);
   expected = env.reference.current().lookup(key);
+  if (bits == 1) {
+    env.check(expected.cor.more && !expected.unc.valid && !expected.result.error,
+              "the model does not set MORE for two corrected slots");
+    ecc::sendChecked(env, key, "two slots corrected");
+    checkCorrectedStatus(env, expected.cor, "two slots corrected");
+    env.check(env.apb.read(reg::kCorCount) == 2, "COR_COUNT after two lookups");
+    // Only the lowest corrected slot is posted, so the winner stays corrected
+    readSlotFlags(env, winner, true, false, "winner after the fix");
+    readSlotFlags(env, loser, false, false, "loser after the fix");
+    return;
+  }
   sendOne(env, key);
   checkParityStatus(env, expected.unc, "two slots corrupted");
   env.check(expected.unc.more, "the model does not set MORE for two failing slots");
-  env.check(env.apb.read(reg::kUncCount) == 2, "PAR_COUNT after two lookups");
+  env.check(env.apb.read(reg::kUncCount) == 2, "UNC_COUNT after two lookups");
 }
 
-TB_TEST(t_parity_action, 110) {
+void actionUpset(Env& env, unsigned bits) {
   env.startUp();
   const uint32_t host = 0x0a080001;
   fa::ActionSet actions = parityActions();
@@ -155,45 +227,72 @@ TB_TEST(t_parity_action, 110) {
   installRules(env, rules, lowDestination(), actions);
   fa::Key key = keyTo(env, host);
 
-  // Flip the parity of the action word
-  writeAction(env, 200, actions.table[200], true);
+  // Upset the action word's check bits
+  writeAction(env, 200, actions.table[200], bits);
   fa::Completion word = env.host.run(fa::cmd_read_action(200));
-  env.check(word.uncorrectable, "READ_ACTION does not flag the flipped word");
+  env.check(bits == 1 ? word.corrected && !word.uncorrectable : word.uncorrectable,
+            "READ_ACTION flags corrected %u uncorrectable %u for %u flipped bits", word.corrected,
+            word.uncorrectable, bits);
   fa::Outcome expected = env.reference.current().lookup(key);
-  env.check(expected.unc.source == fa::kSrcAction, "the model reports no action error");
-  sendOne(env, key);
-  checkParityStatus(env, expected.unc, "action word");
-  sendOne(env, keyTo(env, host + 1));
-  checkParityStatus(env, expected.unc, "clean rule after the action error");
-  clearParity(env);
-
-  // A slot error and an action error in one lookup
+  const fa::EccEvent& event = bits == 1 ? expected.cor : expected.unc;
+  env.check(event.valid && event.source == fa::kSrcAction && event.addr == 200,
+            "the model reports no action error");
   unsigned address = slotsOfRule(env.reference.current(), 5).at(0);
-  setSlotParity(env, address, 0, true);
-  expected = env.reference.current().lookup(key);
-  sendOne(env, key);
-  checkParityStatus(env, expected.unc, "slot and action errors");
-  clearParity(env);
+  if (bits == 1) {
+    env.check(!expected.result.error && expected.result.rule == 5, "the model does not correct the action");
+    ecc::sendChecked(env, key, "action word");
+    checkCorrectedStatus(env, event, "action word");
+    ecc::sendChecked(env, keyTo(env, host + 1), "clean rule after the action error");
+    checkCorrectedStatus(env, fa::EccEvent(), "clean rule after the action error");
+    word = env.host.run(fa::cmd_read_action(200));
+    env.check(!word.corrected && !word.uncorrectable, "the action word was not repaired");
+    clearCorrected(env);
 
-  // Repair both
-  setSlotParity(env, address, 0, false);
+    // A slot error and an action error in one lookup
+    writeAction(env, 200, actions.table[200], bits);
+    plantSlotUpset(env, address, 0, bits);
+    expected = env.reference.current().lookup(key);
+    env.check(expected.cor.valid && expected.cor.source == fa::kSrcSlot && expected.cor.more,
+              "the model gives %s for a slot and an action word", ecc::eventText(expected.cor).c_str());
+    ecc::sendChecked(env, key, "slot and action corrected");
+    checkCorrectedStatus(env, expected.cor, "slot and action corrected");
+    clearCorrected(env);
+  } else {
+    sendOne(env, key);
+    checkParityStatus(env, event, "action word");
+    sendOne(env, keyTo(env, host + 1));
+    checkParityStatus(env, event, "clean rule after the action error");
+    clearParity(env);
+
+    // A slot error and an action error in one lookup
+    plantSlotUpset(env, address, 0, bits);
+    expected = env.reference.current().lookup(key);
+    sendOne(env, key);
+    checkParityStatus(env, expected.unc, "slot and action errors");
+    clearParity(env);
+  }
+
+  // Rewrite both
+  rewriteSlotWord(env, address, 0);
   writeAction(env, 200, actions.table[200]);
   sendOne(env, key);
   checkParityStatus(env, fa::EccEvent(), "after the repair");
+  checkCorrectedStatus(env, fa::EccEvent(), "after the repair");
 }
 
-TB_TEST(t_scrub, 117) {
+void scrubUpset(Env& env, unsigned bits) {
   env.startUp();
   const uint32_t host = 0x0a090001;
   std::vector<fa::Rule> rules;
   for (unsigned i = 0; i < 20; ++i) rules.push_back(hostRule(10 + i, 1 + i % 8, host + i));
   installRules(env, rules, lowDestination(), parityActions());
 
-  // Corrupt a rule that no key will hit
+  // Upset a rule that no key will hit
   unsigned address = slotsOfRule(env.reference.current(), 29).at(0);
-  setSlotParity(env, address, 1, true);
+  plantSlotUpset(env, address, 1, bits);
   unsigned bucket = (address >> 2) & 0xff;
-  fa::EccEvent expected = env.reference.current().peek_scrub(bucket).unc;
+  fa::ScrubRead peek = env.reference.current().peek_scrub(bucket);
+  fa::EccEvent expected = bits == 1 ? peek.cor : peek.unc;
   env.check(expected.valid && expected.addr == address, "the model's scrub misses slot 0x%04x",
             address);
 
@@ -212,14 +311,25 @@ TB_TEST(t_scrub, 117) {
   }
   env.progress("first scrub pass after %llu cycles", (unsigned long long)(env.cycle() - start));
 
-  // The bad slot is reported again in every pass, so MORE may already be set
+  // An uncorrectable slot is reported again in every pass, so MORE may already be set. A
+  // corrected one is repaired after its first report.
   uint32_t status = env.apb.read(reg::kEccStatus);
-  env.check((status & reg::kEccUncValid) && ((status >> 2) & 3) == fa::kSrcScrubSlot,
-            "PAR_STATUS 0x%08x after a scrub pass, expected VALID with source scrub", status);
-  env.check((env.apb.read(reg::kUncAddr) & 0x1fff) == address, "PAR_ADDR after a scrub pass");
+  if (bits == 1) {
+    env.check((status & reg::kEccCorValid) && !(status & reg::kEccCorMore) &&
+                  reg::corSource(status) == fa::kSrcScrubSlot && !(status & reg::kEccUncValid),
+              "ECC_STATUS 0x%08x after a scrub pass, expected COR_VALID with source scrub", status);
+    env.check((env.apb.read(reg::kCorAddr) & 0x1fff) == address, "COR_ADDR after a scrub pass");
+  } else {
+    env.check((status & reg::kEccUncValid) && reg::uncSource(status) == fa::kSrcScrubSlot,
+              "ECC_STATUS 0x%08x after a scrub pass, expected UNC_VALID with source scrub", status);
+    env.check((env.apb.read(reg::kUncAddr) & 0x1fff) == address, "UNC_ADDR after a scrub pass");
+  }
   waitResults(env);
   env.check(env.results.errorCount() == 0, "%llu results carried the error flag",
             (unsigned long long)env.results.errorCount());
+
+  // The fix queue has rewritten the corrected slot, which the model does at once
+  if (bits == 1) env.reference.current().repair_all();
 
   // Time one pass with no keys and no commands
   uint32_t first = env.apb.read(reg::kScrubStatus) >> 16;
@@ -233,21 +343,40 @@ TB_TEST(t_scrub, 117) {
   env.check(passCycles >= 250 && passCycles <= 262, "idle scrub pass of %llu cycles, expected 256",
             (unsigned long long)passCycles);
 
-  // A bad empty slot in another bucket is found after a clear
-  clearParity(env);
+  // An upset empty slot in another bucket is found after a clear
+  if (bits == 1) {
+    env.check(env.apb.read(reg::kCorCount) == 1, "COR_COUNT %u after the repair, expected 1",
+              env.apb.read(reg::kCorCount));
+    clearCorrected(env);
+  } else {
+    clearParity(env);
+  }
   unsigned empty = fa::slot_address(7, (bucket + 128) & 0xff, 3);
-  setSlotParity(env, empty, 0, true);
+  plantSlotUpset(env, empty, 0, bits);
   uint32_t passes = env.apb.read(reg::kScrubStatus) >> 16;
   while ((env.apb.read(reg::kScrubStatus) >> 16) < passes + 2) env.tick(16);
   status = env.apb.read(reg::kEccStatus);
-  uint32_t recorded = env.apb.read(reg::kUncAddr) & 0x1fff;
-  env.check(
-      (status & reg::kEccUncValid) && (status & reg::kEccUncMore) && ((status >> 2) & 3) == fa::kSrcScrubSlot,
-      "PAR_STATUS 0x%08x after two passes over two bad slots", status);
-  env.check(recorded == address || recorded == empty,
-            "PAR_ADDR 0x%04x names neither bad slot (0x%04x, 0x%04x)", recorded, address, empty);
-  uint32_t count = env.apb.read(reg::kUncCount);
-  env.check(count >= 3, "PAR_COUNT %u after at least three scrub events", count);
+  if (bits == 1) {
+    uint32_t recorded = env.apb.read(reg::kCorAddr) & 0x1fff;
+    env.check((status & reg::kEccCorValid) && !(status & reg::kEccCorMore) &&
+                  reg::corSource(status) == fa::kSrcScrubSlot,
+              "ECC_STATUS 0x%08x after two passes over a corrected slot", status);
+    env.check(recorded == empty, "COR_ADDR 0x%04x, expected 0x%04x", recorded, empty);
+    uint32_t count = env.apb.read(reg::kCorCount);
+    env.check(count == 2, "COR_COUNT %u after two repaired slots, expected 2", count);
+    env.reference.current().repair_all();
+    readSlotFlags(env, empty, false, false, "repaired empty slot");
+    readSlotFlags(env, address, false, false, "repaired rule slot");
+  } else {
+    uint32_t recorded = env.apb.read(reg::kUncAddr) & 0x1fff;
+    env.check((status & reg::kEccUncValid) && (status & reg::kEccUncMore) &&
+                  reg::uncSource(status) == fa::kSrcScrubSlot,
+              "ECC_STATUS 0x%08x after two passes over two bad slots", status);
+    env.check(recorded == address || recorded == empty,
+              "UNC_ADDR 0x%04x names neither bad slot (0x%04x, 0x%04x)", recorded, address, empty);
+    uint32_t count = env.apb.read(reg::kUncCount);
+    env.check(count >= 3, "UNC_COUNT %u after at least three scrub events", count);
+  }
 
   // Stop the scrubber
   env.apb.write(reg::kCtrl, reg::kCtrlEnable);
@@ -256,5 +385,23 @@ TB_TEST(t_scrub, 117) {
   env.tick(600);
   env.check(env.apb.read(reg::kScrubStatus) == stopped, "SCRUB_STATUS moves with SCRUB_EN clear");
 }
+
+}  // namespace
+
+TB_TEST(t_parity_slot, 108) { slotUpset(env, 2); }
+
+TB_TEST(t_parity_slot_corrected, 901) { slotUpset(env, 1); }
+
+TB_TEST(t_parity_two, 109) { twoSlots(env, 2); }
+
+TB_TEST(t_parity_two_corrected, 902) { twoSlots(env, 1); }
+
+TB_TEST(t_parity_action, 110) { actionUpset(env, 2); }
+
+TB_TEST(t_parity_action_corrected, 903) { actionUpset(env, 1); }
+
+TB_TEST(t_scrub, 117) { scrubUpset(env, 2); }
+
+TB_TEST(t_scrub_corrected, 904) { scrubUpset(env, 1); }
 
 }  // namespace tb
