@@ -32,7 +32,7 @@ Counts countsOf(const fa::Completion& completion) {
 
 std::string countsText(const Counts& counts) {
   char buffer[160];
-  std::snprintf(buffer, sizeof buffer, "packets 0x%016llx bytes 0x%016llx sat %u%u parity %u",
+  std::snprintf(buffer, sizeof buffer, "packets 0x%016llx bytes 0x%016llx sat %u%u uncorrectable %u",
                 (unsigned long long)counts.packets, (unsigned long long)counts.bytes,
                 counts.satPackets, counts.satBytes, counts.uncorrectable);
   return buffer;
@@ -47,8 +47,8 @@ void expectCounts(Env& env, const Counts& seen, const Counts& expected, const ch
 }
 
 Counts counts(uint64_t packets, uint64_t bytes, bool satPackets = false, bool satBytes = false,
-              bool parity = false) {
-  return {packets, bytes, satPackets, satBytes, parity};
+              bool uncorrectable = false) {
+  return {packets, bytes, satPackets, satBytes, uncorrectable};
 }
 
 fa::Rule hostRule(unsigned number, unsigned actionIndex, uint32_t dst, unsigned dstLen = 32) {
@@ -108,9 +108,21 @@ Counts readCounter(Env& env, unsigned rule, bool clear) {
   return countsOf(completion);
 }
 
-void presetCounter(Env& env, unsigned rule, const Counts& value, bool flipParity = false) {
-  runDone(env, fa::cmd_raw_cnt_write(rule, value.packets, value.bytes, value.satPackets,
-                                     value.satBytes, flipParity));
+// With upset bits, the pair is stored in raw mode with that many check bits of the packet word
+// inverted, so its counts and flags read back unchanged once corrected
+void presetCounter(Env& env, unsigned rule, const Counts& value, unsigned upsetBits = 0) {
+  if (upsetBits == 0) {
+    runDone(env, fa::cmd_raw_cnt_write(rule, value.packets, value.bytes, value.satPackets, value.satBytes));
+    return;
+  }
+  fa::CounterPair pair;
+  pair.packets = value.packets;
+  pair.bytes = value.bytes;
+  pair.sat_packets = value.satPackets;
+  pair.sat_bytes = value.satBytes;
+  fa::CounterWords words = fa::encode_counter(pair);
+  words.packet_check ^= (1u << upsetBits) - 1;
+  runDone(env, fa::cmd_raw_cnt_write_raw(rule, words));
 }
 
 fa::Completion unorderedResult(Env& env, uint64_t number) {
@@ -176,11 +188,9 @@ TB_TEST(t_counters, 118) {
             placement.tcam_rules, tcamRule, ipv6Rule);
 
   // Break the action word of one rule and the slot of another, so their hits are errors
-  writeAction(env, 9, actions.table[9], true);
+  writeAction(env, 9, actions.table[9], 2);
   unsigned slot = slotsOfRule(env.reference.current(), badSlot).at(0);
-  const fa::SlotBits& bits =
-      env.reference.current().slot(slot >> 10, (slot >> 2) & 0xff, slot & 3);
-  runDone(env, fa::cmd_raw_slot_write(slot, 1, fa::slot_raw_word(bits, 1), true));
+  plantSlotUpset(env, slot, 1, 2);
 
   // Make some rules unhit, the rest get up to 30 hits each
   std::vector<unsigned> plannedHits(numbers.size());
@@ -292,7 +302,7 @@ TB_TEST(t_counters, 118) {
 
   // Set the unused argument bits of counter commands
   fa::Command write = fa::cmd_raw_cnt_write(4095, 12, 3400, false, false);
-  write.args[0] |= 0xfff8e000u;
+  write.args[0] |= 0xfff0e000u;
   runDone(env, write);
   fa::Command wide = fa::cmd_read_counter(4095, true);
   wide.args[0] |= 0xffffe000u;
@@ -506,7 +516,7 @@ TB_TEST(t_counter_race, 119) {
                (unsigned long long)stats.splits);
   env.check(stats.splits >= 5, "only %llu reads landed inside the hit stream",
             (unsigned long long)stats.splits);
-  env.check(env.apb.read(reg::kUncCount) == 0, "PAR_COUNT moved with good counter words");
+  env.check(env.apb.read(reg::kUncCount) == 0, "UNC_COUNT moved with good counter words");
   env.check(!counterSat(env), "IRQ_STATUS.COUNTER_SAT set with no count near saturation");
 }
 
@@ -665,8 +675,12 @@ TB_TEST(t_counter_saturation, 120) {
   expectCounts(env, readCounter(env, rule, false), counts(1, 9000), "hit after the sweep");
 }
 
-TB_TEST(t_counter_unc, 121) {
+namespace {
+
+// Counter upsets of one bit (corrected) or two (uncorrectable, the sticky flag)
+void counterUpsets(Env& env, unsigned bits) {
   env.startUp();
+  const bool unc = bits == 2;
   const unsigned rule = 1234;
   const unsigned other = 77;
   const uint32_t dst = 0x0a600001;
@@ -676,93 +690,122 @@ TB_TEST(t_counter_unc, 121) {
   std::vector<fa::Rule> rules = {hostRule(rule, 1, dst), hostRule(other, 2, otherDst),
                                  hostRule(slotRule, 3, slotDst)};
   installRules(env, rules, lowDestination(), counterActions());
-  uint32_t parCount = 0;
+  const uint16_t countRegister = unc ? reg::kUncCount : reg::kCorCount;
+  const uint16_t addressRegister = unc ? reg::kUncAddr : reg::kCorAddr;
+  const uint32_t validBit = unc ? reg::kEccUncValid : reg::kEccCorValid;
+  const uint32_t moreBit = unc ? reg::kEccUncMore : reg::kEccCorMore;
+  const uint32_t irqBit = unc ? reg::kIrqUncorrectable : reg::kIrqCorrected;
+  uint32_t eventCount = 0;
   const fa::EccEvent counterEvent{true, false, fa::kSrcCounter, rule};
 
-  // Let a read find the bad word first
-  presetCounter(env, rule, counts(1000, 64000), true);
-  checkParityStatus(env, fa::EccEvent(), "after the raw write");
-  expectCounts(env, readCounter(env, rule, false), counts(1000, 64000, false, false, true),
-               "first read of the bad word");
-  checkParityStatus(env, counterEvent, "read of the bad word");
-  env.check(env.apb.read(reg::kUncCount) == ++parCount, "PAR_COUNT after the read event");
-  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable, "IRQ_STATUS.PARITY not set");
+  // Compare the status of the upset's class with an event, and check the other class is clear
+  auto checkStatus = [&](const fa::EccEvent& expected, const char* what) {
+    uint32_t status = env.apb.read(reg::kEccStatus);
+    uint32_t address = env.apb.read(addressRegister) & 0x1fff;
+    unsigned source = unc ? reg::uncSource(status) : reg::corSource(status);
+    bool valid = status & validBit;
+    bool more = status & moreBit;
+    env.check(valid == expected.valid, "%s: VALID %u, expected %u", what, valid, expected.valid);
+    uint32_t otherValid = unc ? reg::kEccCorValid : reg::kEccUncValid;
+    env.check(!(status & otherValid), "%s: ECC_STATUS 0x%08x records the other class", what, status);
+    if (!expected.valid) return;
+    env.check(more == expected.more && source == expected.source && address == expected.addr,
+              "%s: MORE %u SOURCE %u address 0x%04x, expected %u, %u and 0x%04x", what, more, source, address,
+              expected.more, expected.source, expected.addr);
+  };
+  auto clearStatus = [&]() { env.apb.write(reg::kEccStatus, validBit); };
 
-  // Keep the flag and count on from the stored value
-  expectCounts(env, readCounter(env, rule, false), counts(1000, 64000, false, false, true),
+  // Let a read find the upset word first
+  presetCounter(env, rule, counts(1000, 64000), bits);
+  checkStatus(fa::EccEvent(), "after the raw write");
+  expectCounts(env, readCounter(env, rule, false), counts(1000, 64000, false, false, unc),
+               "first read of the upset word");
+  checkStatus(counterEvent, "read of the upset word");
+  env.check(env.apb.read(countRegister) == ++eventCount, "event count after the read event");
+  env.check(env.apb.read(reg::kIrqStatus) & irqBit, "IRQ_STATUS bit 0x%x not set", irqBit);
+
+  // Keep the flag, or the corrected value, and count on from it
+  expectCounts(env, readCounter(env, rule, false), counts(1000, 64000, false, false, unc),
                "second read");
   sendOne(env, keyTo(env, dst, 700));
-  expectCounts(env, readCounter(env, rule, true), counts(1001, 64700, false, false, true),
+  expectCounts(env, readCounter(env, rule, true), counts(1001, 64700, false, false, unc),
                "read-and-clear after a hit");
-  env.check(env.apb.read(reg::kUncCount) == parCount, "PAR_COUNT moved without a bad word");
+  env.check(env.apb.read(countRegister) == eventCount, "event count moved without an upset word");
   expectCounts(env, readCounter(env, rule, false), counts(0, 0), "read after the clear");
 
-  // Let a hit find the bad word first
-  env.apb.write(reg::kEccStatus, reg::kEccUncValid);
-  env.apb.write(reg::kIrqStatus, reg::kIrqUncorrectable);
-  presetCounter(env, rule, counts(7, 700), true);
+  // Let a hit find the upset word first
+  clearStatus();
+  env.apb.write(reg::kIrqStatus, irqBit);
+  presetCounter(env, rule, counts(7, 700), bits);
   sendOne(env, keyTo(env, dst, 1500));
-  checkParityStatus(env, counterEvent, "hit on the bad word");
-  env.check(env.apb.read(reg::kUncCount) == ++parCount, "PAR_COUNT after the hit event");
-  env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable, "IRQ_STATUS.PARITY not set by a hit");
+  checkStatus(counterEvent, "hit on the upset word");
+  env.check(env.apb.read(countRegister) == ++eventCount, "event count after the hit event");
+  env.check(env.apb.read(reg::kIrqStatus) & irqBit, "IRQ_STATUS bit 0x%x not set by a hit", irqBit);
   sendOne(env, keyTo(env, dst, 100));
-  expectCounts(env, readCounter(env, rule, false), counts(9, 2300, false, false, true),
+  expectCounts(env, readCounter(env, rule, false), counts(9, 2300, false, false, unc),
                "read after two hits");
-  env.check(env.apb.read(reg::kUncCount) == parCount, "PAR_COUNT moved on the repaired word");
+  env.check(env.apb.read(countRegister) == eventCount, "event count moved on the rewritten word");
 
-  // Read saturation flags and the parity flag together
-  env.apb.write(reg::kEccStatus, reg::kEccUncValid);
-  presetCounter(env, rule, counts(kMax, kMax, true, true), true);
-  expectCounts(env, readCounter(env, rule, true), counts(kMax, kMax, true, true, true),
-               "read-and-clear of a saturated bad word");
-  checkParityStatus(env, counterEvent, "read-and-clear of a saturated bad word");
-  env.check(env.apb.read(reg::kUncCount) == ++parCount, "PAR_COUNT after the saturated word");
+  // Read saturation flags and the upset together
+  clearStatus();
+  presetCounter(env, rule, counts(kMax, kMax, true, true), bits);
+  expectCounts(env, readCounter(env, rule, true), counts(kMax, kMax, true, true, unc),
+               "read-and-clear of a saturated upset word");
+  checkStatus(counterEvent, "read-and-clear of a saturated upset word");
+  env.check(env.apb.read(countRegister) == ++eventCount, "event count after the saturated word");
   expectCounts(env, readCounter(env, rule, false), counts(0, 0), "read after the clear");
 
   // Record a second event as MORE only
-  presetCounter(env, other, counts(3, 300), true);
+  presetCounter(env, other, counts(3, 300), bits);
   sendOne(env, keyTo(env, otherDst, 200));
   fa::EccEvent more = counterEvent;
   more.more = true;
-  checkParityStatus(env, more, "second counter event");
-  env.check(env.apb.read(reg::kUncCount) == ++parCount, "PAR_COUNT after the second event");
-  expectCounts(env, readCounter(env, other, true), counts(4, 500, false, false, true),
+  checkStatus(more, "second counter event");
+  env.check(env.apb.read(countRegister) == ++eventCount, "event count after the second event");
+  expectCounts(env, readCounter(env, other, true), counts(4, 500, false, false, unc),
                "other rule");
 
-  // Repair the word with a raw write
-  presetCounter(env, rule, counts(50, 5000), true);
+  // Replace the word with an encoded raw write
+  presetCounter(env, rule, counts(50, 5000), bits);
   presetCounter(env, rule, counts(60, 6000));
   expectCounts(env, readCounter(env, rule, true), counts(60, 6000), "rewritten word");
-  env.check(env.apb.read(reg::kUncCount) == parCount, "PAR_COUNT moved after the rewrite");
+  env.check(env.apb.read(countRegister) == eventCount, "event count moved after the rewrite");
 
-  // Bring a counter event and a lookup event close together
+  // Bring a counter event and a lookup event close together. A corrected slot is repaired
+  // after its hit, so it is upset again before every round.
   unsigned address = slotsOfRule(env.reference.current(), slotRule).at(0);
-  const fa::SlotBits& bits =
-      env.reference.current().slot(address >> 10, (address >> 2) & 0xff, address & 3);
-  runDone(env, fa::cmd_raw_slot_write(address, 0, fa::slot_raw_word(bits, 0), true));
   for (unsigned gap = 0; gap < 24; ++gap) {
-    env.apb.write(reg::kEccStatus, reg::kEccUncValid);
-    presetCounter(env, rule, counts(gap, gap), true);
+    if (!unc || gap == 0) plantSlotUpset(env, address, 0, bits);
+    clearStatus();
+    presetCounter(env, rule, counts(gap, gap), bits);
     std::vector<fa::Key> keys = {keyTo(env, dst, 64)};
     for (unsigned i = 0; i < gap; ++i) keys.push_back(keyTo(env, 0x0c000000 + i, 64));
     keys.push_back(keyTo(env, slotDst, 64));
     KeyTraffic traffic;
     traffic.mode = KeyMode::kFull;
     sendKeys(env, keys, traffic);
-    parCount += 2;
-    env.check(env.apb.read(reg::kUncCount) == parCount, "gap %u: PAR_COUNT %u, expected %u", gap,
-              env.apb.read(reg::kUncCount), parCount);
+    env.tick(400);
+    if (!unc) env.reference.current().repair_all();
+    eventCount += 2;
+    env.check(env.apb.read(countRegister) == eventCount, "gap %u: event count %u, expected %u", gap,
+              env.apb.read(countRegister), eventCount);
     uint32_t status = env.apb.read(reg::kEccStatus);
-    uint32_t recorded = env.apb.read(reg::kUncAddr) & 0x1fff;
-    unsigned source = (status >> 2) & 3;
+    uint32_t recorded = env.apb.read(addressRegister) & 0x1fff;
+    unsigned source = unc ? reg::uncSource(status) : reg::corSource(status);
     bool first = (source == fa::kSrcCounter && recorded == rule) ||
                  (source == fa::kSrcSlot && recorded == address);
-    env.check((status & reg::kEccUncValid) && (status & reg::kEccUncMore) && first,
-              "gap %u: PAR_STATUS 0x%08x PAR_ADDR 0x%04x, expected VALID, MORE and one of the two",
+    env.check((status & validBit) && (status & moreBit) && first,
+              "gap %u: ECC_STATUS 0x%08x address 0x%04x, expected VALID, MORE and one of the two",
               gap, status, recorded);
-    expectCounts(env, readCounter(env, rule, true), counts(gap + 1, gap + 64, false, false, true),
+    expectCounts(env, readCounter(env, rule, true), counts(gap + 1, gap + 64, false, false, unc),
                  "rule after the close events");
   }
 }
+
+}  // namespace
+
+TB_TEST(t_counter_parity, 121) { counterUpsets(env, 2); }
+
+TB_TEST(t_counter_corrected, 905) { counterUpsets(env, 1); }
 
 }  // namespace tb
