@@ -39,16 +39,8 @@ std::vector<fa::Key> keysOf(Env& env, const std::vector<fa::Rule>& rules, unsign
   return keys;
 }
 
-// Rewrite a slot's link word with its own bits, flipping the parity or not
-void setLinkParity(Env& env, unsigned address, bool bad) {
-  uint32_t word = env.reference.current().link({false, address});
-  runDone(env, fa::cmd_raw_link_write(address, false, word, bad));
-}
-
-void setSlotParity(Env& env, unsigned address, unsigned word, bool bad) {
-  const fa::SlotBits& bits = env.reference.current().slot_at(address);
-  runDone(env, fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(bits, word), bad));
-}
+using upset::plantEntryUpset;
+using upset::plantLinkUpset;
 
 bool sameSlots(Env& env, const std::vector<fa::SlotBits>& before,
                const std::vector<unsigned>& addresses) {
@@ -72,6 +64,8 @@ std::vector<fa::SlotBits> slotImages(const fa::Model& model, const std::vector<u
   return images;
 }
 
+using BankBits = std::vector<place::BankBackdoor::Location>;
+
 place::BankBackdoor::Location locateBit(Env& env, place::BankBackdoor& backdoor, unsigned address,
                                         unsigned slotBit) {
   place::BankBackdoor::Location target = place::locateSlotBit(env, backdoor, address, slotBit);
@@ -80,13 +74,12 @@ place::BankBackdoor::Location locateBit(Env& env, place::BankBackdoor& backdoor,
   return target;
 }
 
-// Flip a macro bit as soon as a write sets it
-void upsetWhenWritten(Env& env, place::BankBackdoor& backdoor,
-                      const place::BankBackdoor::Location& target, unsigned address) {
+// Flip the macro bits of an upset as soon as a write sets the first
+void upsetWhenWritten(Env& env, place::BankBackdoor& backdoor, const BankBits& targets, unsigned address) {
   for (unsigned waited = 0; waited < 40000; ++waited) {
     env.tick();
-    if (!backdoor.read(target)) continue;
-    backdoor.flip(target);
+    if (!backdoor.read(targets.at(0))) continue;
+    for (const place::BankBackdoor::Location& target : targets) backdoor.flip(target);
     env.progress("upset slot 0x%04x after %u cycles", address, waited);
     return;
   }
@@ -107,7 +100,7 @@ void blockLastCopy(Env& env) {
 
 }  // namespace
 
-TB_TEST(t_link_parity, 401) {
+void linkUpset(Env& env, unsigned bits) {
   startBanks(env);
   place::KeyPool keys(env);
   fa::Rule rule = fourCopies(20, 21);
@@ -122,15 +115,27 @@ TB_TEST(t_link_parity, 401) {
   }
   readLinks(env, rule.number);
 
-  // Flip the parity of the third copy's link word
+  // Upset the third copy's link word
   unsigned address = trace.copy_addresses[2].addr;
-  setLinkParity(env, address, true);
-  env.progress("link parity flipped at slot 0x%04x", address);
+  plantLinkUpset(env, address, bits);
+  env.progress("%u bits flipped in the link word of slot 0x%04x", bits, address);
   std::vector<unsigned> slots = slotAddresses(env.reference.current(), rule.number);
   std::vector<unsigned> others = slotAddresses(env.reference.current(), neighbour.number);
   std::vector<fa::SlotBits> before = slotImages(env.reference.current(), slots);
   std::vector<fa::SlotBits> othersBefore = slotImages(env.reference.current(), others);
   uint64_t directory = env.reference.current().directory(rule.number);
+
+  // A corrected link word is used as if clean
+  if (bits == 1) {
+    readLinks(env, rule.number);
+    env.check(place::modify(env, rule.number, 30) == fa::kDone, "modify action over the corrected link");
+    env.tick(300);
+    env.check(place::remove(env, rule.number) == fa::kDone, "delete over the corrected link");
+    env.tick(300);
+    keys.stop();
+    place::checkTables(env, "after the delete", {rule.number, neighbour.number});
+    return;
+  }
 
   // Both commands stop at the check pass
   expectError(env, fa::cmd_delete(rule.number), fa::kErrLink, address, "delete");
@@ -143,7 +148,7 @@ TB_TEST(t_link_parity, 401) {
   readLinks(env, rule.number);
 
   // Repair the word, then both commands go through
-  setLinkParity(env, address, false);
+  plantLinkUpset(env, address, 0);
   env.check(place::modify(env, rule.number, 30) == fa::kDone, "modify action after the repair");
   env.tick(300);
   env.check(place::remove(env, rule.number) == fa::kDone, "delete after the repair");
@@ -220,7 +225,7 @@ TB_TEST(t_link_mismatch, 402) {
   readLinks(env, pair.number);
 }
 
-TB_TEST(t_dir_parity, 403) {
+void entryUpset(Env& env, unsigned bits) {
   startBanks(env);
   place::KeyPool keys(env);
   fa::Rule rule = fourCopies(20, 21);
@@ -228,13 +233,28 @@ TB_TEST(t_dir_parity, 403) {
   keys.set(keysOf(env, {rule, fresh}, 12));
   keys.start(KeyMode::kFull);
   place::insert(env, rule);
-  uint64_t entry = env.reference.current().directory(rule.number);
+  uint64_t entry = env.reference.current().directory_entry(rule.number);
 
-  // Flip the parity of a used entry and of a free one
-  runDone(env, fa::cmd_raw_dir_write(rule.number, entry, true));
-  runDone(env, fa::cmd_raw_dir_write(fresh.number, 0, true));
+  // Upset a used entry and a free one
+  plantEntryUpset(env, rule.number, entry, bits);
+  plantEntryUpset(env, fresh.number, 0, bits);
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(rule.number));
-  env.check(read.uncorrectable, "RAW_DIR_READ does not flag the flipped entry");
+  env.check(bits == 1 ? read.corrected && !read.uncorrectable : read.uncorrectable,
+            "RAW_DIR_READ flags corrected %u uncorrectable %u for %u flipped bits", read.corrected,
+            read.uncorrectable, bits);
+
+  // Corrected entries are used as if clean
+  if (bits == 1) {
+    env.host.run(fa::cmd_insert(rule));
+    env.check(place::insert(env, fresh).status == fa::kDone, "insert of rule %u into a corrected entry",
+              fresh.number);
+    env.check(place::modify(env, rule.number, 25) == fa::kDone, "modify action over a corrected entry");
+    env.check(place::remove(env, rule.number) == fa::kDone, "delete over a corrected entry");
+    env.tick(300);
+    keys.stop();
+    place::checkTables(env, "after the commands", {rule.number, fresh.number});
+    return;
+  }
   std::vector<unsigned> slots = slotAddresses(env.reference.current(), rule.number);
   std::vector<fa::SlotBits> before = slotImages(env.reference.current(), slots);
   unsigned occupancy = env.reference.current().bank_occupancy(0) + env.reference.current().bank_occupancy(1);
@@ -252,7 +272,7 @@ TB_TEST(t_dir_parity, 403) {
   place::checkTables(env, "after the directory errors", {rule.number, fresh.number});
   place::readRanges(env);
 
-  // Write the entries back with good parity
+  // Write the entries back encoded
   runDone(env, fa::cmd_raw_dir_write(rule.number, entry));
   runDone(env, fa::cmd_raw_dir_write(fresh.number, 0));
   env.check(place::insert(env, fresh).status == fa::kDone, "insert of rule %u after the repair",
@@ -264,7 +284,7 @@ TB_TEST(t_dir_parity, 403) {
   place::checkTables(env, "after the repair", {rule.number, fresh.number});
 }
 
-TB_TEST(t_delete_slot_parity, 404) {
+void deleteUpset(Env& env, unsigned bits) {
   startBanks(env);
   place::KeyPool keys(env);
   fa::Rule rule = fourCopies(20, 21);
@@ -275,13 +295,24 @@ TB_TEST(t_delete_slot_parity, 404) {
   place::insert(env, neighbour);
   if (trace.copy_addresses.size() != 4) env.abort("scenario: rule %u should have four copies", rule.number);
 
-  // Flip the slot parity of two copies, the higher address first
+  // Upset two copies, the higher address first
   unsigned first = trace.copy_addresses[1].addr;
   unsigned second = trace.copy_addresses[3].addr;
-  setSlotParity(env, std::max(first, second), 0, true);
-  setSlotParity(env, std::min(first, second), 2, true);
-  env.progress("slot parity flipped at 0x%04x and 0x%04x", first, second);
+  plantSlotUpset(env, std::max(first, second), 0, bits);
+  plantSlotUpset(env, std::min(first, second), 2, bits);
+  env.progress("%u bits flipped at 0x%04x and 0x%04x", bits, first, second);
   env.tick(300);
+
+  // Corrected copies are deleted as if clean
+  if (bits == 1) {
+    env.check(place::remove(env, rule.number) == fa::kDone, "delete over two corrected copies");
+    env.tick(300);
+    keys.stop();
+    place::checkTables(env, "after the delete", {rule.number, neighbour.number});
+    upset::readBuckets(env, trace.copy_addresses);
+    place::readRanges(env);
+    return;
+  }
 
   // The delete reports the lowest failing slot and removes every copy
   expectError(env, fa::cmd_delete(rule.number), fa::kErrSlot, std::min(first, second), "delete");
@@ -297,8 +328,21 @@ TB_TEST(t_delete_slot_parity, 404) {
   place::readRanges(env);
 }
 
-TB_TEST(t_cleanup_parity, 405) {
+TB_TEST(t_link_parity, 401) { linkUpset(env, 2); }
+
+TB_TEST(t_link_corrected, 906) { linkUpset(env, 1); }
+
+TB_TEST(t_dir_parity, 403) { entryUpset(env, 2); }
+
+TB_TEST(t_dir_corrected, 907) { entryUpset(env, 1); }
+
+TB_TEST(t_delete_slot_parity, 404) { deleteUpset(env, 2); }
+
+TB_TEST(t_delete_slot_corrected, 908) { deleteUpset(env, 1); }
+
+void cleanupUpset(Env& env, unsigned bits) {
   startBanks(env);
+  upset::setUpsetBits(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
@@ -324,13 +368,14 @@ TB_TEST(t_cleanup_parity, 405) {
   fa::Model upset = env.reference.current();
   upset.arm_insert_upset(1, 31);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrSlot << 16 | address)) {
-    env.abort("scenario: an upset of slot 0x%04x should end the insert, model gives %s", address,
+  bool failing = planned.status == fa::kEcc && planned.data[0] == (fa::kErrSlot << 16 | address);
+  if (bits == 1 ? planned.status != plain.status : !failing) {
+    env.abort("scenario: an upset of %u bits of slot 0x%04x, model gives %s", bits, address,
               fa::to_string(planned).c_str());
   }
 
   const unsigned bit = 31;
-  place::BankBackdoor::Location target = locateBit(env, backdoor, address, bit);
+  BankBits target = place::locateSlotUpset(env, backdoor, address, bit, bits);
 
   // Insert, and upset the pending second copy as soon as it lands
   env.reference.current().arm_insert_upset(1, bit);
@@ -340,8 +385,24 @@ TB_TEST(t_cleanup_parity, 405) {
   env.host.drain();
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s (model: %s)", fa::to_string(completion).c_str(), traceText(trace).c_str());
+
+  // A corrected copy is cleared as if clean, and the TCAM takes the rule
+  if (bits == 1) {
+    env.check(completion.status == plain.status, "insert over a corrected copy: %s, expected %s",
+              fa::status_name(completion.status), fa::status_name(plain.status));
+    env.tick(300);
+    keys.stop();
+    place::checkTables(env, "after the insert", {rule.number, neighbour.number});
+    for (unsigned copy = 0; copy < 3; ++copy) {
+      place::readBucket(env, 0, fa::hash_h0((kFourDst & 0xffff) | copy));
+      place::readBucket(env, 1, fa::hash_h1((kFourDst & 0xffff) | copy));
+    }
+    place::readRanges(env);
+    readLinks(env, rule.number);
+    return;
+  }
   env.check(completion.status == fa::kEcc && completion.data[0] == (fa::kErrSlot << 16 | address),
-            "insert: expected PARITY kind SLOT at 0x%04x", address);
+            "insert: expected ECC kind SLOT at 0x%04x", address);
   env.tick(300);
   keys.stop();
 
@@ -362,6 +423,10 @@ TB_TEST(t_cleanup_parity, 405) {
   place::checkTables(env, "after the second insert", {rule.number});
   readLinks(env, rule.number);
 }
+
+TB_TEST(t_cleanup_parity, 405) { cleanupUpset(env, 2); }
+
+TB_TEST(t_cleanup_corrected, 909) { cleanupUpset(env, 1); }
 
 TB_TEST(t_cleanup_mismatch, 410) {
   startBanks(env);
@@ -390,7 +455,7 @@ TB_TEST(t_cleanup_mismatch, 410) {
     env.abort("scenario: the walk should stop at slot 0x%04x, model gives %s", second,
               fa::to_string(planned).c_str());
   }
-  place::BankBackdoor::Location target = locateBit(env, backdoor, second, bit);
+  BankBits target = {locateBit(env, backdoor, second, bit)};
 
   env.reference.current().arm_insert_upset(1, bit);
   env.host.push(fa::cmd_insert(rule));
@@ -422,7 +487,7 @@ TB_TEST(t_cleanup_mismatch, 410) {
   place::checkTables(env, "after the second insert", {rule.number});
 }
 
-TB_TEST(t_move_bad_link, 406) {
+void moveLinkUpset(Env& env, unsigned bits) {
   startBanks(env);
   place::KeyPool keys(env);
 
@@ -452,14 +517,25 @@ TB_TEST(t_move_bad_link, 406) {
   layout.replay(env, "bad link move");
   readLinks(env, mover.number);
 
-  // Flip the mover's link parity, then insert with keys on the mover in every cycle
-  setLinkParity(env, from, true);
+  // Upset the mover's link word, then insert with keys on the mover in every cycle
+  plantLinkUpset(env, from, bits);
   keys.set(keysOf(env, {mover, incoming}, 16));
   keys.start(KeyMode::kFull);
   fa::InsertTrace trace = place::insert(env, incoming);
   env.progress("rule %u: %s, rule %u moved from 0x%04x to 0x%04x", incoming.number,
                traceText(trace).c_str(), mover.number, from, to);
   env.tick(200);
+
+  // A corrected link moves with the copy, re-encoded, so the list stays whole
+  if (bits == 1) {
+    readLinks(env, mover.number);
+    env.check(place::modify(env, mover.number, 34) == fa::kDone, "modify action of the mover");
+    env.check(place::remove(env, mover.number) == fa::kDone, "delete of the mover");
+    env.tick(200);
+    keys.stop();
+    place::checkTables(env, "after the delete", {mover.number, incoming.number});
+    return;
+  }
 
   // The list still names the old slot, which now holds another copy or nothing
   expectError(env, fa::cmd_delete(mover.number), fa::kErrMismatch, from, "delete of the mover");
@@ -485,7 +561,11 @@ TB_TEST(t_move_bad_link, 406) {
   place::checkTables(env, "after the delete", {mover.number, incoming.number});
 }
 
-TB_TEST(t_move_bad_entry, 511) {
+TB_TEST(t_move_bad_link, 406) { moveLinkUpset(env, 2); }
+
+TB_TEST(t_move_link_corrected, 910) { moveLinkUpset(env, 1); }
+
+void moveEntryUpset(Env& env, unsigned bits) {
   startBanks(env);
   place::KeyPool keys(env);
 
@@ -513,13 +593,14 @@ TB_TEST(t_move_bad_entry, 511) {
   layout.replay(env, "bad entry move");
   readLinks(env, mover.number);
 
-  // Rewrite the mover's entry with its own fields and the parity flipped
-  uint64_t entry = env.reference.current().directory(mover.number);
-  runDone(env, fa::cmd_raw_dir_write(mover.number, entry, true));
+  // Rewrite the mover's entry with its own fields and check bits flipped
+  uint64_t entry = env.reference.current().directory_entry(mover.number);
+  plantEntryUpset(env, mover.number, entry, bits);
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(mover.number));
-  env.check(read.uncorrectable && ((read.data[0] >> 2) & 0x1fff) == from,
-            "entry of rule %u: parity flag %u and head 0x%04x, expected a failing entry at 0x%04x",
-            mover.number, read.uncorrectable, (read.data[0] >> 2) & 0x1fff, from);
+  bool flagged = bits == 1 ? read.corrected && !read.uncorrectable : read.uncorrectable;
+  env.check(flagged && ((read.data[0] >> 2) & 0x1fff) == from,
+            "entry of rule %u: flags corrected %u uncorrectable %u and head 0x%04x, expected %u flipped bits at 0x%04x",
+            mover.number, read.corrected, read.uncorrectable, (read.data[0] >> 2) & 0x1fff, bits, from);
 
   // Insert with keys on the mover in every cycle, so both copies are looked up during the move
   keys.set(keysOf(env, {mover, incoming}, 16));
@@ -531,6 +612,18 @@ TB_TEST(t_move_bad_entry, 511) {
             "insert of rule %u should move rule %u to 0x%04x", incoming.number, mover.number, to);
   env.tick(200);
 
+  // A corrected entry is rewritten whole by the move, so both commands go through
+  if (bits == 1) {
+    readLinks(env, mover.number);
+    env.check(place::modify(env, mover.number, 35) == fa::kDone, "modify action of the mover");
+    env.check(place::remove(env, mover.number) == fa::kDone, "delete of the mover");
+    env.check(place::remove(env, incoming.number) == fa::kDone, "delete of rule %u", incoming.number);
+    env.tick(200);
+    keys.stop();
+    place::checkTables(env, "after the deletes", {mover.number, incoming.number});
+    return;
+  }
+
   // The copy and its link moved, the failing entry still names the old slot
   place::readBucket(env, from >> 10, (from >> 2) & 0xff);
   place::readBucket(env, to >> 10, (to >> 2) & 0xff);
@@ -538,7 +631,7 @@ TB_TEST(t_move_bad_entry, 511) {
   env.host.run(fa::cmd_raw_link_read(from, false));
   read = env.host.run(fa::cmd_raw_dir_read(mover.number));
   env.check(read.uncorrectable && ((read.data[0] >> 2) & 0x1fff) == from,
-            "entry of rule %u after the move: parity flag %u and head 0x%04x, expected 1 and 0x%04x",
+            "entry of rule %u after the move: uncorrectable flag %u and head 0x%04x, expected 1 and 0x%04x",
             mover.number, read.uncorrectable, (read.data[0] >> 2) & 0x1fff, from);
 
   // The entry itself fails, so both commands stop at their start
@@ -549,7 +642,7 @@ TB_TEST(t_move_bad_entry, 511) {
   keys.stop();
   place::checkTables(env, "after the move", {mover.number, incoming.number});
 
-  // Point the head at the new slot with good parity, then modify and delete go through
+  // Point the head at the new slot, encoded, then modify and delete go through
   fa::DirEntry repaired = fa::DirEntry::unpack(entry);
   repaired.head = to;
   runDone(env, fa::cmd_raw_dir_write(mover.number, repaired.pack()));
@@ -562,6 +655,10 @@ TB_TEST(t_move_bad_entry, 511) {
   keys.stop();
   place::checkTables(env, "after the deletes", {mover.number, incoming.number});
 }
+
+TB_TEST(t_move_bad_entry, 511) { moveEntryUpset(env, 2); }
+
+TB_TEST(t_move_entry_corrected, 911) { moveEntryUpset(env, 1); }
 
 TB_TEST(t_checker_tie, 407) {
   startBanks(env);
@@ -837,8 +934,9 @@ bool modifiedExcept(const fa::Model& model, const std::vector<fa::CopyAddr>& cop
 
 }  // namespace
 
-TB_TEST(t_make_valid_parity, 501) {
+void makeValidUpset(Env& env, unsigned bits) {
   startBanks(env);
+  upset::setUpsetBits(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
@@ -858,8 +956,9 @@ TB_TEST(t_make_valid_parity, 501) {
   fa::Model upset = env.reference.current();
   upset.arm_insert_upset(0, bit, true);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrSlot << 16 | tail)) {
-    env.abort("scenario: the second check should fail at slot 0x%04x, model gives %s", tail,
+  bool failing = planned.status == fa::kEcc && planned.data[0] == (fa::kErrSlot << 16 | tail);
+  if (bits == 1 ? planned.status != fa::kDone : !failing) {
+    env.abort("scenario: an upset of %u bits at slot 0x%04x, model gives %s", bits, tail,
               fa::to_string(planned).c_str());
   }
   env.progress("head copy at 0x%04x, oldest copy at 0x%04x", head, tail);
@@ -867,7 +966,7 @@ TB_TEST(t_make_valid_parity, 501) {
   // Locate the high state bit of the head and of the oldest copy, and the bit to upset
   place::BankBackdoor::Location headValid = locateBit(env, backdoor, head, 297);
   place::BankBackdoor::Location tailValid = locateBit(env, backdoor, tail, 297);
-  place::BankBackdoor::Location target = locateBit(env, backdoor, tail, bit);
+  BankBits targets = place::locateSlotUpset(env, backdoor, tail, bit, bits);
 
   // Insert, and upset the oldest copy as soon as the head turns valid
   env.reference.current().arm_insert_upset(0, bit, true);
@@ -877,12 +976,25 @@ TB_TEST(t_make_valid_parity, 501) {
     env.tick();
     if (!backdoor.read(headValid)) continue;
     env.check(!backdoor.read(tailValid), "slot 0x%04x turned valid before the head 0x%04x", tail, head);
-    env.check(backdoor.read(target), "slot 0x%04x bit %u is not set in its pending copy", tail, bit);
-    backdoor.flip(target);
+    env.check(backdoor.read(targets[0]), "slot 0x%04x bit %u is not set in its pending copy", tail, bit);
+    for (const place::BankBackdoor::Location& target : targets) backdoor.flip(target);
     flipped = true;
     env.progress("head valid after %u cycles, slot 0x%04x upset", waited, tail);
   }
   env.check(flipped, "the head copy at 0x%04x never turned valid", head);
+
+  // A corrected copy turns valid as if clean
+  if (bits == 1) {
+    env.host.drain();
+    const fa::Completion& completion = env.host.history().back();
+    env.check(completion.status == fa::kDone, "insert over a corrected copy: %s", fa::to_string(completion).c_str());
+    env.tick(300);
+    keys.stop();
+    place::checkTables(env, "after the insert", {rule.number, covered.cover.number, covered.neighbour.number});
+    upset::readBuckets(env, plain.copy_addresses);
+    readLinks(env, rule.number);
+    return;
+  }
   upset::expectInsertError(env, fa::kErrSlot, tail);
   env.tick(300);
   keys.stop();
@@ -906,7 +1018,11 @@ TB_TEST(t_make_valid_parity, 501) {
   readLinks(env, rule.number);
 }
 
-TB_TEST(t_modify_pair_parity, 502) {
+TB_TEST(t_make_valid_parity, 501) { makeValidUpset(env, 2); }
+
+TB_TEST(t_make_valid_corrected, 912) { makeValidUpset(env, 1); }
+
+void modifyPairUpset(Env& env, unsigned bits) {
   startBanks(env);
   place::KeyPool keys(env);
 
@@ -923,11 +1039,27 @@ TB_TEST(t_modify_pair_parity, 502) {
   }
   std::vector<fa::CopyAddr> copies = env.reference.current().copies_of(pair.number);
 
-  // Odd half of the second pair failing
+  // Odd half of the second pair upset
   unsigned odd = trace.copy_addresses[1].addr + 1;
-  setSlotParity(env, odd, 1, true);
-  env.progress("slot parity flipped on the odd half 0x%04x", odd);
+  plantSlotUpset(env, odd, 1, bits);
+  env.progress("%u bits flipped on the odd half 0x%04x", bits, odd);
   env.tick(300);
+
+  // Corrected halves are modified and deleted as if clean
+  if (bits == 1) {
+    env.check(place::modify(env, pair.number, 30) == fa::kDone, "modify action over a corrected odd half");
+    unsigned even = trace.copy_addresses[3].addr;
+    plantSlotUpset(env, even, 0, bits);
+    env.tick(300);
+    env.check(place::modify(env, pair.number, 31) == fa::kDone, "modify action over a corrected even half");
+    env.check(modifiedExcept(env.reference.current(), copies, ~0u, 30, 31), "the model missed a pair");
+    env.check(place::remove(env, pair.number) == fa::kDone, "delete over a corrected half");
+    env.tick(300);
+    keys.stop();
+    place::checkTables(env, "after the delete", {pair.number, neighbour.number});
+    upset::readBuckets(env, copies);
+    return;
+  }
   expectError(env, fa::cmd_modify_action(pair.number, 30), fa::kErrSlot, odd, "modify action, odd half");
   env.check(modifiedExcept(env.reference.current(), copies, odd - 1, pair.action, 30),
             "the model wrote a half of the failing pair or missed another pair");
@@ -935,10 +1067,10 @@ TB_TEST(t_modify_pair_parity, 502) {
   place::checkTables(env, "after the first modify", {pair.number, neighbour.number});
 
   // Repair it, then the even half of the fourth pair failing
-  setSlotParity(env, odd, 1, false);
+  rewriteSlotWord(env, odd, 1);
   unsigned even = trace.copy_addresses[3].addr;
-  setSlotParity(env, even, 0, true);
-  env.progress("odd half repaired, slot parity flipped on the even half 0x%04x", even);
+  plantSlotUpset(env, even, 0, bits);
+  env.progress("odd half repaired, %u bits flipped on the even half 0x%04x", bits, even);
   env.tick(300);
   expectError(env, fa::cmd_modify_action(pair.number, 31), fa::kErrSlot, even, "modify action, even half");
   env.check(modifiedExcept(env.reference.current(), copies, even, 30, 31),
@@ -954,8 +1086,13 @@ TB_TEST(t_modify_pair_parity, 502) {
   upset::readBuckets(env, copies);
 }
 
-TB_TEST(t_insert_dir_upset, 503) {
+TB_TEST(t_modify_pair_parity, 502) { modifyPairUpset(env, 2); }
+
+TB_TEST(t_modify_pair_corrected, 913) { modifyPairUpset(env, 1); }
+
+void insertEntryUpset(Env& env, unsigned bits) {
   startBanks(env);
+  upset::setUpsetBits(env, bits);
   place::KeyPool keys(env);
   place::DirBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no directory macro memory is visible to the testbench");
@@ -979,13 +1116,15 @@ TB_TEST(t_insert_dir_upset, 503) {
   fa::Model upset = env.reference.current();
   upset.arm_directory_upset(1, bit);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrDirectory << 16 | rule.number)) {
-    env.abort("scenario: the insert should stop at its entry, model gives %s", fa::to_string(planned).c_str());
+  bool failing = planned.status == fa::kEcc && planned.data[0] == (fa::kErrDirectory << 16 | rule.number);
+  if (bits == 1 ? planned.status != fa::kDone : !failing) {
+    env.abort("scenario: an upset of %u bits of the entry, model gives %s", bits, fa::to_string(planned).c_str());
   }
 
-  // Watch the low bit of the entry's copy count, which the first copy sets
-  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, 32);
-  place::DirBackdoor::Location target = locateEntryBit(env, backdoor, rule.number, bit);
+  // Watch the low bit of the entry's copy count, which the first copy sets. The upset lands on
+  // check bits from bit 38 on.
+  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, 31);
+  std::vector<place::DirBackdoor::Location> targets = upset::locateEntryUpset(env, backdoor, rule.number, bit, bits);
 
   // Insert, and upset the entry as soon as it counts the first copy
   env.reference.current().arm_directory_upset(1, bit);
@@ -994,7 +1133,7 @@ TB_TEST(t_insert_dir_upset, 503) {
   for (unsigned waited = 0; waited < 200000 && !flipped; ++waited) {
     env.tick();
     if (!backdoor.read(counted)) continue;
-    backdoor.flip(target);
+    for (const place::DirBackdoor::Location& target : targets) backdoor.flip(target);
     flipped = true;
     env.progress("entry %u counts its first copy after %u cycles, bit %u upset", rule.number, waited, bit);
   }
@@ -1002,9 +1141,20 @@ TB_TEST(t_insert_dir_upset, 503) {
   env.host.drain();
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s", fa::to_string(completion).c_str());
+
+  // A corrected entry is used as if clean
+  if (bits == 1) {
+    env.check(completion.status == fa::kDone, "insert over a corrected entry: %s", fa::to_string(completion).c_str());
+    env.tick(300);
+    keys.stop();
+    place::checkTables(env, "after the insert", {rule.number, neighbour.number});
+    place::readRanges(env);
+    readLinks(env, rule.number);
+    return;
+  }
   env.check(completion.status == fa::kEcc &&
                 completion.data[0] == (fa::kErrDirectory << 16 | rule.number),
-            "insert: expected PARITY kind DIRECTORY for rule %u", rule.number);
+            "insert: expected ECC kind DIRECTORY for rule %u", rule.number);
   env.tick(300);
   keys.stop();
 
@@ -1042,8 +1192,13 @@ TB_TEST(t_insert_dir_upset, 503) {
   readLinks(env, rule.number);
 }
 
-TB_TEST(t_move_own_entry_upset, 512) {
+TB_TEST(t_insert_dir_upset, 503) { insertEntryUpset(env, 2); }
+
+TB_TEST(t_insert_dir_corrected, 914) { insertEntryUpset(env, 1); }
+
+void moveOwnEntryUpset(Env& env, unsigned bits) {
   env.startUp();
+  upset::setUpsetBits(env, bits);
   place::writeActions(env);
   place::KeyPool keys(env);
   place::DirBackdoor backdoor;
@@ -1088,13 +1243,14 @@ TB_TEST(t_move_own_entry_upset, 512) {
   fa::Model upset = env.reference.current();
   upset.arm_directory_upset(2, bit);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
-  if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrDirectory << 16 | rule.number)) {
-    env.abort("scenario: the insert should stop at the move, model gives %s", fa::to_string(planned).c_str());
+  bool failing = planned.status == fa::kEcc && planned.data[0] == (fa::kErrDirectory << 16 | rule.number);
+  if (bits == 1 ? planned.status != fa::kDone : !failing) {
+    env.abort("scenario: an upset of %u bits at the move, model gives %s", bits, fa::to_string(planned).c_str());
   }
 
   // Watch bit 1 of the copy count, which the second copy sets
-  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, 33);
-  place::DirBackdoor::Location target = locateEntryBit(env, backdoor, rule.number, bit);
+  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, 32);
+  std::vector<place::DirBackdoor::Location> targets = upset::locateEntryUpset(env, backdoor, rule.number, bit, bits);
 
   // Insert at full key rate, and upset the entry as soon as it counts the second copy
   keys.start(KeyMode::kFull);
@@ -1104,7 +1260,7 @@ TB_TEST(t_move_own_entry_upset, 512) {
   for (unsigned waited = 0; waited < 200000 && !flipped; ++waited) {
     env.tick();
     if (!backdoor.read(counted)) continue;
-    backdoor.flip(target);
+    for (const place::DirBackdoor::Location& target : targets) backdoor.flip(target);
     flipped = true;
     env.progress("entry %u counts two copies after %u cycles, bit %u upset", rule.number, waited, bit);
   }
@@ -1113,8 +1269,21 @@ TB_TEST(t_move_own_entry_upset, 512) {
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s, second copy moved from 0x%04x to 0x%04x", fa::to_string(completion).c_str(),
                moved.from, moved.to);
+
+  // A corrected entry is used as if clean, and the move completes
+  if (bits == 1) {
+    env.check(completion.status == fa::kDone, "insert over a corrected entry: %s", fa::to_string(completion).c_str());
+    env.tick(300);
+    keys.stop();
+    place::checkTables(env, "after the insert", {rule.number});
+    for (unsigned bucket : {0x26u, 0x27u}) place::readBucket(env, 0, bucket);
+    for (unsigned bucket : {0x78u, 0x7Au, 0x7Bu}) place::readBucket(env, 1, bucket);
+    place::readRanges(env);
+    readLinks(env, rule.number);
+    return;
+  }
   env.check(completion.status == fa::kEcc && completion.data[0] == (fa::kErrDirectory << 16 | rule.number),
-            "insert: expected PARITY kind DIRECTORY for rule %u", rule.number);
+            "insert: expected ECC kind DIRECTORY for rule %u", rule.number);
   env.tick(300);
   keys.stop();
 
@@ -1126,7 +1295,8 @@ TB_TEST(t_move_own_entry_upset, 512) {
   env.host.run(fa::cmd_raw_link_read(moved.to, false));
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(rule.number));
   env.check(read.uncorrectable && ((read.data[0] >> 2) & 0x1fff) == moved.from,
-            "entry of rule %u: parity flag %u and head 0x%04x, expected 1 and 0x%04x", rule.number, read.uncorrectable,
+            "entry of rule %u: uncorrectable flag %u and head 0x%04x, expected 1 and 0x%04x", rule.number,
+            read.uncorrectable,
             (read.data[0] >> 2) & 0x1fff, moved.from);
   keys.start(KeyMode::kFull);
   expectError(env, fa::cmd_delete(rule.number), fa::kErrDirectory, rule.number, "delete");
@@ -1152,5 +1322,9 @@ TB_TEST(t_move_own_entry_upset, 512) {
   place::checkTables(env, "after the repair", {rule.number});
   readLinks(env, rule.number);
 }
+
+TB_TEST(t_move_own_entry_upset, 512) { moveOwnEntryUpset(env, 2); }
+
+TB_TEST(t_move_own_entry_corrected, 915) { moveOwnEntryUpset(env, 1); }
 
 }  // namespace tb
