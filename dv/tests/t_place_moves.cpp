@@ -4,6 +4,7 @@
 
 #include "chain.h"
 #include "place.h"
+#include "upset.h"
 
 namespace tb {
 namespace {
@@ -99,27 +100,7 @@ void readBranches(Env& env, unsigned partition) {
 // Macro bit of one slot bit, found by two raw writes of the empty slot's word 0
 place::BankBackdoor::Location locateBit(Env& env, place::BankBackdoor& backdoor, unsigned address,
                                         unsigned bit) {
-  std::vector<uint32_t> before = backdoor.snapshot();
-  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{1ull << bit, 0}));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{3ull << (bit - 1), 0}));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{}));
-  std::vector<place::BankBackdoor::Location> first = backdoor.changes(before, one);
-  std::vector<place::BankBackdoor::Location> second = backdoor.changes(one, two);
-  std::vector<place::BankBackdoor::Location> left = backdoor.changes(before, backdoor.snapshot());
-  if (first.size() != 2 || second.size() != 2 || !left.empty()) {
-    env.abort("backdoor: raw writes of slot 0x%04x changed %zu, %zu and %zu macro bits, expected 2, "
-              "2 and 0",
-              address, first.size(), second.size(), left.size());
-  }
-
-  // The parity bit changes in both writes, the data bit only in the first
-  auto same = [](const place::BankBackdoor::Location& a, const place::BankBackdoor::Location& b) {
-    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
-  };
-  place::BankBackdoor::Location data = first[0];
-  if (same(first[0], second[0]) || same(first[0], second[1])) data = first[1];
+  place::BankBackdoor::Location data = place::locateSlotBit(env, backdoor, address, bit);
   env.progress("slot 0x%04x bit %u is macro %u row %u bit %u", address, bit, data.memory, data.row,
                data.bit);
   return data;
@@ -377,8 +358,9 @@ TB_TEST(t_place_backtrack, 317) {
   readBranches(env, 0);
 }
 
-TB_TEST(t_place_move_upset, 318) {
+void moveUpset(Env& env, unsigned bits) {
   startIpv4(env);
+  upset::setUpsetBits(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
@@ -411,14 +393,21 @@ TB_TEST(t_place_move_upset, 318) {
   for (const fa::Move& move : path.moves) {
     env.progress("planned move of rule %u from slot 0x%04x to 0x%04x", move.rule, move.from, move.to);
   }
-  env.check(expected.status == fa::kDone && expected.where == fa::InsertWhere::kTcam &&
-                expected.abandoned_paths == 1 && expected.total_moves == 3 &&
-                movedRules(expected) == threeMoves && firstRule == chain.movers.back(),
-            "scenario: three moves should stay and the rule should go to the TCAM");
+  if (bits == 1) {
+    env.check(expected.status == fa::kDone && expected.where == fa::InsertWhere::kPartition &&
+                  expected.abandoned_paths == 0 && expected.total_moves == 4 && firstRule == chain.movers.back(),
+              "scenario: a corrected resident should move as if clean");
+  } else {
+    env.check(expected.status == fa::kDone && expected.where == fa::InsertWhere::kTcam &&
+                  expected.abandoned_paths == 1 && expected.total_moves == 3 &&
+                  movedRules(expected) == threeMoves && firstRule == chain.movers.back(),
+              "scenario: three moves should stay and the rule should go to the TCAM");
+  }
 
-  // Locate both bits in the bank macros while their slots are still empty
+  // Locate the bits in the bank macros while their slots are still empty
   place::BankBackdoor::Location farLocation = locateBit(env, backdoor, farSlot, farBit);
-  place::BankBackdoor::Location firstLocation = locateBit(env, backdoor, firstSlot, upsetBit);
+  std::vector<place::BankBackdoor::Location> firstLocations =
+      place::locateSlotUpset(env, backdoor, firstSlot, upsetBit, bits);
 
   // Replay the chain, with keys on every rule but the one to be upset
   std::vector<fa::Rule> checked;
@@ -444,7 +433,7 @@ TB_TEST(t_place_move_upset, 318) {
   for (unsigned waited = 0; waited < 100000 && !flipped; ++waited) {
     env.tick();
     if (backdoor.read(farLocation)) {
-      backdoor.flip(firstLocation);
+      for (const place::BankBackdoor::Location& location : firstLocations) backdoor.flip(location);
       flipped = true;
       env.progress("far end written after %u cycles, slot 0x%04x of rule %u upset", waited,
                    firstSlot, firstRule);
@@ -454,11 +443,17 @@ TB_TEST(t_place_move_upset, 318) {
   env.host.drain();
   env.progress("rule %u: %s, completion %s", incoming.number, traceText(trace).c_str(),
                fa::to_string(env.host.history().back()).c_str());
-  env.check(trace.where == fa::InsertWhere::kTcam && trace.abandoned_paths == 1,
-            "model: the path should have been abandoned");
+  if (bits == 1) {
+    env.check(trace.where == fa::InsertWhere::kPartition && trace.abandoned_paths == 0,
+              "model: the path should have been completed");
+  } else {
+    env.check(trace.where == fa::InsertWhere::kTcam && trace.abandoned_paths == 1,
+              "model: the path should have been abandoned");
+  }
   env.tick(400);
 
-  // Keys on the upset rule now take the fail-safe action, which the model predicts
+  // Keys on the upset rule now take the fail-safe action, or hit when corrected, as the model
+  // predicts
   keys.add(keysOf(env, {upsetRule}, 4));
   env.tick(400);
   keys.stop();
@@ -469,5 +464,9 @@ TB_TEST(t_place_move_upset, 318) {
   place::checkTables(env, "after the abandoned path", numbers);
   readChain(env, 0);
 }
+
+TB_TEST(t_place_move_upset, 318) { moveUpset(env, 2); }
+
+TB_TEST(t_place_move_corrected, 916) { moveUpset(env, 1); }
 
 }  // namespace tb
