@@ -1,6 +1,7 @@
-// Parity errors met by modify action and insert
+// Slot errors met by modify action and insert
 
 #include "place.h"
+#include "upset.h"
 
 namespace tb {
 namespace {
@@ -47,9 +48,7 @@ void startIpv4(Env& env) {
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
 }
 
-}  // namespace
-
-TB_TEST(t_place_parity_modify, 309) {
+void modifyUpset(Env& env, unsigned bits) {
   startIpv4(env);
   place::KeyPool keys(env);
   keys.start(KeyMode::kFull);
@@ -66,34 +65,50 @@ TB_TEST(t_place_parity_modify, 309) {
     env.abort("scenario: rule %u should have four bank copies", rule.number);
   }
 
-  // Flip the stored parity of the third copy by rewriting a word with its own bits
+  // Upset the third copy by rewriting a word with bits flipped
   unsigned address = trace.copy_addresses[2].addr;
-  const fa::SlotBits& bits = env.reference.current().slot_at(address);
-  env.host.run(fa::cmd_raw_slot_write(address, 1, fa::slot_raw_word(bits, 1), true));
-  env.progress("parity flipped on slot 0x%04x", address);
+  plantSlotUpset(env, address, 1, bits);
+  env.progress("%u bits flipped in slot 0x%04x", bits, address);
   env.tick(400);
+
+  // A corrected copy is modified as if clean, and the scrubber finds no uncorrectable word
+  if (bits == 1) {
+    env.check(place::modify(env, rule.number, 30) == fa::kDone, "modify action over a corrected copy");
+    env.tick(400);
+    keys.stop();
+    place::checkTables(env, "after the modify", {rule.number, neighbour.number});
+    uint32_t status = scrubFor(env, 1200);
+    env.check(!(status & reg::kEccUncValid), "scrubber reports 0x%04x after the modify",
+              env.apb.read(reg::kUncAddr) & 0x1fff);
+    keys.start(KeyMode::kFull);
+    env.check(place::remove(env, rule.number) == fa::kDone, "delete of rule %u", rule.number);
+    keys.stop();
+    place::checkTables(env, "after the delete", {rule.number});
+    place::readBucket(env, address >> 10, (address >> 2) & 0xff);
+    return;
+  }
 
   // Modify while keys hit every copy, skipping the failing one
   fa::Completion completion = env.host.run(fa::cmd_modify_action(rule.number, 30));
   env.progress("modify action: %s", fa::to_string(completion).c_str());
   env.check(completion.status == fa::kEcc && (completion.data[0] & 0x1fff) == address,
-            "modify action: expected PARITY at 0x%04x", address);
+            "modify action: expected ECC at 0x%04x", address);
   env.tick(400);
   keys.stop();
   place::checkTables(env, "after the modify", {rule.number, neighbour.number});
 
   // Let the scrubber find the copy that stays
   uint32_t status = scrubFor(env, 2000);
-  unsigned source = (status >> 2) & 3;
+  unsigned source = reg::uncSource(status);
   unsigned reported = env.apb.read(reg::kUncAddr) & 0x1fff;
   env.check((status & reg::kEccUncValid) && source == fa::kSrcScrubSlot && reported == address,
-            "scrubber: PAR_STATUS 0x%x, PAR_ADDR 0x%04x, expected source scrub at 0x%04x", status,
+            "scrubber: ECC_STATUS 0x%x, UNC_ADDR 0x%04x, expected source scrub at 0x%04x", status,
             reported, address);
 
   // Delete the failing copy too, after which the scrubber finds nothing
   keys.start(KeyMode::kFull);
   env.check(place::remove(env, rule.number) == fa::kEcc,
-            "delete of rule %u with a failing copy did not complete with PARITY", rule.number);
+            "delete of rule %u with a failing copy did not complete with ECC", rule.number);
   keys.stop();
   place::checkTables(env, "after the delete", {rule.number});
   place::readBucket(env, address >> 10, (address >> 2) & 0xff);
@@ -102,8 +117,9 @@ TB_TEST(t_place_parity_modify, 309) {
             env.apb.read(reg::kUncAddr) & 0x1fff);
 }
 
-TB_TEST(t_place_parity_insert, 310) {
+void insertUpset(Env& env, unsigned bits) {
   startIpv4(env);
+  upset::setUpsetBits(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
@@ -124,29 +140,9 @@ TB_TEST(t_place_parity_insert, 310) {
   }
   unsigned address = planned.copy_addresses[2].addr;
 
-  // Locate slot bit 31 (destination bit 31) of that slot in the macros by two raw writes
+  // Locate slot bit 31 (destination bit 31) of that slot and the bits after it in the macros
   const unsigned bit = 31;
-  std::vector<uint32_t> before = backdoor.snapshot();
-  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{1ull << bit, 0}));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{3ull << (bit - 1), 0}));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  env.host.run(fa::cmd_raw_slot_write(address, 0, fa::Word128{}));
-  std::vector<place::BankBackdoor::Location> first = backdoor.changes(before, one);
-  std::vector<place::BankBackdoor::Location> second = backdoor.changes(one, two);
-  std::vector<place::BankBackdoor::Location> left = backdoor.changes(before, backdoor.snapshot());
-  if (first.size() != 2 || second.size() != 2 || !left.empty()) {
-    env.abort("backdoor: raw writes changed %zu, %zu and %zu macro bits, expected 2, 2 and 0",
-              first.size(), second.size(), left.size());
-  }
-  place::BankBackdoor::Location target = first[0];
-  bool shared = first[0].memory == second[0].memory && first[0].row == second[0].row &&
-                first[0].bit == second[0].bit;
-  shared = shared || (first[0].memory == second[1].memory && first[0].row == second[1].row &&
-                      first[0].bit == second[1].bit);
-  if (shared) target = first[1];
-  env.progress("slot 0x%04x bit %u is macro %u row %u bit %u", address, bit, target.memory,
-               target.row, target.bit);
+  std::vector<place::BankBackdoor::Location> targets = place::locateSlotUpset(env, backdoor, address, bit, bits);
 
   // Insert, and upset the third copy as soon as its pending write lands
   env.reference.current().arm_insert_upset(2, bit);
@@ -155,8 +151,8 @@ TB_TEST(t_place_parity_insert, 310) {
   bool upset = false;
   for (unsigned waited = 0; waited < 40000 && !upset; ++waited) {
     env.tick();
-    if (backdoor.read(target)) {
-      backdoor.flip(target);
+    if (backdoor.read(targets[0])) {
+      for (const place::BankBackdoor::Location& target : targets) backdoor.flip(target);
       upset = true;
       env.progress("upset slot 0x%04x after %u cycles", address, waited);
     }
@@ -166,8 +162,21 @@ TB_TEST(t_place_parity_insert, 310) {
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s (model: %s)", fa::to_string(completion).c_str(),
                traceText(trace).c_str());
+  if (bits == 1) {
+    env.check(completion.status == fa::kDone, "insert over a corrected copy: %s", fa::to_string(completion).c_str());
+    env.tick(400);
+    keys.stop();
+    place::checkTables(env, "after the insert", {rule.number, neighbour.number});
+    for (const fa::CopyAddr& copy : planned.copy_addresses) {
+      place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
+    }
+    uint32_t status = scrubFor(env, 1200);
+    env.check(!(status & reg::kEccUncValid), "scrubber reports 0x%04x after the insert",
+              env.apb.read(reg::kUncAddr) & 0x1fff);
+    return;
+  }
   env.check(completion.status == fa::kEcc && (completion.data[0] & 0x1fff) == address,
-            "insert: expected PARITY at 0x%04x", address);
+            "insert: expected ECC at 0x%04x", address);
   env.tick(400);
   keys.stop();
 
@@ -188,5 +197,15 @@ TB_TEST(t_place_parity_insert, 310) {
   keys.stop();
   place::checkTables(env, "after the second insert", {rule.number});
 }
+
+}  // namespace
+
+TB_TEST(t_place_parity_modify, 309) { modifyUpset(env, 2); }
+
+TB_TEST(t_place_modify_corrected, 917) { modifyUpset(env, 1); }
+
+TB_TEST(t_place_parity_insert, 310) { insertUpset(env, 2); }
+
+TB_TEST(t_place_insert_corrected, 918) { insertUpset(env, 1); }
 
 }  // namespace tb
