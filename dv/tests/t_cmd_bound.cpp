@@ -4,6 +4,7 @@
 
 #include "Vfa_acl_top.h"
 #include "place.h"
+#include "upset.h"
 
 namespace tb {
 namespace {
@@ -157,8 +158,10 @@ TB_TEST(t_cmd_bound_insert, 701) {
   unsigned oldest = plain.copy_addresses.front().addr;
   keys.stop();
   place::BankBackdoor::Location headValid = place::locateSlotBit(env, backdoor, head, 297);
-  place::BankBackdoor::Location target = place::locateSlotBit(env, backdoor, oldest, 31);
+  upset::setUpsetBits(env, 2);
+  std::vector<place::BankBackdoor::Location> targets = place::locateSlotUpset(env, backdoor, oldest, 31, 2);
 
+  // Two flipped bits make the oldest copy uncorrectable, so the second check fails there
   fullLoad(env, keys, {rolled, cover});
   env.reference.current().arm_insert_upset(0, 31, true);
   quiet(env);
@@ -168,7 +171,7 @@ TB_TEST(t_cmd_bound_insert, 701) {
   while (!env.dut().irq_o) {
     if (env.cycle() - pushed > kInsertBound) env.abort("the rolled-back insert never completed");
     if (!flipped && backdoor.read(headValid)) {
-      backdoor.flip(target);
+      for (const place::BankBackdoor::Location& target : targets) backdoor.flip(target);
       flipped = true;
     }
     env.tick();
@@ -176,7 +179,7 @@ TB_TEST(t_cmd_bound_insert, 701) {
   uint64_t cycles = env.cycle() - pushed;
   env.host.drain();
   env.check(flipped, "the head copy never turned valid");
-  env.check(env.host.history().back().status == fa::kEcc, "the insert should roll back with PARITY");
+  env.check(env.host.history().back().status == fa::kEcc, "the insert should roll back with ECC");
   checkBound(env, "INSERT of 64 copies rolled back after its second check", cycles, kInsertBound);
   keys.stop();
   place::checkTables(env, "after the roll-back", {rolled.number, cover.number});
