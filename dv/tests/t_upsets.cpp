@@ -16,17 +16,34 @@ using upset::kRuleLow;
 using upset::kStateHigh;
 using upset::kStateLow;
 using upset::Location;
-using upset::locateLinkBit;
+using upset::locateLinkUpset;
 using upset::Outcome;
 using upset::outcome;
 using upset::settle;
 using upset::trial;
 using upset::waitChange;
 
-void startBanks(Env& env) {
+void startBanks(Env& env, unsigned bits) {
   env.startUp();
+  upset::setUpsetBits(env, bits);
   place::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
+}
+
+void flipAll(place::BankBackdoor& backdoor, const std::vector<Location>& targets) {
+  for (const Location& target : targets) backdoor.flip(target);
+}
+
+void flipAll(place::DirBackdoor& backdoor, const std::vector<Location>& targets) {
+  for (const Location& target : targets) backdoor.flip(target);
+}
+
+// An upset of one bit is corrected, and every outcome of the model must then complete as without it
+bool allDone(const std::vector<Outcome>& outcomes) {
+  for (const Outcome& each : outcomes) {
+    if (each.completion.status != fa::kDone) return false;
+  }
+  return true;
 }
 
 // Keys around the rules whose result the upset of one slot or link bit leaves alone
@@ -58,8 +75,8 @@ std::vector<fa::Key> unaffected(Env& env, const fa::Model& model, unsigned addre
 // met the upset, the oldest copy written means the write pass was past it, and otherwise the
 // write pass stopped between the passes. A slot upset is not made once the oldest copy is
 // written, and one that the write overwrites counts as none.
-void sweepPasses(Env& env, bool remove, bool link) {
-  startBanks(env);
+void sweepPasses(Env& env, bool remove, bool link, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   place::DirBackdoor links;
@@ -76,6 +93,7 @@ void sweepPasses(Env& env, bool remove, bool link) {
   std::string name = std::string(remove ? "delete" : "modify action") + (link ? ", link upset" : ", slot upset");
   uint64_t span = 0;
   unsigned counts[4] = {0, 0, 0, 0};
+  unsigned made = 0;
 
   for (unsigned run = 0; run <= kRuns; ++run) {
     // Plan four copies in four buckets of bank 0
@@ -84,7 +102,9 @@ void sweepPasses(Env& env, bool remove, bool link) {
     fa::InsertTrace plan = upset::planFourCopies(env, rule);
     unsigned oldest = plan.copy_addresses.front().addr;
     unsigned head = plan.copy_addresses.back().addr;
-    Location target = link ? locateLinkBit(env, links, oldest, bit) : place::locateSlotBit(env, backdoor, oldest, bit);
+    std::vector<Location> targets = link ? locateLinkUpset(env, links, oldest, bit, bits)
+                                         : place::locateSlotUpset(env, backdoor, oldest, bit, bits);
+    const Location& target = targets[0];
     Location oldestWatch = place::locateSlotBit(env, backdoor, oldest, watchBit);
     Location headWatch = place::locateSlotBit(env, backdoor, head, watchBit);
 
@@ -116,10 +136,12 @@ void sweepPasses(Env& env, bool remove, bool link) {
     outcomes.push_back(outcomes[0]);
     outcomes[3].name = "after the write pass";
     outcomes[3].after.upset_link(oldest, bit);
-    uint32_t stop = (link ? fa::kErrLink : fa::kErrMismatch) << 16 | oldest;
-    if (outcomes[0].completion.status != fa::kDone || outcomes[1].completion.data[0] != stop ||
-        outcomes[2].completion.data[0] != stop) {
-      env.abort("scenario: the model should stop both upset outcomes at slot 0x%04x", oldest);
+    uint32_t stop = outcomes[1].completion.data[0];
+    bool stopped = outcomes[1].completion.status == fa::kEcc && (stop & 0x1fff) == oldest &&
+                   (!link || stop >> 16 == fa::kErrLink) && outcomes[2].completion.data[0] == stop;
+    if (outcomes[0].completion.status != fa::kDone || (bits == 1 ? !allDone(outcomes) : !stopped)) {
+      env.abort("scenario: the model should %s both upset outcomes at slot 0x%04x (%s)",
+                bits == 1 ? "complete" : "stop", oldest, fa::to_string(outcomes[1].completion).c_str());
     }
 
     // Push, and upset the oldest copy at the run's offset
@@ -135,10 +157,10 @@ void sweepPasses(Env& env, bool remove, bool link) {
       offset = (span + 16) * (run - 1) / (kRuns - 1);
       env.tick(unsigned(offset));
       if (link) {
-        links.flip(target);
+        flipAll(links, targets);
         flipped = true;
       } else if (backdoor.read(oldestWatch)) {
-        backdoor.flip(target);
+        flipAll(backdoor, targets);
         flipped = true;
       }
     }
@@ -152,6 +174,7 @@ void sweepPasses(Env& env, bool remove, bool link) {
       chosen = backdoor.read(headWatch) ? 1 : 2;
     }
     ++counts[chosen];
+    made += flipped;
     settle(env, outcomes[chosen], name.c_str());
     env.progress("run %u, offset %llu: %s, upset %s, outcome %s", run, (unsigned long long)offset,
                  fa::to_string(outcomes[chosen].completion).c_str(), flipped ? "made" : "skipped",
@@ -164,16 +187,28 @@ void sweepPasses(Env& env, bool remove, bool link) {
   env.progress("%s: %u runs without an upset met, %u stopped in the check pass, %u between the passes, %u after "
                "the write pass",
                name.c_str(), counts[0], counts[1], counts[2], counts[3]);
-  env.check(counts[2] > 0, "%s: no upset landed between the two passes", name.c_str());
+  if (bits == 1) {
+    env.check(made > 0, "%s: no upset was made", name.c_str());
+  } else {
+    env.check(counts[2] > 0, "%s: no upset landed between the two passes", name.c_str());
+  }
 }
 
-TB_TEST(t_upset_delete_passes, 601) { sweepPasses(env, true, false); }
+TB_TEST(t_upset_delete_passes, 601) { sweepPasses(env, true, false, 2); }
 
-TB_TEST(t_upset_modify_passes, 602) { sweepPasses(env, false, false); }
+TB_TEST(t_upset_modify_passes, 602) { sweepPasses(env, false, false, 2); }
 
-TB_TEST(t_upset_delete_link, 607) { sweepPasses(env, true, true); }
+TB_TEST(t_upset_delete_link, 607) { sweepPasses(env, true, true, 2); }
 
-TB_TEST(t_upset_modify_link, 608) { sweepPasses(env, false, true); }
+TB_TEST(t_upset_modify_link, 608) { sweepPasses(env, false, true, 2); }
+
+TB_TEST(t_upset_delete_passes_corrected, 921) { sweepPasses(env, true, false, 1); }
+
+TB_TEST(t_upset_modify_passes_corrected, 922) { sweepPasses(env, false, false, 1); }
+
+TB_TEST(t_upset_delete_link_corrected, 923) { sweepPasses(env, true, true, 1); }
+
+TB_TEST(t_upset_modify_link_corrected, 924) { sweepPasses(env, false, true, 1); }
 
 // Sweep an upset of the link word of an insert's oldest copy, the last in list order, over the
 // insert of a rule with four copies. Rule 10 in the TCAM covers every rule of the sweep, so keys
@@ -181,8 +216,8 @@ TB_TEST(t_upset_modify_link, 608) { sweepPasses(env, false, true); }
 // word written after the upset (none), left unpatched by the next copy's link (first copy
 // linked), found by the verify walk or by the second check (the head turned valid on the way),
 // or failing after the insert completed.
-TB_TEST(t_upset_insert_link, 609) {
-  startBanks(env);
+void sweepInsertLink(Env& env, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   place::DirBackdoor links;
@@ -205,8 +240,9 @@ TB_TEST(t_upset_insert_link, 609) {
     fa::InsertTrace plan = upset::planFourCopies(env, rule);
     unsigned oldest = plan.copy_addresses.front().addr;
     unsigned head = plan.copy_addresses.back().addr;
-    Location target = locateLinkBit(env, links, oldest, kLinkBit);
-    Location prevValid = locateLinkBit(env, links, oldest, kPrevValid);
+    std::vector<Location> targets = locateLinkUpset(env, links, oldest, kLinkBit, bits);
+    const Location& target = targets[0];
+    Location prevValid = upset::locateLinkBit(env, links, oldest, kPrevValid);
     Location headValid = place::locateSlotBit(env, backdoor, head, kStateHigh);
     Location oldestValid = place::locateSlotBit(env, backdoor, oldest, kStateHigh);
     std::vector<fa::Key> pool = place::hitsOf(env, rule, 12);
@@ -233,8 +269,10 @@ TB_TEST(t_upset_insert_link, 609) {
     outcomes[4].after.upset_link(oldest, kLinkBit);
     uint32_t stop = fa::kErrLink << 16 | oldest;
     for (unsigned i = 1; i < 4; ++i) {
-      if (outcomes[i].completion.status != fa::kEcc || outcomes[i].completion.data[0] != stop) {
-        env.abort("scenario: outcome %s should end with LINK at 0x%04x, model gives %s", names[i], oldest,
+      bool expected = bits == 1 ? outcomes[i].completion.status == fa::kDone
+                                : outcomes[i].completion.status == fa::kEcc && outcomes[i].completion.data[0] == stop;
+      if (!expected) {
+        env.abort("scenario: outcome %s of %u flipped bits at 0x%04x, model gives %s", names[i], bits, oldest,
                   fa::to_string(outcomes[i].completion).c_str());
       }
     }
@@ -255,7 +293,7 @@ TB_TEST(t_upset_insert_link, 609) {
         env.tick();
         headSeen = headSeen || backdoor.read(headValid);
       }
-      links.flip(target);
+      flipAll(links, targets);
     }
     while (env.reference.popped() < env.reference.pushed()) {
       for (unsigned t = 0; t < 8; ++t) {
@@ -284,9 +322,15 @@ TB_TEST(t_upset_insert_link, 609) {
   keys.stop();
   env.progress("insert, link upset: %u none, %u first copy linked, %u verify walk, %u second check, %u after", counts[0],
                counts[1], counts[2], counts[3], counts[4]);
-  env.check(counts[1] > 0 && counts[2] > 0 && counts[3] > 0,
-            "insert, link upset: an upset should land in each of the three walks that read the word");
+  if (bits == 2) {
+    env.check(counts[1] > 0 && counts[2] > 0 && counts[3] > 0,
+              "insert, link upset: an upset should land in each of the three walks that read the word");
+  }
 }
+
+TB_TEST(t_upset_insert_link, 609) { sweepInsertLink(env, 2); }
+
+TB_TEST(t_upset_insert_link_corrected, 925) { sweepInsertLink(env, 1); }
 
 // One region of the relocation sweep: bucket a0 full with r1 (alternate bx), r2 (alternate by)
 // and two residents whose alternate is b0, b0 full with residents bound for a0, bx with one free
@@ -301,7 +345,7 @@ struct Region {
   fa::Rule first;
   fa::Rule second;
   fa::Rule incoming;
-  Location target;
+  std::vector<Location> targets;
   Location guard;
   Location firstGone;
   Location secondGone;
@@ -318,8 +362,8 @@ unsigned ruleBit(unsigned a, unsigned b) {
   return kRuleLow + bit;
 }
 
-void sweepNextMove(Env& env, bool full) {
-  startBanks(env);
+void sweepNextMove(Env& env, bool full, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
@@ -360,10 +404,10 @@ void sweepNextMove(Env& env, bool full) {
     region.incomingSecondBit = (region.incoming.number >> (secondBit - kRuleLow)) & 1;
     region.farWritten = place::locateSlotBit(env, backdoor, bxFree, kStateHigh);
     if (full) {
-      region.target = place::locateSlotBit(env, backdoor, bxFree, freeBit);
+      region.targets = place::locateSlotUpset(env, backdoor, bxFree, freeBit, bits);
       region.guard = region.farWritten;
     } else {
-      region.target = place::locateSlotBit(env, backdoor, firstSlot, residentBit);
+      region.targets = place::locateSlotUpset(env, backdoor, firstSlot, residentBit, bits);
       region.guard = region.firstGone;
     }
   }
@@ -387,6 +431,7 @@ void sweepNextMove(Env& env, bool full) {
 
   uint64_t span = 0;
   unsigned counts[3] = {0, 0, 0};
+  unsigned made = 0;
   for (unsigned run = 0; run <= kRuns; ++run) {
     const Region& region = regions[run];
     unsigned firstSlot = fa::slot_address(0, region.a0, 0);
@@ -407,9 +452,12 @@ void sweepNextMove(Env& env, bool full) {
     auto moved = [](const fa::InsertTrace& trace, unsigned rule) {
       return trace.where == fa::InsertWhere::kPartition && trace.moves.size() == 1 && trace.moves[0].rule == rule;
     };
-    if (!moved(outcomes[0].trace, region.first.number) || !moved(outcomes[1].trace, region.second.number) ||
-        outcomes[2].trace.where != fa::InsertWhere::kTcam || outcomes[2].trace.abandoned_paths != 1 ||
-        !outcomes[2].trace.moves.empty()) {
+    bool planned = moved(outcomes[1].trace, region.second.number) && outcomes[2].trace.where == fa::InsertWhere::kTcam &&
+                   outcomes[2].trace.abandoned_paths == 1 && outcomes[2].trace.moves.empty();
+    if (bits == 1) {
+      planned = moved(outcomes[1].trace, region.first.number) && moved(outcomes[2].trace, region.first.number);
+    }
+    if (!moved(outcomes[0].trace, region.first.number) || !planned) {
       env.abort("scenario: run %u: %s / %s / %s", run, traceText(outcomes[0].trace).c_str(),
                 traceText(outcomes[1].trace).c_str(), traceText(outcomes[2].trace).c_str());
     }
@@ -433,8 +481,9 @@ void sweepNextMove(Env& env, bool full) {
         env.progress("run %u: upset at %llu cycles after the push, rule %u %s in bucket 0x%02x of bank 1", run,
                      (unsigned long long)offset, region.first.number, farDone ? "already written" : "not yet",
                      region.bx);
-        backdoor.flip(region.target);
+        flipAll(backdoor, region.targets);
         flipped = true;
+        ++made;
       }
     }
     env.host.drain();
@@ -458,14 +507,19 @@ void sweepNextMove(Env& env, bool full) {
   keys.stop();
   env.progress("%s: %u runs with the path carried out, %u with another path, %u abandoned at the first move",
                name, counts[0], counts[1], counts[2]);
-  env.check(counts[2] > 0, "%s: no upset landed between the search and the first move", name);
+  if (bits == 1) {
+    env.check(made > 0 && counts[0] == kRuns + 1, "%s: %u upsets made, %u runs carried out the path", name, made,
+              counts[0]);
+  } else {
+    env.check(counts[2] > 0, "%s: no upset landed between the search and the first move", name);
+  }
 }
 
 // A second check that fails at one copy, and a roll-back that then meets a second upset at a
 // copy further down the list. Rule 10 in the TCAM covers rule 20, so keys give the same result
 // whichever copies of rule 20 are valid for a while.
-TB_TEST(t_upset_rollback_mismatch, 605) {
-  startBanks(env);
+void rollbackUpsets(Env& env, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
@@ -489,15 +543,17 @@ TB_TEST(t_upset_rollback_mismatch, 605) {
   fa::Completion planned = twice.execute(fa::cmd_insert(rule));
   env.progress("second check alone: %s, with the roll-back upset: %s", fa::to_string(checkOnly).c_str(),
                fa::to_string(planned).c_str());
-  if (checkOnly.data[0] != (fa::kErrSlot << 16 | second) || planned.status != fa::kEcc ||
-      planned.data[0] != (fa::kErrMismatch << 16 | oldest)) {
-    env.abort("scenario: the roll-back should stop at slot 0x%04x", oldest);
+  bool stopped = checkOnly.status == fa::kEcc && checkOnly.data[0] == (fa::kErrSlot << 16 | second) &&
+                 planned.status == fa::kEcc && (planned.data[0] & 0x1fff) == oldest;
+  if (bits == 1 ? checkOnly.status != fa::kDone || planned.status != fa::kDone : !stopped) {
+    env.abort("scenario: the roll-back should %s at slot 0x%04x", bits == 1 ? "not start" : "stop", oldest);
   }
 
-  // Locate the head's high state bit and both upset bits
+  // Locate the head's high state bit and the bits of both upsets
   Location headValid = place::locateSlotBit(env, backdoor, head, kStateHigh);
-  Location parityTarget = place::locateSlotBit(env, backdoor, second, parityBit);
-  Location stateTarget = place::locateSlotBit(env, backdoor, oldest, kStateHigh);
+  std::vector<Location> parityTargets = place::locateSlotUpset(env, backdoor, second, parityBit, bits);
+  std::vector<Location> stateTargets = place::locateSlotUpset(env, backdoor, oldest, kStateHigh, bits);
+  const Location& stateTarget = stateTargets[0];
 
   // Insert, and upset both copies as soon as the head turns valid
   env.reference.current().arm_insert_upset(1, parityBit, true);
@@ -505,11 +561,18 @@ TB_TEST(t_upset_rollback_mismatch, 605) {
   env.host.push(fa::cmd_insert(rule));
   uint64_t waited = waitChange(env, backdoor, headValid, false, 200000);
   env.check(!backdoor.read(stateTarget), "slot 0x%04x is not pending when the head turns valid", oldest);
-  backdoor.flip(parityTarget);
-  backdoor.flip(stateTarget);
+  flipAll(backdoor, parityTargets);
+  flipAll(backdoor, stateTargets);
   env.progress("head valid after %llu cycles, slots 0x%04x and 0x%04x upset", (unsigned long long)waited, second,
                oldest);
-  upset::expectInsertError(env, fa::kErrMismatch, oldest);
+  if (bits == 1) {
+    env.host.drain();
+    const fa::Completion& completion = env.host.history().back();
+    env.check(completion.status == fa::kDone, "insert over two corrected copies: %s",
+              fa::to_string(completion).c_str());
+  } else {
+    upset::expectInsertError(env, planned.data[0] >> 16, oldest);
+  }
   env.tick(300);
   keys.stop();
 
@@ -520,12 +583,18 @@ TB_TEST(t_upset_rollback_mismatch, 605) {
   env.host.run(fa::cmd_raw_dir_read(rule.number));
 }
 
-TB_TEST(t_upset_next_move_resident, 603) { sweepNextMove(env, false); }
+TB_TEST(t_upset_rollback_mismatch, 605) { rollbackUpsets(env, 2); }
+
+TB_TEST(t_upset_rollback_corrected, 926) { rollbackUpsets(env, 1); }
+
+TB_TEST(t_upset_next_move_resident, 603) { sweepNextMove(env, false, 2); }
+
+TB_TEST(t_upset_next_move_resident_corrected, 927) { sweepNextMove(env, false, 1); }
 
 // The four-move chain with the resident of the second move upset as soon as the first move is
 // written. The path stops at that move, and the bucket the first mover left is written without it.
-TB_TEST(t_upset_next_move_chain, 606) {
-  startBanks(env);
+void nextMoveChain(Env& env, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
@@ -548,14 +617,20 @@ TB_TEST(t_upset_next_move_chain, 606) {
   upset.execute(fa::cmd_insert(incoming));
   fa::InsertTrace expected = upset.last_insert();
   env.progress("upset on the model: %s", traceText(expected).c_str());
-  env.check(expected.where == fa::InsertWhere::kTcam && expected.abandoned_paths == 1 && expected.total_moves == 1 &&
-                expected.moves[0].rule == built.movers.front(),
-            "scenario: one move should stay and the rule should go to the TCAM");
+  if (bits == 1) {
+    env.check(expected.where == fa::InsertWhere::kPartition && expected.abandoned_paths == 0 &&
+                  expected.total_moves == 4,
+              "scenario: a corrected mover should leave the path as planned");
+  } else {
+    env.check(expected.where == fa::InsertWhere::kTcam && expected.abandoned_paths == 1 && expected.total_moves == 1 &&
+                  expected.moves[0].rule == built.movers.front(),
+              "scenario: one move should stay and the rule should go to the TCAM");
+  }
 
   // Locate the far end's rule bit and the bit to upset while both slots are empty
   unsigned farRule = path.moves[0].rule;
   Location farLocation = place::locateSlotBit(env, backdoor, farSlot, ruleBit(farRule, 0));
-  Location nextLocation = place::locateSlotBit(env, backdoor, nextSlot, upsetBit);
+  std::vector<Location> nextLocations = place::locateSlotUpset(env, backdoor, nextSlot, upsetBit, bits);
 
   // Replay with keys on every rule but the one to be upset
   std::vector<fa::Key> pool;
@@ -576,7 +651,7 @@ TB_TEST(t_upset_next_move_chain, 606) {
   env.host.push(fa::cmd_insert(incoming));
   fa::InsertTrace trace = env.reference.current().last_insert();
   uint64_t waited = waitChange(env, backdoor, farLocation, false, 100000);
-  backdoor.flip(nextLocation);
+  flipAll(backdoor, nextLocations);
   env.progress("far end written after %llu cycles, slot 0x%04x of rule %u upset", (unsigned long long)waited,
                nextSlot, nextRule);
   env.host.drain();
@@ -592,7 +667,13 @@ TB_TEST(t_upset_next_move_chain, 606) {
   chain::readChain(env, 0);
 }
 
-TB_TEST(t_upset_next_move_full, 604) { sweepNextMove(env, true); }
+TB_TEST(t_upset_next_move_chain, 606) { nextMoveChain(env, 2); }
+
+TB_TEST(t_upset_next_move_chain_corrected, 928) { nextMoveChain(env, 1); }
+
+TB_TEST(t_upset_next_move_full, 604) { sweepNextMove(env, true, 2); }
+
+TB_TEST(t_upset_next_move_full_corrected, 929) { sweepNextMove(env, true, 1); }
 
 }  // namespace
 }  // namespace tb
