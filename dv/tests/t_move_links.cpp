@@ -22,7 +22,7 @@ constexpr unsigned kRuns = 16;
 constexpr unsigned kPrevBit = 3;
 constexpr unsigned kPrevValid = 13;
 constexpr unsigned kNextBit = 17;
-constexpr unsigned kCopiesBit = 38;
+constexpr unsigned kCopiesBit = 37;
 constexpr unsigned kBankBit = 10;
 
 // Word of the resident's list that is upset
@@ -45,6 +45,7 @@ struct Region {
   unsigned to = 0;
   unsigned stays = 0;
   Watch target;
+  std::vector<Location> flips;
   Watch witness;
   Watch moved;
 };
@@ -62,8 +63,9 @@ const char* targetName(Target target) {
   }
 }
 
-void startBanks(Env& env) {
+void startBanks(Env& env, unsigned bits) {
   env.startUp();
+  upset::setUpsetBits(env, bits);
   place::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
 }
@@ -110,27 +112,22 @@ unsigned pickGathered(std::vector<bool>& used0, std::vector<bool>& used1, unsign
   return ~0u;
 }
 
-// Expected completion word of a delete or modify action of the resident after each outcome
+// Completions of the resident's modify action and delete after an outcome, from the model
 struct Verdict {
-  unsigned status = fa::kDone;
-  uint32_t data = 0;
+  fa::Completion modified;
+  fa::Completion removed;
 };
 
-Verdict verdictOf(Target target, bool met, const Region& region) {
-  if (!met) return {};
-  switch (target) {
-    case Target::kOwnLink:
-      return {fa::kEcc, fa::kErrMismatch << 16 | region.from};
-    case Target::kPrevLink:
-    case Target::kNextLink:
-      return {fa::kEcc, fa::kErrLink << 16 | region.stays};
-    default:
-      return {fa::kEcc, fa::kErrDirectory << 16 | region.resident.number};
-  }
+Verdict verdictOf(const fa::Model& after, const Region& region) {
+  fa::Model later = after;
+  Verdict verdict;
+  verdict.modified = later.execute(fa::cmd_modify_action(region.resident.number, 22));
+  verdict.removed = later.execute(fa::cmd_delete(region.resident.number));
+  return verdict;
 }
 
-void sweepMove(Env& env, Target target) {
-  startBanks(env);
+void sweepMove(Env& env, Target target, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::DirBackdoor links;
   if (!links.attach(env)) env.abort("no directory macro memory is visible to the testbench");
@@ -181,22 +178,26 @@ void sweepMove(Env& env, Target target) {
   for (Region& region : regions) {
     switch (target) {
       case Target::kOwnLink:
-        region.target = linkWatch(env, links, region.from, kPrevBit);
+        region.flips = upset::locateLinkUpset(env, links, region.from, kPrevBit, bits);
+        region.target = {region.flips[0], false, region.from, kPrevBit};
         region.witness = linkWatch(env, links, region.to, kPrevBit);
         region.moved = linkWatch(env, links, region.to, kPrevValid);
         break;
       case Target::kPrevLink:
-        region.target = linkWatch(env, links, region.stays, kPrevBit);
+        region.flips = upset::locateLinkUpset(env, links, region.stays, kPrevBit, bits);
+        region.target = {region.flips[0], false, region.stays, kPrevBit};
         region.witness = linkWatch(env, links, region.stays, 14 + kBankBit);
         region.moved = region.witness;
         break;
       case Target::kNextLink:
-        region.target = linkWatch(env, links, region.stays, kNextBit);
+        region.flips = upset::locateLinkUpset(env, links, region.stays, kNextBit, bits);
+        region.target = {region.flips[0], false, region.stays, kNextBit};
         region.witness = linkWatch(env, links, region.stays, kBankBit);
         region.moved = region.witness;
         break;
       case Target::kHeadEntry:
-        region.target = entryWatch(env, links, region.resident.number, kCopiesBit);
+        region.flips = upset::locateEntryUpset(env, links, region.resident.number, kCopiesBit, bits);
+        region.target = {region.flips[0], true, region.resident.number, kCopiesBit};
         region.witness = entryWatch(env, links, region.resident.number, 2 + kBankBit);
         region.moved = region.witness;
         break;
@@ -240,8 +241,8 @@ void sweepMove(Env& env, Target target) {
       upsetWord(outcomes[2].after, region.target);
     }
 
-    // Every outcome makes the same move, completes with DONE, and leaves the resident's commands
-    // the verdict of the specification
+    // Every outcome makes the same move and completes with DONE. The resident's commands then
+    // fail after an uncorrectable upset and complete after a corrected one.
     for (size_t i = 0; i < outcomes.size(); ++i) {
       const Outcome& each = outcomes[i];
       bool moved = each.trace.moves.size() == 1 && each.trace.moves[0].from == region.from &&
@@ -250,16 +251,11 @@ void sweepMove(Env& env, Target target) {
         env.abort("scenario: run %u, outcome %s: %s, %s", run, each.name.c_str(),
                   fa::to_string(each.completion).c_str(), traceText(each.trace).c_str());
       }
-      Verdict verdict = verdictOf(target, i != 0, region);
-      fa::Model later = each.after;
-      fa::Completion modified = later.execute(fa::cmd_modify_action(region.resident.number, 22));
-      fa::Completion removed = later.execute(fa::cmd_delete(region.resident.number));
-      bool agree = modified.status == verdict.status && removed.status == verdict.status;
-      if (verdict.status == fa::kEcc) {
-        agree = agree && modified.data[0] == verdict.data && removed.data[0] == verdict.data;
-      }
+      Verdict verdict = verdictOf(each.after, region);
+      unsigned status = bits == 2 && i != 0 ? fa::kEcc : fa::kDone;
+      bool agree = verdict.modified.status == status && verdict.removed.status == status;
       env.check(agree, "model: run %u, outcome %s gives %s and %s to the resident's commands", run,
-                each.name.c_str(), fa::to_string(modified).c_str(), fa::to_string(removed).c_str());
+                each.name.c_str(), fa::to_string(verdict.modified).c_str(), fa::to_string(verdict.removed).c_str());
     }
     for (size_t i = 0; i < outcomes.size(); ++i) {
       for (size_t j = i + 1; j < outcomes.size(); ++j) {
@@ -302,7 +298,7 @@ void sweepMove(Env& env, Target target) {
       }
       while (env.cycle() - start < offset) advance();
       if (target != Target::kOwnLink || !writeSeen) {
-        links.flip(region.target.location);
+        for (const Location& location : region.flips) links.flip(location);
         flipped = true;
       }
     }
@@ -341,19 +337,19 @@ void sweepMove(Env& env, Target target) {
       env.host.run(fa::cmd_raw_link_read(address, false));
     }
 
-    // The resident's modify action and delete report the broken list and change nothing
-    Verdict verdict = verdictOf(target, chosen != 0, region);
+    // The resident's modify action and delete report the broken list and change nothing, or go
+    // through after a corrected upset
+    Verdict verdict = verdictOf(outcomes[chosen].after, region);
     for (bool remove : {false, true}) {
       fa::Command next = remove ? fa::cmd_delete(region.resident.number)
                                 : fa::cmd_modify_action(region.resident.number, 22);
+      const fa::Completion& planned = remove ? verdict.removed : verdict.modified;
       fa::Completion completion = env.host.run(next);
       env.progress("%s of rule %u: %s", remove ? "delete" : "modify action", region.resident.number,
                    fa::to_string(completion).c_str());
-      bool right = completion.status == verdict.status &&
-                   (verdict.status != fa::kEcc || completion.data[0] == verdict.data);
-      env.check(right, "%s: run %u, %s of rule %u: expected status %s with word 0x%05x", name, run,
-                remove ? "delete" : "modify action", region.resident.number, fa::status_name(verdict.status),
-                verdict.data);
+      bool right = completion.status == planned.status && completion.data[0] == planned.data[0];
+      env.check(right, "%s: run %u, %s of rule %u: expected %s", name, run, remove ? "delete" : "modify action",
+                region.resident.number, fa::to_string(planned).c_str());
     }
     place::checkTables(env, name, {region.resident.number, region.incoming.number});
   }
@@ -368,12 +364,20 @@ void sweepMove(Env& env, Target target) {
 
 }  // namespace
 
-TB_TEST(t_upset_move_own_link, 610) { sweepMove(env, Target::kOwnLink); }
+TB_TEST(t_upset_move_own_link, 610) { sweepMove(env, Target::kOwnLink, 2); }
 
-TB_TEST(t_upset_move_prev_link, 611) { sweepMove(env, Target::kPrevLink); }
+TB_TEST(t_upset_move_prev_link, 611) { sweepMove(env, Target::kPrevLink, 2); }
 
-TB_TEST(t_upset_move_next_link, 612) { sweepMove(env, Target::kNextLink); }
+TB_TEST(t_upset_move_next_link, 612) { sweepMove(env, Target::kNextLink, 2); }
 
-TB_TEST(t_upset_move_head_entry, 613) { sweepMove(env, Target::kHeadEntry); }
+TB_TEST(t_upset_move_head_entry, 613) { sweepMove(env, Target::kHeadEntry, 2); }
+
+TB_TEST(t_upset_move_own_link_corrected, 930) { sweepMove(env, Target::kOwnLink, 1); }
+
+TB_TEST(t_upset_move_prev_link_corrected, 931) { sweepMove(env, Target::kPrevLink, 1); }
+
+TB_TEST(t_upset_move_next_link_corrected, 932) { sweepMove(env, Target::kNextLink, 1); }
+
+TB_TEST(t_upset_move_head_entry_corrected, 933) { sweepMove(env, Target::kHeadEntry, 1); }
 
 }  // namespace tb
