@@ -8,6 +8,7 @@
 #include "Vfa_acl_top.h"
 #include "Vfa_acl_top__Dpi.h"
 #include "place.h"
+#include "upset.h"
 #include "svdpi.h"
 #include "verilated.h"
 
@@ -39,6 +40,9 @@ constexpr uint32_t kFourDst = 0xc0a81230;
 constexpr uint32_t kSweepDst = 0xc0a85500;
 constexpr uint64_t kWaitLimit = 200000;
 
+// Stored bits that every upset of the running test flips: two are uncorrectable, one is corrected
+unsigned upsetBits = 2;
+
 // Reads of one directory macro row. The monitors are named like the backdoors of the same
 // macros, so both lists are in the same order.
 class DirMonitor {
@@ -69,8 +73,10 @@ class DirMonitor {
   unsigned memory_ = 0;
 };
 
-void startBanks(Env& env) {
+void startBanks(Env& env, unsigned bits) {
   env.startUp();
+  upsetBits = bits;
+  upset::setUpsetBits(env, bits);
   place::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
 }
@@ -92,29 +98,16 @@ std::vector<fa::Key> keysOf(Env& env, const std::vector<fa::Rule>& rules, unsign
   return keys;
 }
 
-// Find the macro bit that holds one bit of a free directory entry (not the parity bit 31), by two
-// raw writes of the entry and a third that frees it again
-Location locateEntryBit(Env& env, place::DirBackdoor& backdoor, unsigned rule, unsigned entryBit) {
-  unsigned neighbourBit = entryBit == 38 || entryBit + 1 == 31 ? entryBit - 1 : entryBit + 1;
-  std::vector<uint32_t> clean = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, uint64_t{1} << entryBit));
-  std::vector<uint32_t> one = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, uint64_t{1} << entryBit | uint64_t{1} << neighbourBit));
-  std::vector<uint32_t> two = backdoor.snapshot();
-  runDone(env, fa::cmd_raw_dir_write(rule, 0));
-  std::vector<Location> firstChange = backdoor.changes(clean, one);
-  std::vector<Location> secondChange = backdoor.changes(one, two);
-  std::vector<Location> left = backdoor.changes(clean, backdoor.snapshot());
-  if (firstChange.size() != 2 || secondChange.size() != 2 || !left.empty()) {
-    env.abort("backdoor: raw directory writes of rule %u changed %zu, %zu and %zu macro bits, expected 2, 2 and 0",
-              rule, firstChange.size(), secondChange.size(), left.size());
-  }
-  auto same = [](const Location& a, const Location& b) {
-    return a.memory == b.memory && a.row == b.row && a.bit == b.bit;
-  };
-  Location target = firstChange[0];
-  if (same(firstChange[0], secondChange[0]) || same(firstChange[0], secondChange[1])) target = firstChange[1];
-  return target;
+using upset::locateEntryBit;
+
+// Macro bits of an entry upset, the bit given and the bits after it
+std::vector<Location> locateEntryUpset(Env& env, place::DirBackdoor& backdoor, unsigned rule, unsigned entryBit) {
+  return upset::locateEntryUpset(env, backdoor, rule, entryBit, upsetBits);
+}
+
+template <typename Backdoor>
+void flipAll(Backdoor& backdoor, const std::vector<Location>& targets) {
+  for (const Location& target : targets) backdoor.flip(target);
 }
 
 // Attach both views of the directory macros, and check that a raw read of one entry is seen as a
@@ -215,7 +208,7 @@ std::string cycleList(const std::vector<uint64_t>& cycles) {
 }
 
 // Every rule whose entry the model holds failing refuses delete, modify action and insert with
-// PARITY, kind DIRECTORY, and changes nothing
+// ECC, kind DIRECTORY, and changes nothing
 void refuseFailing(Env& env, const std::vector<fa::Rule>& rules) {
   for (const fa::Rule& rule : rules) {
     if ((fa::dir_status(env.reference.current().directory(rule.number)) != fa::kEccUncorrectable)) continue;
@@ -265,8 +258,8 @@ struct FlipTime {
 // command reads the entry once for itself and once at the start of each pass, and the number of
 // reads seen before the upset names where it landed. A delete frees the entry at its end, so an
 // upset after that stays in the free entry.
-void sweepPasses(Env& env, bool remove) {
-  startBanks(env);
+void sweepPasses(Env& env, bool remove, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::DirBackdoor backdoor;
   DirMonitor monitor;
@@ -289,7 +282,8 @@ void sweepPasses(Env& env, bool remove) {
       env.abort("scenario: rule %u should take four bank copies without moves (%s)", rule.number,
                 traceText(plan).c_str());
     }
-    Location target = locateEntryBit(env, backdoor, rule.number, kEntryBit);
+    std::vector<Location> targets = locateEntryUpset(env, backdoor, rule.number, kEntryBit);
+    const Location& target = targets[0];
     Location used = locateEntryBit(env, backdoor, rule.number, 0);
     keys.add(place::hitsOf(env, rule, 8));
     env.check(place::insert(env, rule).status == fa::kDone, "insert of rule %u", rule.number);
@@ -310,8 +304,10 @@ void sweepPasses(Env& env, bool remove) {
     outcomes.push_back(plain);
     outcomes.back().name = names[5];
     for (unsigned i = 0; i < 3; ++i) {
-      if (!directoryError(outcomes[i].completion, rule.number)) {
-        env.abort("scenario: outcome %s should end with DIRECTORY, model gives %s", names[i],
+      bool expected = bits == 1 ? outcomes[i].completion.status == fa::kDone
+                                : directoryError(outcomes[i].completion, rule.number);
+      if (!expected) {
+        env.abort("scenario: outcome %s of %u flipped bits, model gives %s", names[i], bits,
                   fa::to_string(outcomes[i].completion).c_str());
       }
     }
@@ -336,7 +332,7 @@ void sweepPasses(Env& env, bool remove) {
       unsigned seen = monitor.reads();
       bool freed = !backdoor.read(used);
       uint64_t flipped = env.cycle() - start;
-      backdoor.flip(target);
+      flipAll(backdoor, targets);
       chosen = seen < 3 ? seen : remove && freed ? 4 : 3;
       env.host.drain();
       env.progress("run %u: upset %llu cycles after the push, after %u reads of the entry, %u reads in all", run,
@@ -364,16 +360,20 @@ void sweepPasses(Env& env, bool remove) {
   env.check(counts[2] > 0, "%s: no upset landed between the two passes", what);
 }
 
-TB_TEST(t_dir_upset_delete_walks, 711) { sweepPasses(env, true); }
+TB_TEST(t_dir_upset_delete_walks, 711) { sweepPasses(env, true, 2); }
 
-TB_TEST(t_dir_upset_modify_walks, 712) { sweepPasses(env, false); }
+TB_TEST(t_dir_upset_modify_walks, 712) { sweepPasses(env, false, 2); }
+
+TB_TEST(t_dir_upset_delete_walks_corrected, 941) { sweepPasses(env, true, 1); }
+
+TB_TEST(t_dir_upset_modify_walks_corrected, 942) { sweepPasses(env, false, 1); }
 
 // Sweep an upset of the entry over the end of an insert of a rule with four copies and a checker,
 // from the moment the entry counts the fourth copy. The first check then reads the entry, the
 // counter pair is cleared and the walk that turns the copies valid reads it again. The rule's
 // counter pair is preset, so a read of it shows whether the clear took place.
-void sweepInsertEnd(Env& env, unsigned targetWalk) {
-  startBanks(env);
+void sweepInsertEnd(Env& env, unsigned targetWalk, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::DirBackdoor backdoor;
   DirMonitor monitor;
@@ -401,8 +401,9 @@ void sweepInsertEnd(Env& env, unsigned targetWalk) {
       env.abort("scenario: rule %u should take four bank copies and a checker without moves (%s)", rule.number,
                 traceText(plan).c_str());
     }
-    Location target = locateEntryBit(env, backdoor, rule.number, kEntryBit);
-    Location fourth = locateEntryBit(env, backdoor, rule.number, 34);
+    std::vector<Location> targets = locateEntryUpset(env, backdoor, rule.number, kEntryBit);
+    const Location& target = targets[0];
+    Location fourth = locateEntryBit(env, backdoor, rule.number, 33);
     keys.add(place::hitsOf(env, rule, 8));
 
     // Outcomes of the model
@@ -415,8 +416,10 @@ void sweepInsertEnd(Env& env, unsigned targetWalk) {
     outcomes.push_back(upsetAfter(names[2], plain, rule.number));
     outcomes.push_back(plain);
     outcomes.back().name = names[3];
-    if (!directoryError(outcomes[0].completion, rule.number) || !directoryError(outcomes[1].completion, rule.number) ||
-        plain.completion.status != fa::kDone || plain.after.last_walks() != 2) {
+    bool stopped = bits == 1 ? outcomes[0].completion.status == fa::kDone && outcomes[1].completion.status == fa::kDone
+                             : directoryError(outcomes[0].completion, rule.number) &&
+                                   directoryError(outcomes[1].completion, rule.number);
+    if (!stopped || plain.completion.status != fa::kDone || plain.after.last_walks() != 2) {
       env.abort("scenario: rule %u: model gives %s, %s and %s in %u walks", rule.number,
                 fa::to_string(outcomes[0].completion).c_str(), fa::to_string(outcomes[1].completion).c_str(),
                 fa::to_string(plain.completion).c_str(), plain.after.last_walks());
@@ -443,7 +446,7 @@ void sweepInsertEnd(Env& env, unsigned targetWalk) {
       env.tick(delays[run - 1]);
       unsigned seen = monitor.reads() - placed;
       uint64_t flipped = env.cycle() - start;
-      backdoor.flip(target);
+      flipAll(backdoor, targets);
       chosen = seen < 2 ? seen : 2;
       env.host.drain();
       env.progress("run %u: upset %llu cycles after the push, %u reads of the entry after it counted four copies, "
@@ -470,9 +473,13 @@ void sweepInsertEnd(Env& env, unsigned targetWalk) {
   env.check(counts[targetWalk] > 0, "%s: no upset landed %s", what, names[targetWalk]);
 }
 
-TB_TEST(t_dir_upset_first_check, 713) { sweepInsertEnd(env, 0); }
+TB_TEST(t_dir_upset_first_check, 713) { sweepInsertEnd(env, 0, 2); }
 
-TB_TEST(t_dir_upset_valid_walk, 714) { sweepInsertEnd(env, 1); }
+TB_TEST(t_dir_upset_valid_walk, 714) { sweepInsertEnd(env, 1, 2); }
+
+TB_TEST(t_dir_upset_first_check_corrected, 943) { sweepInsertEnd(env, 0, 1); }
+
+TB_TEST(t_dir_upset_valid_walk_corrected, 944) { sweepInsertEnd(env, 1, 1); }
 
 // Four copies at gathered values 0x1230 to 0x1233, a checker for the frame length, and a neighbour
 struct Four {
@@ -519,21 +526,36 @@ void refuseAfter(Env& env, place::KeyPool& keys, const Four& four) {
   place::checkTables(env, "after the refused commands", {four.rule.number, four.neighbour.number});
 }
 
+// After corrected upsets the insert completes as without them, and the tables follow the model
+void finishCorrected(Env& env, place::KeyPool& keys, const Four& four, const fa::Completion& completion,
+                     const fa::InsertTrace& plain) {
+  env.check(completion.status == plain.status, "insert over corrected words: %s, expected %s",
+            fa::to_string(completion).c_str(), fa::status_name(plain.status));
+  env.tick(300);
+  keys.stop();
+  place::checkTables(env, "after the insert", {four.rule.number, four.neighbour.number});
+  for (const fa::CopyAddr& copy : plain.copy_addresses) {
+    if (!copy.tcam) place::readBucket(env, copy.addr >> 10, (copy.addr >> 2) & 0xff);
+  }
+  place::readRanges(env);
+  upset::readLinks(env, four.rule.number);
+}
+
 // Upset the entry as soon as it shows the given copy count bits, and report the reads of the entry
 // before and after the upset
-void upsetAtCount(Env& env, place::DirBackdoor& backdoor, const DirMonitor& monitor, const Location& target,
-                  const std::vector<Location>& count, const char* what) {
+void upsetAtCount(Env& env, place::DirBackdoor& backdoor, const DirMonitor& monitor,
+                  const std::vector<Location>& targets, const std::vector<Location>& count, const char* what) {
   waitSet(env, backdoor, count, what);
   unsigned before = monitor.reads();
-  backdoor.flip(target);
+  flipAll(backdoor, targets);
   env.host.drain();
   unsigned after = monitor.reads() - before;
   env.progress("entry upset once it showed %s, after %u reads, followed by %u reads", what, before, after);
   env.check(after > 0, "the entry was not read again after the upset");
 }
 
-TB_TEST(t_dir_upset_partition_cleanup, 715) {
-  startBanks(env);
+void partitionCleanup(Env& env, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::DirBackdoor backdoor;
   DirMonitor monitor;
@@ -555,25 +577,31 @@ TB_TEST(t_dir_upset_partition_cleanup, 715) {
   upset.arm_walk_upset(0, kEntryBit);
   fa::Completion planned = upset.execute(fa::cmd_insert(four.rule));
   fa::InsertTrace stopped = upset.last_insert();
-  if (!directoryError(planned, four.rule.number) || upset.copies_of(four.rule.number).size() != 3 ||
-      upset.tcam_occupancy() != 0) {
+  bool stops = directoryError(planned, four.rule.number) && upset.copies_of(four.rule.number).size() == 3 &&
+               upset.tcam_occupancy() == 0;
+  if (bits == 1 ? planned.status != plain.status : !stops) {
     env.abort("scenario: the insert should stop with three pending copies, model gives %s", fa::to_string(planned).c_str());
   }
 
   // Locate the entry bit and the copy count bits
-  Location target = locateEntryBit(env, backdoor, four.rule.number, kEntryBit);
-  std::vector<Location> three = {locateEntryBit(env, backdoor, four.rule.number, 32),
-                                 locateEntryBit(env, backdoor, four.rule.number, 33)};
+  std::vector<Location> targets = locateEntryUpset(env, backdoor, four.rule.number, kEntryBit);
+  const Location& target = targets[0];
+  std::vector<Location> three = {locateEntryBit(env, backdoor, four.rule.number, 31),
+                                 locateEntryBit(env, backdoor, four.rule.number, 32)};
 
   // Insert, and upset the entry once it counts the third copy, which is the last written before
   // the clean-up walk
   monitor.watch(target);
   env.reference.current().arm_walk_upset(0, kEntryBit);
   env.host.push(fa::cmd_insert(four.rule));
-  upsetAtCount(env, backdoor, monitor, target, three, "three copies");
+  upsetAtCount(env, backdoor, monitor, targets, three, "three copies");
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s (model: %s)", fa::to_string(completion).c_str(), traceText(stopped).c_str());
-  env.check(directoryError(completion, four.rule.number), "insert: expected PARITY kind DIRECTORY for rule %u",
+  if (bits == 1) {
+    finishCorrected(env, keys, four, completion, plain);
+    return;
+  }
+  env.check(directoryError(completion, four.rule.number), "insert: expected ECC kind DIRECTORY for rule %u",
             four.rule.number);
   env.tick(300);
   keys.stop();
@@ -583,8 +611,12 @@ TB_TEST(t_dir_upset_partition_cleanup, 715) {
   refuseAfter(env, keys, four);
 }
 
-TB_TEST(t_dir_upset_check_cleanup, 716) {
-  startBanks(env);
+TB_TEST(t_dir_upset_partition_cleanup, 715) { partitionCleanup(env, 2); }
+
+TB_TEST(t_dir_upset_partition_cleanup_corrected, 945) { partitionCleanup(env, 1); }
+
+void checkCleanup(Env& env, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor banks;
   place::DirBackdoor backdoor;
@@ -614,15 +646,18 @@ TB_TEST(t_dir_upset_check_cleanup, 716) {
   fa::Completion planned = upset.execute(fa::cmd_insert(four.rule));
   env.progress("first check alone: %s, with the entry upset: %s", fa::to_string(failedCheck).c_str(),
                fa::to_string(planned).c_str());
-  if (failedCheck.data[0] != (fa::kErrSlot << 16 | second) || !directoryError(planned, four.rule.number) ||
-      upset.copies_of(four.rule.number).size() != 4) {
+  bool stops = failedCheck.data[0] == (fa::kErrSlot << 16 | second) && directoryError(planned, four.rule.number) &&
+               upset.copies_of(four.rule.number).size() == 4;
+  if (bits == 1 ? planned.status != fa::kDone || failedCheck.status != fa::kDone : !stops) {
     env.abort("scenario: the clean-up after the check at slot 0x%04x should not start", second);
   }
 
   // Locate the slot bit, the entry bit and the fourth copy count bit
-  place::BankBackdoor::Location slotBit = place::locateSlotBit(env, banks, second, kSlotUpsetBit);
-  Location target = locateEntryBit(env, backdoor, four.rule.number, kEntryBit);
-  Location fourth = locateEntryBit(env, backdoor, four.rule.number, 34);
+  std::vector<place::BankBackdoor::Location> slotBits =
+      place::locateSlotUpset(env, banks, second, kSlotUpsetBit, upsetBits);
+  std::vector<Location> targets = locateEntryUpset(env, backdoor, four.rule.number, kEntryBit);
+  const Location& target = targets[0];
+  Location fourth = locateEntryBit(env, backdoor, four.rule.number, 33);
 
   // Insert, upset the second copy when it is written, then the entry as soon as the first check
   // has read it
@@ -630,15 +665,15 @@ TB_TEST(t_dir_upset_check_cleanup, 716) {
   env.reference.current().arm_insert_upset(1, kSlotUpsetBit);
   env.reference.current().arm_walk_upset(1, kEntryBit);
   env.host.push(fa::cmd_insert(four.rule));
-  for (uint64_t waited = 0; !banks.read(slotBit); ++waited) {
+  for (uint64_t waited = 0; !banks.read(slotBits[0]); ++waited) {
     if (waited >= kWaitLimit) env.abort("the pending write of slot 0x%04x was never seen", second);
     env.tick();
   }
-  banks.flip(slotBit);
+  flipAll(banks, slotBits);
   waitSet(env, backdoor, {fourth}, "an entry that counts four copies");
   unsigned placed = monitor.reads();
   waitReads(env, monitor, placed + 1);
-  backdoor.flip(target);
+  flipAll(backdoor, targets);
   env.host.drain();
   unsigned after = monitor.reads() - placed - 1;
   env.progress("entry upset after the first check read it, %u reads while placing, %u reads after the upset", placed,
@@ -646,7 +681,11 @@ TB_TEST(t_dir_upset_check_cleanup, 716) {
   env.check(after > 0, "the entry was not read again after the upset");
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s", fa::to_string(completion).c_str());
-  env.check(directoryError(completion, four.rule.number), "insert: expected PARITY kind DIRECTORY for rule %u",
+  if (bits == 1) {
+    finishCorrected(env, keys, four, completion, plain);
+    return;
+  }
+  env.check(directoryError(completion, four.rule.number), "insert: expected ECC kind DIRECTORY for rule %u",
             four.rule.number);
   env.tick(300);
   keys.stop();
@@ -656,10 +695,14 @@ TB_TEST(t_dir_upset_check_cleanup, 716) {
   refuseAfter(env, keys, four);
 }
 
+TB_TEST(t_dir_upset_check_cleanup, 716) { checkCleanup(env, 2); }
+
+TB_TEST(t_dir_upset_check_cleanup_corrected, 946) { checkCleanup(env, 1); }
+
 // A second check that fails at the oldest copy, the last in list order, and a roll-back that does
 // not start. The three copies ahead stay valid and the rule stays installed, so its keys hit them.
-TB_TEST(t_dir_upset_rollback, 717) {
-  startBanks(env);
+void rollbackCleanup(Env& env, unsigned bits) {
+  startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor banks;
   place::DirBackdoor backdoor;
@@ -689,15 +732,18 @@ TB_TEST(t_dir_upset_rollback, 717) {
   fa::Completion planned = upset.execute(fa::cmd_insert(four.rule));
   env.progress("second check alone: %s, with the entry upset: %s", fa::to_string(rollBack).c_str(),
                fa::to_string(planned).c_str());
-  if (rollBack.data[0] != (fa::kErrSlot << 16 | oldest) || !directoryError(planned, four.rule.number) ||
-      upset.installed_rules().count(four.rule.number) != 1 || slotsOfRule(upset, four.rule.number).size() != 3) {
+  bool stops = rollBack.data[0] == (fa::kErrSlot << 16 | oldest) && directoryError(planned, four.rule.number) &&
+               upset.installed_rules().count(four.rule.number) == 1 && slotsOfRule(upset, four.rule.number).size() == 3;
+  if (bits == 1 ? planned.status != fa::kDone || rollBack.status != fa::kDone : !stops) {
     env.abort("scenario: the roll-back after the check at slot 0x%04x should not start", oldest);
   }
 
   // Locate the head's high state bit, the oldest copy's parity bit and the entry bit
   place::BankBackdoor::Location headValid = place::locateSlotBit(env, banks, head, kStateHigh);
-  place::BankBackdoor::Location slotBit = place::locateSlotBit(env, banks, oldest, kSlotUpsetBit);
-  Location target = locateEntryBit(env, backdoor, four.rule.number, kEntryBit);
+  std::vector<place::BankBackdoor::Location> slotBits =
+      place::locateSlotUpset(env, banks, oldest, kSlotUpsetBit, upsetBits);
+  std::vector<Location> targets = locateEntryUpset(env, backdoor, four.rule.number, kEntryBit);
+  const Location& target = targets[0];
 
   // Insert, and upset the oldest copy and the entry as soon as the head turns valid, which the
   // walk to valid does after it has read the entry
@@ -709,10 +755,10 @@ TB_TEST(t_dir_upset_rollback, 717) {
     if (waited >= kWaitLimit) env.abort("the head copy at 0x%04x never turned valid", head);
     env.tick();
   }
-  env.check(banks.read(slotBit), "slot 0x%04x bit %u is not set in its pending copy", oldest, kSlotUpsetBit);
-  banks.flip(slotBit);
+  env.check(banks.read(slotBits[0]), "slot 0x%04x bit %u is not set in its pending copy", oldest, kSlotUpsetBit);
+  flipAll(banks, slotBits);
   unsigned before = monitor.reads();
-  backdoor.flip(target);
+  flipAll(backdoor, targets);
   env.host.drain();
   unsigned after = monitor.reads() - before;
   env.progress("head valid, slot 0x%04x and the entry upset after %u reads of it, followed by %u reads", oldest,
@@ -720,7 +766,11 @@ TB_TEST(t_dir_upset_rollback, 717) {
   env.check(after > 0, "the entry was not read again after the upset");
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s", fa::to_string(completion).c_str());
-  env.check(directoryError(completion, four.rule.number), "insert: expected PARITY kind DIRECTORY for rule %u",
+  if (bits == 1) {
+    finishCorrected(env, keys, four, completion, plain);
+    return;
+  }
+  env.check(directoryError(completion, four.rule.number), "insert: expected ECC kind DIRECTORY for rule %u",
             four.rule.number);
   env.tick(300);
   keys.stop();
@@ -731,12 +781,16 @@ TB_TEST(t_dir_upset_rollback, 717) {
   refuseAfter(env, keys, four);
 }
 
+TB_TEST(t_dir_upset_rollback, 717) { rollbackCleanup(env, 2); }
+
+TB_TEST(t_dir_upset_rollback_corrected, 947) { rollbackCleanup(env, 1); }
+
 // Rules of the retry sweep: a source range of four prefixes gives four combinations of one copy
 // each, and the retry puts the range on a checker, which leaves one combination
 constexpr uint16_t kRetryPortLow = 0x0200;
 constexpr uint16_t kRetryPortHigh = 0x13ff;
 constexpr unsigned kSportValidBit = 20;
-constexpr unsigned kCopiesLowBit = 32;
+constexpr unsigned kCopiesLowBit = 31;
 
 // Cycles after the push at which the entry was read and the retry's write was seen
 struct RetryTimes {
@@ -841,8 +895,8 @@ struct RetryFlip {
 // source range to checker 0, writes the entry anew and places one copy. The retry's write shows
 // in the macro as the source range's valid bit. The reads seen before the upset, and whether
 // that bit and the copy count's low bit were set, name where the upset landed.
-TB_TEST(t_dir_upset_retry, 718) {
-  startBanks(env);
+void retrySweep(Env& env, unsigned bits) {
+  startBanks(env, bits);
   env.apb.write(reg::kIrqEnable, reg::kIrqCpl);
   place::KeyPool keys(env);
   place::DirBackdoor backdoor;
@@ -898,7 +952,8 @@ TB_TEST(t_dir_upset_retry, 718) {
     keys.add(place::missesOf(env, rule, 2));
 
     // Locate the upset bit, the source range's valid bit and the copy count's low bit
-    Location target = locateEntryBit(env, backdoor, rule.number, kEntryBit);
+    std::vector<Location> targets = locateEntryUpset(env, backdoor, rule.number, kEntryBit);
+    const Location& target = targets[0];
     Location sportValid = locateEntryBit(env, backdoor, rule.number, kSportValidBit);
     Location copiesLow = locateEntryBit(env, backdoor, rule.number, kCopiesLowBit);
     Location copiesNext = locateEntryBit(env, backdoor, rule.number, kCopiesLowBit + 1);
@@ -925,7 +980,10 @@ TB_TEST(t_dir_upset_retry, 718) {
     outcomes.push_back(plain);
     outcomes.back().name = names[7];
     bool stops = true;
-    for (unsigned i : {0u, 2u, 4u, 5u}) stops = stops && directoryError(outcomes[i].completion, rule.number);
+    for (unsigned i : {0u, 2u, 4u, 5u}) {
+      stops = stops && (bits == 1 ? outcomes[i].completion.status == fa::kDone
+                                  : directoryError(outcomes[i].completion, rule.number));
+    }
     if (!stops || plain.completion.status != fa::kDone || plain.after.last_walks() != 3 ||
         outcomes[1].completion.status != fa::kDone ||
         outcomes[1].after.directory(rule.number) != plain.after.directory(rule.number)) {
@@ -987,7 +1045,7 @@ TB_TEST(t_dir_upset_retry, 718) {
         unsigned later = seen - readsBefore;
         chosen = later == 0 ? 2 : later == 1 ? (linked ? 4 : 3) : later == 2 ? 5 : 6;
       }
-      backdoor.flip(target);
+      flipAll(backdoor, targets);
       watch.finish();
 
       // Time the window from the clean-up read to the retry's write for the next run
@@ -1038,6 +1096,10 @@ TB_TEST(t_dir_upset_retry, 718) {
   env.progress("insert with a retry: upsets landed %s", landed.c_str());
   env.check(counts[1] > 0, "insert with a retry: no upset landed %s", names[1]);
 }
+
+TB_TEST(t_dir_upset_retry, 718) { retrySweep(env, 2); }
+
+TB_TEST(t_dir_upset_retry_corrected, 948) { retrySweep(env, 1); }
 
 }  // namespace
 }  // namespace tb
