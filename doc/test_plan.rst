@@ -147,6 +147,14 @@ cycle, the expected result with its window of model states, and the result seen.
 Tests
 -----
 
+A test that plants an error flips two stored bits of one word, which makes the
+word uncorrectable and gives the behaviour of release 1.0's parity errors. A
+raw-mode write flips check bits, or data bits that the rule's match ignores,
+and an upset through a macro backdoor flips the bit named and the next bit that
+the code covers. Each such test has a variant with the suffix ``_corrected``
+and a seed of its own, which flips one bit and expects the block to behave as
+if the word were clean.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 5 40 30 11
@@ -193,19 +201,34 @@ Tests
      - DR-1
    * - t_parity_slot
      - 108
-     - A matched slot with bad parity gives the fail-safe action with the error flag. PAR_STATUS, PAR_ADDR, PAR_COUNT and IRQ_STATUS follow, and every word of the reported slot reads back with its parity flag.
+     - A matched slot with two flipped bits, an uncorrectable word, gives the fail-safe action with the error flag. ECC_STATUS, UNC_ADDR, UNC_COUNT and IRQ_STATUS follow, and every word of the reported slot reads back with its uncorrectable flag.
      - First event, repeated events (MORE), W1C clear, raw read of words 0 to 3, repair
      - DR-6 (lookup side), DR-10
+   * - t_parity_slot_corrected
+     - 901
+     - One flipped bit in the matched slot is corrected: the result is the linear search with the error flag clear, one corrected event is recorded with the slot address, and the fix rewrites the slot, so later hits record nothing and raw reads are clean.
+     - Corrected event, COR_ADDR and COR_COUNT, IRQ_STATUS.CORRECTED, repair by the fix queue, W1C clear
+     - ECC outcomes (corrected)
    * - t_parity_two
      - 109
-     - A corrupted slot that does not win is still reported. With two corrupted slots the lowest address is recorded and MORE is set.
+     - A slot with two flipped bits that does not win is still reported. With two such slots the lowest address is recorded and MORE is set.
      - Losing slot only, two failing slots
      - DR-9
+   * - t_parity_two_corrected
+     - 902
+     - As ``t_parity_two`` with one flipped bit in each slot. The winner's result is unchanged, the corrected event names the losing slot, and with both slots corrected the lowest address is recorded with COR_MORE.
+     - Corrected losing slot, two corrected slots, both repaired
+     - ECC outcomes (corrected)
    * - t_parity_action
      - 110
-     - An action word with bad parity gives the fail-safe action and reports source action with the action index.
-     - Action error, action and slot error in one lookup, READ_ACTION parity flag, repair
+     - An action word with two flipped check bits gives the fail-safe action and reports source action with the action index.
+     - Action error, action and slot error in one lookup, READ_ACTION uncorrectable flag, rewrite
      - DR-11
+   * - t_parity_action_corrected
+     - 903
+     - An action word with one flipped check bit gives the rule's own action with the error flag clear, records a corrected event of source action and is repaired. A corrected slot and a corrected action word in one lookup record the slot with COR_MORE.
+     - Corrected action word, READ_ACTION corrected flag, slot and action in one lookup
+     - ECC outcomes (corrected)
    * - t_latency
      - 111
      - Every result appears exactly 20 cycles after its handshake while result_ready_i is high, and never earlier.
@@ -238,9 +261,14 @@ Tests
      - Verification requirements
    * - t_scrub
      - 117
-     - The scrubber finds a flipped slot that no key hits, and a bad empty slot, with source scrub.
+     - The scrubber finds a slot with two flipped bits that no key hits, and an uncorrectable empty slot, with source scrub.
      - Scrub event, bad empty slot, MORE, SCRUB_EN cleared
      - Scrubber
+   * - t_scrub_corrected
+     - 904
+     - The scrubber finds a slot with one flipped bit that no key hits and an empty slot likewise. Each is recorded once as a corrected event of source scrub and repaired before the next pass.
+     - Corrected scrub events, repair, idle pass of 256 cycles, SCRUB_EN cleared
+     - Scrubber, repair
    * - t_counters
      - 118
      - Hits on 62 rules over the whole number range, two of them in the TCAM, are counted in packets and frame bytes under random gaps and backpressure. Misses and error results count nothing, and READ_CNT after READ_CLEAR_CNT returns zero. All read-and-clears together return every hit once, and a reset with keys in flight leaves every pair at zero.
@@ -258,9 +286,14 @@ Tests
      - DR-8, requirements corner case
    * - t_counter_parity
      - 121
-     - A counter word written with flipped parity is found by the next read or hit. The completion carries PARITY until a clear, PAR_STATUS records source counter with the rule number, and counting goes on from the stored value. A counter event close to a lookup event makes two events.
-     - Read first, hit first, parity with saturation flags, second event sets MORE, rewrite repairs, counter and lookup events 0 to 23 keys apart
+     - A counter pair written in raw mode with two flipped check bits is found by the next read or hit. The completion carries the uncorrectable flag until a clear, ECC_STATUS records source counter with the rule number, and counting goes on from the stored value. A counter event close to a lookup event makes two events.
+     - Read first, hit first, upset with saturation flags, second event sets MORE, encoded rewrite, counter and lookup events 0 to 23 keys apart
      - DR-11 (counter side)
+   * - t_counter_corrected
+     - 905
+     - As ``t_counter_parity`` with one flipped check bit in each planted pair and slot. Every read returns the corrected counts with no uncorrectable flag, each upset is recorded once as a corrected event, and counting goes on from the corrected value.
+     - Read first, hit first, saturation flags, MORE, corrected counter and lookup events 0 to 23 keys apart
+     - Counter ECC (corrected)
    * - t_policer
      - 122
      - Eight policers programmed in both modes with rates from 1/256 of a byte to the largest value per cycle, and bursts from 1 byte to 2\ :sup:`24`-1, color 12,000 keys at full rate, in gaps and at 40 % load, under random ready and long stalls. Misses are metered by a policer never written, which colors every frame red except those of length 0. WRITE_POLICER with PIR below CIR, CBS or PBS of 0, CIR of 0 and a burst that cannot fill within the elapsed clamp completes with BAD_ARG and leaves the policer as it was. After a reset every policer reads and meters as cleared.
@@ -321,6 +354,11 @@ Tests
      - The four-move chain of ``t_place_four_moves`` is built, and the bit of the far end's new slot is found in the bank macros by raw writes. While the insert runs at full key rate, the testbench inverts one bit of the first resident of a0 in the macro as soon as the far end's write lands. The engine must make the two next moves, find the resident failing before its own move, clear the resident that the last move took out of b1 and send the rule to the TCAM. Keys on every other rule are checked throughout, then keys on the upset rule take the fail-safe action.
      - Upset after the first move, abandoned path, moves that stay, TCAM spill after an abandoned path
      - Placing a copy, errors met by the engine
+   * - t_place_move_corrected
+     - 916
+     - As ``t_place_move_upset`` with one bit of the resident upset. The corrected resident moves as planned and all four moves complete.
+     - Corrected resident on a relocation path
+     - Placing a copy (corrected)
    * - t_place_delete_moved
      - 307
      - A delete queued behind an insert that moves a copy of the deleted rule, while keys hit that rule in every cycle, gives results of the rule list before or after each command.
@@ -333,14 +371,24 @@ Tests
      - IPv6 pairs, requirements corner case
    * - t_place_parity_modify
      - 309
-     - With the parity of the third of four copies flipped by a raw write, MODIFY_ACTION completes with PARITY and its address and updates the other copies. Keys that reach the failing copy take the fail-safe action, the scrubber reports the copy, and a delete clears it.
+     - With two bits of the third of four copies flipped by a raw write, MODIFY_ACTION completes with ECC and its address and updates the other copies. Keys that reach the failing copy take the fail-safe action, the scrubber reports the copy, and a delete clears it.
      - Modify with a failing copy, fail-safe results, scrub event, delete of a failing copy
      - Errors met by the engine
+   * - t_place_modify_corrected
+     - 917
+     - As ``t_place_parity_modify`` with one flipped bit. MODIFY_ACTION completes with DONE, the scrubber finds no uncorrectable word and DELETE completes with DONE.
+     - Modify and delete over a corrected copy
+     - Errors met by the engine (corrected)
    * - t_place_parity_insert
      - 310
-     - A stored bit of the third of four copies is flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with PARITY and the address, leaves no copy, and the same insert then succeeds. The bit is located by raw writes of the slot (``dv/tests/backdoor.sv`` binds a read and a flip function into each bank macro model, which works on both simulators).
+     - Two stored bits of the third of four copies are flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with ECC and the address, leaves no copy, and the same insert then succeeds. The bits are located by raw-mode writes of the slot (``dv/tests/backdoor.sv`` binds a read and a flip function into each bank macro model, which works on both simulators).
      - Upset of a pending copy, failed insert with no copy left, scrubber silent, insert again
      - Completing an insert
+   * - t_place_insert_corrected
+     - 918
+     - As ``t_place_parity_insert`` with one bit flipped. The insert completes with DONE and every copy in place.
+     - Corrected pending copy
+     - Completing an insert (corrected)
    * - t_place_status
      - 311
      - RULE_EXISTS, RULE_NOT_FOUND for delete and modify, and BAD_ARG for each bad length and range bound, also ahead of RULE_EXISTS, change nothing. Bits below a prefix, outside a mask and in unused argument bits are ignored.
@@ -373,39 +421,64 @@ Tests
      - Counters (insert clears, delete keeps)
    * - t_link_parity
      - 401
-     - With keys at full rate on a rule of four copies and its neighbour, the link word of the third copy is rewritten with flipped parity. DELETE and MODIFY_ACTION of the rule complete with PARITY, kind LINK and that copy's address and change no slot, link or directory entry. After the word is repaired both commands go through.
-     - Link parity on a middle copy, both commands refused, repair
+     - With keys at full rate on a rule of four copies and its neighbour, the link word of the third copy is rewritten in raw mode with two flipped check bits. DELETE and MODIFY_ACTION of the rule complete with ECC, kind LINK and that copy's address and change no slot, link or directory entry. After the word is rewritten both commands go through.
+     - Uncorrectable link on a middle copy, both commands refused, rewrite
      - Errors met by the engine, check pass
+   * - t_link_corrected
+     - 906
+     - As ``t_link_parity`` with one flipped check bit in the link word, which the engine corrects, so MODIFY_ACTION and DELETE complete with DONE.
+     - Corrected link on a middle copy, both commands done
+     - Errors met by the engine (corrected)
    * - t_link_mismatch
      - 402
-     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with PARITY, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were. A head link with a previous copy and a directory count one short break the list's form and give MISMATCH at the head and at the third copy.
+     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with ECC, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were. A head link with a previous copy and a directory count one short break the list's form and give MISMATCH at the head and at the third copy.
      - Link to another rule, to an empty slot, to an odd half, list of the wrong form, restore
      - Check pass
    * - t_dir_parity
      - 403
-     - A used directory entry and a free one are rewritten with flipped parity. RAW_DIR_READ flags the entry, and INSERT, DELETE and MODIFY_ACTION of the rule and INSERT into the free entry complete with PARITY, kind DIRECTORY and the rule number, with no table change. Rewriting the entries repairs them.
+     - A used directory entry and a free one are rewritten in raw mode with two flipped check bits. RAW_DIR_READ flags the entry, and INSERT, DELETE and MODIFY_ACTION of the rule and INSERT into the free entry complete with ECC, kind DIRECTORY and the rule number, with no table change. Rewriting the entries encoded repairs them.
      - Used and free entry, all three commands, repair
-     - Directory parity
+     - Directory ECC
+   * - t_dir_corrected
+     - 907
+     - As ``t_dir_parity`` with one flipped check bit in each entry. RAW_DIR_READ flags the entry as corrected, and the rule's commands and the insert into the free entry complete as if the entries were clean.
+     - Used and free corrected entry, all three commands
+     - Directory ECC (corrected)
    * - t_delete_slot_parity
      - 404
-     - Two copies of a four-copy rule get bad slot parity. DELETE passes its checks, clears every copy, frees the entry and completes with PARITY, kind SLOT and the lower failing address.
+     - Two copies of a four-copy rule get two flipped bits each. DELETE passes its checks, clears every copy, frees the entry and completes with ECC, kind SLOT and the lower failing address.
      - Two failing copies, rule removed, second delete RULE_NOT_FOUND
      - Write pass
+   * - t_delete_slot_corrected
+     - 908
+     - As ``t_delete_slot_parity`` with one flipped bit in each of the two copies. DELETE completes with DONE and clears every copy.
+     - Two corrected copies, rule removed
+     - Write pass (corrected)
    * - t_cleanup_parity
      - 405
-     - The fourth copy of a rule finds both buckets blocked by slots in state 3, so the partition is cleaned up. The pending second copy is upset through the bank macro memory as soon as it is written. The clean-up walk clears every copy, and the insert completes with PARITY, kind SLOT and that address without trying the TCAM, frees its entry and releases its checker. Inserted again, the rule goes to the TCAM.
+     - The fourth copy of a rule finds both buckets blocked by slots in state 3, so the partition is cleaned up. Two bits of the pending second copy are upset through the bank macro memory as soon as it is written. The clean-up walk clears every copy, and the insert completes with ECC, kind SLOT and that address without trying the TCAM, frees its entry and releases its checker. Inserted again, the rule goes to the TCAM.
      - Upset of a pending copy, clean-up walk, no TCAM after the error
      - Partitions and copies (clean-up walk)
+   * - t_cleanup_corrected
+     - 909
+     - As ``t_cleanup_parity`` with one bit upset. The clean-up walk treats the corrected copy as clean, and the insert completes as without the upset, in the TCAM.
+     - Corrected pending copy, clean-up walk, TCAM spill
+     - Partitions and copies (corrected)
    * - t_cleanup_mismatch
      - 410
-     - As in ``t_cleanup_parity``, but the upset changes the rule number of the pending second copy from 20 to 16. The clean-up walk clears the third copy, stops at the second with PARITY, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
+     - As in ``t_cleanup_parity``, but the upset changes the rule number of the pending second copy from 20 to 16. The clean-up walk clears the third copy, stops at the second with ECC, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
      - Walk stopped by a mismatch, pending copy left behind
      - Partitions and copies (clean-up walk)
    * - t_move_bad_link
      - 406
-     - A resident whose link word has bad parity is moved by an insert while keys hit it in every cycle. The move is made and the list is not written, so DELETE and MODIFY_ACTION of the moved rule complete with PARITY, kind MISMATCH at the old slot. After the head and link are rewritten the delete goes through.
+     - A resident whose link word has two flipped bits is moved by an insert while keys hit it in every cycle. The move is made and the list is not written, so DELETE and MODIFY_ACTION of the moved rule complete with ECC, kind MISMATCH at the old slot. After the head and link are rewritten the delete goes through.
      - Move with a failing link word, list left at the old slot, raw repair
      - Placing a copy (list follows a move)
+   * - t_move_link_corrected
+     - 910
+     - As ``t_move_bad_link`` with one flipped check bit in the mover's link word. The move copies the corrected link re-encoded, so the list stays whole and MODIFY_ACTION and DELETE of the mover complete with DONE.
+     - Corrected link moved, both commands done
+     - Relocation (corrected)
    * - t_checker_tie
      - 407
      - With every checker in use and checker 9 holding the rule's destination range, a rule whose ranges both expand to six prefixes cannot put its source range on a checker. The destination range shares checker 9, the insert completes with DONE, and the delete brings the count back.
@@ -423,19 +496,34 @@ Tests
      - Command queue, no completion lost
    * - t_make_valid_parity
      - 501
-     - A four-copy rule with a length checker is inserted under a TCAM rule that wins every key of it, so keys at full rate that meet a copy while it is valid still give the rule list before or after the insert. The testbench watches the state of the head copy in the bank macro, and as soon as the head turns valid it inverts a bit of the oldest copy, which turns valid last. The insert completes with PARITY, kind SLOT and the oldest copy's address. Every copy is cleared, valid ones included, the entry is free, the checker is released and the counter pair, preset before the insert, reads zero. With the TCAM rule deleted, the rule is inserted again.
+     - A four-copy rule with a length checker is inserted under a TCAM rule that wins every key of it, so keys at full rate that meet a copy while it is valid still give the rule list before or after the insert. The testbench watches the state of the head copy in the bank macro, and as soon as the head turns valid it inverts a bit of the oldest copy, which turns valid last. The insert completes with ECC, kind SLOT and the oldest copy's address. Every copy is cleared, valid ones included, the entry is free, the checker is released and the counter pair, preset before the insert, reads zero. With the TCAM rule deleted, the rule is inserted again.
      - ``MakeValidParity``, roll-back of valid copies
      - Completing an insert (second check), PR-1, ER-1
+   * - t_make_valid_corrected
+     - 912
+     - As ``t_make_valid_parity`` with one bit of the oldest copy upset. The second check treats the copy as clean and the insert completes with DONE.
+     - Corrected copy at the second check
+     - Completing an insert (corrected)
    * - t_modify_pair_parity
      - 502
-     - An IPv6 rule of four slot pairs gets bad parity in the odd half of its second pair, and after a repair in the even half of its fourth pair. Each MODIFY_ACTION writes every other pair and neither half of the failing one, and completes with PARITY, kind SLOT and the failing half's address, while keys hit the rule and a neighbour at full rate. DELETE then reports the even half and removes the rule.
+     - An IPv6 rule of four slot pairs gets two flipped bits in the odd half of its second pair, and after a repair in the even half of its fourth pair. Each MODIFY_ACTION writes every other pair and neither half of the failing one, and completes with ECC, kind SLOT and the failing half's address, while keys hit the rule and a neighbour at full rate. DELETE then reports the even half and removes the rule.
      - Odd half failing, even half failing, repair, delete of a failing pair
      - Delete and modify action, ER-8
+   * - t_modify_pair_corrected
+     - 913
+     - As ``t_modify_pair_parity`` with one flipped bit in the odd half, then in the even half. MODIFY_ACTION rewrites every pair both times and DELETE completes with DONE.
+     - Corrected odd half, corrected even half
+     - IPv6 pairs (corrected)
    * - t_insert_dir_upset
      - 503
-     - The rule's directory entry is found in the directory macros by raw directory writes (``dv/tests/backdoor.sv`` binds a read and a flip function into that macro model as well). As soon as the entry counts the first copy of a four-copy insert, bit 38 is inverted. The insert completes with PARITY, kind DIRECTORY, and leaves the entry with its upset and its checker named, the checker counted, the first copy on the list and the second copy pending. DELETE and INSERT of the rule are then refused. After raw writes clear the entry, the copies and the checker, the rule is inserted again.
+     - The rule's directory entry is found in the directory macros by raw directory writes (``dv/tests/backdoor.sv`` binds a read and a flip function into that macro model as well). As soon as the entry counts the first copy of a four-copy insert, bit 38 is inverted. The insert completes with ECC, kind DIRECTORY, and leaves the entry with its upset and its checker named, the checker counted, the first copy on the list and the second copy pending. DELETE and INSERT of the rule are then refused. After raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - Own entry failing during placement, pending copies left, checker kept
      - Errors met by the engine, ER-5
+   * - t_insert_dir_corrected
+     - 914
+     - As ``t_insert_dir_upset`` with one check bit of the entry upset. The insert completes with DONE and every copy valid.
+     - Corrected entry during an insert
+     - Directory ECC (corrected)
    * - t_unknown_opcode
      - 510
      - Ten opcodes that the specification does not define (0x18, 0x19, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
@@ -443,79 +531,154 @@ Tests
      - Commands (unknown opcode)
    * - t_move_bad_entry
      - 511
-     - The layout of ``t_move_bad_link`` is built, and the mover's directory entry is rewritten with its own fields and the parity flip. The insert moves the mover, which is the head of its list, while keys hit it in every cycle. The copy and its link word are found at the new slot, and the entry still names the old slot with bad parity. DELETE and MODIFY_ACTION of the mover complete with PARITY, kind DIRECTORY. After the entry is rewritten with the new head, both go through.
+     - The layout of ``t_move_bad_link`` is built, and the mover's directory entry is rewritten with its own fields with two check bits flipped. The insert moves the mover, which is the head of its list, while keys hit it in every cycle. The copy and its link word are found at the new slot, and the entry still names the old slot with two flipped bits. DELETE and MODIFY_ACTION of the mover complete with ECC, kind DIRECTORY. After the entry is rewritten with the new head, both go through.
      - ``MoveOverBadEntryC``, head left in a failing entry
      - Placing a copy (list follows a move)
+   * - t_move_entry_corrected
+     - 911
+     - As ``t_move_bad_entry`` with one flipped check bit in the mover's entry. The move rewrites the entry whole, and MODIFY_ACTION and DELETE of the mover complete with DONE.
+     - Corrected entry during a move, both commands done
+     - Relocation (corrected)
    * - t_move_own_entry_upset
      - 512
-     - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 38 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with PARITY, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
+     - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 38 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with ECC, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - ``OwnEntryLostAtMove``, own entry failing at a move, bucket left with the copy taken out
      - Errors met by the engine, ER-5
+   * - t_move_own_entry_corrected
+     - 915
+     - As ``t_move_own_entry_upset`` with one check bit of the entry upset. The move and the insert complete with DONE.
+     - Corrected entry during a move of the rule's own copy
+     - Relocation (corrected)
    * - t_upset_delete_passes
      - 601
-     - Sixteen runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (PARITY, kind MISMATCH, nothing written) and one between the passes (PARITY, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 10 of 16 runs did.
+     - Sixteen runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (ECC, kind MISMATCH, nothing written) and one between the passes (ECC, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 10 of 16 runs did.
      - Write pass stopped by a copy that no longer passes the check, check pass stopped, upset overwritten by the write
      - Delete and modify action (write pass)
+   * - t_upset_delete_passes_corrected
+     - 921
+     - As ``t_upset_delete_passes`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_modify_passes
      - 602
      - As ``t_upset_delete_passes`` for MODIFY_ACTION from action 21 to 42. Between the passes the three copies ahead are rewritten and the oldest keeps its action. On seed 602, 10 of 16 runs landed between the passes.
      - Write pass stopped, copies ahead rewritten
      - Delete and modify action (write pass)
+   * - t_upset_modify_passes_corrected
+     - 922
+     - As ``t_upset_modify_passes`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_delete_link
      - 607
-     - As ``t_upset_delete_passes``, but a bit of the oldest copy's link word is inverted in the directory macro at each offset. The command never rewrites a link word, so the model gives a fourth outcome, DONE with the word left failing, for an upset that lands after the write pass has passed that copy. Between the passes the write pass stops with PARITY, kind LINK at the oldest copy.
+     - As ``t_upset_delete_passes``, but a bit of the oldest copy's link word is inverted in the directory macro at each offset. The command never rewrites a link word, so the model gives a fourth outcome, DONE with the word left failing, for an upset that lands after the write pass has passed that copy. Between the passes the write pass stops with ECC, kind LINK at the oldest copy.
      - Write pass stopped by a failing link word, link upset before and after the walks
      - Delete and modify action (write pass)
+   * - t_upset_delete_link_corrected
+     - 923
+     - As ``t_upset_delete_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_modify_link
      - 608
      - As ``t_upset_delete_link`` for MODIFY_ACTION.
      - Write pass stopped by a failing link word
      - Delete and modify action (write pass)
+   * - t_upset_modify_link_corrected
+     - 924
+     - As ``t_upset_modify_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_insert_link
      - 609
-     - Sixteen runs each insert a fresh rule of four copies under a TCAM rule that covers them all, with keys at full rate, and invert a bit of the oldest copy's link word in the directory macro at offsets spread over the insert. The model gives five outcomes: the word written after the upset (DONE), the upset met by the next copy's link, which leaves the word unpatched, by the verify walk, by the second check after the head turned valid (each PARITY, kind LINK at the oldest copy, which stays pending), and after the insert (DONE with the word failing). The macros name the outcome, and the completion, the tables and the link word must equal it. The test fails unless each of the three walks that read the word meets the upset. On seed 609 they did in 1, 5 and 5 runs.
+     - Sixteen runs each insert a fresh rule of four copies under a TCAM rule that covers them all, with keys at full rate, and invert a bit of the oldest copy's link word in the directory macro at offsets spread over the insert. The model gives five outcomes: the word written after the upset (DONE), the upset met by the next copy's link, which leaves the word unpatched, by the verify walk, by the second check after the head turned valid (each ECC, kind LINK at the oldest copy, which stays pending), and after the insert (DONE with the word failing). The macros name the outcome, and the completion, the tables and the link word must equal it. The test fails unless each of the three walks that read the word meets the upset. On seed 609 they did in 1, 5 and 5 runs.
      - Old head's link left unpatched, verify walk and second check stopped by a link, clean-up and roll-back stopped at the same copy
      - Completing an insert, Errors met by the engine
+   * - t_upset_insert_link_corrected
+     - 925
+     - As ``t_upset_insert_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_next_move_resident
      - 603
      - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. On seed 603, 4 of 16 runs abandoned the path at its first move.
      - Resident of the next move turned bad, another path after an early upset
      - Placing a copy (check before a move)
+   * - t_upset_next_move_resident_corrected
+     - 927
+     - As ``t_upset_next_move_resident`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_next_move_full
      - 604
      - The regions of ``t_upset_next_move_resident``, with the free slot of bx upset instead, so that bx turns full. On seed 604, 3 of 16 runs abandoned the path at its first move.
      - Bucket that the next move enters turned full
      - Placing a copy (check before a move)
+   * - t_upset_next_move_full_corrected
+     - 929
+     - As ``t_upset_next_move_full`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_next_move_chain
      - 606
      - The four-move chain of ``t_place_four_moves``. As soon as the far end is written, the resident of the second move is upset, with keys at full rate on every other rule. The first move stays whole, the path is abandoned at the second move and the rule goes to the TCAM.
      - Path abandoned at its very next move after one move written
      - Placing a copy (check before a move)
+   * - t_upset_next_move_chain_corrected
+     - 928
+     - As ``t_upset_next_move_chain`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_rollback_mismatch
      - 605
-     - A four-copy rule is inserted under a TCAM rule that wins every key of it, with keys at full rate. As soon as the head turns valid, a data bit of the second oldest copy and the high state bit of the oldest copy are inverted in the bank macros. The second check stops at the second oldest copy with a SLOT error, and the roll-back clears the copies ahead of it and stops at the oldest copy, which is no longer pending. The insert completes with PARITY, kind MISMATCH at the oldest copy, which stays. The entry is free and the checker released.
+     - A four-copy rule is inserted under a TCAM rule that wins every key of it, with keys at full rate. As soon as the head turns valid, a data bit of the second oldest copy and the high state bit of the oldest copy are inverted in the bank macros. The second check stops at the second oldest copy with a SLOT error, and the roll-back clears the copies ahead of it and stops at the oldest copy, which is no longer pending. The insert completes with ECC, kind MISMATCH at the oldest copy, which stays. The entry is free and the checker released.
      - Roll-back stopped by a second upset
      - Completing an insert (roll-back error)
+   * - t_upset_rollback_corrected
+     - 926
+     - As ``t_upset_rollback_mismatch`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_move_own_link
      - 610
-     - Seventeen regions of partition 0 each hold a rule of two copies (a destination /31). Its oldest copy, the tail of the list, fills bucket a with three residents that cannot move, and bucket b is full of residents that cannot move either, so a new copy for a and b moves the tail into its alternate bucket. Run 0 has no upset and measures the cycles from the push to the write of the link word at the new slot. The other sixteen runs invert a bit of the moved copy's link word in the directory macro, the first eight at offsets spread over the insert up to that write and the last eight two cycles apart around it, with keys at full rate on every rule. An upset is not made once the word has been carried. The model gives two outcomes: the upset met by the move, which carries the word with its bad parity and writes nothing else of the list, and the upset overwritten when the new copy's link is written at the old slot. The macros name the outcome, and the completion, the tables and the raw link reads of the old slot, the new slot and the other copy must equal it. MODIFY_ACTION and DELETE of the rule then complete with PARITY, kind MISMATCH at the old slot, after an upset that the move met, and with DONE otherwise. The test fails when no upset lands before the move reads the word. On seed 610, 12 of 16 runs did, 1 was overwritten and 3 were not made.
+     - Seventeen regions of partition 0 each hold a rule of two copies (a destination /31). Its oldest copy, the tail of the list, fills bucket a with three residents that cannot move, and bucket b is full of residents that cannot move either, so a new copy for a and b moves the tail into its alternate bucket. Run 0 has no upset and measures the cycles from the push to the write of the link word at the new slot. The other sixteen runs invert a bit of the moved copy's link word in the directory macro, the first eight at offsets spread over the insert up to that write and the last eight two cycles apart around it, with keys at full rate on every rule. An upset is not made once the word has been carried. The model gives two outcomes: the upset met by the move, which carries the word with its two flipped bits and writes nothing else of the list, and the upset overwritten when the new copy's link is written at the old slot. The macros name the outcome, and the completion, the tables and the raw link reads of the old slot, the new slot and the other copy must equal it. MODIFY_ACTION and DELETE of the rule then complete with ECC, kind MISMATCH at the old slot, after an upset that the move met, and with DONE otherwise. The test fails when no upset lands before the move reads the word. On seed 610, 12 of 16 runs did, 1 was overwritten and 3 were not made.
      - Moved copy's failing link carried bit for bit, list left at the old slot, upset overwritten
      - Placing a copy (list follows a move)
+   * - t_upset_move_own_link_corrected
+     - 930
+     - As ``t_upset_move_own_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_move_prev_link
      - 611
-     - The regions and offsets of ``t_upset_move_own_link``, with a bit of the link word of the moved copy's previous copy, the head of the list, upset instead. The model gives three outcomes: the word left as it is with the upset and still naming the old slot (the move met it), the upset overwritten by the move, and the upset made after the move pointed the word at the new slot. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind LINK at the head after either upset. On seed 611, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
+     - The regions and offsets of ``t_upset_move_own_link``, with a bit of the link word of the moved copy's previous copy, the head of the list, upset instead. The model gives three outcomes: the word left as it is with the upset and still naming the old slot (the move met it), the upset overwritten by the move, and the upset made after the move pointed the word at the new slot. MODIFY_ACTION and DELETE of the rule complete with ECC, kind LINK at the head after either upset. On seed 611, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
      - Previous copy's failing link left unpatched, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
+   * - t_upset_move_prev_link_corrected
+     - 931
+     - As ``t_upset_move_prev_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_move_next_link
      - 612
-     - As ``t_upset_move_prev_link``, but the new copy moves the head of the list, and the link word of its next copy, the tail, is upset. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind LINK at the tail after either upset. On seed 612, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
+     - As ``t_upset_move_prev_link``, but the new copy moves the head of the list, and the link word of its next copy, the tail, is upset. MODIFY_ACTION and DELETE of the rule complete with ECC, kind LINK at the tail after either upset. On seed 612, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
      - Next copy's failing link left unpatched, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
+   * - t_upset_move_next_link_corrected
+     - 932
+     - As ``t_upset_move_next_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_move_head_entry
      - 613
-     - As ``t_upset_move_next_link``, with bit 38 of the rule's directory entry upset instead. An entry that the move met keeps the old head, and one upset after the write names the new head. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind DIRECTORY and the rule number after either upset. On seed 613, 12 of 16 runs landed before the move read the entry, 1 between its read and write and 3 after the write.
+     - As ``t_upset_move_next_link``, with bit 38 of the rule's directory entry upset instead. An entry that the move met keeps the old head, and one upset after the write names the new head. MODIFY_ACTION and DELETE of the rule complete with ECC, kind DIRECTORY and the rule number after either upset. On seed 613, 12 of 16 runs landed before the move read the entry, 1 between its read and write and 3 after the write.
      - Directory entry of a moved head left with the old head, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
+   * - t_upset_move_head_entry_corrected
+     - 933
+     - As ``t_upset_move_head_entry`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_cmd_bound_insert
      - 701
      - Both banks of partition 0 are filled by raw writes with valid residents whose alternates are full buckets, so that a search finds no room four moves deep. At RANGE_LIMIT 16 a rule of 16 combinations, each of four copies, fails the partition at its first copy, fails it again after the retry has put one range on a checker, and spills to four TCAM entries. Its delete follows. The same rule under another number then takes 64 copies in partition 1, which gathers destination bits 0 to 5 and the top five bits of both ports, and all 64 are rolled back after its oldest copy is upset as soon as the head turns valid. Keys run at full rate throughout, and each command's cycles from the push to ``irq_o`` (IRQ_ENABLE.CPL) must stay within its bound.
@@ -533,44 +696,84 @@ Tests
      - Completion bounds (other opcodes)
    * - t_dir_upset_delete_walks
      - 711
-     - Thirteen runs each insert a fresh rule of four copies under a TCAM rule that wins every key of them, and delete it with keys at full rate. A read monitor bound into the directory macro model (``dv/tests/backdoor.sv``) counts the reads of the rule's entry row. The command reads the entry once for itself and once at the start of each pass, so run 0, which has no upset, must show exactly three reads. The other runs invert bit 38 of the entry after 0 to 3 of these reads and a further 0 to 13 cycles (3,000 in the last run), and the reads seen before the upset name where it landed. The model then gives the outcome: before the command, at the check pass or at the write pass (PARITY, kind DIRECTORY, nothing written and the entry failing), after the write pass has read the entry (DONE, the free entry written over the upset) or after the free (DONE, the free entry failing). The completion, the occupancy, the entry and every copy must equal that outcome. DELETE, MODIFY_ACTION and INSERT of every rule left with a failing entry are then refused with DIRECTORY. The test fails unless an upset lands between the command's read and the check pass, and another between the passes.
+     - Thirteen runs each insert a fresh rule of four copies under a TCAM rule that wins every key of them, and delete it with keys at full rate. A read monitor bound into the directory macro model (``dv/tests/backdoor.sv``) counts the reads of the rule's entry row. The command reads the entry once for itself and once at the start of each pass, so run 0, which has no upset, must show exactly three reads. The other runs invert bit 38 of the entry after 0 to 3 of these reads and a further 0 to 13 cycles (3,000 in the last run), and the reads seen before the upset name where it landed. The model then gives the outcome: before the command, at the check pass or at the write pass (ECC, kind DIRECTORY, nothing written and the entry failing), after the write pass has read the entry (DONE, the free entry written over the upset) or after the free (DONE, the free entry failing). The completion, the occupancy, the entry and every copy must equal that outcome. DELETE, MODIFY_ACTION and INSERT of every rule left with a failing entry are then refused with DIRECTORY. The test fails unless an upset lands between the command's read and the check pass, and another between the passes.
      - Check pass and write pass not started, upset written over by the free, upset in a free entry
      - Errors met by the engine (walk start), Delete and modify action
+   * - t_dir_upset_delete_walks_corrected
+     - 941
+     - As ``t_dir_upset_delete_walks`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_modify_walks
      - 712
      - As ``t_dir_upset_delete_walks`` for MODIFY_ACTION from action 21 to 42. Modify action never writes the entry, so an upset after the write pass has read it stays, with every copy rewritten and DONE.
      - Check pass and write pass not started, upset kept after a modify action
      - Errors met by the engine (walk start), Delete and modify action
+   * - t_dir_upset_modify_walks_corrected
+     - 942
+     - As ``t_dir_upset_modify_walks`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_first_check
      - 713
      - Nine runs each insert a fresh rule of four copies and a length checker under a TCAM rule that wins every key of them, with keys at full rate and the rule's counter pair preset to 5 packets and 500 bytes. As soon as the entry counts the fourth copy in the directory macro, the read monitor notes the reads so far, and the run inverts bit 38 after 0 to 21 more cycles (800 in the last run). The next two reads belong to the first check and to the walk that turns the copies valid, and run 0 must show exactly these two. An upset before the first check leaves four pending copies, the failing entry and the checker counted, with the counter pair as preset. One between the two walks leaves the same, with the counter pair cleared. One after both leaves the rule installed with the entry failing. The completion, the tables, the checkers and the counter pairs must equal the outcome, and delete, modify action and insert of each rule with a failing entry are refused with DIRECTORY. The test fails when no upset lands at the start of the first check.
      - First check not started, walk to valid not started, upset kept after the insert
      - Errors met by the engine (walk start), Completing an insert
+   * - t_dir_upset_first_check_corrected
+     - 943
+     - As ``t_dir_upset_first_check`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_valid_walk
      - 714
      - As ``t_dir_upset_first_check``, with each upset made 0 to 21 cycles (800 in the last run) after the first check has read the entry. The test fails when no upset lands at the start of the walk that turns the copies valid.
      - Walk to valid not started after the counter clear
      - Errors met by the engine (walk start), Completing an insert
+   * - t_dir_upset_valid_walk_corrected
+     - 944
+     - As ``t_dir_upset_valid_walk`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_partition_cleanup
      - 715
-     - Both buckets of the fourth copy of a four-copy rule with a length checker are blocked, so the partition fails and, without an upset, the TCAM takes the rule. With keys at full rate on the rule and a neighbour, bit 38 of the entry is inverted in the directory macro as soon as it counts the third copy, the last one written before the clean-up walk, and the read monitor must see the entry read again after that. The insert completes with PARITY, kind DIRECTORY. The entry keeps its upset, the three copies stay pending with their link words, the checker stays counted and the TCAM is not used. DELETE, MODIFY_ACTION and INSERT of the rule are then refused with DIRECTORY and change nothing.
+     - Both buckets of the fourth copy of a four-copy rule with a length checker are blocked, so the partition fails and, without an upset, the TCAM takes the rule. With keys at full rate on the rule and a neighbour, bit 38 of the entry is inverted in the directory macro as soon as it counts the third copy, the last one written before the clean-up walk, and the read monitor must see the entry read again after that. The insert completes with ECC, kind DIRECTORY. The entry keeps its upset, the three copies stay pending with their link words, the checker stays counted and the TCAM is not used. DELETE, MODIFY_ACTION and INSERT of the rule are then refused with DIRECTORY and change nothing.
      - Clean-up of a failed partition not started, no TCAM spill
      - Errors met by the engine (walk start), Partitions and copies
+   * - t_dir_upset_partition_cleanup_corrected
+     - 945
+     - As ``t_dir_upset_partition_cleanup`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_check_cleanup
      - 716
-     - The second copy of a four-copy rule takes a parity upset in the bank macro as it is written, so the first check fails. As soon as the read monitor sees the first check read the entry, bit 38 of the entry is inverted, so the clean-up walk that follows does not start. The insert completes with PARITY, kind DIRECTORY, not with the SLOT error of the check. The four copies stay pending, one with its failing parity, and the entry and the checker count stay. The follow-up commands are refused as in ``t_dir_upset_partition_cleanup``.
+     - The second copy of a four-copy rule takes a two-bit upset in the bank macro as it is written, so the first check fails. As soon as the read monitor sees the first check read the entry, bit 38 of the entry is inverted, so the clean-up walk that follows does not start. The insert completes with ECC, kind DIRECTORY, not with the SLOT error of the check. The four copies stay pending, one with its failing parity, and the entry and the checker count stay. The follow-up commands are refused as in ``t_dir_upset_partition_cleanup``.
      - Clean-up after a failed first check not started, DIRECTORY before SLOT
      - Completing an insert (walk after a failed check), Errors met by the engine
+   * - t_dir_upset_check_cleanup_corrected
+     - 946
+     - As ``t_dir_upset_check_cleanup`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_rollback
      - 717
-     - A four-copy rule with a length checker and a preset counter pair is inserted with keys at full rate on it and a neighbour. As soon as the head turns valid, the oldest copy, the last in list order, takes a parity upset and bit 38 of the entry is inverted. The second check stops at the oldest copy and the roll-back does not start. The insert completes with PARITY, kind DIRECTORY. The three copies ahead stay valid and keys hit them, the oldest stays pending with its upset, the rule stays installed with its failing entry and its checker counted, and the counter pair reads zero. DELETE, MODIFY_ACTION and INSERT are then refused with DIRECTORY while keys still hit the valid copies.
+     - A four-copy rule with a length checker and a preset counter pair is inserted with keys at full rate on it and a neighbour. As soon as the head turns valid, the oldest copy, the last in list order, takes a two-bit upset and bit 38 of the entry is inverted. The second check stops at the oldest copy and the roll-back does not start. The insert completes with ECC, kind DIRECTORY. The three copies ahead stay valid and keys hit them, the oldest stays pending with its upset, the rule stays installed with its failing entry and its checker counted, and the counter pair reads zero. DELETE, MODIFY_ACTION and INSERT are then refused with DIRECTORY while keys still hit the valid copies.
      - Roll-back not started, rule left installed
      - Completing an insert (roll-back), Errors met by the engine
+   * - t_dir_upset_rollback_corrected
+     - 947
+     - As ``t_dir_upset_rollback`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_retry
      - 718
-     - Twenty-one runs each insert a fresh rule whose source range 0x0200 to 0x13FF gives four combinations, under a TCAM rule that wins every key of them, with keys at full rate. Slot 3 of the rule's bucket in bank 0 and the whole bucket in bank 1 hold slots that are neither free nor movable, so partition 0 fails at the fourth copy, the clean-up walk clears the other three, and the retry moves the source range to checker 0, writes the entry anew and places one copy. The read monitor counts the reads of the entry, and the retry's write shows in the macro as the valid bit of the entry's source range. Run 0, which has no upset, must show five reads before that write (the command, three links and the clean-up walk) and three after it. The other runs invert bit 38 of the entry 0 to 5 cycles after it counts three copies, 0 to 3 cycles after the clean-up walk has read it, 1 to 6 cycles before the retry's write as timed in the run before, or 0 to 8 cycles (3,000 in the last run) after that write shows. The reads seen, the valid bit and the low bit of the copy count name where the upset landed, and the model gives the outcome. Before the clean-up walk's read, the walk does not start (PARITY, kind DIRECTORY, three pending copies). Between that read and the retry's write, the write goes over the upset and the insert completes with DONE as without it. After the write, the retry's link or a later walk finds the entry failing (PARITY, kind DIRECTORY), and after the last read the upset stays in the installed rule's entry. The completion, the occupancy, the entry, both buckets and the checkers must equal the outcome. Rules left with a failing entry refuse DELETE, MODIFY_ACTION and INSERT with DIRECTORY. The TCAM rule is then deleted, so that keys reach the sweep rules, and the sweep rules whose entries pass their parity are deleted with DONE, which releases checker 0 down to the count of the stopped rules. Their counter pairs are read once the keys have stopped. The test prints where each upset landed and fails when none landed between the last read before the retry and the retry's write.
+     - Twenty-one runs each insert a fresh rule whose source range 0x0200 to 0x13FF gives four combinations, under a TCAM rule that wins every key of them, with keys at full rate. Slot 3 of the rule's bucket in bank 0 and the whole bucket in bank 1 hold slots that are neither free nor movable, so partition 0 fails at the fourth copy, the clean-up walk clears the other three, and the retry moves the source range to checker 0, writes the entry anew and places one copy. The read monitor counts the reads of the entry, and the retry's write shows in the macro as the valid bit of the entry's source range. Run 0, which has no upset, must show five reads before that write (the command, three links and the clean-up walk) and three after it. The other runs invert bit 38 of the entry 0 to 5 cycles after it counts three copies, 0 to 3 cycles after the clean-up walk has read it, 1 to 6 cycles before the retry's write as timed in the run before, or 0 to 8 cycles (3,000 in the last run) after that write shows. The reads seen, the valid bit and the low bit of the copy count name where the upset landed, and the model gives the outcome. Before the clean-up walk's read, the walk does not start (ECC, kind DIRECTORY, three pending copies). Between that read and the retry's write, the write goes over the upset and the insert completes with DONE as without it. After the write, the retry's link or a later walk finds the entry failing (ECC, kind DIRECTORY), and after the last read the upset stays in the installed rule's entry. The completion, the occupancy, the entry, both buckets and the checkers must equal the outcome. Rules left with a failing entry refuse DELETE, MODIFY_ACTION and INSERT with DIRECTORY. The TCAM rule is then deleted, so that keys reach the sweep rules, and the sweep rules whose entries pass their parity are deleted with DONE, which releases checker 0 down to the count of the stopped rules. Their counter pairs are read once the keys have stopped. The test prints where each upset landed and fails when none landed between the last read before the retry and the retry's write.
      - Upset written over by the retry's write, retry's link meets a failing entry
      - Partitions and copies (retry), Errors met by the engine (whole writes)
+   * - t_dir_upset_retry_corrected
+     - 948
+     - As ``t_dir_upset_retry`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_ecc_slot_fields
      - 801
      - One bit is flipped by a raw-mode write in each field of a valid IPv4 slot that compares every field, one field at a time, with a TCAM rule below it that would win if the slot dropped out. A key on the slot gives the linear-search result with the error flag clear, and ECC_STATUS, COR_ADDR, COR_COUNT and IRQ_STATUS.CORRECTED record one corrected event with source SLOT and the slot address, as the model gives. The fix posted by the key leaves the slot clean in a raw read, and a scrub pass closes the hard-error window before the next field. Full-rate hits then record nothing, and full-rate hits on a flipped rule bit give the linear search before and after the fix.

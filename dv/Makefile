@@ -83,6 +83,23 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ecc_scrub_repair:805 t_ecc_fix_race:806 t_ecc_stuck_bit:807 t_ecc_fix_full:808 \
   t_ecc_cpl_full:809 t_ecc_counter_raw:810 t_ecc_dir_links:811 t_ecc_init_random:812 \
   t_ecc_latency:813 t_ecc_reset_traffic:814 \
+  t_parity_slot_corrected:901 t_parity_two_corrected:902 t_parity_action_corrected:903 \
+  t_scrub_corrected:904 t_counter_corrected:905 t_link_corrected:906 t_dir_corrected:907 \
+  t_delete_slot_corrected:908 t_cleanup_corrected:909 t_move_link_corrected:910 \
+  t_move_entry_corrected:911 t_make_valid_corrected:912 t_modify_pair_corrected:913 \
+  t_insert_dir_corrected:914 t_move_own_entry_corrected:915 t_place_move_corrected:916 \
+  t_place_modify_corrected:917 t_place_insert_corrected:918 \
+  t_upset_delete_passes_corrected:921 t_upset_modify_passes_corrected:922 \
+  t_upset_delete_link_corrected:923 t_upset_modify_link_corrected:924 \
+  t_upset_insert_link_corrected:925 t_upset_rollback_corrected:926 \
+  t_upset_next_move_resident_corrected:927 t_upset_next_move_chain_corrected:928 \
+  t_upset_next_move_full_corrected:929 t_upset_move_own_link_corrected:930 \
+  t_upset_move_prev_link_corrected:931 t_upset_move_next_link_corrected:932 \
+  t_upset_move_head_entry_corrected:933 \
+  t_dir_upset_delete_walks_corrected:941 t_dir_upset_modify_walks_corrected:942 \
+  t_dir_upset_first_check_corrected:943 t_dir_upset_valid_walk_corrected:944 \
+  t_dir_upset_partition_cleanup_corrected:945 t_dir_upset_check_cleanup_corrected:946 \
+  t_dir_upset_rollback_corrected:947 t_dir_upset_retry_corrected:948 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # Every test also runs on the second simulator, in make test all but the slowest there,
