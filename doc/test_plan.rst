@@ -216,8 +216,8 @@ if the word were clean.
      - DR-9
    * - t_parity_two_corrected
      - 902
-     - As ``t_parity_two`` with one flipped bit in each slot. The winner's result is unchanged, the corrected event names the losing slot, and with both slots corrected the lowest address is recorded with COR_MORE. Only that slot is posted for repair, so the winner reads back corrected.
-     - Corrected losing slot, two corrected slots, fix of the lowest only
+     - As ``t_parity_two`` with one flipped bit in each slot. The winner's result is unchanged, the corrected event names the losing slot, and with both slots corrected the lowest address is recorded with COR_MORE. Only that slot is posted, and its bucket was already repaired in this scrub pass, so the post is recorded as one hard error and both slots read back corrected.
+     - Corrected losing slot, two corrected slots, hard error on a second post of one bucket
      - ECC outcomes (corrected)
    * - t_parity_action
      - 110

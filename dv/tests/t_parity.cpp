@@ -208,9 +208,15 @@ void twoSlots(Env& env, unsigned bits) {
     ecc::sendChecked(env, key, "two slots corrected");
     checkCorrectedStatus(env, expected.cor, "two slots corrected");
     env.check(env.apb.read(reg::kCorCount) == 2, "COR_COUNT after two lookups");
-    // Only the lowest corrected slot is posted, so the winner stays corrected
-    readSlotFlags(env, winner, true, false, "winner after the fix");
-    readSlotFlags(env, loser, false, false, "loser after the fix");
+    // Only the lowest corrected slot is posted. Its bucket was repaired earlier in this scrub
+    // pass, so the post is recorded as a hard error instead, and both slots stay corrected.
+    uint32_t hardAddr = env.apb.read(reg::kHardAddr);
+    env.check(env.apb.read(reg::kHardCount) == 1 && (hardAddr & 0xff) == ((loser >> 2) & 0xff) &&
+                  ((hardAddr >> 16) & 0xff) == 1u << (loser >> 10),
+              "HARD_COUNT %u HARD_ADDR 0x%08x, expected one hard error at bucket 0x%02x of bank %u",
+              env.apb.read(reg::kHardCount), hardAddr, (loser >> 2) & 0xff, loser >> 10);
+    readSlotFlags(env, winner, true, false, "winner after the post");
+    readSlotFlags(env, loser, true, false, "loser after the post");
     return;
   }
   sendOne(env, key);
