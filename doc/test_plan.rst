@@ -291,7 +291,7 @@ if the word were clean.
      - DR-11 (counter side)
    * - t_counter_corrected
      - 905
-     - As ``t_counter_parity`` with one flipped check bit in each planted pair and slot. Every read returns the corrected counts with no uncorrectable flag, each upset is recorded once as a corrected event, and counting goes on from the corrected value.
+     - As ``t_counter_parity`` with one flipped check bit in each planted pair and slot. Every read returns the corrected counts with no uncorrectable flag, each upset is recorded once as a corrected event, and counting goes on from the corrected value. The slot upset again after its repair is refused a second repair in the same scrub pass, which HARD_COUNT records as the model does.
      - Read first, hit first, saturation flags, MORE, corrected counter and lookup events 0 to 23 keys apart
      - Counter ECC (corrected)
    * - t_policer

@@ -6,6 +6,7 @@
 
 #include "Vfa_acl_top.h"
 #include "common.h"
+#include "ecc.h"
 
 namespace tb {
 namespace {
@@ -771,11 +772,12 @@ void counterUpsets(Env& env, unsigned bits) {
   expectCounts(env, readCounter(env, rule, true), counts(60, 6000), "rewritten word");
   env.check(env.apb.read(countRegister) == eventCount, "event count moved after the rewrite");
 
-  // Bring a counter event and a lookup event close together. A corrected slot is repaired
-  // after its hit, so it is upset again before every round.
+  // Bring a counter event and a lookup event close together. A corrected slot is posted for repair
+  // after its hit, which the model follows, and it is upset again whenever it was repaired. A
+  // second repair in one scrub pass is refused as a hard error, so the slot then stays corrected.
   unsigned address = slotsOfRule(env.reference.current(), slotRule).at(0);
   for (unsigned gap = 0; gap < 24; ++gap) {
-    if (!unc || gap == 0) plantSlotUpset(env, address, 0, bits);
+    if (env.reference.current().slot_status_at(address) == fa::kEccClean) plantSlotUpset(env, address, 0, bits);
     clearStatus();
     presetCounter(env, rule, counts(gap, gap), bits);
     std::vector<fa::Key> keys = {keyTo(env, dst, 64)};
@@ -785,7 +787,7 @@ void counterUpsets(Env& env, unsigned bits) {
     traffic.mode = KeyMode::kFull;
     sendKeys(env, keys, traffic);
     env.tick(400);
-    if (!unc) env.reference.current().repair_all();
+    if (!unc) ecc::recordLookups(env, {keys.back()});
     eventCount += 2;
     env.check(env.apb.read(countRegister) == eventCount, "gap %u: event count %u, expected %u", gap,
               env.apb.read(countRegister), eventCount);
@@ -800,6 +802,9 @@ void counterUpsets(Env& env, unsigned bits) {
     expectCounts(env, readCounter(env, rule, true), counts(gap + 1, gap + 64, false, false, unc),
                  "rule after the close events");
   }
+  uint32_t hardCount = env.apb.read(reg::kHardCount);
+  env.check(hardCount == env.reference.current().hard_count(), "HARD_COUNT %u, the model %u", hardCount,
+            env.reference.current().hard_count());
 }
 
 }  // namespace
