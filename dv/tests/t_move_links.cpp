@@ -261,7 +261,9 @@ void sweepMove(Env& env, Target target, unsigned bits) {
       for (size_t j = i + 1; j < outcomes.size(); ++j) {
         bool apart = expected(outcomes[i].after, region.target) != expected(outcomes[j].after, region.target) ||
                      expected(outcomes[i].after, region.witness) != expected(outcomes[j].after, region.witness);
-        if (!apart) env.abort("scenario: run %u, the macros cannot tell %s from %s", run, names[i], names[j]);
+        // A corrected word that the move rewrites leaves no trace, and then the outcomes must agree
+        bool same = bits == 1 && fa::to_string(outcomes[i].completion) == fa::to_string(outcomes[j].completion);
+        if (!apart && !same) env.abort("scenario: run %u, the macros cannot tell %s from %s", run, names[i], names[j]);
       }
     }
 
@@ -359,7 +361,11 @@ void sweepMove(Env& env, Target target, unsigned bits) {
   env.progress("%s: %u runs without an upset met, %u with the upset before the move read the word, %u after the "
                "move wrote it, %u not made",
                name, counts[0], counts[1], counts[2], counts[3]);
-  env.check(counts[1] > 0, "%s: no upset landed before the move read the word", name);
+  if (bits == 1) {
+    env.check(counts[3] < kRuns, "%s: no upset was made", name);
+  } else {
+    env.check(counts[1] > 0, "%s: no upset landed before the move read the word", name);
+  }
 }
 
 }  // namespace
