@@ -749,7 +749,9 @@ void rollbackCleanup(Env& env, unsigned bits) {
   // walk to valid does after it has read the entry
   monitor.watch(target);
   env.reference.current().arm_insert_upset(0, kSlotUpsetBit, true);
-  env.reference.current().arm_walk_upset(2, kEntryBit);
+  // Corrected copies make no roll-back, so the walk that the upset is armed for never comes. The
+  // model then takes the entry upset once the insert is done.
+  if (bits == 2) env.reference.current().arm_walk_upset(2, kEntryBit);
   env.host.push(fa::cmd_insert(four.rule));
   for (uint64_t waited = 0; !banks.read(headValid); ++waited) {
     if (waited >= kWaitLimit) env.abort("the head copy at 0x%04x never turned valid", head);
@@ -763,7 +765,12 @@ void rollbackCleanup(Env& env, unsigned bits) {
   unsigned after = monitor.reads() - before;
   env.progress("head valid, slot 0x%04x and the entry upset after %u reads of it, followed by %u reads", oldest,
                before, after);
-  env.check(after > 0, "the entry was not read again after the upset");
+  if (bits == 2) {
+    env.check(after > 0, "the entry was not read again after the upset");
+  } else {
+    env.check(after == 0, "the entry was read %u times after the upset, with no roll-back to read it", after);
+    env.reference.current().upset_directory(four.rule.number, kEntryBit);
+  }
   const fa::Completion& completion = env.host.history().back();
   env.progress("insert: %s", fa::to_string(completion).c_str());
   if (bits == 1) {
