@@ -136,9 +136,9 @@ void sweepPasses(Env& env, bool remove, bool link, unsigned bits) {
     outcomes.push_back(outcomes[0]);
     outcomes[3].name = "after the write pass";
     outcomes[3].after.upset_link(oldest, bit);
-    uint32_t stop = outcomes[1].completion.data[0];
-    bool stopped = outcomes[1].completion.status == fa::kEcc && (stop & 0x1fff) == oldest &&
-                   (!link || stop >> 16 == fa::kErrLink) && outcomes[2].completion.data[0] == stop;
+    uint32_t stop = (link ? fa::kErrLink : fa::kErrMismatch) << 16 | oldest;
+    bool stopped = outcomes[1].completion.status == fa::kEcc && outcomes[1].completion.data[0] == stop &&
+                   outcomes[2].completion.status == fa::kEcc && outcomes[2].completion.data[0] == stop;
     if (outcomes[0].completion.status != fa::kDone || (bits == 1 ? !allDone(outcomes) : !stopped)) {
       env.abort("scenario: the model should %s both upset outcomes at slot 0x%04x (%s)",
                 bits == 1 ? "complete" : "stop", oldest, fa::to_string(outcomes[1].completion).c_str());
@@ -544,7 +544,7 @@ void rollbackUpsets(Env& env, unsigned bits) {
   env.progress("second check alone: %s, with the roll-back upset: %s", fa::to_string(checkOnly).c_str(),
                fa::to_string(planned).c_str());
   bool stopped = checkOnly.status == fa::kEcc && checkOnly.data[0] == (fa::kErrSlot << 16 | second) &&
-                 planned.status == fa::kEcc && (planned.data[0] & 0x1fff) == oldest;
+                 planned.status == fa::kEcc && planned.data[0] == (fa::kErrMismatch << 16 | oldest);
   if (bits == 1 ? checkOnly.status != fa::kDone || planned.status != fa::kDone : !stopped) {
     env.abort("scenario: the roll-back should %s at slot 0x%04x", bits == 1 ? "not start" : "stop", oldest);
   }
@@ -571,7 +571,7 @@ void rollbackUpsets(Env& env, unsigned bits) {
     env.check(completion.status == fa::kDone, "insert over two corrected copies: %s",
               fa::to_string(completion).c_str());
   } else {
-    upset::expectInsertError(env, planned.data[0] >> 16, oldest);
+    upset::expectInsertError(env, fa::kErrMismatch, oldest);
   }
   env.tick(300);
   keys.stop();
