@@ -112,6 +112,19 @@ unsigned pickGathered(std::vector<bool>& used0, std::vector<bool>& used1, unsign
   return ~0u;
 }
 
+// Error word that the resident's commands meet after an uncorrectable upset
+uint32_t stopWord(Target target, const Region& region) {
+  switch (target) {
+    case Target::kOwnLink:
+      return fa::kErrMismatch << 16 | region.from;
+    case Target::kPrevLink:
+    case Target::kNextLink:
+      return fa::kErrLink << 16 | region.stays;
+    default:
+      return fa::kErrDirectory << 16 | region.resident.number;
+  }
+}
+
 // Completions of the resident's modify action and delete after an outcome, from the model
 struct Verdict {
   fa::Completion modified;
@@ -254,6 +267,10 @@ void sweepMove(Env& env, Target target, unsigned bits) {
       Verdict verdict = verdictOf(each.after, region);
       unsigned status = bits == 2 && i != 0 ? fa::kEcc : fa::kDone;
       bool agree = verdict.modified.status == status && verdict.removed.status == status;
+      if (status == fa::kEcc) {
+        agree = agree && verdict.modified.data[0] == stopWord(target, region) &&
+                verdict.removed.data[0] == stopWord(target, region);
+      }
       env.check(agree, "model: run %u, outcome %s gives %s and %s to the resident's commands", run,
                 each.name.c_str(), fa::to_string(verdict.modified).c_str(), fa::to_string(verdict.removed).c_str());
     }
