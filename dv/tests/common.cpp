@@ -292,14 +292,14 @@ void checkParityStatus(Env& env, const fa::EccEvent& expected, const char* what)
   bool valid = status & reg::kEccUncValid;
   bool more = status & reg::kEccUncMore;
   unsigned source = reg::uncSource(status);
-  env.check(valid == expected.valid, "%s: PAR_STATUS.VALID %u, expected %u", what, valid,
+  env.check(valid == expected.valid, "%s: ECC_STATUS.UNC_VALID %u, expected %u", what, valid,
             expected.valid);
   if (!expected.valid) return;
-  env.check(more == expected.more, "%s: PAR_STATUS.MORE %u, expected %u", what, more,
+  env.check(more == expected.more, "%s: ECC_STATUS.UNC_MORE %u, expected %u", what, more,
             expected.more);
-  env.check(source == expected.source, "%s: PAR_STATUS.SOURCE %u, expected %u", what, source,
+  env.check(source == expected.source, "%s: ECC_STATUS.UNC_SOURCE %u, expected %u", what, source,
             expected.source);
-  env.check((address & 0x1fff) == expected.addr, "%s: PAR_ADDR 0x%04x, expected 0x%04x", what,
+  env.check((address & 0x1fff) == expected.addr, "%s: UNC_ADDR 0x%04x, expected 0x%04x", what,
             address & 0x1fff, expected.addr);
 }
 

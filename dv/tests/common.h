@@ -74,7 +74,7 @@ fa::Key perturb(Rng& rng, fa::Key key);
 // Load a list of commands with occasional polling, then drain
 void loadCommands(Env& env, const std::vector<fa::Command>& commands);
 
-// Parity registers against a model event
+// Uncorrectable event registers against a model event
 void checkParityStatus(Env& env, const fa::EccEvent& expected, const char* what);
 
 }  // namespace tb

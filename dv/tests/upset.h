@@ -72,7 +72,7 @@ void settle(Env& env, const Outcome& chosen, const char* what);
 fa::Completion expectError(Env& env, const fa::Command& command, unsigned kind, unsigned address,
                            const char* what);
 
-// Wait for the last insert and check that it ended with PARITY, the kind and the address
+// Wait for the last insert and check that it ended with ECC, the kind and the address
 void expectInsertError(Env& env, unsigned kind, unsigned address);
 
 // Read the directory entry and the link word of every copy that the check pass would visit
