@@ -13,6 +13,12 @@ the ordering rule of the Futtsu-ACL interface specification (section
 that lookups read, you keep this rule by writing it from an operation at its
 read stage and from nowhere else.
 
+Every word that holds table or counter state carries a SECDED code. Lookups and
+scrub reads decode every word they read, so a single flipped bit never changes
+a result, and the update engine writes the corrected word back. A word with two
+flipped bits is uncorrectable and gives the fail-safe action, the error flag and
+an error report.
+
 This guide describes the RTL as it stands. What is seen at the ports and
 registers is fixed by the interface specification, and this guide does not
 repeat it.
@@ -29,21 +35,25 @@ Module                   Instantiated in       Function                         
 ======================== ===================== ==================================================== ===========================
 ``fa_acl_top``           None                  Connects the units below                             ``rtl/fa_acl_top.sv``
 ``fa_rst_sync``          ``fa_acl_top``        Two-flop reset synchronizer                          ``rtl/fa_rst_sync.sv``
+``fa_secded_enc``        several               Check bits of one word                               ``rtl/fa_secded_enc.sv``
+``fa_secded_dec``        several               Syndrome, correction and outcome of one word         ``rtl/fa_secded_dec.sv``
 ``fa_host_if``           ``fa_acl_top``        APB4 completer, queues and scrubber                  ``rtl/fa_host_if.sv``
-``fa_apb_regs``          ``fa_host_if``        Register map, interrupt, parity recording            ``rtl/fa_apb_regs.sv``
+``fa_apb_regs``          ``fa_host_if``        Register map, interrupt, ECC event recording         ``rtl/fa_apb_regs.sv``
 ``fa_cmd_queue``         ``fa_host_if``        16-deep command queue on a single-port RAM           ``rtl/fa_cmd_queue.sv``
 ``fa_cpl_queue``         ``fa_host_if``        16-deep completion queue in flops                    ``rtl/fa_cpl_queue.sv``
-``fa_scrubber``          ``fa_host_if``        Bucket counter for scrub reads                       ``rtl/fa_scrubber.sv``
+``fa_scrubber``          ``fa_host_if``        Bucket, action and counter pointers of scrub reads   ``rtl/fa_scrubber.sv``
 ``fa_update_engine``     ``fa_acl_top``        Connects the engine's units                          ``rtl/fa_update_engine.sv``
-``fa_op_port``           ``fa_update_engine``  Command dispatch, operation port, occupancy          ``rtl/fa_op_port.sv``
+``fa_op_port``           ``fa_update_engine``  Turns, operation port, slot encoders, occupancy      ``rtl/fa_op_port.sv``
 ``fa_init_walker``       ``fa_op_port``        Clears the tables after reset                        ``rtl/fa_init_walker.sv``
+``fa_fix_queue``         ``fa_update_engine``  Fix queue, duplicate filter and hard-error table     ``rtl/fa_fix_queue.sv``
+``fa_fix_seq``           ``fa_update_engine``  Fix sequence: reads and write-backs of one entry     ``rtl/fa_fix_seq.sv``
 ``fa_cmd_exec``          ``fa_update_engine``  Routes the commands that are not rule commands       ``rtl/fa_cmd_exec.sv``
 ``fa_table_cmd``         ``fa_cmd_exec``       Table and raw commands, unknown opcodes              ``rtl/fa_table_cmd.sv``
 ``fa_meter_cmd``         ``fa_cmd_exec``       Counter, policer and DSCP map commands               ``rtl/fa_meter_cmd.sv``
 ``fa_rule_seq``          ``fa_update_engine``  Insert, delete and modify action                     ``rtl/fa_rule_seq.sv``
 ``fa_insert_seq``        ``fa_rule_seq``       Steps of an insert from the plan to its status       ``rtl/fa_insert_seq.sv``
 ``fa_copy_walk``         ``fa_rule_seq``       Checks and changes the copies of one rule            ``rtl/fa_copy_walk.sv``
-``fa_rule_dir``          ``fa_update_engine``  Rule directory and copy links                        ``rtl/fa_rule_dir.sv``
+``fa_rule_dir``          ``fa_update_engine``  Rule directory, copy links, directory and link walk  ``rtl/fa_rule_dir.sv``
 ``fa_range_planner``     ``fa_update_engine``  Range expansion and checker reference counts         ``rtl/fa_range_planner.sv``
 ``fa_copy_gen``          ``fa_update_engine``  Partition ranking, copies and TCAM entries           ``rtl/fa_copy_gen.sv``
 ``fa_rule_image``        ``fa_copy_gen``       Gather image and slot and TCAM contents of a rule    ``rtl/fa_rule_image.sv``
@@ -53,25 +63,72 @@ Module                   Instantiated in       Function                         
 ``fa_bucket_summary``    ``fa_slot_placer``,   Free, movable and alternate slots of two buckets     ``rtl/fa_bucket_summary.sv``
                          ``fa_place_move``
 ``fa_tcam_space``        ``fa_op_port``        TCAM occupancy and lowest free entry and pair        ``rtl/fa_tcam_space.sv``
-``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S4                                      ``rtl/fa_lookup_front.sv``
+``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S5                                      ``rtl/fa_lookup_front.sv``
 ``fa_slot_arbiter``      ``fa_lookup_front``   Key handshake, credits, guard, S1 selection          ``rtl/fa_slot_arbiter.sv``
 ``fa_range_check``       ``fa_lookup_front``   16 range checkers                                    ``rtl/fa_range_check.sv``
 ``fa_key_builder``       ``fa_lookup_front``   Address lanes and common lane                        ``rtl/fa_key_builder.sv``
 ``fa_partition_index``   ``fa_lookup_front``   Partition set-up, gather and bucket hash             ``rtl/fa_partition_index.sv``
 ``fa_rule_bank``         ``fa_lookup_front``   One bank of 256 buckets, eight instances             ``rtl/fa_rule_bank.sv``
-``fa_slot_compare``      ``fa_lookup_front``   Match and parity of one slot, 32 instances           ``rtl/fa_slot_compare.sv``
-``fa_lookup_back``       ``fa_acl_top``        Stages S3 to S19 and the result port                 ``rtl/fa_lookup_back.sv``
+``fa_slot_compare``      ``fa_lookup_front``   Match of one decoded slot, 32 instances              ``rtl/fa_slot_compare.sv``
+``fa_lookup_back``       ``fa_acl_top``        Stages S3 to S20 and the result port                 ``rtl/fa_lookup_back.sv``
 ``fa_counter``           ``fa_lookup_back``    8,192 packet and byte counter pairs                  ``rtl/fa_counter.sv``
 ``fa_policer``           ``fa_lookup_back``    1,024 two-rate three-color meters, DSCP map          ``rtl/fa_policer.sv``
 ``fa_policer_refill``    ``fa_policer``        Refill of one bucket, two instances                  ``rtl/fa_policer_refill.sv``
 ``fa_policer_loop``      ``fa_policer``        Precompute and loop stage of the meter               ``rtl/fa_policer_loop.sv``
 ``fa_tcam``              ``fa_lookup_back``    128-entry overflow TCAM and its minimum tree         ``rtl/fa_tcam.sv``
-``fa_merge``             ``fa_lookup_back``    Lowest rule number over slots and TCAM               ``rtl/fa_merge.sv``
-``fa_action_table``      ``fa_lookup_back``    Action RAM, default and fail-safe actions, result    ``rtl/fa_action_table.sv``
-``fa_result_fifo``       ``fa_lookup_back``    24-entry result FIFO                                 ``rtl/fa_result_fifo.sv``
+``fa_merge``             ``fa_lookup_back``    Lowest rule number, lowest failing slots, bank mask  ``rtl/fa_merge.sv``
+``fa_action_table``      ``fa_lookup_back``    Action RAM and decoder, default and fail-safe        ``rtl/fa_action_table.sv``
+                                               actions, result, events and fix posts
+``fa_result_fifo``       ``fa_lookup_back``    25-entry result FIFO                                 ``rtl/fa_result_fifo.sv``
 ``fa_ram_sp``            several               Single-port RAM wrapper                              ``rtl/fa_ram_sp.sv``
 ``fa_ram_1r1w``          several               One-read one-write RAM wrapper                       ``rtl/fa_ram_1r1w.sv``
 ======================== ===================== ==================================================== ===========================
+
+Codes
+-----
+
+Every code is a linear Hsiao SECDED code. The check bits are the product of a
+check matrix and the data over GF(2). Every data column has odd weight of at
+least 3 and appears once, and check bit *j* has the unit column 1 << *j*, so
+an all-zero word is a codeword and the zeros that the init walker writes decode
+as clean. The columns are constant tables. ``rtl/gen/fa_ecc_matrix.py`` picks
+them, weight 3 first and each column so that the heaviest row stays as light as
+possible, and writes ``rtl/fa_ecc_matrix.svh`` (included by ``fa_pkg``), the
+reference model's header and the check matrices of the interface specification
+(section "Check matrices"). All three outputs are committed with the generator
+and say that they are generated. ``make lint`` checks that they equal a fresh
+run of the generator.
+
+================== ========== =========== ==============================================
+Word               Data bits  Check bits  Stored word
+================== ========== =========== ==============================================
+Rule slot          302        10          The 320-bit slot, check bits in 319:310
+Action word        31         7           ``{ecc, action}``, 38 bits
+Copy link          28         7           ``{ecc, link}``, 35 bits
+Directory entry    38         7           ``{ecc, entry}``, 45 bits
+Counter packets    65         8           ``{packet_ecc, sat_packets, packets}``, 73 bits
+Counter bytes      66         8           ``{byte_ecc, error, sat_bytes, bytes}``, 74 bits
+================== ========== =========== ==============================================
+
+The slot code covers slot bits 307:256 and 249:0. The reserved bits 309:308
+and 255:250 are stored as written and take no part in the code.
+
+``fa_secded_enc`` is an XOR tree per check bit over the data bits whose column
+sets it. ``fa_secded_dec`` recomputes the check bits with the encoder and takes
+the syndrome. A zero syndrome is clean. A syndrome equal to the column of a data
+bit flips that bit, and one equal to a unit column names a check bit. Both are
+corrected. Every other syndrome (even weight, or odd weight naming no column) is
+uncorrectable, and the data leaves the decoder as stored. Both modules take the
+data and check widths as parameters and stop elaboration for a pair that has no
+table. ``fa_pkg`` also gives small encoding functions (``ecc_encode_slot``,
+``ecc_check_action``, ``ecc_check_link``, ``ecc_check_dir`` and the two counter
+words) for engine code that encodes one word, and ``ecc_worse`` for the outcome
+of a counter pair, the worse of its two words.
+
+The decoder asserts that its outputs are known for known inputs, that it never
+gives the fourth status value, that it flips at most one data bit, that it
+changes no data unless it flips a bit, and that a nonzero syndrome of even
+weight is always uncorrectable.
 
 Pipeline
 --------
@@ -79,7 +136,7 @@ Pipeline
 A key accepted in cycle c0 is registered in the slot arbiter and occupies S1 in
 c1, S2 in c2 and so on. Through S3 every stage carries one ``fa_pipe_t`` (item
 kind, operation and lookup key). From S3 on, ``fa_lookup_back`` carries only a
-small item record (kind, operation kind, operation index, the low three bits of
+small item record (kind, operation kind, operation index, the low bits of
 ``word_mask``, frame length, DSCP and profile) next to the data that each unit
 produces.
 
@@ -93,38 +150,67 @@ S1      ``fa_slot_arbiter``              Selects the item for S1
 S1      ``fa_range_check``               Compares the selected field of each checker with its bounds
 S1      ``fa_key_builder``               Places the addresses in lanes 0 and 1 and fills the common lane
 S2      ``fa_partition_index``           Gathers 16 bits per partition and hashes them to two bucket indices
-S2      ``fa_rule_bank``                 Drives the macro address for a probe, a read, a write or an init step
-S3      ``fa_slot_compare``              Gates on state and kind, compares address, ports and small fields,
-                                         folds parity in 32-bit groups, and registers these partial results
+S2      ``fa_rule_bank``                 Drives the macro address for a probe, a read, a scrub read, a write
+                                         or an init step
+S3      ``fa_lookup_front``              Returns the stored buckets to the engine, decodes all 32 slots on the
+                                         macro outputs and registers the corrected slots and their outcomes
 S3      ``fa_tcam``                      Compares all 128 entries and pairs IPv6 entries on the even entry
-S4      ``fa_slot_compare``              Combines the partial results and the parity groups
-S4      ``fa_lookup_front``              Pairs IPv6 halves, flags errors on matching slots, registers candidates
+S4      ``fa_slot_compare``              Gates on state and kind, compares address, ports and small fields of
+                                         the corrected slot, and registers these partial results
+S4      ``fa_lookup_front``              Returns the decoded buckets to the engine
 S4      ``fa_tcam``                      Takes the minimum of each group of four entries
-S5      ``fa_merge``                     Reduces the 32 slot candidates to four, finds the lowest failing slot
+S5      ``fa_slot_compare``              Combines the partial results
+S5      ``fa_lookup_front``              Pairs IPv6 halves, flags corrected and uncorrectable slots (matching
+                                         slots for a key, every slot for a scrub read), registers candidates
 S5      ``fa_tcam``                      Reduces the 32 group minima to four candidates
-S6      ``fa_merge``                     Picks the winner of four slot and four TCAM candidates
-S6      ``fa_action_table``              Addresses the action RAM with the winner's action index
-S7      ``fa_action_table``              Checks the action word, picks the action, forms result and parity event
-S8-S19  ``fa_lookup_back``               Result register and an 11-stage delay line, pushed into the FIFO
+S6      ``fa_merge``                     Reduces the 32 slot candidates to four, finds the lowest corrected
+                                         and the lowest uncorrectable slot and the bank mask of the bucket post
+S6      ``fa_lookup_back``               Holds the four TCAM candidates one stage to meet the slot path
+S7      ``fa_merge``                     Picks the winner of four slot and four TCAM candidates
+S7      ``fa_action_table``              Addresses the action RAM with the winner, the scrub index or a read
+S8      ``fa_action_table``              Decodes the action word, picks the action, forms the result, one event
+                                         of each class and the fix posts
+S9      ``fa_lookup_back``               Result, events and fix posts registered and shown to the host
+                                         interface and the engine
+S9-S20  ``fa_lookup_back``               Result register and an 11-stage delay line, pushed into the FIFO
                                          with the color of the policer
-S8-S19  ``fa_policer``                   Meters the key in S8 and shows its color in S19 (see
+S9-S20  ``fa_policer``                   Meters the key in S9 and shows its color in S20 (see
                                          `Policer unit`_)
-S8-S14  ``fa_counter``                   Counts the hit of the result in S8, off the result path (see
+S9-S15  ``fa_counter``                   Counts the hit of the result in S9, off the result path (see
                                          `Counter unit`_)
-c20     ``fa_result_fifo``               ``result_valid_o`` for the key accepted in c0
+c21     ``fa_result_fifo``               ``result_valid_o`` for the key accepted in c0
 ======= ================================ =====================================================================
 
-The slot compare works on the macro outputs in S3 and registers only a few
-partial results per slot, so no bucket is held in flops. The slot parity is
-folded into ten 32-bit groups in S3, and only the ten group bits are registered
-and combined in S4.
+The latency is 21 cycles, one more than a compare on the macro outputs would
+need, because the syndrome of a 312-bit slot leaves no room for a compare in the
+cycle of the macro read. The decode stage registers the 32 corrected slots with
+their outcomes (10,304 flops), and the compare works on those registers in S4.
+Only its partial results are registered, so each slot is held in flops once.
+The TCAM keeps its compare and its writes in S3, and ``fa_lookup_back`` delays
+its four candidates by one stage, which costs less than carrying the key one
+stage further. The action word is decoded in S8, the stage in which the action
+is picked, so it adds no stage.
 
 Each reduction compares every pair of its inputs at once and selects the one
 candidate that is ahead of all others, so a stage costs one comparator delay
 and a one-hot select rather than a chain of comparator levels. Equal rule
 numbers are resolved by position: the lower input wins a tie, and the final
-pick in S6 places the four slot groups ahead of the four TCAM candidates, which
+pick in S7 places the four slot groups ahead of the four TCAM candidates, which
 gives the tie order of the interface specification ("Merge and priority").
+
+``fa_lookup_front`` asserts that the decoded bank return follows the stored one
+by exactly one cycle, that the outcomes of a scrub read and of an engine read
+are known, that an IPv6 key leaves no candidate on an odd slot and that a scrub
+read leaves no candidate at all. ``fa_merge`` asserts that a MORE bit is set
+only with its class, that the bank mask of the bucket post is set exactly with
+a corrected event and that a lookup posts at most one bank. ``fa_action_table``
+asserts that a fix post always comes with a corrected event, that an
+uncorrectable result never counts a hit, and that events come only from a
+lookup or a scrub read. The cover points of the lookup path count a corrected
+and an uncorrectable slot for a lookup and for a scrub read, a corrected even
+and odd IPv6 half and an uncorrectable IPv6 half, a corrected and an
+uncorrectable action word for a lookup and for a scrub read, and a slot error
+that meets an uncorrectable action word.
 
 Operations and where they write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -137,32 +223,42 @@ Operation            Source                 Stage    Unit                      D
 ==================== ====================== ======== ========================= =================================
 ``OP_RANGE_WRITE``   RAW_RANGE_WRITE        S1       ``fa_range_check``        ``fa_range_cfg_t`` (34 bits)
 ``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (146 bits)
-``OP_BANK_WRITE``    RAW_SLOT_WRITE         S2       ``fa_rule_bank``          Whole bucket (1,280 bits)
-``OP_BANK_READ``     RAW_SLOT_READ, WRITE   S2       ``fa_rule_bank``          Data returns in S3
-``OP_SCRUB``         Scrubber               S2       All eight banks           Parity report formed in S7
+``OP_BANK_WRITE``    RAW_SLOT_WRITE,        S2       ``fa_rule_bank``          Whole bucket (1,280 bits),
+                     placement, fixes                                          encoded by the operation port
+``OP_BANK_READ``     RAW_SLOT_READ,         S2       ``fa_rule_bank``          Stored data returns in S3,
+                     placement, fixes                                          decoded data in S4
+``OP_SCRUB``         Scrubber               S2, S7,  All eight banks, action   Events and fix posts formed in
+                                            S9       table, counters           S8, counter pair repaired in S9
+                                                                               to S14
 ``OP_TCAM_WRITE``    RAW_TCAM_WRITE         S3       ``fa_tcam``               Two entry images (1,024 bits)
 ``OP_TCAM_READ``     RAW_TCAM_READ          S3       ``fa_tcam``               Data returns in S4
-``OP_ACTION_WRITE``  WRITE_ACTION           S6       ``fa_action_table``       Action word with parity
-``OP_ACTION_READ``   READ_ACTION            S6       ``fa_action_table``       Data returns in S7
-``OP_DEFAULT_WRITE`` WRITE_DEFAULT          S7       ``fa_action_table``       ``fa_action_t`` (31 bits)
-``OP_COUNTER``       READ_CNT,              S8-S13   ``fa_counter``            ``fa_cnt_pair_t`` (131 bits),
-                     READ_CLEAR_CNT,                                           taken in S9, data returns in S12
-                     RAW_CNT_WRITE
-``OP_POLICER``       READ_POLICER,          S8-S19   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
-                     WRITE_POLICER                                             taken in S9, data returns in S19
-``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S8       ``fa_policer``            Pre-color in ``word_mask``
+``OP_ACTION_WRITE``  WRITE_ACTION, fixes    S7       ``fa_action_table``       Stored action word (38 bits)
+``OP_ACTION_READ``   READ_ACTION, fixes     S7       ``fa_action_table``       Stored and decoded word return in
+                                                                               S8
+``OP_DEFAULT_WRITE`` WRITE_DEFAULT          S8       ``fa_action_table``       ``fa_action_t`` (31 bits)
+``OP_COUNTER``       READ_CNT,              S9-S14   ``fa_counter``            ``fa_cnt_pair_t`` (131 bits) or
+                     READ_CLEAR_CNT,                                           the stored word (147 bits),
+                     RAW_CNT_WRITE,                                            taken in S9, data returns in S13
+                     RAW_CNT_READ,
+                     insert
+``OP_POLICER``       READ_POLICER,          S9-S20   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
+                     WRITE_POLICER                                             taken in S10, data returns in S20
+``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color in ``word_mask``
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
-                                            S6, S8   action table, counters,
+                                            S7, S9   action table, counters,
                                                      policers
 ==================== ====================== ======== ========================= =================================
 
 A write lands at the end of the stage given, except that a counter pair is
-written back in S13 and a policer's configuration in S9, its last update time
-in S11 and its token counts in S20. ``word_mask`` carries the policer
-operation (``fa_pol_op_e``) of ``OP_POLICER`` and the pre-color of
-``OP_DSCP_MAP``, whose ``index`` is the DSCP value. The rule directory, the
-range checker reference counts and the occupancy counts are not read by
-lookups, so the engine reads and writes them directly, outside the pipeline.
+written back in S14 and a policer's configuration in S10, its last update time
+in S12 and its token counts in S21. ``word_mask`` carries the counter
+operation (``fa_cnt_op_e``) of ``OP_COUNTER`` with the raw flag in bit 3, the
+policer operation (``fa_pol_op_e``) of ``OP_POLICER`` and the pre-color of
+``OP_DSCP_MAP``, whose ``index`` is the DSCP value. The index of ``OP_SCRUB``
+is the counter pointer of the scrubber, and the action word and the bucket are
+its low 11 and 8 bits. The rule directory, the copy links, the range checker
+reference counts and the occupancy counts are not read by lookups, so the
+engine reads and writes them directly, outside the pipeline.
 
 Sharing stage S1
 ~~~~~~~~~~~~~~~~
@@ -170,16 +266,17 @@ Sharing stage S1
 ``fa_slot_arbiter`` gives S1 to the key accepted in the previous cycle, or else
 to a waiting operation, or else to a scrub read, or else to a bubble. During
 the initialization the operation port carries the steps of the init walker, and
-no key or scrub read competes with them. A scrub read is the bucket of
-``fa_scrubber`` in all eight banks, built by the arbiter as an ``OP_SCRUB``
-operation.
+no key or scrub read competes with them. A scrub read is built by the arbiter
+as an ``OP_SCRUB`` operation from the index of ``fa_scrubber``, with the same
+bucket in all eight banks.
 
-Keys are admitted by credits. The arbiter starts with 24 credits (the FIFO
-depth), takes one at each key handshake and returns one at each result pop.
-``key_ready_o`` is a register loaded from the next credit count, the enable
-(CTRL.ENABLE and the end of the initialization) and the guard. Because the FIFO
-is as deep as the credit count, it cannot overflow, and the result side needs
-no path back to the key side other than through that register.
+Keys are admitted by credits. The arbiter starts with 25 credits
+(``ResultFifoDepth``, which is ``Latency`` + 4), takes one at each key handshake
+and returns one at each result pop. ``key_ready_o`` is a register loaded from
+the next credit count, the enable (CTRL.ENABLE and the end of the
+initialization) and the guard. Because the FIFO is as deep as the credit count,
+it cannot overflow, and the result side needs no path back to the key side other
+than through that register.
 
 The guard bounds the wait of an operation behind keys. A counter counts the
 consecutive cycles in which an operation is waiting. When a key is accepted in
@@ -207,22 +304,30 @@ macros are listed in ``rtl/fa_macros_sim.f``.
 Array                Words x bits  Wrapper             Macros
 ==================== ============= =================== ==========================================
 Rule bank (each)     256 x 1,280   ``fa_ram_sp``       5 ``fakeram7_256x256`` side by side
-Action table         2,048 x 32    ``fa_ram_sp``       1 ``fakeram7_2048x39``
-Rule directory       8,192 x 39    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
-Copy links           8,192 x 29    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
-Counter pairs        8,192 x 132   ``fa_ram_1r1w`` x 8 8 x 3 ``fakeregfile_128x64`` per bank
+Action table         2,048 x 38    ``fa_ram_sp``       1 ``fakeram7_2048x39``
+Rule directory       8,192 x 45    ``fa_ram_sp``       4 rows of 2 ``fakeram7_2048x39``
+Copy links           8,192 x 35    ``fa_ram_sp``       4 ``fakeram7_2048x39`` in rows
+Counter pairs        8,192 x 147   ``fa_ram_1r1w`` x 8 8 x 3 ``fakeregfile_128x64`` per bank
 Policer setup        1,024 x 113   ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x64``
 Policer last update  1,024 x 64    ``fa_ram_1r1w``     8 ``fakeregfile_128x64``
 Policer tokens       1,024 x 96    ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x64``
 Command queue        16 x 496      ``fa_ram_sp``       2 ``fakeram7_64x256`` side by side
-Completion queue     16 x 151      None (flops)        None
-Result FIFO          24 x 37       None (flops)        None
+Completion queue     16 x 152      None (flops)        None
+Result FIFO          25 x 37       None (flops)        None
 Overflow TCAM        128 x 464     None (flops)        None
 ==================== ============= =================== ==========================================
 
+The directory entry has 38 data bits and 7 check bits, which do not fit one
+39-bit macro, so the array is two macros wide. The other way out, an entry of
+32 data bits whose word fits one macro exactly, would need six bits fewer of
+directory state. The copy count (7 bits), the three range references (5 bits
+each), ``head`` (14 bits), ``profile`` and ``used`` leave none to spare. A
+counter pair is stored as two codewords, packets and bytes, and its 147 bits fit
+the three 64-bit columns of each row.
+
 The range checkers, partition set-up, default and fail-safe actions, the DSCP
-to pre-color map, the 128 TCAM links (28 bits each, without parity) and the
-occupancy counters of the engine are flops. Only the
+to pre-color map, the 128 TCAM links (28 bits each, without check bits) and the
+occupancy counters of the engine are flops and carry no code. Only the
 state field of the TCAM entries is reset, and the init walker clears the rest.
 
 Operation interface
@@ -239,35 +344,47 @@ Field           Bits   Use
 ``kind``        4      Operation kind
 ``bank_mask``   8      Banks that a bank read or write selects
 ``bucket``      8 x 8  Bucket index for each bank
-``index``       13     Rule number, action index, TCAM entry, checker, partition, default select
-                       or init step
+``index``       13     Rule number, action index, TCAM entry, checker, partition, default select,
+                       scrub index or init step
 ``word_mask``   8      TCAM words to write or read, bits 3:0 for the entry and 7:4 for the next
-                       one, or the counter operation (``fa_cnt_op_e``) of ``OP_COUNTER``
+                       one, or the counter operation (``fa_cnt_op_e``) and raw flag of
+                       ``OP_COUNTER``
 =============== ====== ============================================================================
 
 Write data does not travel with the operation. The engine drives it on one
 sideband bus (``op_wdata_o``, 1,280 bits), and each unit takes its bits from
-that bus at its write stage. After an operation is accepted, the engine loads a
+that bus at its write stage. The bus carries stored words: each writer of an
+action word, a directory or link word or an encoded counter pair computes the
+check bits itself. A bank write is encoded in one place, on the way to the bus.
+Its requester hands the operation port a bucket image and four ``keep`` bits.
+A slot whose keep bit is set is written exactly as given, stored check bits
+included, and every other slot gets fresh check bits from one of the four slot
+encoders of ``fa_op_port``. The requesters set a keep bit for an untouched
+uncorrectable slot and for every slot of a raw-mode write.
+
+After an operation is accepted, the engine loads a
 settle counter with ``OpSettleCycles`` (8) and takes no new operation or
 command until the counter has run out. After a write the bus is left unchanged
 in that time, so it is stable at least from S1 to S9 of the write. The next
 operation of a command enters S1 nine cycles after the previous one at the
 earliest. The init walker writes zeros, which each unit substitutes for the
-bus. The counter unit takes the pair of a raw counter write from the bus in S9,
-the last cycle of the window, and carries it in its own pipeline from there, so
-``OpSettleCycles`` stays at 8. The policer writes the configuration of a
-policer write into its RAM in S9 from the bus and keeps a copy for its own
-pipeline.
+bus. The counter unit takes the pair or stored word of a counter write from
+the bus with its request in S9, the last cycle of the window, and carries it in
+its own pipeline from there. The policer's setup write comes in S10, so
+``fa_lookup_back`` holds the bus of S9 in a register for it, and
+``OpSettleCycles`` stays at 8.
 
 Read data returns on dedicated ports, each with a valid flag: the addressed
-bucket of all eight banks in S3 (``bank_rd_valid``), one 128-bit TCAM word one
-cycle after S3 (``tcam_rd_valid``), the action word in S7
-(``action_rd_valid``), the counter pair with its flags in S12
-(``cnt_rd_valid``) and the two token counts of a policer in S19
-(``pol_rd_valid``). The engine waits for each in one state without a timeout.
-All returns but the counter's and the policer's fall inside the settle window.
-Those come after it, which costs a read those cycles and nothing else, because
-the engine issues nothing while it waits.
+bucket of all eight banks as stored in S3 (``bank_rd_valid``), the same buckets
+decoded one cycle later in S4 (``bank_dec_valid``, corrected data with the
+stored check bits in each slot's ``ecc`` field, and the outcome of every slot),
+one 128-bit TCAM word one cycle after S3 (``tcam_rd_valid``), the action word
+stored and decoded with its outcome in S8 (``action_rd_valid``), the counter
+pair with its outcome and its stored bits in S13 (``cnt_rd_valid``) and the two
+token counts of a policer in S20 (``pol_rd_valid``). The engine waits for each
+in one state without a timeout. All returns but the counter's and the policer's
+fall inside the settle window. Those come after it, which costs a read those
+cycles and nothing else, because the engine issues nothing while it waits.
 
 Host interface
 --------------
@@ -283,17 +400,21 @@ the reset release completes in the first cycle after it. PREADY is the AND of
 ``rst_ni`` and the synchronized reset. It drops as soon as ``rst_ni`` is
 asserted and rises with the release of the synchronizer, and while it is low no
 access commits. The read data is forced to 0 during reset. Events from the
-other units (parity events, counter saturation, guard slots, posted
-completions) are registered once before they reach the event counts and
-interrupt bits.
+other units (ECC events, hard errors, dropped fix posts, counter saturation,
+guard slots, posted completions) are registered once before they reach the
+event counts and interrupt bits.
 
-Two parity events can arrive in one cycle, one from a lookup or a scrub read
-(``par_event_i``) and one from the counter unit (``cnt_par_event_i``). The
-recording logic applies the lookup or scrub event to PAR_STATUS first and the
-counter event to the result, so the counter event only sets MORE when the
-other one was recorded. PAR_COUNT adds both, with one adder whose carry out
-saturates the count. ``counter_sat_i`` sets IRQ_STATUS.COUNTER_SAT, which
-software clears like the other event bits.
+Three events of each class (corrected and uncorrectable) can arrive in one
+cycle: one from a lookup or a scrub read, one from the counter unit and one
+from the directory and link walk. The recording logic first applies a clear of
+ECC_STATUS, then the three events in that order, so only the first of them can
+set VALID and record its source and address, and the others set MORE. The count
+of each class adds all three with one adder whose carry out saturates the
+count, and FIX_DROPS adds the two posts that can be dropped in one cycle in the
+same way. A hard error writes HARD_ADDR and sets IRQ_STATUS.HARD_ERROR.
+``counter_sat_i`` sets IRQ_STATUS.COUNTER_SAT, which software clears like the
+other event bits. CTRL.WALK_EN reaches the engine only once the initialization
+has ended.
 
 Command queue
 ~~~~~~~~~~~~~
@@ -320,72 +441,95 @@ pointer. The level bit IRQ_STATUS.CPL is the not-empty flag of the queue.
 Scrubber
 ~~~~~~~~
 
-``fa_scrubber`` holds the next bucket and the pass count shown in SCRUB_STATUS.
-Its request is CTRL.SCRUB_EN gated by the end of the initialization, and it
-advances by one bucket each time the arbiter grants a scrub read. The scrub
-read uses the parity checkers of the lookup path. S4 flags each slot with bad
-parity, in any state, and the merge and the action table report the lowest
-failing slot with source scrub.
+``fa_scrubber`` holds one 13-bit index and the pass count. Its request is
+CTRL.SCRUB_EN gated by the end of the initialization, and the index advances by
+one each time the arbiter grants a scrub read. The three pointers of the
+interface specification are bits of that index: the counter pair is the whole
+index, the action word its low 11 bits and the bucket its low 8 bits, which is
+why they always advance together and all start at 0. SCRUB_STATUS shows the
+bucket and the passes, and SCRUB_POS the action and counter pointers. A pass
+ends when the bucket wraps from 255 to 0, which increments PASSES and sends
+``scrub_wrap_o`` to the engine, where it clears the hard-error table. The
+next pass count is kept in a register, so the grant only selects it.
+
+A scrub read uses the decoders of the lookup path. S5 flags every slot of the
+bucket in any state, S6 finds the lowest corrected and the lowest uncorrectable
+slot and the banks that hold a corrected slot, and S8 decodes the action word
+and forms one event of each class, a bucket post with that bank mask and an
+action post. The counter pair of the scrub read enters the counter unit in S9
+as ``CNT_SCRUB``.
 
 Counter unit
 ------------
 
 ``fa_counter`` holds the 8,192 counter pairs in one RAM word per rule number,
 read and written back by a pipeline that takes one request per cycle.
-``fa_lookup_back`` makes the request in S8 from the item there: the hit of a
-result with ``hit`` = 1, an ``OP_COUNTER`` operation or an ``OP_INIT`` step,
-which clears the pair at its index. Hits and operations therefore meet the
-counters in S1 order, and the result latency does not change.
+``fa_lookup_back`` makes the request in S9 from the item there: the hit of a
+result with ``hit`` = 1, an ``OP_COUNTER`` operation, an ``OP_SCRUB`` read
+(``CNT_SCRUB`` on the scrubber's counter pointer) or an ``OP_INIT`` step, which
+clears the pair at its index. Hits, operations and scrub reads therefore meet
+the counters in S1 order, and the result latency does not change.
 
-A stored word is ``{parity, fa_cnt_pair_t}`` (132 bits) with even parity.
+A stored word (``fa_cnt_word_t``, 147 bits) is two codewords.
 
-================= ====== ============================================
-Field             Bits   Content
-================= ====== ============================================
-``parity``        131    Parity bit, the XOR of all 132 bits is 0
-``sat_packets``   130    Sticky packet saturation flag
-``sat_bytes``     129    Sticky byte saturation flag
-``parity`` flag   128    Sticky parity error flag
-``bytes``         127:64 Byte count
-``packets``       63:0   Packet count
-================= ====== ============================================
+================= ======= ============================================
+Field             Bits    Content
+================= ======= ============================================
+``byte_ecc``      146:139 Check bits of the byte word
+``error``         138     Sticky error flag
+``sat_bytes``     137     Sticky byte saturation flag
+``bytes``         136:73  Byte count
+``packet_ecc``    72:65   Check bits of the packet word
+``sat_packets``   64      Sticky packet saturation flag
+``packets``       63:0    Packet count
+================= ======= ============================================
 
 Operations
 ~~~~~~~~~~
 
-================== ============ ========================================= ===============
-Operation          Reads word   Writes back                               Returns
-================== ============ ========================================= ===============
-``CNT_HIT``        Yes          Counts plus 1 and ``frame_len``,          ..
-                                saturated, flags updated
-``CNT_READ``       Yes          The pair, with the parity flag set when   Pair and flags
-                                the word was bad
-``CNT_READ_CLEAR`` Yes          Zero pair, flags clear                    Pair and flags
-``CNT_CLEAR``      No           Zero pair, flags clear                    ..
-``CNT_WRITE``      No           Counts and saturation flags from the      ..
-                                bus, parity flag clear, parity bit
-                                inverted when the flip bit is set
-================== ============ ========================================= ===============
+Every operation that reads the word decodes both codewords, and the outcome of
+the pair is the worse of the two. The operations that record an outcome
+(``CNT_HIT``, ``CNT_READ``, ``CNT_READ_CLEAR`` and ``CNT_SCRUB``) count on from
+the corrected pair, or from the stored pair when it is uncorrectable, set the
+error flag for an uncorrectable pair, report one event of the outcome with the
+rule number, and write the result back re-encoded.
 
-Every operation writes its pair back, so a word found with bad parity is
-rewritten with good parity by the operation that found it, which also reports
-it.
+================== ============ ========================================= ====================
+Operation          Reads word   Writes back                               Returns
+================== ============ ========================================= ====================
+``CNT_HIT``        Yes          Counts plus 1 and ``frame_len``,          ..
+                                saturated, flags updated, re-encoded
+``CNT_READ``       Yes          The pair, re-encoded                      Pair, outcome
+``CNT_READ_CLEAR`` Yes          Zero pair, flags clear                    Pair, outcome
+``CNT_SCRUB``      Yes          The pair, re-encoded                      ..
+``CNT_RAW_READ``   Yes          The stored bits as found                  Stored word, outcome
+``CNT_CLEAR``      No           Zero pair, flags clear                    ..
+``CNT_WRITE``      No           Encoded: the pair from the bus,           ..
+                                re-encoded. Raw: the stored word from
+                                the bus as given
+================== ============ ========================================= ====================
+
+A clear and an encoded write replace the pair without reading it and record
+nothing. A raw read changes nothing, so it writes back the bits it found,
+uncorrectable ones included.
 
 Stages
 ~~~~~~
 
-Stage C\ *n* of the counter is S(8 + *n*) of the lookup pipeline.
+Stage C\ *n* of the counter is S(9 + *n*) of the lookup pipeline.
 
 ====== ======= ====================================================================
 Stage  Cycle   Work
 ====== ======= ====================================================================
-C0     S8      Request, RAM read for the operations that read the word
-C1     S9      RAM data and its parity, forwarding from C4 to C6, raw write data
-C2     S10     Forwarding from C3 and C4, low 32-bit adds
-C3     S11     Forwarding of the high halves and flags from C4, high adds, saturation
-C4     S12     Read return, ``sat_o`` and the parity event, the pair to store
-C5     S13     RAM write from the bank write register
-C6     S14     Copy of C5 for forwarding only
+C0     S9      Request and write data, RAM read for the operations that read the word
+C1     S10     Decode of the RAM word or of a raw write's word, forwarding from C4 to C6
+C2     S11     Forwarding from C3 and C4, low 32-bit adds
+C3     S12     Forwarding of the high halves and flags from C4, high adds, saturation,
+               error flag
+C4     S13     Read return, ``sat_o`` and the events, the pair to store and its check
+               bits
+C5     S14     RAM write from the bank write register
+C6     S15     Copy of C5 for forwarding only
 ====== ======= ====================================================================
 
 Each 64-bit add is split at bit 32. C2 adds the low halves (1 to the packet
@@ -393,7 +537,8 @@ count, the frame length to the byte count) and registers the sums and carries.
 C3 adds each carry to its high half. A count saturates in C3 when the high add
 carries out or the whole sum is 2\ :sup:`64`-1, and it is then replaced by
 2\ :sup:`64`-1. A hit sets the saturation flag of a count that saturates, and
-``sat_o`` pulses when that flag was clear.
+``sat_o`` pulses when that flag was clear. The two encoders sit in C4, on the
+pair that C4 leaves, so the word of C5 goes to the macros from registers.
 
 Forwarding
 ~~~~~~~~~~
@@ -405,7 +550,7 @@ the word compares its rule number with every stage ahead and takes the value
 of the nearest operation of the same rule, in three places:
 
 * C1 takes the pair left by C4, C5 or C6, whichever is nearest, in place of the
-  RAM data.
+  decoded RAM data.
 * C2 takes the whole pair left by C4 and, with priority, the low sums of C3.
   The rule comparisons for C2 are made a cycle earlier in C1.
 * C3 takes the high halves and flags left by C4 when the operation directly
@@ -416,10 +561,18 @@ ahead finds its saturation in the same cycle. When it saturates, C4 keeps a
 flag per count, and the operation behind it uses 2\ :sup:`64`-1 as its input
 count in C3. A carry out of the low half travels with its own operation, so
 the operation behind sees the high half of its predecessor with the carry
-already added. A read-and-clear or a clear ahead forwards a zero pair. A raw
-write ahead with the flip bit set forwards its pair with a bad parity mark, so
-the operation behind reports the parity error as if it had read the stored
-word.
+already added. A read-and-clear or a clear ahead forwards a zero pair.
+
+A forwarded pair comes with the outcome of the word that its operation leaves
+stored, as a read of the array would find it. An operation that records writes
+a fresh codeword, so it forwards the outcome clean. A raw write is decoded in
+C1, where it is written into the pipeline, and forwards its decoded pair and
+the decoder's outcome, so the first recording operation behind it records the
+event once, as if it had read the stored word. A raw read forwards the outcome
+of the bits that it found and writes back. An operation whose data comes from
+forwarding drops the outcome of the stale RAM word with its data, so an error
+is recorded only by the operation that took it from the array. A raw read in
+the window returns the stored bits of the latest write ahead of it.
 
 RAM banks
 ~~~~~~~~~
@@ -428,8 +581,8 @@ The RAM is eight ``fa_ram_1r1w`` banks of 1,024 words, 24 macros each, chosen
 by the top three bits of the rule number. Each bank has its own write address
 and data register, loaded only for writes to that bank. One register for all
 192 macros would drive each write data bit into 64 macro pins, and synthesis
-timed that load alone at about 0.6 ns over the 1.74 ns cycle. The read data of the bank read in C0 is
-selected in C1.
+timed that load alone at about 0.6 ns over the 1.74 ns cycle. The read data of
+the bank read in C0 is selected and decoded in C1.
 
 Checks
 ~~~~~~
@@ -437,20 +590,25 @@ Checks
 The unit asserts that a read returns the pair last written for its rule, that
 a hit adds exactly one packet below the top and never lowers the byte count,
 that saturation flags stay set and are only newly set at 2\ :sup:`64`-1, that
-a read meeting a write of its word never uses the RAM data, and that a clear
-writes a zero word. The first checks compare against a shadow copy of every
-pair written, kept in simulation only. The cover points count forwarding from
-each stage, a carry in flight and a saturation in flight.
+a read meeting a write of its word never uses the RAM data, that a clear
+writes a zero word, that every word written back re-encoded is a codeword, and
+that no operation records an error that an operation ahead has already
+recorded. These checks compare against a shadow copy of every pair written,
+kept in simulation only. The cover points count forwarding from each stage, a
+carry in flight, a saturation in flight, a corrected and an uncorrectable
+event, forwarding from a raw write with an error, a forwarded operation that
+drops a stale word's outcome, and a scrub that repairs a pair.
 
 ``dv/unit/counter/tb_counter.sv`` is the unit testbench (``make -C dv
 unit-counter``, also run by ``make -C dv test``). It first writes, hits,
 reads and clears every pair by address, then clears all pairs, runs
 the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at every
-distance from 0 to 5, carries across bit 32, saturation in flight and parity
-flips, and then 200,000 random cycles of all five operations on four rules,
-back to back. A plain 64-bit saturating reference in the testbench checks every
-read, saturation pulse and parity event in its cycle. The same testbench also
-runs at the reduced sizes of the layouts (``unit-counter-2048`` and
+distance from 0 to 5, carries across bit 32, saturation in flight, raw writes
+with one and two flipped bits followed by every operation at every distance,
+and then 200,000 random cycles of all operations on four rules, back to back. A plain
+64-bit saturating reference with its own decoder in the testbench checks every
+read, saturation pulse and event in its cycle. The same testbench also runs at
+the reduced sizes of the layouts (``unit-counter-2048`` and
 ``unit-counter-1024``), where each pass of the address sweep reaches a pair
 through another rule number that maps to it.
 
@@ -458,27 +616,27 @@ Policer unit
 ------------
 
 ``fa_policer`` keeps the 1,024 meters in three RAMs and takes one request per
-cycle. ``fa_lookup_back`` makes the request in S8 from the item there: the
+cycle. ``fa_lookup_back`` makes the request in S9 from the item there: the
 meter of a key whose carried action (rule, default or fail-safe) has
 ``policer_en`` = 1, an ``OP_POLICER`` read or write, an ``OP_DSCP_MAP`` write,
 or an ``OP_INIT`` step below 1,024, which clears the policer. The color of a
-key leaves the unit in S19, in the cycle in which the key's result is pushed
+key leaves the unit in S20, in the cycle in which the key's result is pushed
 into the FIFO, and is placed into the result there. Every other result is
 pushed with the color 0 (none) that the policer shows for a cycle without a
-meter, so the latency stays at 20.
+meter, so the latency stays at 21.
 
 ================= =================================== ========= =========================================
 RAM               Word                                Read      Written
 ================= =================================== ========= =========================================
-Setup             ``fa_pol_cfg_t`` (113 bits)         S9        S9, by writes (from the bus) and clears
-Last update       64-bit time                         S9        S11, by meters, writes and clears
-Tokens            ``fa_pol_tokens_t`` (Tc, Tp)        S16       S20, by meters, writes and clears
+Setup             ``fa_pol_cfg_t`` (113 bits)         S10       S10, by writes (bus of S9) and clears
+Last update       64-bit time                         S10       S12, by meters, writes and clears
+Tokens            ``fa_pol_tokens_t`` (Tc, Tp)        S17       S21, by meters, writes and clears
 ================= =================================== ========= =========================================
 
 A policer read writes nothing, so it leaves the meter exactly as later keys
 would have found it. The setup is read and written in the same stage, so it
 needs no forwarding. The DSCP map is 64 two-bit flops, read by meters and
-written by ``OP_DSCP_MAP`` in S8. Its entry goes with the request, and the
+written by ``OP_DSCP_MAP`` in S9. Its entry goes with the request, and the
 color-aware bit decides in the loop stage whether it is used.
 
 Time
@@ -486,39 +644,39 @@ Time
 
 A free-running 64-bit counter is counted in two 32-bit halves. The high half
 steps when the low half wraps, from a carry registered one cycle early, so no
-carry chain is longer than 32 bits. Every request samples it in S10, so the
-time of an item is its S1 cycle plus nine, and an operation *d* slots
+carry chain is longer than 32 bits. Every request samples it in S11, so the
+time of an item is its S1 cycle plus ten, and an operation *d* slots
 behind another on the same policer has an elapsed time of exactly *d*. The
 counter is reset to 0 and does not wrap in service.
 
 Stages
 ~~~~~~
 
-Stage P\ *n* of the policer is S(8 + *n*) of the lookup pipeline.
+Stage P\ *n* of the policer is S(9 + *n*) of the lookup pipeline.
 
 ====== ======= =========================================================================
 Stage  Cycle   Work
 ====== ======= =========================================================================
-P0     S8      Request, DSCP map read or write, RAM address registers
-P1     S9      Setup RAM read or write, last update read
-P2     S10     Time sampled, time minus last update in four 16-bit pieces, setup taken
+P0     S9      Request, DSCP map read or write, RAM address registers
+P1     S10     Setup RAM read or write, last update read
+P2     S11     Time sampled, time minus last update in four 16-bit pieces, setup taken
                from the RAM or from the copy of a write
-P3     S11     New last update written, pieces joined, elapsed time clamped at
+P3     S12     New last update written, pieces joined, elapsed time clamped at
                2\ :sup:`32`-1
-P4     S12     32 partial products of each rate and the elapsed time reduced to a sum
+P4     S13     32 partial products of each rate and the elapsed time reduced to a sum
                and a carry word by eight levels of full adders
-P5     S13     Sum and carry added in 16-bit chunks, the upper chunks for both carries
+P5     S14     Sum and carry added in 16-bit chunks, the upper chunks for both carries
                in, three times each rate in two halves
-P6     S14     Carries passed up through the chunks, product above 2\ :sup:`48` flagged
-P7     S15     Nearest operation ahead on the same policer found, refill taken from the
+P6     S15     Carries passed up through the chunks, product above 2\ :sup:`48` flagged
+P7     S16     Nearest operation ahead on the same policer found, refill taken from the
                product, from a multiple of the rate or saturated
-P8     S16     Refill minus burst, refill minus length and burst minus length, token
+P8     S17     Refill minus burst, refill minus length and burst minus length, token
                read
-P9     S17     Base tokens taken from the RAM or a forwarding copy
-P10    S18     Loop stage: tests of the tokens against burst and length, color and
+P9     S18     Base tokens taken from the RAM or a forwarding copy
+P10    S19     Loop stage: tests of the tokens against burst and length, color and
                outcome of each bucket
-P11    S19     Color, tokens added up from the held outcome, read data
-P12    S20     Token write from the copy register
+P11    S20     Color, tokens added up from the held outcome, read data
+P12    S21     Token write from the copy register
 ====== ======= =========================================================================
 
 The elapsed time fits 32 bits when the high half of the difference, after its
@@ -640,9 +798,12 @@ Update engine
 hands it to one of two sequencers. ``fa_cmd_exec`` runs the table, raw,
 counter and policer commands and answers unknown opcodes. ``fa_rule_seq`` runs
 INSERT, DELETE and MODIFY_ACTION with the placement units. Around them
-``fa_op_port`` holds the dispatch, the operation port, the occupancy counts and
-the init walker, so that ``fa_update_engine`` only connects the units and each
-of them can be laid out on its own.
+``fa_op_port`` holds the dispatch and the engine's turns, the operation port
+with its slot encoders, the occupancy counts and the init walker, so that
+``fa_update_engine`` only connects the units and each of them can be laid out
+on its own. Between commands the engine repairs what lookups and scrub reads
+found corrected (``fa_fix_queue`` and ``fa_fix_seq``) and walks the directory
+and the copy links (``fa_rule_dir``).
 
 ======================== ====================================================================
 Module                   Function
@@ -654,29 +815,48 @@ Module                   Function
 ``fa_insert_seq``        Insert steps from the plan to the status, with the clean-up walks
 ``fa_copy_walk``         One walk of a rule's copy list, checking each copy and applying one
                          change to it
-``fa_rule_dir``          Rule directory and copy links
+``fa_rule_dir``          Rule directory and copy links, their decoders and encoders, and the
+                         directory and link walk
 ``fa_range_planner``     Range expansion, checker sharing and reference counts
 ``fa_copy_gen``          Partition ranking, the copies of a partition and the TCAM entries,
                          with ``fa_rule_image``
 ``fa_slot_placer``       Every bucket read-modify-write of placement, with
                          ``fa_place_search``, ``fa_place_move`` and
                          ``fa_bucket_summary`` (see `Placing a copy`_)
-``fa_op_port``           Command dispatch, owner arbitration, the registered operation port,
-                         the settle window, read returns, occupancy and the completion mux
+``fa_op_port``           Command dispatch and turns, owner arbitration, the registered
+                         operation port with its four slot encoders, the settle window, read
+                         returns, occupancy and the completion mux
+``fa_fix_queue``         Fix posts, duplicate filter, the eight queue entries and the
+                         hard-error table
+``fa_fix_seq``           Reads and write-backs of the oldest fix
 ``fa_tcam_space``        TCAM used-entry bitmap, TCAM_OCC, lowest free entry and pair
 ``fa_init_walker``       Clears the tables and the directory after reset
 ======================== ====================================================================
 
-The engine pops a command when the initialization has ended, neither sequencer
-is busy, the settle counter is 0 and the completion queue has room. The
+The engine pops a command when the initialization has ended, no command, fix or
+walk step is in progress, the settle counter is 0, the completion queue has room
+and the command has the turn (see `Turns`_). The
 placement opcodes start ``fa_rule_seq`` and every other opcode starts
 ``fa_cmd_exec``. Each sequencer presents exactly one completion and is idle
 again once the queue has taken it, so the two are never busy together.
 
+Turns
+~~~~~
+
+Commands, fixes and walk steps share the engine by turns, in the fixed order
+command, fix, walk step. A turn is given only while none of the three is in
+progress, and the requester after the one served last goes first. A requester
+without work passes its turn, and so does a command while the completion queue
+is full, so repair and the walk go on behind a full completion queue. The fix
+queue asks for a turn while it holds an entry, and the walk while CTRL.WALK_EN
+is 1 and the directory is idle. A command that can start therefore waits at
+most one fix and one walk step after the previous command, which the assertion
+``CmdPassedAtMostTwice`` checks. No turn is given during the initialization.
+
 Operation port
 ~~~~~~~~~~~~~~
 
-Four units request pipeline operations. The engine grants the port to one of
+Five units request pipeline operations. The engine grants the port to one of
 them at a time and keeps the settle rule: after an operation is accepted, no
 operation is offered for ``OpSettleCycles`` (8) cycles, and the owner's write
 data stays on ``op_wdata_o`` for that time.
@@ -684,6 +864,8 @@ data stays on ``op_wdata_o`` for that time.
 ==================== ============================================== =========================
 Requester            Operations                                     Read data it takes
 ==================== ============================================== =========================
+``fa_fix_seq``       ``OP_BANK_READ``, ``OP_BANK_WRITE`` of one     Bank, action
+                     bank, ``OP_ACTION_READ``, ``OP_ACTION_WRITE``
 ``fa_slot_placer``   ``OP_BANK_READ``, ``OP_BANK_WRITE``            Bank
 Range planner        ``OP_RANGE_WRITE`` through a one-entry buffer  None
 ``fa_rule_seq``      ``OP_BANK_READ``, ``OP_TCAM_WRITE``,           Bank, TCAM
@@ -693,20 +875,27 @@ Range planner        ``OP_RANGE_WRITE`` through a one-entry buffer  None
                                                                     counter, policer
 ==================== ============================================== =========================
 
+Only one of the fix sequencer and the command units has work at a time, because
+fixes run between commands.
+
 When the settle counter is 0 and no unit holds the port, the engine takes the
 first requester in the order of the table as the owner. That unit then owns the
 port until its operation is accepted and the settle window has passed. The
 operation reaches the pipeline from registers: in the cycle after the owner is
 taken, the engine copies its operation into ``port_op_q``, and from the next
 cycle on it offers that copy on ``op_o``. The write data bus is a register that
-follows the owner's write data one cycle behind. The owner keeps its request
+follows the owner's write data one cycle behind, through the four slot
+encoders when the operation is a bank write. The owner's ``keep`` bits pass
+with the data, and a slot whose bit is clear gets its ``ecc`` field from
+``slot_data()`` of the slot as given. The owner keeps its request
 and write data unchanged until acceptance and through the settle window, so
-both copies equal its own (assertion ``PortHoldsOwnerOp``), and the owner's
+both copies equal its own, encoded (assertion ``PortHoldsOwnerOp``), and the owner's
 ready is the acceptance, the cycle in which the operation enters S1. An
 operation therefore enters S1 two cycles after it is first requested at the
 earliest, and no requester's state reaches the S1 select or the writes that
 land in S1 in the same cycle. The bank, TCAM and action reads return inside
-the settle window, so a read valid goes only to the owner. Counter and policer
+the settle window, the decoded bank return included, so a read valid goes only
+to the owner. Counter and policer
 reads return after it, and only ``fa_cmd_exec`` makes them. The policer read
 data is registered once more in ``fa_lookup_back`` before it leaves for the
 engine.
@@ -749,8 +938,8 @@ Insert
 At the pop ``fa_rule_seq`` decodes the 15 argument words into ``fa_rule_t``
 (``rule_o``) and captures RANGE_LIMIT, and both stay unchanged until the
 completion. The planner and the copy generator read them there. It checks the
-arguments, reads the directory entry and, when the entry is free and its parity
-is good, starts ``fa_insert_seq``, which runs the remaining steps and returns
+arguments, reads the directory entry and, when the entry is free and not
+uncorrectable, starts ``fa_insert_seq``, which runs the remaining steps and returns
 the status and the error of the insert. The steps follow the interface
 specification ("Rule insertion").
 
@@ -758,23 +947,23 @@ specification ("Rule insertion").
 Step Work                                                           Ends with
 ==== ============================================================== =========================
 1    Check the prefix lengths and range bounds of the held rule     BAD_ARG
-2    Directory READ of the rule number                              PARITY (DIRECTORY),
+2    Directory READ of the rule number                              ECC (DIRECTORY),
                                                                     RULE_EXISTS
 3    Planner plan                                                   NO_RANGE
 4    Directory WRITE with ``used`` set, the plan's checkers and no
      copies
 5    Copy generator rank
-6    For each copy of the best untried partition: placer            PARITY (DIRECTORY)
+6    For each copy of the best untried partition: placer            ECC (DIRECTORY)
      PLACE_COPY, then directory PREPEND of the new slot
-7    A copy not placed: clean-up walk, then step 4 again and the    PARITY
+7    A copy not placed: clean-up walk, then step 4 again and the    ECC
      next partition
 8    No partition left: one planner retry, and when a range moved,
      steps 4 to 7 again
 9    TCAM: one entry or even and odd pair per combination, written  TABLE_FULL,
-     pending at the lowest free place, then PREPEND                 PARITY (DIRECTORY)
-10   Verify walk from ``head``, then a clean-up walk when it fails  PARITY
+     pending at the lowest free place, then PREPEND                 ECC (DIRECTORY)
+10   Verify walk from ``head``, then a clean-up walk when it fails  ECC
 11   ``OP_COUNTER`` with ``CNT_CLEAR`` for the rule
-12   Valid walk from ``head``, then a rollback walk when it fails   PARITY
+12   Valid walk from ``head``, then a rollback walk when it fails   ECC
 ==== ============================================================== =========================
 
 While the placer carries out a relocation it reports each move before its
@@ -791,7 +980,7 @@ meets any error, no further partition and no TCAM is tried. When the verify
 walk fails, a clean-up walk clears the pending copies, and when the valid walk
 fails, a rollback walk clears every copy, valid ones included. In all three
 cases the checkers are released, the entry is freed and the insert completes
-with PARITY, unless the walk does not start from its entry (see below). The
+with ECC, unless the walk does not start from its entry (see below). The
 error of a failed partition's clean-up walk is that walk's own. After a failed
 verify or valid walk, the sequencer keeps that walk's error and replaces it
 only when the clean-up or rollback walk stops at a LINK or MISMATCH error. The
@@ -799,8 +988,8 @@ SLOT errors of that second walk are dropped, as the interface specification
 requires ("Completing an insert").
 
 The PREPEND of step 6 or 9 and the MOVE of one of the rule's own copies read
-the rule's entry again. When that entry fails its parity, which only an upset
-during the insert can cause, the insert completes with PARITY, kind DIRECTORY
+the rule's entry again. When that entry is uncorrectable, which only an upset
+during the insert can cause, the insert completes with ECC, kind DIRECTORY
 and the rule number. A MOVE that finds the entry failing is acknowledged with
 ``PLACE_CLEAR`` on ``place_req_op``, which stops the placer's path: the next
 step writes the bucket that the copy left without putting anything in, so the
@@ -809,15 +998,15 @@ pending copies and the checkers are left as they are, because the entry that
 names the checkers cannot be trusted.
 
 Each walk of steps 7, 10 and 12 reads the entry again with its directory FIRST
-(see `Copy list walks`_). When that read fails its parity, the walk does not
+(see `Copy list walks`_). When that read is uncorrectable, the walk does not
 start and returns DIRECTORY with the rule number, which replaces any error of a
-failed check. The insert then completes at once with PARITY and leaves the
+failed check. The insert then completes at once with ECC and leaves the
 entry, the checkers and every copy as they are, pending or valid. A rollback
 that does not start therefore leaves the copies ahead of the failing one valid,
 and the rule stays installed behind a failing entry. The counter pair has
 already been cleared when the valid walk or its rollback finds the entry
 failing. A failed insert frees its entry only after a clean-up or rollback walk
-that read the entry with good parity, or, for TABLE_FULL, over the entry that
+that read the entry without an uncorrectable error, or, for TABLE_FULL, over the entry that
 step 4 wrote last, which no later step reads.
 
 Placing a copy
@@ -835,9 +1024,11 @@ those of ``fa_place_move``, so the engine sees one requester.
 
 One ``fa_bucket_summary`` inside ``fa_place_move`` condenses every bucket that
 either unit reads: free slots, movable IPv4 residents and IPv6 pairs, and the
-alternate bucket of every slot. While ``fa_place_move`` is idle it summarizes
+alternate bucket of every slot. It works on the decoded return, one cycle after
+the stored one. An uncorrectable slot is never free or movable, and a corrected
+slot is an ordinary slot. While ``fa_place_move`` is idle it summarizes
 the reads of the search, for the partition that the placer names. The bank
-select and the parity trees end in flops there, so no decision of the search or
+select and the summary logic end in flops there, so no decision of the search or
 of a write shares a cycle with the macro outputs. They are also the largest
 logic of placement, which is why the two units share them.
 
@@ -863,8 +1054,9 @@ Path      For each move the slot, pair bit and rule number, the 5 buckets   108
 
 With the look mask, the candidate being read and the state, the search holds
 about 390 flops. Synthesis of the placer with both units and the summary
-(``make synth-fa_slot_placer``) gives 2,975 µm² of standard cells, 2,676 flops
-and a worst setup slack of 143 ps at the slow corner and 575 MHz.
+(``make synth-fa_slot_placer``) gives 2,623 µm² of standard cells, 2,681 flops
+and a worst setup slack of 118.8 ps with an ideal clock at the slow corner and
+575 MHz.
 
 A level is worked in two phases. In the look phase the search takes the
 candidates in order. For each one it reads the candidate's own bucket and its
@@ -910,7 +1102,7 @@ The assertion ``ReadsBounded`` of ``fa_place_search`` checks the 848 reads
 after A and B in every test of ``make test``.
 
 An operation is followed by the settle window of ``OpSettleCycles`` (8). The
-bank data returns in S3 and its summary two cycles later, and the search picks
+decoded bank data returns in S4 and its summary two cycles later, and the search picks
 and offers its next read within the window, so it makes one read every 9
 cycles when no key is waiting. The worst case is then
 about 849 × 9 = 7,641 cycles for the search and 90 more for the execution, or
@@ -941,7 +1133,11 @@ the resident of move *j* − 1 (or the new copy in step 0) is put in at the lowe
 free slot or pair. After the write the unit reports the move on ``move_*`` and
 waits for ``move_ready_i``, which ``fa_rule_seq`` gives after the directory's
 MOVE. The bucket image is loaded from the read of the same step, so no write is
-built from an image older than the last write to that bucket.
+built from an image older than the last write to that bucket. The image holds
+each slot's corrected data, its stored bits and its outcome. The write sets the
+keep bit of every untouched slot that was read uncorrectable, so that slot goes
+back exactly as stored, and every other slot, a moved copy included, is
+encoded from its corrected data.
 
 ================== === ====================================================================
 Port               Dir Function
@@ -956,8 +1152,9 @@ Port               Dir Function
 ================== === ====================================================================
 
 The read of each step checks the resident that moves in against the search,
-using the copy carried from the bucket it leaves. It must still be a movable resident of its kind with good parity and the rule
-number that the search saw, and bucket *j* must have room for it once its own
+using the copy carried from the bucket it leaves. It must still be a movable
+resident of its kind that is not uncorrectable and has the rule number that the
+search saw, and bucket *j* must have room for it once its own
 resident is out. When the check fails, bucket *j* is still written without its
 own resident, which completes the move begun by the step before, and the path
 is abandoned there. The resident taken out is cleared without a check, because
@@ -969,22 +1166,24 @@ the path in the same way at the next step, whatever that step's check gives.
 The assertions of ``fa_place_move`` check every bank write against the bucket
 read before it.
 
-=========================== ==================================================================
-Assertion                   Property
-=========================== ==================================================================
-``MakeBeforeBreak``         A slot that held a copy changes only when that copy was written
-                            into its new bucket by the previous step
-``UntouchedSlotsKept``      Every slot that the step does not change is written back bit for
-                            bit
-``PathBucketWrittenOnce``   Each bucket of a path is written at most once
-``PathBucketsDistinct``     The buckets of a path differ within each bank
-``BadParityNeverRewritten`` A slot with bad parity is only cleared, by a delete or as a
-                            resident taken out, or, once the resident that left it stands
-                            whole in its new bucket, given the next copy of the path
-``ChangedSlotParityGood``   Every changed slot that is not cleared has good parity
-``NewCopyPending``          The new copy is written pending
-``OccDeltaMatches``         The occupancy change equals the change of used slots
-=========================== ==================================================================
+================================ ================================================================
+Assertion                        Property
+================================ ================================================================
+``MakeBeforeBreak``              A slot that held a copy changes only when that copy was written
+                                 into its new bucket by the previous step
+``UntouchedSlotsKept``           Every slot that the step does not change is written back bit for
+                                 bit
+``PathBucketWrittenOnce``        Each bucket of a path is written at most once
+``PathBucketsDistinct``          The buckets of a path differ within each bank
+``UncorrectableNeverRewritten``  An uncorrectable slot is written back as stored, or only
+                                 cleared, by a delete or as a resident taken out, or, once the
+                                 resident that left it stands whole in its new bucket, given the
+                                 next copy of the path
+``ChangedSlotEncoded``           Every changed slot is written with its keep bit clear, so that
+                                 it is encoded
+``NewCopyPending``               The new copy is written pending
+``OccDeltaMatches``              The occupancy change equals the change of used slots
+================================ ================================================================
 
 The same section holds the invariants of the request in flight. They are
 written as clocked assertions of one expression, because the proof of
@@ -1010,8 +1209,7 @@ Invariant                   Holds
 ``ImageAsRead``             Until it is built, the write image is the bucket as read
 ``ImageAsPlanned``          The image written is the bucket as read, changed only by the plan
 ``CarryAsRead``             The carried copy is the resident as read, or the new copy, and
-                            after planning it names the bucket it left with its parity formed
-                            again
+                            after planning it names the bucket it left
 ``PlanMatchesRead``         A copy goes only into a free slot or a slot taken out, and a
                             single-copy request changes only its own slots
 ``SummaryOfRead``           The summary used by the plan is that of the buckets read
@@ -1026,8 +1224,7 @@ path of up to four moves that the search can return make before break, with
 any grant delay from the engine and with a stop at any move. The proof follows one resident or IPv6 pair,
 picked anywhere at the start of each request, and lets every other slot read
 as any value, so it covers every resident without a model of the banks. It
-shows that a resident leaves its slot only when its whole copy, with good
-parity, already stands in its alternate bucket, that a live copy of every
+shows that a resident leaves its slot only when its whole copy already stands in its alternate bucket, that a live copy of every
 resident stands in every cycle (an IPv6 pair as a whole), that only the slots
 of the path's moves and free slots that take a copy change, that every bucket
 is written once from a read of it with no operation in between, and that a
@@ -1039,7 +1236,7 @@ gives the wrapper, its assumptions, the lemmas and the run times.
 Delete and modify action
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both start with a directory READ. A failing entry ends the command with PARITY
+Both start with a directory READ. An uncorrectable entry ends the command with ECC
 (kind DIRECTORY, the rule number as address) and a free entry with
 RULE_NOT_FOUND. Otherwise ``fa_rule_seq`` runs a check walk and then a write
 walk over the copy list. When the check walk stops at a LINK or MISMATCH error,
@@ -1047,34 +1244,38 @@ the command completes with that error and nothing has been written. When the
 write walk stops, which only an upset between the two walks can cause, the
 command completes with that error, and the directory entry and the checkers are
 left as they are. Both walks read the entry again at their start, and a walk
-that finds it failing does not start. The command then completes with PARITY,
+that finds it uncorrectable does not start. The command then completes with ECC,
 kind DIRECTORY and the rule number, and nothing has been written, because the
 check walk writes nothing. Otherwise delete writes the entry to 0 and releases
-the checkers named by the entry. Both complete with PARITY and the lowest
-failing slot when any slot copy failed its parity, and with DONE otherwise.
-Modify action leaves an IPv6 pair with a failing half unwritten, both halves.
+the checkers named by the entry. Both complete with ECC and the lowest
+uncorrectable slot when any slot copy was uncorrectable, and with DONE
+otherwise. Modify action leaves an IPv6 pair with an uncorrectable half
+unwritten, both halves. A corrected entry, link word or slot is used as
+corrected, as if it were clean, and the command writes it encoded.
 
 Copy list walks
 ~~~~~~~~~~~~~~~
 
 ``fa_copy_walk`` starts with a directory FIRST, which reads the entry again and
-gives the head, the copy count and the entry's parity, and then takes one NEXT
-per copy. NEXT returns the link word of the current copy with its parity and
+gives the head, the copy count and the entry's outcome, and then takes one NEXT
+per copy. NEXT returns the corrected link word of the current copy with its
+outcome and
 moves the directory's walk to the next copy, so every copy's link word is read,
 the last one's included. For each copy the walker reads the copy's bucket (one
 ``OP_BANK_READ``) or word 2 of its TCAM entry and of the odd entry of a pair,
 keeps the copy's one or two slots, and compares rule number, kind and state as
-stored, whatever the slot's parity. The checks run in a registered cycle of
-their own after the capture, so the 320-bit parity trees and the 32-to-1 slot
-select never share a cycle.
+corrected (as stored for an uncorrectable slot). The walker takes the decoded
+return. The checks run in a registered cycle of their own after the capture, so
+the 32-to-1 slot select never shares a cycle with them.
 
-A walk does not start from an entry that fails its parity. The directory then
+A walk does not start from an uncorrectable entry. The directory then
 starts no walk (``walk_valid_o`` stays 0), and the walker stops in its first
 step with DIRECTORY and the rule number, before any copy is read or written.
 The sequencers read the entry at the start of each command, so only an upset
 during the command can bring this about.
 
-Every walk checks the list's form on each link word with good parity, before
+Every walk checks the list's form on each link word that is not uncorrectable,
+before
 the copy is read. The walker keeps the address of the copy before and the
 number of copies visited. The copy at ``head`` must have ``prev_valid`` 0,
 every later one ``prev_valid`` 1 and ``prev`` equal to the address before, and
@@ -1106,10 +1307,11 @@ rollback walk accepts either. An odd address of an IPv6 copy and an address
 above 127 in a TCAM list are mismatches. A copy that fails the content check
 reports MISMATCH even when its link word also fails, because the link is only
 trusted once the copy is the rule's. The verify and turn-valid walks check the
-address, the link parity and the list's form but not the contents. The verify
-walk checks the slot parity of each bank copy from its read, and the turn-valid
-walk relies on the placer, which refuses ``PLACE_MAKE_VALID`` on a failing
-half and returns it in ``addr_o``.
+address, the link word's outcome and the list's form but not the contents. The
+verify walk checks the outcome of each bank copy from its read, and the
+turn-valid
+walk relies on the placer, which refuses ``PLACE_MAKE_VALID`` on an
+uncorrectable half and returns it in ``addr_o``.
 
 Every write of a walk goes through the placer, which reads the bucket again
 and writes it whole, or is a TCAM write of the walker. Nothing else writes a
@@ -1121,14 +1323,18 @@ change in the same cycle.
 Directory and links
 ~~~~~~~~~~~~~~~~~~~
 
-``fa_rule_dir`` holds the 8,192 directory entries (``fa_dir_entry_t``, 39 bits)
-and the 8,192 slot link words (``fa_link_t``, 29 bits) in single-port RAMs and
-the 128 TCAM links in flops. Entries and slot links carry even parity, which the
-directory computes on every write. It checks the parity of every word it reads
-and never writes fresh parity over a word that failed. It takes one request at
-a time. ``fa_cmd_exec`` uses READ, WRITE, LINK_READ and LINK_WRITE for the raw
-commands (ARG0 bit 24 is the parity flip of both raw writes, and a TCAM link
-ignores it), and ``fa_rule_seq`` uses the rest.
+``fa_rule_dir`` holds the 8,192 directory entries (``fa_dir_word_t``, 38 data
+bits and 7 check bits) and the 8,192 slot link words (``fa_link_word_t``, 28
+data bits and 7 check bits) in single-port RAMs and the 128 TCAM links in flops,
+which have no code. It decodes every word it reads and encodes every word it
+writes. A corrected word is used as corrected and behaves as a clean one, with
+no report and no event, and the next write of the word is encoded from it. An
+uncorrectable word is never written over with fresh check bits. It takes one
+request at a time. ``fa_cmd_exec`` uses READ, WRITE, LINK_READ and LINK_WRITE
+for the raw commands (ARG0 bit 24 is the raw mode of both raw writes, which
+stores the given check bits, and a TCAM link ignores it), and ``fa_rule_seq``
+uses the rest. Between requests it makes the steps of the directory and link
+walk (see `Directory and link walk`_).
 
 =========== ========================================= ==========================================
 Request     Used for                                  Result kept
@@ -1146,17 +1352,18 @@ LINK_READ   RAW_LINK_READ                             ``link_o``, ``link_ok_o``
 LINK_WRITE  RAW_LINK_WRITE
 =========== ========================================= ==========================================
 
-A FIRST sets ``walk_valid_o`` only for an installed entry with copies that
-passes its parity, so a NEXT never follows a failing entry. A PREPEND over a
-failing entry writes nothing, and the old head's link is patched only when it
-passes its parity. A MOVE reads the entry and the moved copy's link word and
-writes that word to the new slot as it was read. When the word fails its
-parity, it keeps its bad parity there and nothing else of the list is written,
-and the placer's move goes on. Otherwise the neighbours that pass their parity
-are pointed at the new slot, and ``head`` follows when the entry passes. Both
-PREPEND and MOVE return the entry's parity in ``entry_ok_o``. Neighbours are
-followed only for an installed entry with a bank list, because the link RAM is
-never initialized and a freed copy leaves its stale link behind.
+A FIRST sets ``walk_valid_o`` only for an installed entry with copies that is
+not uncorrectable, so a NEXT never follows a failing entry. A PREPEND over an
+uncorrectable entry writes nothing, and the old head's link is patched only
+when it is not uncorrectable. A MOVE reads the entry and the moved copy's link
+word and writes that word to the new slot. When the word is uncorrectable, it
+is copied bit for bit with its stored check bits, nothing else of the list is
+written, and the placer's move goes on. Otherwise the word is written encoded
+from its corrected data, the neighbours that are not uncorrectable are pointed
+at the new slot, and ``head`` follows when the entry is not uncorrectable. Both
+PREPEND and MOVE report in ``entry_ok_o`` whether the entry is usable.
+Neighbours are followed only for an installed entry with a bank list, because a
+freed copy leaves its stale link behind.
 
 Table, raw, counter and policer commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1184,11 +1391,12 @@ State                     Work
 ``ST_ISSUE``              Presents the operation, goes on when the engine accepts it
 ``ST_WAIT_READ``          Loads the returning read data into the image register
 ``ST_PATCH``              Writes the new word into the held slot
-``ST_PARITY``             Sets the slot's parity bit from the registered image and issues the
+``ST_COUNT``              Counts the slot's change of state for the occupancy and issues the
                           bucket write
-``ST_EXTRACT``            Selects the requested slot word and checks the slot's parity
+``ST_EXTRACT``            Selects the requested slot word as stored and takes the slot's
+                          outcome for the flags
 ``ST_DIR_REQ``            Sends a directory or link READ or WRITE
-``ST_DIR_WAIT``           Waits for the directory and captures a read with its parity flag
+``ST_DIR_WAIT``           Waits for the directory and captures a read with its outcome
 ``ST_DONE``               Presents the completion until the queue takes it
 ========================= ==========================================================================
 
@@ -1197,21 +1405,31 @@ uses and the 128 bits of ARG1 to ARG4. The partition set-up needs ARG1 to
 ARG8, so it is loaded into the image register at the start instead.
 
 A raw slot write is a bank read followed by a bank write of the whole bucket.
-The three other slots go back bit for bit as they were read, parity included,
-and the written slot gets parity over its new 320 bits, inverted when the flip
-bit is set. No other command can write the bank in between, because the engine
-runs one command at a time.
+In raw mode (ARG0 bit 24) the image is the stored bucket, only the given word
+changes, check bits included, and every keep bit is set, so a planted error in
+any other word or slot survives. In encoded mode the image is the decoded
+bucket, whose corrected data carries the stored check bits, and the slot
+written is encoded anew. The other slots keep their bits when they are
+uncorrectable and are encoded from their corrected data otherwise. The
+occupancy counts the written slot by its state as lookups decode it, so a raw
+write whose planted error reaches the state field counts the corrected state.
+No other command or fix can write the bank in between, because the engine runs
+one command or one fix at a time.
 
 ``fa_meter_cmd`` runs the same sequence without the patch and directory states
-(``ST_PREP``, ``ST_ISSUE``, ``ST_WAIT_READ``, ``ST_DONE``). Its 131-bit data
+(``ST_PREP``, ``ST_ISSUE``, ``ST_WAIT_READ``, ``ST_CHECK``, ``ST_DONE``). Its 131-bit data
 register holds the write data and then the read data of the command. The
 counter commands issue one ``OP_COUNTER`` operation each, with the rule
 number in ``index`` and the counter operation in ``word_mask``. RAW_CNT_WRITE
 places ``fa_cnt_pair_t`` in the data register: the packet
 count from ARG1 and ARG2, the byte count from ARG3 and ARG4, and ARG0 bits 17,
-18 and 16 as the two saturation flags and the parity flip. READ_CNT and
-READ_CLEAR_CNT wait for the pair and complete with it in the data words and
-its flags in the completion flags.
+18 and 19 as the two saturation flags and the error flag. In raw mode (ARG0 bit
+16) it places the stored word instead, with the check bits of ARG5, and sets
+the raw flag in bit 3 of ``word_mask``. READ_CNT and READ_CLEAR_CNT wait for
+the pair and complete with it in the data words. The UNCORRECTABLE flag is the
+error flag of the pair read or an uncorrectable outcome, and CORRECTED a
+corrected outcome. RAW_CNT_READ (``CNT_RAW_READ``) takes the stored word, and
+``ST_CHECK`` decodes the selected word from the data register for its flags.
 
 The policer commands issue one operation each. READ_POLICER sends
 ``OP_POLICER`` with ``POL_READ`` and completes with ``{16'b0, Tp, 16'b0, Tc}``
@@ -1240,12 +1458,107 @@ policer *i* when *i* is below 1,024, bucket *i* of all eight banks when *i* is
 below 256, and TCAM entry *i* when *i* is below 128. A policer clear writes a
 zero setup and zero tokens, and the step's time as last update, which no
 request can tell from zero because both rates are zero. The second walk writes a
-free entry into each of the 8,192 directory words, one per cycle, through the
-init port of ``fa_rule_dir``. The walker is busy until both walks have ended,
+free entry into each of the 8,192 directory words and a zero into each of the
+8,192 link words, one address per cycle, through the init port of
+``fa_rule_dir``. Zero words are codewords of every code, so the cleared tables
+decode as clean. The walker is busy until both walks have ended,
 which takes 8,192 cycles. The last counter clears are still in the pipeline
 then, and every key and operation that follows them sees the cleared pairs.
 While the walker is busy, its operations take the place of engine operations
-on the operation port, and the engine pops no command.
+on the operation port, and the engine gives no turn. The scrubber, the fix
+queue and the walk start only when it has ended, with their pointers at 0,
+because before then they would read words that the walker has not written and
+could write re-encoded garbage back behind it.
+
+Fix queue
+~~~~~~~~~
+
+``fa_fix_queue`` takes at most one bucket post and one action post per cycle
+from ``fa_lookup_back``. The posts arrive late in their S9 cycle, so they are
+registered once and classified in the next cycle, and posts made while the
+initialization runs are dropped there. An address is a bucket index with a mask
+of banks, or an action index. Each post is taken through these checks in order:
+
+1. A post is stale when it names the fix in flight, or an address that a fix
+   wrote less than ``PostDistance`` (7) cycles before. The item that made it
+   entered S1 before that write, so it saw the old word. The banks that the fix
+   covers are removed from a bucket post, and a post with no bank left, or a
+   stale action post, is dropped as a duplicate.
+2. A post that names an address of the hard-error table is not queued. When the
+   entry has not been reported in this pass, the post records a hard error and
+   marks the entry. Otherwise it is dropped silently.
+3. A bucket post whose index an entry holds ORs its banks into that entry, and an
+   action post whose index an entry holds is dropped.
+4. Any other post takes a free entry, the bucket post first. A post that finds
+   no free entry is dropped and counted, and ``fix_drop_o`` gives the number of
+   posts dropped in the cycle, which FIX_DROPS adds up.
+
+The eight entries form a FIFO in flops, and the fix sequencer takes the oldest.
+A post that meets the head in the cycle in which the head is taken merges into
+it and goes along with the fix, because the sequencer takes the bank mask one
+cycle after the start. The merge is on the registered post and the pop only
+selects, so the pop stays off the classification.
+
+The hard-error table holds up to eight addresses, in the order added, each with
+the banks that its fix wrote. A fix that wrote adds its address when the table
+has room. The table is cleared by ``scrub_wrap_i``, the end of a scrub pass, and
+an address added in that cycle is kept as the first entry of the new pass. A
+bucket post names an entry when the index is equal and a bank is shared, and the
+oldest such entry decides. A bucket post and an action post can both record a
+hard error in one cycle, so the hard errors wait in a queue of four and leave
+one a cycle on ``hard_event_o``.
+
+Fixes
+~~~~~
+
+``fa_fix_seq`` runs one fix a turn. For a bucket entry it takes the banks of the
+mask from the lowest up. For each bank it reads the bucket in that bank alone
+(``OP_BANK_READ`` with one bank in the mask) and waits for the decoded return.
+When a slot of the bucket is still corrected, it writes the bucket back from the
+decoded return, with the keep bit of every uncorrectable slot set, so that
+corrected slots are re-encoded, clean slots come back as they were and
+uncorrectable slots keep their stored bits. Otherwise it writes nothing and goes
+to the next bank. For an action entry it reads the action word and writes it
+back re-encoded, with its own encoder, when it is still corrected. A fix makes
+no event and no post, because its reads are engine operations, which post
+nothing.
+
+A fix reports each write and its end to the fix queue, with the banks written
+(``written_o``) and whether the action word was written, for the fence and the
+hard-error table. The read of a fix always finds the word that the last command
+left, because no command runs during a fix and only the engine writes the banks
+and the action table, so a fix never carries stale data over a command's write.
+The worst fix is a bucket corrected in all eight banks, 8 reads and 8 writes, or
+16 operations.
+
+Directory and link walk
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``fa_rule_dir`` holds the walk pointer (WALK_STATUS.NEXT) and its pass count. A
+walk step is granted only while the directory is idle and no request waits. It
+reads directory entry *p* and the link word of slot address *p*, decodes both,
+writes back re-encoded each that is corrected and leaves an uncorrectable word
+as it is. The step reports at most one corrected event (directory with the rule
+number *p*, else link with the slot address *p*, MORE when both) and one
+uncorrectable event in the same way, and then advances the pointer, counting a
+pass when it wraps after 8,191. A step takes one directory request, so it ends
+before the next command gets its turn, and a copy walk in progress is not
+disturbed by it, because steps come only between commands.
+
+Engine images
+~~~~~~~~~~~~~
+
+Every engine bank read returns the stored buckets in S3 and the decoded buckets
+with each slot's outcome in S4. The units that build bank writes
+(``fa_place_move``, ``fa_table_cmd``, ``fa_copy_walk`` through the placer and
+``fa_fix_seq``) keep an image of the bucket with each slot's corrected data, its
+stored bits and its outcome. A slot that the command changes is encoded by the
+operation port. An untouched slot goes back exactly as stored when it is
+uncorrectable and in every raw-mode write, and is encoded from its corrected
+data otherwise. The decoded return carries the stored check bits in each slot's
+``ecc`` field, and for an uncorrectable slot its data is the stored data, so an
+image loaded from it alone holds the stored bits of every slot that must keep
+them. Engine reads make no events and no posts.
 
 Completion bounds
 ~~~~~~~~~~~~~~~~~
@@ -1261,8 +1574,11 @@ write, the decisions of the search) are allowed 16 cycles more, so each
 operation counts 90 cycles. Each directory request counts 32 cycles, and the
 steps that issue neither (argument checks, the planner's expansion, ranking,
 copy generation and read returns) are allowed 4,096 cycles per command. The
+turns can put one fix and one walk step ahead of a command (see `Turns`_). The
+worst fix takes 16 operations (see `Fixes`_), or 1,440 cycles, and a walk step
+one directory request, or 32 cycles, so every bound grows by 1,472 cycles. The
 bound of a command with *N* operations and *D* directory requests is therefore
-90\ *N* + 32\ *D* + 4,096 cycles.
+90\ *N* + 32\ *D* + 4,096 + 1,472 cycles.
 
 A walk visits at most ``copies`` copies of the directory entry, which is 127
 at most. An insert links at most 64, but an upset or a raw write can raise the
@@ -1299,9 +1615,9 @@ Total                                                          276,717     2,320
 ================================= ========== ========= ======================
 Command                           Operations Directory Bound (cycles)
 ================================= ========== ========= ======================
-INSERT                               276,717     2,320 24,982,866 (43.4 ms)
-DELETE, MODIFY_ACTION                    638       258 69,772
-Every other opcode                         2         1 4,308
+INSERT                               276,717     2,320 24,984,338 (43.5 ms)
+DELETE, MODIFY_ACTION                    638       258 71,244
+Every other opcode                         2         1 5,780
 ================================= ========== ========= ======================
 
 A walk that finds its entry failing issues only its FIRST and ends the command,
@@ -1338,17 +1654,32 @@ a LINK or MISMATCH error, that a walk visits no more copies than the entry's
 copies, and that a walk whose entry fails at its start visits no copy, writes
 nothing and reports DIRECTORY with the rule number. ``fa_insert_seq`` checks
 that the copies placed in a partition match ``part_copies`` and belong to the
-ranked partition, that a placer move never meets its done, that PARITY always
+ranked partition, that a placer move never meets its done, that ECC always
 carries an error, that an insert that found its own entry failing ends without
 releasing a checker or writing the entry, that a walk that does not start ends
 the insert in the same way, and that a placer stopped at such a move reports
-its copy as not placed. ``fa_rule_dir`` asserts that a failing entry or link
-word is never written over, that a failing moved link is copied as read and
+its copy as not placed. ``fa_rule_dir`` asserts that an uncorrectable entry or
+link word is never written over, that a failing moved link is copied as read and
 followed no further, and that no walk starts from a failing entry.
 ``fa_cmd_exec`` asserts that at most one of its units is busy and that the port
 and the completion follow the unit that received the command. ``fa_tcam_space``
 checks TCAM_OCC against its bitmap and that every reported free entry and pair
 is free.
+
+``fa_op_port`` asserts that at most one command, fix or walk step is given a
+turn in a cycle, that fixes and walk steps run only between commands and never
+during the initialization, that a fix issues operations only while it runs, that
+the keep bits hold with the write data through the settle window, and that a
+command that can start loses at most two turns in a row. ``fa_fix_queue``
+asserts that no two entries hold the same address, that the count matches the
+valid entries, that the queue and the hard-error table never overflow, that
+nothing is queued or marked during the initialization, that only the head is
+taken, that an entry always names work, and that each post merges into or hits
+at most one entry. ``fa_fix_seq`` asserts that it reads one bank at a time,
+that the decoded return follows the stored one by one cycle, that an
+uncorrectable slot of the image equals the stored slot and that its bank mask
+only shrinks. ``fa_rule_dir`` asserts that a walk step is granted only when the
+directory is idle and that its events come only from a step.
 
 Extending the block
 -------------------
@@ -1361,8 +1692,8 @@ that issues operations becomes one more requester of the operation port in
 ``fa_op_port``. It must keep its request and write data stable until the
 operation is accepted, keep the write data for the settle window, and take read
 data only while it owns the port. A bucket write must always be built from an
-image that holds the bucket as last written, with the untouched slots and their
-stored parity carried back.
+image that holds the bucket as last written, with the keep bits set for the
+untouched uncorrectable slots, so that they go back as stored.
 
 The latency is fixed by ``Latency`` in ``fa_pkg``, and the assertion
 ``FixedLatency`` checks the cycle of every FIFO push. The policer's depth is
@@ -1389,6 +1720,19 @@ synchronizer stays untimed. The constraints hold no other exception. ``make synt
 the synthesis script, its settings and what makes its figure move between runs
 of nearly the same RTL.
 
+Decode stage
+~~~~~~~~~~~~
+
+The slot decode in S3 is the longest lookup path. It starts at the clock of a
+bank macro (about 0.22 ns to its outputs), forms the 10-bit syndrome of a slot
+over about 128 inputs per check bit, compares it with 302 data columns and 10
+unit columns and ends in the outcome register ``s4_status_q`` of the slot. The
+correction itself is one XOR per data bit behind the column match and ends in
+the registered slot. ``make synth-fa_lookup_front``
+gives this stage a worst setup slack of +47.1 ps with an ideal clock and +41 ps
+by the layout estimate, at the slow corner and 575 MHz, on the path from the
+outputs of a bank macro to ``s4_status_q``.
+
 Update paths
 ~~~~~~~~~~~~
 
@@ -1412,67 +1756,12 @@ The policer loop keeps its registers. P11 forms both candidate sums from the
 held operands and picks one after the adders, as described in section "Loop
 stage", which takes the outcome registers off the front of the adders.
 
+
 Results
 ~~~~~~~
 
-Synthesis builds to its layout estimate with paths between registers
-lengthened by 5%, and the estimate figures below include that margin. The
-slacks with an ideal clock are timed against the clock of the constraints
-alone. The same sources give the same netlist on every run, and seeds 1 and 2
-draw the cells anew, as an edit of the text does.
-
-===== ==== ================ ================ ============== ============== =======
-Run   Seed Ideal clock (ps) Estimate (ps)    Cell area      TCAM area      Ratio
-                                             (um2)          (um2)
-===== ==== ================ ================ ============== ============== =======
-1     0    +96.1            +42              62,113.7       38,575.1       1.61
-2     0    +96.1            +42              62,113.7       38,575.1       1.61
-3     0    +96.1            +42              62,113.7       38,575.1       1.61
-4     1    +95.6            +49              62,195.8       38,648.7       1.61
-5     2    +96.1            +73              62,182.5       38,736.8       1.61
-===== ==== ================ ================ ============== ============== =======
-
-The cell area excludes the macros, and the ratio is to the TCAM synthesized on
-its own, whose limit is 4. On the TCAM run alone the estimate leaves +2 ps and
-the ideal clock +195.4 ps in runs 1 to 3. Before these changes the same target
-gave -61.0 ps with an ideal clock, +59 ps by the estimate and 61,842.9 um2.
-
-The worst path of each unit in run 1, with an ideal clock:
-
-======================================= ====== ==========================================================================================================================================================================
-Unit                                    Slack  Path
-                                        (ps)
-======================================= ====== ==========================================================================================================================================================================
-u_lookup_back.u_policer                 +96.1  ``u_lookup_back.u_policer.p1_cfg_addr_q[0]`` to ``u_lookup_back.u_policer.p1_cfg_addr_q[0]``
-u_update_engine.u_range_planner         +128.3 ``u_update_engine.u_range_planner.count_index_q[1]`` to ``u_update_engine.u_range_planner.ref_count_q[14][12]``
-u_lookup_back.u_policer.u_loop          +162.4 ``u_lookup_back.u_policer.u_refill_p.f_refill_q[24]`` to ``u_lookup_back.u_policer.u_loop.pre_p_q[98]``
-u_update_engine.u_copy_gen              +181.6 ``u_update_engine.u_copy_gen.cursor_q[2]`` to ``u_update_engine.u_copy_gen.span_q[16]``
-u_lookup_back.u_tcam                    +208.0 ``u_lookup_front.s3_kind_q[0]`` to ``u_lookup_back.u_tcam.high_q[82][384]``
-u_host_if.u_regs                        +209.1 ``u_host_if.u_regs.par_event_q[16]`` to ``u_host_if.u_regs.par_count_q[13]``
-u_update_engine.u_slot_placer           +223.0 ``u_update_engine.u_slot_placer.step_q[0]`` to ``u_update_engine.u_slot_placer.occ_delta_q[1]``
-u_lookup_back.u_policer.u_refill_c      +232.4 ``u_lookup_back.u_policer.u_refill_c.b_rate_q[31]`` to ``u_lookup_back.u_policer.u_refill_c.c_sum_q[31]``
-u_lookup_back.u_policer.u_refill_p      +237.2 ``u_lookup_back.u_policer.u_refill_p.b_elapsed_q[12]`` to ``u_lookup_back.u_policer.u_refill_p.c_sum_q[25]``
-u_lookup_back                           +240.3 ``u_lookup_back.u_policer.u_loop.held_c_q[120]`` to ``u_lookup_back.pol_rdata_q[46]``
-u_update_engine.u_slot_placer.u_search  +270.3 ``u_update_engine.u_slot_placer.u_search.level_side_q[0]`` to ``u_update_engine.u_slot_placer.u_search.saved_q[0]``
-u_lookup_back.u_counter                 +272.3 ``u_lookup_back.u_counter.c2_same2_q`` to ``u_lookup_back.u_counter.c3_lo_bytes_q[31]``
-u_lookup_front.u_rule_bank.u_ram        +312.3 ``u_lookup_front.u_partition_index.cfg_q[2][65]`` to ``u_lookup_front.g_bank[5].u_rule_bank.u_ram.g_macros.g_row[0].g_col[0].g_256x256.u_macro/addr_in[2]``
-u_lookup_back.u_action_table.u_ram      +324.3 ``u_lookup_back.u_tcam.cand_q[0][13]`` to ``u_lookup_back.u_action_table.u_ram.g_macros.g_row[0].g_col[0].g_2048x39.u_macro/addr_in[0]``
-u_host_if.u_cpl_queue                   +325.5 ``u_update_engine.u_range_planner.state_q[0]`` to ``u_host_if.u_cpl_queue.entry_q[9][147]``
-u_host_if.u_cmd_queue                   +328.6 ``apb_psel_i`` to ``u_host_if.u_cmd_queue.rd_ptr_q[3]``
-u_update_engine.u_slot_placer.u_summary +359.6 ``u_update_engine.u_slot_placer.part_q[1]`` to ``u_update_engine.u_slot_placer.u_summary.raw_parity_ok_q[1]``
-u_update_engine.u_cmd_exec              +368.4 ``u_host_if.u_cpl_queue.wr_ptr_q[0]`` to ``u_update_engine.u_cmd_exec.image_q[893]``
-u_lookup_back.u_merge                   +377.6 ``u_lookup_front.cand_rule_q[30][2]`` to ``u_lookup_back.u_merge.group_q[79]``
-top                                     +379.0 ``u_lookup_back.u_result_fifo.rd_ptr_q[4]`` to ``result_o[10]``
-u_lookup_front.u_slot_compare           +382.7 ``u_lookup_front.g_bank[2].u_rule_bank.u_ram.g_macros.g_row[0].g_col[3].g_256x256.u_macro/clk`` to ``u_lookup_front.g_bank_compare[2].g_slot[2].u_slot_compare.addr_ok_q``
-======================================= ====== ==========================================================================================================================================================================
-
-Every other unit has more than 400 ps. The worst figure is a structural one.
-``p1_cfg_addr_q`` of ``fa_policer`` drives the address pins of the
-configuration RAM and its own hold multiplexer, and the ideal timing leaves
-that net unbuffered. It does not move with the seed. The registers that close
-the policer loop (``pick_c_q``, ``pick_p_q``, ``base_q``, ``held_c_q`` and
-``held_p_q``) keep at least 187 ps in run 1, 107 ps in run 4 and 179 ps in
-run 5. The loop showed -35.6 ps before these changes.
-
+``make synth`` writes the slack of every unit, the standard-cell area without
+the macros and its ratio to the TCAM synthesized on its own, whose limit is 4,
+to ``build/synth/report.txt``. The README gives the figures of the current RTL.
 The layouts are made unit by unit, some at reduced sizes, and the README
 gives their results at both corners.
