@@ -7,11 +7,24 @@ and resets in mid-operation, and the timing and area budgets. Rows DR-1 to
 DR-13 come from the review of the first plan, rows SR-1 to SR-3 from a
 second review of the fixed plan, rows PR-1 to PR-10 from a review of the
 rule placement once the specification fixed it completely, and rows ER-1 to
-ER-8 from a review of the parity on directory entries and copy links, the
+ER-8 from a review of the error checks on directory entries and copy links, the
 checks made before a delete or modify action writes, and the depth-first
 relocation search. Row ER-9 was found later, when the walks over a copy list
-were checked against that review's rules. Every fix is part of the interface specification. A row whose fault was left open says why, and the
-fault is also listed in the known issues of the README.
+were checked against that review's rules. Rows DR-14 to DR-22 come from a
+review of the change that replaced parity with SECDED codes, scrubbing and
+repair.
+
+The rows before DR-14 were written for the parity of the first release. Where
+they say parity, a parity error or bad parity, the block now has the
+uncorrectable outcome of its ECC, with the same behaviour, and where they name
+the PARITY status, the status is now ECC. A single flipped bit is now corrected
+and never reaches those rows. Their covering tests keep their names and now
+plant two flipped bits, which is the uncorrectable case. The widths and macro
+counts of PR-10 are those of the first release, and the design guide (section
+"Memories") gives the current ones.
+
+Every fix is part of the interface specification. A row whose fault was left
+open says why, and the fault is also listed in the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -121,8 +134,8 @@ fault is also listed in the known issues of the README.
      - The copy links need 8,320 words, one word over four macros.
      - Minor
      - The 128 TCAM links are flops.
-     - ``make synth`` macro list (nine fakeram7_2048x39: the action table, four
-       for the directory and four for the copy links)
+     - ``make synth`` macro list (thirteen fakeram7_2048x39: one for the action
+       table, eight for the directory and four for the copy links)
    * - DR-13
      - The command queue RAM can meet a push, a pop and initialization in one
        cycle.
@@ -332,6 +345,86 @@ fault is also listed in the known issues of the README.
        t_dir_upset_partition_cleanup, t_dir_upset_check_cleanup,
        t_dir_upset_rollback, model_selftest
 
+   * - DR-14
+     - After reset the engine has no command, so it takes a repair posted by a
+       scrub read of a bucket that the initialization has not reached. About
+       30% of random 312-bit words decode as corrected, so the repair writes
+       re-encoded garbage back behind the initialization, and a phantom valid
+       rule stays that no delete can reach.
+     - Serious
+     - Scrub reads, repair requests, repairs and the directory and link walk
+       start only when the initialization has ended, with their pointers at 0.
+     - t_ecc_init_random, t_ecc_reset_traffic
+   * - DR-15
+     - A stuck cell in a bucket that a hot flow hits makes every key post a
+       repair. The fix queue never empties, the walk never runs, commands get
+       half of the engine and each repair takes guard slots at full load.
+     - Serious
+     - The engine lists the addresses repaired in the current scrub pass. A
+       repeat is recorded once as a hard error and dropped until the pass
+       ends, and the engine's turns rotate among commands, repairs and walk
+       steps.
+     - t_ecc_stuck_bit
+   * - DR-16
+     - Correcting only the compare terms leaves state, kind, rule number and
+       action index wrong, so a flipped state or rule bit drops the slot or
+       gives another rule's action with the error flag clear. A 312-bit
+       syndrome behind the macro's clock-to-output leaves no room for a
+       compare in the same cycle.
+     - Serious
+     - The 32 slots are decoded in a stage of their own, every field is
+       corrected, the corrected slots and their outcomes are registered and
+       the compare follows in the next stage.
+     - t_ecc_slot_fields, ``make synth`` and ``make synth-fa_lookup_front``
+       (slack of the decode stage)
+   * - DR-17
+     - A raw-mode counter write stores 1,008 packets with the check bits of
+       1,000, and a hit in the forwarding window takes 1,008 and writes 1,009
+       with clean check bits. With two planted errors the hit sets no error
+       flag and the write-back hides them.
+     - Serious
+     - A raw-mode counter write is decoded where it is written, and its
+       decoded pair and outcome are forwarded. A raw read inside the window
+       returns the stored bits.
+     - t_ecc_counter_raw, unit-counter, counter_bmc
+   * - DR-18
+     - Latency, result FIFO depth and credit count taken from a guess of the
+       stage count.
+     - Minor
+     - L is derived from the stage list of the specification (21), and the
+       FIFO depth and the credit count are L + 4.
+     - t_latency, t_ecc_latency, t_backpressure_cmds, flow_prove
+   * - DR-19
+     - A planted error in one word of a slot is cleaned by the next raw-mode
+       write to another word of the slot, because the write rebuilds the
+       bucket from a corrected image, so two errors cannot be planted in
+       different words.
+     - Minor
+     - The engine's images keep each slot's stored bits and outcome. A
+       raw-mode write carries every untouched bit as stored, and an
+       uncorrectable untouched slot is always written back as stored.
+     - t_ecc_two_words
+   * - DR-20
+     - The engine waits before a command while the completion queue is full,
+       and the waiting command holds the turn, so repairs and the walk stop.
+     - Minor
+     - A command that cannot start passes its turn.
+     - t_ecc_cpl_full
+   * - DR-21
+     - The counter word table dropped the sticky error flag.
+     - Minor
+     - The counter pair codes 131 data bits, the two saturation flags and the
+       error flag included, within the three register file columns.
+     - ``make synth`` macro list, t_ecc_counter_raw
+   * - DR-22
+     - An operation in the forwarding window of an operation that read an
+       uncorrectable counter word reads the same stale word from the array and
+       records the error again.
+     - Minor
+     - An operation whose data comes from forwarding ignores the outcome of the
+       array word that it read.
+     - t_ecc_counter_raw, unit-counter
+
 The same review checked these cases and found them sound: a neighbour link or
 directory entry failing during a move (since tested by t_upset_move_prev_link,
 t_upset_move_next_link and t_upset_move_head_entry), a directory entry failing at the start
@@ -342,3 +435,13 @@ t_upset_delete_link), the bound on delete and modify
 walks, pending copies left behind a clean-up error (they never match), buckets
 repeated across branches of the search (a path still names each bucket once),
 and the bound of 680 alternate buckets looked at for one copy.
+
+The review of the ECC change checked these cases and found them sound: a fix
+against an insert, delete, relocation, modify action or raw write on the same
+bucket or action word (fixes run only between commands and read the word
+first, tested by t_ecc_fix_race), lookups on either side of a fix write, a
+counter scrub against an insert's clear, a read-and-clear, hits and saturation
+(one ordered stream), IPv6 halves decoded each on its own and written in one
+bucket write (t_ecc_ipv6_half), the check-bit counts against the macro widths,
+and a reset in mid-repair (one reset domain, and the init walker rewrites every
+table array, tested by t_ecc_reset_traffic).
