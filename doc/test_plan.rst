@@ -57,6 +57,52 @@ Coverage
 * Every test in the table below passed in the same run, so that the cover
   points that the table lists for it were exercised.
 
+The ECC cover points below name each outcome of each word class and each repair
+path. They are counted like every other cover point.
+
+=================== ==================================================================
+Word class or path  Cover points (module: points)
+=================== ==================================================================
+Rule slot           ``fa_lookup_front``: LookupSlotCorrectedC,
+                    LookupSlotUncorrectableC, ScrubSlotCorrectedC,
+                    ScrubSlotUncorrectableC, Ipv6EvenHalfCorrectedC,
+                    Ipv6OddHalfCorrectedC, Ipv6HalfUncorrectableC.
+                    ``fa_table_cmd``: CorrectedSlotRead, RawWriteKeepsCorrected,
+                    EncodedWriteKeepsUncorrectable. ``fa_copy_walk``:
+                    CorrectedSlotJudged, SlotFailed
+Action word         ``fa_action_table``: LookupActionCorrectedC,
+                    LookupActionUncorrectableC, ScrubActionCorrectedC,
+                    ScrubActionUncorrectableC, SlotAndActionUncorrectableC
+Counter pair        ``fa_counter``: CorrectedRecorded, UncorrectableRecorded,
+                    ForwardFromRawWrite, ForwardedStatusIgnored, ScrubRepair.
+                    ``fa_meter_cmd``: RawCounterWrite, CorrectedPairRead,
+                    UncorrectableWordRead. ``fa_cmd_exec``: RawCntRead
+Directory entry     ``fa_rule_dir``: SweepRepairsEntryC, SweepFindsBadEntryC,
+                    PrependOverFixedEntryC, MoveOverBadEntryC. ``fa_rule_seq``:
+                    CorrectedEntryUsed, DirectoryUncorrectable.
+                    ``fa_table_cmd``: CorrectedDirRead
+Copy link           ``fa_rule_dir``: SweepRepairsLinkC, SweepFindsBadLinkC,
+                    SweepRepairsBothC, MoveOverFixedLinkC, MoveOverBadLinkC,
+                    PatchFixedNeighbourC, SweepWrapsC. ``fa_copy_walk``:
+                    CorrectedLinkFollowed, LinkFailed
+Fix posts           ``fa_fix_queue``: BucketQueued, ActionQueued, BothQueued,
+                    BanksMerged, ActionDuplicate, StaleAfterFix, PostDropped,
+                    TwoPostsDropped
+Fixes               ``fa_fix_seq``: BucketFixWritten, BucketFixClean,
+                    BucketFixKeptUncorrectable, BucketFixTwoBanks,
+                    ActionFixWritten, ActionFixClean
+Hard errors         ``fa_fix_queue``: HardError, HardFiltered, HardTableFull,
+                    HardTableCleared, TwoHardErrors
+Turns               ``fa_op_port``: FixStarted, WalkGranted, CmdPassedFullCpl,
+                    FixPassedOverByWalk, CmdAfterFix, KeptSlotWritten
+Recording           ``fa_apb_regs``: UncSourceRecordedC and CorSourceRecordedC for
+                    each source, UncMoreSetC, CorMoreSetC, UncEventsMeetC,
+                    CorEventsMeetC, UncClearMeetsEventC, CorClearMeetsEventC,
+                    HardErrorRecordedC, HardActionRecordedC, FixDropCountedC,
+                    FixDropsMeetC
+Scrubber            ``fa_scrubber``: ScrubWraps, CounterPointerWraps
+=================== ==================================================================
+
 Exclusions are kept in ``dv/coverage/exclusions.tsv``, one to a line with its
 reason. A line exclusion names the code of the line, so it fails when that line
 changes or is gone. The only exclusions are the simulation models of the
@@ -90,7 +136,7 @@ writes where a test needs a slot at a known address.
 Checking
 --------
 
-Every result is compared with the reference model. The model is advanced by
+Every result is compared with the reference model, the error flag included. The model is advanced by
 each command at its push, and the state after each command is kept as long as
 a key may still need it. A result is accepted when it equals the model's lookup
 over the state after command *k*, for some *k* from the number of completions
@@ -137,9 +183,26 @@ time of the operation is not visible. ``t_policer_read`` checks them itself.
 The harness also checks, in every test:
 
 * no result appears without an outstanding key, and none is missing at the end,
-* at most 24 keys are outstanding,
-* no result comes earlier than 20 cycles after its handshake,
+* at most 25 keys are outstanding,
+* no result comes earlier than 21 cycles after its handshake,
 * a cycle watchdog ends a hung test as a failure.
+
+ECC is checked against the model at the points where a test compares the
+registers. The model decodes every word with the check matrices of the
+specification and gives the outcome of each lookup, scrub read, walk step and
+counter operation, the fix posts and their fixes, the hard errors and the
+dropped posts. The harness then reads ECC_STATUS, UNC_COUNT, COR_COUNT,
+HARD_COUNT and FIX_DROPS and compares them with the model, and UNC_ADDR,
+COR_ADDR and HARD_ADDR while their class is recorded. Keys at full rate that
+meet a corrected word are counted until its fix lands, and that number is not
+fixed by the model, so a test that sends them checks COR_COUNT against a range
+from the model instead. A test that waits for scrub passes or walk steps reads
+SCRUB_STATUS or WALK_STATUS and fails when they stop advancing. Repairs are
+checked by raw reads, which return the stored bits and the outcome of the word,
+and where a test must see the stored word without a read operation, through a
+backdoor on the memory macro models. Errors are planted by raw-mode writes,
+which the model follows, and a stuck bit is planted again through the backdoor
+after every write of its cell.
 
 A failure is printed with the test, seed and cycle, the key and its acceptance
 cycle, the expected result with its window of model states, and the result seen.
@@ -208,7 +271,7 @@ Tests
      - DR-11
    * - t_latency
      - 111
-     - Every result appears exactly 20 cycles after its handshake while result_ready_i is high, and never earlier.
+     - Every result appears exactly 21 cycles after its handshake while result_ready_i is high, and never earlier.
      - Gaps, full-rate bursts, 50 % load, commands, random ready
      - Latency target
    * - t_throughput
@@ -218,7 +281,7 @@ Tests
      - Throughput and latency targets with updates, insert time
    * - t_guard
      - 113
-     - A key accepted just before a guard slot keeps latency 20, lost cycles are never adjacent, and GUARD_COUNT counts them.
+     - A key accepted just before a guard slot keeps latency 21, lost cycles are never adjacent, and GUARD_COUNT counts them.
      - Guard slot taken, GUARD_COUNT
      - Guard slot
    * - t_reset
@@ -691,7 +754,7 @@ another one in use.
    * - unit-counter
      - 201
      - ``NumPairs=8192``
-     - The chip's counter, eight banks of eight macro rows. All 8,192 pairs, then the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at distances 0 to 5, carries, saturation in flight, parity flips and 200,000 random cycles on rules 7, 8, 8191 and 0.
+     - The chip's counter, eight banks of eight macro rows. All 8,192 pairs, then the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at distances 0 to 5, carries, saturation in flight, raw writes with one and two flipped bits and 200,000 random cycles on rules 7, 8, 8191 and 0.
    * - unit-counter-2048
      - 203
      - ``NumPairs=2048``
@@ -745,19 +808,19 @@ searches of 849 reads each and the rest of the insert would.
 ======================================================= ====================== ==== ========== ==========
 Command                                                 Test                   Seed Cycles     Bound
 ======================================================= ====================== ==== ========== ==========
-INSERT, two exhausted searches and a TCAM spill         ``t_cmd_bound_insert`` 701  118,891    24,982,866
-INSERT of 64 copies rolled back after its second check  ``t_cmd_bound_insert`` 701  43,859     24,982,866
-DELETE of a rule in four TCAM entries                   ``t_cmd_bound_insert`` 701  1,004      69,772
-MODIFY_ACTION of 127 copies                             ``t_cmd_bound_walks``  702  37,876     69,772
-DELETE of 127 copies                                    ``t_cmd_bound_walks``  702  37,884     69,772
-Slowest other opcode (RAW_SLOT_WRITE)                   ``t_cmd_bound_other``  703  147        4,308
+INSERT, two exhausted searches and a TCAM spill         ``t_cmd_bound_insert`` 701  118,891    24,984,338
+INSERT of 64 copies rolled back after its second check  ``t_cmd_bound_insert`` 701  43,859     24,984,338
+DELETE of a rule in four TCAM entries                   ``t_cmd_bound_insert`` 701  1,004      71,244
+MODIFY_ACTION of 127 copies                             ``t_cmd_bound_walks``  702  37,876     71,244
+DELETE of 127 copies                                    ``t_cmd_bound_walks``  702  37,884     71,244
+Slowest other opcode (RAW_SLOT_WRITE)                   ``t_cmd_bound_other``  703  147        5,780
 ======================================================= ====================== ==== ========== ==========
 
 The worst insert of the design guide, 64 copies that each take an exhausted
 search and four moves in every partition, is not built. The tests build an
 exhausted search, 64 copies and a roll-back, each in a command of its own. A
 copy that needs both an exhausted search and four moves, and a roll-back of a
-rule spilled to the TCAM (whose entries carry no parity, so no upset of the
+rule spilled to the TCAM (whose entries carry no code, so no upset of the
 bank macros reaches its second check) are beyond them.
 
 Table fill
@@ -877,11 +940,11 @@ proofs" gives each wrapper, its assumptions and the reason for each bound.
      - Bound
    * - flow_prove
      - fa_slot_arbiter, fa_result_fifo
-     - No key is dropped, duplicated or reordered under any backpressure, each result leaves at latency 20 once the earlier ones are taken, credits follow N(t), no key waits for a credit at full rate, and an operation gets S1 within 64 cycles.
+     - No key is dropped, duplicated or reordered under any backpressure, each result leaves at latency 21 once the earlier ones are taken, credits follow N(t), no key waits for a credit at full rate, and an operation gets S1 within 64 cycles.
      - Unbounded (k-induction)
    * - counter_bmc
      - fa_counter
-     - Reads, parity events and saturation match a shadow pair of one rule over every forwarding distance.
+     - Reads, ECC events and saturation match a shadow pair of one rule over every forwarding distance.
      - 12 cycles
    * - search_prove
      - fa_place_search
@@ -903,8 +966,13 @@ proofs" gives each wrapper, its assumptions and the reason for each bound.
 Not covered yet
 ---------------
 
-Design review findings DR-3 and DR-12 are checked by synthesis, so the
-top-level tests do not cover them.
+Design review findings DR-3, DR-12 and DR-21, and the timing part of DR-16,
+are checked by synthesis, so the top-level tests do not cover them.
+
+The completion bounds of the design guide allow one fix of 16 operations and
+one walk step ahead of every command, but the ``t_cmd_bound_*`` tests build no
+fix during their commands, so the fix and walk allowance is exercised only by
+``t_ecc_stuck_bit``, whose fixes are of one bank.
 
 An insert whose own entry fails at a move is covered only when the moved copy
 is the head of the list (``t_move_own_entry_upset``).
@@ -927,7 +995,7 @@ that they reach are these:
   ``t_move_own_entry_upset``), and the entry of a resident whose head copy a
   move relocates (``t_upset_move_head_entry``), and the start of every walk
   over a copy list (``t_dir_upset_*``). The first read of a command meets only
-  entries written with bad parity (``t_dir_parity``).
+  entries written uncorrectable by a raw-mode write (``t_dir_parity``).
 
 The clean-up walk meets one injected upset per insert, so the choice between
 several errors in one walk is checked only in the model's self-test.
