@@ -8,7 +8,9 @@ flops, and a 2,048-word action table. The lowest matching rule number wins, so a
 result equals a linear search over the installed rules wherever they are placed.
 Every table write travels down the lookup pipeline and lands at the stage where
 lookups read that table, so each result sees the tables either before or after
-any command.
+any command. Every table and counter word carries a SECDED code. A single
+flipped bit is corrected on every read and repaired in place, and two flipped
+bits give the fail-safe action with the error flag.
 
 This is release 1.0, with every feature of the specification. Every unit is
 laid out with all nets routed, no router DRC violation and no negative slack at
@@ -25,10 +27,13 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 
 ```
                  APB4 --> fa_host_if ---- registers, command queue, completion queue,
-                              |            parity status, scrubber, irq_o
+                              |            ECC status, scrubber, irq_o
                               v
                         fa_update_engine
-                          fa_op_port        command dispatch, registered operation port, occupancy
+                          fa_op_port        turns of commands, fixes and walk steps, operation
+                                            port with four slot encoders, occupancy
+                          fa_fix_queue      fix queue, duplicate filter, hard-error table
+                          fa_fix_seq        re-reads and writes back corrected buckets and actions
                           fa_cmd_exec       fa_table_cmd (table and raw commands), fa_meter_cmd
                           fa_rule_seq       delete and modify action (check and write passes)
                           fa_insert_seq     insert steps, clean-up and roll-back (fa_copy_walk)
@@ -36,23 +41,27 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
                           fa_copy_gen       partition ranking, copies, slot and TCAM contents
                           fa_slot_placer    bucket choice, depth-first relocation search,
                                             path execution (fa_place_move)
-                          fa_rule_dir       rule directory and copy links with parity (SRAM)
-                              | operations
-                              v
+                          fa_rule_dir       rule directory and copy links with ECC (SRAM),
+                                            directory and link walk
+                              | operations               ^ fix posts
+                              v                          |
  key_i --> fa_slot_arbiter --> S1  fa_key_builder, fa_range_check (16 checkers)
            (credits, guard)    S2  fa_partition_index (gather 16 bits, hash h0/h1)
                                S3  fa_rule_bank x8 (256 x 1,280 SRAM)   fa_tcam (128 entries)
-                               S4  fa_slot_compare x32, parity          TCAM minimum tree
-                               S5-S6 fa_merge (lowest rule number)
-                               S6-S7 fa_action_table (2,048 x 32 SRAM), default, fail-safe
-                               S8-S20 fa_policer (1,024 RFC 2698 meters)
-                                      fa_counter (8,192 packet and byte pairs), off the result path
-                               fa_result_fifo (24 entries) --> result_o, 20 cycles after the key
+                                   fa_secded_dec x32 (slot decode)
+                               S4-S5 fa_slot_compare x32               TCAM minimum tree
+                               S6-S7 fa_merge (lowest rule number, lowest failing slots)
+                               S7-S8 fa_action_table (2,048 x 38 SRAM, decoder), default,
+                                     fail-safe, events and fix posts
+                               S9-S20 fa_policer (1,024 RFC 2698 meters)
+                                      fa_counter (8,192 packet and byte pairs, two codewords
+                                      each), off the result path
+                               fa_result_fifo (25 entries) --> result_o, 21 cycles after the key
 ```
 
 ## Features
 
-- One key per clock at a fixed latency of 20 cycles, with result backpressure
+- One key per clock at a fixed latency of 21 cycles, with result backpressure
   that stalls the key port without loss or reordering.
 - IPv4 and IPv6 key profiles. An IPv6 rule takes two adjacent slots of one
   bucket or an even/odd TCAM entry pair.
@@ -61,18 +70,36 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   bits, and 16 programmable port or frame-length range checkers.
 - Four partitions, each gathering 16 key bits by its own mask vector and hashing
   them into two banks.
-- Default and fail-safe actions per profile. Parity on every slot, action,
-  counter, directory and copy link word, with the failing address reported and
-  the fail-safe action taken. Delete and modify action check every copy of a
-  rule against the directory before they write, so an upset in a link never
-  makes them write another rule's copy.
+- Default and fail-safe actions per profile.
+- A Hsiao SECDED code on every slot, action, counter, directory and copy link
+  word. All 32 slots of a key are decoded in a stage of their own, so a single
+  flipped bit in any field never changes a result or sets the error flag. An
+  uncorrectable word in a matching slot or the winner's action takes the
+  fail-safe action with the error flag, and is never relocated or rewritten by
+  the engine. Corrected and uncorrectable events are counted apart, each with
+  the address and source of the first, a sticky MORE bit and its own interrupt.
+- Scrubbing and repair. The scrubber reads one bucket in all eight banks, one
+  action word and one counter pair in each idle slot. Corrected bank and action
+  words that lookups or scrub reads find are posted to an eight-entry fix queue,
+  and the update engine reads each one again and writes it back re-encoded,
+  between commands. Counter pairs are corrected in their own read-modify-write
+  stream, and a directory and link walk repairs the engine's own RAMs. The
+  engine's turns rotate among commands, fixes and walk steps, so none of them
+  starves another.
+- Hard-error detection. An address repaired in the current scrub pass that
+  fails again is recorded once as a hard error, with its own count, address and
+  interrupt, and is not repaired again until the pass ends, so a stuck bit on
+  a hot rule cannot hold the engine.
+- Delete and modify action check every copy of a rule against the directory
+  before they write, so an upset in a link never makes them write another
+  rule's copy.
 - 8,192 saturating 64-bit packet and byte counter pairs, updated by every hit
   in pipeline order with read-and-clear in the same stream, so no hit is lost or
   counted twice.
 - 1,024 two-rate three-color policers (RFC 2698, color-blind and color-aware
   with a DSCP-to-color map) that refill lazily from a 64-bit timestamp.
 - APB4 host port with zero wait states, a 16-deep command queue and a 16-deep
-  completion queue, a bank scrubber and one level interrupt.
+  completion queue, a scrubber and one level interrupt.
 - Rule placement in hardware: INSERT expands each port range into its minimal
   prefix set, moves ranges to shared, reference-counted range checkers by the
   RANGE_LIMIT rule, replicates a rule wildcarded on at most two of a
@@ -85,8 +112,12 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   partition, write and read action, write default and fail-safe action, read
   counter, read-and-clear counter, read and write policer, write DSCP-to-color
   map, and raw read and write of slot words, TCAM words, range checkers,
-  directory entries, copy link words and counter pairs (with parity flip for
-  fault injection).
+  directory entries, copy link words and counter pairs. The writes of slot
+  words, action words, directory entries, link words and counter pairs take an
+  encoded mode, in which the block computes the check bits, and a raw mode, in
+  which data and check bits are stored exactly as given, so one or two flipped
+  bits can be planted anywhere. Their reads return the stored bits with the
+  outcome of the decode.
 
 ## Measured results
 
