@@ -96,8 +96,8 @@ them, weight 3 first and each column so that the heaviest row stays as light as
 possible, and writes ``rtl/fa_ecc_matrix.svh`` (included by ``fa_pkg``), the
 reference model's header and the check matrices of the interface specification
 (section "Check matrices"). All three outputs are committed with the generator
-and say that they are generated. ``make lint`` checks that they equal a fresh
-run of the generator.
+and say that they are generated. ``make gen-check``, part of ``make lint``,
+checks that they equal a fresh run of the generator.
 
 ================== ========== =========== ==============================================
 Word               Data bits  Check bits  Stored word
@@ -204,9 +204,9 @@ are known, that an IPv6 key leaves no candidate on an odd slot and that a scrub
 read leaves no candidate at all. ``fa_merge`` asserts that a MORE bit is set
 only with its class, that the bank mask of the bucket post is set exactly with
 a corrected event and that a lookup posts at most one bank. ``fa_action_table``
-asserts that a fix post always comes with a corrected event, that an
-uncorrectable result never counts a hit, and that events come only from a
-lookup or a scrub read. The cover points of the lookup path count a corrected
+asserts that a fix post always comes with a corrected event, that a result
+with the error flag has ``hit`` clear, and that events come only from a lookup
+or a scrub read. The cover points of the lookup path count a corrected
 and an uncorrectable slot for a lookup and for a scrub read, a corrected even
 and odd IPv6 half and an uncorrectable IPv6 half, a corrected and an
 uncorrectable action word for a lookup and for a scrub read, and a slot error
