@@ -119,6 +119,18 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   bits can be planted anywhere. Their reads return the stored bits with the
   outcome of the decode.
 
+## Using the block
+
+After reset, wait for STATUS.INIT_BUSY to clear and set CTRL.ENABLE. Scrubbing
+and the directory and link walk are off after reset. Set CTRL.SCRUB_EN and
+CTRL.WALK_EN to have the block find and repair single-bit errors in the
+background, and enable IRQ_STATUS.UNCORRECTABLE, CORRECTED and HARD_ERROR in
+IRQ_ENABLE to be told of them. Each class of event is recorded in ECC_STATUS,
+UNC_ADDR and COR_ADDR until you clear it by writing 1 to its VALID bit, and the
+counts saturate. A hard error names a bucket or action word whose repair did
+not hold within one scrub pass, which points at a stuck cell. To plant errors
+for a test, use the raw mode of the raw write commands.
+
 ## Measured results
 
 Every figure below was measured on this release's RTL, except where the row
@@ -158,7 +170,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
-| `make lint` | Verilator `-Wall` and slang on the shipped file lists |
+| `make lint` | regenerates the ECC check matrices into `build/gen` and compares them with the committed tables (`make gen-check`), then Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
 | `make formal` | the key flow, counter and relocation proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
