@@ -128,7 +128,12 @@ of a counter pair, the worse of its two words.
 The decoder asserts that its outputs are known for known inputs, that it never
 gives the fourth status value, that it flips at most one data bit, that it
 changes no data unless it flips a bit, and that a nonzero syndrome of even
-weight is always uncorrectable.
+weight is always uncorrectable. ``make formal`` proves each of the six codes at
+its own width: every single flip, in a data or a check bit, is corrected to the
+original data, every double flip is uncorrectable with the data as stored, and
+the encoder and the package function match the table, all with any data. The
+document "Formal proofs" (section "SECDED codes") gives the jobs and how the
+slot code is split into one job per check bit.
 
 Pipeline
 --------
@@ -1501,8 +1506,11 @@ selects, so the pop stays off the classification.
 
 The hard-error table holds up to eight addresses, in the order added, each with
 the banks that its fix wrote. A fix that wrote adds its address when the table
-has room. The table is cleared by ``scrub_wrap_i``, the end of a scrub pass, and
-an address added in that cycle is kept as the first entry of the new pass. A
+has room. The table is cleared when a scrub pass ends, and an address added in
+that cycle is kept as the first entry of the new pass. The pass ends
+``PostDistance`` - 1 (6) cycles after ``scrub_wrap_i``, in the cycle in which the
+post of the pass's last scrub read is classified, so that post still meets the
+table of its own pass. A
 bucket post names an entry when the index is equal and a bank is shared, and the
 oldest such entry decides. A bucket post and an action post can both record a
 hard error in one cycle, so the hard errors wait in a queue of four and leave

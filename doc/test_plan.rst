@@ -926,8 +926,9 @@ use.
 Formal proofs
 -------------
 
-``make formal`` runs the proofs below at small sizes and then the same
-properties as concurrent assertions in the simulator. The document "Formal
+``make formal`` runs the proofs below, the SECDED codes at their full widths
+and the other units at small sizes, and then the same properties as concurrent
+assertions in the simulator. The document "Formal
 proofs" gives each wrapper, its assumptions and the reason for each bound.
 
 .. list-table::
@@ -962,6 +963,14 @@ proofs" gives each wrapper, its assumptions and the reason for each bound.
      - fa_place_move
      - Paths of none to four moves complete, and an IPv6 pair is moved.
      - 54 cycles
+   * - secded_CODE_rowN, secded_CODE_prove
+     - fa_secded_enc, fa_secded_dec
+     - For each of the six codes, with any data: the encoder and the package function give the table's check bits, a word with no flip is clean, every single flip of a data or check bit is corrected to the original data, and every double flip is uncorrectable with the data as stored.
+     - No registers (2 steps)
+   * - secded_CODE_cover
+     - fa_secded_dec
+     - A clean word, a single flip in a data and in a check bit, and double flips in two data bits, a data and a check bit and two check bits are reached.
+     - 2 steps
 
 Not covered yet
 ---------------
