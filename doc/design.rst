@@ -1510,9 +1510,8 @@ has room. The table is cleared when a scrub pass ends, and an address added in
 that cycle is kept as the first entry of the new pass. The pass ends
 ``PostDistance`` - 1 (6) cycles after ``scrub_wrap_i``, in the cycle in which the
 post of the pass's last scrub read is classified, so that post still meets the
-table of its own pass. A
-bucket post names an entry when the index is equal and a bank is shared, and the
-oldest such entry decides. A bucket post and an action post can both record a
+table of its own pass. A bucket post names an entry when the index is equal and
+a bank is shared, and the oldest such entry decides. A bucket post and an action post can both record a
 hard error in one cycle, so the hard errors wait in a queue of four and leave
 one a cycle on ``hard_event_o``.
 
