@@ -35,12 +35,12 @@ STEP_TIMEOUT ?= 900
 
 # Units laid out one by one, because the whole block is past 40,000 cells. Some
 # are laid out at the reduced sizes of syn/pnr/sizes.mk. fa_update_engine is
-# wiring only and is laid out as its seven units. fa_rst_sync stands for the top
+# wiring only and is laid out as its nine units. fa_rst_sync stands for the top
 # level, whose only other logic is one gate.
 PNR_UNITS ?= fa_lookup_front \
   fa_lookup_back fa_tcam fa_merge fa_action_table fa_counter fa_policer fa_result_fifo \
   fa_op_port fa_cmd_exec fa_rule_seq fa_rule_dir fa_range_planner fa_copy_gen fa_slot_placer \
-  fa_host_if fa_rst_sync
+  fa_fix_queue fa_fix_seq fa_host_if fa_rst_sync
 
 help:
 	@echo "Targets:"
