@@ -1,3 +1,3 @@
-# Size the die for the 6,409 port bits, at the default pin spacing of two tracks
-export DIE_AREA  = 0 0 185 185
-export CORE_AREA = 2 2 183 183
+# Size the die for the 7,829 port bits, at the default pin spacing of two tracks
+export DIE_AREA  = 0 0 225 225
+export CORE_AREA = 2 2 223 223
