@@ -128,8 +128,14 @@ def code(text):
     return text.split("//", 1)[0].strip()
 
 
+def spaced(text):
+    return " ".join(text.split())
+
+
+# The formatter realigns a line when a neighbour changes, so the row's own line is compared
+# with its spacing collapsed. A line found elsewhere must match exactly and only once.
 place = number - 1
-if not (0 <= place < len(lines) and code(lines[place]) == old):
+if not (0 <= place < len(lines) and spaced(code(lines[place])) == spaced(old)):
     matches = [index for index, text in enumerate(lines) if code(text) == old]
     if len(matches) != 1:
         print(f"line {number} no longer reads: {old}")
