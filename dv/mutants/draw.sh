@@ -3,7 +3,8 @@
 set -euo pipefail
 
 usage() {
-  echo "usage: $0 -n COUNT -s SEED [-t TEST] [-o TABLE] FILE[:TEST]..." >&2
+  echo "usage: $0 -n COUNT -s SEED [-t TEST] [-o TABLE] [-c REF] FILE[:TEST]..." >&2
+  echo "  -c REF  draw only the lines that git diff REF adds or changes in each file" >&2
   exit 2
 }
 
@@ -12,19 +13,23 @@ count=""
 seed=""
 default_test=""
 table="$root/dv/mutants/mutants.tsv"
-while getopts "n:s:t:o:" option; do
+changed_since=""
+while getopts "n:s:t:o:c:" option; do
   case $option in
     n) count=$OPTARG ;;
     s) seed=$OPTARG ;;
     t) default_test=$OPTARG ;;
     o) table=$OPTARG ;;
+    c) changed_since=$OPTARG ;;
     *) usage ;;
   esac
 done
 shift $((OPTIND - 1))
 [ -n "$count" ] && [ -n "$seed" ] && [ $# -gt 0 ] || usage
 
-for program in python3 shuf; do
+programs="python3 shuf"
+[ -z "$changed_since" ] || programs="$programs git"
+for program in $programs; do
   command -v "$program" > /dev/null || { echo "draw: FAIL: $program is not installed" >&2; exit 1; }
 done
 
@@ -44,6 +49,12 @@ for argument in "$@"; do
   printf '%s\t%s\n' "$file" "$test" >> "$work/files"
 done
 
+# Check the diff base
+if [ -n "$changed_since" ]; then
+  git -C "$root" rev-parse --verify -q "$changed_since^{commit}" > /dev/null \
+    || { echo "draw: FAIL: $changed_since is not a commit" >&2; exit 1; }
+fi
+
 # Start a new table with its header
 if [ ! -f "$table" ]; then
   {
@@ -56,16 +67,20 @@ if [ ! -f "$table" ]; then
 fi
 
 export MUTANT_ROOT=$root MUTANT_TABLE=$table MUTANT_SEED=$seed MUTANT_WORK=$work
+export MUTANT_CHANGED_SINCE=$changed_since
 export PYTHONDONTWRITEBYTECODE=1
 
 # List the lines that can take a fault, by class
 python3 - << 'EOF'
 import os
+import re
+import subprocess
 import sys
 
 root = os.environ["MUTANT_ROOT"]
 work = os.environ["MUTANT_WORK"]
 table = os.environ["MUTANT_TABLE"]
+base = os.environ["MUTANT_CHANGED_SINCE"]
 sys.path.insert(0, os.path.join(root, "dv", "mutants"))
 from operators import file_lines, line_class
 
@@ -77,18 +92,41 @@ with open(table) as handle:
         if len(fields) == 7 and not row.startswith("#") and fields[0] != "id":
             taken.add((fields[1], fields[2]))
 
+
+def changed_lines(name, base):
+    """New-side numbers of the lines that git diff adds or changes in one file."""
+    diff = subprocess.run(["git", "-C", root, "diff", "-U0", "--no-color", base, "--", name],
+                          check=True, capture_output=True, text=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(match[1])
+        length = 1 if match[2] is None else int(match[2])
+        numbers.update(range(first, first + length))
+    return numbers
+
+
+# Pool the lines by class, only the changed ones when a diff base is given
 pools = {"control": [], "data": []}
+changed_in = {}
+changed = 0
 with open(os.path.join(work, "files")) as handle:
     for entry in handle:
         name, test = entry.rstrip("\n").split("\t")
+        if base:
+            changed_in[name] = changed_lines(name, base)
+            changed += len(changed_in[name])
         with open(os.path.join(root, name)) as source:
             lines = source.read().split("\n")
         for number in file_lines(lines):
             text = lines[number - 1]
             if (name, str(number)) in taken or "\t" in text:
                 continue
+            if base and number not in changed_in[name]:
+                continue
             pools[line_class(text)].append(f"{name}\t{number}\t{test}")
 
+if base:
+    print(f"draw: {changed} lines added or changed since {base}")
 for kind, lines in pools.items():
     with open(os.path.join(work, f"pool.{kind}"), "w") as handle:
         handle.write("".join(line + "\n" for line in lines))

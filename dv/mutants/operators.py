@@ -15,6 +15,7 @@ SKIP_TEXT = re.compile(r"\bassert\b|\bassume\b|\bcover\b|\$error|\$fatal|\$displ
                        r"disable iff|FA_ASSERT|FA_COVER|\$bits|\$clog2")
 TYPED_DECLARATION = re.compile(r"^\s*(\w+::)?\w+_[te](\s*\[[^\]]*\])*\s+\w+\s*(\[[^\]]*\]\s*)*[;,=]")
 PARAMETER_CONNECTION = re.compile(r"^\s*\.[A-Z]\w*\s*\(")
+ENUM_MEMBER = re.compile(r"^\s*[A-Z][A-Z0-9_]*\s*=\s*[^;=]+,?\s*$")
 CONTROL_NAME = re.compile(r"(valid|ready|enable|\ben\b|_en\b|_en_|\bwe\b|_we\b|we_|req|push|pop|"
                           r"busy|start|done|grant|sel|hit|err|clear|load|take|accept|fire|stall|"
                           r"guard|full|empty|flush|kill|ack|state|count|credit|ptr|head|tail|"
@@ -80,6 +81,9 @@ def skipped(text):
     if first in SKIP_WORDS and not code.startswith("else if") and not code.startswith("end else if"):
         return True
     if SKIP_TEXT.search(code) or TYPED_DECLARATION.match(code) or PARAMETER_CONNECTION.match(code):
+        return True
+    # Skip enum members, which are declarations and mostly collide with a neighbour when changed
+    if ENUM_MEMBER.match(code):
         return True
     if re.match(r"^[\w\s,]*:\s*(begin)?$", code) or code.endswith(":"):
         return True
