@@ -177,11 +177,11 @@ module fa_host_if
   // Completion bounds at full key load
   // A bound is 90 cycles per operation, 32 per directory request and 4,096 for the other steps,
   // over the worst case of its command kind with walks of up to 127 copies. Each bound also
-  // covers one fix (a read and eight bucket writes) and one walk step, which the engine's turns
-  // can put ahead of the command.
+  // covers one fix (a read and a write of each of the eight banks) and one walk step, which the
+  // engine's turns can put ahead of the command.
   localparam int unsigned OpCycles = 90;
   localparam int unsigned DirCycles = 32;
-  localparam int unsigned FixedCycles = 4096 + OpCycles * (NumBanks + 1) + DirCycles;
+  localparam int unsigned FixedCycles = 4096 + OpCycles * 2 * NumBanks + DirCycles;
   localparam int unsigned InsertOps = 276717;
   localparam int unsigned InsertDirs = 2320;
   localparam int unsigned RuleOps = 638;

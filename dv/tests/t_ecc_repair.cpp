@@ -6,10 +6,10 @@
 namespace tb {
 namespace {
 
-// Bound of a simple command at full key load: the design guide's bound of the other opcodes,
-// plus one fix (a read and up to eight bank writes, 90 cycles an operation) and one walk step
-// (two reads and two writes, 32 cycles a request)
-constexpr uint64_t kOtherBound = 4308 + 9 * 90 + 4 * 32;
+// Bound of a simple command at full key load, from the design guide: the bound of the other
+// opcodes, one fix (a read and a write of each of the eight banks, 90 cycles an operation) and
+// one walk step (one directory request, 32 cycles)
+constexpr uint64_t kOtherBound = 4308 + 16 * 90 + 32;
 
 std::vector<fa::Key> hitsOfAll(Env& env, const std::vector<fa::Rule>& rules, unsigned each) {
   std::vector<fa::Key> keys;
