@@ -478,7 +478,7 @@ ECC_STATUS     12:10   COR_SOURCE    0      Source of the recorded corrected eve
 UNC_ADDR       12:0    ADDR          0      Address of the recorded uncorrectable event, by UNC_SOURCE
 COR_ADDR       12:0    ADDR          0      Address of the recorded corrected event, by COR_SOURCE
 HARD_ADDR      10:0    INDEX         0      Bucket (bits 7:0) or action index of the last hard error
-HARD_ADDR      23:16   BANKS         0      Banks of a bucket's hard error, one bit per bank
+HARD_ADDR      23:16   BANKS         0      Banks of the request that found a bucket's hard error, one bit per bank
 HARD_ADDR      31      ACTION        0      The last hard error was an action word
 SCRUB_STATUS   7:0     NEXT_BUCKET   0      Bucket the scrubber reads next
 SCRUB_STATUS   31:16   PASSES        0      Completed passes over all 256 buckets, wrapping
@@ -1004,7 +1004,8 @@ the engine runs one command or one repair at a time.
 
 A stuck cell fails again after each repair. The engine therefore keeps the
 addresses that it repaired during the current scrub pass, up to eight, and the
-list is cleared when a pass ends. A request that names a listed address (for a
+list is cleared when a pass ends, after the request of the pass's last scrub
+read has met it. A request that names a listed address (for a
 bucket, the same bucket index and a listed bank) is not queued. The first such
 request records a *hard error*: HARD_COUNT is incremented, HARD_ADDR is written
 and IRQ_STATUS.HARD_ERROR is set. Further requests for that address are dropped
