@@ -2,6 +2,8 @@
 
 #include <array>
 #include <cstdio>
+#include <stdexcept>
+#include <string>
 #include <vector>
 
 #include "fa_ecc_matrix.h"
@@ -137,6 +139,16 @@ unsigned link_status(uint64_t word) {
 // Slots
 
 unsigned slot_code_bit(unsigned i) { return i < 250 ? i : i + 6; }
+
+std::vector<unsigned> slot_codeword_bits(unsigned slot_bit) {
+  bool covered = slot_bit < 250 || (slot_bit >= 256 && slot_bit < 308);
+  if (!covered) throw std::invalid_argument("slot bit " + std::to_string(slot_bit) + " is no data bit of the slot code");
+  unsigned column = kEccSlotColumns[slot_bit < 250 ? slot_bit : slot_bit - 6];
+  std::vector<unsigned> bits{slot_bit};
+  for (unsigned j = 0; j < kEccSlotCheckW; ++j)
+    if ((column >> j) & 1) bits.push_back(kSlotCheckLsb + j);
+  return bits;
+}
 
 void slot_code_data(const SlotBits& bits, uint32_t* data) {
   for (unsigned w = 0; w < 10; ++w) data[w] = 0;

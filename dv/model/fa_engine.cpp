@@ -366,10 +366,18 @@ bool Model::place_copy(InsertJob& job, unsigned partition, unsigned gathered, co
     // Apply an armed upset to this copy
     if (upset_armed_ && copies_written_++ == upset_copy_) {
       upset_armed_ = false;
-      unsigned target = address + (upset_bit_ >= kSlotW && pair ? 1 : 0);
-      SlotBits bits = banks_[target];
-      flip_slot_bits(bits, upset_bit_ % kSlotW);
-      store_slot(target, bits);
+      if (upset_cells_.empty()) {
+        unsigned target = address + (upset_bit_ >= kSlotW && pair ? 1 : 0);
+        SlotBits bits = banks_[target];
+        flip_slot_bits(bits, upset_bit_ % kSlotW);
+        store_slot(target, bits);
+      }
+      for (unsigned cell : upset_cells_) {
+        unsigned target = address + (cell >= kSlotW && pair ? 1 : 0);
+        SlotBits bits = banks_[target];
+        bits.set_bit(cell % kSlotW, !bits.bit(cell % kSlotW));
+        store_slot(target, bits);
+      }
     }
   };
 
@@ -890,6 +898,14 @@ void Model::arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool betwee
   upset_armed_ = true;
   upset_copy_ = copy_index;
   upset_bit_ = slot_bit % (2 * kSlotW);
+  upset_cells_.clear();
+}
+
+void Model::arm_insert_upset(unsigned copy_index, const std::vector<unsigned>& slot_bits) {
+  upset_armed_ = true;
+  upset_copy_ = copy_index;
+  upset_cells_.clear();
+  for (unsigned bit : slot_bits) upset_cells_.push_back(bit % (2 * kSlotW));
 }
 
 void Model::arm_retry_upset(bool after_write, unsigned entry_bit) {

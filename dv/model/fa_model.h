@@ -331,6 +331,9 @@ SlotBits decode_slot(const SlotBits& stored, unsigned* status);
 unsigned slot_status(const SlotBits& stored);
 // Slot bit of data bit i of the slot code
 unsigned slot_code_bit(unsigned i);
+// Slot bits that, inverted together, turn a clean slot into the clean slot of other data: a
+// covered data bit followed by the check bits of its column. No decoder can see such an upset.
+std::vector<unsigned> slot_codeword_bits(unsigned slot_bit);
 Word128 slot_raw_word(const SlotBits& bits, unsigned word);
 void set_slot_raw_word(SlotBits& bits, unsigned word, const Word128& value);
 
@@ -811,6 +814,9 @@ class Model {
   // any copy turns valid, so the second check finds it (a TCAM copy is left alone). Several
   // upsets between the checks can be armed for one insert.
   void arm_insert_upset(unsigned copy_index, unsigned slot_bit, bool between_checks = false);
+  // The same at the same moment for an upset of several cells: every bit of slot_bits is inverted,
+  // whatever the upset width
+  void arm_insert_upset(unsigned copy_index, const std::vector<unsigned>& slot_bits);
   // Upset for the next relocation path that an INSERT carries out: bit slot_bit of the slot at
   // address is inverted once moves_written moves of the path are written, before the check of
   // the next move. With 0 it falls between the search and the first move.
@@ -1036,6 +1042,7 @@ class Model {
   std::vector<std::pair<unsigned, unsigned>> between_upsets_;
   unsigned upset_copy_ = 0;
   unsigned upset_bit_ = 0;
+  std::vector<unsigned> upset_cells_;
   unsigned copies_written_ = 0;
   bool move_upset_armed_ = false;
   unsigned move_upset_after_ = 0;

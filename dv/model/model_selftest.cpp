@@ -1974,6 +1974,26 @@ void test_clean_up() {
             state_upset.directory(30) == 0 && state_upset.range(0).ref_count == 0,
         "copy 0 stays pending, copy 2 cleared, free entry, checker released");
 
+  // Rule number bit 2 (slot bit 274) upset with the check bits of its column leaves a clean copy
+  // of rule 26, which the walk meets as a mismatch whatever the upset width
+  std::vector<unsigned> cells = slot_codeword_bits(274);
+  Model codeword_upset = blocked();
+  codeword_upset.arm_insert_upset(1, cells);
+  completion = run(codeword_upset, cmd_insert(four));
+  check(completion.status == kEcc && completion.data[0] == (kErrMismatch << 16 | second),
+        "walk meets a clean copy of another rule: PARITY, kind MISMATCH at " + hex(second));
+  SlotBits restored = codeword_upset.slot_at(second);
+  for (unsigned cell : cells) restored.set_bit(cell, !restored.bit(cell));
+  check(codeword_upset.slot_status_at(second) == kEccClean && Slot::unpack(codeword_upset.slot_at(second)).rule == 26 &&
+            slot_status(restored) == kEccClean && Slot::unpack(restored).rule == 30 &&
+            Slot::unpack(restored).state == kPending,
+        "exactly the armed bits inverted, the stored copy is clean and names rule 26");
+  check(Slot::unpack(codeword_upset.slot_at(first)).state == kPending &&
+            codeword_upset.slot_at(slot_address(0, hash_h0(2), 0)) == SlotBits() &&
+            codeword_upset.tcam_occupancy() == 0 && codeword_upset.directory(30) == 0 &&
+            codeword_upset.range(0).ref_count == 0,
+        "codeword upset: copy 0 stays pending, copy 2 cleared, free entry, checker released");
+
   // A copy whose link is bad moves, and its list is not written
   Model model;
   run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
@@ -2497,6 +2517,32 @@ void test_codes() {
   bits.put(308, 2, 3);
   check(encode_slot(bits).get(310, 10) == 0 && slot_status(bits) == kEccClean, "reserved slot bits are not covered");
   check(slot_code_bit(249) == 249 && slot_code_bit(250) == 256 && slot_code_bit(301) == 307, "slot code data order");
+
+  // Inverting a data bit with its column's check bits gives the codeword of the other data
+  SlotBits data;
+  for (unsigned i = 0; i < kEccSlotDataW; ++i) data.set_bit(slot_code_bit(i), rng() & 1);
+  SlotBits codeword = encode_slot(data);
+  unsigned hidden = 0;
+  for (unsigned i = 0; i < kEccSlotDataW; ++i) {
+    unsigned bit = slot_code_bit(i);
+    std::vector<unsigned> cells = slot_codeword_bits(bit);
+    SlotBits upset = codeword;
+    for (unsigned cell : cells) upset.set_bit(cell, !upset.bit(cell));
+    SlotBits other = data;
+    other.set_bit(bit, !other.bit(bit));
+    hidden += cells.size() >= 4 && cells.front() == bit && upset == encode_slot(other) && slot_status(upset) == kEccClean;
+  }
+  check(hidden == kEccSlotDataW, "slot codeword upsets decode clean as the other data, " + std::to_string(hidden) +
+                                     " of " + std::to_string(kEccSlotDataW));
+  unsigned refused = 0;
+  for (unsigned bit : {250u, 308u, 310u, 319u}) {
+    try {
+      slot_codeword_bits(bit);
+    } catch (const std::invalid_argument&) {
+      ++refused;
+    }
+  }
+  check(refused == 4, "no codeword upset of a reserved or check bit");
 
   // Counter words
   CounterPair pair{0x0123456789ABCDEFull, 0xFEDCBA9876543210ull, true, false, true};
