@@ -529,8 +529,8 @@ if the word were clean.
      - Partitions and copies (corrected)
    * - t_cleanup_mismatch
      - 410
-     - As in ``t_cleanup_parity``, but the upset changes the rule number of the pending second copy from 20 to 16. The clean-up walk clears the third copy, stops at the second with ECC, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
-     - Walk stopped by a mismatch, pending copy left behind
+     - As in ``t_cleanup_parity``, but the upset inverts rule number bit 2 (slot bit 274) of the pending second copy together with the check bits of that bit's column, as an upset of several cells can. The stored word is then a clean copy of rule 16, which no decoder can tell from a real one. The clean-up walk clears the third copy, stops at the second with ECC, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
+     - Clean copy of another rule, walk stopped by a mismatch, pending copy left behind
      - Partitions and copies (clean-up walk)
    * - t_move_bad_link
      - 406

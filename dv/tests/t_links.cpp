@@ -441,23 +441,29 @@ TB_TEST(t_cleanup_mismatch, 410) {
   keys.start(KeyMode::kFull);
   place::insert(env, neighbour);
 
-  // An upset of rule number bit 2 turns the pending second copy into a copy of rule 16, which the
-  // walk meets as a mismatch. A state bit is left alone because the occupancy registers follow
-  // writes and would not see the upset.
-  const unsigned bit = 274;
+  // Upset rule number bit 2 of the pending second copy together with the check bits of its
+  // column. The stored word is then a clean copy of rule 16, which the decoder cannot see and
+  // the walk meets as a mismatch. A state bit is left alone because the occupancy registers
+  // follow writes and would not see the upset.
+  std::vector<unsigned> cells = fa::slot_codeword_bits(upset::kRuleLow + 2);
   unsigned first = fa::slot_address(0, fa::hash_h0(kFourDst & 0xffff), 0);
   unsigned second = fa::slot_address(0, fa::hash_h0((kFourDst & 0xffff) | 1), 0);
   fa::Model upset = env.reference.current();
-  upset.arm_insert_upset(1, bit);
+  upset.arm_insert_upset(1, cells);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
   if (planned.status != fa::kEcc || planned.data[0] != (fa::kErrMismatch << 16 | second) ||
-      fa::Slot::unpack(upset.slot_at(first)).state != fa::kPending) {
-    env.abort("scenario: the walk should stop at slot 0x%04x, model gives %s", second,
+      fa::Slot::unpack(upset.slot_at(first)).state != fa::kPending || upset.slot_status_at(second) != fa::kEccClean ||
+      fa::Slot::unpack(upset.slot_at(second)).rule != 16) {
+    env.abort("scenario: the walk should stop at a clean copy of rule 16 at slot 0x%04x, model gives %s", second,
               fa::to_string(planned).c_str());
   }
-  BankBits target = {locateBit(env, backdoor, second, bit)};
 
-  env.reference.current().arm_insert_upset(1, bit);
+  // Find the data bit first, because its write starts the upset
+  BankBits target;
+  for (unsigned cell : cells) target.push_back(locateBit(env, backdoor, second, cell));
+  env.progress("upset of %zu cells: slot bit %u and its check bits", cells.size(), cells.front());
+
+  env.reference.current().arm_insert_upset(1, cells);
   env.host.push(fa::cmd_insert(rule));
   upsetWhenWritten(env, backdoor, target, second);
   upset::expectInsertError(env, fa::kErrMismatch, second);
