@@ -111,6 +111,20 @@ module fa_fix_queue
     logic                  needs_entry;
   } post_t;
 
+  // Compares of a post with the registered addresses, taken a cycle ahead
+  typedef struct packed {
+    logic                  active;
+    logic                  head;
+    logic                  fence;
+    logic [NumEntries-1:0] hard;
+  } ahead_t;
+
+  typedef struct packed {
+    logic                  active;
+    logic                  fence;
+    logic [NumEntries-1:0] hard;
+  } seen_t;
+
   post_t     bucket_dec;
   post_t     action_dec;
 
@@ -125,58 +139,128 @@ module fa_fix_queue
   assign fly_valid = active_q;
   assign fly_addr  = active_addr_q;
 
+  // Compare the incoming posts with the fix in flight, the fence and the hard-error table
+  fix_key_t                  bucket_in_key;
+  fix_key_t                  action_in_key;
+  ahead_t                    bucket_ahead;
+  ahead_t                    action_ahead;
+  ahead_t                    bucket_ahead_q;
+  ahead_t                    action_ahead_q;
+  logic                      popped_q;
+  logic                      fenced_q;
+  logic     [NumEntries-1:0] hard_added_q;
+
+  function automatic ahead_t compare_ahead(fix_key_t key);
+    ahead_t result;
+    result.active = active_addr_q.key == key;
+    result.head   = head_addr.key == key;
+    result.fence  = fence_addr_q.key == key;
+    for (int i = 0; i < NumEntries; i++) begin
+      result.hard[i] = hard_q[i].key == key;
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    bucket_in_key.action = 1'b0;
+    bucket_in_key.index  = ActionIdxW'(fix_bucket_i.bucket);
+    action_in_key.action = 1'b1;
+    action_in_key.index  = fix_action_i.index;
+    bucket_ahead         = compare_ahead(bucket_in_key);
+    action_ahead         = compare_ahead(action_in_key);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bucket_ahead_q <= '0;
+      action_ahead_q <= '0;
+    end else begin
+      bucket_ahead_q <= bucket_ahead;
+      action_ahead_q <= action_ahead;
+    end
+  end
+
+  // Forward the addresses that change under the compares. A pop moves the head into the fix in
+  // flight, a write moves the fix into the fence and a finished fix enters the hard-error table.
+  function automatic seen_t forward(ahead_t ahead);
+    seen_t result;
+    result.active = popped_q ? ahead.head : ahead.active;
+    result.fence  = fenced_q ? ahead.active : ahead.fence;
+    for (int i = 0; i < NumEntries; i++) begin
+      result.hard[i] = hard_added_q[i] ? ahead.active : ahead.hard[i];
+    end
+    return result;
+  endfunction
+
+  seen_t bucket_seen;
+  seen_t action_seen;
+
   // Classify one post
-  function automatic post_t classify(logic valid, fix_addr_t post);
+  function automatic post_t classify(logic valid, fix_addr_t post, seen_t seen);
     post_t result;
     logic [NumBanks-1:0] stale_banks;
+    logic [NumBanks-1:0] hard_banks;
+    logic any_hard;
     result = '0;
     result.valid = valid && !init_busy_i;
     stale_banks = '0;
-    if (fly_valid) begin
-      stale_banks |= covered(fly_addr, post.key);
+    if (fly_valid && seen.active) begin
+      stale_banks |= post.key.action ? NumBanks'(1) : fly_addr.banks;
     end
-    if (fence_q != '0) begin
-      stale_banks |= covered(fence_addr_q, post.key);
+    if (fence_q != '0 && seen.fence) begin
+      stale_banks |= post.key.action ? NumBanks'(1) : fence_addr_q.banks;
     end
     result.addr = post;
     if (!post.key.action) begin
       result.addr.banks = post.banks & ~stale_banks;
     end
     result.stale = post.key.action ? stale_banks[0] : (result.addr.banks == '0);
+
+    // Match the table on the banks of the listed entries, merged ahead of the stale mask
+    hard_banks   = '0;
     for (int i = 0; i < NumEntries; i++) begin
-      result.hard_hit[i] = hard_valid[i] && hard_q[i].key == result.addr.key &&
+      result.hard_hit[i] = hard_valid[i] && seen.hard[i] &&
           (result.addr.key.action || (hard_q[i].banks & result.addr.banks) != '0);
       result.merge_hit[i] = valid_q[i] && entry_q[i].key == result.addr.key;
+      if (hard_valid[i] && seen.hard[i]) begin
+        hard_banks |= hard_q[i].banks;
+      end
     end
+    any_hard = post.key.action ? hard_banks != '0 : (hard_banks & result.addr.banks) != '0;
     if (!result.valid || result.stale) begin
       result.hard_hit  = '0;
       result.merge_hit = '0;
+      any_hard         = 1'b0;
     end
+
     // The oldest repaired entry that the post names decides, as the table is searched in order
     result.hard_hit = result.hard_hit & (~result.hard_hit + 1'b1);
-    if (result.hard_hit != '0) begin
+    if (any_hard) begin
       result.merge_hit = '0;
     end
-    result.needs_entry = result.valid && !result.stale && result.hard_hit == '0 &&
-        result.merge_hit == '0;
+    result.needs_entry = result.valid && !result.stale && !any_hard && result.merge_hit == '0;
     return result;
   endfunction
 
   // Function bodies read module state, so the calls sit in a process that is sensitive to it
   always_comb begin
-    bucket_dec = classify(bucket_in_q.valid, bucket_post);
-    action_dec = classify(action_in_q.valid, action_post);
+    bucket_seen = forward(bucket_ahead_q);
+    action_seen = forward(action_ahead_q);
+    bucket_dec  = classify(bucket_in_q.valid, bucket_post, bucket_seen);
+    action_dec  = classify(action_in_q.valid, action_post, action_seen);
   end
 
   // Take free entries, the bucket post first
-  logic [CountW-1:0] free_count;
-  logic              bucket_push;
-  logic              action_push;
-  logic [       1:0] drops;
+  logic       room_one;
+  logic       room_two;
+  logic       bucket_push;
+  logic       action_push;
+  logic [1:0] drops;
 
-  assign free_count = CountW'(NumEntries) - count_q;
-  assign bucket_push = bucket_dec.needs_entry && free_count != '0;
-  assign action_push = action_dec.needs_entry && (free_count > CountW'(bucket_push));
+  assign room_one = count_q != CountW'(NumEntries);
+  assign room_two = count_q < CountW'(NumEntries - 1);
+  assign bucket_push = bucket_dec.needs_entry && room_one;
+  assign action_push = action_dec.needs_entry && (bucket_push ? room_two : room_one);
   assign drops = 2'(bucket_dec.needs_entry && !bucket_push) +
       2'(action_dec.needs_entry && !action_push);
 
@@ -236,7 +320,11 @@ module fa_fix_queue
     if (!rst_ni) begin
       active_q <= 1'b0;
       fence_q  <= '0;
+      popped_q <= 1'b0;
+      fenced_q <= 1'b0;
     end else begin
+      popped_q <= pop_i;
+      fenced_q <= fix_write_i;
       if (pop_i) begin
         active_q <= 1'b1;
       end else if (fix_done_i) begin
@@ -309,7 +397,12 @@ module fa_fix_queue
     if (!rst_ni) begin
       hard_count_q    <= '0;
       hard_reported_q <= '0;
+      hard_added_q    <= '0;
     end else begin
+      hard_added_q <= '0;
+      if (hard_add) begin
+        hard_added_q[hard_slot] <= 1'b1;
+      end
       if (pass_end) begin
         hard_count_q    <= CountW'(hard_add);
         hard_reported_q <= '0;
@@ -389,6 +482,16 @@ module fa_fix_queue
 `ifndef SYNTHESIS
   logic [NumEntries-1:0] same_pairs;
   logic [NumEntries-1:0] same_hard;
+  logic [NumEntries-1:0] hard_seen_wrong;
+
+  // Check the forwarded compares against the registered table
+  always_comb begin
+    for (int i = 0; i < NumEntries; i++) begin
+      hard_seen_wrong[i] = hard_valid[i] &&
+          (bucket_seen.hard[i] != (hard_q[i].key == bucket_post.key) ||
+           action_seen.hard[i] != (hard_q[i].key == action_post.key));
+    end
+  end
 
   always_comb begin
     same_pairs = '0;
@@ -433,6 +536,15 @@ module fa_fix_queue
   `FA_ASSERT(NoPostsDuringInit, init_busy_i |-> !bucket_push && !action_push && hard_mark == '0,
              clk_i, rst_ni)
   `FA_ASSERT(EmptyDuringInit, init_busy_i |-> count_q == '0 && !active_q, clk_i, rst_ni)
+  `FA_ASSERT(
+      FlyForwarded,
+      fly_valid |-> bucket_seen.active == (fly_addr.key == bucket_post.key) && action_seen.active == (fly_addr.key == action_post.key),
+      clk_i, rst_ni)
+  `FA_ASSERT(
+      FenceForwarded,
+      fence_q != '0 |-> bucket_seen.fence == (fence_addr_q.key == bucket_post.key) && action_seen.fence == (fence_addr_q.key == action_post.key),
+      clk_i, rst_ni)
+  `FA_ASSERT(HardForwarded, hard_seen_wrong == '0, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(HeadValidKnown, head_valid_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(HardEventKnown, hard_event_o.valid, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(DropKnown, fix_drop_o, clk_i, rst_ni)
@@ -453,5 +565,17 @@ module fa_fix_queue
   `FA_COVER(HardTableFull, done_wrote && !hard_add, clk_i, rst_ni)
   `FA_COVER(HardTableCleared, pass_end && hard_count_q != '0, clk_i, rst_ni)
   `FA_COVER(TwoHardErrors, bucket_event && action_event, clk_i, rst_ni)
+  `FA_COVER(
+      MeetsTakenHead,
+      popped_q && (bucket_in_q.valid && bucket_seen.active || action_in_q.valid && action_seen.active),
+      clk_i, rst_ni)
+  `FA_COVER(
+      MeetsNewFence,
+      fenced_q && (bucket_in_q.valid && bucket_seen.fence || action_in_q.valid && action_seen.fence),
+      clk_i, rst_ni)
+  `FA_COVER(
+      MeetsNewHardEntry,
+      bucket_in_q.valid && (hard_added_q & bucket_seen.hard) != '0 || action_in_q.valid && (hard_added_q & action_seen.hard) != '0,
+      clk_i, rst_ni)
 
 endmodule
