@@ -95,7 +95,7 @@ module fa_fix_queue
   // Hard-error table
   // Hard-error table, entries in the order added
   logic           [    CountW-1:0] hard_count_q;
-  logic           [NumEntries-1:0] hard_valid;
+  logic           [NumEntries-1:0] hard_valid_q;
   logic           [NumEntries-1:0] hard_reported_q;
   fix_addr_t                       hard_q          [NumEntries];
   fa_hard_event_t                  hard_event_q;
@@ -200,6 +200,7 @@ module fa_fix_queue
     post_t result;
     logic [NumBanks-1:0] stale_banks;
     logic [NumBanks-1:0] hard_banks;
+    logic [NumEntries-1:0] older_hits;
     logic any_hard;
     result = '0;
     result.valid = valid && !init_busy_i;
@@ -219,10 +220,10 @@ module fa_fix_queue
     // Match the table on the banks of the listed entries, merged ahead of the stale mask
     hard_banks   = '0;
     for (int i = 0; i < NumEntries; i++) begin
-      result.hard_hit[i] = hard_valid[i] && seen.hard[i] &&
+      result.hard_hit[i] = hard_valid_q[i] && seen.hard[i] &&
           (result.addr.key.action || (hard_q[i].banks & result.addr.banks) != '0);
       result.merge_hit[i] = valid_q[i] && entry_q[i].key == result.addr.key;
-      if (hard_valid[i] && seen.hard[i]) begin
+      if (hard_valid_q[i] && seen.hard[i]) begin
         hard_banks |= hard_q[i].banks;
       end
     end
@@ -234,7 +235,11 @@ module fa_fix_queue
     end
 
     // The oldest repaired entry that the post names decides, as the table is searched in order
-    result.hard_hit = result.hard_hit & (~result.hard_hit + 1'b1);
+    older_hits = '0;
+    for (int i = 1; i < NumEntries; i++) begin
+      older_hits[i] = older_hits[i-1] | result.hard_hit[i-1];
+    end
+    result.hard_hit = result.hard_hit & ~older_hits;
     if (any_hard) begin
       result.merge_hit = '0;
     end
@@ -366,11 +371,6 @@ module fa_fix_queue
     end
   end
 
-  always_comb begin
-    for (int i = 0; i < NumEntries; i++) begin
-      hard_valid[i] = CountW'(i) < hard_count_q;
-    end
-  end
 
   // Delay the end of the pass to the cycle in which the post of its last scrub read is classified.
   // The scrubber reports the wrap a cycle after that read's S1, so PostDistance - 1 more cycles
@@ -396,12 +396,19 @@ module fa_fix_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hard_count_q    <= '0;
+      hard_valid_q    <= '0;
       hard_reported_q <= '0;
       hard_added_q    <= '0;
     end else begin
       hard_added_q <= '0;
       if (hard_add) begin
         hard_added_q[hard_slot] <= 1'b1;
+      end
+      if (pass_end) begin
+        hard_valid_q <= '0;
+      end
+      if (hard_add) begin
+        hard_valid_q[hard_slot] <= 1'b1;
       end
       if (pass_end) begin
         hard_count_q    <= CountW'(hard_add);
@@ -487,7 +494,7 @@ module fa_fix_queue
   // Check the forwarded compares against the registered table
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
-      hard_seen_wrong[i] = hard_valid[i] &&
+      hard_seen_wrong[i] = hard_valid_q[i] &&
           (bucket_seen.hard[i] != (hard_q[i].key == bucket_post.key) ||
            action_seen.hard[i] != (hard_q[i].key == action_post.key));
     end
@@ -501,7 +508,7 @@ module fa_fix_queue
         if (valid_q[i] && valid_q[j] && entry_q[i].key == entry_q[j].key) begin
           same_pairs[i] = 1'b1;
         end
-        if (hard_valid[i] && hard_valid[j] && hard_q[i].key == hard_q[j].key &&
+        if (hard_valid_q[i] && hard_valid_q[j] && hard_q[i].key == hard_q[j].key &&
             (hard_q[i].key.action || (hard_q[i].banks & hard_q[j].banks) != '0)) begin
           same_hard[i] = 1'b1;
         end
@@ -512,6 +519,8 @@ module fa_fix_queue
 
   `FA_ASSERT(NoDuplicateEntries, same_pairs == '0, clk_i, rst_ni)
   `FA_ASSERT(RepairedBanksDisjoint, same_hard == '0, clk_i, rst_ni)
+  `FA_ASSERT(HardValidMatchesCount, $countones(hard_valid_q)
+             == int'(hard_count_q) && (hard_valid_q & (hard_valid_q + 1'b1)) == '0, clk_i, rst_ni)
   `FA_ASSERT(HardTableBounded, hard_count_q <= CountW'(NumEntries), clk_i, rst_ni)
   `FA_ASSERT(NoEventOverflow, event_count_q <= (EventIdxW + 1)'(EventDepth), clk_i, rst_ni)
   `FA_ASSERT(CountMatchesValid, $countones(valid_q) == int'(count_q), clk_i, rst_ni)
