@@ -1479,13 +1479,20 @@ Fix queue
 ~~~~~~~~~
 
 ``fa_fix_queue`` takes at most one bucket post and one action post per cycle
-from ``fa_lookup_back``. The posts arrive late in their S9 cycle, so they are
-registered once and classified in the next cycle, and posts made while the
-initialization runs are dropped there. An address is a bucket index with a mask
+from ``fa_lookup_back``, which drives them from registers. The queue registers
+each post once and classifies it in the next cycle, and posts made while the
+initialization runs are dropped there. The compares of a post with the fix in
+flight, the fence and the hard-error table are made in the cycle in which the
+post arrives, from the post's own address, and registered with it. Three cases
+are forwarded into that result, because the state that they compare with can
+change in between: the head taken as the new fix, a fix write that moves the
+fence, and an entry added to the hard-error table. Only the merge compares with
+the eight entries and the choice of a free entry are left for the second
+cycle. An address is a bucket index with a mask
 of banks, or an action index. Each post is taken through these checks in order:
 
 1. A post is stale when it names the fix in flight, or an address that a fix
-   wrote less than ``PostDistance`` (7) cycles before. The item that made it
+   wrote less than ``PostDistance`` (8) cycles before. The item that made it
    entered S1 before that write, so it saw the old word. The banks that the fix
    covers are removed from a bucket post, and a post with no bank left, or a
    stale action post, is dropped as a duplicate.

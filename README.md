@@ -12,11 +12,12 @@ any command. Every table and counter word carries a SECDED code. A single
 flipped bit is corrected on every read and repaired in place, and two flipped
 bits give the fail-safe action with the error flag.
 
-This is release 1.0, with every feature of the specification. Every unit is
-laid out with all nets routed, no router DRC violation and no negative slack at
-either corner, and every routed netlist is proved equal to its RTL. No test is a
-known failure and no data-corruption case or hang is known. What is not yet
-checked or built is listed under Known issues.
+This release has every feature of the specification, with SECDED codes,
+scrubbing and repair on every table, counter, directory and link word. Every
+unit is laid out with all nets routed, no router DRC violation and no negative
+slack at either corner, and every routed netlist is proved equal to its RTL. No
+test is a known failure and no data-corruption case or hang is known. What is
+not yet checked or built is listed under Known issues.
 
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
 generator and Verilator harness (`dv/`). The behaviour at the ports and
@@ -139,24 +140,29 @@ says otherwise.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys | `make test` (t_throughput) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,193 of 101,193 offered cycles lost (1 in 84.8), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT with relocating inserts, deletes, modify actions and read-and-clears | `make test` (t_throughput) |
-| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals with 1,306 commands | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | 20 for every one of 457,369 results | `make test` (t_latency, t_throughput) |
-| Insert time on a table at 70% (no target) | none | mean 261.1 and worst 701 cycles at 57% load, mean 888.5 and worst 3,425 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
-| Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
-| Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), equal in the model and the RTL | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 65,571.0 um2, 1.70 x the TCAM's 38,502.9 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | +92.0 ps with an ideal clock before repair and +78.0 ps by the layout estimate | `make synth` |
-| Line and branch coverage | 90% | 98.8% of lines (4,260 of 4,312) and 98.8% of branches (1,138 of 1,152) of `rtl/`, without the macro models | `make coverage` |
-| Cover points hit | every `FA_COVER` point | all 68 | `make coverage` |
-| Formal proofs | every default job proved | all 10 default jobs proved or covered: key flow by k-induction without bound, counter bounded at 12 cycles, search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, and covers that reach paths of none to four moves. The properties also pass in the simulator. The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`) | `make formal` |
-| Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,982,866 cycles, delete and modify action 69,772, every other opcode 4,308, from the pop to the completion) are checked by an assertion in every simulation. The worst commands that the model builds took 118,891 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 37,884 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE) | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other) |
-| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | the write pass of a delete or modify action stopped between its passes in 9 to 10 of 16 runs per test, a relocation path was abandoned at its first move (resident turned bad, bucket turned full), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each | `make test` (t_upset_*, t_dir_upset_*) |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 43 rows: 41 killed, 2 waived (M012, M015) | `make mutants` |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,191 of 101,191 offered cycles lost (1 in 85.0), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT, with 230 commands (relocating inserts, deletes, modify actions and read-and-clears) | `make test` (t_throughput) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals with 1,284 commands | `make test` (t_throughput) |
+| Latency | fixed, at most 24 | 21 for every one of 457,068 results | `make test` (t_latency, t_throughput) |
+| Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
+| Insert time on a table at 70% (no target) | none | mean 248.5 and worst 600 cycles at 57% load, mean 923.4 and worst 3,885 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
+| Fill before the first refused insert, ACL sets | 75% of 8,192 slots | FILL_ACL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
+| Fill, firewall and IP-chain sets (no target) | none | FILL_OTHER | `make -C dv fill` |
+| Standard-cell area without macros | at most 4 x TCAM area | SYNTH_AREA | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | SYNTH_SLACK | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | DECODE_SLACK | `make synth` |
+| Line and branch coverage | 90% | COVERAGE | `make coverage` |
+| Cover points hit | every `FA_COVER` point | COVERPOINTS | `make coverage` |
+| Formal proofs | every default job proved | FORMAL | `make formal` |
+| Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
+| Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
+| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 9 to 10 of 17 runs per test, a relocation path was abandoned at its first move in 3 and 4 of 17 runs (bucket turned full, resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean | `make test` (t_upset_*, t_dir_upset_*) |
+| Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
+| Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
+| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANTS | `make mutants` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
-| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 17 units pass, see Layout results | `make pnr-UNIT` |
-| Routed netlist equal to the RTL | every unit | equal for all 17 units | `make equiv-UNIT` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, see Layout results | `make pnr-UNIT` |
+| Routed netlist equal to the RTL | every unit | equal for all 19 units | `make equiv-UNIT` |
 
 ## Using the repository
 
@@ -210,13 +216,13 @@ synchronizer stays a false path.
 
 | Unit | Size laid out | What it contains, and why the size keeps the full size's paths |
 |---|---|---|
-| `fa_lookup_front` | `Banks=2` (full size 8) | Slot arbiter, range checkers, key builder, partition index, rule banks, slot compares and every stage register from S1 to S4. One partition with two banks and 8 of the 32 slot compares is built. The gather, hash, bank access and compare of one partition are those of every partition. The fan-out of the S2 and S3 key registers, the operation and the write data shrink to a quarter, and the die to 10 macros of 40, so the full-size wiring of those nets is timed only by `make synth` (+63 ps by its layout estimate on the S3 key path). |
+| `fa_lookup_front` | `Banks=2` (full size 8) | Slot arbiter, range checkers, key builder, partition index, rule banks, slot decoders, slot compares and every stage register from S1 to S5. One partition with two banks, 8 of the 32 slot decoders and 8 of the 32 slot compares is built. The gather, hash, bank access, decode and compare of one partition are those of every partition. The fan-out of the S2 to S4 key registers, the operation and the write data shrink to a quarter, and the die to 10 macros of 40, so the full-size wiring of those nets is timed only by `make synth`. |
 | `fa_lookup_back` | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | The stage registers, the delay line, the counter and policer request decode, the result FIFO push and the paths between the units. Each unit's own paths are covered by its own layout below. The merge keeps its full candidate ports. |
 | `fa_tcam` | `NumEntries=16` (full size 128) | Each entry's compare, write decode and state register, and the tree of each group of four, are the same at every size. The last tree keeps its form over four groups instead of eight. The fan-out of the key and write data is 16 loads instead of 128. |
 | `fa_merge`, `fa_action_table`, `fa_result_fifo` | full size | |
 | `fa_counter` | `NumPairs=2048` (full size 8,192) | It is under 40,000 cells at full size, but its 192 macros would need a die about four times as large. The eight banks have two macro rows of three columns, which keeps the bank select, a row select, the forwarding compares and both 32-bit adder stages. The full size's row select is 8:1 instead of 2:1. |
 | `fa_policer` | full size | |
-| `fa_op_port`, `fa_cmd_exec`, `fa_rule_seq`, `fa_rule_dir`, `fa_range_planner`, `fa_copy_gen`, `fa_slot_placer` | full size | The update engine, whose own module only connects these units. The engine has no array that a parameter would reduce apart from the directory macros. Each die is sized for the unit's port bits, so the dies are far larger than the logic needs. |
+| `fa_op_port`, `fa_cmd_exec`, `fa_rule_seq`, `fa_rule_dir`, `fa_range_planner`, `fa_copy_gen`, `fa_slot_placer`, `fa_fix_queue`, `fa_fix_seq` | full size | The update engine, whose own module only connects these units. The engine has no array that a parameter would reduce apart from the directory macros. Each die is sized for the unit's port bits, so the dies are far larger than the logic needs. |
 | `fa_host_if` | full size | Registers, command and completion queues and the scrubber. |
 | `fa_rst_sync` | full size | The only logic of `fa_acl_top` apart from one gate and the wiring between the units. |
 
@@ -243,32 +249,40 @@ are in ps, and flow time is the sum of the flow's own steps in seconds.
 
 | Unit | Size | Cells | Macros | Cell area um2 | Die um2 | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal | DRC | Unrouted | Equivalence | Flow s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fa_lookup_front | `Banks=2` | 38,056 | 10 | 4,021 | 63,606 | +403.1 | +40.8 | +522.2 | +15.6 | +604.5 / +119.6 | +883.0 / +75.5 | 0 | 0 | equal | 113 | pass |
-| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 56,610 | 30 | 6,982 | 60,420 | +354.4 | +22.5 | +583.9 | +9.6 | +627.7 / +57.0 | +894.2 / +44.3 | 0 | 0 | equal | 120 | pass |
-| fa_tcam | `NumEntries=16` | 37,962 | 0 | 5,208 | 10,410 | +429.9 | +42.8 | +808.5 | +26.0 | +936.5 / +42.8 | +1,062.0 / +35.5 | 0 | 0 | equal | 90 | pass |
-| fa_merge | full | 4,862 | 0 | 517 | 1,108 | +115.1 | +76.8 | +389.7 | +31.2 | +1,078.8 / +76.8 | +1,130.5 / +50.1 | 0 | 0 | equal | 25 | pass |
-| fa_action_table | full | 4,405 | 1 | 257 | 18,760 | +745.8 | +15.3 | +952.9 | +19.5 | +1,065.3 / +52.9 | +1,123.8 / +37.9 | 0 | 0 | equal | 18 | pass |
-| fa_result_fifo | full | 3,707 | 0 | 505 | 1,213 | +580.9 | +41.8 | +892.0 | +32.0 | +1,115.0 / +41.8 | +1,149.9 / +35.3 | 0 | 0 | equal | 18 | pass |
-| fa_counter | `NumPairs=2048` | 16,934 | 48 | 1,622 | 50,393 | +203.2 | +22.1 | +712.4 | +19.5 | +666.2 / +22.1 | +922.2 / +23.4 | 0 | 0 | equal | 104 | pass |
-| fa_policer | full | 21,914 | 40 | 2,955 | 28,813 | +295.2 | +28.7 | +748.7 | +11.6 | +857.0 / +85.6 | +1,022.4 / +58.6 | 0 | 0 | equal | 141 | pass |
-| fa_op_port | full | 17,546 | 0 | 1,704 | 34,225 | +373.7 | +31.1 | +520.8 | +17.6 | +855.0 / +36.5 | +1,010.9 / +35.7 | 0 | 0 | equal | 54 | pass |
-| fa_cmd_exec | full | 51,443 | 0 | 4,340 | 152,100 | +126.2 | +18.4 | +559.4 | +16.7 | +670.6 / +82.9 | +934.9 / +41.1 | 0 | 0 | equal | 136 | pass |
-| fa_rule_seq | full | 56,034 | 0 | 4,732 | 193,600 | +235.0 | +13.0 | +470.0 | +18.6 | +1,054.0 / +45.5 | +1,111.4 / +30.9 | 0 | 0 | equal | 139 | pass |
-| fa_rule_dir | full | 26,759 | 8 | 2,648 | 75,452 | +434.3 | +46.5 | +531.6 | +19.7 | +718.3 / +84.9 | +932.9 / +58.9 | 0 | 0 | equal | 79 | pass |
-| fa_range_planner | full | 4,883 | 0 | 572 | 2,025 | +403.8 | +26.0 | +804.0 | +27.9 | +994.0 / +26.0 | +1,091.7 / +29.9 | 0 | 0 | equal | 21 | pass |
-| fa_copy_gen | full | 9,322 | 0 | 878 | 7,225 | +169.1 | +39.5 | +428.9 | +25.3 | +971.9 / +39.5 | +1,077.2 / +33.2 | 0 | 0 | equal | 29 | pass |
-| fa_slot_placer | full | 48,268 | 0 | 4,761 | 122,500 | +221.0 | +25.2 | +672.4 | +21.3 | +744.3 / +59.5 | +963.2 / +37.1 | 0 | 0 | equal | 156 | pass |
-| fa_host_if | full | 17,344 | 2 | 2,319 | 11,188 | +420.6 | +25.1 | +547.9 | +16.4 | +760.7 / +101.9 | +974.7 / +69.5 | 0 | 0 | equal | 66 | pass |
-| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 11 | pass |
+| fa_lookup_front | `Banks=2` | 59,785 | 10 | 6,631 | 67,894 | +218.9 | +19.3 | +440.5 | +15.4 | +218.9 / +397.8 | +666.4 / +227.5 | 0 | 0 | equal | 398 | pass |
+| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 60,991 | 30 | 7,774 | 63,040 | +329.7 | +29.8 | +589.3 | +10.1 | +430.9 / +53.1 | +815.3 / +49.7 | 0 | 0 | equal | 288 | pass |
+| fa_tcam | `NumEntries=16` | 37,962 | 0 | 5,208 | 10,410 | +429.9 | +42.8 | +808.5 | +26.0 | +936.5 / +42.8 | +1,062.0 / +35.5 | 0 | 0 | equal | 231 | pass |
+| fa_merge | full | 5,179 | 0 | 553 | 1,173 | +114.3 | +23.0 | +395.5 | +27.8 | +1,045.3 / +23.0 | +1,107.5 / +27.8 | 0 | 0 | equal | 38 | pass |
+| fa_action_table | full | 4,948 | 1 | 327 | 19,060 | +396.8 | +18.7 | +689.8 | +18.5 | +1,069.0 / +60.2 | +1,124.8 / +43.4 | 0 | 0 | equal | 21 | pass |
+| fa_result_fifo | full | 3,836 | 0 | 526 | 1,259 | +626.0 | +41.8 | +913.3 | +31.7 | +1,114.5 / +41.8 | +1,148.7 / +35.3 | 0 | 0 | equal | 25 | pass |
+| fa_counter | `NumPairs=2048` | 23,389 | 48 | 2,316 | 52,365 | +251.1 | +25.0 | +747.0 | +13.8 | +559.2 / +103.0 | +869.7 / +70.2 | 0 | 0 | equal | 154 | pass |
+| fa_policer | full | 21,914 | 40 | 2,955 | 28,813 | +295.1 | +28.7 | +748.7 | +11.6 | +857.0 / +85.6 | +1,022.4 / +58.6 | 0 | 0 | equal | 354 | pass |
+| fa_op_port | full | 23,906 | 0 | 2,384 | 50,625 | +241.8 | +20.6 | +459.7 | +16.5 | +629.0 / +58.1 | +901.4 / +33.8 | 0 | 0 | equal | 79 | pass |
+| fa_cmd_exec | full | 64,564 | 0 | 5,760 | 119,025 | +121.5 | +27.2 | +556.0 | +24.0 | +703.5 / +36.4 | +939.8 / +27.7 | 0 | 0 | equal | 463 | pass |
+| fa_rule_seq | full | 34,984 | 0 | 2,548 | 193,600 | +256.2 | +14.9 | +454.9 | +14.2 | +980.1 / +28.3 | +1,073.8 / +22.9 | 0 | 0 | equal | 125 | pass |
+| fa_rule_dir | full | 31,040 | 12 | 2,970 | 110,143 | +266.1 | +29.2 | +456.3 | +22.2 | +660.8 / +44.5 | +911.7 / +37.8 | 0 | 0 | equal | 111 | pass |
+| fa_range_planner | full | 4,883 | 0 | 572 | 2,025 | +403.8 | +26.0 | +804.0 | +27.9 | +994.0 / +26.0 | +1,091.7 / +29.9 | 0 | 0 | equal | 29 | pass |
+| fa_copy_gen | full | 9,322 | 0 | 878 | 7,225 | +169.1 | +39.5 | +428.9 | +25.3 | +971.9 / +39.5 | +1,077.2 / +33.2 | 0 | 0 | equal | 57 | pass |
+| fa_slot_placer | full | 44,558 | 0 | 4,187 | 122,500 | +232.2 | +46.5 | +632.8 | +28.2 | +688.2 / +67.0 | +932.2 / +43.7 | 0 | 0 | equal | 157 | pass |
+| fa_fix_queue | full | 3,132 | 0 | 411 | 1,012 | +458.1 | +18.7 | +832.2 | +18.1 | +1,025.2 / +47.7 | +1,100.5 / +39.8 | 0 | 0 | equal | 26 | pass |
+| fa_fix_seq | full | 30,349 | 0 | 2,525 | 99,225 | +164.4 | +20.9 | +415.6 | +15.1 | +1,097.1 / +28.7 | +1,134.6 / +24.1 | 0 | 0 | equal | 207 | pass |
+| fa_host_if | full | 18,489 | 2 | 2,496 | 11,520 | +364.2 | +15.9 | +544.5 | +17.8 | +858.9 / +51.6 | +1,009.1 / +43.6 | 0 | 0 | equal | 64 | pass |
+| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 16 | pass |
 
 Every unit is under 40,000 cells after synthesis but `fa_lookup_back`, which has
-40,564 at its smallest sizes (the policer about 15,000 of them, whose logic does
-not shrink with the number of meters). The cell counts above
+45,041 at its smallest sizes (the policer about 15,000 of them, whose logic does
+not shrink with the number of meters). `fa_lookup_front` has 35,250 at
+`Banks=2`, with 8 of the 32 slot decoders. The cell counts above
 are larger than after synthesis because of the port buffers, taps and tie
-cells, and `fa_cmd_exec`, `fa_rule_seq` and `fa_slot_placer` carry over 10,000
-port bits each. `fa_rule_seq` repairs hold with a 20 ps margin
-(`syn/pnr/units/fa_rule_seq.mk`), because a pass-through from `copy_i` to
-`place_req_copy_o` missed hold by 2.66 ps after detailed routing without it.
+cells, and `fa_cmd_exec`, `fa_fix_seq`, `fa_rule_seq` and `fa_slot_placer`
+carry over 10,000 port bits each. `fa_cmd_exec` (24,202 port bits) and
+`fa_fix_seq` (21,998) place their pins on two layers each way (M4 and M6, M5 and
+M7). On a 685 um die with pins on M4 and M5 only, `fa_cmd_exec` missed WC setup
+by 734 ps on the wire from `bank_dec_valid_i` across the die. `fa_rule_seq` and
+`fa_cmd_exec` repair hold with a 20 ps margin (`syn/pnr/units/`), because a
+pass-through from `copy_i` to `place_req_copy_o` of `fa_rule_seq` missed hold by
+2.66 ps after detailed routing without it, and an input of `fa_cmd_exec` by
+2.82 ps.
 The register files of the counter, the policer and the lookup back end are
 placed by scripts of `syn/pnr/` in columns or rows with their pin edges facing
 the cells. A hook of those three units (`syn/pnr/regfile_pin_clearance.tcl`)
@@ -296,15 +310,15 @@ route clean with the router seeds `OR_SEED=3` and `OR_SEED=7`.
 
 Layout and sign-off:
 
-- `fa_lookup_back` has 40,564 cells after synthesis at its smallest sizes, just
-  past 40,000, because the policer's logic does not shrink with the number of
-  meters. Its layout takes about 120 s of flow time.
+- `fa_lookup_back` has 45,041 cells after synthesis at its smallest sizes, past
+  40,000, because the policer's logic (about 15,000 cells) does not shrink with
+  the number of meters. It lays out clean, with about 290 s of flow time.
 - The reduced layouts keep every path of a unit, but not the length of the wires
-  that fan out to all the copies of a repeated part: the S3 key lane to the 32
-  slot compares (+63 ps by the layout estimate of `make synth`), the TCAM key
-  and write data to 128 entries, and the candidate wires from the rule banks to
-  the merge, which crossed a 478 um die in an earlier layout of the whole back
-  end. `make synth` times them at full size.
+  that fan out to all the copies of a repeated part: the S4 key lane and
+  corrected slots to the 32 slot compares, the TCAM key and write data to 128
+  entries, and the candidate wires from the rule banks to the merge, which
+  crossed a 478 um die in an earlier layout of the whole back end. `make synth`
+  times them at full size.
 - The port delays of a unit count from the first register clock pin by name. A
   register early or late in the unit's tree moves input hold and output setup by
   that difference (in `fa_host_if` it sat at the median of the tree). A path
@@ -318,6 +332,12 @@ Layout and sign-off:
 
 Proofs:
 
+- The counter is proved only to 12 cycles from reset (`counter_bmc`), with the
+  raw-mode writes, scrubs and the rule that an error is recorded once under
+  forwarding. The proof without a bound outside CI (`counter_prove`,
+  `FORMAL_FULL=1`) is undecided: its base case of 12 cycles passes in about 11
+  minutes, but its induction step fails on the recorded-once property, and a
+  lemma that was tried made the base case run past 35 minutes.
 - The move unit's proof follows one resident with every other slot read as a
   free value. It assumes that the two halves of an IPv6 pair in the banks name
   the same alternate bucket. The unit's own writes keep this
@@ -326,25 +346,26 @@ Proofs:
   before it reads them.
 - The slot placer as a whole is proved only to 12 cycles, so placements through
   the whole placer, search and move together, are checked in simulation only.
-  Its 32-cycle run outside CI (`placer_deep`, `FORMAL_FULL=1`) reaches its
-  30-minute limit at step 21, so it fails.
+  Its 32-cycle run outside CI (`placer_deep`, `FORMAL_FULL=1`) reached its
+  30-minute limit at step 21 on the RTL of the previous release, and it was not
+  run on this release's RTL.
 - The completion bounds of the design guide are derived, not proved. They are
   checked by an assertion in every simulation, and they lie far above every
   measured time. The full worst case of an insert (64 copies, each with an
   exhausted search and four moves, and a roll-back of a rule spilled to the
-  TCAM) is not built by any test, because TCAM entries carry no parity, so no
+  TCAM) is not built by any test, because TCAM entries carry no code, so no
   bank upset can reach the second check of such a rule.
-- Mutant M054 (an extra enable of the directory RAM in idle steps) changes no
-  port of the directory unit. eqy could not prove it equivalent, and it is
-  killed in `t_link_read` by the assertion that the directory RAM is enabled
-  only in the steps that use it. M012 and M015 are the two waived mutants, with
-  their reasons in `dv/mutants/waived.tsv`. eqy gave no answer on them within
-  600 s.
+MUTANT_ISSUES
 - The equivalence checker of the team takes Verilog modules only and refuses
   the RTL package, so surviving mutants are proved with eqy.
 
 Tests and specification:
 
+- An upset of three or more cells that turns a word into another codeword is
+  not seen by the decoder, as with any SECDED code. `t_cleanup_mismatch` plants
+  one (a rule number bit and the check bits of its column), which makes a
+  pending copy into a clean copy of another rule, and the insert's check finds
+  it by the rule number.
 - `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
   on the second simulator only in `make sim`, not in `make test`, because they
   take far longer there than any other test (up to about 15 minutes each on a
