@@ -1515,7 +1515,7 @@ The hard-error table holds up to eight addresses, in the order added, each with
 the banks that its fix wrote. A fix that wrote adds its address when the table
 has room. The table is cleared when a scrub pass ends, and an address added in
 that cycle is kept as the first entry of the new pass. The pass ends
-``PostDistance`` - 1 (6) cycles after ``scrub_wrap_i``, in the cycle in which the
+``PostDistance`` - 1 (7) cycles after ``scrub_wrap_i``, in the cycle in which the
 post of the pass's last scrub read is classified, so that post still meets the
 table of its own pass. A bucket post names an entry when the index is equal and
 a bank is shared, and the oldest such entry decides. A bucket post and an action post can both record a
