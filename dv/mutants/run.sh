@@ -202,6 +202,14 @@ report_case() {
   log "$ident: $(cat "$out/$ident/status"), $test, $where"
 }
 
+# Wait while the given number of cases run. The running jobs are counted each time, because a
+# count kept by the loop let one case too many start.
+wait_for_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$1" ]; do
+    wait -n || true
+  done
+}
+
 # Check each named test on one build of the unchanged design first
 cut -f7 "$rows" | sort -u > "$out/tests.txt"
 base="$out/base"
@@ -214,7 +222,6 @@ timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
   RTL_DIR="$base/rtl" WORK_DIR="$base/work" JOBS="$(( jobs * threads ))" > "$base/build.log" 2>&1
 base_build=$?
 set -e
-running=0
 while read -r test; do
   mkdir -p "$out/base-$test"
   (
@@ -232,11 +239,7 @@ while read -r test; do
       *) echo "killed" > "$out/base-$test/status" ;;
     esac
   ) &
-  running=$((running + 1))
-  if [ "$running" -ge "$(( jobs * threads ))" ]; then
-    wait -n || true
-    running=$((running - 1))
-  fi
+  wait_for_slot "$(( jobs * threads ))"
 done < "$out/tests.txt"
 wait || true
 base_failed=0
@@ -254,17 +257,12 @@ if [ "$base_failed" -ne 0 ]; then
 fi
 
 # Run the mutants
-running=0
 while IFS=$'\t' read -r ident file line old new kind test waived; do
   (
     run_case "$ident" "$file" "$line" "$old" "$new" "$test"
     report_case "$ident" "$file:$line $kind" "$test"
   ) &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n || true
-    running=$((running - 1))
-  fi
+  wait_for_slot "$jobs"
 done < "$rows"
 wait || true
 
