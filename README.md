@@ -145,14 +145,14 @@ says otherwise.
 | Latency | fixed, at most 24 | 21 for every one of 457,068 results | `make test` (t_latency, t_throughput) |
 | Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
 | Insert time on a table at 70% (no target) | none | mean 248.5 and worst 600 cycles at 57% load, mean 923.4 and worst 3,885 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
-| Fill before the first refused insert, ACL sets | 75% of 8,192 slots | FILL_ACL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
-| Fill, firewall and IP-chain sets (no target) | none | FILL_OTHER | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | SYNTH_AREA | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | SYNTH_SLACK | `make synth` |
-| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | DECODE_SLACK | `make synth` |
+| Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
+| Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), equal in the model and the RTL | `make -C dv fill` |
+| Standard-cell area without macros | at most 4 x TCAM area | 75,887.9 um2, 1.97 x the TCAM's 38,502.9 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +30.7 ps with an ideal clock before repair (in the counter's decode of the word read) and +47.0 ps by the layout estimate | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +130.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers | `make synth` |
 | Line and branch coverage | 90% | COVERAGE | `make coverage` |
 | Cover points hit | every `FA_COVER` point | COVERPOINTS | `make coverage` |
-| Formal proofs | every default job proved | FORMAL | `make formal` |
+| Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
 | Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
 | Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 9 to 10 of 17 runs per test, a relocation path was abandoned at its first move in 3 and 4 of 17 runs (bucket turned full, resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean | `make test` (t_upset_*, t_dir_upset_*) |
@@ -178,7 +178,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
 | `make lint` | regenerates the ECC check matrices into `build/gen` and compares them with the committed tables (`make gen-check`), then Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
-| `make formal` | the key flow, counter and relocation proofs at small sizes, and the same properties in the simulator |
+| `make formal` | the key flow, counter, relocation and SECDED code proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make pnr` | layout of each unit at the WC and BC corners, some at reduced sizes, outside CI (see Layout) |
