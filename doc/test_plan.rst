@@ -877,6 +877,11 @@ if the word were clean.
      - Twelve corrected slots in different buckets are hit back to back at full rate, so the posts outrun the fixes. Every bucket left unfixed (seen in the bank macro) was a dropped post, FIX_DROPS and the other registers equal the model, the test does not hang, and the next scrub passes fix the dropped buckets.
      - Fix queue full, drops, repair by a later pass
      - Fix queue
+   * - t_mutant_fix_turn
+     - 960
+     - With CTRL.WALK_EN set and no command pending, the walk wants every turn. A bit is flipped in the slot of a rule, and four hits post a fix of its bucket. After 6,000 cycles WALK_STATUS must have advanced, and a raw read of the bucket, made while the walk still runs, must return every slot clean as the model repairs it. The fix takes the turn after one walk step, so a fix left waiting behind the walk shows as a CORRECTED flag in the raw read.
+     - Fix turn after a walk step with the walk always ready
+     - Repair (turns)
    * - t_ecc_cpl_full
      - 809
      - With the completion queue full and one command waiting behind it, a key on a corrected slot and a corrected action word posts fixes and the walk is enabled. The slot is fixed (seen in the bank macro) and the walk passes the whole directory while the queue stays full. Once the queue is emptied, the registers equal the model and the slot, the action word, the corrected directory entry and the corrected link word read back clean.
