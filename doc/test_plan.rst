@@ -907,6 +907,36 @@ if the word were clean.
      - Sixteen corrected slots under full-rate keys, with scrubbing, the walk and commands running, fill the fix queue, and the block is reset and its macros filled with random bits. After the release with repair enabled the tables are checked as in ``t_ecc_init_random``.
      - Reset with fixes queued
      - DR-14
+   * - t_ecc_scrub_corners
+     - 815
+     - A corrected slot is planted in banks 2 and 5 of bucket 50, and a corrected and an uncorrectable slot in bucket 90 of bank 3. More than 8,192 scrub reads are made, so the counter pointer wraps, and SCRUB_POS and the ECC registers equal the model. One fix writes bucket 50 in both banks, and raw reads show the corrected slots clean and the uncorrectable slot with its stored bits.
+     - BucketFixTwoBanks, BucketFixKeptUncorrectable, CounterPointerWraps
+     - Scrubber, Repair
+   * - t_ecc_encoded_keep
+     - 816
+     - An encoded-mode RAW_SLOT_WRITE goes to a rule's slot while another slot of its bucket is uncorrectable and a third is corrected. Raw reads of the bucket equal the model, in which the uncorrectable slot keeps its stored bits.
+     - EncodedWriteKeepsUncorrectable
+     - Raw commands
+   * - t_ecc_hard_pair
+     - 817
+     - One key finds a corrected slot and a corrected action word, and both are fixed. Both are planted again by raw writes, and the next key in the same scrub pass records two hard errors, which HARD_COUNT, HARD_ADDR and the other registers give as the model does.
+     - TwoHardErrors, HardErrorRecordedC, HardActionRecordedC
+     - Repair
+   * - t_ecc_drop_pair
+     - 818
+     - Twenty-four corrected slots, the last twelve also with corrected action words, are hit back to back at full rate. Every bucket left unfixed was a dropped post, the rest of FIX_DROPS is action posts, and both kinds are dropped. After the action words are rewritten, the registers and the buckets equal the model.
+     - TwoPostsDropped, FixDropsMeetC
+     - Fix queue
+   * - t_ecc_action_clean
+     - 819
+     - Seven bucket fixes are queued ahead of the fix of a corrected action word, and full-rate keys leave the fixes only the guard slots. A WRITE_ACTION of the word while its fix waits leaves the new word clean, and the registers and buckets equal the model.
+     - ActionFixClean
+     - Repair
+   * - t_ecc_clear_race
+     - 820
+     - Twenty-four uncorrectable slots are hit at full rate, one event a cycle, and a write of 1 to ECC_STATUS bit 0 is swept over 40 cycle offsets of the stream. After each offset the registers equal the model with the clear placed before the event that UNC_ADDR names, and each offset one cycle later keeps the next event.
+     - UncClearMeetsEventC
+     - Recording
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.

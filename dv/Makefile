@@ -83,6 +83,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ecc_scrub_repair:805 t_ecc_fix_race:806 t_ecc_stuck_bit:807 t_ecc_fix_full:808 \
   t_ecc_cpl_full:809 t_ecc_counter_raw:810 t_ecc_dir_links:811 t_ecc_init_random:812 \
   t_ecc_latency:813 t_ecc_reset_traffic:814 \
+  t_ecc_scrub_corners:815 t_ecc_encoded_keep:816 t_ecc_hard_pair:817 t_ecc_drop_pair:818 \
+  t_ecc_action_clean:819 t_ecc_clear_race:820 \
   t_parity_slot_corrected:901 t_parity_two_corrected:902 t_parity_action_corrected:903 \
   t_scrub_corrected:904 t_counter_corrected:905 t_link_corrected:906 t_dir_corrected:907 \
   t_delete_slot_corrected:908 t_cleanup_corrected:909 t_move_link_corrected:910 \
