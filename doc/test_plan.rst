@@ -934,8 +934,8 @@ if the word were clean.
      - Repair
    * - t_ecc_clear_race
      - 820
-     - Twenty-four uncorrectable slots are hit at full rate, one event a cycle, and a write of 1 to ECC_STATUS bit 0 is swept over 40 cycle offsets of the stream. After each offset the registers equal the model with the clear placed before the event that UNC_ADDR names, and each offset one cycle later keeps the next event.
-     - UncClearMeetsEventC
+     - Twenty-four uncorrectable slots (two check bits flipped) are hit at full rate, one event a cycle, and a write of 1 to ECC_STATUS bit 0 is swept over 40 cycle offsets of the stream. Four corrected slots are then made hard errors, so that their later posts are dropped, and 32 keys over them give one corrected event a cycle while a write of 1 to bit 8 is swept the same way. After each offset the registers equal the model with the clear placed before the event that UNC_ADDR or COR_ADDR names, and each offset one cycle later keeps the next event.
+     - UncClearMeetsEventC, CorClearMeetsEventC
      - Recording
 
 The reference model's own self-test (``model_selftest``) runs first in

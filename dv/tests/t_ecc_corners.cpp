@@ -49,12 +49,17 @@ unsigned sweepPoint(Env& env, const std::vector<fa::Key>& keys, const std::vecto
 
 // Record a sweep point on the model by the recording rule: the events before the clear, the
 // clear, then the first event that the register holds and those after it. Key i hits slot i
-// modulo the slot count, and every choice of the first kept key with the same slot and at least
-// one key after it gives the same registers.
+// modulo the slot count, so the first kept key is the next one at or after the previous sweep
+// point's that hits the kept slot.
 void recordSweepPoint(Env& env, const std::vector<fa::Key>& keys, unsigned slots, unsigned kept,
-                      bool uncorrectable, unsigned offset) {
+                      unsigned& previous, bool uncorrectable, unsigned offset) {
   fa::Model& model = env.reference.current();
-  unsigned first = kept < slots ? kept : unsigned(keys.size());
+  unsigned first = unsigned(keys.size());
+  if (kept < slots) {
+    first = previous;
+    while (first % slots != kept) ++first;
+    previous = first;
+  }
   for (unsigned i = 0; i < keys.size(); ++i) {
     if (i == first) model.clear_ecc_status(uncorrectable, !uncorrectable);
     fa::Outcome outcome = model.lookup(keys[i]);
@@ -74,9 +79,10 @@ void sweepClear(Env& env, const std::vector<fa::Key>& keys, const std::vector<un
                 bool uncorrectable) {
   unsigned slots = unsigned(addresses.size());
   std::vector<unsigned> kept;
+  unsigned previous = 0;
   for (unsigned offset = 10; offset < 50; ++offset) {
     kept.push_back(sweepPoint(env, keys, addresses, uncorrectable, offset));
-    recordSweepPoint(env, keys, slots, kept.back(), uncorrectable, offset);
+    recordSweepPoint(env, keys, slots, kept.back(), previous, uncorrectable, offset);
   }
   size_t begin = 0;
   while (begin + 1 < kept.size() && kept[begin] == 0 && kept[begin + 1] == 0) ++begin;
@@ -291,8 +297,9 @@ TB_TEST(t_ecc_clear_race, 820) {
   for (const fa::Rule& rule : rules) addresses.push_back(ecc::insertAt(env, rule));
   std::vector<fa::Key> keys = oneHitEach(env, rules);
 
-  // Make every slot uncorrectable, so that every key records one event and posts no fix
-  for (unsigned address : addresses) ecc::flipSlotBits(env, address, {3, 200});
+  // Make every slot uncorrectable by two check bits, which leave the rule's fields as they are,
+  // so that every key records one event and posts no fix
+  for (unsigned address : addresses) ecc::flipSlotBits(env, address, {311, 316});
   env.host.clearEcc(true, true);
   sweepClear(env, keys, addresses, true);
 
