@@ -147,6 +147,12 @@ module fa_fix_seq
       end else if (state_q == ST_WAIT && returned && !corrected) begin
         left_q[bank] <= 1'b0;
       end
+
+      // Drop the written flags at the end of the fix, after the queue has taken them
+      if (done_o) begin
+        written_q        <= '0;
+        action_written_q <= 1'b0;
+      end
     end
   end
 
@@ -247,6 +253,7 @@ module fa_fix_seq
              rst_ni)
   `FA_ASSERT(LeftOnlyShrinks, busy_o && state_q != ST_LOAD |=> (left_q & ~$past(left_q)) == '0,
              clk_i, rst_ni)
+  `FA_ASSERT(IdleWithoutWrites, !busy_o |-> written_q == '0 && !action_written_q, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(OpValidKnown, op_valid_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(DoneKnown, done_o, clk_i, rst_ni)
   `FA_COVER(BucketFixWritten, write_o && !action_q, clk_i, rst_ni)

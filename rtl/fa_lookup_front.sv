@@ -417,6 +417,7 @@ module fa_lookup_front
   `FA_ASSERT(ReadStatusKnownA, bank_dec_valid_o |-> !$isunknown(bank_dec_status_o), clk_i, rst_ni)
   `FA_ASSERT(Ipv6NoOddCandA, s5_ipv6_key_q |=> ((cand_valid_q & OddSlots) == '0), clk_i, rst_ni)
   `FA_ASSERT(ScrubNoCandA, s5_scrub_q |=> (cand_valid_q == '0), clk_i, rst_ni)
+  `FA_ASSERT(Ipv6FlagFromKeyA, s5_ipv6_key_q |-> $past(s3_ipv6_key, 2), clk_i, rst_ni)
   `FA_ASSERT(ScrubNotKeyA, !(s4_scrub_q && s4_ipv6_key_q), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnownA, s3_kind_q, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(CandValidKnownA, {cand_valid_q, cor_q, unc_q}, clk_i, rst_ni)
