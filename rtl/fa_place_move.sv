@@ -112,7 +112,6 @@ module fa_place_move
   // Write image and the copy carried into it
   fa_bucket_t                                                            image_q;
   fa_slot_t     [         Sides-1:0]                                     carry_q;
-  logic                                                                  carry_corrected_q;
   slot_sel_e    [SlotsPerBucket-1:0]                                     sel_q;
   logic         [SlotsPerBucket-1:0]                                     keep_q;
 
@@ -126,7 +125,7 @@ module fa_place_move
   slot_addr_t                                                            addr_q;
 
   // Summaries
-  fa_bucket_t                                                            side_bucket       [Sides];
+  fa_bucket_t                                                            side_bucket     [Sides];
   logic                                                                  sum_valid;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_correctable;
   logic         [         Sides-1:0][SlotsPerBucket-1:0]                 sum_used;
@@ -574,13 +573,9 @@ module fa_place_move
       if (has_in) begin
         carry_q[0] <= side_bucket[prev_side][in_slot];
         carry_q[1] <= side_bucket[prev_side][in_slot|SlotIdxW'(1)];
-        carry_corrected_q <= bank_dec_status_i[{part_q, prev_side}][in_slot] == ECC_CORRECTED ||
-            (in_pair && bank_dec_status_i[{part_q, prev_side}][in_slot|SlotIdxW'(1)] ==
-             ECC_CORRECTED);
       end else begin
         carry_q[0] <= req_copy_i.first;
         carry_q[1] <= req_copy_i.second;
-        carry_corrected_q <= 1'b0;
       end
     end else if (state_q == ST_PLAN && phase_q == PHASE_EXEC) begin
       carry_q <= carry_alt;
@@ -613,6 +608,21 @@ module fa_place_move
   // Checks of every bank write against the bucket read before it
 `ifndef SYNTHESIS
   localparam int unsigned SettleW = $clog2(OpSettleCycles + 1);
+
+  // Note a carried copy read with a corrected error, for the cover point only
+  logic carry_corrected_q;
+
+  always_ff @(posedge clk_i) begin
+    if (capture) begin
+      if (has_in) begin
+        carry_corrected_q <= bank_dec_status_i[{part_q, prev_side}][in_slot] == ECC_CORRECTED ||
+            (in_pair && bank_dec_status_i[{part_q, prev_side}][in_slot|SlotIdxW'(1)] ==
+             ECC_CORRECTED);
+      end else begin
+        carry_corrected_q <= 1'b0;
+      end
+    end
+  end
 
   fa_bucket_t                       read_image_q;
   logic        [SlotsPerBucket-1:0] read_correctable_q;
