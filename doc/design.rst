@@ -1539,7 +1539,8 @@ nothing.
 
 A fix reports each write and its end to the fix queue, with the banks written
 (``written_o``) and whether the action word was written, for the fence and the
-hard-error table. The read of a fix always finds the word that the last command
+hard-error table. The flags are cleared when the fix ends, so the sequencer
+holds none while it is idle (``IdleWithoutWrites``). The read of a fix always finds the word that the last command
 left, because no command runs during a fix and only the engine writes the banks
 and the action table, so a fix never carries stale data over a command's write.
 The worst fix is a bucket corrected in all eight banks, 8 reads and 8 writes, or
