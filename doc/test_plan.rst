@@ -882,6 +882,11 @@ if the word were clean.
      - With CTRL.WALK_EN set and no command pending, the walk wants every turn. A bit is flipped in the slot of a rule, and four hits post a fix of its bucket. After 6,000 cycles WALK_STATUS must have advanced, and a raw read of the bucket, made while the walk still runs, must return every slot clean as the model repairs it. The fix takes the turn after one walk step, so a fix left waiting behind the walk shows as a CORRECTED flag in the raw read.
      - Fix turn after a walk step with the walk always ready
      - Repair (turns)
+   * - t_mutant_bank_merge
+     - 962
+     - An IPv4 rule and an IPv6 rule are placed in the same bucket of two partitions, and a third rule in another bucket, each with a flipped bit. Three keys at full rate hit the third rule and then the two others, so the repair of the third rule's bucket holds the engine while two requests for the shared bucket, each naming one bank, wait in the fix queue. The second request must add its bank to the held entry. Raw reads of both banks of the shared bucket, made before any scrub read or key can ask for it again, must return every slot clean as the model repairs it, and FIX_DROPS and HARD_COUNT stay 0.
+     - Two requests for one bucket merged into one entry
+     - Repair (fix queue)
    * - t_ecc_cpl_full
      - 809
      - With the completion queue full and one command waiting behind it, a key on a corrected slot and a corrected action word posts fixes and the walk is enabled. The slot is fixed (seen in the bank macro) and the walk passes the whole directory while the queue stays full. Once the queue is emptied, the registers equal the model and the slot, the action word, the corrected directory entry and the corrected link word read back clean.
