@@ -882,6 +882,11 @@ if the word were clean.
      - With CTRL.WALK_EN set and no command pending, the walk wants every turn. A bit is flipped in the slot of a rule, and four hits post a fix of its bucket. After 6,000 cycles WALK_STATUS must have advanced, and a raw read of the bucket, made while the walk still runs, must return every slot clean as the model repairs it. The fix takes the turn after one walk step, so a fix left waiting behind the walk shows as a CORRECTED flag in the raw read.
      - Fix turn after a walk step with the walk always ready
      - Repair (turns)
+   * - t_mutant_pair_miss
+     - 961
+     - An IPv6 rule that compares fields in both halves takes two flipped bits in word 2 of its second half, where no match looks, and its first half stays clean. A clean pair with the same destination shares its buckets, and a TCAM rule covers every key. IPv6 keys that read the bucket but miss the first half, the second half or both are sent at full rate with IPv4 hits, and every result must equal the model with the error flag clear while UNC_COUNT and UNC_VALID stay unchanged. Keys that match the pair are then sent between them, and exactly those take the fail-safe action with the error flag, with UNC_COUNT and UNC_ADDR (the second half) as the model gives. The second half reads back as planted.
+     - Uncorrectable second half with each half missing, with the pair matching, at full rate
+     - Lookup errors
    * - t_ecc_cpl_full
      - 809
      - With the completion queue full and one command waiting behind it, a key on a corrected slot and a corrected action word posts fixes and the walk is enabled. The slot is fixed (seen in the bank macro) and the walk passes the whole directory while the queue stays full. Once the queue is emptied, the registers equal the model and the slot, the action word, the corrected directory entry and the corrected link word read back clean.

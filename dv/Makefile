@@ -100,7 +100,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_dir_upset_first_check_corrected:943 t_dir_upset_valid_walk_corrected:944 \
   t_dir_upset_partition_cleanup_corrected:945 t_dir_upset_check_cleanup_corrected:946 \
   t_dir_upset_rollback_corrected:947 t_dir_upset_retry_corrected:948 \
-  t_mutant_fix_turn:960 \
+  t_mutant_fix_turn:960 t_mutant_pair_miss:961 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # Every test also runs on the second simulator, in make test all but the slowest there,
