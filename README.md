@@ -150,15 +150,15 @@ says otherwise.
 | Standard-cell area without macros | at most 4 x TCAM area | 75,887.9 um2, 1.97 x the TCAM's 38,502.9 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | +30.7 ps with an ideal clock before repair (in the counter's decode of the word read) and +47.0 ps by the layout estimate | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +130.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers | `make synth` |
-| Line and branch coverage | 90% | COVERAGE | `make coverage` |
-| Cover points hit | every `FA_COVER` point | COVERPOINTS | `make coverage` |
+| Line and branch coverage | 90% | 98.0% of lines (4,980 of 5,080) and 98.5% of branches (1,352 of 1,372) of `rtl/`, without the macro models, in the last whole `make test` before the ECC corner tests and the last changes of the fix sequencer, the move unit's cover flag and two assertions | `make coverage` |
+| Cover points hit | every `FA_COVER` point | 139 of 149 in that run. The other ten (a clear meeting an event in each class, drops and hard errors in pairs, a clean action fix, a bucket fix of two banks and one keeping an uncorrectable slot, the counter pointer's wrap and an encoded write beside an uncorrectable slot) are hit by `t_ecc_scrub_corners` to `t_ecc_clear_race`, run alone with coverage | `make coverage` |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
 | Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
 | Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 9 to 10 of 17 runs per test, a relocation path was abandoned at its first move in 3 and 4 of 17 runs (bucket turned full, resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean | `make test` (t_upset_*, t_dir_upset_*) |
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
-| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANTS | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). Each row was run against its test in runs of a few rows, the last ones on this release's RTL. The whole table was not run in one `make mutants` before the release | `make mutants` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, see Layout results | `make pnr-UNIT` |
@@ -355,7 +355,19 @@ Proofs:
   exhausted search and four moves, and a roll-back of a rule spilled to the
   TCAM) is not built by any test, because TCAM entries carry no code, so no
   bank upset can reach the second check of such a rule.
-MUTANT_ISSUES
+- M012 and M015 are the two waived mutants, with their reasons in
+  `dv/mutants/waived.tsv`. eqy gave no answer on them within 600 s.
+- M093 changes a flag that only a cover point reads, in simulation-only code.
+  eqy gave no answer on `fa_place_move` within 600 s, because its partitioning
+  of the unit took the whole limit, so `dv/mutants/equiv.sh` proves such a
+  mutant in one pass of the same equivalence engine (signals matched by name,
+  SAT and induction) without the partitioning, which took about 4 minutes here.
+  That pass is not eqy itself.
+- M081 and M087 change the reset value of a flag that every reader qualifies
+  (the fix sequencer's action-written flag and the S5 IPv6 key flag). They are
+  killed by the assertions `IdleWithoutWrites` and `Ipv6FlagFromKeyA`, which
+  check that the sequencer holds no written flag while idle and that the S5
+  flag comes from an IPv6 key two stages earlier.
 - The equivalence checker of the team takes Verilog modules only and refuses
   the RTL package, so surviving mutants are proved with eqy.
 
