@@ -74,10 +74,48 @@ seconds=$(($(date +%s) - start))
 grep -E "Proved equivalence|Could not prove|Skipping" "$work/eqy.log" | sed 's/^.*\] run: /equiv: /' || true
 if [ "$status" -eq 0 ] && [ -f "$work/eqy/PASS" ]; then
   echo "equiv: proven in $seconds s"
+  exit 0
 elif [ "$status" -eq 124 ]; then
-  echo "equiv: FAIL: no answer within $limit s, see $work/eqy.log"
+  echo "equiv: no answer within $limit s, see $work/eqy.log"
+else
+  echo "equiv: not proven (exit $status, $seconds s), see $work/eqy.log"
+fi
+
+# Prove the whole unit in one pass of the same equivalence engine, without the partitioning,
+# which took the whole limit on the larger units. Signals are matched by name, the
+# combinational ones proved by SAT and the registers by induction.
+cat > "$work/whole.ys" << EOF
+read_slang -DSYNTHESIS -I $rtl_dir$gold_sources --top $top
+prep -top $top
+async2sync
+flatten
+rename $top gold
+design -stash gold
+read_slang -DSYNTHESIS -I $rtl_dir$gate_sources --top $top
+prep -top $top
+async2sync
+flatten
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple
+equiv_induct
+equiv_status -assert
+EOF
+echo "equiv: proving $top in one pass, at most $limit s"
+start=$(date +%s)
+status=0
+(cd "$work" && timeout "$limit" yosys -q -l whole.log whole.ys) > "$work/whole.out" 2>&1 || status=$?
+seconds=$(($(date +%s) - start))
+if [ "$status" -eq 0 ] && grep -q 'Found [0-9]* \$equiv cells in equiv' "$work/whole.log"; then
+  echo "equiv: proven in one pass in $seconds s"
+elif [ "$status" -eq 124 ]; then
+  echo "equiv: FAIL: no answer within $limit s, see $work/eqy.log and $work/whole.log"
   exit 1
 else
-  echo "equiv: FAIL: not proven (exit $status, $seconds s), see $work/eqy.log"
+  echo "equiv: FAIL: not proven (exit $status, $seconds s), see $work/eqy.log and $work/whole.log"
   exit 1
 fi
