@@ -30,27 +30,28 @@ MACRO_MODELS := $(call list_entries,$(MACRO_LIST))
 
 STEP_TIMEOUT ?= 900
 
-.PHONY: help lint lint-verilator lint-slang elab test coverage sim gate formal mutants synth pnr pnr-summary \
+.PHONY: help lint lint-verilator lint-slang gen-check elab test coverage sim gate formal mutants synth pnr pnr-summary \
   equiv clean lists check-tools check-synth-tools
 
 # Units laid out one by one, because the whole block is past 40,000 cells. Some
 # are laid out at the reduced sizes of syn/pnr/sizes.mk. fa_update_engine is
-# wiring only and is laid out as its seven units. fa_rst_sync stands for the top
+# wiring only and is laid out as its nine units. fa_rst_sync stands for the top
 # level, whose only other logic is one gate.
 PNR_UNITS ?= fa_lookup_front \
   fa_lookup_back fa_tcam fa_merge fa_action_table fa_counter fa_policer fa_result_fifo \
   fa_op_port fa_cmd_exec fa_rule_seq fa_rule_dir fa_range_planner fa_copy_gen fa_slot_placer \
-  fa_host_if fa_rst_sync
+  fa_fix_queue fa_fix_seq fa_host_if fa_rst_sync
 
 help:
 	@echo "Targets:"
 	@echo "  lint        Verilator -Wall and slang on the shipped file lists (TOP=$(TOP))"
+	@echo "  gen-check   the committed ECC tables against their generator (part of lint)"
 	@echo "  elab        synthesis elaboration check: no latch, loop, undriven or multiply driven net"
 	@echo "  test        unit and top-level tests on both simulators, with coverage counts"
 	@echo "  coverage    line, branch and cover point figures of the last test run"
 	@echo "  sim         every top-level test on the second simulator"
 	@echo "  gate        the synthesized netlist: reset from unknown state and t_smoke"
-	@echo "  formal      key flow, counter and relocation proofs, and their properties in the simulator"
+	@echo "  formal      key flow, counter, relocation and SECDED code proofs, and their properties in the simulator"
 	@echo "  mutants     mutant table in dv/mutants/mutants.tsv"
 	@echo "  synth       full-size synthesis and the TCAM alone, report in build/synth/report.txt"
 	@echo "  synth-UNIT  synthesis of one unit on its own"
@@ -90,7 +91,29 @@ lists:
 	[ "$(notdir $(firstword $(DESIGN_FILES)))" = fa_pkg.sv ] || { echo "lists: FAIL: fa_pkg.sv must come first"; status=1; }; \
 	exit $$status
 
-lint: lint-verilator lint-slang
+lint: gen-check lint-verilator lint-slang
+
+# Regenerate the ECC tables into build/ and compare them with the committed files
+GEN_DIR := $(BUILD_DIR)/gen
+ECC_MATRIX_GEN := $(RTL_DIR)/gen/fa_ecc_matrix.py
+ECC_MATRIX_FILES := rtl/fa_ecc_matrix.svh dv/model/fa_ecc_matrix.h doc/ecc_matrix.rst
+
+gen-check:
+	@echo "gen-check: regenerating the ECC tables into $(GEN_DIR)"
+	@rm -rf $(GEN_DIR)
+	@mkdir -p $(GEN_DIR)
+	@$(PYTHON) $(ECC_MATRIX_GEN) --root $(GEN_DIR) > $(GEN_DIR)/gen.log 2>&1; status=$$?; \
+	  cat $(GEN_DIR)/gen.log; \
+	  if [ $$status -ne 0 ]; then echo "gen-check: FAIL: the generator exited with $$status"; exit 1; fi
+	@status=0; \
+	for file in $(ECC_MATRIX_FILES); do \
+	  if cmp -s $(GEN_DIR)/$$file $(ROOT)/$$file; then \
+	    echo "gen-check: $$file matches"; \
+	  else \
+	    echo "gen-check: FAIL: $$file differs from the generator's output"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 lint-verilator: lists
 	@mkdir -p $(LINT_DIR)
@@ -151,27 +174,35 @@ FORMAL_SEED ?= 401
 FORMAL_PARALLEL ?= 2
 FORMAL_JOBS := flow.sby:prove flow.sby:cover counter.sby:bmc counter.sby:cover \
   search.sby:prove search.sby:cover move.sby:prove move.sby:cover placer.sby:bmc placer.sby:cover
+FORMAL_SECDED := $(foreach row,0 1 2 3 4 5 6 7 8 9,slot_row$(row)) \
+  $(foreach code,action link dir,$(foreach row,0 1 2 3 4 5 6,$(code)_row$(row))) \
+  $(foreach code,packets bytes,$(foreach row,0 1 2 3 4 5 6 7,$(code)_row$(row))) \
+  $(foreach code,slot action link dir packets bytes,$(code)_prove $(code)_cover)
+FORMAL_JOBS += $(addprefix secded.sby:,$(FORMAL_SECDED))
 ifeq ($(FORMAL_FULL),1)
 FORMAL_JOBS += counter.sby:prove placer.sby:deep placer.sby:cover_full
 endif
 FORMAL_COUNTER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_ram_1r1w.sv macros/fakeregfile_128x64.sv \
-  fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
+  fa_secded_enc.sv fa_secded_dec.sv fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
 FORMAL_PLACER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_search.sv fa_place_move.sv \
   fa_slot_placer.sv) $(addprefix $(FORMAL_DIR)/,fv_placer.sv fv_write_sva.sv fv_placer_sva.sv tb_fv_placer.sv)
 FORMAL_FLOW_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_slot_arbiter.sv fa_result_fifo.sv) \
   $(addprefix $(FORMAL_DIR)/,fv_flow.sv fv_flow_sva.sv tb_fv_flow.sv)
 FORMAL_MOVE_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_bucket_summary.sv fa_place_move.sv) \
   $(addprefix $(FORMAL_DIR)/,fv_move.sv fv_write_sva.sv fv_move_sva.sv tb_fv_move.sv)
+FORMAL_SECDED_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv) \
+  $(addprefix $(FORMAL_DIR)/,fv_secded.sv fv_secded_sva.sv tb_fv_secded.sv)
 FORMAL_FLOW_SIM := $(call formal_sim,tb_fv_flow,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_FLOW_SRCS))
 FORMAL_COUNTER_SIM := $(call formal_sim,tb_fv_counter,$(FORMAL_SEED),$(RTL_DIR),$(FORMAL_COUNTER_SRCS))
 FORMAL_PLACER_SIM := $(call formal_sim,tb_fv_placer,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_PLACER_SRCS))
 FORMAL_MOVE_SIM := $(call formal_sim,tb_fv_move,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_MOVE_SRCS))
+FORMAL_SECDED_SIM := $(call formal_sim,tb_fv_secded,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_SECDED_SRCS))
 
 formal:
 	@echo "formal: proofs $(FORMAL_JOBS), then the properties in the simulator with seed $(FORMAL_SEED)"
 	@FORMAL_OUT=$(FORMAL_OUT) FORMAL_PARALLEL=$(FORMAL_PARALLEL) SBY=$(SBY) bash $(FORMAL_DIR)/run.sh "$(FORMAL_JOBS)" \
 	  flow "$(FORMAL_FLOW_SIM)" counter "$(FORMAL_COUNTER_SIM)" placer "$(FORMAL_PLACER_SIM)" \
-	  move "$(FORMAL_MOVE_SIM)"
+	  move "$(FORMAL_MOVE_SIM)" secded "$(FORMAL_SECDED_SIM)"
 
 mutants:
 	@echo "mutants: running the mutant table"

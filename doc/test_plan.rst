@@ -57,6 +57,52 @@ Coverage
 * Every test in the table below passed in the same run, so that the cover
   points that the table lists for it were exercised.
 
+The ECC cover points below name each outcome of each word class and each repair
+path. They are counted like every other cover point.
+
+=================== ==================================================================
+Word class or path  Cover points (module: points)
+=================== ==================================================================
+Rule slot           ``fa_lookup_front``: LookupSlotCorrectedC,
+                    LookupSlotUncorrectableC, ScrubSlotCorrectedC,
+                    ScrubSlotUncorrectableC, Ipv6EvenHalfCorrectedC,
+                    Ipv6OddHalfCorrectedC, Ipv6HalfUncorrectableC.
+                    ``fa_table_cmd``: CorrectedSlotRead, RawWriteKeepsCorrected,
+                    EncodedWriteKeepsUncorrectable. ``fa_copy_walk``:
+                    CorrectedSlotJudged, SlotFailed
+Action word         ``fa_action_table``: LookupActionCorrectedC,
+                    LookupActionUncorrectableC, ScrubActionCorrectedC,
+                    ScrubActionUncorrectableC, SlotAndActionUncorrectableC
+Counter pair        ``fa_counter``: CorrectedRecorded, UncorrectableRecorded,
+                    ForwardFromRawWrite, ForwardedStatusIgnored, ScrubRepair.
+                    ``fa_meter_cmd``: RawCounterWrite, CorrectedPairRead,
+                    UncorrectableWordRead. ``fa_cmd_exec``: RawCntRead
+Directory entry     ``fa_rule_dir``: SweepRepairsEntryC, SweepFindsBadEntryC,
+                    PrependOverFixedEntryC, MoveOverBadEntryC. ``fa_rule_seq``:
+                    CorrectedEntryUsed, DirectoryUncorrectable.
+                    ``fa_table_cmd``: CorrectedDirRead
+Copy link           ``fa_rule_dir``: SweepRepairsLinkC, SweepFindsBadLinkC,
+                    SweepRepairsBothC, MoveOverFixedLinkC, MoveOverBadLinkC,
+                    PatchFixedNeighbourC, SweepWrapsC. ``fa_copy_walk``:
+                    CorrectedLinkFollowed, LinkFailed
+Fix posts           ``fa_fix_queue``: BucketQueued, ActionQueued, BothQueued,
+                    BanksMerged, ActionDuplicate, StaleAfterFix, PostDropped,
+                    TwoPostsDropped
+Fixes               ``fa_fix_seq``: BucketFixWritten, BucketFixClean,
+                    BucketFixKeptUncorrectable, BucketFixTwoBanks,
+                    ActionFixWritten, ActionFixClean
+Hard errors         ``fa_fix_queue``: HardError, HardFiltered, HardTableFull,
+                    HardTableCleared, TwoHardErrors
+Turns               ``fa_op_port``: FixStarted, WalkGranted, CmdPassedFullCpl,
+                    FixPassedOverByWalk, CmdAfterFix, KeptSlotWritten
+Recording           ``fa_apb_regs``: UncSourceRecordedC and CorSourceRecordedC for
+                    each source, UncMoreSetC, CorMoreSetC, UncEventsMeetC,
+                    CorEventsMeetC, UncClearMeetsEventC, CorClearMeetsEventC,
+                    HardErrorRecordedC, HardActionRecordedC, FixDropCountedC,
+                    FixDropsMeetC
+Scrubber            ``fa_scrubber``: ScrubWraps, CounterPointerWraps
+=================== ==================================================================
+
 Exclusions are kept in ``dv/coverage/exclusions.tsv``, one to a line with its
 reason. A line exclusion names the code of the line, so it fails when that line
 changes or is gone. The only exclusions are the simulation models of the
@@ -90,7 +136,7 @@ writes where a test needs a slot at a known address.
 Checking
 --------
 
-Every result is compared with the reference model. The model is advanced by
+Every result is compared with the reference model, the error flag included. The model is advanced by
 each command at its push, and the state after each command is kept as long as
 a key may still need it. A result is accepted when it equals the model's lookup
 over the state after command *k*, for some *k* from the number of completions
@@ -137,15 +183,40 @@ time of the operation is not visible. ``t_policer_read`` checks them itself.
 The harness also checks, in every test:
 
 * no result appears without an outstanding key, and none is missing at the end,
-* at most 24 keys are outstanding,
-* no result comes earlier than 20 cycles after its handshake,
+* at most 25 keys are outstanding,
+* no result comes earlier than 21 cycles after its handshake,
 * a cycle watchdog ends a hung test as a failure.
+
+ECC is checked against the model at the points where a test compares the
+registers. The model decodes every word with the check matrices of the
+specification and gives the outcome of each lookup, scrub read, walk step and
+counter operation, the fix posts and their fixes, the hard errors and the
+dropped posts. The harness then reads ECC_STATUS, UNC_COUNT, COR_COUNT,
+HARD_COUNT and FIX_DROPS and compares them with the model, and UNC_ADDR,
+COR_ADDR and HARD_ADDR while their class is recorded. Keys at full rate that
+meet a corrected word are counted until its fix lands, and that number is not
+fixed by the model, so a test that sends them checks COR_COUNT against a range
+from the model instead. A test that waits for scrub passes or walk steps reads
+SCRUB_STATUS or WALK_STATUS and fails when they stop advancing. Repairs are
+checked by raw reads, which return the stored bits and the outcome of the word,
+and where a test must see the stored word without a read operation, through a
+backdoor on the memory macro models. Errors are planted by raw-mode writes,
+which the model follows, and a stuck bit is planted again through the backdoor
+after every write of its cell.
 
 A failure is printed with the test, seed and cycle, the key and its acceptance
 cycle, the expected result with its window of model states, and the result seen.
 
 Tests
 -----
+
+A test that plants an error flips two stored bits of one word, which makes the
+word uncorrectable and gives the behaviour of release 1.0's parity errors. A
+raw-mode write flips check bits, or data bits that the rule's match ignores,
+and an upset through a macro backdoor flips the bit named and the next bit that
+the code covers. Each such test has a variant with the suffix ``_corrected``
+and a seed of its own, which flips one bit and expects the block to behave as
+if the word were clean.
 
 .. list-table::
    :header-rows: 1
@@ -193,22 +264,37 @@ Tests
      - DR-1
    * - t_parity_slot
      - 108
-     - A matched slot with bad parity gives the fail-safe action with the error flag. PAR_STATUS, PAR_ADDR, PAR_COUNT and IRQ_STATUS follow, and every word of the reported slot reads back with its parity flag.
+     - A matched slot with two flipped bits, an uncorrectable word, gives the fail-safe action with the error flag. ECC_STATUS, UNC_ADDR, UNC_COUNT and IRQ_STATUS follow, and every word of the reported slot reads back with its uncorrectable flag.
      - First event, repeated events (MORE), W1C clear, raw read of words 0 to 3, repair
      - DR-6 (lookup side), DR-10
+   * - t_parity_slot_corrected
+     - 901
+     - One flipped bit in the matched slot is corrected: the result is the linear search with the error flag clear, one corrected event is recorded with the slot address, and the fix rewrites the slot, so later hits record nothing and raw reads are clean.
+     - Corrected event, COR_ADDR and COR_COUNT, IRQ_STATUS.CORRECTED, repair by the fix queue, W1C clear
+     - ECC outcomes (corrected)
    * - t_parity_two
      - 109
-     - A corrupted slot that does not win is still reported. With two corrupted slots the lowest address is recorded and MORE is set.
+     - A slot with two flipped bits that does not win is still reported. With two such slots the lowest address is recorded and MORE is set.
      - Losing slot only, two failing slots
      - DR-9
+   * - t_parity_two_corrected
+     - 902
+     - As ``t_parity_two`` with one flipped bit in each slot. The winner's result is unchanged, the corrected event names the losing slot, and with both slots corrected the lowest address is recorded with COR_MORE. Only that slot is posted, and its bucket was already repaired in this scrub pass, so the post is recorded as one hard error and both slots read back corrected.
+     - Corrected losing slot, two corrected slots, hard error on a second post of one bucket
+     - ECC outcomes (corrected)
    * - t_parity_action
      - 110
-     - An action word with bad parity gives the fail-safe action and reports source action with the action index.
-     - Action error, action and slot error in one lookup, READ_ACTION parity flag, repair
+     - An action word with two flipped check bits gives the fail-safe action and reports source action with the action index.
+     - Action error, action and slot error in one lookup, READ_ACTION uncorrectable flag, rewrite
      - DR-11
+   * - t_parity_action_corrected
+     - 903
+     - An action word with one flipped check bit gives the rule's own action with the error flag clear, records a corrected event of source action and is repaired. A corrected slot and a corrected action word in one lookup record the slot with COR_MORE.
+     - Corrected action word, READ_ACTION corrected flag, slot and action in one lookup
+     - ECC outcomes (corrected)
    * - t_latency
      - 111
-     - Every result appears exactly 20 cycles after its handshake while result_ready_i is high, and never earlier.
+     - Every result appears exactly 21 cycles after its handshake while result_ready_i is high, and never earlier.
      - Gaps, full-rate bursts, 50 % load, commands, random ready
      - Latency target
    * - t_throughput
@@ -218,7 +304,7 @@ Tests
      - Throughput and latency targets with updates, insert time
    * - t_guard
      - 113
-     - A key accepted just before a guard slot keeps latency 20, lost cycles are never adjacent, and GUARD_COUNT counts them.
+     - A key accepted just before a guard slot keeps latency 21, lost cycles are never adjacent, and GUARD_COUNT counts them.
      - Guard slot taken, GUARD_COUNT
      - Guard slot
    * - t_reset
@@ -238,9 +324,14 @@ Tests
      - Verification requirements
    * - t_scrub
      - 117
-     - The scrubber finds a flipped slot that no key hits, and a bad empty slot, with source scrub.
+     - The scrubber finds a slot with two flipped bits that no key hits, and an uncorrectable empty slot, with source scrub.
      - Scrub event, bad empty slot, MORE, SCRUB_EN cleared
      - Scrubber
+   * - t_scrub_corrected
+     - 904
+     - The scrubber finds a slot with one flipped bit that no key hits and an empty slot likewise. Each is recorded once as a corrected event of source scrub and repaired before the next pass.
+     - Corrected scrub events, repair, idle pass of 256 cycles, SCRUB_EN cleared
+     - Scrubber, repair
    * - t_counters
      - 118
      - Hits on 62 rules over the whole number range, two of them in the TCAM, are counted in packets and frame bytes under random gaps and backpressure. Misses and error results count nothing, and READ_CNT after READ_CLEAR_CNT returns zero. All read-and-clears together return every hit once, and a reset with keys in flight leaves every pair at zero.
@@ -258,9 +349,14 @@ Tests
      - DR-8, requirements corner case
    * - t_counter_parity
      - 121
-     - A counter word written with flipped parity is found by the next read or hit. The completion carries PARITY until a clear, PAR_STATUS records source counter with the rule number, and counting goes on from the stored value. A counter event close to a lookup event makes two events.
-     - Read first, hit first, parity with saturation flags, second event sets MORE, rewrite repairs, counter and lookup events 0 to 23 keys apart
+     - A counter pair written in raw mode with two flipped check bits is found by the next read or hit. The completion carries the uncorrectable flag until a clear, ECC_STATUS records source counter with the rule number, and counting goes on from the stored value. A counter event close to a lookup event makes two events.
+     - Read first, hit first, upset with saturation flags, second event sets MORE, encoded rewrite, counter and lookup events 0 to 23 keys apart
      - DR-11 (counter side)
+   * - t_counter_corrected
+     - 905
+     - As ``t_counter_parity`` with one flipped check bit in each planted pair and slot. Every read returns the corrected counts with no uncorrectable flag, each upset is recorded once as a corrected event, and counting goes on from the corrected value. The slot upset again after its repair is refused a second repair in the same scrub pass, which HARD_COUNT records as the model does.
+     - Read first, hit first, saturation flags, MORE, corrected counter and lookup events 0 to 23 keys apart
+     - Counter ECC (corrected)
    * - t_policer
      - 122
      - Eight policers programmed in both modes with rates from 1/256 of a byte to the largest value per cycle, and bursts from 1 byte to 2\ :sup:`24`-1, color 12,000 keys at full rate, in gaps and at 40 % load, under random ready and long stalls. Misses are metered by a policer never written, which colors every frame red except those of length 0. WRITE_POLICER with PIR below CIR, CBS or PBS of 0, CIR of 0 and a burst that cannot fill within the elapsed clamp completes with BAD_ARG and leaves the policer as it was. After a reset every policer reads and meters as cleared.
@@ -321,6 +417,11 @@ Tests
      - The four-move chain of ``t_place_four_moves`` is built, and the bit of the far end's new slot is found in the bank macros by raw writes. While the insert runs at full key rate, the testbench inverts one bit of the first resident of a0 in the macro as soon as the far end's write lands. The engine must make the two next moves, find the resident failing before its own move, clear the resident that the last move took out of b1 and send the rule to the TCAM. Keys on every other rule are checked throughout, then keys on the upset rule take the fail-safe action.
      - Upset after the first move, abandoned path, moves that stay, TCAM spill after an abandoned path
      - Placing a copy, errors met by the engine
+   * - t_place_move_corrected
+     - 916
+     - As ``t_place_move_upset`` with one bit of the resident upset. The corrected resident moves as planned and all four moves complete.
+     - Corrected resident on a relocation path
+     - Placing a copy (corrected)
    * - t_place_delete_moved
      - 307
      - A delete queued behind an insert that moves a copy of the deleted rule, while keys hit that rule in every cycle, gives results of the rule list before or after each command.
@@ -333,14 +434,24 @@ Tests
      - IPv6 pairs, requirements corner case
    * - t_place_parity_modify
      - 309
-     - With the parity of the third of four copies flipped by a raw write, MODIFY_ACTION completes with PARITY and its address and updates the other copies. Keys that reach the failing copy take the fail-safe action, the scrubber reports the copy, and a delete clears it.
+     - With two bits of the third of four copies flipped by a raw write, MODIFY_ACTION completes with ECC and its address and updates the other copies. Keys that reach the failing copy take the fail-safe action, the scrubber reports the copy, and a delete clears it.
      - Modify with a failing copy, fail-safe results, scrub event, delete of a failing copy
      - Errors met by the engine
+   * - t_place_modify_corrected
+     - 917
+     - As ``t_place_parity_modify`` with one flipped bit. MODIFY_ACTION completes with DONE, the scrubber finds no uncorrectable word and DELETE completes with DONE.
+     - Modify and delete over a corrected copy
+     - Errors met by the engine (corrected)
    * - t_place_parity_insert
      - 310
-     - A stored bit of the third of four copies is flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with PARITY and the address, leaves no copy, and the same insert then succeeds. The bit is located by raw writes of the slot (``dv/tests/backdoor.sv`` binds a read and a flip function into each bank macro model, which works on both simulators).
+     - Two stored bits of the third of four copies are flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with ECC and the address, leaves no copy, and the same insert then succeeds. The bits are located by raw-mode writes of the slot (``dv/tests/backdoor.sv`` binds a read and a flip function into each bank macro model, which works on both simulators).
      - Upset of a pending copy, failed insert with no copy left, scrubber silent, insert again
      - Completing an insert
+   * - t_place_insert_corrected
+     - 918
+     - As ``t_place_parity_insert`` with one bit flipped. The insert completes with DONE and every copy in place.
+     - Corrected pending copy
+     - Completing an insert (corrected)
    * - t_place_status
      - 311
      - RULE_EXISTS, RULE_NOT_FOUND for delete and modify, and BAD_ARG for each bad length and range bound, also ahead of RULE_EXISTS, change nothing. Bits below a prefix, outside a mask and in unused argument bits are ignored.
@@ -373,39 +484,64 @@ Tests
      - Counters (insert clears, delete keeps)
    * - t_link_parity
      - 401
-     - With keys at full rate on a rule of four copies and its neighbour, the link word of the third copy is rewritten with flipped parity. DELETE and MODIFY_ACTION of the rule complete with PARITY, kind LINK and that copy's address and change no slot, link or directory entry. After the word is repaired both commands go through.
-     - Link parity on a middle copy, both commands refused, repair
+     - With keys at full rate on a rule of four copies and its neighbour, the link word of the third copy is rewritten in raw mode with two flipped check bits. DELETE and MODIFY_ACTION of the rule complete with ECC, kind LINK and that copy's address and change no slot, link or directory entry. After the word is rewritten both commands go through.
+     - Uncorrectable link on a middle copy, both commands refused, rewrite
      - Errors met by the engine, check pass
+   * - t_link_corrected
+     - 906
+     - As ``t_link_parity`` with one flipped check bit in the link word, which the engine corrects, so MODIFY_ACTION and DELETE complete with DONE.
+     - Corrected link on a middle copy, both commands done
+     - Errors met by the engine (corrected)
    * - t_link_mismatch
      - 402
-     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with PARITY, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were. A head link with a previous copy and a directory count one short break the list's form and give MISMATCH at the head and at the third copy.
+     - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with ECC, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were. A head link with a previous copy and a directory count one short break the list's form and give MISMATCH at the head and at the third copy.
      - Link to another rule, to an empty slot, to an odd half, list of the wrong form, restore
      - Check pass
    * - t_dir_parity
      - 403
-     - A used directory entry and a free one are rewritten with flipped parity. RAW_DIR_READ flags the entry, and INSERT, DELETE and MODIFY_ACTION of the rule and INSERT into the free entry complete with PARITY, kind DIRECTORY and the rule number, with no table change. Rewriting the entries repairs them.
+     - A used directory entry and a free one are rewritten in raw mode with two flipped check bits. RAW_DIR_READ flags the entry, and INSERT, DELETE and MODIFY_ACTION of the rule and INSERT into the free entry complete with ECC, kind DIRECTORY and the rule number, with no table change. Rewriting the entries encoded repairs them.
      - Used and free entry, all three commands, repair
-     - Directory parity
+     - Directory ECC
+   * - t_dir_corrected
+     - 907
+     - As ``t_dir_parity`` with one flipped check bit in each entry. RAW_DIR_READ flags the entry as corrected, and the rule's commands and the insert into the free entry complete as if the entries were clean.
+     - Used and free corrected entry, all three commands
+     - Directory ECC (corrected)
    * - t_delete_slot_parity
      - 404
-     - Two copies of a four-copy rule get bad slot parity. DELETE passes its checks, clears every copy, frees the entry and completes with PARITY, kind SLOT and the lower failing address.
+     - Two copies of a four-copy rule get two flipped bits each. DELETE passes its checks, clears every copy, frees the entry and completes with ECC, kind SLOT and the lower failing address.
      - Two failing copies, rule removed, second delete RULE_NOT_FOUND
      - Write pass
+   * - t_delete_slot_corrected
+     - 908
+     - As ``t_delete_slot_parity`` with one flipped bit in each of the two copies. DELETE completes with DONE and clears every copy.
+     - Two corrected copies, rule removed
+     - Write pass (corrected)
    * - t_cleanup_parity
      - 405
-     - The fourth copy of a rule finds both buckets blocked by slots in state 3, so the partition is cleaned up. The pending second copy is upset through the bank macro memory as soon as it is written. The clean-up walk clears every copy, and the insert completes with PARITY, kind SLOT and that address without trying the TCAM, frees its entry and releases its checker. Inserted again, the rule goes to the TCAM.
+     - The fourth copy of a rule finds both buckets blocked by slots in state 3, so the partition is cleaned up. Two bits of the pending second copy are upset through the bank macro memory as soon as it is written. The clean-up walk clears every copy, and the insert completes with ECC, kind SLOT and that address without trying the TCAM, frees its entry and releases its checker. Inserted again, the rule goes to the TCAM.
      - Upset of a pending copy, clean-up walk, no TCAM after the error
      - Partitions and copies (clean-up walk)
+   * - t_cleanup_corrected
+     - 909
+     - As ``t_cleanup_parity`` with one bit upset. The clean-up walk treats the corrected copy as clean, and the insert completes as without the upset, in the TCAM.
+     - Corrected pending copy, clean-up walk, TCAM spill
+     - Partitions and copies (corrected)
    * - t_cleanup_mismatch
      - 410
-     - As in ``t_cleanup_parity``, but the upset changes the rule number of the pending second copy from 20 to 16. The clean-up walk clears the third copy, stops at the second with PARITY, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
-     - Walk stopped by a mismatch, pending copy left behind
+     - As in ``t_cleanup_parity``, but the upset inverts rule number bit 2 (slot bit 274) of the pending second copy together with the check bits of that bit's column, as an upset of several cells can. The stored word is then a clean copy of rule 16, which no decoder can tell from a real one. The clean-up walk clears the third copy, stops at the second with ECC, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
+     - Clean copy of another rule, walk stopped by a mismatch, pending copy left behind
      - Partitions and copies (clean-up walk)
    * - t_move_bad_link
      - 406
-     - A resident whose link word has bad parity is moved by an insert while keys hit it in every cycle. The move is made and the list is not written, so DELETE and MODIFY_ACTION of the moved rule complete with PARITY, kind MISMATCH at the old slot. After the head and link are rewritten the delete goes through.
+     - A resident whose link word has two flipped bits is moved by an insert while keys hit it in every cycle. The move is made and the list is not written, so DELETE and MODIFY_ACTION of the moved rule complete with ECC, kind MISMATCH at the old slot. After the head and link are rewritten the delete goes through.
      - Move with a failing link word, list left at the old slot, raw repair
      - Placing a copy (list follows a move)
+   * - t_move_link_corrected
+     - 910
+     - As ``t_move_bad_link`` with one flipped check bit in the mover's link word. The move copies the corrected link re-encoded, so the list stays whole and MODIFY_ACTION and DELETE of the mover complete with DONE.
+     - Corrected link moved, both commands done
+     - Relocation (corrected)
    * - t_checker_tie
      - 407
      - With every checker in use and checker 9 holding the rule's destination range, a rule whose ranges both expand to six prefixes cannot put its source range on a checker. The destination range shares checker 9, the insert completes with DONE, and the delete brings the count back.
@@ -423,19 +559,34 @@ Tests
      - Command queue, no completion lost
    * - t_make_valid_parity
      - 501
-     - A four-copy rule with a length checker is inserted under a TCAM rule that wins every key of it, so keys at full rate that meet a copy while it is valid still give the rule list before or after the insert. The testbench watches the state of the head copy in the bank macro, and as soon as the head turns valid it inverts a bit of the oldest copy, which turns valid last. The insert completes with PARITY, kind SLOT and the oldest copy's address. Every copy is cleared, valid ones included, the entry is free, the checker is released and the counter pair, preset before the insert, reads zero. With the TCAM rule deleted, the rule is inserted again.
+     - A four-copy rule with a length checker is inserted under a TCAM rule that wins every key of it, so keys at full rate that meet a copy while it is valid still give the rule list before or after the insert. The testbench watches the state of the head copy in the bank macro, and as soon as the head turns valid it inverts a bit of the oldest copy, which turns valid last. The insert completes with ECC, kind SLOT and the oldest copy's address. Every copy is cleared, valid ones included, the entry is free, the checker is released and the counter pair, preset before the insert, reads zero. With the TCAM rule deleted, the rule is inserted again.
      - ``MakeValidParity``, roll-back of valid copies
      - Completing an insert (second check), PR-1, ER-1
+   * - t_make_valid_corrected
+     - 912
+     - As ``t_make_valid_parity`` with one bit of the oldest copy upset. The second check treats the copy as clean and the insert completes with DONE.
+     - Corrected copy at the second check
+     - Completing an insert (corrected)
    * - t_modify_pair_parity
      - 502
-     - An IPv6 rule of four slot pairs gets bad parity in the odd half of its second pair, and after a repair in the even half of its fourth pair. Each MODIFY_ACTION writes every other pair and neither half of the failing one, and completes with PARITY, kind SLOT and the failing half's address, while keys hit the rule and a neighbour at full rate. DELETE then reports the even half and removes the rule.
+     - An IPv6 rule of four slot pairs gets two flipped bits in the odd half of its second pair, and after a repair in the even half of its fourth pair. Each MODIFY_ACTION writes every other pair and neither half of the failing one, and completes with ECC, kind SLOT and the failing half's address, while keys hit the rule and a neighbour at full rate. DELETE then reports the even half and removes the rule.
      - Odd half failing, even half failing, repair, delete of a failing pair
      - Delete and modify action, ER-8
+   * - t_modify_pair_corrected
+     - 913
+     - As ``t_modify_pair_parity`` with one flipped bit in the odd half, then in the even half. MODIFY_ACTION rewrites every pair both times and DELETE completes with DONE.
+     - Corrected odd half, corrected even half
+     - IPv6 pairs (corrected)
    * - t_insert_dir_upset
      - 503
-     - The rule's directory entry is found in the directory macros by raw directory writes (``dv/tests/backdoor.sv`` binds a read and a flip function into that macro model as well). As soon as the entry counts the first copy of a four-copy insert, bit 38 is inverted. The insert completes with PARITY, kind DIRECTORY, and leaves the entry with its upset and its checker named, the checker counted, the first copy on the list and the second copy pending. DELETE and INSERT of the rule are then refused. After raw writes clear the entry, the copies and the checker, the rule is inserted again.
+     - The rule's directory entry is found in the directory macros by raw directory writes (``dv/tests/backdoor.sv`` binds a read and a flip function into that macro model as well). As soon as the entry counts the first copy of a four-copy insert, bit 38 is inverted. The insert completes with ECC, kind DIRECTORY, and leaves the entry with its upset and its checker named, the checker counted, the first copy on the list and the second copy pending. DELETE and INSERT of the rule are then refused. After raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - Own entry failing during placement, pending copies left, checker kept
      - Errors met by the engine, ER-5
+   * - t_insert_dir_corrected
+     - 914
+     - As ``t_insert_dir_upset`` with one check bit of the entry upset. The insert completes with DONE and every copy valid.
+     - Corrected entry during an insert
+     - Directory ECC (corrected)
    * - t_unknown_opcode
      - 510
      - Ten opcodes that the specification does not define (0x18, 0x19, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
@@ -443,79 +594,154 @@ Tests
      - Commands (unknown opcode)
    * - t_move_bad_entry
      - 511
-     - The layout of ``t_move_bad_link`` is built, and the mover's directory entry is rewritten with its own fields and the parity flip. The insert moves the mover, which is the head of its list, while keys hit it in every cycle. The copy and its link word are found at the new slot, and the entry still names the old slot with bad parity. DELETE and MODIFY_ACTION of the mover complete with PARITY, kind DIRECTORY. After the entry is rewritten with the new head, both go through.
+     - The layout of ``t_move_bad_link`` is built, and the mover's directory entry is rewritten with its own fields with two check bits flipped. The insert moves the mover, which is the head of its list, while keys hit it in every cycle. The copy and its link word are found at the new slot, and the entry still names the old slot with two flipped bits. DELETE and MODIFY_ACTION of the mover complete with ECC, kind DIRECTORY. After the entry is rewritten with the new head, both go through.
      - ``MoveOverBadEntryC``, head left in a failing entry
      - Placing a copy (list follows a move)
+   * - t_move_entry_corrected
+     - 911
+     - As ``t_move_bad_entry`` with one flipped check bit in the mover's entry. The move rewrites the entry whole, and MODIFY_ACTION and DELETE of the mover complete with DONE.
+     - Corrected entry during a move, both commands done
+     - Relocation (corrected)
    * - t_move_own_entry_upset
      - 512
-     - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 38 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with PARITY, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
+     - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 38 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with ECC, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - ``OwnEntryLostAtMove``, own entry failing at a move, bucket left with the copy taken out
      - Errors met by the engine, ER-5
+   * - t_move_own_entry_corrected
+     - 915
+     - As ``t_move_own_entry_upset`` with one check bit of the entry upset. The move and the insert complete with DONE.
+     - Corrected entry during a move of the rule's own copy
+     - Relocation (corrected)
    * - t_upset_delete_passes
      - 601
-     - Sixteen runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (PARITY, kind MISMATCH, nothing written) and one between the passes (PARITY, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 10 of 16 runs did.
+     - Sixteen runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (ECC, kind MISMATCH, nothing written) and one between the passes (ECC, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 10 of 16 runs did.
      - Write pass stopped by a copy that no longer passes the check, check pass stopped, upset overwritten by the write
      - Delete and modify action (write pass)
+   * - t_upset_delete_passes_corrected
+     - 921
+     - As ``t_upset_delete_passes`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_modify_passes
      - 602
      - As ``t_upset_delete_passes`` for MODIFY_ACTION from action 21 to 42. Between the passes the three copies ahead are rewritten and the oldest keeps its action. On seed 602, 10 of 16 runs landed between the passes.
      - Write pass stopped, copies ahead rewritten
      - Delete and modify action (write pass)
+   * - t_upset_modify_passes_corrected
+     - 922
+     - As ``t_upset_modify_passes`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_delete_link
      - 607
-     - As ``t_upset_delete_passes``, but a bit of the oldest copy's link word is inverted in the directory macro at each offset. The command never rewrites a link word, so the model gives a fourth outcome, DONE with the word left failing, for an upset that lands after the write pass has passed that copy. Between the passes the write pass stops with PARITY, kind LINK at the oldest copy.
+     - As ``t_upset_delete_passes``, but a bit of the oldest copy's link word is inverted in the directory macro at each offset. The command never rewrites a link word, so the model gives a fourth outcome, DONE with the word left failing, for an upset that lands after the write pass has passed that copy. Between the passes the write pass stops with ECC, kind LINK at the oldest copy.
      - Write pass stopped by a failing link word, link upset before and after the walks
      - Delete and modify action (write pass)
+   * - t_upset_delete_link_corrected
+     - 923
+     - As ``t_upset_delete_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_modify_link
      - 608
      - As ``t_upset_delete_link`` for MODIFY_ACTION.
      - Write pass stopped by a failing link word
      - Delete and modify action (write pass)
+   * - t_upset_modify_link_corrected
+     - 924
+     - As ``t_upset_modify_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_insert_link
      - 609
-     - Sixteen runs each insert a fresh rule of four copies under a TCAM rule that covers them all, with keys at full rate, and invert a bit of the oldest copy's link word in the directory macro at offsets spread over the insert. The model gives five outcomes: the word written after the upset (DONE), the upset met by the next copy's link, which leaves the word unpatched, by the verify walk, by the second check after the head turned valid (each PARITY, kind LINK at the oldest copy, which stays pending), and after the insert (DONE with the word failing). The macros name the outcome, and the completion, the tables and the link word must equal it. The test fails unless each of the three walks that read the word meets the upset. On seed 609 they did in 1, 5 and 5 runs.
+     - Sixteen runs each insert a fresh rule of four copies under a TCAM rule that covers them all, with keys at full rate, and invert a bit of the oldest copy's link word in the directory macro at offsets spread over the insert. The model gives five outcomes: the word written after the upset (DONE), the upset met by the next copy's link, which leaves the word unpatched, by the verify walk, by the second check after the head turned valid (each ECC, kind LINK at the oldest copy, which stays pending), and after the insert (DONE with the word failing). The macros name the outcome, and the completion, the tables and the link word must equal it. The test fails unless each of the three walks that read the word meets the upset. On seed 609 they did in 1, 5 and 5 runs.
      - Old head's link left unpatched, verify walk and second check stopped by a link, clean-up and roll-back stopped at the same copy
      - Completing an insert, Errors met by the engine
+   * - t_upset_insert_link_corrected
+     - 925
+     - As ``t_upset_insert_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_next_move_resident
      - 603
      - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. On seed 603, 4 of 16 runs abandoned the path at its first move.
      - Resident of the next move turned bad, another path after an early upset
      - Placing a copy (check before a move)
+   * - t_upset_next_move_resident_corrected
+     - 927
+     - As ``t_upset_next_move_resident`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_next_move_full
      - 604
      - The regions of ``t_upset_next_move_resident``, with the free slot of bx upset instead, so that bx turns full. On seed 604, 3 of 16 runs abandoned the path at its first move.
      - Bucket that the next move enters turned full
      - Placing a copy (check before a move)
+   * - t_upset_next_move_full_corrected
+     - 929
+     - As ``t_upset_next_move_full`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_next_move_chain
      - 606
      - The four-move chain of ``t_place_four_moves``. As soon as the far end is written, the resident of the second move is upset, with keys at full rate on every other rule. The first move stays whole, the path is abandoned at the second move and the rule goes to the TCAM.
      - Path abandoned at its very next move after one move written
      - Placing a copy (check before a move)
+   * - t_upset_next_move_chain_corrected
+     - 928
+     - As ``t_upset_next_move_chain`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_rollback_mismatch
      - 605
-     - A four-copy rule is inserted under a TCAM rule that wins every key of it, with keys at full rate. As soon as the head turns valid, a data bit of the second oldest copy and the high state bit of the oldest copy are inverted in the bank macros. The second check stops at the second oldest copy with a SLOT error, and the roll-back clears the copies ahead of it and stops at the oldest copy, which is no longer pending. The insert completes with PARITY, kind MISMATCH at the oldest copy, which stays. The entry is free and the checker released.
+     - A four-copy rule is inserted under a TCAM rule that wins every key of it, with keys at full rate. As soon as the head turns valid, a data bit of the second oldest copy and the high state bit of the oldest copy are inverted in the bank macros. The second check stops at the second oldest copy with a SLOT error, and the roll-back clears the copies ahead of it and stops at the oldest copy, which is no longer pending. The insert completes with ECC, kind MISMATCH at the oldest copy, which stays. The entry is free and the checker released.
      - Roll-back stopped by a second upset
      - Completing an insert (roll-back error)
+   * - t_upset_rollback_corrected
+     - 926
+     - As ``t_upset_rollback_mismatch`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_move_own_link
      - 610
-     - Seventeen regions of partition 0 each hold a rule of two copies (a destination /31). Its oldest copy, the tail of the list, fills bucket a with three residents that cannot move, and bucket b is full of residents that cannot move either, so a new copy for a and b moves the tail into its alternate bucket. Run 0 has no upset and measures the cycles from the push to the write of the link word at the new slot. The other sixteen runs invert a bit of the moved copy's link word in the directory macro, the first eight at offsets spread over the insert up to that write and the last eight two cycles apart around it, with keys at full rate on every rule. An upset is not made once the word has been carried. The model gives two outcomes: the upset met by the move, which carries the word with its bad parity and writes nothing else of the list, and the upset overwritten when the new copy's link is written at the old slot. The macros name the outcome, and the completion, the tables and the raw link reads of the old slot, the new slot and the other copy must equal it. MODIFY_ACTION and DELETE of the rule then complete with PARITY, kind MISMATCH at the old slot, after an upset that the move met, and with DONE otherwise. The test fails when no upset lands before the move reads the word. On seed 610, 12 of 16 runs did, 1 was overwritten and 3 were not made.
+     - Seventeen regions of partition 0 each hold a rule of two copies (a destination /31). Its oldest copy, the tail of the list, fills bucket a with three residents that cannot move, and bucket b is full of residents that cannot move either, so a new copy for a and b moves the tail into its alternate bucket. Run 0 has no upset and measures the cycles from the push to the write of the link word at the new slot. The other sixteen runs invert a bit of the moved copy's link word in the directory macro, the first eight at offsets spread over the insert up to that write and the last eight two cycles apart around it, with keys at full rate on every rule. An upset is not made once the word has been carried. The model gives two outcomes: the upset met by the move, which carries the word with its two flipped bits and writes nothing else of the list, and the upset overwritten when the new copy's link is written at the old slot. The macros name the outcome, and the completion, the tables and the raw link reads of the old slot, the new slot and the other copy must equal it. MODIFY_ACTION and DELETE of the rule then complete with ECC, kind MISMATCH at the old slot, after an upset that the move met, and with DONE otherwise. The test fails when no upset lands before the move reads the word. On seed 610, 12 of 16 runs did, 1 was overwritten and 3 were not made.
      - Moved copy's failing link carried bit for bit, list left at the old slot, upset overwritten
      - Placing a copy (list follows a move)
+   * - t_upset_move_own_link_corrected
+     - 930
+     - As ``t_upset_move_own_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_move_prev_link
      - 611
-     - The regions and offsets of ``t_upset_move_own_link``, with a bit of the link word of the moved copy's previous copy, the head of the list, upset instead. The model gives three outcomes: the word left as it is with the upset and still naming the old slot (the move met it), the upset overwritten by the move, and the upset made after the move pointed the word at the new slot. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind LINK at the head after either upset. On seed 611, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
+     - The regions and offsets of ``t_upset_move_own_link``, with a bit of the link word of the moved copy's previous copy, the head of the list, upset instead. The model gives three outcomes: the word left as it is with the upset and still naming the old slot (the move met it), the upset overwritten by the move, and the upset made after the move pointed the word at the new slot. MODIFY_ACTION and DELETE of the rule complete with ECC, kind LINK at the head after either upset. On seed 611, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
      - Previous copy's failing link left unpatched, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
+   * - t_upset_move_prev_link_corrected
+     - 931
+     - As ``t_upset_move_prev_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_move_next_link
      - 612
-     - As ``t_upset_move_prev_link``, but the new copy moves the head of the list, and the link word of its next copy, the tail, is upset. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind LINK at the tail after either upset. On seed 612, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
+     - As ``t_upset_move_prev_link``, but the new copy moves the head of the list, and the link word of its next copy, the tail, is upset. MODIFY_ACTION and DELETE of the rule complete with ECC, kind LINK at the tail after either upset. On seed 612, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
      - Next copy's failing link left unpatched, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
+   * - t_upset_move_next_link_corrected
+     - 932
+     - As ``t_upset_move_next_link`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_upset_move_head_entry
      - 613
-     - As ``t_upset_move_next_link``, with bit 38 of the rule's directory entry upset instead. An entry that the move met keeps the old head, and one upset after the write names the new head. MODIFY_ACTION and DELETE of the rule complete with PARITY, kind DIRECTORY and the rule number after either upset. On seed 613, 12 of 16 runs landed before the move read the entry, 1 between its read and write and 3 after the write.
+     - As ``t_upset_move_next_link``, with bit 38 of the rule's directory entry upset instead. An entry that the move met keeps the old head, and one upset after the write names the new head. MODIFY_ACTION and DELETE of the rule complete with ECC, kind DIRECTORY and the rule number after either upset. On seed 613, 12 of 16 runs landed before the move read the entry, 1 between its read and write and 3 after the write.
      - Directory entry of a moved head left with the old head, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
+   * - t_upset_move_head_entry_corrected
+     - 933
+     - As ``t_upset_move_head_entry`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_cmd_bound_insert
      - 701
      - Both banks of partition 0 are filled by raw writes with valid residents whose alternates are full buckets, so that a search finds no room four moves deep. At RANGE_LIMIT 16 a rule of 16 combinations, each of four copies, fails the partition at its first copy, fails it again after the retry has put one range on a checker, and spills to four TCAM entries. Its delete follows. The same rule under another number then takes 64 copies in partition 1, which gathers destination bits 0 to 5 and the top five bits of both ports, and all 64 are rolled back after its oldest copy is upset as soon as the head turns valid. Keys run at full rate throughout, and each command's cycles from the push to ``irq_o`` (IRQ_ENABLE.CPL) must stay within its bound.
@@ -533,44 +759,199 @@ Tests
      - Completion bounds (other opcodes)
    * - t_dir_upset_delete_walks
      - 711
-     - Thirteen runs each insert a fresh rule of four copies under a TCAM rule that wins every key of them, and delete it with keys at full rate. A read monitor bound into the directory macro model (``dv/tests/backdoor.sv``) counts the reads of the rule's entry row. The command reads the entry once for itself and once at the start of each pass, so run 0, which has no upset, must show exactly three reads. The other runs invert bit 38 of the entry after 0 to 3 of these reads and a further 0 to 13 cycles (3,000 in the last run), and the reads seen before the upset name where it landed. The model then gives the outcome: before the command, at the check pass or at the write pass (PARITY, kind DIRECTORY, nothing written and the entry failing), after the write pass has read the entry (DONE, the free entry written over the upset) or after the free (DONE, the free entry failing). The completion, the occupancy, the entry and every copy must equal that outcome. DELETE, MODIFY_ACTION and INSERT of every rule left with a failing entry are then refused with DIRECTORY. The test fails unless an upset lands between the command's read and the check pass, and another between the passes.
+     - Thirteen runs each insert a fresh rule of four copies under a TCAM rule that wins every key of them, and delete it with keys at full rate. A read monitor bound into the directory macro model (``dv/tests/backdoor.sv``) counts the reads of the rule's entry row. The command reads the entry once for itself and once at the start of each pass, so run 0, which has no upset, must show exactly three reads. The other runs invert bit 38 of the entry after 0 to 3 of these reads and a further 0 to 13 cycles (3,000 in the last run), and the reads seen before the upset name where it landed. The model then gives the outcome: before the command, at the check pass or at the write pass (ECC, kind DIRECTORY, nothing written and the entry failing), after the write pass has read the entry (DONE, the free entry written over the upset) or after the free (DONE, the free entry failing). The completion, the occupancy, the entry and every copy must equal that outcome. DELETE, MODIFY_ACTION and INSERT of every rule left with a failing entry are then refused with DIRECTORY. The test fails unless an upset lands between the command's read and the check pass, and another between the passes.
      - Check pass and write pass not started, upset written over by the free, upset in a free entry
      - Errors met by the engine (walk start), Delete and modify action
+   * - t_dir_upset_delete_walks_corrected
+     - 941
+     - As ``t_dir_upset_delete_walks`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_modify_walks
      - 712
      - As ``t_dir_upset_delete_walks`` for MODIFY_ACTION from action 21 to 42. Modify action never writes the entry, so an upset after the write pass has read it stays, with every copy rewritten and DONE.
      - Check pass and write pass not started, upset kept after a modify action
      - Errors met by the engine (walk start), Delete and modify action
+   * - t_dir_upset_modify_walks_corrected
+     - 942
+     - As ``t_dir_upset_modify_walks`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_first_check
      - 713
      - Nine runs each insert a fresh rule of four copies and a length checker under a TCAM rule that wins every key of them, with keys at full rate and the rule's counter pair preset to 5 packets and 500 bytes. As soon as the entry counts the fourth copy in the directory macro, the read monitor notes the reads so far, and the run inverts bit 38 after 0 to 21 more cycles (800 in the last run). The next two reads belong to the first check and to the walk that turns the copies valid, and run 0 must show exactly these two. An upset before the first check leaves four pending copies, the failing entry and the checker counted, with the counter pair as preset. One between the two walks leaves the same, with the counter pair cleared. One after both leaves the rule installed with the entry failing. The completion, the tables, the checkers and the counter pairs must equal the outcome, and delete, modify action and insert of each rule with a failing entry are refused with DIRECTORY. The test fails when no upset lands at the start of the first check.
      - First check not started, walk to valid not started, upset kept after the insert
      - Errors met by the engine (walk start), Completing an insert
+   * - t_dir_upset_first_check_corrected
+     - 943
+     - As ``t_dir_upset_first_check`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_valid_walk
      - 714
      - As ``t_dir_upset_first_check``, with each upset made 0 to 21 cycles (800 in the last run) after the first check has read the entry. The test fails when no upset lands at the start of the walk that turns the copies valid.
      - Walk to valid not started after the counter clear
      - Errors met by the engine (walk start), Completing an insert
+   * - t_dir_upset_valid_walk_corrected
+     - 944
+     - As ``t_dir_upset_valid_walk`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_partition_cleanup
      - 715
-     - Both buckets of the fourth copy of a four-copy rule with a length checker are blocked, so the partition fails and, without an upset, the TCAM takes the rule. With keys at full rate on the rule and a neighbour, bit 38 of the entry is inverted in the directory macro as soon as it counts the third copy, the last one written before the clean-up walk, and the read monitor must see the entry read again after that. The insert completes with PARITY, kind DIRECTORY. The entry keeps its upset, the three copies stay pending with their link words, the checker stays counted and the TCAM is not used. DELETE, MODIFY_ACTION and INSERT of the rule are then refused with DIRECTORY and change nothing.
+     - Both buckets of the fourth copy of a four-copy rule with a length checker are blocked, so the partition fails and, without an upset, the TCAM takes the rule. With keys at full rate on the rule and a neighbour, bit 38 of the entry is inverted in the directory macro as soon as it counts the third copy, the last one written before the clean-up walk, and the read monitor must see the entry read again after that. The insert completes with ECC, kind DIRECTORY. The entry keeps its upset, the three copies stay pending with their link words, the checker stays counted and the TCAM is not used. DELETE, MODIFY_ACTION and INSERT of the rule are then refused with DIRECTORY and change nothing.
      - Clean-up of a failed partition not started, no TCAM spill
      - Errors met by the engine (walk start), Partitions and copies
+   * - t_dir_upset_partition_cleanup_corrected
+     - 945
+     - As ``t_dir_upset_partition_cleanup`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_check_cleanup
      - 716
-     - The second copy of a four-copy rule takes a parity upset in the bank macro as it is written, so the first check fails. As soon as the read monitor sees the first check read the entry, bit 38 of the entry is inverted, so the clean-up walk that follows does not start. The insert completes with PARITY, kind DIRECTORY, not with the SLOT error of the check. The four copies stay pending, one with its failing parity, and the entry and the checker count stay. The follow-up commands are refused as in ``t_dir_upset_partition_cleanup``.
+     - The second copy of a four-copy rule takes a two-bit upset in the bank macro as it is written, so the first check fails. As soon as the read monitor sees the first check read the entry, bit 38 of the entry is inverted, so the clean-up walk that follows does not start. The insert completes with ECC, kind DIRECTORY, not with the SLOT error of the check. The four copies stay pending, one with its failing parity, and the entry and the checker count stay. The follow-up commands are refused as in ``t_dir_upset_partition_cleanup``.
      - Clean-up after a failed first check not started, DIRECTORY before SLOT
      - Completing an insert (walk after a failed check), Errors met by the engine
+   * - t_dir_upset_check_cleanup_corrected
+     - 946
+     - As ``t_dir_upset_check_cleanup`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_rollback
      - 717
-     - A four-copy rule with a length checker and a preset counter pair is inserted with keys at full rate on it and a neighbour. As soon as the head turns valid, the oldest copy, the last in list order, takes a parity upset and bit 38 of the entry is inverted. The second check stops at the oldest copy and the roll-back does not start. The insert completes with PARITY, kind DIRECTORY. The three copies ahead stay valid and keys hit them, the oldest stays pending with its upset, the rule stays installed with its failing entry and its checker counted, and the counter pair reads zero. DELETE, MODIFY_ACTION and INSERT are then refused with DIRECTORY while keys still hit the valid copies.
+     - A four-copy rule with a length checker and a preset counter pair is inserted with keys at full rate on it and a neighbour. As soon as the head turns valid, the oldest copy, the last in list order, takes a two-bit upset and bit 38 of the entry is inverted. The second check stops at the oldest copy and the roll-back does not start. The insert completes with ECC, kind DIRECTORY. The three copies ahead stay valid and keys hit them, the oldest stays pending with its upset, the rule stays installed with its failing entry and its checker counted, and the counter pair reads zero. DELETE, MODIFY_ACTION and INSERT are then refused with DIRECTORY while keys still hit the valid copies.
      - Roll-back not started, rule left installed
      - Completing an insert (roll-back), Errors met by the engine
+   * - t_dir_upset_rollback_corrected
+     - 947
+     - As ``t_dir_upset_rollback`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
    * - t_dir_upset_retry
      - 718
-     - Twenty-one runs each insert a fresh rule whose source range 0x0200 to 0x13FF gives four combinations, under a TCAM rule that wins every key of them, with keys at full rate. Slot 3 of the rule's bucket in bank 0 and the whole bucket in bank 1 hold slots that are neither free nor movable, so partition 0 fails at the fourth copy, the clean-up walk clears the other three, and the retry moves the source range to checker 0, writes the entry anew and places one copy. The read monitor counts the reads of the entry, and the retry's write shows in the macro as the valid bit of the entry's source range. Run 0, which has no upset, must show five reads before that write (the command, three links and the clean-up walk) and three after it. The other runs invert bit 38 of the entry 0 to 5 cycles after it counts three copies, 0 to 3 cycles after the clean-up walk has read it, 1 to 6 cycles before the retry's write as timed in the run before, or 0 to 8 cycles (3,000 in the last run) after that write shows. The reads seen, the valid bit and the low bit of the copy count name where the upset landed, and the model gives the outcome. Before the clean-up walk's read, the walk does not start (PARITY, kind DIRECTORY, three pending copies). Between that read and the retry's write, the write goes over the upset and the insert completes with DONE as without it. After the write, the retry's link or a later walk finds the entry failing (PARITY, kind DIRECTORY), and after the last read the upset stays in the installed rule's entry. The completion, the occupancy, the entry, both buckets and the checkers must equal the outcome. Rules left with a failing entry refuse DELETE, MODIFY_ACTION and INSERT with DIRECTORY. The TCAM rule is then deleted, so that keys reach the sweep rules, and the sweep rules whose entries pass their parity are deleted with DONE, which releases checker 0 down to the count of the stopped rules. Their counter pairs are read once the keys have stopped. The test prints where each upset landed and fails when none landed between the last read before the retry and the retry's write.
+     - Twenty-one runs each insert a fresh rule whose source range 0x0200 to 0x13FF gives four combinations, under a TCAM rule that wins every key of them, with keys at full rate. Slot 3 of the rule's bucket in bank 0 and the whole bucket in bank 1 hold slots that are neither free nor movable, so partition 0 fails at the fourth copy, the clean-up walk clears the other three, and the retry moves the source range to checker 0, writes the entry anew and places one copy. The read monitor counts the reads of the entry, and the retry's write shows in the macro as the valid bit of the entry's source range. Run 0, which has no upset, must show five reads before that write (the command, three links and the clean-up walk) and three after it. The other runs invert bit 38 of the entry 0 to 5 cycles after it counts three copies, 0 to 3 cycles after the clean-up walk has read it, 1 to 6 cycles before the retry's write as timed in the run before, or 0 to 8 cycles (3,000 in the last run) after that write shows. The reads seen, the valid bit and the low bit of the copy count name where the upset landed, and the model gives the outcome. Before the clean-up walk's read, the walk does not start (ECC, kind DIRECTORY, three pending copies). Between that read and the retry's write, the write goes over the upset and the insert completes with DONE as without it. After the write, the retry's link or a later walk finds the entry failing (ECC, kind DIRECTORY), and after the last read the upset stays in the installed rule's entry. The completion, the occupancy, the entry, both buckets and the checkers must equal the outcome. Rules left with a failing entry refuse DELETE, MODIFY_ACTION and INSERT with DIRECTORY. The TCAM rule is then deleted, so that keys reach the sweep rules, and the sweep rules whose entries pass their parity are deleted with DONE, which releases checker 0 down to the count of the stopped rules. Their counter pairs are read once the keys have stopped. The test prints where each upset landed and fails when none landed between the last read before the retry and the retry's write.
      - Upset written over by the retry's write, retry's link meets a failing entry
      - Partitions and copies (retry), Errors met by the engine (whole writes)
+   * - t_dir_upset_retry_corrected
+     - 948
+     - As ``t_dir_upset_retry`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at the same times
+     - ECC outcomes (corrected)
+   * - t_ecc_slot_fields
+     - 801
+     - One bit is flipped by a raw-mode write in each field of a valid IPv4 slot that compares every field, one field at a time, with a TCAM rule below it that would win if the slot dropped out. A key on the slot gives the linear-search result with the error flag clear, and ECC_STATUS, COR_ADDR, COR_COUNT and IRQ_STATUS.CORRECTED record one corrected event with source SLOT and the slot address, as the model gives. The fix posted by the key leaves the slot clean in a raw read, and a scrub pass closes the hard-error window before the next field. Full-rate hits then record nothing, and full-rate hits on a flipped rule bit give the linear search before and after the fix.
+     - Every slot field and the check bits, fix after a lookup, scrub pass after a fix, full-rate keys on a corrected slot
+     - DR-16
+   * - t_ecc_ipv6_half
+     - 802
+     - An IPv6 pair takes one flipped bit in its first half, then in its second half (the state), then in both. Each key gives the linear-search result, and the corrected event names the corrected half, or the even half with MORE when both are corrected. Each fix leaves both halves clean in raw reads.
+     - Corrected first half, second half, both halves
+     - DR-16
+   * - t_ecc_two_words
+     - 803
+     - Two bits are flipped in one slot by two raw-mode writes of different words (word 0 and the check bits in word 2, and words 0 and 1). Raw reads return both planted bits with the UNCORRECTABLE flag. Every lookup, one key and then 200 at full rate, takes the fail-safe action with the error flag and records one uncorrectable event, and the slots are never rewritten. One bit flipped in each half of an IPv6 pair by two raw writes reads back with both bits and the CORRECTED flag, and a key corrects both halves.
+     - Two words of one slot, uncorrectable at full rate, single errors in both IPv6 halves
+     - DR-19
+   * - t_ecc_action
+     - 804
+     - An action word written in raw mode with one flipped bit reads back with the CORRECTED flag, a key records a corrected event with source ACTION and the result is unchanged, and the posted fix leaves the word clean. With two flipped bits every hit at full rate takes the fail-safe action with the error flag and records an uncorrectable event with source ACTION, and the word is never rewritten. A corrected slot and an uncorrectable action word in one lookup record one event of each class, and an encoded WRITE_ACTION repairs the word.
+     - Corrected and uncorrectable action word, both classes in one lookup, encoded rewrite
+     - DR-16
+   * - t_ecc_scrub_repair
+     - 805
+     - Single errors in six banks, in two action words and in two counter pairs, and two-bit errors in two slots, an action word and a counter pair, all within the first pass, are scrubbed with no keys. The counts, ECC_STATUS, the addresses, SCRUB_STATUS and SCRUB_POS equal the model. Every single error reads back clean, the uncorrectable slots and action word read back as planted, and the uncorrectable counter pair carries its sticky error flag. A second pass, over other action words and counter pairs, reports the uncorrectable slots again.
+     - Bank, action and counter scrub, bucket and action fixes, uncorrectable words kept
+     - Scrubbing and repair
+   * - t_ecc_fix_race
+     - 806
+     - Full-rate keys on every resident of two full buckets, each resident with a flipped bit, post fixes of both buckets while an insert relocates a resident out of one of them. The same is done to a bucket while a delete clears one of its rules and while a modify action rewrites another. Afterwards raw reads of every bucket involved equal the model, the deleted rule has no copy, no hard error or drop is counted, and keys give the linear search.
+     - Fix queued across a relocating insert, a delete and a modify action
+     - Fixes against commands
+   * - t_ecc_stuck_bit
+     - 807
+     - A bit of a hot rule's slot is stuck: the key source plants it again through the bank macro backdoor after every write of its cell. Under full key load with a command stream every command completes within the bound of the other opcodes plus one fix and one walk step, WALK_STATUS advances, HARD_COUNT is 1 with HARD_ADDR as the model gives, and FIX_DROPS stays 0. Without commands no key cycle is lost and no guard slot is taken. A scrub pass with no keys opens a new pass, and the hot keys then record the second hard error.
+     - Stuck cell at full load, command bound, walk progress, one hard error a pass, no lost cycle
+     - DR-15
+   * - t_ecc_fix_full
+     - 808
+     - Twelve corrected slots in different buckets are hit back to back at full rate, so the posts outrun the fixes. Every bucket left unfixed (seen in the bank macro) was a dropped post, FIX_DROPS and the other registers equal the model, the test does not hang, and the next scrub passes fix the dropped buckets.
+     - Fix queue full, drops, repair by a later pass
+     - Fix queue
+   * - t_mutant_fix_turn
+     - 960
+     - With CTRL.WALK_EN set and no command pending, the walk wants every turn. A bit is flipped in the slot of a rule, and four hits post a fix of its bucket. After 6,000 cycles WALK_STATUS must have advanced, and a raw read of the bucket, made while the walk still runs, must return every slot clean as the model repairs it. The fix takes the turn after one walk step, so a fix left waiting behind the walk shows as a CORRECTED flag in the raw read.
+     - Fix turn after a walk step with the walk always ready
+     - Repair (turns)
+   * - t_mutant_pair_miss
+     - 961
+     - An IPv6 rule that compares fields in both halves takes two flipped bits in word 2 of its second half, where no match looks, and its first half stays clean. A clean pair with the same destination shares its buckets, and a TCAM rule covers every key. IPv6 keys that read the bucket but miss the first half, the second half or both are sent at full rate with IPv4 hits, and every result must equal the model with the error flag clear while UNC_COUNT and UNC_VALID stay unchanged. Keys that match the pair are then sent between them, and exactly those take the fail-safe action with the error flag, with UNC_COUNT and UNC_ADDR (the second half) as the model gives. The second half reads back as planted.
+     - Uncorrectable second half with each half missing, with the pair matching, at full rate
+     - Lookup errors
+   * - t_mutant_bank_merge
+     - 962
+     - An IPv4 rule and an IPv6 rule are placed in the same bucket of two partitions, and a third rule in another bucket, each with a flipped bit. Three keys at full rate hit the third rule and then the two others, so the repair of the third rule's bucket holds the engine while two requests for the shared bucket, each naming one bank, wait in the fix queue. The second request must add its bank to the held entry. Raw reads of both banks of the shared bucket, made before any scrub read or key can ask for it again, must return every slot clean as the model repairs it, and FIX_DROPS and HARD_COUNT stay 0.
+     - Two requests for one bucket merged into one entry
+     - Repair (fix queue)
+   * - t_ecc_cpl_full
+     - 809
+     - With the completion queue full and one command waiting behind it, a key on a corrected slot and a corrected action word posts fixes and the walk is enabled. The slot is fixed (seen in the bank macro) and the walk passes the whole directory while the queue stays full. Once the queue is emptied, the registers equal the model and the slot, the action word, the corrected directory entry and the corrected link word read back clean.
+     - Full completion queue during fixes and the walk
+     - DR-20
+   * - t_ecc_counter_raw
+     - 810
+     - Raw-mode counter writes with one or two flipped bits are followed by one hit at delays of 0 to 31 cycles, which must land on both sides of the write. The hit counts from the decoded pair or is overwritten, the read-and-clear after it returns the sticky error flag for two flipped bits, and exactly one event is recorded for each write. Forty hits back to back on such a pair record one event, and the counts equal the model. A RAW_CNT_READ and a READ_CLEAR_CNT at delays of 0 to 15 cycles after such a write return the stored bits and the decoded pair, compared with the model. A scrub read at offsets 0 to 23 from such a write, which must also land on both sides, records at most one event and leaves the stored bits that the model gives. A pair at 2\ :sup:`64`-2 with one flipped bit is hit by a 9,000-byte frame at delays of 0 to 23 cycles after a READ_CLEAR_CNT push: either the read returns 2\ :sup:`64`-1 with both flags and COUNTER_SAT, or it returns 2\ :sup:`64`-2 with the CORRECTED flag and the hit counts from zero, and one corrected event is recorded either way.
+     - Hit, raw read, read-and-clear and scrub at each distance from a raw-mode write, one and two flipped bits, 2\ :sup:`64`-2 corner case with a flipped bit
+     - DR-17, DR-22, requirements corner case
+   * - t_ecc_dir_links
+     - 811
+     - Delete and modify action of two-copy rules whose directory entry and link words each hold one flipped bit complete with DONE, and an insert that relocates a resident with a flipped bit in its entry and link word completes as without it, with no event recorded. Then single errors in three more entries and three more link words, and two-bit errors in one entry and one link word, are left to the walk for a whole pass together with the words that the commands left corrected. The counts and WALK_STATUS equal the model, every single error reads back clean, the two-bit errors stay, and the repaired rules are modified and deleted.
+     - Corrected entry and links met by delete, modify action and a move, walk repair, uncorrectable words left
+     - Directory and link walk
+   * - t_ecc_init_random
+     - 812
+     - Every memory macro is filled with bits drawn from the seed while the block is in reset, and the block leaves reset with CTRL.SCRUB_EN and CTRL.WALK_EN set by the first access after the release. No scrub read or walk step is made during the initialization, and after it the counts are 0. Raw reads of word 2 of every slot, every action word and every fourth directory entry, link word and counter word equal the empty model, the occupancy is 0, every partition can be set up, and 2,000 random keys miss.
+     - Random initial contents, repair enabled before the initialization ends, full table check
+     - DR-14
+   * - t_ecc_latency
+     - 813
+     - With a corrected slot, a corrected action word and an uncorrectable slot on the key path, every result at full rate comes exactly 21 cycles after its key, and with result_ready_i low the key port takes exactly 25 keys. ``t_latency`` and the backpressure tests cover the rest once they run at the new latency.
+     - Latency with decode errors, 25 credits
+     - DR-18
+   * - t_ecc_reset_traffic
+     - 814
+     - Sixteen corrected slots under full-rate keys, with scrubbing, the walk and commands running, fill the fix queue, and the block is reset and its macros filled with random bits. After the release with repair enabled the tables are checked as in ``t_ecc_init_random``.
+     - Reset with fixes queued
+     - DR-14
+   * - t_ecc_scrub_corners
+     - 815
+     - A corrected slot is planted in banks 2 and 5 of bucket 50, and a corrected and an uncorrectable slot in bucket 90 of bank 3. More than 8,192 scrub reads are made, so the counter pointer wraps, and SCRUB_POS and the ECC registers equal the model. One fix writes bucket 50 in both banks, and raw reads show the corrected slots clean and the uncorrectable slot with its stored bits.
+     - BucketFixTwoBanks, BucketFixKeptUncorrectable, CounterPointerWraps
+     - Scrubber, Repair
+   * - t_ecc_encoded_keep
+     - 816
+     - An encoded-mode RAW_SLOT_WRITE goes to a rule's slot while another slot of its bucket is uncorrectable and a third is corrected. Raw reads of the bucket equal the model, in which the uncorrectable slot keeps its stored bits.
+     - EncodedWriteKeepsUncorrectable
+     - Raw commands
+   * - t_ecc_hard_pair
+     - 817
+     - One key finds a corrected slot and a corrected action word, and both are fixed. Both are planted again by raw writes, and the next key in the same scrub pass records two hard errors, which HARD_COUNT, HARD_ADDR and the other registers give as the model does.
+     - TwoHardErrors, HardErrorRecordedC, HardActionRecordedC
+     - Repair
+   * - t_ecc_drop_pair
+     - 818
+     - Twenty-four corrected slots, the last twelve also with corrected action words, are hit back to back at full rate. Every bucket left unfixed was a dropped post, the rest of FIX_DROPS is action posts, and both kinds are dropped. After the action words are rewritten, the registers and the buckets equal the model.
+     - TwoPostsDropped, FixDropsMeetC
+     - Fix queue
+   * - t_ecc_action_clean
+     - 819
+     - Seven bucket fixes are queued ahead of the fix of a corrected action word, and full-rate keys leave the fixes only the guard slots. A WRITE_ACTION of the word while its fix waits leaves the new word clean, and the registers and buckets equal the model.
+     - ActionFixClean
+     - Repair
+   * - t_ecc_clear_race
+     - 820
+     - Twenty-four uncorrectable slots (two check bits flipped) are hit at full rate, one event a cycle, and a write of 1 to ECC_STATUS bit 0 is swept over 40 cycle offsets of the stream. Four corrected slots are then made hard errors, so that their later posts are dropped, and 32 keys over them give one corrected event a cycle while a write of 1 to bit 8 is swept the same way. After each offset the registers equal the model with the clear placed before the event that UNC_ADDR or COR_ADDR names, and each offset one cycle later keeps the next event.
+     - UncClearMeetsEventC, CorClearMeetsEventC
+     - Recording
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -621,9 +1002,9 @@ another one in use.
    * - unit-counter
      - 201
      - ``NumPairs=8192``
-     - The chip's counter, eight banks of eight macro rows. All 8,192 pairs, then the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at distances 0 to 5, carries, saturation in flight, parity flips and 200,000 random cycles on rules 7, 8, 8191 and 0.
+     - The chip's counter, eight banks of eight macro rows. All 8,192 pairs by encoded and raw-mode writes, raw reads, hits and read-and-clears, then the 2\ :sup:`64`-2 case with a 9,000-byte hit and a read-and-clear at distances 0 to 5, clean and with one flipped bit, carries, saturation in flight, raw-mode writes with one and two flipped bits followed at distances 0 to 6 by a hit, read-and-clear, scrub, raw read or read, one uncorrectable and one corrected word each recorded once under forwarding, and 200,000 random cycles of all seven operations on rules 7, 8, 8191 and 0.
    * - unit-counter-2048
-     - 203
+     - 205
      - ``NumPairs=2048``
      - The counter of its own layout, two macro rows a bank. All 2,048 pairs, each reached through all four of its rules, and the same directed and random parts with rule 2055 sharing the pair of rule 7.
    * - unit-counter-1024
@@ -675,19 +1056,19 @@ searches of 849 reads each and the rest of the insert would.
 ======================================================= ====================== ==== ========== ==========
 Command                                                 Test                   Seed Cycles     Bound
 ======================================================= ====================== ==== ========== ==========
-INSERT, two exhausted searches and a TCAM spill         ``t_cmd_bound_insert`` 701  118,891    24,982,866
-INSERT of 64 copies rolled back after its second check  ``t_cmd_bound_insert`` 701  43,859     24,982,866
-DELETE of a rule in four TCAM entries                   ``t_cmd_bound_insert`` 701  1,004      69,772
-MODIFY_ACTION of 127 copies                             ``t_cmd_bound_walks``  702  37,876     69,772
-DELETE of 127 copies                                    ``t_cmd_bound_walks``  702  37,884     69,772
-Slowest other opcode (RAW_SLOT_WRITE)                   ``t_cmd_bound_other``  703  147        4,308
+INSERT, two exhausted searches and a TCAM spill         ``t_cmd_bound_insert`` 701  118,891    24,984,338
+INSERT of 64 copies rolled back after its second check  ``t_cmd_bound_insert`` 701  43,859     24,984,338
+DELETE of a rule in four TCAM entries                   ``t_cmd_bound_insert`` 701  1,004      71,244
+MODIFY_ACTION of 127 copies                             ``t_cmd_bound_walks``  702  37,876     71,244
+DELETE of 127 copies                                    ``t_cmd_bound_walks``  702  37,884     71,244
+Slowest other opcode (RAW_SLOT_WRITE)                   ``t_cmd_bound_other``  703  147        5,780
 ======================================================= ====================== ==== ========== ==========
 
 The worst insert of the design guide, 64 copies that each take an exhausted
 search and four moves in every partition, is not built. The tests build an
 exhausted search, 64 copies and a roll-back, each in a command of its own. A
 copy that needs both an exhausted search and four moves, and a roll-back of a
-rule spilled to the TCAM (whose entries carry no parity, so no upset of the
+rule spilled to the TCAM (whose entries carry no code, so no upset of the
 bank macros reaches its second check) are beyond them.
 
 Table fill
@@ -793,8 +1174,9 @@ use.
 Formal proofs
 -------------
 
-``make formal`` runs the proofs below at small sizes and then the same
-properties as concurrent assertions in the simulator. The document "Formal
+``make formal`` runs the proofs below, the SECDED codes at their full widths
+and the other units at small sizes, and then the same properties as concurrent
+assertions in the simulator. The document "Formal
 proofs" gives each wrapper, its assumptions and the reason for each bound.
 
 .. list-table::
@@ -807,11 +1189,11 @@ proofs" gives each wrapper, its assumptions and the reason for each bound.
      - Bound
    * - flow_prove
      - fa_slot_arbiter, fa_result_fifo
-     - No key is dropped, duplicated or reordered under any backpressure, each result leaves at latency 20 once the earlier ones are taken, credits follow N(t), no key waits for a credit at full rate, and an operation gets S1 within 64 cycles.
+     - No key is dropped, duplicated or reordered under any backpressure, each result leaves at latency 21 once the earlier ones are taken, credits follow N(t), no key waits for a credit at full rate, and an operation gets S1 within 64 cycles.
      - Unbounded (k-induction)
    * - counter_bmc
      - fa_counter
-     - Reads, parity events and saturation match a shadow pair of one rule over every forwarding distance.
+     - Reads, ECC events and saturation match a shadow pair of one rule over every forwarding distance.
      - 12 cycles
    * - search_prove
      - fa_place_search
@@ -829,12 +1211,25 @@ proofs" gives each wrapper, its assumptions and the reason for each bound.
      - fa_place_move
      - Paths of none to four moves complete, and an IPv6 pair is moved.
      - 54 cycles
+   * - secded_CODE_rowN, secded_CODE_prove
+     - fa_secded_enc, fa_secded_dec
+     - For each of the six codes, with any data: the encoder and the package function give the table's check bits, a word with no flip is clean, every single flip of a data or check bit is corrected to the original data, and every double flip is uncorrectable with the data as stored.
+     - No registers (2 steps)
+   * - secded_CODE_cover
+     - fa_secded_dec
+     - A clean word, a single flip in a data and in a check bit, and double flips in two data bits, a data and a check bit and two check bits are reached.
+     - 2 steps
 
 Not covered yet
 ---------------
 
-Design review findings DR-3 and DR-12 are checked by synthesis, so the
-top-level tests do not cover them.
+Design review findings DR-3, DR-12 and DR-21, and the timing part of DR-16,
+are checked by synthesis, so the top-level tests do not cover them.
+
+The completion bounds of the design guide allow one fix of 16 operations and
+one walk step ahead of every command, but the ``t_cmd_bound_*`` tests build no
+fix during their commands, so the fix and walk allowance is exercised only by
+``t_ecc_stuck_bit``, whose fixes are of one bank.
 
 An insert whose own entry fails at a move is covered only when the moved copy
 is the head of the list (``t_move_own_entry_upset``).
@@ -857,7 +1252,7 @@ that they reach are these:
   ``t_move_own_entry_upset``), and the entry of a resident whose head copy a
   move relocates (``t_upset_move_head_entry``), and the start of every walk
   over a copy list (``t_dir_upset_*``). The first read of a command meets only
-  entries written with bad parity (``t_dir_parity``).
+  entries written uncorrectable by a raw-mode write (``t_dir_parity``).
 
 The clean-up walk meets one injected upset per insert, so the choice between
 several errors in one walk is checked only in the model's self-test.

@@ -7,6 +7,10 @@ fa_rst_sync.sv
 fa_ram_sp.sv
 fa_ram_1r1w.sv
 
+// SECDED codes
+fa_secded_enc.sv
+fa_secded_dec.sv
+
 // Lookup front
 fa_slot_arbiter.sv
 fa_key_builder.sv
@@ -51,6 +55,8 @@ fa_slot_placer.sv
 fa_copy_walk.sv
 fa_insert_seq.sv
 fa_rule_seq.sv
+fa_fix_queue.sv
+fa_fix_seq.sv
 fa_op_port.sv
 fa_update_engine.sv
 

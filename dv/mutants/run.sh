@@ -128,8 +128,14 @@ def code(text):
     return text.split("//", 1)[0].strip()
 
 
+def spaced(text):
+    return " ".join(text.split())
+
+
+# The formatter realigns a line when a neighbour changes, so the row's own line is compared
+# with its spacing collapsed. A line found elsewhere must match exactly and only once.
 place = number - 1
-if not (0 <= place < len(lines) and code(lines[place]) == old):
+if not (0 <= place < len(lines) and spaced(code(lines[place])) == spaced(old)):
     matches = [index for index, text in enumerate(lines) if code(text) == old]
     if len(matches) != 1:
         print(f"line {number} no longer reads: {old}")
@@ -196,6 +202,14 @@ report_case() {
   log "$ident: $(cat "$out/$ident/status"), $test, $where"
 }
 
+# Wait while the given number of cases run. The running jobs are counted each time, because a
+# count kept by the loop let one case too many start.
+wait_for_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$1" ]; do
+    wait -n || true
+  done
+}
+
 # Check each named test on one build of the unchanged design first
 cut -f7 "$rows" | sort -u > "$out/tests.txt"
 base="$out/base"
@@ -208,7 +222,6 @@ timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
   RTL_DIR="$base/rtl" WORK_DIR="$base/work" JOBS="$(( jobs * threads ))" > "$base/build.log" 2>&1
 base_build=$?
 set -e
-running=0
 while read -r test; do
   mkdir -p "$out/base-$test"
   (
@@ -226,11 +239,7 @@ while read -r test; do
       *) echo "killed" > "$out/base-$test/status" ;;
     esac
   ) &
-  running=$((running + 1))
-  if [ "$running" -ge "$(( jobs * threads ))" ]; then
-    wait -n || true
-    running=$((running - 1))
-  fi
+  wait_for_slot "$(( jobs * threads ))"
 done < "$out/tests.txt"
 wait || true
 base_failed=0
@@ -248,17 +257,12 @@ if [ "$base_failed" -ne 0 ]; then
 fi
 
 # Run the mutants
-running=0
 while IFS=$'\t' read -r ident file line old new kind test waived; do
   (
     run_case "$ident" "$file" "$line" "$old" "$new" "$test"
     report_case "$ident" "$file:$line $kind" "$test"
   ) &
-  running=$((running + 1))
-  if [ "$running" -ge "$jobs" ]; then
-    wait -n || true
-    running=$((running - 1))
-  fi
+  wait_for_slot "$jobs"
 done < "$rows"
 wait || true
 

@@ -28,8 +28,9 @@ void setupPartition(Env& env, unsigned partition, unsigned profile, const Positi
   runDone(env, fa::cmd_setup_partition(partition, config));
 }
 
-void writeAction(Env& env, unsigned index, const fa::Action& action, bool flipParity) {
-  runDone(env, fa::cmd_write_action(index, action, flipParity));
+void writeAction(Env& env, unsigned index, const fa::Action& action, unsigned upsetBits) {
+  unsigned check = unsigned(fa::action_word(action) >> fa::kActionW) & 0x7f;
+  runDone(env, fa::cmd_write_action(index, action, upsetBits > 0, check ^ ((1u << upsetBits) - 1)));
 }
 
 void writeDefault(Env& env, unsigned profile, bool failSafe, const fa::Action& action) {
@@ -69,17 +70,39 @@ fa::Slot ipv6Half(unsigned rule, unsigned action, bool second, const fa::Word128
   return slot;
 }
 
-void pushSlot(Env& env, unsigned address, const fa::Slot& image, bool flipParity) {
-  fa::SlotBits bits = image.pack();
+void pushSlot(Env& env, unsigned address, const fa::Slot& image, unsigned upsetBits) {
+  fa::SlotBits bits = fa::encode_slot(image.pack());
+  for (unsigned i = 0; i < upsetBits; ++i) {
+    bits.set_bit(fa::kSlotCheckLsb + i, !bits.bit(fa::kSlotCheckLsb + i));
+  }
   env.host.push(fa::cmd_raw_slot_write(address, 0, fa::slot_raw_word(bits, 0)));
   env.host.push(fa::cmd_raw_slot_write(address, 1, fa::slot_raw_word(bits, 1)));
-  env.host.push(fa::cmd_raw_slot_write(address, 2, fa::slot_raw_word(bits, 2), flipParity));
+  env.host.push(fa::cmd_raw_slot_write(address, 2, fa::slot_raw_word(bits, 2), upsetBits > 0));
+}
+
+unsigned quietSlotBit(unsigned word) {
+  static const unsigned bits[3] = {32, 237, fa::kSlotCheckLsb};
+  return bits[word % 3];
+}
+
+void plantSlotUpset(Env& env, unsigned address, unsigned word, unsigned bits) {
+  fa::SlotBits image = env.reference.current().slot_at(address);
+  for (unsigned i = 0; i < bits; ++i) {
+    unsigned bit = quietSlotBit(word) + i;
+    image.set_bit(bit, !image.bit(bit));
+  }
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(image, word), true));
+}
+
+void rewriteSlotWord(Env& env, unsigned address, unsigned word) {
+  fa::SlotBits image = env.reference.current().slot_data(address);
+  runDone(env, fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(image, word)));
 }
 
 unsigned writeSlot(Env& env, unsigned bank, unsigned bucket, unsigned slot, const fa::Slot& image,
-                   bool flipParity) {
+                   unsigned upsetBits) {
   unsigned address = fa::slot_address(bank, bucket, slot);
-  pushSlot(env, address, image, flipParity);
+  pushSlot(env, address, image, upsetBits);
   env.host.drain();
   return address;
 }
@@ -263,20 +286,20 @@ void loadCommands(Env& env, const std::vector<fa::Command>& commands) {
   env.host.drain();
 }
 
-void checkParityStatus(Env& env, const fa::ParityEvent& expected, const char* what) {
-  uint32_t status = env.apb.read(reg::kParStatus);
-  uint32_t address = env.apb.read(reg::kParAddr);
-  bool valid = status & reg::kParValid;
-  bool more = status & reg::kParMore;
-  unsigned source = (status >> 2) & 3;
-  env.check(valid == expected.valid, "%s: PAR_STATUS.VALID %u, expected %u", what, valid,
+void checkParityStatus(Env& env, const fa::EccEvent& expected, const char* what) {
+  uint32_t status = env.apb.read(reg::kEccStatus);
+  uint32_t address = env.apb.read(reg::kUncAddr);
+  bool valid = status & reg::kEccUncValid;
+  bool more = status & reg::kEccUncMore;
+  unsigned source = reg::uncSource(status);
+  env.check(valid == expected.valid, "%s: ECC_STATUS.UNC_VALID %u, expected %u", what, valid,
             expected.valid);
   if (!expected.valid) return;
-  env.check(more == expected.more, "%s: PAR_STATUS.MORE %u, expected %u", what, more,
+  env.check(more == expected.more, "%s: ECC_STATUS.UNC_MORE %u, expected %u", what, more,
             expected.more);
-  env.check(source == expected.source, "%s: PAR_STATUS.SOURCE %u, expected %u", what, source,
+  env.check(source == expected.source, "%s: ECC_STATUS.UNC_SOURCE %u, expected %u", what, source,
             expected.source);
-  env.check((address & 0x1fff) == expected.addr, "%s: PAR_ADDR 0x%04x, expected 0x%04x", what,
+  env.check((address & 0x1fff) == expected.addr, "%s: UNC_ADDR 0x%04x, expected 0x%04x", what,
             address & 0x1fff, expected.addr);
 }
 
@@ -389,7 +412,7 @@ fa::Command randomCommand(Env& env, const std::vector<unsigned>& actionIndices) 
       unsigned address = rng.below(8192);
       unsigned word = rng.below(3);
       const fa::SlotBits& bits = model.slot(address >> 10, (address >> 2) & 0xff, address & 3);
-      if (!fa::slot_parity_ok(bits)) return fa::cmd_raw_slot_read(address, word);
+      if (!(fa::slot_status(bits) != fa::kEccUncorrectable)) return fa::cmd_raw_slot_read(address, word);
       return fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(bits, word));
     }
     case 6:

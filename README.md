@@ -8,13 +8,16 @@ flops, and a 2,048-word action table. The lowest matching rule number wins, so a
 result equals a linear search over the installed rules wherever they are placed.
 Every table write travels down the lookup pipeline and lands at the stage where
 lookups read that table, so each result sees the tables either before or after
-any command.
+any command. Every table and counter word carries a SECDED code. A single
+flipped bit is corrected on every read and repaired in place, and two flipped
+bits give the fail-safe action with the error flag.
 
-This is release 1.0, with every feature of the specification. Every unit is
-laid out with all nets routed, no router DRC violation and no negative slack at
-either corner, and every routed netlist is proved equal to its RTL. No test is a
-known failure and no data-corruption case or hang is known. What is not yet
-checked or built is listed under Known issues.
+This release has every feature of the specification, with SECDED codes,
+scrubbing and repair on every table, counter, directory and link word. Every
+unit is laid out with all nets routed, no router DRC violation and no negative
+slack at either corner, and every routed netlist is proved equal to its RTL. No
+test is a known failure and no data-corruption case or hang is known. What is
+not yet checked or built is listed under Known issues.
 
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
 generator and Verilator harness (`dv/`). The behaviour at the ports and
@@ -25,10 +28,13 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 
 ```
                  APB4 --> fa_host_if ---- registers, command queue, completion queue,
-                              |            parity status, scrubber, irq_o
+                              |            ECC status, scrubber, irq_o
                               v
                         fa_update_engine
-                          fa_op_port        command dispatch, registered operation port, occupancy
+                          fa_op_port        turns of commands, fixes and walk steps, operation
+                                            port with four slot encoders, occupancy
+                          fa_fix_queue      fix queue, duplicate filter, hard-error table
+                          fa_fix_seq        re-reads and writes back corrected buckets and actions
                           fa_cmd_exec       fa_table_cmd (table and raw commands), fa_meter_cmd
                           fa_rule_seq       delete and modify action (check and write passes)
                           fa_insert_seq     insert steps, clean-up and roll-back (fa_copy_walk)
@@ -36,23 +42,27 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
                           fa_copy_gen       partition ranking, copies, slot and TCAM contents
                           fa_slot_placer    bucket choice, depth-first relocation search,
                                             path execution (fa_place_move)
-                          fa_rule_dir       rule directory and copy links with parity (SRAM)
-                              | operations
-                              v
+                          fa_rule_dir       rule directory and copy links with ECC (SRAM),
+                                            directory and link walk
+                              | operations               ^ fix posts
+                              v                          |
  key_i --> fa_slot_arbiter --> S1  fa_key_builder, fa_range_check (16 checkers)
            (credits, guard)    S2  fa_partition_index (gather 16 bits, hash h0/h1)
                                S3  fa_rule_bank x8 (256 x 1,280 SRAM)   fa_tcam (128 entries)
-                               S4  fa_slot_compare x32, parity          TCAM minimum tree
-                               S5-S6 fa_merge (lowest rule number)
-                               S6-S7 fa_action_table (2,048 x 32 SRAM), default, fail-safe
-                               S8-S20 fa_policer (1,024 RFC 2698 meters)
-                                      fa_counter (8,192 packet and byte pairs), off the result path
-                               fa_result_fifo (24 entries) --> result_o, 20 cycles after the key
+                                   fa_secded_dec x32 (slot decode)
+                               S4-S5 fa_slot_compare x32               TCAM minimum tree
+                               S6-S7 fa_merge (lowest rule number, lowest failing slots)
+                               S7-S8 fa_action_table (2,048 x 38 SRAM, decoder), default,
+                                     fail-safe, events and fix posts
+                               S9-S20 fa_policer (1,024 RFC 2698 meters)
+                                      fa_counter (8,192 packet and byte pairs, two codewords
+                                      each), off the result path
+                               fa_result_fifo (25 entries) --> result_o, 21 cycles after the key
 ```
 
 ## Features
 
-- One key per clock at a fixed latency of 20 cycles, with result backpressure
+- One key per clock at a fixed latency of 21 cycles, with result backpressure
   that stalls the key port without loss or reordering.
 - IPv4 and IPv6 key profiles. An IPv6 rule takes two adjacent slots of one
   bucket or an even/odd TCAM entry pair.
@@ -61,18 +71,36 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   bits, and 16 programmable port or frame-length range checkers.
 - Four partitions, each gathering 16 key bits by its own mask vector and hashing
   them into two banks.
-- Default and fail-safe actions per profile. Parity on every slot, action,
-  counter, directory and copy link word, with the failing address reported and
-  the fail-safe action taken. Delete and modify action check every copy of a
-  rule against the directory before they write, so an upset in a link never
-  makes them write another rule's copy.
+- Default and fail-safe actions per profile.
+- A Hsiao SECDED code on every slot, action, counter, directory and copy link
+  word. All 32 slots of a key are decoded in a stage of their own, so a single
+  flipped bit in any field never changes a result or sets the error flag. An
+  uncorrectable word in a matching slot or the winner's action takes the
+  fail-safe action with the error flag, and is never relocated or rewritten by
+  the engine. Corrected and uncorrectable events are counted apart, each with
+  the address and source of the first, a sticky MORE bit and its own interrupt.
+- Scrubbing and repair. The scrubber reads one bucket in all eight banks, one
+  action word and one counter pair in each idle slot. Corrected bank and action
+  words that lookups or scrub reads find are posted to an eight-entry fix queue,
+  and the update engine reads each one again and writes it back re-encoded,
+  between commands. Counter pairs are corrected in their own read-modify-write
+  stream, and a directory and link walk repairs the engine's own RAMs. The
+  engine's turns rotate among commands, fixes and walk steps, so none of them
+  starves another.
+- Hard-error detection. An address repaired in the current scrub pass that
+  fails again is recorded once as a hard error, with its own count, address and
+  interrupt, and is not repaired again until the pass ends, so a stuck bit on
+  a hot rule cannot hold the engine.
+- Delete and modify action check every copy of a rule against the directory
+  before they write, so an upset in a link never makes them write another
+  rule's copy.
 - 8,192 saturating 64-bit packet and byte counter pairs, updated by every hit
   in pipeline order with read-and-clear in the same stream, so no hit is lost or
   counted twice.
 - 1,024 two-rate three-color policers (RFC 2698, color-blind and color-aware
   with a DSCP-to-color map) that refill lazily from a 64-bit timestamp.
 - APB4 host port with zero wait states, a 16-deep command queue and a 16-deep
-  completion queue, a bank scrubber and one level interrupt.
+  completion queue, a scrubber and one level interrupt.
 - Rule placement in hardware: INSERT expands each port range into its minimal
   prefix set, moves ranges to shared, reference-counted range checkers by the
   RANGE_LIMIT rule, replicates a rule wildcarded on at most two of a
@@ -85,8 +113,24 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   partition, write and read action, write default and fail-safe action, read
   counter, read-and-clear counter, read and write policer, write DSCP-to-color
   map, and raw read and write of slot words, TCAM words, range checkers,
-  directory entries, copy link words and counter pairs (with parity flip for
-  fault injection).
+  directory entries, copy link words and counter pairs. The writes of slot
+  words, action words, directory entries, link words and counter pairs take an
+  encoded mode, in which the block computes the check bits, and a raw mode, in
+  which data and check bits are stored exactly as given, so one or two flipped
+  bits can be planted anywhere. Their reads return the stored bits with the
+  outcome of the decode.
+
+## Using the block
+
+After reset, wait for STATUS.INIT_BUSY to clear and set CTRL.ENABLE. Scrubbing
+and the directory and link walk are off after reset. Set CTRL.SCRUB_EN and
+CTRL.WALK_EN to have the block find and repair single-bit errors in the
+background, and enable IRQ_STATUS.UNCORRECTABLE, CORRECTED and HARD_ERROR in
+IRQ_ENABLE to be told of them. Each class of event is recorded in ECC_STATUS,
+UNC_ADDR and COR_ADDR until you clear it by writing 1 to its VALID bit, and the
+counts saturate. A hard error names a bucket or action word whose repair did
+not hold within one scrub pass, which points at a stuck cell. To plant errors
+for a test, use the raw mode of the raw write commands.
 
 ## Measured results
 
@@ -96,24 +140,29 @@ says otherwise.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys | `make test` (t_throughput) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,193 of 101,193 offered cycles lost (1 in 84.8), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT with relocating inserts, deletes, modify actions and read-and-clears | `make test` (t_throughput) |
-| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals with 1,306 commands | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | 20 for every one of 457,369 results | `make test` (t_latency, t_throughput) |
-| Insert time on a table at 70% (no target) | none | mean 261.1 and worst 701 cycles at 57% load, mean 888.5 and worst 3,425 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,191 of 101,191 offered cycles lost (1 in 85.0), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT, with 230 commands (relocating inserts, deletes, modify actions and read-and-clears) | `make test` (t_throughput) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals with 1,284 commands | `make test` (t_throughput) |
+| Latency | fixed, at most 24 | 21 for every one of 457,068 results | `make test` (t_latency, t_throughput) |
+| Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
+| Insert time on a table at 70% (no target) | none | mean 248.5 and worst 600 cycles at 57% load, mean 923.4 and worst 3,885 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), equal in the model and the RTL | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 65,571.0 um2, 1.70 x the TCAM's 38,502.9 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | +92.0 ps with an ideal clock before repair and +78.0 ps by the layout estimate | `make synth` |
-| Line and branch coverage | 90% | 98.8% of lines (4,260 of 4,312) and 98.8% of branches (1,138 of 1,152) of `rtl/`, without the macro models | `make coverage` |
-| Cover points hit | every `FA_COVER` point | all 68 | `make coverage` |
-| Formal proofs | every default job proved | all 10 default jobs proved or covered: key flow by k-induction without bound, counter bounded at 12 cycles, search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, and covers that reach paths of none to four moves. The properties also pass in the simulator. The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`) | `make formal` |
-| Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,982,866 cycles, delete and modify action 69,772, every other opcode 4,308, from the pop to the completion) are checked by an assertion in every simulation. The worst commands that the model builds took 118,891 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 37,884 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE) | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other) |
-| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | the write pass of a delete or modify action stopped between its passes in 9 to 10 of 16 runs per test, a relocation path was abandoned at its first move (resident turned bad, bucket turned full), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each | `make test` (t_upset_*, t_dir_upset_*) |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 43 rows: 41 killed, 2 waived (M012, M015) | `make mutants` |
+| Standard-cell area without macros | at most 4 x TCAM area | 75,887.9 um2, 1.97 x the TCAM's 38,502.9 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +30.7 ps with an ideal clock before repair (in the counter's decode of the word read) and +47.0 ps by the layout estimate | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +130.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers | `make synth` |
+| Line and branch coverage | 90% | 98.0% of lines (4,980 of 5,080) and 98.5% of branches (1,352 of 1,372) of `rtl/`, without the macro models, in the last whole `make test` before the ECC corner tests and the last changes of the fix sequencer, the move unit's cover flag and two assertions | `make coverage` |
+| Cover points hit | every `FA_COVER` point | 139 of 149 in that run. The other ten (a clear meeting an event in each class, drops and hard errors in pairs, a clean action fix, a bucket fix of two banks and one keeping an uncorrectable slot, the counter pointer's wrap and an encoded write beside an uncorrectable slot) are hit by `t_ecc_scrub_corners` to `t_ecc_clear_race`, run alone with coverage | `make coverage` |
+| Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
+| Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
+| Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
+| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 9 to 10 of 17 runs per test, a relocation path was abandoned at its first move in 3 and 4 of 17 runs (bucket turned full, resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean | `make test` (t_upset_*, t_dir_upset_*) |
+| Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
+| Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). Each row was run against its test in runs of a few rows, the last ones on this release's RTL. The whole table was not run in one `make mutants` before the release | `make mutants` |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
-| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 17 units pass, see Layout results | `make pnr-UNIT` |
-| Routed netlist equal to the RTL | every unit | equal for all 17 units | `make equiv-UNIT` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, see Layout results | `make pnr-UNIT` |
+| Routed netlist equal to the RTL | every unit | equal for all 19 units | `make equiv-UNIT` |
 
 ## Using the repository
 
@@ -127,9 +176,9 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
-| `make lint` | Verilator `-Wall` and slang on the shipped file lists |
+| `make lint` | regenerates the ECC check matrices into `build/gen` and compares them with the committed tables (`make gen-check`), then Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
-| `make formal` | the key flow, counter and relocation proofs at small sizes, and the same properties in the simulator |
+| `make formal` | the key flow, counter, relocation and SECDED code proofs at small sizes, and the same properties in the simulator |
 | `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make pnr` | layout of each unit at the WC and BC corners, some at reduced sizes, outside CI (see Layout) |
@@ -167,13 +216,13 @@ synchronizer stays a false path.
 
 | Unit | Size laid out | What it contains, and why the size keeps the full size's paths |
 |---|---|---|
-| `fa_lookup_front` | `Banks=2` (full size 8) | Slot arbiter, range checkers, key builder, partition index, rule banks, slot compares and every stage register from S1 to S4. One partition with two banks and 8 of the 32 slot compares is built. The gather, hash, bank access and compare of one partition are those of every partition. The fan-out of the S2 and S3 key registers, the operation and the write data shrink to a quarter, and the die to 10 macros of 40, so the full-size wiring of those nets is timed only by `make synth` (+63 ps by its layout estimate on the S3 key path). |
+| `fa_lookup_front` | `Banks=2` (full size 8) | Slot arbiter, range checkers, key builder, partition index, rule banks, slot decoders, slot compares and every stage register from S1 to S5. One partition with two banks, 8 of the 32 slot decoders and 8 of the 32 slot compares is built. The gather, hash, bank access, decode and compare of one partition are those of every partition. The fan-out of the S2 to S4 key registers, the operation and the write data shrink to a quarter, and the die to 10 macros of 40, so the full-size wiring of those nets is timed only by `make synth`. |
 | `fa_lookup_back` | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | The stage registers, the delay line, the counter and policer request decode, the result FIFO push and the paths between the units. Each unit's own paths are covered by its own layout below. The merge keeps its full candidate ports. |
 | `fa_tcam` | `NumEntries=16` (full size 128) | Each entry's compare, write decode and state register, and the tree of each group of four, are the same at every size. The last tree keeps its form over four groups instead of eight. The fan-out of the key and write data is 16 loads instead of 128. |
 | `fa_merge`, `fa_action_table`, `fa_result_fifo` | full size | |
 | `fa_counter` | `NumPairs=2048` (full size 8,192) | It is under 40,000 cells at full size, but its 192 macros would need a die about four times as large. The eight banks have two macro rows of three columns, which keeps the bank select, a row select, the forwarding compares and both 32-bit adder stages. The full size's row select is 8:1 instead of 2:1. |
 | `fa_policer` | full size | |
-| `fa_op_port`, `fa_cmd_exec`, `fa_rule_seq`, `fa_rule_dir`, `fa_range_planner`, `fa_copy_gen`, `fa_slot_placer` | full size | The update engine, whose own module only connects these units. The engine has no array that a parameter would reduce apart from the directory macros. Each die is sized for the unit's port bits, so the dies are far larger than the logic needs. |
+| `fa_op_port`, `fa_cmd_exec`, `fa_rule_seq`, `fa_rule_dir`, `fa_range_planner`, `fa_copy_gen`, `fa_slot_placer`, `fa_fix_queue`, `fa_fix_seq` | full size | The update engine, whose own module only connects these units. The engine has no array that a parameter would reduce apart from the directory macros. Each die is sized for the unit's port bits, so the dies are far larger than the logic needs. |
 | `fa_host_if` | full size | Registers, command and completion queues and the scrubber. |
 | `fa_rst_sync` | full size | The only logic of `fa_acl_top` apart from one gate and the wiring between the units. |
 
@@ -200,32 +249,40 @@ are in ps, and flow time is the sum of the flow's own steps in seconds.
 
 | Unit | Size | Cells | Macros | Cell area um2 | Die um2 | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal | DRC | Unrouted | Equivalence | Flow s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fa_lookup_front | `Banks=2` | 38,056 | 10 | 4,021 | 63,606 | +403.1 | +40.8 | +522.2 | +15.6 | +604.5 / +119.6 | +883.0 / +75.5 | 0 | 0 | equal | 113 | pass |
-| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 56,610 | 30 | 6,982 | 60,420 | +354.4 | +22.5 | +583.9 | +9.6 | +627.7 / +57.0 | +894.2 / +44.3 | 0 | 0 | equal | 120 | pass |
-| fa_tcam | `NumEntries=16` | 37,962 | 0 | 5,208 | 10,410 | +429.9 | +42.8 | +808.5 | +26.0 | +936.5 / +42.8 | +1,062.0 / +35.5 | 0 | 0 | equal | 90 | pass |
-| fa_merge | full | 4,862 | 0 | 517 | 1,108 | +115.1 | +76.8 | +389.7 | +31.2 | +1,078.8 / +76.8 | +1,130.5 / +50.1 | 0 | 0 | equal | 25 | pass |
-| fa_action_table | full | 4,405 | 1 | 257 | 18,760 | +745.8 | +15.3 | +952.9 | +19.5 | +1,065.3 / +52.9 | +1,123.8 / +37.9 | 0 | 0 | equal | 18 | pass |
-| fa_result_fifo | full | 3,707 | 0 | 505 | 1,213 | +580.9 | +41.8 | +892.0 | +32.0 | +1,115.0 / +41.8 | +1,149.9 / +35.3 | 0 | 0 | equal | 18 | pass |
-| fa_counter | `NumPairs=2048` | 16,934 | 48 | 1,622 | 50,393 | +203.2 | +22.1 | +712.4 | +19.5 | +666.2 / +22.1 | +922.2 / +23.4 | 0 | 0 | equal | 104 | pass |
-| fa_policer | full | 21,914 | 40 | 2,955 | 28,813 | +295.2 | +28.7 | +748.7 | +11.6 | +857.0 / +85.6 | +1,022.4 / +58.6 | 0 | 0 | equal | 141 | pass |
-| fa_op_port | full | 17,546 | 0 | 1,704 | 34,225 | +373.7 | +31.1 | +520.8 | +17.6 | +855.0 / +36.5 | +1,010.9 / +35.7 | 0 | 0 | equal | 54 | pass |
-| fa_cmd_exec | full | 51,443 | 0 | 4,340 | 152,100 | +126.2 | +18.4 | +559.4 | +16.7 | +670.6 / +82.9 | +934.9 / +41.1 | 0 | 0 | equal | 136 | pass |
-| fa_rule_seq | full | 56,034 | 0 | 4,732 | 193,600 | +235.0 | +13.0 | +470.0 | +18.6 | +1,054.0 / +45.5 | +1,111.4 / +30.9 | 0 | 0 | equal | 139 | pass |
-| fa_rule_dir | full | 26,759 | 8 | 2,648 | 75,452 | +434.3 | +46.5 | +531.6 | +19.7 | +718.3 / +84.9 | +932.9 / +58.9 | 0 | 0 | equal | 79 | pass |
-| fa_range_planner | full | 4,883 | 0 | 572 | 2,025 | +403.8 | +26.0 | +804.0 | +27.9 | +994.0 / +26.0 | +1,091.7 / +29.9 | 0 | 0 | equal | 21 | pass |
-| fa_copy_gen | full | 9,322 | 0 | 878 | 7,225 | +169.1 | +39.5 | +428.9 | +25.3 | +971.9 / +39.5 | +1,077.2 / +33.2 | 0 | 0 | equal | 29 | pass |
-| fa_slot_placer | full | 48,268 | 0 | 4,761 | 122,500 | +221.0 | +25.2 | +672.4 | +21.3 | +744.3 / +59.5 | +963.2 / +37.1 | 0 | 0 | equal | 156 | pass |
-| fa_host_if | full | 17,344 | 2 | 2,319 | 11,188 | +420.6 | +25.1 | +547.9 | +16.4 | +760.7 / +101.9 | +974.7 / +69.5 | 0 | 0 | equal | 66 | pass |
-| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 11 | pass |
+| fa_lookup_front | `Banks=2` | 59,785 | 10 | 6,631 | 67,894 | +218.9 | +19.3 | +440.5 | +15.4 | +218.9 / +397.8 | +666.4 / +227.5 | 0 | 0 | equal | 398 | pass |
+| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 60,991 | 30 | 7,774 | 63,040 | +329.7 | +29.8 | +589.3 | +10.1 | +430.9 / +53.1 | +815.3 / +49.7 | 0 | 0 | equal | 288 | pass |
+| fa_tcam | `NumEntries=16` | 37,962 | 0 | 5,208 | 10,410 | +429.9 | +42.8 | +808.5 | +26.0 | +936.5 / +42.8 | +1,062.0 / +35.5 | 0 | 0 | equal | 231 | pass |
+| fa_merge | full | 5,179 | 0 | 553 | 1,173 | +114.3 | +23.0 | +395.5 | +27.8 | +1,045.3 / +23.0 | +1,107.5 / +27.8 | 0 | 0 | equal | 38 | pass |
+| fa_action_table | full | 4,948 | 1 | 327 | 19,060 | +396.8 | +18.7 | +689.8 | +18.5 | +1,069.0 / +60.2 | +1,124.8 / +43.4 | 0 | 0 | equal | 21 | pass |
+| fa_result_fifo | full | 3,836 | 0 | 526 | 1,259 | +626.0 | +41.8 | +913.3 | +31.7 | +1,114.5 / +41.8 | +1,148.7 / +35.3 | 0 | 0 | equal | 25 | pass |
+| fa_counter | `NumPairs=2048` | 23,389 | 48 | 2,316 | 52,365 | +251.1 | +25.0 | +747.0 | +13.8 | +559.2 / +103.0 | +869.7 / +70.2 | 0 | 0 | equal | 154 | pass |
+| fa_policer | full | 21,914 | 40 | 2,955 | 28,813 | +295.1 | +28.7 | +748.7 | +11.6 | +857.0 / +85.6 | +1,022.4 / +58.6 | 0 | 0 | equal | 354 | pass |
+| fa_op_port | full | 23,906 | 0 | 2,384 | 50,625 | +241.8 | +20.6 | +459.7 | +16.5 | +629.0 / +58.1 | +901.4 / +33.8 | 0 | 0 | equal | 79 | pass |
+| fa_cmd_exec | full | 64,564 | 0 | 5,760 | 119,025 | +121.5 | +27.2 | +556.0 | +24.0 | +703.5 / +36.4 | +939.8 / +27.7 | 0 | 0 | equal | 463 | pass |
+| fa_rule_seq | full | 34,984 | 0 | 2,548 | 193,600 | +256.2 | +14.9 | +454.9 | +14.2 | +980.1 / +28.3 | +1,073.8 / +22.9 | 0 | 0 | equal | 125 | pass |
+| fa_rule_dir | full | 31,040 | 12 | 2,970 | 110,143 | +266.1 | +29.2 | +456.3 | +22.2 | +660.8 / +44.5 | +911.7 / +37.8 | 0 | 0 | equal | 111 | pass |
+| fa_range_planner | full | 4,883 | 0 | 572 | 2,025 | +403.8 | +26.0 | +804.0 | +27.9 | +994.0 / +26.0 | +1,091.7 / +29.9 | 0 | 0 | equal | 29 | pass |
+| fa_copy_gen | full | 9,322 | 0 | 878 | 7,225 | +169.1 | +39.5 | +428.9 | +25.3 | +971.9 / +39.5 | +1,077.2 / +33.2 | 0 | 0 | equal | 57 | pass |
+| fa_slot_placer | full | 44,558 | 0 | 4,187 | 122,500 | +232.2 | +46.5 | +632.8 | +28.2 | +688.2 / +67.0 | +932.2 / +43.7 | 0 | 0 | equal | 157 | pass |
+| fa_fix_queue | full | 3,132 | 0 | 411 | 1,012 | +458.1 | +18.7 | +832.2 | +18.1 | +1,025.2 / +47.7 | +1,100.5 / +39.8 | 0 | 0 | equal | 26 | pass |
+| fa_fix_seq | full | 30,297 | 0 | 2,516 | 99,225 | +93.2 | +36.1 | +380.2 | +21.8 | +1,095.9 / +37.9 | +1,137.0 / +31.7 | 0 | 0 | equal | 122 | pass |
+| fa_host_if | full | 18,489 | 2 | 2,496 | 11,520 | +364.2 | +15.9 | +544.5 | +17.8 | +858.9 / +51.6 | +1,009.1 / +43.6 | 0 | 0 | equal | 64 | pass |
+| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 16 | pass |
 
 Every unit is under 40,000 cells after synthesis but `fa_lookup_back`, which has
-40,564 at its smallest sizes (the policer about 15,000 of them, whose logic does
-not shrink with the number of meters). The cell counts above
+45,041 at its smallest sizes (the policer about 15,000 of them, whose logic does
+not shrink with the number of meters). `fa_lookup_front` has 35,250 at
+`Banks=2`, with 8 of the 32 slot decoders. The cell counts above
 are larger than after synthesis because of the port buffers, taps and tie
-cells, and `fa_cmd_exec`, `fa_rule_seq` and `fa_slot_placer` carry over 10,000
-port bits each. `fa_rule_seq` repairs hold with a 20 ps margin
-(`syn/pnr/units/fa_rule_seq.mk`), because a pass-through from `copy_i` to
-`place_req_copy_o` missed hold by 2.66 ps after detailed routing without it.
+cells, and `fa_cmd_exec`, `fa_fix_seq`, `fa_rule_seq` and `fa_slot_placer`
+carry over 10,000 port bits each. `fa_cmd_exec` (24,202 port bits) and
+`fa_fix_seq` (21,998) place their pins on two layers each way (M4 and M6, M5 and
+M7). On a 685 um die with pins on M4 and M5 only, `fa_cmd_exec` missed WC setup
+by 734 ps on the wire from `bank_dec_valid_i` across the die. `fa_rule_seq` and
+`fa_cmd_exec` repair hold with a 20 ps margin (`syn/pnr/units/`), because a
+pass-through from `copy_i` to `place_req_copy_o` of `fa_rule_seq` missed hold by
+2.66 ps after detailed routing without it, and an input of `fa_cmd_exec` by
+2.82 ps.
 The register files of the counter, the policer and the lookup back end are
 placed by scripts of `syn/pnr/` in columns or rows with their pin edges facing
 the cells. A hook of those three units (`syn/pnr/regfile_pin_clearance.tcl`)
@@ -253,15 +310,15 @@ route clean with the router seeds `OR_SEED=3` and `OR_SEED=7`.
 
 Layout and sign-off:
 
-- `fa_lookup_back` has 40,564 cells after synthesis at its smallest sizes, just
-  past 40,000, because the policer's logic does not shrink with the number of
-  meters. Its layout takes about 120 s of flow time.
+- `fa_lookup_back` has 45,041 cells after synthesis at its smallest sizes, past
+  40,000, because the policer's logic (about 15,000 cells) does not shrink with
+  the number of meters. It lays out clean, with about 290 s of flow time.
 - The reduced layouts keep every path of a unit, but not the length of the wires
-  that fan out to all the copies of a repeated part: the S3 key lane to the 32
-  slot compares (+63 ps by the layout estimate of `make synth`), the TCAM key
-  and write data to 128 entries, and the candidate wires from the rule banks to
-  the merge, which crossed a 478 um die in an earlier layout of the whole back
-  end. `make synth` times them at full size.
+  that fan out to all the copies of a repeated part: the S4 key lane and
+  corrected slots to the 32 slot compares, the TCAM key and write data to 128
+  entries, and the candidate wires from the rule banks to the merge, which
+  crossed a 478 um die in an earlier layout of the whole back end. `make synth`
+  times them at full size.
 - The port delays of a unit count from the first register clock pin by name. A
   register early or late in the unit's tree moves input hold and output setup by
   that difference (in `fa_host_if` it sat at the median of the tree). A path
@@ -275,6 +332,12 @@ Layout and sign-off:
 
 Proofs:
 
+- The counter is proved only to 12 cycles from reset (`counter_bmc`), with the
+  raw-mode writes, scrubs and the rule that an error is recorded once under
+  forwarding. The proof without a bound outside CI (`counter_prove`,
+  `FORMAL_FULL=1`) is undecided: its base case of 12 cycles passes in about 11
+  minutes, but its induction step fails on the recorded-once property, and a
+  lemma that was tried made the base case run past 35 minutes.
 - The move unit's proof follows one resident with every other slot read as a
   free value. It assumes that the two halves of an IPv6 pair in the banks name
   the same alternate bucket. The unit's own writes keep this
@@ -283,25 +346,38 @@ Proofs:
   before it reads them.
 - The slot placer as a whole is proved only to 12 cycles, so placements through
   the whole placer, search and move together, are checked in simulation only.
-  Its 32-cycle run outside CI (`placer_deep`, `FORMAL_FULL=1`) reaches its
-  30-minute limit at step 21, so it fails.
+  Its 32-cycle run outside CI (`placer_deep`, `FORMAL_FULL=1`) reached its
+  30-minute limit at step 21 on the RTL of the previous release, and it was not
+  run on this release's RTL.
 - The completion bounds of the design guide are derived, not proved. They are
   checked by an assertion in every simulation, and they lie far above every
   measured time. The full worst case of an insert (64 copies, each with an
   exhausted search and four moves, and a roll-back of a rule spilled to the
-  TCAM) is not built by any test, because TCAM entries carry no parity, so no
+  TCAM) is not built by any test, because TCAM entries carry no code, so no
   bank upset can reach the second check of such a rule.
-- Mutant M054 (an extra enable of the directory RAM in idle steps) changes no
-  port of the directory unit. eqy could not prove it equivalent, and it is
-  killed in `t_link_read` by the assertion that the directory RAM is enabled
-  only in the steps that use it. M012 and M015 are the two waived mutants, with
-  their reasons in `dv/mutants/waived.tsv`. eqy gave no answer on them within
-  600 s.
+- M012 and M015 are the two waived mutants, with their reasons in
+  `dv/mutants/waived.tsv`. eqy gave no answer on them within 600 s.
+- M093 changes a flag that only a cover point reads, in simulation-only code.
+  eqy gave no answer on `fa_place_move` within 600 s, because its partitioning
+  of the unit took the whole limit, so `dv/mutants/equiv.sh` proves such a
+  mutant in one pass of the same equivalence engine (signals matched by name,
+  SAT and induction) without the partitioning, which took about 4 minutes here.
+  That pass is not eqy itself.
+- M081 and M087 change the reset value of a flag that every reader qualifies
+  (the fix sequencer's action-written flag and the S5 IPv6 key flag). They are
+  killed by the assertions `IdleWithoutWrites` and `Ipv6FlagFromKeyA`, which
+  check that the sequencer holds no written flag while idle and that the S5
+  flag comes from an IPv6 key two stages earlier.
 - The equivalence checker of the team takes Verilog modules only and refuses
   the RTL package, so surviving mutants are proved with eqy.
 
 Tests and specification:
 
+- An upset of three or more cells that turns a word into another codeword is
+  not seen by the decoder, as with any SECDED code. `t_cleanup_mismatch` plants
+  one (a rule number bit and the check bits of its column), which makes a
+  pending copy into a clean copy of another rule, and the insert's check finds
+  it by the rule number.
 - `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
   on the second simulator only in `make sim`, not in `make test`, because they
   take far longer there than any other test (up to about 15 minutes each on a
