@@ -15,9 +15,21 @@ From ``dv/`` you run the whole suite with ``make test``. It builds the
 top-level testbench twice, once with Verilator and once with the second
 simulator's Verilator-compatible front end, and then runs the reference model's
 self-test, the counter and policer units' own testbenches at every size in
-`Unit testbenches`_, every test below on its own seed on Verilator, and on the
-second simulator every test except the six slowest there (``t_throughput``,
-``t_random``, ``t_place_churn`` and the three ACL fill tests). Up to ``JOBS``
+`Unit testbenches`_, every test below on its own seed on Verilator, and the tests
+of ``SIM_CI_TESTS`` in ``dv/Makefile`` on the second simulator. These are the
+reset tests (``t_reset``, ``t_place_reset``, ``t_ecc_init_random``,
+``t_ecc_reset_traffic``, ``t_counters`` and ``t_policer``) and a set of the
+others that together reach every line, branch and cover point that the Verilator
+tests reach, so that each piece of logic that the tests reach also runs with its
+assertions on in a second implementation of the language. Two cases are reached
+only by the six slowest tests there (``t_throughput``, ``t_random``,
+``t_place_churn`` and the three ACL fill tests), which are left out of the set:
+a move of a copy that has both a predecessor and a successor in its rule's
+list, and a search step that uses up a candidate whose alternate bucket offers
+none while other candidates remain at its level. ``dv/coverage/sim_ci_set.py``
+computes the set from the coverage data of a run and the second simulator's
+times, adding the test with the fewest seconds per new point until none adds
+one, and dropping any test whose points the others reach. Up to ``JOBS``
 of these run at a time (the number of cores unless you set it). Each test
 prints its progress and ends with a ``PASS`` or ``FAIL`` line, and the run ends
 with the run time of each and the line ``N passed, M failed``, which counts

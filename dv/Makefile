@@ -105,10 +105,25 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_mutant_fix_turn:960 t_mutant_pair_miss:961 t_mutant_bank_merge:962 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
-# Every test also runs on the second simulator, in make test all but the slowest there,
-# which run only in make sim
+# In make test the second simulator runs the reset tests and a set of the others that reaches every
+# line, branch and cover point that the Verilator tests reach, but for those that only the slow tests
+# reach, and make sim runs every test there. dv/coverage/sim_ci_set.py computes the set as a cover
+# weighted by each test's time there (--keep "$(SIM_RESET_TESTS)" --skip "$(SIM_SLOW_TESTS)").
 SIM_SLOW_TESTS ?= t_throughput t_random t_place_churn t_fill_acl_1 t_fill_acl_2 t_fill_acl_3
-SIM_TESTS_IN_TEST ?= $(filter-out $(addsuffix :%,$(SIM_SLOW_TESTS)),$(TESTS))
+SIM_RESET_TESTS ?= t_reset t_place_reset t_ecc_init_random t_ecc_reset_traffic t_counters t_policer
+SIM_CI_TESTS ?= $(SIM_RESET_TESTS) t_apb t_checker_tie t_cmd_bound_other t_counter_corrected \
+  t_counter_parity t_counter_saturation t_delete_slot_parity t_dir_corrected \
+  t_dir_upset_check_cleanup t_dir_upset_delete_walks t_dir_upset_first_check \
+  t_dir_upset_modify_walks t_dir_upset_rollback t_ecc_action_clean t_ecc_clear_race \
+  t_ecc_counter_raw t_ecc_cpl_full t_ecc_dir_links t_ecc_drop_pair t_ecc_encoded_keep \
+  t_ecc_fix_full t_ecc_hard_pair t_ecc_ipv6_half t_ecc_latency t_ecc_scrub_corners \
+  t_ecc_scrub_repair t_ecc_slot_fields t_insert_dir_corrected t_insert_dir_upset t_link_mismatch \
+  t_link_read t_move_bad_link t_move_own_entry_upset t_mutant_pair_miss t_parity_action \
+  t_parity_action_corrected t_parity_slot t_place_backtrack t_place_five_moves \
+  t_place_parity_modify t_place_range_limit t_place_ranges t_place_status t_place_v6_moves \
+  t_place_v6_ports t_place_wildcards t_upset_delete_passes_corrected t_upset_insert_link \
+  t_upset_move_next_link_corrected t_upset_next_move_chain_corrected t_upset_next_move_resident
+SIM_TESTS_IN_TEST ?= $(filter $(addsuffix :%,$(SIM_CI_TESTS)),$(TESTS))
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
 # Tests that fail on a known issue of the README; they run and report, and do not fail the step
