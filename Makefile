@@ -167,20 +167,22 @@ gate: $(NETLIST)
 
 # Formal proofs at small sizes, bounded where the README of dv/formal says so
 # FORMAL_FULL=1 adds the unbounded counter proof and the longer runs of the slot placer.
+# The jobs are listed longest first, so that the longest start first in the pool.
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_OUT := $(BUILD_DIR)/formal
 FORMAL_FULL ?= 0
 FORMAL_SEED ?= 401
-FORMAL_PARALLEL ?= 2
-FORMAL_JOBS := flow.sby:prove flow.sby:cover counter.sby:bmc counter.sby:cover \
-  search.sby:prove search.sby:cover move.sby:prove move.sby:cover placer.sby:bmc placer.sby:cover
-FORMAL_SECDED := $(foreach row,0 1 2 3 4 5 6 7 8 9,slot_row$(row)) \
+FORMAL_PARALLEL ?= $(JOBS)
+FORMAL_JOBS := search.sby:prove counter.sby:bmc move.sby:cover secded.sby:slot_prove move.sby:prove \
+  flow.sby:prove flow.sby:cover placer.sby:bmc placer.sby:cover \
+  $(foreach row,9 8 7 6 5 4 3 2 1 0,secded.sby:slot_row$(row)) search.sby:cover \
+  secded.sby:slot_cover counter.sby:cover
+FORMAL_SECDED := $(foreach code,packets bytes,$(foreach row,0 1 2 3 4 5 6 7,$(code)_row$(row))) \
   $(foreach code,action link dir,$(foreach row,0 1 2 3 4 5 6,$(code)_row$(row))) \
-  $(foreach code,packets bytes,$(foreach row,0 1 2 3 4 5 6 7,$(code)_row$(row))) \
-  $(foreach code,slot action link dir packets bytes,$(code)_prove $(code)_cover)
+  $(foreach code,packets bytes action link dir,$(code)_prove $(code)_cover)
 FORMAL_JOBS += $(addprefix secded.sby:,$(FORMAL_SECDED))
 ifeq ($(FORMAL_FULL),1)
-FORMAL_JOBS += counter.sby:prove placer.sby:deep placer.sby:cover_full
+FORMAL_JOBS := placer.sby:deep counter.sby:prove placer.sby:cover_full $(FORMAL_JOBS)
 endif
 FORMAL_COUNTER_SRCS := $(addprefix $(RTL_DIR)/,fa_pkg.sv fa_ram_1r1w.sv macros/fakeregfile_128x64.sv \
   fa_secded_enc.sv fa_secded_dec.sv fa_counter.sv) $(addprefix $(FORMAL_DIR)/,fv_counter_ref.sv fv_counter_sva.sv tb_fv_counter.sv)
@@ -199,7 +201,7 @@ FORMAL_MOVE_SIM := $(call formal_sim,tb_fv_move,$(FORMAL_SEED),$(RTL_DIR) $(FORM
 FORMAL_SECDED_SIM := $(call formal_sim,tb_fv_secded,$(FORMAL_SEED),$(RTL_DIR) $(FORMAL_DIR),$(FORMAL_SECDED_SRCS))
 
 formal:
-	@echo "formal: proofs $(FORMAL_JOBS), then the properties in the simulator with seed $(FORMAL_SEED)"
+	@echo "formal: proofs $(FORMAL_JOBS) and the properties in the simulator with seed $(FORMAL_SEED)"
 	@FORMAL_OUT=$(FORMAL_OUT) FORMAL_PARALLEL=$(FORMAL_PARALLEL) SBY=$(SBY) bash $(FORMAL_DIR)/run.sh "$(FORMAL_JOBS)" \
 	  flow "$(FORMAL_FLOW_SIM)" counter "$(FORMAL_COUNTER_SIM)" placer "$(FORMAL_PLACER_SIM)" \
 	  move "$(FORMAL_MOVE_SIM)" secded "$(FORMAL_SECDED_SIM)"
