@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 14
 
 [engines]
-bmc: abc bmc3
+bmc: abc bmc3 -c
 prove: smtbmc yices
 cover: smtbmc yices
 

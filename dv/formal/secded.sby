@@ -68,7 +68,9 @@ cover: mode cover
 cover: depth 2
 
 [engines]
-smtbmc yices
+row: smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 slot_row0: read_slang -DSYNTHESIS -I . -G DataW=302 -G CheckW=10 -G Row=0 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
