@@ -162,9 +162,14 @@ selftest: $(BUILD)/model_selftest
 test:
 	@$(MAKE) --no-print-directory -k build sim-build $(if $(SELFTEST_SRC),$(BUILD)/model_selftest) \
 	  || echo "A testbench build failed"
-	@$(RUN_TESTS) -b $(BUILD)/fa_tb -s $(SIM_BUILD)/fa_tb -l $(LOGS) -c $(COVERAGE_DATA) \
-	  $(if $(SELFTEST_SRC),make:selftest) $(addprefix make:,$(UNIT_RUNS)) \
-	  $(TESTS) $(addprefix second:,$(SIM_TESTS_IN_TEST))
+	@$(RUN_TESTS) -b $(BUILD)/fa_tb -s $(SIM_BUILD)/fa_tb -l $(LOGS) -c $(COVERAGE_DATA) $(TEST_ORDER)
+
+# Start the longest runs first, so that none of them is left running alone at the end of the step
+TESTS_FIRST ?= t_fill_acl_1 t_fill_acl_2 t_fill_acl_3 t_throughput t_random t_place_churn \
+  t_place_random t_cmd_bound_insert t_ecc_reset_traffic t_ecc_init_random
+TEST_ORDER = $(foreach name,$(TESTS_FIRST),$(filter $(name):%,$(TESTS))) \
+  $(if $(SELFTEST_SRC),make:selftest) $(addprefix make:,$(UNIT_RUNS)) \
+  $(addprefix second:,$(SIM_TESTS_IN_TEST)) $(filter-out $(addsuffix :%,$(TESTS_FIRST)),$(TESTS))
 
 # Coverage of the last test run, or of a new one when there is none for the current build
 coverage:
