@@ -60,15 +60,16 @@ void KeyDriver::drive() {
     }
     if (offer) {
       current_ = source_();
+      currentBits_ = packKey(current_);
       holding_ = true;
       currentWaited_ = false;
     }
   }
 
-  // Drive the port
+  // Drive the port, with the key packed once when it is drawn
   dut.key_valid_i = holding_;
-  WideBits bits = packKey(holding_ ? current_ : fa::Key());
-  for (unsigned i = 0; i < bits.words().size(); ++i) dut.key_i[i] = bits.words()[i];
+  const std::vector<uint32_t>& words = holding_ ? currentBits_.words() : idleBits_.words();
+  for (unsigned i = 0; i < words.size(); ++i) dut.key_i[i] = words[i];
 }
 
 void KeyDriver::sample(uint64_t cycle) {

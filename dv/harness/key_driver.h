@@ -77,6 +77,8 @@ class KeyDriver {
 
   bool holding_ = false;
   fa::Key current_;
+  WideBits currentBits_ = packKey(fa::Key());
+  const WideBits idleBits_ = packKey(fa::Key());
   uint64_t backlog_ = 0;
   unsigned burstLeft_ = 0;
   unsigned gapLeft_ = 0;

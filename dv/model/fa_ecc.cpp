@@ -40,7 +40,27 @@ int named_bit(const EccCode& code, unsigned syndrome) {
   return -1;
 }
 
-bool data_bit(const uint32_t* data, unsigned i) { return (data[i / 32] >> (i % 32)) & 1u; }
+// Check bits of each value of each data byte, built once for each of the six codes
+const std::vector<uint16_t>* byte_table(const EccCode& code) {
+  static std::array<std::vector<uint16_t>, kNumCodes> tables;
+  unsigned id = 0;
+  while (id < kNumCodes && kCodes[id].columns != code.columns) ++id;
+  if (id == kNumCodes) return nullptr;
+  std::vector<uint16_t>& table = tables[id];
+  if (table.empty()) {
+    unsigned bytes = (code.data_w + 7) / 8;
+    table.assign(bytes * 256, 0);
+    for (unsigned byte = 0; byte < bytes; ++byte) {
+      for (unsigned value = 0; value < 256; ++value) {
+        uint16_t check = 0;
+        for (unsigned j = 0; j < 8 && 8 * byte + j < code.data_w; ++j)
+          if ((value >> j) & 1) check ^= code.columns[8 * byte + j];
+        table[byte * 256 + value] = check;
+      }
+    }
+  }
+  return &table;
+}
 
 void split64(uint64_t value, uint32_t* words) {
   words[0] = static_cast<uint32_t>(value);
@@ -63,8 +83,15 @@ const char* ecc_status_name(unsigned status) {
 
 unsigned ecc_check(const EccCode& code, const uint32_t* data) {
   unsigned check = 0;
-  for (unsigned i = 0; i < code.data_w; ++i)
-    if (data_bit(data, i)) check ^= code.columns[i];
+  const std::vector<uint16_t>* table = byte_table(code);
+  if (!table) {
+    for (unsigned i = 0; i < code.data_w; ++i)
+      if ((data[i / 32] >> (i % 32)) & 1u) check ^= code.columns[i];
+    return check;
+  }
+  unsigned bytes = (code.data_w + 7) / 8;
+  for (unsigned byte = 0; byte < bytes; ++byte)
+    check ^= (*table)[byte * 256 + ((data[byte / 4] >> (8 * (byte % 4))) & 0xFFu)];
   return check;
 }
 
@@ -150,10 +177,13 @@ std::vector<unsigned> slot_codeword_bits(unsigned slot_bit) {
   return bits;
 }
 
+// Data bits 0 to 249 are slot bits 0 to 249, and data bits 250 to 301 are slot bits 256 to 307
 void slot_code_data(const SlotBits& bits, uint32_t* data) {
-  for (unsigned w = 0; w < 10; ++w) data[w] = 0;
-  for (unsigned i = 0; i < kEccSlotDataW; ++i)
-    if (bits.bit(slot_code_bit(i))) data[i / 32] |= 1u << (i % 32);
+  for (unsigned w = 0; w < 7; ++w) data[w] = bits.word[w];
+  uint64_t high = bits.get(256, 52);
+  data[7] = (bits.word[7] & 0x03FFFFFFu) | static_cast<uint32_t>(high & 0x3F) << 26;
+  data[8] = static_cast<uint32_t>(high >> 6);
+  data[9] = static_cast<uint32_t>(high >> 38) & 0x3FFFu;
 }
 
 SlotBits encode_slot(SlotBits bits) {
