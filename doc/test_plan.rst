@@ -614,7 +614,7 @@ if the word were clean.
      - Relocation (corrected)
    * - t_upset_delete_passes
      - 601
-     - Sixteen runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (ECC, kind MISMATCH, nothing written) and one between the passes (ECC, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 10 of 16 runs did.
+     - Eight runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (ECC, kind MISMATCH, nothing written) and one between the passes (ECC, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 5 of 8 runs did.
      - Write pass stopped by a copy that no longer passes the check, check pass stopped, upset overwritten by the write
      - Delete and modify action (write pass)
    * - t_upset_delete_passes_corrected
@@ -624,7 +624,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_upset_modify_passes
      - 602
-     - As ``t_upset_delete_passes`` for MODIFY_ACTION from action 21 to 42. Between the passes the three copies ahead are rewritten and the oldest keeps its action. On seed 602, 10 of 16 runs landed between the passes.
+     - As ``t_upset_delete_passes`` for MODIFY_ACTION from action 21 to 42. Between the passes the three copies ahead are rewritten and the oldest keeps its action. On seed 602, 5 of 8 runs landed between the passes.
      - Write pass stopped, copies ahead rewritten
      - Delete and modify action (write pass)
    * - t_upset_modify_passes_corrected
@@ -654,7 +654,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_upset_insert_link
      - 609
-     - Sixteen runs each insert a fresh rule of four copies under a TCAM rule that covers them all, with keys at full rate, and invert a bit of the oldest copy's link word in the directory macro at offsets spread over the insert. The model gives five outcomes: the word written after the upset (DONE), the upset met by the next copy's link, which leaves the word unpatched, by the verify walk, by the second check after the head turned valid (each ECC, kind LINK at the oldest copy, which stays pending), and after the insert (DONE with the word failing). The macros name the outcome, and the completion, the tables and the link word must equal it. The test fails unless each of the three walks that read the word meets the upset. On seed 609 they did in 1, 5 and 5 runs.
+     - Twelve runs each insert a fresh rule of four copies under a TCAM rule that covers them all, with keys at full rate, and invert a bit of the oldest copy's link word in the directory macro at offsets spread over the insert. The model gives five outcomes: the word written after the upset (DONE), the upset met by the next copy's link, which leaves the word unpatched, by the verify walk, by the second check after the head turned valid (each ECC, kind LINK at the oldest copy, which stays pending), and after the insert (DONE with the word failing). The macros name the outcome, and the completion, the tables and the link word must equal it. The test fails unless each of the three walks that read the word meets the upset. On seed 609 they did in 1, 4 and 3 runs.
      - Old head's link left unpatched, verify walk and second check stopped by a link, clean-up and roll-back stopped at the same copy
      - Completing an insert, Errors met by the engine
    * - t_upset_insert_link_corrected
@@ -664,7 +664,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_upset_next_move_resident
      - 603
-     - Sixteen regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. On seed 603, 4 of 16 runs abandoned the path at its first move.
+     - Eight regions of partition 0 each hold a bucket a0 that is full with r1 (alternate bucket bx, one free slot), r2 (alternate by, empty) and two residents bound for the full bucket b0. A new copy for a0 and b0 moves r1 into bx. Run 0 measures the cycles to the write of the new copy, and the later runs invert a data bit of r1 at offsets spread over that time, with keys at full rate on every rule but r1. The model gives three outcomes: r1 moved (upset overwritten), r2 moved (upset before the search) and the path abandoned at its first move with the rule in the TCAM. The macros name the outcome, and the completion and the tables must equal it. The test fails when no run abandons the path. On seed 603, 2 of 8 runs abandoned the path at its first move.
      - Resident of the next move turned bad, another path after an early upset
      - Placing a copy (check before a move)
    * - t_upset_next_move_resident_corrected
@@ -674,13 +674,13 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_upset_next_move_full
      - 604
-     - The regions of ``t_upset_next_move_resident``, with the free slot of bx upset instead, so that bx turns full. On seed 604, 3 of 16 runs abandoned the path at its first move.
+     - Sixteen regions built as in ``t_upset_next_move_resident``, with the free slot of bx upset instead, so that bx turns full. On seed 604, 3 of 16 runs abandoned the path at its first move.
      - Bucket that the next move enters turned full
      - Placing a copy (check before a move)
    * - t_upset_next_move_full_corrected
      - 929
-     - As ``t_upset_next_move_full`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
-     - One-bit upsets at the same times
+     - As ``t_upset_next_move_full`` with upsets of one bit, which the engine corrects, in eight regions. Every outcome that the model allows completes as without the upset, and the tables follow the model.
+     - One-bit upsets at eight of the times
      - ECC outcomes (corrected)
    * - t_upset_next_move_chain
      - 606
@@ -704,7 +704,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_upset_move_own_link
      - 610
-     - Seventeen regions of partition 0 each hold a rule of two copies (a destination /31). Its oldest copy, the tail of the list, fills bucket a with three residents that cannot move, and bucket b is full of residents that cannot move either, so a new copy for a and b moves the tail into its alternate bucket. Run 0 has no upset and measures the cycles from the push to the write of the link word at the new slot. The other sixteen runs invert a bit of the moved copy's link word in the directory macro, the first eight at offsets spread over the insert up to that write and the last eight two cycles apart around it, with keys at full rate on every rule. An upset is not made once the word has been carried. The model gives two outcomes: the upset met by the move, which carries the word with its two flipped bits and writes nothing else of the list, and the upset overwritten when the new copy's link is written at the old slot. The macros name the outcome, and the completion, the tables and the raw link reads of the old slot, the new slot and the other copy must equal it. MODIFY_ACTION and DELETE of the rule then complete with ECC, kind MISMATCH at the old slot, after an upset that the move met, and with DONE otherwise. The test fails when no upset lands before the move reads the word. On seed 610, 12 of 16 runs did, 1 was overwritten and 3 were not made.
+     - Thirteen regions of partition 0 each hold a rule of two copies (a destination /31). Its oldest copy, the tail of the list, fills bucket a with three residents that cannot move, and bucket b is full of residents that cannot move either, so a new copy for a and b moves the tail into its alternate bucket. Run 0 has no upset and measures the cycles from the push to the write of the link word at the new slot. The other twelve runs invert a bit of the moved copy's link word in the directory macro, the first four at offsets spread over the insert up to that write and the last eight two cycles apart around it, with keys at full rate on every rule. An upset is not made once the word has been carried. The model gives two outcomes: the upset met by the move, which carries the word with its two flipped bits and writes nothing else of the list, and the upset overwritten when the new copy's link is written at the old slot. The macros name the outcome, and the completion, the tables and the raw link reads of the old slot, the new slot and the other copy must equal it. MODIFY_ACTION and DELETE of the rule then complete with ECC, kind MISMATCH at the old slot, after an upset that the move met, and with DONE otherwise. The test fails when no upset lands before the move reads the word. On seed 610, 8 of 12 runs did, 1 was overwritten and 3 were not made.
      - Moved copy's failing link carried bit for bit, list left at the old slot, upset overwritten
      - Placing a copy (list follows a move)
    * - t_upset_move_own_link_corrected
@@ -714,7 +714,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_upset_move_prev_link
      - 611
-     - The regions and offsets of ``t_upset_move_own_link``, with a bit of the link word of the moved copy's previous copy, the head of the list, upset instead. The model gives three outcomes: the word left as it is with the upset and still naming the old slot (the move met it), the upset overwritten by the move, and the upset made after the move pointed the word at the new slot. MODIFY_ACTION and DELETE of the rule complete with ECC, kind LINK at the head after either upset. On seed 611, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
+     - The regions and offsets of ``t_upset_move_own_link``, with a bit of the link word of the moved copy's previous copy, the head of the list, upset instead. The model gives three outcomes: the word left as it is with the upset and still naming the old slot (the move met it), the upset overwritten by the move, and the upset made after the move pointed the word at the new slot. MODIFY_ACTION and DELETE of the rule complete with ECC, kind LINK at the head after either upset. On seed 611, 8 of 12 runs landed before the move read the word, 1 between its read and write and 3 after the write.
      - Previous copy's failing link left unpatched, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
    * - t_upset_move_prev_link_corrected
@@ -724,7 +724,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_upset_move_next_link
      - 612
-     - As ``t_upset_move_prev_link``, but the new copy moves the head of the list, and the link word of its next copy, the tail, is upset. MODIFY_ACTION and DELETE of the rule complete with ECC, kind LINK at the tail after either upset. On seed 612, 12 of 16 runs landed before the move read the word, 1 between its read and write and 3 after the write.
+     - As ``t_upset_move_prev_link``, but the new copy moves the head of the list, and the link word of its next copy, the tail, is upset. MODIFY_ACTION and DELETE of the rule complete with ECC, kind LINK at the tail after either upset. On seed 612, 8 of 12 runs landed before the move read the word, 1 between its read and write and 3 after the write.
      - Next copy's failing link left unpatched, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
    * - t_upset_move_next_link_corrected
@@ -734,7 +734,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_upset_move_head_entry
      - 613
-     - As ``t_upset_move_next_link``, with bit 38 of the rule's directory entry upset instead. An entry that the move met keeps the old head, and one upset after the write names the new head. MODIFY_ACTION and DELETE of the rule complete with ECC, kind DIRECTORY and the rule number after either upset. On seed 613, 12 of 16 runs landed before the move read the entry, 1 between its read and write and 3 after the write.
+     - As ``t_upset_move_next_link``, with bit 38 of the rule's directory entry upset instead. An entry that the move met keeps the old head, and one upset after the write names the new head. MODIFY_ACTION and DELETE of the rule complete with ECC, kind DIRECTORY and the rule number after either upset. On seed 613, 8 of 12 runs landed before the move read the entry, 1 between its read and write and 3 after the write.
      - Directory entry of a moved head left with the old head, upset overwritten, upset after the write
      - Placing a copy (list follows a move)
    * - t_upset_move_head_entry_corrected

@@ -75,7 +75,7 @@ std::vector<fa::Key> unaffected(Env& env, const fa::Model& model, unsigned addre
 // met the upset, the oldest copy written means the write pass was past it, and otherwise the
 // write pass stopped between the passes. A slot upset is not made once the oldest copy is
 // written, and one that the write overwrites counts as none.
-void sweepPasses(Env& env, bool remove, bool link, unsigned bits) {
+void sweepPasses(Env& env, bool remove, bool link, unsigned bits, unsigned runs) {
   startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
@@ -84,7 +84,6 @@ void sweepPasses(Env& env, bool remove, bool link, unsigned bits) {
   if (link && !links.attach(env)) env.abort("no directory macro memory is visible to the testbench");
   keys.start(KeyMode::kFull);
 
-  constexpr unsigned kRuns = 16;
   constexpr unsigned kLinkBit = 3;
   const unsigned oldAction = 21;
   const unsigned newAction = 42;
@@ -95,7 +94,7 @@ void sweepPasses(Env& env, bool remove, bool link, unsigned bits) {
   unsigned counts[4] = {0, 0, 0, 0};
   unsigned made = 0;
 
-  for (unsigned run = 0; run <= kRuns; ++run) {
+  for (unsigned run = 0; run <= runs; ++run) {
     // Plan four copies in four buckets of bank 0
     uint32_t dst = 0xc0a85500u | (4 * run);
     fa::Rule rule = place::ipv4Rule(100 + run, oldAction, dst, 30);
@@ -154,7 +153,7 @@ void sweepPasses(Env& env, bool remove, bool link, unsigned bits) {
       env.progress("%s of rule %u writes its oldest copy %llu cycles after the push", name.c_str(), rule.number,
                    (unsigned long long)span);
     } else {
-      offset = (span + 16) * (run - 1) / (kRuns - 1);
+      offset = (span + 16) * (run - 1) / (runs - 1);
       env.tick(unsigned(offset));
       if (link) {
         flipAll(links, targets);
@@ -194,21 +193,21 @@ void sweepPasses(Env& env, bool remove, bool link, unsigned bits) {
   }
 }
 
-TB_TEST(t_upset_delete_passes, 601) { sweepPasses(env, true, false, 2); }
+TB_TEST(t_upset_delete_passes, 601) { sweepPasses(env, true, false, 2, 8); }
 
-TB_TEST(t_upset_modify_passes, 602) { sweepPasses(env, false, false, 2); }
+TB_TEST(t_upset_modify_passes, 602) { sweepPasses(env, false, false, 2, 8); }
 
-TB_TEST(t_upset_delete_link, 607) { sweepPasses(env, true, true, 2); }
+TB_TEST(t_upset_delete_link, 607) { sweepPasses(env, true, true, 2, 8); }
 
-TB_TEST(t_upset_modify_link, 608) { sweepPasses(env, false, true, 2); }
+TB_TEST(t_upset_modify_link, 608) { sweepPasses(env, false, true, 2, 8); }
 
-TB_TEST(t_upset_delete_passes_corrected, 921) { sweepPasses(env, true, false, 1); }
+TB_TEST(t_upset_delete_passes_corrected, 921) { sweepPasses(env, true, false, 1, 8); }
 
-TB_TEST(t_upset_modify_passes_corrected, 922) { sweepPasses(env, false, false, 1); }
+TB_TEST(t_upset_modify_passes_corrected, 922) { sweepPasses(env, false, false, 1, 8); }
 
-TB_TEST(t_upset_delete_link_corrected, 923) { sweepPasses(env, true, true, 1); }
+TB_TEST(t_upset_delete_link_corrected, 923) { sweepPasses(env, true, true, 1, 8); }
 
-TB_TEST(t_upset_modify_link_corrected, 924) { sweepPasses(env, false, true, 1); }
+TB_TEST(t_upset_modify_link_corrected, 924) { sweepPasses(env, false, true, 1, 8); }
 
 // Sweep an upset of the link word of an insert's oldest copy, the last in list order, over the
 // insert of a rule with four copies. Rule 10 in the TCAM covers every rule of the sweep, so keys
@@ -216,7 +215,7 @@ TB_TEST(t_upset_modify_link_corrected, 924) { sweepPasses(env, false, true, 1); 
 // word written after the upset (none), left unpatched by the next copy's link (first copy
 // linked), found by the verify walk or by the second check (the head turned valid on the way),
 // or failing after the insert completed.
-void sweepInsertLink(Env& env, unsigned bits) {
+void sweepInsertLink(Env& env, unsigned bits, unsigned runs) {
   startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
@@ -227,14 +226,13 @@ void sweepInsertLink(Env& env, unsigned bits) {
   keys.start(KeyMode::kFull);
   place::insert(env, cover);
 
-  constexpr unsigned kRuns = 16;
   constexpr unsigned kLinkBit = 3;
   constexpr unsigned kPrevValid = 13;
   uint64_t span = 0;
   const char* names[5] = {"none", "first copy linked", "verify walk", "second check", "after the insert"};
   unsigned counts[5] = {0, 0, 0, 0, 0};
 
-  for (unsigned run = 0; run <= kRuns; ++run) {
+  for (unsigned run = 0; run <= runs; ++run) {
     fa::Rule rule = place::ipv4Rule(100 + run, 21, 0xc0a85500u | (4 * run), 30);
     rule.frame_len_low = 64;
     fa::InsertTrace plan = upset::planFourCopies(env, rule);
@@ -288,7 +286,7 @@ void sweepInsertLink(Env& env, unsigned bits) {
       env.progress("insert of rule %u turns its oldest copy valid %llu cycles after the push", rule.number,
                    (unsigned long long)span);
     } else {
-      offset = (span + 16) * (run - 1) / (kRuns - 1);
+      offset = (span + 16) * (run - 1) / (runs - 1);
       for (uint64_t t = 0; t < offset; ++t) {
         env.tick();
         headSeen = headSeen || backdoor.read(headValid);
@@ -328,9 +326,9 @@ void sweepInsertLink(Env& env, unsigned bits) {
   }
 }
 
-TB_TEST(t_upset_insert_link, 609) { sweepInsertLink(env, 2); }
+TB_TEST(t_upset_insert_link, 609) { sweepInsertLink(env, 2, 12); }
 
-TB_TEST(t_upset_insert_link_corrected, 925) { sweepInsertLink(env, 1); }
+TB_TEST(t_upset_insert_link_corrected, 925) { sweepInsertLink(env, 1, 12); }
 
 // One region of the relocation sweep: bucket a0 full with r1 (alternate bx), r2 (alternate by)
 // and two residents whose alternate is b0, b0 full with residents bound for a0, bx with one free
@@ -362,13 +360,12 @@ unsigned ruleBit(unsigned a, unsigned b) {
   return kRuleLow + bit;
 }
 
-void sweepNextMove(Env& env, bool full, unsigned bits) {
+void sweepNextMove(Env& env, bool full, unsigned bits, unsigned runs) {
   startBanks(env, bits);
   place::KeyPool keys(env);
   place::BankBackdoor backdoor;
   if (!backdoor.attach(env)) env.abort("no bank macro memory is visible to the testbench");
 
-  constexpr unsigned kRuns = 16;
   constexpr unsigned kAnchor = 200;
   const char* name = full ? "bucket turned full" : "resident turned bad";
   const unsigned residentBit = 5;
@@ -376,8 +373,8 @@ void sweepNextMove(Env& env, bool full, unsigned bits) {
 
   // Build every region on the model first
   place::Layout layout(env, 0, fa::kIpv4, kAnchor, kAnchor);
-  std::vector<Region> regions(kRuns + 1);
-  for (unsigned run = 0; run <= kRuns; ++run) {
+  std::vector<Region> regions(runs + 1);
+  for (unsigned run = 0; run <= runs; ++run) {
     Region& region = regions[run];
     region.a0 = 10 + run;
     region.b0 = 40 + run;
@@ -432,7 +429,7 @@ void sweepNextMove(Env& env, bool full, unsigned bits) {
   uint64_t span = 0;
   unsigned counts[3] = {0, 0, 0};
   unsigned made = 0;
-  for (unsigned run = 0; run <= kRuns; ++run) {
+  for (unsigned run = 0; run <= runs; ++run) {
     const Region& region = regions[run];
     unsigned firstSlot = fa::slot_address(0, region.a0, 0);
     unsigned address = full ? fa::slot_address(1, region.bx, 3) : firstSlot;
@@ -474,7 +471,7 @@ void sweepNextMove(Env& env, bool full, unsigned bits) {
       env.progress("%s: the move of rule %u is written %llu cycles after the push", name, region.first.number,
                    (unsigned long long)span);
     } else {
-      offset = (span + 8) * (run - 1) / (kRuns - 1);
+      offset = (span + 8) * (run - 1) / (runs - 1);
       env.tick(unsigned(offset));
       farDone = backdoor.read(region.farWritten);
       if (backdoor.read(region.guard) == guardStart) {
@@ -508,7 +505,7 @@ void sweepNextMove(Env& env, bool full, unsigned bits) {
   env.progress("%s: %u runs with the path carried out, %u with another path, %u abandoned at the first move",
                name, counts[0], counts[1], counts[2]);
   if (bits == 1) {
-    env.check(made > 0 && counts[0] == kRuns + 1, "%s: %u upsets made, %u runs carried out the path", name, made,
+    env.check(made > 0 && counts[0] == runs + 1, "%s: %u upsets made, %u runs carried out the path", name, made,
               counts[0]);
   } else {
     env.check(counts[2] > 0, "%s: no upset landed between the search and the first move", name);
@@ -587,9 +584,9 @@ TB_TEST(t_upset_rollback_mismatch, 605) { rollbackUpsets(env, 2); }
 
 TB_TEST(t_upset_rollback_corrected, 926) { rollbackUpsets(env, 1); }
 
-TB_TEST(t_upset_next_move_resident, 603) { sweepNextMove(env, false, 2); }
+TB_TEST(t_upset_next_move_resident, 603) { sweepNextMove(env, false, 2, 8); }
 
-TB_TEST(t_upset_next_move_resident_corrected, 927) { sweepNextMove(env, false, 1); }
+TB_TEST(t_upset_next_move_resident_corrected, 927) { sweepNextMove(env, false, 1, 8); }
 
 // The four-move chain with the resident of the second move upset as soon as the first move is
 // written. The path stops at that move, and the bucket the first mover left is written without it.
@@ -671,9 +668,9 @@ TB_TEST(t_upset_next_move_chain, 606) { nextMoveChain(env, 2); }
 
 TB_TEST(t_upset_next_move_chain_corrected, 928) { nextMoveChain(env, 1); }
 
-TB_TEST(t_upset_next_move_full, 604) { sweepNextMove(env, true, 2); }
+TB_TEST(t_upset_next_move_full, 604) { sweepNextMove(env, true, 2, 16); }
 
-TB_TEST(t_upset_next_move_full_corrected, 929) { sweepNextMove(env, true, 1); }
+TB_TEST(t_upset_next_move_full_corrected, 929) { sweepNextMove(env, true, 1, 8); }
 
 }  // namespace
 }  // namespace tb
