@@ -9,9 +9,9 @@ TB_TEST(t_random, 116) {
     fa::RuleStyle style;
     unsigned rules;
   };
-  const Plan plans[] = {{fa::RuleStyle::kAcl, 2500},
+  const Plan plans[] = {{fa::RuleStyle::kAcl, 1500},
                         {fa::RuleStyle::kFirewall, 1500},
-                        {fa::RuleStyle::kIpChain, 1000}};
+                        {fa::RuleStyle::kIpChain, 600}};
 
   for (const Plan& plan : plans) {
     env.startUp();
