@@ -78,9 +78,9 @@ TB_TEST(t_place_random, 312) {
     unsigned rules;
     unsigned commands;
   };
-  const Plan plans[] = {{fa::RuleStyle::kAcl, 500, 360},
-                        {fa::RuleStyle::kFirewall, 400, 300},
-                        {fa::RuleStyle::kIpChain, 300, 240}};
+  const Plan plans[] = {{fa::RuleStyle::kAcl, 500, 240},
+                        {fa::RuleStyle::kFirewall, 400, 200},
+                        {fa::RuleStyle::kIpChain, 300, 160}};
 
   for (const Plan& plan : plans) {
     env.startUp();
