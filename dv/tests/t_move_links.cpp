@@ -14,6 +14,9 @@ using upset::Location;
 using upset::Outcome;
 
 constexpr unsigned kAnchor = 200;
+constexpr unsigned kSpreadRuns = 4;
+constexpr unsigned kNearRuns = 8;
+constexpr unsigned kRuns = kSpreadRuns + kNearRuns;
 
 // Upset bits (a prev bit and a next bit of a link word, copies bit 6 of an entry) and watched
 // bits. Every move goes from bank 0 to bank 1, so address bit 10 tells the old slot from the new
@@ -138,8 +141,7 @@ Verdict verdictOf(const fa::Model& after, const Region& region) {
   return verdict;
 }
 
-void sweepMove(Env& env, Target target, unsigned bits, unsigned spreadRuns, unsigned nearRuns) {
-  const unsigned runs = spreadRuns + nearRuns;
+void sweepMove(Env& env, Target target, unsigned bits) {
   startBanks(env, bits);
   place::KeyPool keys(env);
   place::DirBackdoor links;
@@ -152,10 +154,10 @@ void sweepMove(Env& env, Target target, unsigned bits, unsigned spreadRuns, unsi
   std::vector<bool> used0(256, false);
   std::vector<bool> used1(256, false);
   used0[kAnchor] = used1[kAnchor] = true;
-  std::vector<Region> regions(runs + 1);
+  std::vector<Region> regions(kRuns + 1);
   unsigned nextGathered = 0x2000;
   unsigned nextB = 1;
-  for (unsigned run = 0; run <= runs; ++run) {
+  for (unsigned run = 0; run <= kRuns; ++run) {
     Region& region = regions[run];
     unsigned g = pickGathered(used0, used1, headMoves ? 1 : 0, &nextGathered);
     while (nextB < 256 && used1[nextB]) ++nextB;
@@ -236,7 +238,7 @@ void sweepMove(Env& env, Target target, unsigned bits, unsigned spreadRuns, unsi
   uint64_t span = 0;
   const char* names[4] = {"none", "before the move read it", "after the move wrote it", "skipped"};
   unsigned counts[4] = {0, 0, 0, 0};
-  for (unsigned run = 0; run <= runs; ++run) {
+  for (unsigned run = 0; run <= kRuns; ++run) {
     const Region& region = regions[run];
 
     // Outcomes with no upset, one before the move reads the word and one after it wrote it. An
@@ -309,10 +311,10 @@ void sweepMove(Env& env, Target target, unsigned bits, unsigned spreadRuns, unsi
       env.progress("%s: the move of rule %u writes the word %llu cycles after the push", name,
                    region.resident.number, (unsigned long long)span);
     } else {
-      if (run <= spreadRuns) {
-        offset = span * (run - 1) / spreadRuns;
+      if (run <= kSpreadRuns) {
+        offset = span * (run - 1) / kSpreadRuns;
       } else {
-        uint64_t step = 2 * (run - spreadRuns - 1);
+        uint64_t step = 2 * (run - kSpreadRuns - 1);
         offset = span + step > 10 ? span + step - 10 : 0;
       }
       while (env.cycle() - start < offset) advance();
@@ -379,7 +381,7 @@ void sweepMove(Env& env, Target target, unsigned bits, unsigned spreadRuns, unsi
                "move wrote it, %u not made",
                name, counts[0], counts[1], counts[2], counts[3]);
   if (bits == 1) {
-    env.check(counts[3] < runs, "%s: no upset was made", name);
+    env.check(counts[3] < kRuns, "%s: no upset was made", name);
   } else {
     env.check(counts[1] > 0, "%s: no upset landed before the move read the word", name);
   }
@@ -387,20 +389,20 @@ void sweepMove(Env& env, Target target, unsigned bits, unsigned spreadRuns, unsi
 
 }  // namespace
 
-TB_TEST(t_upset_move_own_link, 610) { sweepMove(env, Target::kOwnLink, 2, 4, 8); }
+TB_TEST(t_upset_move_own_link, 610) { sweepMove(env, Target::kOwnLink, 2); }
 
-TB_TEST(t_upset_move_prev_link, 611) { sweepMove(env, Target::kPrevLink, 2, 4, 8); }
+TB_TEST(t_upset_move_prev_link, 611) { sweepMove(env, Target::kPrevLink, 2); }
 
-TB_TEST(t_upset_move_next_link, 612) { sweepMove(env, Target::kNextLink, 2, 4, 8); }
+TB_TEST(t_upset_move_next_link, 612) { sweepMove(env, Target::kNextLink, 2); }
 
-TB_TEST(t_upset_move_head_entry, 613) { sweepMove(env, Target::kHeadEntry, 2, 4, 8); }
+TB_TEST(t_upset_move_head_entry, 613) { sweepMove(env, Target::kHeadEntry, 2); }
 
-TB_TEST(t_upset_move_own_link_corrected, 930) { sweepMove(env, Target::kOwnLink, 1, 4, 8); }
+TB_TEST(t_upset_move_own_link_corrected, 930) { sweepMove(env, Target::kOwnLink, 1); }
 
-TB_TEST(t_upset_move_prev_link_corrected, 931) { sweepMove(env, Target::kPrevLink, 1, 4, 8); }
+TB_TEST(t_upset_move_prev_link_corrected, 931) { sweepMove(env, Target::kPrevLink, 1); }
 
-TB_TEST(t_upset_move_next_link_corrected, 932) { sweepMove(env, Target::kNextLink, 1, 4, 8); }
+TB_TEST(t_upset_move_next_link_corrected, 932) { sweepMove(env, Target::kNextLink, 1); }
 
-TB_TEST(t_upset_move_head_entry_corrected, 933) { sweepMove(env, Target::kHeadEntry, 1, 4, 8); }
+TB_TEST(t_upset_move_head_entry_corrected, 933) { sweepMove(env, Target::kHeadEntry, 1); }
 
 }  // namespace tb
