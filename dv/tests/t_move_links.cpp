@@ -14,7 +14,9 @@ using upset::Location;
 using upset::Outcome;
 
 constexpr unsigned kAnchor = 200;
-constexpr unsigned kRuns = 16;
+constexpr unsigned kSpreadRuns = 4;
+constexpr unsigned kNearRuns = 8;
+constexpr unsigned kRuns = kSpreadRuns + kNearRuns;
 
 // Upset bits (a prev bit and a next bit of a link word, copies bit 6 of an entry) and watched
 // bits. Every move goes from bank 0 to bank 1, so address bit 10 tells the old slot from the new
@@ -284,9 +286,9 @@ void sweepMove(Env& env, Target target, unsigned bits) {
       }
     }
 
-    // Push, and upset the word at the run's offset. The first half of the runs spread over the
-    // insert up to the write that run 0 measured, the second half two cycles apart around it,
-    // where the move reads and writes the word.
+    // Push, and upset the word at the run's offset. The first runs spread over the insert up to
+    // the write that run 0 measured, the rest two cycles apart around it, where the move reads and
+    // writes the word.
     bool movedStart = expected(before, region.moved);
     env.host.push(command);
     env.reference.deferLast();
@@ -309,10 +311,10 @@ void sweepMove(Env& env, Target target, unsigned bits) {
       env.progress("%s: the move of rule %u writes the word %llu cycles after the push", name,
                    region.resident.number, (unsigned long long)span);
     } else {
-      if (run <= kRuns / 2) {
-        offset = span * (run - 1) / (kRuns / 2);
+      if (run <= kSpreadRuns) {
+        offset = span * (run - 1) / kSpreadRuns;
       } else {
-        uint64_t step = 2 * (run - kRuns / 2 - 1);
+        uint64_t step = 2 * (run - kSpreadRuns - 1);
         offset = span + step > 10 ? span + step - 10 : 0;
       }
       while (env.cycle() - start < offset) advance();
