@@ -1234,7 +1234,7 @@ resident stands in every cycle (an IPv6 pair as a whole), that only the slots
 of the path's moves and free slots that take a copy change, that every bucket
 is written once from a read of it with no operation in between, and that a
 placement ends in the cycle after its last write, after at most two operations
-per bucket of the path. The proof runs by k-induction of depth 12, in about a
+per bucket of the path. The proof runs by k-induction of depth 12, in under a
 minute, in the CI run of ``make formal``. The document "Formal proofs" (section "Relocation")
 gives the wrapper, its assumptions, the lemmas and the run times.
 

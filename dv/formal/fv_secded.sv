@@ -123,8 +123,8 @@ module fv_secded
       flips_i != 2'd3 && first_i < WordW && second_i < WordW &&
       (flips_i != 2'd2 || first_i != second_i));
 
-  // Check one row of each sum per job. The solver takes about 20 seconds for one row of the
-  // 302-bit code, and had not finished all ten rows together after 7 minutes.
+  // Check one row of each sum per job. One row of the 302-bit code takes the solver a few
+  // seconds, and all ten rows together had not finished after 7 minutes.
   if (Row >= 0) begin : g_row
     SyndromeOfFlips :
     assert property (@(posedge clk_i) syndrome[Row] == flip_syndrome[Row]);
