@@ -273,17 +273,48 @@ $(eval $(call unit_testbench,unit-policer,policer,$(UNIT_POLICER_SEED),))
 $(foreach size,$(UNIT_COUNTER_SIZES),$(eval $(call unit_testbench,unit-counter-$(size),counter,$(or $(UNIT_COUNTER_SEED_$(size)),$(error no seed for unit-counter-$(size))),NumPairs=$(size))))
 $(foreach size,$(UNIT_POLICER_SIZES),$(eval $(call unit_testbench,unit-policer-$(size),policer,$(UNIT_POLICER_REDUCED_SEED),NumMeters=$(size))))
 
-# Build and run one test on a mutated copy of the design
+# Build and run one test on a mutated copy of the design. A top-level test builds the harness,
+# and unit-counter or unit-policer builds only that unit testbench at the chip's size.
+MUTANT_UNIT := $(patsubst unit-%,%,$(filter unit-counter unit-policer,$(TEST)))
+MUTANT_UNIT_SEED_counter := $(UNIT_COUNTER_SEED)
+MUTANT_UNIT_SEED_policer := $(UNIT_POLICER_SEED)
+MUTANT_WORK = $(abspath $(WORK_DIR))
+
+# Keep one set of C++ files per module and name the sources relative to the copy's folder,
+# so that every file of a module that the row leaves alone is the same as in the build of the
+# unchanged design and comes from the compiler cache. Both options only change how the C++
+# is laid out, not what it simulates.
+MUTANT_VERILATE_FLAGS := -fno-inline --output-groups 0
+MUTANT_RTL_ARGS = $(subst $(RTL_DIR)/,$(notdir $(RTL_DIR))/,$(RTL_ARGS))
+
 mutant-build:
 	@test -n "$(WORK_DIR)" || { echo "WORK_DIR must be set"; exit 2; }
-	@$(MAKE) --no-print-directory $(WORK_DIR)/fa_tb BUILD=$(WORK_DIR) COVERAGE=0
+	@rm -rf $(MUTANT_WORK)/fa_tb $(MUTANT_WORK)/obj
+	@mkdir -p $(MUTANT_WORK)/obj
+ifneq ($(MUTANT_UNIT),)
+	cd $(dir $(abspath $(RTL_DIR))) && $(VERILATOR) --binary --timing --assert --x-assign unique \
+	  --x-initial unique -j $(JOBS) $(UNIT_$(MUTANT_UNIT)_FLAGS) $(MUTANT_VERILATE_FLAGS) \
+	  --top-module tb_$(MUTANT_UNIT) -I$(notdir $(RTL_DIR)) --Mdir $(MUTANT_WORK)/obj \
+	  -o tb_$(MUTANT_UNIT) $(subst $(RTL_DIR)/,$(notdir $(RTL_DIR))/,$(UNIT_$(MUTANT_UNIT)_SRCS))
+	cp $(MUTANT_WORK)/obj/tb_$(MUTANT_UNIT) $(MUTANT_WORK)/fa_tb
+else
+	cd $(dir $(abspath $(RTL_DIR))) && $(VERILATOR) $(VERILATE_FLAGS) $(MUTANT_VERILATE_FLAGS) \
+	  --Mdir $(MUTANT_WORK)/obj $(MUTANT_RTL_ARGS) $(TB_SRCS)
+	cp $(MUTANT_WORK)/obj/fa_tb $(MUTANT_WORK)/fa_tb
+endif
 
 mutant-run:
+ifneq ($(MUTANT_UNIT),)
+	@$(MUTANT_WORK)/fa_tb +seed=$(MUTANT_UNIT_SEED_$(MUTANT_UNIT)) > $(MUTANT_WORK)/$(TEST).log 2>&1; \
+	status=$$?; tail -n 3 $(MUTANT_WORK)/$(TEST).log; \
+	[ $$status -eq 0 ] && grep -q "^PASS unit_$(MUTANT_UNIT)" $(MUTANT_WORK)/$(TEST).log
+else
 	@seed=""; for entry in $(TESTS); do [ "$${entry%%:*}" = "$(TEST)" ] && seed=$${entry##*:}; done; \
 	[ -n "$$seed" ] || { echo "unknown test $(TEST)"; exit 2; }; \
-	$(WORK_DIR)/fa_tb --test $(TEST) --seed $$seed > $(WORK_DIR)/$(TEST).log 2>&1; status=$$?; \
-	tail -n 3 $(WORK_DIR)/$(TEST).log; \
-	[ $$status -eq 0 ] && grep -q "^PASS $(TEST)" $(WORK_DIR)/$(TEST).log
+	$(MUTANT_WORK)/fa_tb --test $(TEST) --seed $$seed > $(MUTANT_WORK)/$(TEST).log 2>&1; status=$$?; \
+	tail -n 3 $(MUTANT_WORK)/$(TEST).log; \
+	[ $$status -eq 0 ] && grep -q "^PASS $(TEST)" $(MUTANT_WORK)/$(TEST).log
+endif
 
 # Table fill: the model's figures for every set, then the fill test of the firewall and
 # IP-chain sets. The ACL sets run in the test list.

@@ -9,8 +9,9 @@ equivalents=${MUTANT_EQUIVALENTS:-$root/dv/mutants/equivalent.tsv}
 dv_dir=${MUTANT_DV_DIR:-$root/dv}
 out=${MUTANT_OUT:-$root/build/mutants}
 cores=$(nproc 2>/dev/null || echo 2)
-jobs=${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}
-threads=${MUTANT_THREADS:-2}
+formal_cores=${MUTANT_FORMAL_CORES:-3}
+jobs=${MUTANT_JOBS:-$(( cores > formal_cores + 1 ? cores - formal_cores : 1 ))}
+threads=${MUTANT_THREADS:-1}
 build_timeout=${MUTANT_BUILD_TIMEOUT:-900}
 run_timeout=${MUTANT_RUN_TIMEOUT:-600}
 max_waived=2
@@ -30,6 +31,8 @@ for program in make python3 timeout cp; do
 done
 [ -f "$table" ] || die "no mutant table at $table"
 [ -f "$dv_dir/Makefile" ] || die "no testbench makefile in $dv_dir"
+[[ $jobs =~ ^[1-9][0-9]*$ ]] || die "MUTANT_JOBS must be a positive number, not $jobs"
+[[ $threads =~ ^[1-9][0-9]*$ ]] || die "MUTANT_THREADS must be a positive number, not $threads"
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 dv_dir=$(cd "$dv_dir" && pwd)
@@ -40,6 +43,8 @@ export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 export CCACHE_NOHASHDIR=1
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
+else
+  log "note: ccache is not installed, so every mutant compiles the whole harness"
 fi
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
@@ -152,6 +157,36 @@ print(f"applied at line {place + 1}: {new}")
 EOF
 }
 
+# Name the build that a test needs: a unit testbench of its own, or the harness
+build_of() {
+  case $1 in
+    unit-*) echo "$1" ;;
+    *) echo harness ;;
+  esac
+}
+
+# Build what one test needs from one copy of the design, into the given folder
+build_case() {
+  local rtl=$1 work=$2 test=$3 build_threads=$4
+  timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
+    TEST="$test" RTL_DIR="$rtl" WORK_DIR="$work" JOBS="$build_threads"
+}
+
+# Run one test on a build and give its verdict
+run_test() {
+  local rtl=$1 work=$2 test=$3 log=$4 status
+  set +e
+  timeout "$run_timeout" make --no-print-directory -C "$dv_dir" mutant-run \
+    TEST="$test" RTL_DIR="$rtl" WORK_DIR="$work" > "$log" 2>&1
+  status=$?
+  set -e
+  case $status in
+    0) echo "survived" ;;
+    124 | 137) echo "timeout" ;;
+    *) echo "killed" ;;
+  esac
+}
+
 # Build and run one test on one copy; the result goes to the folder's status file
 run_case() {
   local ident=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -176,30 +211,14 @@ run_case() {
   fi
 
   set +e
-  timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
-    TEST="$test" RTL_DIR="$dir/rtl" WORK_DIR="$dir/work" JOBS="$threads" > "$dir/build.log" 2>&1
+  build_case "$dir/rtl" "$dir/work" "$test" "$threads" > "$dir/build.log" 2>&1
   status=$?
   set -e
   if [ "$status" -ne 0 ]; then
     echo "nobuild" > "$dir/status"
     return
   fi
-
-  set +e
-  timeout "$run_timeout" make --no-print-directory -C "$dv_dir" mutant-run \
-    TEST="$test" RTL_DIR="$dir/rtl" WORK_DIR="$dir/work" > "$dir/run.log" 2>&1
-  status=$?
-  set -e
-  case $status in
-    0) echo "survived" > "$dir/status" ;;
-    124 | 137) echo "timeout" > "$dir/status" ;;
-    *) echo "killed" > "$dir/status" ;;
-  esac
-}
-
-report_case() {
-  local ident=$1 where=$2 test=$3
-  log "$ident: $(cat "$out/$ident/status"), $test, $where"
+  run_test "$dir/rtl" "$dir/work" "$test" "$dir/run.log" > "$dir/status"
 }
 
 # Wait while the given number of cases run. The running jobs are counted each time, because a
@@ -210,34 +229,45 @@ wait_for_slot() {
   done
 }
 
-# Check each named test on one build of the unchanged design first
+# Build the unchanged design once for each kind of build that the named tests need. The
+# harness build also fills the compiler cache that the mutant builds draw on.
 cut -f7 "$rows" | sort -u > "$out/tests.txt"
+while read -r test; do build_of "$test"; done < "$out/tests.txt" | sort -u > "$out/builds.txt"
 base="$out/base"
-rm -rf "$base"
+rm -rf "$base" "$out"/base-*
 mkdir -p "$base"
 cp -r "$root/rtl" "$base/rtl"
-log "building the unchanged design"
-set +e
-timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
-  RTL_DIR="$base/rtl" WORK_DIR="$base/work" JOBS="$(( jobs * threads ))" > "$base/build.log" 2>&1
-base_build=$?
-set -e
+log "building the unchanged design: $(tr '\n' ' ' < "$out/builds.txt")"
+while read -r kind; do
+  (
+    build_threads=1
+    [ "$kind" = harness ] && build_threads=$(( jobs * threads ))
+    set +e
+    build_case "$base/rtl" "$base/$kind" "$kind" "$build_threads" > "$base/$kind.log" 2>&1
+    echo $? > "$base/$kind.status"
+  ) &
+done < "$out/builds.txt"
+wait || true
+while read -r kind; do
+  if [ "$(cat "$base/$kind.status")" -eq 0 ]; then
+    log "built $kind of the unchanged design"
+  else
+    log "$kind of the unchanged design does not build, see $base/$kind.log"
+  fi
+done < "$out/builds.txt"
+
+# Check each named test on the unchanged design, timing it so that the slow rows start first
 while read -r test; do
   mkdir -p "$out/base-$test"
   (
-    if [ "$base_build" -ne 0 ]; then
+    kind=$(build_of "$test")
+    if [ "$(cat "$base/$kind.status")" -ne 0 ]; then
       echo "nobuild" > "$out/base-$test/status"
       exit 0
     fi
-    set +e
-    timeout "$run_timeout" make --no-print-directory -C "$dv_dir" mutant-run \
-      TEST="$test" RTL_DIR="$base/rtl" WORK_DIR="$base/work" > "$out/base-$test/run.log" 2>&1
-    status=$?
-    case $status in
-      0) echo "survived" > "$out/base-$test/status" ;;
-      124 | 137) echo "timeout" > "$out/base-$test/status" ;;
-      *) echo "killed" > "$out/base-$test/status" ;;
-    esac
+    test_start=$(date +%s)
+    run_test "$base/rtl" "$base/$kind" "$test" "$out/base-$test/run.log" > "$out/base-$test/status"
+    echo $(( $(date +%s) - test_start )) > "$out/base-$test/seconds"
   ) &
   wait_for_slot "$(( jobs * threads ))"
 done < "$out/tests.txt"
@@ -246,7 +276,7 @@ base_failed=0
 while read -r test; do
   result=$(cat "$out/base-$test/status" 2>/dev/null || echo missing)
   if [ "$result" = survived ]; then
-    log "baseline $test passes on the unchanged design"
+    log "baseline $test passes on the unchanged design in $(cat "$out/base-$test/seconds") s"
   else
     log "baseline $test: $result on the unchanged design, see $out/base-$test"
     base_failed=1
@@ -256,15 +286,35 @@ if [ "$base_failed" -ne 0 ]; then
   die "a named test does not pass on the unchanged design, so its mutants cannot be judged"
 fi
 
-# Run the mutants
+# Start the rows whose test runs longest first, harness builds ahead of unit testbenches
 while IFS=$'\t' read -r ident file line old new kind test waived; do
+  weight=$(cat "$out/base-$test/seconds")
+  [ "$(build_of "$test")" = harness ] && weight=$(( weight + 1000000 ))
+  printf '%s\t%s\n' "$weight" "$ident"
+done < "$rows" | sort -s -t $'\t' -k1,1nr | cut -f2 > "$out/order.txt"
+
+# Run the mutants
+log "running $total mutants"
+rows_start=$(date +%s)
+rm -f "$out/done.txt"
+while read -r ident; do
+  IFS=$'\t' read -r ident file line old new kind test waived \
+    < <(awk -F '\t' -v ident="$ident" '$1 == ident' "$rows")
   (
+    case_start=$(date +%s)
     run_case "$ident" "$file" "$line" "$old" "$new" "$test"
-    report_case "$ident" "$file:$line $kind" "$test"
+    echo $(( $(date +%s) - case_start )) > "$out/$ident/seconds"
+    echo "$ident" >> "$out/done.txt"
+    log "$ident: $(cat "$out/$ident/status"), $test, $file:$line $kind," \
+      "$(cat "$out/$ident/seconds") s ($(wc -l < "$out/done.txt") of $total)"
   ) &
   wait_for_slot "$jobs"
-done < "$rows"
+done < "$out/order.txt"
 wait || true
+slowest=$(while read -r ident; do
+  printf '%s %s\n' "$(cat "$out/$ident/seconds" 2>/dev/null || echo 0)" "$ident"
+done < "$out/order.txt" | sort -rn | head -n 5 | awk '{ printf "%s%s %s s", NR > 1 ? ", " : "", $2, $1 }')
+log "rows done in $(( $(date +%s) - rows_start )) s, the slowest $slowest"
 
 # Sum up
 # Survivors that a proof of equivalence must clear, by id: top module and reason
@@ -320,4 +370,4 @@ log "$killed killed, $survived survived, $proven proven equivalent, $waived_coun
 if [ "$failed" -ne 0 ]; then
   die "every mutant must be killed, waived with a reason, or taken out of the table because it does not build or its line is gone"
 fi
-log "pass"
+log "pass in $(( $(date +%s) - start )) s"
