@@ -43,6 +43,34 @@ gold_sources=$(sources no)
 gate_sources=$(sources yes)
 [ "$gold_sources" != "$gate_sources" ] || { echo "equiv: FAIL: $original is not in the file lists"; exit 1; }
 
+# Compare the two units as synthesis reads them. A changed line that only simulation reads
+# (inside ifndef SYNTHESIS) leaves the elaborated design the same, so the mutant is equivalent
+# when the two netlists, written without source locations, are the same text. Any difference
+# goes on to the proofs below.
+write_netlist() {
+  local side=$1 list=$2
+  rm -f "$work/$side.il"
+  cat > "$work/$side.ys" << EOF
+read_slang -DSYNTHESIS -I $rtl_dir$list --top $top
+prep -top $top
+setattr -unset src
+setattr -mod -unset src
+write_rtlil $work/$side.il
+EOF
+  timeout "$limit" yosys -q -l "$work/$side.log" "$work/$side.ys" > "$work/$side.out" 2>&1
+}
+echo "equiv: comparing $top in $(basename "$mutated") with the original as synthesis reads them"
+start=$(date +%s)
+if write_netlist gold "$gold_sources" && write_netlist gate "$gate_sources"; then
+  if [ -s "$work/gold.il" ] && cmp -s "$work/gold.il" "$work/gate.il"; then
+    echo "equiv: proven in $(($(date +%s) - start)) s, the elaborated netlists are the same"
+    exit 0
+  fi
+  echo "equiv: the elaborated netlists differ, see $work/gold.il and $work/gate.il"
+else
+  echo "equiv: a netlist could not be written, see $work/gold.log and $work/gate.log"
+fi
+
 # Cut at the registers, which keep their names, and prove each module as one partition.
 # The default partitioning makes thousands of small proofs, so every module is collected
 # into one partition, which the SAT strategy proves by induction within its time limit.
