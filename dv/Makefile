@@ -282,9 +282,10 @@ MUTANT_WORK = $(abspath $(WORK_DIR))
 
 # Keep one set of C++ files per module and name the sources relative to the copy's folder,
 # so that every file of a module that the row leaves alone is the same as in the build of the
-# unchanged design and comes from the compiler cache. Both options only change how the C++
-# is laid out, not what it simulates.
-MUTANT_VERILATE_FLAGS := -fno-inline --output-groups 0
+# unchanged design and comes from the compiler cache. The dataflow optimizer is left out
+# because it numbers its temporaries across the whole design, so one changed module renamed
+# them in every file. These options change the generated C++, not what it simulates.
+MUTANT_VERILATE_FLAGS := -fno-inline -fno-dfg --output-groups 0
 MUTANT_RTL_ARGS = $(subst $(RTL_DIR)/,$(notdir $(RTL_DIR))/,$(RTL_ARGS))
 
 mutant-build:
