@@ -282,25 +282,28 @@ MUTANT_WORK = $(abspath $(WORK_DIR))
 
 # Keep one set of C++ files per module and name the sources relative to the copy's folder,
 # so that every file of a module that the row leaves alone is the same as in the build of the
-# unchanged design and comes from the compiler cache. The dataflow optimizer is left out
-# because it numbers its temporaries across the whole design, so one changed module renamed
-# them in every file. These options change the generated C++, not what it simulates.
+# unchanged design (BASE_WORK), whose objects are then reused. The dataflow optimizer is left
+# out because it numbers its temporaries across the whole design, so one changed module
+# renamed them in every file. These options change the generated C++, not what it simulates.
 MUTANT_VERILATE_FLAGS := -fno-inline -fno-dfg --output-groups 0
 MUTANT_RTL_ARGS = $(subst $(RTL_DIR)/,$(notdir $(RTL_DIR))/,$(RTL_ARGS))
+MUTANT_REUSE = $(if $(BASE_WORK),MAKE="$(PYTHON) $(DV_DIR)/mutants/reuse.py" \
+  MUTANT_BASE_OBJ=$(abspath $(BASE_WORK))/obj)
 
 mutant-build:
 	@test -n "$(WORK_DIR)" || { echo "WORK_DIR must be set"; exit 2; }
 	@rm -rf $(MUTANT_WORK)/fa_tb $(MUTANT_WORK)/obj
 	@mkdir -p $(MUTANT_WORK)/obj
 ifneq ($(MUTANT_UNIT),)
-	cd $(dir $(abspath $(RTL_DIR))) && $(VERILATOR) --binary --timing --assert --x-assign unique \
-	  --x-initial unique -j $(JOBS) $(UNIT_$(MUTANT_UNIT)_FLAGS) $(MUTANT_VERILATE_FLAGS) \
-	  --top-module tb_$(MUTANT_UNIT) -I$(notdir $(RTL_DIR)) --Mdir $(MUTANT_WORK)/obj \
-	  -o tb_$(MUTANT_UNIT) $(subst $(RTL_DIR)/,$(notdir $(RTL_DIR))/,$(UNIT_$(MUTANT_UNIT)_SRCS))
+	cd $(dir $(abspath $(RTL_DIR))) && $(MUTANT_REUSE) $(VERILATOR) --binary --timing --assert \
+	  --x-assign unique --x-initial unique -j $(JOBS) $(UNIT_$(MUTANT_UNIT)_FLAGS) \
+	  $(MUTANT_VERILATE_FLAGS) --top-module tb_$(MUTANT_UNIT) -I$(notdir $(RTL_DIR)) \
+	  --Mdir $(MUTANT_WORK)/obj -o tb_$(MUTANT_UNIT) \
+	  $(subst $(RTL_DIR)/,$(notdir $(RTL_DIR))/,$(UNIT_$(MUTANT_UNIT)_SRCS))
 	cp $(MUTANT_WORK)/obj/tb_$(MUTANT_UNIT) $(MUTANT_WORK)/fa_tb
 else
-	cd $(dir $(abspath $(RTL_DIR))) && $(VERILATOR) $(VERILATE_FLAGS) $(MUTANT_VERILATE_FLAGS) \
-	  --Mdir $(MUTANT_WORK)/obj $(MUTANT_RTL_ARGS) $(TB_SRCS)
+	cd $(dir $(abspath $(RTL_DIR))) && $(MUTANT_REUSE) $(VERILATOR) $(VERILATE_FLAGS) \
+	  $(MUTANT_VERILATE_FLAGS) --Mdir $(MUTANT_WORK)/obj $(MUTANT_RTL_ARGS) $(TB_SRCS)
 	cp $(MUTANT_WORK)/obj/fa_tb $(MUTANT_WORK)/fa_tb
 endif
 

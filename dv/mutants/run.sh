@@ -43,8 +43,6 @@ export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 export CCACHE_NOHASHDIR=1
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
-else
-  log "note: ccache is not installed, so every mutant compiles the whole harness"
 fi
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
@@ -165,11 +163,12 @@ build_of() {
   esac
 }
 
-# Build what one test needs from one copy of the design, into the given folder
+# Build what one test needs from one copy of the design, into the given folder, reusing the
+# objects of the unchanged design's build when one is given
 build_case() {
-  local rtl=$1 work=$2 test=$3 build_threads=$4
+  local rtl=$1 work=$2 test=$3 build_threads=$4 reuse=$5
   timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
-    TEST="$test" RTL_DIR="$rtl" WORK_DIR="$work" JOBS="$build_threads"
+    TEST="$test" RTL_DIR="$rtl" WORK_DIR="$work" JOBS="$build_threads" BASE_WORK="$reuse"
 }
 
 # Run one test on a build and give its verdict
@@ -211,7 +210,8 @@ run_case() {
   fi
 
   set +e
-  build_case "$dir/rtl" "$dir/work" "$test" "$threads" > "$dir/build.log" 2>&1
+  build_case "$dir/rtl" "$dir/work" "$test" "$threads" "$base/$(build_of "$test")" \
+    > "$dir/build.log" 2>&1
   status=$?
   set -e
   if [ "$status" -ne 0 ]; then
@@ -219,6 +219,11 @@ run_case() {
     return
   fi
   run_test "$dir/rtl" "$dir/work" "$test" "$dir/run.log" > "$dir/status"
+
+  # Drop the objects of a killed mutant, which take about 200 MB a row
+  if [ "$(cat "$dir/status")" = killed ]; then
+    rm -rf "$dir/work/obj"
+  fi
 }
 
 # Wait while the given number of cases run. The running jobs are counted each time, because a
@@ -229,55 +234,104 @@ wait_for_slot() {
   done
 }
 
-# Build the unchanged design once for each kind of build that the named tests need. The
-# harness build also fills the compiler cache that the mutant builds draw on.
+# Build the unchanged design once for each kind of build that the named tests need
 cut -f7 "$rows" | sort -u > "$out/tests.txt"
 while read -r test; do build_of "$test"; done < "$out/tests.txt" | sort -u > "$out/builds.txt"
 base="$out/base"
-rm -rf "$base" "$out"/base-*
+rm -rf "$base" "$out"/base-* "$out/done.txt"
 mkdir -p "$base"
 cp -r "$root/rtl" "$base/rtl"
 log "building the unchanged design: $(tr '\n' ' ' < "$out/builds.txt")"
-while read -r kind; do
+while read -r build; do
   (
     build_threads=1
-    [ "$kind" = harness ] && build_threads=$(( jobs * threads ))
+    [ "$build" = harness ] && build_threads=$(( jobs * threads ))
     set +e
-    build_case "$base/rtl" "$base/$kind" "$kind" "$build_threads" > "$base/$kind.log" 2>&1
-    echo $? > "$base/$kind.status"
+    build_case "$base/rtl" "$base/$build" "$build" "$build_threads" "" > "$base/$build.log" 2>&1
+    echo $? > "$base/$build.status"
   ) &
 done < "$out/builds.txt"
 wait || true
-while read -r kind; do
-  if [ "$(cat "$base/$kind.status")" -eq 0 ]; then
-    log "built $kind of the unchanged design"
-  else
-    log "$kind of the unchanged design does not build, see $base/$kind.log"
+while read -r build; do
+  if [ "$(cat "$base/$build.status")" -ne 0 ]; then
+    die "$build of the unchanged design does not build, so no mutant can be judged, see $base/$build.log"
   fi
+  log "built $build of the unchanged design"
 done < "$out/builds.txt"
 
-# Check each named test on the unchanged design, timing it so that the slow rows start first
+# Read the rows into tables by id
+declare -A row_file=() row_line=() row_old=() row_new=() row_kind=() row_test=() row_weight=()
+pending=()
+while IFS=$'\t' read -r ident file line old new kind test waived; do
+  row_file[$ident]=$file
+  row_line[$ident]=$line
+  row_old[$ident]=$old
+  row_new[$ident]=$new
+  row_kind[$ident]=$kind
+  row_test[$ident]=$test
+  row_weight[$ident]=0
+  [ "$(build_of "$test")" = harness ] && row_weight[$ident]=1000000
+  pending+=("$ident")
+done < "$rows"
+
+# Start the baseline of every named test on the unchanged design, then the rows. The rows
+# whose test ran longest in its baseline start first, and a test whose baseline is still
+# running counts as slow. Harness builds start ahead of the unit testbenches.
+log "running $(wc -l < "$out/tests.txt") baselines and $total mutants"
+rows_start=$(date +%s)
 while read -r test; do
   mkdir -p "$out/base-$test"
   (
-    kind=$(build_of "$test")
-    if [ "$(cat "$base/$kind.status")" -ne 0 ]; then
-      echo "nobuild" > "$out/base-$test/status"
-      exit 0
-    fi
     test_start=$(date +%s)
-    run_test "$base/rtl" "$base/$kind" "$test" "$out/base-$test/run.log" > "$out/base-$test/status"
+    result=$(run_test "$base/rtl" "$base/$(build_of "$test")" "$test" "$out/base-$test/run.log")
+    echo "$result" > "$out/base-$test/status"
     echo $(( $(date +%s) - test_start )) > "$out/base-$test/seconds"
+    [ "$result" = survived ] && result=passes
+    log "baseline $test $result on the unchanged design in $(cat "$out/base-$test/seconds") s"
   ) &
-  wait_for_slot "$(( jobs * threads ))"
+  wait_for_slot "$jobs"
 done < "$out/tests.txt"
+
+while ((${#pending[@]})); do
+  wait_for_slot "$jobs"
+  best=""
+  best_weight=-1
+  for index in "${!pending[@]}"; do
+    ident=${pending[$index]}
+    seconds=100000
+    if [ -f "$out/base-${row_test[$ident]}/seconds" ]; then
+      read -r seconds < "$out/base-${row_test[$ident]}/seconds"
+    fi
+    weight=$(( row_weight[$ident] + seconds ))
+    if [ "$weight" -gt "$best_weight" ]; then
+      best=$index
+      best_weight=$weight
+    fi
+  done
+  ident=${pending[$best]}
+  unset "pending[$best]"
+  (
+    test=${row_test[$ident]}
+    case_start=$(date +%s)
+    run_case "$ident" "${row_file[$ident]}" "${row_line[$ident]}" "${row_old[$ident]}" \
+      "${row_new[$ident]}" "$test"
+    echo $(( $(date +%s) - case_start )) > "$out/$ident/seconds"
+    echo "$ident" >> "$out/done.txt"
+    log "$ident: $(cat "$out/$ident/status"), $test, ${row_file[$ident]}:${row_line[$ident]}" \
+      "${row_kind[$ident]}, $(cat "$out/$ident/seconds") s ($(wc -l < "$out/done.txt") of $total)"
+  ) &
+done
 wait || true
+slowest=$(cut -f1 "$rows" | while read -r ident; do
+  printf '%s %s\n' "$(cat "$out/$ident/seconds" 2>/dev/null || echo 0)" "$ident"
+done | sort -rn | head -n 5 | awk '{ printf "%s%s %s s", (NR > 1 ? ", " : ""), $2, $1 }')
+log "rows done in $(( $(date +%s) - rows_start )) s, the slowest $slowest"
+
+# Check that each named test passes on the unchanged design
 base_failed=0
 while read -r test; do
   result=$(cat "$out/base-$test/status" 2>/dev/null || echo missing)
-  if [ "$result" = survived ]; then
-    log "baseline $test passes on the unchanged design in $(cat "$out/base-$test/seconds") s"
-  else
+  if [ "$result" != survived ]; then
     log "baseline $test: $result on the unchanged design, see $out/base-$test"
     base_failed=1
   fi
@@ -285,36 +339,6 @@ done < "$out/tests.txt"
 if [ "$base_failed" -ne 0 ]; then
   die "a named test does not pass on the unchanged design, so its mutants cannot be judged"
 fi
-
-# Start the rows whose test runs longest first, harness builds ahead of unit testbenches
-while IFS=$'\t' read -r ident file line old new kind test waived; do
-  weight=$(cat "$out/base-$test/seconds")
-  [ "$(build_of "$test")" = harness ] && weight=$(( weight + 1000000 ))
-  printf '%s\t%s\n' "$weight" "$ident"
-done < "$rows" | sort -s -t $'\t' -k1,1nr | cut -f2 > "$out/order.txt"
-
-# Run the mutants
-log "running $total mutants"
-rows_start=$(date +%s)
-rm -f "$out/done.txt"
-while read -r ident; do
-  IFS=$'\t' read -r ident file line old new kind test waived \
-    < <(awk -F '\t' -v ident="$ident" '$1 == ident' "$rows")
-  (
-    case_start=$(date +%s)
-    run_case "$ident" "$file" "$line" "$old" "$new" "$test"
-    echo $(( $(date +%s) - case_start )) > "$out/$ident/seconds"
-    echo "$ident" >> "$out/done.txt"
-    log "$ident: $(cat "$out/$ident/status"), $test, $file:$line $kind," \
-      "$(cat "$out/$ident/seconds") s ($(wc -l < "$out/done.txt") of $total)"
-  ) &
-  wait_for_slot "$jobs"
-done < "$out/order.txt"
-wait || true
-slowest=$(while read -r ident; do
-  printf '%s %s\n' "$(cat "$out/$ident/seconds" 2>/dev/null || echo 0)" "$ident"
-done < "$out/order.txt" | sort -rn | head -n 5 | awk '{ printf "%s%s %s s", NR > 1 ? ", " : "", $2, $1 }')
-log "rows done in $(( $(date +%s) - rows_start )) s, the slowest $slowest"
 
 # Sum up
 # Survivors that a proof of equivalence must clear, by id: top module and reason
