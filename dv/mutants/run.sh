@@ -241,7 +241,7 @@ base="$out/base"
 rm -rf "$base" "$out"/base-* "$out/done.txt"
 mkdir -p "$base"
 cp -r "$root/rtl" "$base/rtl"
-log "building the unchanged design: $(tr '\n' ' ' < "$out/builds.txt")"
+log "building the unchanged design: $(paste -sd ' ' "$out/builds.txt")"
 while read -r build; do
   (
     build_threads=1
