@@ -9,8 +9,9 @@ equivalents=${MUTANT_EQUIVALENTS:-$root/dv/mutants/equivalent.tsv}
 dv_dir=${MUTANT_DV_DIR:-$root/dv}
 out=${MUTANT_OUT:-$root/build/mutants}
 cores=$(nproc 2>/dev/null || echo 2)
-jobs=${MUTANT_JOBS:-$(( cores > 3 ? cores / 2 : 1 ))}
-threads=${MUTANT_THREADS:-2}
+formal_cores=${MUTANT_FORMAL_CORES:-3}
+jobs=${MUTANT_JOBS:-$(( cores > formal_cores + 1 ? cores - formal_cores : 1 ))}
+threads=${MUTANT_THREADS:-1}
 build_timeout=${MUTANT_BUILD_TIMEOUT:-900}
 run_timeout=${MUTANT_RUN_TIMEOUT:-600}
 max_waived=2
@@ -30,6 +31,8 @@ for program in make python3 timeout cp; do
 done
 [ -f "$table" ] || die "no mutant table at $table"
 [ -f "$dv_dir/Makefile" ] || die "no testbench makefile in $dv_dir"
+[[ $jobs =~ ^[1-9][0-9]*$ ]] || die "MUTANT_JOBS must be a positive number, not $jobs"
+[[ $threads =~ ^[1-9][0-9]*$ ]] || die "MUTANT_THREADS must be a positive number, not $threads"
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 dv_dir=$(cd "$dv_dir" && pwd)
@@ -152,6 +155,37 @@ print(f"applied at line {place + 1}: {new}")
 EOF
 }
 
+# Name the build that a test needs: a unit testbench of its own, or the harness
+build_of() {
+  case $1 in
+    unit-*) echo "$1" ;;
+    *) echo harness ;;
+  esac
+}
+
+# Build what one test needs from one copy of the design, into the given folder, reusing the
+# objects of the unchanged design's build when one is given
+build_case() {
+  local rtl=$1 work=$2 test=$3 build_threads=$4 reuse=$5
+  timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
+    TEST="$test" RTL_DIR="$rtl" WORK_DIR="$work" JOBS="$build_threads" BASE_WORK="$reuse"
+}
+
+# Run one test on a build and give its verdict
+run_test() {
+  local rtl=$1 work=$2 test=$3 log=$4 status
+  set +e
+  timeout "$run_timeout" make --no-print-directory -C "$dv_dir" mutant-run \
+    TEST="$test" RTL_DIR="$rtl" WORK_DIR="$work" > "$log" 2>&1
+  status=$?
+  set -e
+  case $status in
+    0) echo "survived" ;;
+    124 | 137) echo "timeout" ;;
+    *) echo "killed" ;;
+  esac
+}
+
 # Build and run one test on one copy; the result goes to the folder's status file
 run_case() {
   local ident=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -176,30 +210,20 @@ run_case() {
   fi
 
   set +e
-  timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
-    TEST="$test" RTL_DIR="$dir/rtl" WORK_DIR="$dir/work" JOBS="$threads" > "$dir/build.log" 2>&1
+  build_case "$dir/rtl" "$dir/work" "$test" "$threads" "$base/$(build_of "$test")" \
+    > "$dir/build.log" 2>&1
   status=$?
   set -e
   if [ "$status" -ne 0 ]; then
     echo "nobuild" > "$dir/status"
     return
   fi
+  run_test "$dir/rtl" "$dir/work" "$test" "$dir/run.log" > "$dir/status"
 
-  set +e
-  timeout "$run_timeout" make --no-print-directory -C "$dv_dir" mutant-run \
-    TEST="$test" RTL_DIR="$dir/rtl" WORK_DIR="$dir/work" > "$dir/run.log" 2>&1
-  status=$?
-  set -e
-  case $status in
-    0) echo "survived" > "$dir/status" ;;
-    124 | 137) echo "timeout" > "$dir/status" ;;
-    *) echo "killed" > "$dir/status" ;;
-  esac
-}
-
-report_case() {
-  local ident=$1 where=$2 test=$3
-  log "$ident: $(cat "$out/$ident/status"), $test, $where"
+  # Drop the objects of a killed mutant, which take about 200 MB a row
+  if [ "$(cat "$dir/status")" = killed ]; then
+    rm -rf "$dir/work/obj"
+  fi
 }
 
 # Wait while the given number of cases run. The running jobs are counted each time, because a
@@ -210,44 +234,104 @@ wait_for_slot() {
   done
 }
 
-# Check each named test on one build of the unchanged design first
+# Build the unchanged design once for each kind of build that the named tests need
 cut -f7 "$rows" | sort -u > "$out/tests.txt"
+while read -r test; do build_of "$test"; done < "$out/tests.txt" | sort -u > "$out/builds.txt"
 base="$out/base"
-rm -rf "$base"
+rm -rf "$base" "$out"/base-* "$out/done.txt"
 mkdir -p "$base"
 cp -r "$root/rtl" "$base/rtl"
-log "building the unchanged design"
-set +e
-timeout "$build_timeout" make --no-print-directory -C "$dv_dir" mutant-build \
-  RTL_DIR="$base/rtl" WORK_DIR="$base/work" JOBS="$(( jobs * threads ))" > "$base/build.log" 2>&1
-base_build=$?
-set -e
+log "building the unchanged design: $(paste -sd ' ' "$out/builds.txt")"
+while read -r build; do
+  (
+    build_threads=1
+    [ "$build" = harness ] && build_threads=$(( jobs * threads ))
+    set +e
+    build_case "$base/rtl" "$base/$build" "$build" "$build_threads" "" > "$base/$build.log" 2>&1
+    echo $? > "$base/$build.status"
+  ) &
+done < "$out/builds.txt"
+wait || true
+while read -r build; do
+  if [ "$(cat "$base/$build.status")" -ne 0 ]; then
+    die "$build of the unchanged design does not build, so no mutant can be judged, see $base/$build.log"
+  fi
+  log "built $build of the unchanged design"
+done < "$out/builds.txt"
+
+# Read the rows into tables by id
+declare -A row_file=() row_line=() row_old=() row_new=() row_kind=() row_test=() row_weight=()
+pending=()
+while IFS=$'\t' read -r ident file line old new kind test waived; do
+  row_file[$ident]=$file
+  row_line[$ident]=$line
+  row_old[$ident]=$old
+  row_new[$ident]=$new
+  row_kind[$ident]=$kind
+  row_test[$ident]=$test
+  row_weight[$ident]=0
+  [ "$(build_of "$test")" = harness ] && row_weight[$ident]=1000000
+  pending+=("$ident")
+done < "$rows"
+
+# Start the baseline of every named test on the unchanged design, then the rows. The rows
+# whose test ran longest in its baseline start first, and a test whose baseline is still
+# running counts as slow. Harness builds start ahead of the unit testbenches.
+log "running $(wc -l < "$out/tests.txt") baselines and $total mutants"
+rows_start=$(date +%s)
 while read -r test; do
   mkdir -p "$out/base-$test"
   (
-    if [ "$base_build" -ne 0 ]; then
-      echo "nobuild" > "$out/base-$test/status"
-      exit 0
-    fi
-    set +e
-    timeout "$run_timeout" make --no-print-directory -C "$dv_dir" mutant-run \
-      TEST="$test" RTL_DIR="$base/rtl" WORK_DIR="$base/work" > "$out/base-$test/run.log" 2>&1
-    status=$?
-    case $status in
-      0) echo "survived" > "$out/base-$test/status" ;;
-      124 | 137) echo "timeout" > "$out/base-$test/status" ;;
-      *) echo "killed" > "$out/base-$test/status" ;;
-    esac
+    test_start=$(date +%s)
+    result=$(run_test "$base/rtl" "$base/$(build_of "$test")" "$test" "$out/base-$test/run.log")
+    echo "$result" > "$out/base-$test/status"
+    echo $(( $(date +%s) - test_start )) > "$out/base-$test/seconds"
+    [ "$result" = survived ] && result=passes
+    log "baseline $test $result on the unchanged design in $(cat "$out/base-$test/seconds") s"
   ) &
-  wait_for_slot "$(( jobs * threads ))"
+  wait_for_slot "$jobs"
 done < "$out/tests.txt"
+
+while ((${#pending[@]})); do
+  wait_for_slot "$jobs"
+  best=""
+  best_weight=-1
+  for index in "${!pending[@]}"; do
+    ident=${pending[$index]}
+    seconds=100000
+    if [ -f "$out/base-${row_test[$ident]}/seconds" ]; then
+      read -r seconds < "$out/base-${row_test[$ident]}/seconds"
+    fi
+    weight=$(( row_weight[$ident] + seconds ))
+    if [ "$weight" -gt "$best_weight" ]; then
+      best=$index
+      best_weight=$weight
+    fi
+  done
+  ident=${pending[$best]}
+  unset "pending[$best]"
+  (
+    test=${row_test[$ident]}
+    case_start=$(date +%s)
+    run_case "$ident" "${row_file[$ident]}" "${row_line[$ident]}" "${row_old[$ident]}" \
+      "${row_new[$ident]}" "$test"
+    echo $(( $(date +%s) - case_start )) > "$out/$ident/seconds"
+    echo "$ident" >> "$out/done.txt"
+    log "$ident: $(cat "$out/$ident/status"), $test, ${row_file[$ident]}:${row_line[$ident]}" \
+      "${row_kind[$ident]}, $(cat "$out/$ident/seconds") s ($(wc -l < "$out/done.txt") of $total)"
+  ) &
+done
 wait || true
+slowest=$(cut -f1 "$rows" | while read -r ident; do
+  printf '%s %s\n' "$(cat "$out/$ident/seconds" 2>/dev/null || echo 0)" "$ident"
+done | sort -rn | head -n 5 | awk '{ printf "%s%s %s s", (NR > 1 ? ", " : ""), $2, $1 }')
+log "rows done in $(( $(date +%s) - rows_start )) s, the slowest $slowest"
+
+# Check that each named test passes on the unchanged design
 base_failed=0
 while read -r test; do
   result=$(cat "$out/base-$test/status" 2>/dev/null || echo missing)
-  if [ "$result" = survived ]; then
-    log "baseline $test passes on the unchanged design"
-  else
+  if [ "$result" != survived ]; then
     log "baseline $test: $result on the unchanged design, see $out/base-$test"
     base_failed=1
   fi
@@ -255,16 +339,6 @@ done < "$out/tests.txt"
 if [ "$base_failed" -ne 0 ]; then
   die "a named test does not pass on the unchanged design, so its mutants cannot be judged"
 fi
-
-# Run the mutants
-while IFS=$'\t' read -r ident file line old new kind test waived; do
-  (
-    run_case "$ident" "$file" "$line" "$old" "$new" "$test"
-    report_case "$ident" "$file:$line $kind" "$test"
-  ) &
-  wait_for_slot "$jobs"
-done < "$rows"
-wait || true
 
 # Sum up
 # Survivors that a proof of equivalence must clear, by id: top module and reason
@@ -320,4 +394,4 @@ log "$killed killed, $survived survived, $proven proven equivalent, $waived_coun
 if [ "$failed" -ne 0 ]; then
   die "every mutant must be killed, waived with a reason, or taken out of the table because it does not build or its line is gone"
 fi
-log "pass"
+log "pass in $(( $(date +%s) - start )) s"
