@@ -40,10 +40,13 @@ TB_HDRS := $(wildcard $(ROOT)/dv/harness/*.h $(ROOT)/dv/tests/*.h) \
 TB_INCS := -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/gen
 
 # Random initial values are drawn at run time from the test seed
-VERILATE_FLAGS := --cc --exe --build -j $(JOBS) --top-module fa_acl_top \
-  --assert --x-assign unique --x-initial unique \
-  -CFLAGS "-std=c++17 -O1 $(TB_INCS)" \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O1" \
+# Compile the run-once code (coverage setup, initial values) at -O0 and keep the files ungrouped,
+# because at -O1 the coverage setup file alone took six minutes and grouped files left cores idle.
+# No -O level goes in -CFLAGS, which would override these levels.
+VERILATE_FLAGS := --cc --exe --build -j $(JOBS) --output-groups 0 \
+  --top-module fa_acl_top --assert --x-assign unique --x-initial unique \
+  -CFLAGS "-std=c++17 $(TB_INCS)" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
   -o fa_tb
 
 # Build the test binary with line, branch and cover point counts, so that one run of the
@@ -270,13 +273,15 @@ UNIT_RUNS := unit-counter $(addprefix unit-counter-,$(UNIT_COUNTER_SIZES)) \
   unit-policer $(addprefix unit-policer-,$(UNIT_POLICER_SIZES))
 
 # Build and run one unit testbench in its own folder: target, unit, seed and the top
-# parameter, which is empty at the chip's size
+# parameter, which is empty at the chip's size. It is compiled at -O1, because at the default
+# -Os the counter testbench's tasks, inlined into one initial block, took over a minute to compile.
 define unit_testbench
 .PHONY: $(1)
 $(1):
 	@echo "Running $(1), tb_$(2)$(if $(4), at $(4)), with seed $(3)"
 	@mkdir -p $(BUILD)/$(1)
 	@if $(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -j $(JOBS) \
+	     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	     $(UNIT_$(2)_FLAGS) $(if $(4),-G$(4)) \
 	     --top-module tb_$(2) -I$(RTL_DIR) --Mdir $(BUILD)/$(1)/obj -o tb_$(2) \
 	     $(UNIT_$(2)_SRCS) > $(BUILD)/$(1)/build.log 2>&1; then \
