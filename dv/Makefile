@@ -284,8 +284,10 @@ MUTANT_WORK = $(abspath $(WORK_DIR))
 # so that every file of a module that the row leaves alone is the same as in the build of the
 # unchanged design (BASE_WORK), whose objects are then reused. The dataflow optimizer is left
 # out because it numbers its temporaries across the whole design, so one changed module
-# renamed them in every file. These options change the generated C++, not what it simulates.
-MUTANT_VERILATE_FLAGS := -fno-inline -fno-dfg --output-groups 0
+# renamed them in every file. Loops of more than 1,000 statements (the harness's macro fill
+# among them) stay loops, which halves the C++ and the time to verilate each row. These
+# options change the generated C++, not what it simulates.
+MUTANT_VERILATE_FLAGS := -fno-inline -fno-dfg --unroll-stmts 1000 --output-groups 0
 MUTANT_RTL_ARGS = $(subst $(RTL_DIR)/,$(notdir $(RTL_DIR))/,$(RTL_ARGS))
 MUTANT_REUSE = $(if $(BASE_WORK),MAKE="$(PYTHON) $(DV_DIR)/mutants/reuse.py" \
   MUTANT_BASE_OBJ=$(abspath $(BASE_WORK))/obj)
