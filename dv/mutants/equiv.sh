@@ -45,8 +45,9 @@ gate_sources=$(sources yes)
 
 # Compare the two units as synthesis reads them. A changed line that only simulation reads
 # (inside ifndef SYNTHESIS) leaves the elaborated design the same, so the mutant is equivalent
-# when the two netlists, written without source locations, are the same text. Any difference
-# goes on to the proofs below.
+# when the two netlists, written without source locations, are the same text. The mutated
+# file must hold the top module itself, because a file outside the top's hierarchy would
+# leave both netlists the same. Anything else goes on to the proofs below.
 write_netlist() {
   local side=$1 list=$2
   rm -f "$work/$side.il"
@@ -61,7 +62,9 @@ EOF
 }
 echo "equiv: comparing $top in $(basename "$mutated") with the original as synthesis reads them"
 start=$(date +%s)
-if write_netlist gold "$gold_sources" && write_netlist gate "$gate_sources"; then
+if ! grep -Eq "^[[:space:]]*module[[:space:]]+$top([^[:alnum:]_]|\$)" "$mutated"; then
+  echo "equiv: $(basename "$mutated") does not hold module $top, so the netlists are not compared"
+elif write_netlist gold "$gold_sources" && write_netlist gate "$gate_sources"; then
   if [ -s "$work/gold.il" ] && cmp -s "$work/gold.il" "$work/gate.il"; then
     echo "equiv: proven in $(($(date +%s) - start)) s, the elaborated netlists are the same"
     exit 0
