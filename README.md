@@ -150,15 +150,15 @@ says otherwise.
 | Standard-cell area without macros | at most 4 x TCAM area | 75,887.9 um2, 1.97 x the TCAM's 38,502.9 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | +30.7 ps with an ideal clock before repair (in the counter's decode of the word read) and +47.0 ps by the layout estimate | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +130.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers | `make synth` |
-| Line and branch coverage | 90% | 98.0% of lines (4,980 of 5,080) and 98.5% of branches (1,352 of 1,372) of `rtl/`, without the macro models, in the last whole `make test` before the ECC corner tests and the last changes of the fix sequencer, the move unit's cover flag and two assertions | `make coverage` |
-| Cover points hit | every `FA_COVER` point | 139 of 149 in that run. The other ten (a clear meeting an event in each class, drops and hard errors in pairs, a clean action fix, a bucket fix of two banks and one keeping an uncorrectable slot, the counter pointer's wrap and an encoded write beside an uncorrectable slot) are hit by `t_ecc_scrub_corners` to `t_ecc_clear_race`, run alone with coverage | `make coverage` |
+| Line and branch coverage | 90% | 98.0% of lines (5,040 of 5,142) and 98.4% of branches (1,373 of 1,396) of `rtl/`, without the macro models, the same figures as before the upset sweeps, `t_random` and `t_place_random` were shortened | `make coverage` (in `bash .ci/run`) |
+| Cover points hit | every `FA_COVER` point | all 149 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
 | Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
-| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 9 to 10 of 17 runs per test, a relocation path was abandoned at its first move in 3 and 4 of 17 runs (bucket turned full, resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 12 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean | `make test` (t_upset_*, t_dir_upset_*) |
+| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 4 to 5 of 9 runs per test, a relocation path was abandoned at its first move in 3 of 17 runs (bucket turned full) and 2 of 9 (resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 8 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean | `make test` (t_upset_*, t_dir_upset_*) |
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). Each row was run against its test in runs of a few rows, the last ones on this release's RTL. The whole table was not run in one `make mutants` before the release | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. The whole table ran in one `make mutants` on this release's RTL, five rows at a time beside the proofs, in 360 s in the CI run below | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, see Layout results | `make pnr-UNIT` |
@@ -172,14 +172,14 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, every top-level test (the three ACL fill tests among them), and every top-level test but the six slowest (`SIM_SLOW_TESTS`) on the second simulator, up to `JOBS` at a time, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
 | `make lint` | regenerates the ECC check matrices into `build/gen` and compares them with the committed tables (`make gen-check`), then Verilator `-Wall` and slang on the shipped file lists |
 | `make elab` | the synthesis tool's elaboration check for latches, loops, undriven and multiply driven nets |
-| `make formal` | the key flow, counter, relocation and SECDED code proofs at small sizes, and the same properties in the simulator |
-| `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test; a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
+| `make formal` | the key flow, counter, relocation and SECDED code proofs at small sizes, and the same properties in the simulator, `FORMAL_PARALLEL` at a time with the longest first |
+| `make mutants` | runs every row of `dv/mutants/mutants.tsv` against its test, a top-level test or the counter or policer testbench, on a copy of the design that recompiles only the changed module, `MUTANT_JOBS` rows at a time (by default all cores but the three that the proofs take in CI); a survivor fails the step unless it is waived with a reason (at most two, `waived.tsv`) or proved equivalent (`equivalent.tsv`) |
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make pnr` | layout of each unit at the WC and BC corners, some at reduced sizes, outside CI (see Layout) |
 | `make equiv` | equivalence of each routed unit with its RTL, after `make pnr`, outside CI |
@@ -187,6 +187,43 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `bash .ci/run` | what CI runs: lint, test, elab, coverage, formal and mutants |
 
 One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
+
+### Continuous integration
+
+`bash .ci/run` installs what is missing, runs lint and elab beside the test
+step, then coverage, and then the proofs on three cores beside the mutants on
+the others. It prints each step's time as it ends and a table of all step times
+with the total at the end. The run below was measured on a clean clone with an
+empty HOME, on a machine of eight cores, with `env HOME=$(mktemp -d) bash
+.ci/run`. Other builds and tests ran on the machine at the same time (load
+average 11 to 15 during the test step), so the times are upper figures. It
+printed `ci: 216 passed, 0 failed`.
+
+| Step | Time | Runs beside |
+|---|---|---|
+| install and tool check | 0 s (nothing was missing) | |
+| test | 884 s (14m44s) | lint (21 s), elab (1 s) |
+| coverage | 3 s | |
+| mutants | 360 s (6m00s) | formal (207 s, 74 jobs) |
+| total | 1,247 s (20m47s) | |
+
+The test step builds the two harnesses in under two minutes and then starts
+the longest runs first, so the three ACL fill tests, which took 305 to 628 s
+each with coverage counters, run beside all the others. In
+`make test` the second simulator runs the tests of `SIM_CI_TESTS` in
+`dv/Makefile`. These are the reset tests and a set of the others that together
+reach every line, branch and cover point that the Verilator tests reach, apart
+from seven points that only the six slowest tests (`SIM_SLOW_TESTS`) reach (see
+Known issues). `dv/coverage/sim_ci_set.py` computes the set from the coverage
+data of a run and the second simulator's times. `make sim` runs every test on
+the second simulator.
+
+The mutant step builds the unchanged design once. Each row is applied to a copy
+of `rtl/` and built with one set of C++ files per module, so only the files of
+the changed module are compiled again and the rest are taken from the build of
+the unchanged design. A row whose test is the counter or policer testbench
+builds only that testbench. A build error or a time-out fails the step and is
+never counted as a kill.
 
 ## Layout
 
@@ -357,12 +394,15 @@ Proofs:
   bank upset can reach the second check of such a rule.
 - M012 and M015 are the two waived mutants, with their reasons in
   `dv/mutants/waived.tsv`. eqy gave no answer on them within 600 s.
-- M093 changes a flag that only a cover point reads, in simulation-only code.
-  eqy gave no answer on `fa_place_move` within 600 s, because its partitioning
-  of the unit took the whole limit, so `dv/mutants/equiv.sh` proves such a
-  mutant in one pass of the same equivalence engine (signals matched by name,
-  SAT and induction) without the partitioning, which took about 4 minutes here.
-  That pass is not eqy itself.
+- M093 changes a flag that only a cover point reads, in simulation-only code,
+  so `fa_place_move` elaborates for synthesis to the same netlist with and
+  without it. `dv/mutants/equiv.sh` accepts a survivor whose two netlists,
+  written without source locations, are the same, which takes seconds. Any
+  other survivor goes to eqy and then to one pass of the same equivalence
+  engine (signals matched by name, SAT and induction) without eqy's
+  partitioning. On M093 eqy gave no answer within 600 s, because its
+  partitioning of the unit took the whole limit, and the one pass took about
+  4 minutes. Neither the netlist comparison nor that pass is eqy itself.
 - M081 and M087 change the reset value of a flag that every reader qualifies
   (the fix sequencer's action-written flag and the S5 IPv6 key flag). They are
   killed by the assertions `IdleWithoutWrites` and `Ipv6FlagFromKeyA`, which
@@ -379,8 +419,23 @@ Tests and specification:
   pending copy into a clean copy of another rule, and the insert's check finds
   it by the rule number.
 - `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
-  on the second simulator only in `make sim`, not in `make test`, because they
-  take far longer there than any other test (up to about 15 minutes each on a
-  busy machine).
+  on the second simulator only in `make sim`, because they take far longer
+  there than the other tests. Two cases of the RTL are reached only by them,
+  so in `make test` the second simulator does not reach them: a move of a copy
+  that has both a predecessor and a successor in its rule's list, and a search
+  step that uses up a candidate whose alternate bucket offers none while other
+  candidates remain at its level.
+- The second simulator runs the C++ harness through its Verilator-compatible
+  front end in two states, as Verilator does, so the `FA_ASSERT_KNOWN` checks
+  can never fire in `make test` or `make sim`. Only the netlist reset of `make
+  gate` and the simulator runs of the formal testbenches run in four states.
+  A four-state run of the netlist reset testbench on the RTL (outside every
+  make target) passes its output checks but fails three assertions of
+  `fa_rule_image` (`PortKindsExclusive`, `SlotValueInsideMasks`,
+  `EntryValueInsideMasks`), which read its unreset request data while it is
+  idle, and `ReqKnown` of the counter and the policer in every cycle of their
+  initialization walks, whose requests carry unknown bits. Which request
+  fields are unknown, and whether any of them is used, has not been examined.
+  This run is not part of any make target or of CI.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
