@@ -9,7 +9,7 @@ by four slots and in a 128-entry overflow TCAM. The rule number (0 to 8,191) is
 the priority. A result carries the action of the matching rule with the lowest
 number, which equals a linear search over the installed rules wherever the rules
 are placed. A key that matches no rule takes the default action of its profile
-(IPv4 or IPv6). Each hit adds one packet and the frame length in bytes to the
+(IPv4, IPv6 or MAC). Each hit adds one packet and the frame length in bytes to the
 counter pair of its rule, and an action can name one of 1,024 two-rate
 three-color policers that colors the result.
 
@@ -38,7 +38,7 @@ Port                Dir   Width             Description
 ``rst_ni``          in    1                 Reset, active low, asynchronous assertion
 ``key_valid_i``     in    1                 Key valid
 ``key_ready_o``     out   1                 Key ready, driven from a register
-``key_i``           in    345               Parsed header (``fa_key_t``)
+``key_i``           in    365               Parsed header (``fa_key_t``)
 ``result_valid_o``  out   1                 Result valid
 ``result_ready_i``  in    1                 Result ready
 ``result_o``        out   37                Result (``fa_result_t``)
@@ -68,9 +68,11 @@ Key format
 ================ ========== ==============================================================
 Field            Bits       Description
 ================ ========== ==============================================================
-``profile``      344        0 IPv4, 1 IPv6
-``src_addr``     343:216    Source address (IPv4 in bits 31:0 of the field)
-``dst_addr``     215:88     Destination address (IPv4 in bits 31:0 of the field)
+``profile``      364:363    0 IPv4, 1 IPv6, 2 MAC, 3 reserved
+``ethertype``    362:347    EtherType (MAC keys)
+``pcp``          346:344    Priority code point of the outer VLAN tag (MAC keys)
+``src_addr``     343:216    Source address (IPv4 in bits 31:0, MAC in bits 47:0 of the field)
+``dst_addr``     215:88     Destination address (IPv4 in bits 31:0, MAC in bits 47:0 of the field)
 ``sport``        87:72      L4 source port
 ``dport``        71:56      L4 destination port
 ``proto``        55:48      IP protocol or IPv6 next header
@@ -82,8 +84,19 @@ Field            Bits       Description
 ``frame_len``    13:0       Frame length in bytes
 ================ ========== ==============================================================
 
-Address bits 127:32 of an IPv4 key are ignored. The parser must fill all fields,
-because all of them take part in matching.
+Each profile uses only some of the fields, and the others are ignored:
+
+=========== ====================================================================================
+Profile     Fields used
+=========== ====================================================================================
+IPv4 (0)    ``src_addr[31:0]``, ``dst_addr[31:0]``, ``sport`` to ``frame_len``
+IPv6 (1)    ``src_addr``, ``dst_addr``, ``sport`` to ``frame_len``
+MAC (2)     ``ethertype``, ``pcp``, ``src_addr[47:0]``, ``dst_addr[47:0]``, ``vlan``, ``in_port``,
+            ``frame_len``
+=========== ====================================================================================
+
+The parser must fill every field that the key's profile uses. A key of the
+reserved profile 3 matches no rule (see `Reserved profile`_).
 
 Result format
 ~~~~~~~~~~~~~
@@ -122,6 +135,7 @@ Profile     Lane 0                                          Lane 1
 =========== =============================================== =====================
 IPv4 (0)    ``{64'b0, src_addr[31:0], dst_addr[31:0]}``     0
 IPv6 (1)    ``src_addr``                                    ``dst_addr``
+MAC (2)     ``{32'b0, src_addr[47:0], dst_addr[47:0]}``     0
 =========== =============================================== =====================
 
 The common lane (``fa_common_t``) is laid out as follows. The frame length is
@@ -147,6 +161,25 @@ is ``common[p-256]``. For an IPv4 key the destination address sits at positions
 0 to 31 and the source address at 32 to 63. For an IPv6 key the source address
 sits at positions 0 to 127 and the destination address at 128 to 255.
 
+A MAC key is laid onto the same lanes, so its gather positions name MAC fields.
+Its common lane carries the EtherType in place of ``sport`` and the PCP in
+``dscp[2:0]``. ``dport``, ``proto``, ``dscp[5:3]``, ``tcp_flags`` and ``frag``
+are 0, and ``vlan``, ``in_port`` and ``range_hit`` are built as for an IP key.
+
+=================== ====================
+MAC key field       Gather positions
+=================== ====================
+Destination MAC     0 to 47
+Source MAC          48 to 95
+``ethertype``       256 to 271
+``pcp``             296 to 298
+``vlan``            310 to 321
+``in_port``         322 to 327
+``range_hit``       330 to 345
+=================== ====================
+
+All other positions of a MAC key are 0.
+
 Range checkers
 ~~~~~~~~~~~~~~
 
@@ -162,8 +195,9 @@ Field       Bits       Description
 =========== ========== ================================================================
 
 ``range_hit[i]`` is 1 when ``field`` is not 0 and ``low <= value <= high``,
-where the value is ``sport``, ``dport`` or ``frame_len`` zero-extended to 16
-bits. A checker whose ``low`` is above its ``high`` never hits. Each checker
+where the value is the common lane's ``sport`` or ``dport``, or ``frame_len``
+zero-extended to 16 bits. For a MAC key a checker on ``sport`` therefore
+compares the EtherType, and a checker on ``dport`` compares 0. A checker whose ``low`` is above its ``high`` never hits. Each checker
 also carries a 14-bit reference count, which the lookup ignores and the update
 engine uses for sharing (see `Rule insertion`_). After reset all checkers are
 off with bounds and count 0.
@@ -172,9 +206,9 @@ Partitions and hashing
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The rule banks are grouped into four partitions. Partition *p* (0 to 3) owns
-banks 2\ *p* and 2\ *p*\ +1 and holds an enable bit, a profile and 16 gather
-positions of 9 bits each. Only a partition that is enabled and has the key's
-profile is probed. The banks of the other partitions are idle in that cycle,
+banks 2\ *p* and 2\ *p*\ +1 and holds an enable bit, a profile (0 IPv4, 1 IPv6
+or 2 MAC) and 16 gather positions of 9 bits each. Only a partition that is
+enabled and has the key's profile is probed, so a key of profile 3 probes none. The banks of the other partitions are idle in that cycle,
 and none of their slots can match.
 
 For a probed partition the 16 gathered bits are ``gathered[j] =
@@ -207,14 +241,14 @@ the rule (see `Rule insertion`_), which follows the grouping of rules by
 field-length combination in "Improving Packet Classification by Projected Tuple
 Pruning" (section 3). Changing a partition's positions is a table rebuild, so
 the set up partition command is refused while the partition holds any slot.
-Positions above 345 are refused. After reset all partitions are disabled with
+Positions above 345 and profile 3 are refused. After reset all partitions are disabled with
 profile 0 and all positions 0.
 
 Slot format
 ~~~~~~~~~~~
 
-A slot (``fa_slot_t``, 320 bits) holds one IPv4 rule or one half of an IPv6
-rule.
+A slot (``fa_slot_t``, 320 bits) holds one IPv4 rule, one half of an IPv6
+rule or one MAC rule.
 
 ==================== ========== ===========================================================
 Field                Bits       Description
@@ -222,7 +256,7 @@ Field                Bits       Description
 ``ecc``              319:310    Check bits of the slot code
 ``rsvd_hi``          309:308    Reserved, stored as written
 ``alt_bucket``       307:300    The rule's bucket in the other bank of the partition
-``kind``             299:298    0 IPv4, 1 IPv6 first half, 2 IPv6 second half, 3 invalid
+``kind``             299:298    0 IPv4, 1 IPv6 first half, 2 IPv6 second half, 3 MAC
 ``state``            297:296    0 empty, 1 pending, 2 valid, 3 invalid
 ``action``           295:285    Action index
 ``rule``             284:272    Rule number
@@ -244,7 +278,7 @@ Field                Bits       Description
 ``dport``            178:163    Destination port
 ``sport_len``        162:158    Source port prefix length
 ``sport``            157:142    Source port
-``addr_len_b``       141:136    Second address prefix length (IPv4 only)
+``addr_len_b``       141:136    Second address prefix length (IPv4 and MAC)
 ``addr_len_a``       135:128    First address prefix length
 ``addr``             127:0      Address lane value
 ==================== ========== ===========================================================
@@ -261,17 +295,30 @@ Slot match
 
 All 32 slots of the eight probed buckets are compared with each key. Slot *s*
 compares against a lane *L*, which is lane 0 for even slots. For odd slots it
-is lane 1 when the key is IPv6 and lane 0 when the key is IPv4. A slot matches
-on its own when all conditions below hold:
+is lane 1 when the key is IPv6 and lane 0 otherwise. A slot matches on its own
+when all conditions below hold:
 
 * ``state`` is 2 (valid).
-* For an IPv4 key, ``kind`` is 0 in any slot. For an IPv6 key, ``kind`` is 1 in
-  an even slot and 2 in an odd slot. No other combination matches.
+* The kind fits the key's profile:
+
+  ============ =========================================================
+  Key profile  Slot kinds that can match
+  ============ =========================================================
+  IPv4 (0)     kind 0 in any slot
+  IPv6 (1)     kind 1 in an even slot and kind 2 in an odd slot
+  MAC (2)      kind 3 in any slot
+  Reserved (3) none
+  ============ =========================================================
+
 * Address, kind 0: ``L[63:32]`` equals ``addr[63:32]`` on the top
   ``addr_len_a`` bits, and ``L[31:0]`` equals ``addr[31:0]`` on the top
   ``addr_len_b`` bits. A length above 32 acts as 32.
 * Address, kinds 1 and 2: ``L`` equals ``addr`` on the top ``addr_len_a`` bits.
   A length above 128 acts as 128, and ``addr_len_b`` is ignored.
+* Address, kind 3: ``L[95:48]`` equals ``addr[95:48]`` on the top
+  ``addr_len_a`` bits, and ``L[47:0]`` equals ``addr[47:0]`` on the top
+  ``addr_len_b`` bits. A length above 48 acts as 48. ``addr[127:96]`` is not
+  compared.
 * Ports: the top ``sport_len`` bits of the key's ``sport`` equal those of the
   slot, and likewise for ``dport``. A length above 16 acts as 16, and 0
   matches any port.
@@ -282,7 +329,10 @@ on its own when all conditions below hold:
 * Ranges: ``(K.range_hit & range_req) == range_req``.
 
 The top *n* bits of a *w*-bit field are bits *w*-1 down to *w*-*n*, and a length
-of 0 compares nothing. An IPv4 rule matches when its slot matches. An IPv6 rule
+of 0 compares nothing. The port, protocol, VLAN, mask and range conditions are
+the same for every kind and compare the common lane of the key as built, so a
+MAC slot compares its ``sport`` field with the key's EtherType and its ``dscp``
+field with the key's PCP in ``dscp[2:0]``. An IPv4 rule matches when its slot matches. An IPv6 rule
 sits in slots 0 and 1 or in slots 2 and 3 of one bucket. It matches when both
 slots match on their own and carry the same rule number, and it is a candidate
 at the position of its even slot, with the action index of the even slot. A pair whose second half is not valid, or
@@ -296,6 +346,9 @@ carries the source address and length, the ports, the protocol and
 DSCP, TCP flags, VLAN, ingress port and fragment bits. A field that a half does
 not carry is left as any (length 0, any bit set, mask 0, ``range_req`` 0). Both
 halves carry the rule number, action index, state, kind and alternate bucket.
+A MAC rule takes one slot of kind 3 with ``addr = {32'b0, src, dst}`` and the
+source and destination prefix lengths in ``addr_len_a`` and ``addr_len_b``, its
+EtherType in ``sport`` and its PCP in ``dscp`` (see `Slot and TCAM contents`_).
 
 TCAM entry format
 ~~~~~~~~~~~~~~~~~
@@ -323,7 +376,9 @@ sits in word 2.
 Entry *e* matches key *K* when ``state`` is 2 and ``((L ^ lane_value) &
 lane_mask) == 0`` and ``((K.common ^ common_value) & common_mask) == 0``. The
 kind and lane rules follow the slots, with even and odd entries in place of even
-and odd slots. An IPv4 key compares kind 0 entries against lane 0. An IPv6 key
+and odd slots. An IPv4 key compares kind 0 entries against lane 0, and a MAC key
+compares kind 3 entries, even and odd, against lane 0. A key of profile 3
+matches no entry. An IPv6 key
 compares an even entry of kind 1 against lane 0 and an odd entry of kind 2
 against lane 1, and the pair (2\ *i*, 2\ *i*\ +1) matches when both entries
 match and carry the same rule number. A pair is a candidate at its even entry,
@@ -360,10 +415,10 @@ Field               Bits       Description
 ``permit``          0          1 permit, 0 deny
 =================== ========== ====================================================
 
-Each profile also has a default action and a fail-safe action, held in registers
-without a code and written with the write default command. After reset both are
-all zero (deny, nothing else) for both profiles, and all action table words are
-zero, which is a clean codeword.
+Each of the three profiles IPv4, IPv6 and MAC also has a default action and a
+fail-safe action, held in registers without a code and written with the write
+default command. After reset all six are all zero (deny, nothing else), and all
+action table words are zero, which is a clean codeword.
 
 Result forming
 ~~~~~~~~~~~~~~
@@ -374,6 +429,7 @@ Case                        Action carried                           ``hit`` ``r
 Hit, no error               Action table word at the winner's index  1       winner's rule  0
 Miss, no error              Default action of the key's profile      0       0              0
 Error                       Fail-safe action of the key's profile    0       0              1
+Key of profile 3            Fail-safe action of IPv4                 0       0              1
 =========================== ======================================== ======= ============== =======
 
 A lookup has an error when any slot that matches (see `ECC and errors`_) is
@@ -384,6 +440,19 @@ gives the result that it would give without the flipped bit, with ``error`` 0. `
 that policer ``policer_idx`` gives the frame, whichever action is carried
 (rule, default or fail-safe). A result with ``hit`` = 1 adds to the counters of
 its rule, and no other result touches a counter.
+
+Reserved profile
+~~~~~~~~~~~~~~~~
+
+A key of profile 3 probes no partition, and the kind rules let it match no slot
+and no TCAM entry, whatever raw writes have left there. It therefore has no
+candidate, reads no action word, records no ECC event and asks for no repair.
+Its result carries the IPv4 fail-safe action with ``error`` = 1, ``hit`` = 0,
+``rule`` = 0 and ``color`` = 0, because it is metered by no policer even when
+that action has ``policer_en`` = 1. It adds to no counter. Each such key
+increments RSVD_COUNT, which stops at 0xFFFFFFFF, and sets
+IRQ_STATUS.RESERVED_KEY, in the cycle in which its result enters the result
+FIFO.
 
 Host interface
 --------------
@@ -441,6 +510,7 @@ Offset           Name                         Access Reset        Description
 0x144 + 4i       CPL_DATA[i], i = 0 to 3      RO     0x00000000   Data of the head completion
 0x154            CPL_POP                      WO     ..           Pops the head completion
 0x158            WALK_STATUS                  RO     0x00000000   Directory and link walk position and passes
+0x15C            RSVD_COUNT                   RO     0x00000000   Keys of the reserved profile, saturating at 0xFFFFFFFF
 ================ ============================ ====== ============ ==========================================================
 
 All other offsets are unmapped. The reset value of STATUS shows INIT_BUSY, which
@@ -468,7 +538,8 @@ IRQ_STATUS     3       INIT_DONE     0      The initialization walk ended
 IRQ_STATUS     4       COUNTER_SAT   0      A hit set a counter saturation flag
 IRQ_STATUS     5       CORRECTED     0      A corrected event was recorded
 IRQ_STATUS     6       HARD_ERROR    0      A hard error was recorded
-IRQ_ENABLE     6:0     ENABLE        0      Enables, one per IRQ_STATUS bit
+IRQ_STATUS     7       RESERVED_KEY  0      A key of profile 3 was looked up
+IRQ_ENABLE     7:0     ENABLE        0      Enables, one per IRQ_STATUS bit
 ECC_STATUS     0       UNC_VALID     0      An uncorrectable event is recorded, write 1 to clear UNC_VALID and UNC_MORE
 ECC_STATUS     1       UNC_MORE      0      Further uncorrectable events were seen while UNC_VALID was 1
 ECC_STATUS     4:2     UNC_SOURCE    0      Source of the recorded uncorrectable event (see `Recording`_)
@@ -489,7 +560,8 @@ WALK_STATUS    31:16   PASSES        0      Completed passes of the walk over 8,
 TCAM_OCC       7:0     COUNT         0      0 to 128
 BANK_OCC       10:0    COUNT         0      0 to 1,024
 PART_CFG       0       ENABLE        0      Partition enabled
-PART_CFG       1       PROFILE       0      0 IPv4, 1 IPv6
+PART_CFG       1       PROFILE       0      Profile bit 0 (0 IPv4, 1 IPv6 with PROFILE_HI 0)
+PART_CFG       2       PROFILE_HI    0      Profile bit 1 (1 MAC with PROFILE 0)
 PART_POS       8:0     POS_EVEN      0      Gather position 2k
 PART_POS       24:16   POS_ODD       0      Gather position 2k+1
 CMD            7:0     OPCODE        ..     Command opcode
@@ -506,7 +578,7 @@ CPL_HEAD       31      VALID         0      A completion is present
 
 ``irq_o`` is ``|(IRQ_STATUS & IRQ_ENABLE)``, driven from a register, so it
 follows a change of either register one cycle later. Writing 1 to an IRQ_STATUS
-bit from 1 to 6 clears it, and writing 1 to bit 0 has no effect. When an event
+bit from 1 to 7 clears it, and writing 1 to bit 0 has no effect. When an event
 sets a bit in the cycle in which software clears it, the bit stays set. A write
 of RANGE_LIMIT with byte 0 enabled and ``pwdata[4:0]`` outside 1 to 16 gets
 PSLVERR and leaves the register unchanged. Bits 31:5 of the write are ignored.
@@ -605,9 +677,10 @@ Command           Word     Bits     Field
 ================= ======== ======== ==================================================================
 INSERT            ARG0     12:0     Rule number
 INSERT            ARG0     26:16    Action index
-INSERT            ARG0     31       Profile, 0 IPv4, 1 IPv6
-INSERT            ARG1-4   31:0     Source address, ARG1 = bits 31:0 (IPv4 uses ARG1 only)
-INSERT            ARG5-8   31:0     Destination address, ARG5 = bits 31:0 (IPv4 uses ARG5 only)
+INSERT            ARG0     31       Profile bit 0
+INSERT            ARG0     30       Profile bit 1, so ``{ARG0[30], ARG0[31]}`` is 0 IPv4, 1 IPv6, 2 MAC
+INSERT            ARG1-4   31:0     Source address, ARG1 = bits 31:0 (IPv4 uses ARG1, MAC ARG1 and ARG2[15:0])
+INSERT            ARG5-8   31:0     Destination address, ARG5 = bits 31:0 (IPv4 uses ARG5, MAC ARG5 and ARG6[15:0])
 INSERT            ARG9     7:0      Source prefix length
 INSERT            ARG9     15:8     Destination prefix length
 INSERT            ARG9     23:16    Protocol
@@ -642,18 +715,21 @@ WRITE_POLICER     ARG3     23:0     CBS
 WRITE_POLICER     ARG4     23:0     PBS
 SETUP_PARTITION   ARG0     1:0      Partition
 SETUP_PARTITION   ARG0     8        Enable
-SETUP_PARTITION   ARG0     9        Profile
+SETUP_PARTITION   ARG0     9        Profile bit 0
+SETUP_PARTITION   ARG0     10       Profile bit 1, so ``{ARG0[10], ARG0[9]}`` is 0 IPv4, 1 IPv6, 2 MAC
 SETUP_PARTITION   ARG1-8   8:0      ARG(1+k): gather position 2k
 SETUP_PARTITION   ARG1-8   24:16    ARG(1+k): gather position 2k+1
 WRITE_ACTION      ARG0     10:0     Action index
 WRITE_ACTION      ARG0     16       Raw mode
 WRITE_ACTION      ARG1     30:0     Action
 WRITE_ACTION      ARG2     6:0      Check bits, raw mode only
-WRITE_DEFAULT     ARG0     0        Profile
+WRITE_DEFAULT     ARG0     0        Profile bit 0
+WRITE_DEFAULT     ARG0     2        Profile bit 1, so ``{ARG0[2], ARG0[0]}`` is 0 IPv4, 1 IPv6, 2 MAC
 WRITE_DEFAULT     ARG0     1        0 default action, 1 fail-safe action
 WRITE_DEFAULT     ARG1     30:0     Action
-WRITE_DSCP_COLOR  ARG0     5:0      DSCP value
+WRITE_DSCP_COLOR  ARG0     5:0      DSCP value, or the PCP value in bits 2:0 when bit 16 is 1
 WRITE_DSCP_COLOR  ARG0     9:8      Pre-color: 1 green, 2 yellow, 3 red, 0 taken as green
+WRITE_DSCP_COLOR  ARG0     16       0 writes the DSCP map, 1 writes the PCP map
 RAW_SLOT_READ     ARG0     12:0     Slot address
 RAW_SLOT_READ     ARG0     17:16    Word, 0 to 2
 RAW_SLOT_WRITE    ARG0     12:0     Slot address
@@ -675,7 +751,7 @@ RAW_DIR_READ      ARG0     12:0     Rule number
 RAW_DIR_WRITE     ARG0     12:0     Rule number
 RAW_DIR_WRITE     ARG0     24       Raw mode
 RAW_DIR_WRITE     ARG1     31:0     Entry bits 31:0
-RAW_DIR_WRITE     ARG2     5:0      Entry bits 37:32
+RAW_DIR_WRITE     ARG2     6:0      Entry bits 38:32
 RAW_DIR_WRITE     ARG3     6:0      Check bits, raw mode only
 RAW_CNT_WRITE     ARG0     12:0     Rule number
 RAW_CNT_WRITE     ARG0     16       Raw mode
@@ -714,7 +790,7 @@ READ_POLICER      DONE                                                        da
 WRITE_POLICER     DONE, BAD_ARG
 SETUP_PARTITION   DONE, PART_NOT_EMPTY, BAD_ARG
 WRITE_ACTION      DONE
-WRITE_DEFAULT     DONE
+WRITE_DEFAULT     DONE, BAD_ARG
 WRITE_DSCP_COLOR  DONE
 RAW_SLOT_READ     DONE, BAD_ARG                                               The stored word, data0 = bits 31:0, and the flag of the slot's outcome
 RAW_SLOT_WRITE    DONE, BAD_ARG
@@ -722,7 +798,7 @@ RAW_TCAM_READ     DONE                                                        Th
 RAW_TCAM_WRITE    DONE
 RAW_RANGE_READ    DONE                                                        data0 = {high, low}, data1[1:0] field, data1[29:16] reference count
 RAW_RANGE_WRITE   DONE
-RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[5:0] = entry bits 37:32, data2[6:0] = check bits, as stored, and the flag of the entry's outcome
+RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[6:0] = entry bits 38:32, data2[6:0] = check bits, as stored, and the flag of the entry's outcome
 RAW_DIR_WRITE     DONE
 RAW_CNT_WRITE     DONE
 READ_ACTION       DONE                                                        data0[30:0] = the stored action, data1[6:0] = the stored check bits, and the flag of the word's outcome
@@ -739,9 +815,7 @@ The commands behave as follows. Insert, delete and modify action are described
 further in `Rule insertion`_, counters in `Counters`_ and policers in
 `Policers`_.
 
-* INSERT gets BAD_ARG when a prefix length is above 32 for IPv4 or above 128 for
-  IPv6, or when the low bound of the source port, destination port or frame
-  length range is above its high bound. It gets RULE_EXISTS when the rule number
+* INSERT gets BAD_ARG in the cases listed in `Checks`_. It gets RULE_EXISTS when the rule number
   is installed, and then NO_RANGE, TABLE_FULL or ECC from placement. Address
   bits below a prefix and value bits outside a mask are ignored.
 * DELETE clears all copies of the rule, including an uncorrectable copy, and
@@ -750,9 +824,13 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
   `Delete and modify action`_).
 * MODIFY_ACTION rewrites the action index in all copies of the rule, after the
   same checks.
-* SETUP_PARTITION gets BAD_ARG when any position is above 345, and
+* SETUP_PARTITION gets BAD_ARG when any position is above 345 or the profile is
+  3, and
   PART_NOT_EMPTY when either bank of the partition holds a slot whose state is
-  not 0. The new configuration takes effect for keys behind the operation.
+  not 0. The new configuration takes effect for keys behind the operation. A
+  change of profile alone is refused in the same way, because it is a change of
+  what the positions mean.
+* WRITE_DEFAULT gets BAD_ARG for profile 3.
 * WRITE_ACTION stores the action with its check bits computed, or in raw mode
   with the check bits of ARG2.
 * RAW_SLOT_READ and RAW_SLOT_WRITE get BAD_ARG for word 3. For word 2, data bits
@@ -768,7 +846,7 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
   writes to different words of one slot therefore leave both planted errors in
   place.
 * RAW_TCAM_WRITE ignores data bits above entry bit 463. The TCAM has no code.
-* RAW_DIR_WRITE stores the 38 entry bits with their check bits computed, or in
+* RAW_DIR_WRITE stores the 39 entry bits with their check bits computed, or in
   raw mode with the check bits of ARG3. RAW_LINK_WRITE does the same for the
   28-bit link word with the check bits of ARG2. A TCAM entry's link has no code:
   the raw mode and ARG2 are ignored, and its check bits read as 0 with neither
@@ -901,7 +979,7 @@ Word                         Data bits Check bits Stored word
 Rule slot                    302       10         The 320-bit slot, check bits in 319:310
 Action word                  31        7          ``{ecc[6:0], action[30:0]}``, 38 bits
 Copy link of a slot          28        7          ``{ecc[6:0], link[27:0]}``, 35 bits
-Directory entry              38        7          ``{ecc[6:0], entry[37:0]}``, 45 bits
+Directory entry              39        7          ``{ecc[6:0], entry[38:0]}``, 46 bits
 Counter packet word          65        8          ``{ecc[7:0], sat_packets, packets[63:0]}``
 Counter byte word            66        8          ``{ecc[7:0], error, sat_bytes, bytes[63:0]}``
 ============================ ========= ========== ===============================================
@@ -1234,10 +1312,12 @@ fractional bits)::
    last = T
 
 The sums are formed without overflow before the minimum, so Tc and Tp always
-fit 48 bits. In color-aware mode the pre-color is the DSCP map entry at the
-key's ``dscp`` field (the value received, not a remarked one). The map holds
-64 two-bit entries, written by WRITE_DSCP_COLOR, and 0 is taken as green.
-After reset all entries are 0. Keys on one policer are metered in S1 order, each
+fit 48 bits. In color-aware mode the pre-color of an IPv4 or IPv6 key is the
+DSCP map entry at the key's ``dscp`` field (the value received, not a remarked
+one). The pre-color of a MAC key is the PCP map entry at the key's ``pcp``
+field, and the ``dscp`` field of a MAC key is never read. The DSCP map holds 64
+and the PCP map 8 two-bit entries, both written by WRITE_DSCP_COLOR, and 0 is
+taken as green. After reset all entries are 0. Keys on one policer are metered in S1 order, each
 on the state left by the one before, so two keys on one policer back to back
 have *d* = 1 between them.
 
@@ -1272,9 +1352,21 @@ copy. The steps of an insert run in the order in which they are described here.
 Checks
 ~~~~~~
 
-An insert gets BAD_ARG when a prefix length is above 32 for IPv4 or above 128
-for IPv6, or when the low bound of the source port, destination port or frame
-length range is above its high bound. It then gets ECC, kind DIRECTORY, when
+An insert gets BAD_ARG when any of these holds:
+
+* The profile is 3.
+* A prefix length is above 32 for IPv4, above 128 for IPv6 or above 48 for MAC.
+* The low bound of the source port (EtherType for MAC), destination port or
+  frame length range is above its high bound.
+* A MAC rule names an IP-only field: any protocol (ARG9 bit 24) is 0, the
+  destination port range is not 0 to 65535, the TCP flag mask is not 0 or the
+  fragment mask is not 0.
+
+A MAC rule takes the argument words of an IPv4 rule. Its MAC addresses are
+bits 47:0 of the address words, its EtherType range sits in the source port
+words, its PCP is ``ARG12[2:0]`` and its PCP mask ``ARG12[10:8]``, and ARG12
+bits 5:3 and 13:11 are ignored. The values of the protocol, the TCP flags and
+the fragment bits are ignored, because their masks must be 0. An insert then gets ECC, kind DIRECTORY, when
 the directory entry of the rule number is uncorrectable, and RULE_EXISTS when the
 entry is not free. None of these changes anything.
 
@@ -1283,7 +1375,9 @@ Range expansion and checkers
 
 Each port range is expanded into its minimal set of prefixes, in ascending
 order of value. For example 0 to 65535 is one prefix of length 0, 1024 to 65535
-is 6 prefixes and 1 to 65534 is 30. Let *S* and *D* be the source and
+is 6 prefixes and 1 to 65534 is 30. The EtherType range of a MAC rule is
+expanded and moved to a checker as a source port range, and its destination
+port range is 0 to 65535. Let *S* and *D* be the source and
 destination prefix counts, and *R* the value of RANGE_LIMIT when the command
 starts.
 
@@ -1298,7 +1392,9 @@ starts.
 
 A range that needs a checker uses the lowest-numbered checker whose reference
 count is above 0 and below 16,383 and whose field, low and high bounds are
-equal to it, and increments that count. Otherwise it takes the lowest-numbered checker whose count is 0, which
+equal to it, and increments that count. An EtherType range takes field 1
+(``sport``), so it shares a checker with an equal source port range of an IP
+rule, and the count counts the rules of all profiles. Otherwise it takes the lowest-numbered checker whose count is 0, which
 is written with the range and count 1. The ranges are served in the order
 source port, destination port, frame length, so two new ranges of one rule take
 the two lowest free checkers in that order. When any range of the rule cannot
@@ -1322,15 +1418,21 @@ Positions                   Exact when
 Address lane bits           Within the prefix of the address in that lane bit (top bits). For IPv4,
                             lane 0 bits 63:32 hold the source and 31:0 the destination address, and
                             lane 0 bits 127:64 and all of lane 1 are exact 0. For IPv6, lane 0 holds
-                            the source and lane 1 the destination address.
+                            the source and lane 1 the destination address. For MAC, lane 0 bits
+                            95:48 hold the source and 47:0 the destination address, and lane 0
+                            bits 127:96 and all of lane 1 are exact 0.
 ``sport``, ``dport``        Within the combination's prefix length (top bits), with the prefix's bit
+                            (for MAC, ``sport`` holds the EtherType prefix and ``dport`` is wildcard)
 ``proto``, ``vlan``         The any bit is 0
 ``dscp``, ``tcp_flags``,    The mask bit of that position is 1
 ``in_port``, ``frag``
 ``range_hit[i]``            Checker *i* is one of the rule's checkers, and then the value is 1
 =========================== ============================================================================
 
-The value of an exact position is the rule's bit. For a partition, the rule's
+The value of an exact position is the rule's bit. A MAC rule's PCP and PCP
+mask take the places of ``dscp[2:0]`` and its mask, so ``dscp[5:3]`` is
+wildcard, as are the protocol, the TCP flags and the fragment bits. For a
+partition, the rule's
 wildcard count *w* of a combination is the number of the partition's 16
 positions that are wildcards.
 
@@ -1374,9 +1476,9 @@ match a key. When the walk met any error, the insert tries no further partition
 and no TCAM: it releases its checkers, frees its directory entry and completes
 with ECC, with the error chosen as in `Errors met by the engine`_.
 
-After that, the rule goes to the overflow TCAM, with one entry (IPv4) or one
-even and odd entry pair (IPv6) for each combination. An IPv4 rule takes the
-lowest-numbered empty entries and an IPv6 rule the lowest-numbered pairs whose
+After that, the rule goes to the overflow TCAM, with one entry (IPv4 and MAC)
+or one even and odd entry pair (IPv6) for each combination. An IPv4 or MAC rule
+takes the lowest-numbered empty entries and an IPv6 rule the lowest-numbered pairs whose
 two entries are empty, in combination order. An entry is empty when its state
 is 0. When the TCAM has too few, the insert completes with TABLE_FULL, and its
 checkers are released.
@@ -1385,18 +1487,18 @@ Placing a copy
 ~~~~~~~~~~~~~~
 
 A copy of partition *p* has two candidate buckets: A, bucket h0(*g*) of bank
-2\ *p*, and B, bucket h1(*g*) of bank 2\ *p*\ +1. An IPv4 copy needs one slot,
-and an IPv6 copy needs one slot pair (slots 0 and 1, or slots 2 and 3). A slot
+2\ *p*, and B, bucket h1(*g*) of bank 2\ *p*\ +1. An IPv4 or MAC copy needs one
+slot, and an IPv6 copy needs one slot pair (slots 0 and 1, or slots 2 and 3). A slot
 is *free* when its state is 0 and it is not uncorrectable. A bucket has *room* for a
-copy when it has a free slot (IPv4) or a pair of two free slots (IPv6), and its
+copy when it has a free slot (IPv4 and MAC) or a pair of two free slots (IPv6), and its
 *load* is the number of its slots that are not free.
 
 When A or B has room, the copy goes into the one with room and the lower load,
 A on a tie, at its lowest free slot or lowest free pair.
 
 Otherwise the engine relocates resident copies of other rules, or of the same
-rule, along a path of at most four moves. A *resident* is an IPv4 slot (kind 0)
-or an IPv6 pair (kind 1 in slot 0 or 2 and kind 2 in the slot after it, with
+rule, along a path of at most four moves. A *resident* is an IPv4 slot (kind 0),
+a MAC slot (kind 3) or an IPv6 pair (kind 1 in slot 0 or 2 and kind 2 in the slot after it, with
 the same rule number). Its state must be pending or valid in each slot and its
 no slot may be uncorrectable, or it cannot move. Each resident can move only to its
 *alternate* bucket, bucket ``alt_bucket`` of the other bank of the partition,
@@ -1474,32 +1576,36 @@ are computed over the slot's data bits. ``alt_bucket`` holds the index of the ca
 bucket that the copy did not take (h1 of the copy in bank 2\ *p*, h0 in bank
 2\ *p*\ +1).
 
-================================ ============================ =========================== ===========================
-Field                            IPv4 (kind 0)                IPv6 first half (kind 1)    IPv6 second half (kind 2)
-================================ ============================ =========================== ===========================
-``addr``                         ``{64'b0, src, dst}``        ``src``                     ``dst``
-``addr_len_a``                   source length                source length               destination length
-``addr_len_b``                   destination length           0                           0
-``sport``, ``sport_len``         combination's source prefix  as IPv4                     0, 0
-``dport``, ``dport_len``         combination's dest. prefix   as IPv4                     0, 0
-``proto``, ``proto_any``         rule                         rule                        0, 1
-``range_req``                    rule's checkers              rule's checkers             0
-``dscp`` to ``frag`` with masks  rule                         0 with mask 0               rule
-``vlan``, ``vlan_any``           rule                         0, 1                        rule
-``rule``, ``action``             rule                         rule                        rule
-================================ ============================ =========================== ===========================
+================================ ============================ =========================== =========================== ==============================
+Field                            IPv4 (kind 0)                IPv6 first half (kind 1)    IPv6 second half (kind 2)   MAC (kind 3)
+================================ ============================ =========================== =========================== ==============================
+``addr``                         ``{64'b0, src, dst}``        ``src``                     ``dst``                     ``{32'b0, src, dst}``
+``addr_len_a``                   source length                source length               destination length          source length
+``addr_len_b``                   destination length           0                           0                           destination length
+``sport``, ``sport_len``         combination's source prefix  as IPv4                     0, 0                        combination's EtherType prefix
+``dport``, ``dport_len``         combination's dest. prefix   as IPv4                     0, 0                        0, 0
+``proto``, ``proto_any``         rule                         rule                        0, 1                        0, 1
+``range_req``                    rule's checkers              rule's checkers             0                           rule's checkers
+``dscp``, ``dscp_mask``          rule                         0 with mask 0               rule                        ``{3'b0, PCP}``, ``{3'b0, PCP mask}``
+``tcp_flags``, ``frag``, masks   rule                         0 with mask 0               rule                        0 with mask 0
+``in_port``, ``in_port_mask``    rule                         0 with mask 0               rule                        rule
+``vlan``, ``vlan_any``           rule                         0, 1                        rule                        rule
+``rule``, ``action``             rule                         rule                        rule                        rule
+================================ ============================ =========================== =========================== ==============================
 
 A port on a checker is stored with length 0 and its ``range_req`` bit set. A
 value field whose any bit is 1 is stored as 0.
 
 A TCAM entry carries the same parts in value and mask form: ``lane_value`` and
 ``lane_mask`` hold the slot's address and the top bits given by its lengths
-(for IPv4, source length on bits 63:32 and destination length on bits 31:0),
+(for IPv4, source length on bits 63:32 and destination length on bits 31:0, for
+MAC on bits 95:48 and 47:0),
 ``common_value`` and ``common_mask`` hold the ports with their prefix masks, the
 protocol with mask 0xFF unless any, DSCP, TCP flags, ingress port and fragment
 bits with their masks, the VLAN with mask 0xFFF unless any, and in
 ``range_hit`` the rule's checkers as both value and mask. Each half of an IPv6
-pair carries the parts of the slot half of the same kind. Value bits outside
+pair carries the parts of the slot half of the same kind, and a MAC rule takes
+one entry of kind 3 for each combination, at any free entry. Value bits outside
 the mask are 0.
 
 Completing an insert
@@ -1584,7 +1690,7 @@ entry, and the copy's link word. The check fails at the first copy where:
 * the copy is not a copy of the rule (kind MISMATCH). A copy of the rule carries
   the rule's number and the state valid, and has kind 0 for an IPv4 rule, or
   kind 1 at its even slot or entry and kind 2, the same rule number and state
-  valid at the odd one after it for an IPv6 rule. These fields are compared as
+  valid at the odd one after it for an IPv6 rule, and kind 3 for a MAC rule. These fields are compared as
   corrected, or as stored in an uncorrectable slot. An address that is odd for an
   IPv6 rule, or that is not a TCAM entry when ``head`` is in the TCAM (and the
   reverse), is a mismatch too. So is a list of the wrong form: the copy at
@@ -1626,19 +1732,19 @@ because copies whose bits differ at the repeated positions serve no key.
 Rule directory
 ~~~~~~~~~~~~~~
 
-The engine keeps one directory entry (``fa_dir_entry_t``, 38 bits) per rule
+The engine keeps one directory entry (``fa_dir_entry_t``, 39 bits) per rule
 number, stored with its seven check bits, which the raw directory commands read
 and write.
 
 =================== ========== =========================================================
 Field               Bits       Description
 =================== ========== =========================================================
-``copies``          37:31      Number of copies (an IPv6 slot pair or TCAM pair is one)
-``len_range``       30:26      ``{valid, checker[3:0]}`` of the frame length range
-``dport_range``     25:21      ``{valid, checker[3:0]}`` of the destination port range
-``sport_range``     20:16      ``{valid, checker[3:0]}`` of the source port range
-``head``            15:2       ``{is_tcam, address[12:0]}`` of the first copy in the list
-``profile``         1          0 IPv4, 1 IPv6
+``copies``          38:32      Number of copies (an IPv6 slot pair or TCAM pair is one)
+``len_range``       31:27      ``{valid, checker[3:0]}`` of the frame length range
+``dport_range``     26:22      ``{valid, checker[3:0]}`` of the destination port range
+``sport_range``     21:17      ``{valid, checker[3:0]}`` of the source port or EtherType range
+``head``            16:3       ``{is_tcam, address[12:0]}`` of the first copy in the list
+``profile``         2:1        0 IPv4, 1 IPv6, 2 MAC
 ``used``            0          0 free, 1 installed or being installed
 =================== ========== =========================================================
 
@@ -1691,8 +1797,8 @@ After the release the initialization walk writes all tables to their empty
 state: 256 all-zero buckets in each bank, 2,048 all-zero action words, 8,192
 free directory entries, 8,192 all-zero slot link words, 128 all-zero TCAM
 entries, 8,192 zero counter pairs and 1,024 zero policers. Every word written is
-a clean codeword. The range checkers, partitions, default and fail-safe actions
-and the DSCP map are reset directly. The walk takes about 8,200 cycles.
+a clean codeword. The range checkers, partitions, default and fail-safe actions,
+the DSCP map and the PCP map are reset directly. The walk takes about 8,200 cycles.
 STATUS.INIT_BUSY is 1 until it ends, and then IRQ_STATUS.INIT_DONE is set.
 Until then ``key_ready_o`` stays low, the scrubber, the repairs and the
 directory and link walk do not run, and the engine starts no command. They
@@ -1724,6 +1830,10 @@ A read-and-clear in the same cycle as a hit on the rule         S1 order decides
 Two keys on one policer back to back                            The second is metered on the state left by the first, with *d* = 1.
 A policer write or read while keys use the policer              S1 order decides. Keys behind a write see full buckets.
 A DSCP map write while color-aware keys use the entry           S1 order decides. A key behind the write takes the new pre-color.
+A PCP map write while color-aware MAC keys use the entry        S1 order decides. A key behind the write takes the new pre-color. MAC keys never read the DSCP map, and IP keys never read the PCP map.
+A key of one profile over slots or entries of another kind      The kind rules decide, whatever raw writes have left there. Such a slot or entry never matches, so it gives no candidate, no error, no ECC event and no repair request. The scrubber still decodes every slot.
+One range checker shared by an IP port range and a MAC range    Both rules count in the checker's reference count, which deletes release in either order. The checker compares ``sport`` for IP keys and the EtherType for MAC keys, and a rule requires it only through ``range_req`` of its own slots or entries.
+A set up partition that changes only the profile                Refused with PART_NOT_EMPTY while either bank of the partition holds a slot that is not empty. When it is taken, keys behind the operation probe the partition by its new profile, and keys of the old profile no longer probe it.
 An error in a lookup and in a scrub in the same cycle           Cannot share a cycle, because each S1 slot holds one item. The first reported is recorded and the second sets MORE.
 A counter event in the same cycle as a lookup or walk event     Lookup first, then counter, then walk. The first is recorded when VALID is 0 and the others set MORE. The count grows by one for each.
 A repair request for a word that a command is changing          The engine runs one command or one repair at a time. The repair reads the word after the command and writes it only when it is still corrected.

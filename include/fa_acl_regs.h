@@ -39,6 +39,7 @@ extern "C" {
 #define FA_ACL_CPL_DATA(i)      (0x144u + 4u * (uint32_t)(i))
 #define FA_ACL_CPL_POP          0x154u
 #define FA_ACL_WALK_STATUS      0x158u
+#define FA_ACL_RSVD_COUNT       0x15Cu
 
 /* Geometry */
 #define FA_ACL_ID_VALUE         0x46410100u
@@ -103,7 +104,9 @@ extern "C" {
 #define FA_ACL_IRQ_CORRECTED_MASK       0x00000020u
 #define FA_ACL_IRQ_HARD_ERROR_SHIFT     6u
 #define FA_ACL_IRQ_HARD_ERROR_MASK      0x00000040u
-#define FA_ACL_IRQ_ALL_MASK             0x0000007Fu
+#define FA_ACL_IRQ_RESERVED_KEY_SHIFT   7u
+#define FA_ACL_IRQ_RESERVED_KEY_MASK    0x00000080u
+#define FA_ACL_IRQ_ALL_MASK             0x000000FFu
 
 /* ECC_STATUS, one record per class, RW1C on bits 0 and 8 */
 #define FA_ACL_ECC_UNC_VALID_SHIFT      0u
@@ -167,6 +170,8 @@ extern "C" {
 #define FA_ACL_PART_CFG_ENABLE_MASK     0x00000001u
 #define FA_ACL_PART_CFG_PROFILE_SHIFT   1u
 #define FA_ACL_PART_CFG_PROFILE_MASK    0x00000002u
+#define FA_ACL_PART_CFG_PROFILE_HI_SHIFT 2u
+#define FA_ACL_PART_CFG_PROFILE_HI_MASK 0x00000004u
 #define FA_ACL_PART_POS_EVEN_SHIFT      0u
 #define FA_ACL_PART_POS_EVEN_MASK       0x000001FFu
 #define FA_ACL_PART_POS_ODD_SHIFT       16u
@@ -246,6 +251,13 @@ extern "C" {
 /* INSERT arguments */
 #define FA_ACL_INS_PROFILE_SHIFT        31u
 #define FA_ACL_INS_PROFILE_MASK         0x80000000u
+#define FA_ACL_INS_PROFILE_HI_SHIFT     30u
+#define FA_ACL_INS_PROFILE_HI_MASK      0x40000000u
+#define FA_ACL_INS_MAC_MAX_LEN          48u
+#define FA_ACL_INS_PCP_SHIFT            0u
+#define FA_ACL_INS_PCP_MASK             0x00000007u
+#define FA_ACL_INS_PCP_MASK_SHIFT       8u
+#define FA_ACL_INS_PCP_MASK_MASK        0x00000700u
 #define FA_ACL_INS_SRC_ARG              1u
 #define FA_ACL_INS_DST_ARG              5u
 #define FA_ACL_INS_SRC_LEN_SHIFT        0u
@@ -309,6 +321,8 @@ extern "C" {
 #define FA_ACL_SETUP_ENABLE_MASK        0x00000100u
 #define FA_ACL_SETUP_PROFILE_SHIFT      9u
 #define FA_ACL_SETUP_PROFILE_MASK       0x00000200u
+#define FA_ACL_SETUP_PROFILE_HI_SHIFT   10u
+#define FA_ACL_SETUP_PROFILE_HI_MASK    0x00000400u
 
 /* WRITE_ACTION and READ_ACTION arguments */
 #define FA_ACL_WACT_INDEX_SHIFT         0u
@@ -325,12 +339,18 @@ extern "C" {
 #define FA_ACL_WDEF_PROFILE_MASK        0x00000001u
 #define FA_ACL_WDEF_FAIL_SAFE_SHIFT     1u
 #define FA_ACL_WDEF_FAIL_SAFE_MASK      0x00000002u
+#define FA_ACL_WDEF_PROFILE_HI_SHIFT    2u
+#define FA_ACL_WDEF_PROFILE_HI_MASK     0x00000004u
 
 /* WRITE_DSCP_COLOR arguments */
 #define FA_ACL_WDSCP_DSCP_SHIFT         0u
 #define FA_ACL_WDSCP_DSCP_MASK          0x0000003Fu
 #define FA_ACL_WDSCP_COLOR_SHIFT        8u
 #define FA_ACL_WDSCP_COLOR_MASK         0x00000300u
+#define FA_ACL_WDSCP_PCP_SHIFT          0u
+#define FA_ACL_WDSCP_PCP_MASK           0x00000007u
+#define FA_ACL_WDSCP_PCP_MAP_SHIFT      16u
+#define FA_ACL_WDSCP_PCP_MAP_MASK       0x00010000u
 
 /* Colors */
 #define FA_ACL_COLOR_NONE               0u
@@ -493,10 +513,17 @@ extern "C" {
 #define FA_ACL_SLOT_ADDR_LSB            0u
 #define FA_ACL_SLOT_ADDR_WIDTH          128u
 
+/* Key profiles */
+#define FA_ACL_PROFILE_IPV4             0u
+#define FA_ACL_PROFILE_IPV6             1u
+#define FA_ACL_PROFILE_MAC              2u
+#define FA_ACL_PROFILE_RESERVED         3u
+
 /* Slot kind and state */
 #define FA_ACL_KIND_IPV4                0u
 #define FA_ACL_KIND_IPV6_FIRST          1u
 #define FA_ACL_KIND_IPV6_SECOND         2u
+#define FA_ACL_KIND_MAC                 3u
 #define FA_ACL_STATE_EMPTY              0u
 #define FA_ACL_STATE_PENDING            1u
 #define FA_ACL_STATE_VALID              2u
@@ -525,27 +552,25 @@ extern "C" {
 #define FA_ACL_COMMON_RANGE_HIT_LSB     74u
 #define FA_ACL_GATHER_COMMON_BASE       256u
 
-/* Rule directory entry, 38 bits: bits 31:0 in the first word, 37:32 in the second, and the
+/* Rule directory entry, 39 bits: bits 31:0 in the first word, 38:32 in the second, and the
    seven check bits in the third (RAW_DIR_WRITE ARG1 to ARG3, RAW_DIR_READ data0 to data2) */
 #define FA_ACL_DIR_USED_SHIFT           0u
 #define FA_ACL_DIR_USED_MASK            0x00000001u
 #define FA_ACL_DIR_PROFILE_SHIFT        1u
-#define FA_ACL_DIR_PROFILE_MASK         0x00000002u
-#define FA_ACL_DIR_HEAD_SHIFT           2u
-#define FA_ACL_DIR_HEAD_MASK            0x0000FFFCu
-#define FA_ACL_DIR_SPORT_RANGE_SHIFT    16u
-#define FA_ACL_DIR_SPORT_RANGE_MASK     0x001F0000u
-#define FA_ACL_DIR_DPORT_RANGE_SHIFT    21u
-#define FA_ACL_DIR_DPORT_RANGE_MASK     0x03E00000u
-#define FA_ACL_DIR_LEN_RANGE_SHIFT      26u
-#define FA_ACL_DIR_LEN_RANGE_MASK       0x7C000000u
-#define FA_ACL_DIR_COPIES_LSB           31u
+#define FA_ACL_DIR_PROFILE_MASK         0x00000006u
+#define FA_ACL_DIR_HEAD_SHIFT           3u
+#define FA_ACL_DIR_HEAD_MASK            0x0001FFF8u
+#define FA_ACL_DIR_SPORT_RANGE_SHIFT    17u
+#define FA_ACL_DIR_SPORT_RANGE_MASK     0x003E0000u
+#define FA_ACL_DIR_DPORT_RANGE_SHIFT    22u
+#define FA_ACL_DIR_DPORT_RANGE_MASK     0x07C00000u
+#define FA_ACL_DIR_LEN_RANGE_SHIFT      27u
+#define FA_ACL_DIR_LEN_RANGE_MASK       0xF8000000u
+#define FA_ACL_DIR_COPIES_LSB           32u
 #define FA_ACL_DIR_COPIES_WIDTH         7u
-#define FA_ACL_DIR_COPIES_LO_SHIFT      31u
-#define FA_ACL_DIR_COPIES_LO_MASK       0x80000000u
 #define FA_ACL_DIR_COPIES_HI_SHIFT      0u
-#define FA_ACL_DIR_COPIES_HI_MASK       0x0000003Fu
-#define FA_ACL_DIR_HIGH_MASK            0x0000003Fu
+#define FA_ACL_DIR_COPIES_HI_MASK       0x0000007Fu
+#define FA_ACL_DIR_HIGH_MASK            0x0000007Fu
 #define FA_ACL_DIR_CHECK_BITS           7u
 #define FA_ACL_DIR_CHECK_MASK           0x0000007Fu
 #define FA_ACL_DIR_HEAD_IS_TCAM         0x2000u
@@ -584,8 +609,8 @@ extern "C" {
 /* Get the copy count of a directory entry from its two data words */
 static inline uint32_t fa_acl_dir_copies(uint32_t low, uint32_t high)
 {
-  return FA_ACL_GET(low, FA_ACL_DIR_COPIES_LO_SHIFT, FA_ACL_DIR_COPIES_LO_MASK) |
-         (FA_ACL_GET(high, FA_ACL_DIR_COPIES_HI_SHIFT, FA_ACL_DIR_COPIES_HI_MASK) << 1);
+  (void)low;
+  return FA_ACL_GET(high, FA_ACL_DIR_COPIES_HI_SHIFT, FA_ACL_DIR_COPIES_HI_MASK);
 }
 
 #ifdef __cplusplus

@@ -71,13 +71,13 @@ localparam logic [27:0][6:0] EccLinkColumns = {
   7'h1C, 7'h43, 7'h38, 7'h07
 };
 
-// Directory entry, 38 data bits, 7 check bits
-localparam logic [37:0][6:0] EccDirColumns = {
-  7'h79, 7'h67, 7'h1F, 7'h32, 7'h49, 7'h64, 7'h19, 7'h26,
-  7'h54, 7'h4A, 7'h29, 7'h15, 7'h52, 7'h2A, 7'h25, 7'h4C,
-  7'h13, 7'h68, 7'h16, 7'h51, 7'h2C, 7'h23, 7'h58, 7'h46,
-  7'h31, 7'h0D, 7'h62, 7'h1A, 7'h45, 7'h34, 7'h0B, 7'h70,
-  7'h0E, 7'h61, 7'h1C, 7'h43, 7'h38, 7'h07
+// Directory entry, 39 data bits, 7 check bits
+localparam logic [38:0][6:0] EccDirColumns = {
+  7'h3E, 7'h79, 7'h67, 7'h1F, 7'h32, 7'h49, 7'h64, 7'h19,
+  7'h26, 7'h54, 7'h4A, 7'h29, 7'h15, 7'h52, 7'h2A, 7'h25,
+  7'h4C, 7'h13, 7'h68, 7'h16, 7'h51, 7'h2C, 7'h23, 7'h58,
+  7'h46, 7'h31, 7'h0D, 7'h62, 7'h1A, 7'h45, 7'h34, 7'h0B,
+  7'h70, 7'h0E, 7'h61, 7'h1C, 7'h43, 7'h38, 7'h07
 };
 
 // Counter packet word, 65 data bits, 8 check bits

@@ -44,6 +44,10 @@ package fa_pkg;
   localparam int unsigned InPortW = 6;
   localparam int unsigned FragW = 2;
   localparam int unsigned FrameLenW = 14;
+  localparam int unsigned EtherTypeW = 16;
+  localparam int unsigned PcpW = 3;
+  localparam int unsigned MacW = 48;
+  localparam int unsigned MacPrefixMax = 48;
   localparam int unsigned CommonW = 90;
   localparam int unsigned GatherSpaceW = 2 * LaneW + CommonW;
 
@@ -68,7 +72,7 @@ package fa_pkg;
   localparam int unsigned ActionCheckW = 7;
   localparam int unsigned LinkDataW = 28;
   localparam int unsigned LinkCheckW = 7;
-  localparam int unsigned DirDataW = 38;
+  localparam int unsigned DirDataW = 39;
   localparam int unsigned DirCheckW = 7;
   localparam int unsigned CntPacketDataW = 65;
   localparam int unsigned CntByteDataW = 66;
@@ -89,14 +93,20 @@ package fa_pkg;
     return (a > b) ? a : b;
   endfunction
 
-  typedef enum logic {
-    PROFILE_IPV4 = 1'b0,
-    PROFILE_IPV6 = 1'b1
+  typedef enum logic [1:0] {
+    PROFILE_IPV4     = 2'd0,
+    PROFILE_IPV6     = 2'd1,
+    PROFILE_MAC      = 2'd2,
+    PROFILE_RESERVED = 2'd3
   } fa_profile_e;
 
-  // Parsed header from the parser
+  localparam int unsigned NumProfiles = 3;
+
+  // Parsed header from the parser. A MAC key carries its addresses in bits 47:0.
   typedef struct packed {
     fa_profile_e          profile;
+    logic [EtherTypeW-1:0] ethertype;
+    logic [PcpW-1:0]      pcp;
     logic [AddrW-1:0]     src_addr;
     logic [AddrW-1:0]     dst_addr;
     logic [PortW-1:0]     sport;
@@ -110,7 +120,8 @@ package fa_pkg;
     logic [FrameLenW-1:0] frame_len;
   } fa_key_t;
 
-  // Common lane of the lookup key, sport in bits 15:0
+  // Common lane of the lookup key, sport in bits 15:0. A MAC key carries its EtherType in
+  // sport and its PCP in dscp[2:0].
   typedef struct packed {
     logic [NumRanges-1:0] range_hit;
     logic [FragW-1:0]     frag;
@@ -143,7 +154,7 @@ package fa_pkg;
     KIND_IPV4        = 2'd0,
     KIND_IPV6_FIRST  = 2'd1,
     KIND_IPV6_SECOND = 2'd2,
-    KIND_BAD         = 2'd3
+    KIND_MAC         = 2'd3
   } fa_slot_kind_e;
 
   // One rule slot, 320 bits, read and written as three 128-bit words
@@ -640,10 +651,12 @@ package fa_pkg;
     POL_MAP   = 3'd4
   } fa_pol_op_e;
 
+  // A meter takes its pre-color from the PCP map when pcp_map is set, and so does a map write
   typedef struct packed {
     fa_pol_op_e             op;
     logic [PolicerIdxW-1:0] index;
     logic [FrameLenW-1:0]   frame_len;
+    logic                   pcp_map;
     logic [DscpW-1:0]       dscp;
     fa_color_e              color;
   } fa_pol_req_t;

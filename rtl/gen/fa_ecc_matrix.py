@@ -17,7 +17,7 @@ CODES = [
     ("Slot", "Rule slot", 302, 10),
     ("Action", "Action word", 31, 7),
     ("Link", "Copy link", 28, 7),
-    ("Dir", "Directory entry", 38, 7),
+    ("Dir", "Directory entry", 39, 7),
     ("CntPacket", "Counter packet word", 65, 8),
     ("CntByte", "Counter byte word", 66, 8),
 ]
