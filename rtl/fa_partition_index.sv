@@ -53,7 +53,9 @@ module fa_partition_index
       assign gathered[j] = gather_space[cfg_q[p].pos[j]];
     end
 
-    assign probed = key_valid_i && cfg_q[p].enable && (cfg_q[p].profile == profile_i);
+    // Probe no partition for the reserved profile, whatever a partition holds
+    assign probed = key_valid_i && cfg_q[p].enable && (cfg_q[p].profile == profile_i)
+        && (profile_i != PROFILE_RESERVED);
 
     // Hash into the partition's two banks
     assign probe_o[2*p] = probed;
@@ -76,6 +78,7 @@ module fa_partition_index
   assign cfg_o = cfg_q;
 
   `FA_ASSERT(ProbeOnlyKeysA, (probe_o != '0) |-> key_valid_i, clk_i, rst_ni)
+  `FA_ASSERT(ReservedNoProbeA, (profile_i == PROFILE_RESERVED) |-> (probe_o == '0), clk_i, rst_ni)
   `FA_ASSERT(NoProbeDuringWriteA, write_i |-> (probe_o == '0), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ProbeKnownA, probe_o, clk_i, rst_ni)
 
