@@ -175,16 +175,16 @@ module fa_tcam
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       logic [LaneW-1:0] lane;
-      fa_slot_kind_e    want_kind;
+      logic             kind_ok;
       lane = (is_ipv6 && e % 2 == 1) ? s3_pipe_i.key.lane1 : s3_pipe_i.key.lane0;
-      if (!is_ipv6) begin
-        want_kind = KIND_IPV4;
-      end else if (e % 2 == 0) begin
-        want_kind = KIND_IPV6_FIRST;
-      end else begin
-        want_kind = KIND_IPV6_SECOND;
-      end
-      own_match[e] = entry[e].state == SLOT_VALID && entry[e].kind == want_kind &&
+      unique case (s3_pipe_i.key.profile)
+        PROFILE_IPV4: kind_ok = entry[e].kind == KIND_IPV4;
+        PROFILE_IPV6:
+        kind_ok = entry[e].kind == ((e % 2 == 0) ? KIND_IPV6_FIRST : KIND_IPV6_SECOND);
+        PROFILE_MAC: kind_ok = entry[e].kind == KIND_MAC;
+        default: kind_ok = 1'b0;
+      endcase
+      own_match[e] = entry[e].state == SLOT_VALID && kind_ok &&
           ((lane ^ entry[e].lane_value) & entry[e].lane_mask) == '0 &&
           ((s3_pipe_i.key.common ^ entry[e].common_value) & entry[e].common_mask) == '0;
     end
@@ -311,5 +311,25 @@ module fa_tcam
   `FA_ASSERT(ReadOneWord, is_read |-> $onehot(read_mask), clk_i, rst_ni)
   `FA_ASSERT(ReadDataFollows, rd_valid_q |-> !$isunknown(rdata_q), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(HitKnown, hit_q, clk_i, rst_ni)
+
+  // Kind rules of the four profiles
+`ifndef SYNTHESIS
+  logic                  is_mac;
+  logic [NumEntries-1:0] mac_entry;
+
+  assign is_mac = s3_pipe_i.key.profile == PROFILE_MAC;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      mac_entry[e] = entry[e].kind == KIND_MAC;
+    end
+  end
+
+  `FA_ASSERT(ReservedNoHit, is_key && s3_pipe_i.key.profile == PROFILE_RESERVED |-> hit_d == '0,
+             clk_i, rst_ni)
+  `FA_ASSERT(MacKeyHitsMacKind, is_key && is_mac |-> (hit_d & ~mac_entry) == '0, clk_i, rst_ni)
+  `FA_ASSERT(IpKeyMissesMacKind, is_key && !is_mac |-> (hit_d & mac_entry) == '0, clk_i, rst_ni)
+  `FA_COVER(MacEntryHit, is_key && is_mac && hit_d != '0, clk_i, rst_ni)
+`endif
 
 endmodule
