@@ -53,6 +53,8 @@ module fa_lookup_front
   fa_key_t s1_key;
   fa_lkey_t s1_lkey;
   logic [NumRanges-1:0] s1_range_hit;
+  logic [PortW-1:0] s1_range_sport;
+  logic [PortW-1:0] s1_range_dport;
   logic s1_range_write;
 
   // S2 signals
@@ -70,6 +72,7 @@ module fa_lookup_front
   fa_stage_kind_e s3_kind_q;
   fa_op_t s3_op_q;
   fa_lkey_t s3_lkey_q;
+  logic s3_is_key;
   logic s3_ipv6_key;
   logic s3_scrub;
   logic s3_bank_read;
@@ -83,6 +86,8 @@ module fa_lookup_front
   fa_slot_t s4_slot_q[Slots];
   fa_ecc_status_e s4_status_q[Slots];
   logic s4_ipv6_key_q;
+  // Keys only, other items carry IPv4
+  fa_profile_e s4_profile_q;
   logic s4_scrub_q;
   logic s4_bank_read_q;
   logic [Banks-1:0] s4_probed_q;
@@ -137,8 +142,8 @@ module fa_lookup_front
       .write_i    (s1_range_write),
       .index_i    (s1_op.index[RangeIdxW-1:0]),
       .cfg_i      (op_wdata_i[$bits(fa_range_cfg_t)-1:0]),
-      .sport_i    (s1_key.sport),
-      .dport_i    (s1_key.dport),
+      .sport_i    (s1_range_sport),
+      .dport_i    (s1_range_dport),
       .frame_len_i(s1_key.frame_len),
       .range_hit_o(s1_range_hit),
       .cfg_o      (range_cfg_o)
@@ -149,6 +154,8 @@ module fa_lookup_front
       .rst_ni     (rst_ni),
       .key_i      (s1_key),
       .range_hit_i(s1_range_hit),
+      .sport_o    (s1_range_sport),
+      .dport_o    (s1_range_dport),
       .lkey_o     (s1_lkey)
   );
 
@@ -239,7 +246,8 @@ module fa_lookup_front
   assign bank_rd_valid_o = s3_bank_read;
   assign bank_rdata_o = s3_bank_rdata;
 
-  assign s3_ipv6_key = (s3_kind_q == SLOT_IS_KEY) && (s3_lkey_q.profile == PROFILE_IPV6);
+  assign s3_is_key = s3_kind_q == SLOT_IS_KEY;
+  assign s3_ipv6_key = s3_is_key && (s3_lkey_q.profile == PROFILE_IPV6);
   assign s3_odd_lane = s3_ipv6_key ? s3_lkey_q.lane1 : s3_lkey_q.lane0;
   assign s3_scrub = (s3_kind_q == SLOT_IS_OP) && (s3_op_q.kind == OP_SCRUB);
 
@@ -271,11 +279,13 @@ module fa_lookup_front
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_ipv6_key_q  <= 1'b0;
+      s4_profile_q   <= PROFILE_IPV4;
       s4_scrub_q     <= 1'b0;
       s4_bank_read_q <= 1'b0;
       s4_probed_q    <= '0;
     end else begin
       s4_ipv6_key_q  <= s3_ipv6_key;
+      s4_profile_q   <= s3_is_key ? s3_lkey_q.profile : PROFILE_IPV4;
       s4_scrub_q     <= s3_scrub;
       s4_bank_read_q <= s3_bank_read;
       s4_probed_q    <= s3_probed;
@@ -314,7 +324,7 @@ module fa_lookup_front
           .slot_i    (s4_slot_q[Index]),
           .lane_i    (OddSlot ? s4_odd_lane_q : s4_even_lane_q),
           .common_i  (s4_common_q),
-          .ipv6_key_i(s4_ipv6_key_q),
+          .profile_i (s4_profile_q),
           .probed_i  (s4_probed_q[b]),
           .status_i  (s4_status_q[Index]),
           .match_o   (s5_match[Index]),
@@ -419,6 +429,9 @@ module fa_lookup_front
   `FA_ASSERT(ScrubNoCandA, s5_scrub_q |=> (cand_valid_q == '0), clk_i, rst_ni)
   `FA_ASSERT(Ipv6FlagFromKeyA, s5_ipv6_key_q |-> $past(s3_ipv6_key, 2), clk_i, rst_ni)
   `FA_ASSERT(ScrubNotKeyA, !(s4_scrub_q && s4_ipv6_key_q), clk_i, rst_ni)
+  `FA_ASSERT(ReservedNoCandA, $past(s4_profile_q == PROFILE_RESERVED, 2) |->
+             (cand_valid_q == '0) && (cor_q == '0) && (unc_q == '0), clk_i, rst_ni)
+  `FA_ASSERT(ProfileFollowsKeyA, s4_ipv6_key_q == (s4_profile_q == PROFILE_IPV6), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnownA, s3_kind_q, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(CandValidKnownA, {cand_valid_q, cor_q, unc_q}, clk_i, rst_ni)
 
@@ -430,5 +443,22 @@ module fa_lookup_front
   `FA_COVER(Ipv6EvenHalfCorrectedC, s5_ipv6_key_q && ((s5_cor & ~OddSlots) != '0), clk_i, rst_ni)
   `FA_COVER(Ipv6OddHalfCorrectedC, s5_ipv6_key_q && ((s5_cor & OddSlots) != '0), clk_i, rst_ni)
   `FA_COVER(Ipv6HalfUncorrectableC, s5_ipv6_key_q && (s5_unc != '0), clk_i, rst_ni)
+
+  // MAC matches and reserved keys
+`ifndef SYNTHESIS
+  logic s5_mac_key_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_mac_key_q <= 1'b0;
+    end else begin
+      s5_mac_key_q <= s4_profile_q == PROFILE_MAC;
+    end
+  end
+
+  `FA_COVER(MacEvenSlotMatchC, s5_mac_key_q && ((s5_cand_valid & ~OddSlots) != '0), clk_i, rst_ni)
+  `FA_COVER(MacOddSlotMatchC, s5_mac_key_q && ((s5_cand_valid & OddSlots) != '0), clk_i, rst_ni)
+  `FA_COVER(ReservedKeyInS4C, s4_profile_q == PROFILE_RESERVED, clk_i, rst_ni)
+`endif
 
 endmodule

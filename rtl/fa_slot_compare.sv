@@ -12,7 +12,7 @@ module fa_slot_compare
     input  fa_slot_t                        slot_i,
     input  logic           [     LaneW-1:0] lane_i,
     input  fa_common_t                      common_i,
-    input  logic                            ipv6_key_i,
+    input  fa_profile_e                     profile_i,
     input  logic                            probed_i,
     input  fa_ecc_status_e                  status_i,
     output logic                            match_o,
@@ -40,6 +40,14 @@ module fa_slot_compare
     return mask;
   endfunction
 
+  function automatic logic [MacW-1:0] mac_mask(logic [7:0] len);
+    logic [MacW-1:0] mask;
+    for (int unsigned i = 0; i < MacW; i++) begin
+      mask[i] = 32'(len) >= (MacW - i);
+    end
+    return mask;
+  endfunction
+
   function automatic logic [PortW-1:0] port_mask(logic [4:0] len);
     logic [PortW-1:0] mask;
     for (int unsigned i = 0; i < PortW; i++) begin
@@ -48,14 +56,17 @@ module fa_slot_compare
     return mask;
   endfunction
 
-  fa_slot_kind_e wanted_kind;
+  logic kind_ok;
   logic [LaneW-1:0] addr_diff;
   logic [V4AddrW-1:0] v4_high_mask;
   logic [V4AddrW-1:0] v4_low_mask;
   logic [PortW-1:0] sport_mask;
   logic [PortW-1:0] dport_mask;
+  logic [MacW-1:0] mac_high_mask;
+  logic [MacW-1:0] mac_low_mask;
   logic v4_addr_ok;
   logic v6_addr_ok;
+  logic mac_addr_ok;
   logic gate_d;
   logic addr_ok_d;
   logic port_ok_d;
@@ -71,16 +82,15 @@ module fa_slot_compare
 
   // Check state and kind against the key
   always_comb begin
-    if (!ipv6_key_i) begin
-      wanted_kind = KIND_IPV4;
-    end else if (OddSlot) begin
-      wanted_kind = KIND_IPV6_SECOND;
-    end else begin
-      wanted_kind = KIND_IPV6_FIRST;
-    end
+    unique case (profile_i)
+      PROFILE_IPV4: kind_ok = slot_i.kind == KIND_IPV4;
+      PROFILE_IPV6: kind_ok = slot_i.kind == (OddSlot ? KIND_IPV6_SECOND : KIND_IPV6_FIRST);
+      PROFILE_MAC: kind_ok = slot_i.kind == KIND_MAC;
+      default: kind_ok = 1'b0;
+    endcase
   end
 
-  assign gate_d = probed_i && (slot_i.state == SLOT_VALID) && (slot_i.kind == wanted_kind);
+  assign gate_d = probed_i && (slot_i.state == SLOT_VALID) && kind_ok;
 
   // Compare the address prefixes
   assign addr_diff = lane_i ^ slot_i.addr;
@@ -89,7 +99,20 @@ module fa_slot_compare
   assign v4_addr_ok = ((addr_diff[2*V4AddrW-1:V4AddrW] & v4_high_mask) == '0)
       && ((addr_diff[V4AddrW-1:0] & v4_low_mask) == '0);
   assign v6_addr_ok = (addr_diff & lane_mask(slot_i.addr_len_a)) == '0;
-  assign addr_ok_d = (slot_i.kind == KIND_IPV4) ? v4_addr_ok : v6_addr_ok;
+
+  // Compare two 48-bit prefixes in the MAC mode, where a longer length acts as 48
+  assign mac_high_mask = mac_mask(slot_i.addr_len_a);
+  assign mac_low_mask = mac_mask(8'(slot_i.addr_len_b));
+  assign mac_addr_ok = ((addr_diff[2*MacW-1:MacW] & mac_high_mask) == '0)
+      && ((addr_diff[MacW-1:0] & mac_low_mask) == '0);
+
+  always_comb begin
+    unique case (slot_i.kind)
+      KIND_IPV4: addr_ok_d = v4_addr_ok;
+      KIND_MAC: addr_ok_d = mac_addr_ok;
+      default: addr_ok_d = v6_addr_ok;
+    endcase
+  end
 
   // Compare the port prefixes
   assign sport_mask = port_mask(slot_i.sport_len);
@@ -140,5 +163,14 @@ module fa_slot_compare
                                                      rule_q}), clk_i, rst_ni)
   `FA_ASSERT(StatusInRangeA, gate_q |-> status_q != fa_ecc_status_e'(2'd3), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(GateKnownA, gate_q, clk_i, rst_ni)
+
+  // Kind rules of the four profiles
+  `FA_ASSERT(ReservedNoMatchA, match_o |-> ($past(profile_i) != PROFILE_RESERVED), clk_i, rst_ni)
+  `FA_ASSERT(MacKeyMacKindA,
+             match_o && ($past(profile_i) == PROFILE_MAC) |-> ($past(slot_i.kind) == KIND_MAC),
+             clk_i, rst_ni)
+  `FA_ASSERT(IpKeyNoMacKindA,
+             match_o && ($past(profile_i) != PROFILE_MAC) |-> ($past(slot_i.kind) != KIND_MAC),
+             clk_i, rst_ni)
 
 endmodule
