@@ -153,15 +153,19 @@ Stage   Units                            Work
 ======= ================================ =====================================================================
 S1      ``fa_slot_arbiter``              Selects the item for S1
 S1      ``fa_range_check``               Compares the selected field of each checker with its bounds
-S1      ``fa_key_builder``               Places the addresses in lanes 0 and 1 and fills the common lane
+S1      ``fa_key_builder``               Places the addresses in lanes 0 and 1, fills the common lane and
+                                         selects the ports that the range checkers compare
 S2      ``fa_partition_index``           Gathers 16 bits per partition and hashes them to two bucket indices
+                                         for the partitions of the key's profile
 S2      ``fa_rule_bank``                 Drives the macro address for a probe, a read, a scrub read, a write
                                          or an init step
 S3      ``fa_lookup_front``              Returns the stored buckets to the engine, decodes all 32 slots on the
                                          macro outputs and registers the corrected slots and their outcomes
-S3      ``fa_tcam``                      Compares all 128 entries and pairs IPv6 entries on the even entry
-S4      ``fa_slot_compare``              Gates on state and kind, compares address, ports and small fields of
-                                         the corrected slot, and registers these partial results
+S3      ``fa_tcam``                      Compares all 128 entries of the key's kinds and pairs IPv6 entries on
+                                         the even entry
+S4      ``fa_slot_compare``              Gates on state and kind, compares address (IPv4, IPv6 or MAC mode),
+                                         ports and small fields of the corrected slot, and registers these
+                                         partial results
 S4      ``fa_lookup_front``              Returns the decoded buckets to the engine
 S4      ``fa_tcam``                      Takes the minimum of each group of four entries
 S5      ``fa_slot_compare``              Combines the partial results
@@ -186,6 +190,35 @@ S9-S15  ``fa_counter``                   Counts the hit of the result in S9, off
 c21     ``fa_result_fifo``               ``result_valid_o`` for the key accepted in c0
 ======= ================================ =====================================================================
 
+A MAC key is laid onto the lanes of an IPv4 key. The key builder places
+``{32'b0, src_addr[47:0], dst_addr[47:0]}`` in lane 0 and zero in lane 1,
+puts the EtherType in ``sport`` and the PCP in ``dscp[2:0]`` and clears the other
+IP fields of the common lane. A key of the reserved profile 3 gets zero lanes.
+The range checkers take ``sport`` and ``dport`` from the builder's port select
+rather than from ``key_i``, so a checker on ``sport`` compares the EtherType of a
+MAC key. This select is the only logic that the MAC profile adds ahead of the
+range compares in S1.
+
+The kind rules decide which slots and TCAM entries a key can match:
+
+============ ======================================================== =================
+Key profile  Slot and TCAM kinds compared                              Lane
+============ ======================================================== =================
+IPv4 (0)     Kind 0 in every slot and entry                           0
+IPv6 (1)     Kind 1 in even and kind 2 in odd slots and entries       0 even, 1 odd
+MAC (2)      Kind 3 in every slot and entry                           0
+Reserved (3) None                                                     None
+============ ======================================================== =================
+
+``fa_partition_index`` probes no partition for profile 3, whatever profile a
+partition holds, and the kind rules give such a key no candidate even where a
+raw write has left a valid slot or entry of any kind. It therefore reads no
+action word and raises no ECC event. In the MAC mode ``fa_slot_compare``
+compares ``L[95:48]`` with the top ``addr_len_a`` bits of ``addr[95:48]`` and
+``L[47:0]`` with the top ``addr_len_b`` bits of ``addr[47:0]``, a length above
+48 acting as 48. The mode is selected by the slot kind after the three address
+compares, so the S4 path grows by one select.
+
 The latency is 21 cycles, one more than a compare on the macro outputs would
 need, because the syndrome of a 312-bit slot leaves no room for a compare in the
 cycle of the macro read. The decode stage registers the 32 corrected slots with
@@ -206,7 +239,10 @@ gives the tie order of the interface specification ("Merge and priority").
 ``fa_lookup_front`` asserts that the decoded bank return follows the stored one
 by exactly one cycle, that the outcomes of a scrub read and of an engine read
 are known, that an IPv6 key leaves no candidate on an odd slot and that a scrub
-read leaves no candidate at all. ``fa_merge`` asserts that a MORE bit is set
+read leaves no candidate at all. It and ``fa_slot_compare`` and ``fa_tcam``
+also assert the kind rules: a key of profile 3 has no candidate and no slot
+outcome, a MAC key matches only kind 3, and an IP key never matches kind 3.
+``fa_merge`` asserts that a MORE bit is set
 only with its class, that the bank mask of the bucket post is set exactly with
 a corrected event and that a lookup posts at most one bank. ``fa_action_table``
 asserts that a fix post always comes with a corrected event, that a result
@@ -214,8 +250,9 @@ with the error flag has ``hit`` clear, and that events come only from a lookup
 or a scrub read. The cover points of the lookup path count a corrected
 and an uncorrectable slot for a lookup and for a scrub read, a corrected even
 and odd IPv6 half and an uncorrectable IPv6 half, a corrected and an
-uncorrectable action word for a lookup and for a scrub read, and a slot error
-that meets an uncorrectable action word.
+uncorrectable action word for a lookup and for a scrub read, a slot error
+that meets an uncorrectable action word, a MAC match in an even slot, in an odd
+slot and in the TCAM, and a key of profile 3 in S4.
 
 Operations and where they write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
