@@ -8,6 +8,7 @@ module fa_key_builder
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  fa_key_t                  key_i,
+    input  logic                     mac_key_i,
     input  logic     [NumRanges-1:0] range_hit_i,
     output logic     [    PortW-1:0] sport_o,
     output logic     [    PortW-1:0] dport_o,
@@ -16,15 +17,14 @@ module fa_key_builder
 
   localparam int unsigned V4AddrW = 32;
 
-  logic mac_key;
   logic [PortW-1:0] sport;
   logic [PortW-1:0] dport;
 
-  assign mac_key = key_i.profile == PROFILE_MAC;
-
-  // Select the ports ahead of the range checkers, which compare the built lane
-  assign sport = mac_key ? key_i.ethertype : key_i.sport;
-  assign dport = mac_key ? '0 : key_i.dport;
+  // Select the ports ahead of the range checkers, which compare the built lane.
+  // The select comes from a copy of the MAC flag, because the profile register
+  // also drives every lane select and its load would slow the range compare.
+  assign sport   = mac_key_i ? key_i.ethertype : key_i.sport;
+  assign dport   = mac_key_i ? '0 : key_i.dport;
   assign sport_o = sport;
   assign dport_o = dport;
 
@@ -57,7 +57,7 @@ module fa_key_builder
     lkey_o.common.vlan = key_i.vlan;
     lkey_o.common.dport = dport;
     lkey_o.common.sport = sport;
-    if (mac_key) begin
+    if (key_i.profile == PROFILE_MAC) begin
       lkey_o.common.frag = '0;
       lkey_o.common.tcp_flags = '0;
       lkey_o.common.dscp = DscpW'(key_i.pcp);
@@ -70,7 +70,7 @@ module fa_key_builder
     end
   end
 
-  assign lkey_o.profile = key_i.profile;
+  assign lkey_o.profile   = key_i.profile;
   assign lkey_o.frame_len = key_i.frame_len;
 
   `FA_ASSERT(Ipv4LaneOneZeroA, (lkey_o.profile == PROFILE_IPV4) |-> (lkey_o.lane1 == '0), clk_i,
@@ -83,13 +83,23 @@ module fa_key_builder
   `FA_ASSERT(MacUpperLaneZeroA,
              (lkey_o.profile == PROFILE_MAC) |-> (lkey_o.lane0[LaneW-1:2*MacW] == '0), clk_i,
              rst_ni)
-  `FA_ASSERT(MacIpFieldsZeroA,
-             (lkey_o.profile == PROFILE_MAC) |-> ({lkey_o.common.frag, lkey_o.common.tcp_flags,
-                                                   lkey_o.common.dscp[DscpW-1:PcpW],
-                                                   lkey_o.common.proto, lkey_o.common.dport}
-                                                  == '0), clk_i, rst_ni)
   `FA_ASSERT(ReservedLanesZeroA,
              (lkey_o.profile == PROFILE_RESERVED) |-> ({lkey_o.lane1, lkey_o.lane0} == '0), clk_i,
              rst_ni)
+
+`ifndef SYNTHESIS
+  logic [FragW+TcpFlagsW+DscpW-PcpW+ProtoW+PortW-1:0] mac_ip_fields;
+
+  assign mac_ip_fields = {
+    lkey_o.common.frag,
+    lkey_o.common.tcp_flags,
+    lkey_o.common.dscp[DscpW-1:PcpW],
+    lkey_o.common.proto,
+    lkey_o.common.dport
+  };
+
+  `FA_ASSERT(MacIpFieldsZeroA, (lkey_o.profile == PROFILE_MAC) |-> (mac_ip_fields == '0), clk_i,
+             rst_ni)
+`endif
 
 endmodule

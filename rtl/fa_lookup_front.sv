@@ -53,6 +53,7 @@ module fa_lookup_front
   fa_key_t s1_key;
   fa_lkey_t s1_lkey;
   logic [NumRanges-1:0] s1_range_hit;
+  logic s1_mac_key_q;
   logic [PortW-1:0] s1_range_sport;
   logic [PortW-1:0] s1_range_dport;
   logic s1_range_write;
@@ -134,6 +135,13 @@ module fa_lookup_front
       .s1_key_o     (s1_key)
   );
 
+  // Copy the MAC flag of the key that the arbiter registers for the range port select
+  always_ff @(posedge clk_i) begin
+    if (key_valid_i && key_ready_o) begin
+      s1_mac_key_q <= key_i.profile == PROFILE_MAC;
+    end
+  end
+
   assign s1_range_write = (s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_RANGE_WRITE);
 
   fa_range_check u_range_check (
@@ -153,6 +161,7 @@ module fa_lookup_front
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .key_i      (s1_key),
+      .mac_key_i  (s1_mac_key_q),
       .range_hit_i(s1_range_hit),
       .sport_o    (s1_range_sport),
       .dport_o    (s1_range_dport),
@@ -319,18 +328,18 @@ module fa_lookup_front
       fa_slot_compare #(
           .OddSlot(OddSlot)
       ) u_slot_compare (
-          .clk_i     (clk_i),
-          .rst_ni    (rst_ni),
-          .slot_i    (s4_slot_q[Index]),
-          .lane_i    (OddSlot ? s4_odd_lane_q : s4_even_lane_q),
-          .common_i  (s4_common_q),
-          .profile_i (s4_profile_q),
-          .probed_i  (s4_probed_q[b]),
-          .status_i  (s4_status_q[Index]),
-          .match_o   (s5_match[Index]),
-          .status_o  (s5_status[Index]),
-          .rule_o    (s5_rule[Index]),
-          .action_o  (s5_action[Index])
+          .clk_i    (clk_i),
+          .rst_ni   (rst_ni),
+          .slot_i   (s4_slot_q[Index]),
+          .lane_i   (OddSlot ? s4_odd_lane_q : s4_even_lane_q),
+          .common_i (s4_common_q),
+          .profile_i(s4_profile_q),
+          .probed_i (s4_probed_q[b]),
+          .status_i (s4_status_q[Index]),
+          .match_o  (s5_match[Index]),
+          .status_o (s5_status[Index]),
+          .rule_o   (s5_rule[Index]),
+          .action_o (s5_action[Index])
       );
     end
   end
@@ -429,8 +438,12 @@ module fa_lookup_front
   `FA_ASSERT(ScrubNoCandA, s5_scrub_q |=> (cand_valid_q == '0), clk_i, rst_ni)
   `FA_ASSERT(Ipv6FlagFromKeyA, s5_ipv6_key_q |-> $past(s3_ipv6_key, 2), clk_i, rst_ni)
   `FA_ASSERT(ScrubNotKeyA, !(s4_scrub_q && s4_ipv6_key_q), clk_i, rst_ni)
-  `FA_ASSERT(ReservedNoCandA, $past(s4_profile_q == PROFILE_RESERVED, 2) |->
-             (cand_valid_q == '0) && (cor_q == '0) && (unc_q == '0), clk_i, rst_ni)
+  `FA_ASSERT(MacFlagFollowsKeyA,
+             (s1_kind == SLOT_IS_KEY) |-> (s1_mac_key_q == (s1_key.profile == PROFILE_MAC)), clk_i,
+             rst_ni)
+  `FA_ASSERT(ReservedNoCandA, $past(s4_profile_q == PROFILE_RESERVED, 2)
+                              |-> (cand_valid_q == '0) && (cor_q == '0) && (unc_q == '0), clk_i,
+             rst_ni)
   `FA_ASSERT(ProfileFollowsKeyA, s4_ipv6_key_q == (s4_profile_q == PROFILE_IPV6), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnownA, s3_kind_q, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(CandValidKnownA, {cand_valid_q, cor_q, unc_q}, clk_i, rst_ni)

@@ -23,27 +23,55 @@ module fa_slot_compare
 
   localparam int unsigned V4AddrW = 32;
 
-  // Build prefix masks, where a length above the width covers the whole field
+  // Build a 128-bit prefix mask, where a length above the width covers the whole field.
+  // Decode the length in two thermometers of four and three bits, so that each length
+  // bit drives a few gates rather than every mask bit.
   function automatic logic [LaneW-1:0] lane_mask(logic [7:0] len);
     logic [LaneW-1:0] mask;
+    logic [15:0] low_ge;
+    logic [8:0] high_ge;
+    logic [7:0] high_eq;
+    for (int unsigned j = 0; j < 16; j++) begin
+      low_ge[j] = 32'(len[3:0]) >= j;
+    end
+    for (int unsigned j = 0; j < 9; j++) begin
+      high_ge[j] = 32'(len[6:4]) >= j;
+    end
+    for (int unsigned j = 0; j < 8; j++) begin
+      high_eq[j] = 32'(len[6:4]) == j;
+    end
     for (int unsigned i = 0; i < LaneW; i++) begin
-      mask[i] = 32'(len) >= (LaneW - i);
+      int unsigned threshold;
+      threshold = LaneW - i;
+      if (threshold == LaneW) begin
+        mask[i] = len[7];
+      end else begin
+        mask[i] = len[7] || high_ge[threshold/16+1]
+            || (high_eq[threshold/16] && low_ge[threshold%16]);
+      end
     end
     return mask;
   endfunction
 
-  function automatic logic [V4AddrW-1:0] v4_mask(logic [7:0] len);
-    logic [V4AddrW-1:0] mask;
-    for (int unsigned i = 0; i < V4AddrW; i++) begin
-      mask[i] = 32'(len) >= (V4AddrW - i);
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [MacW-1:0] mac_mask(logic [7:0] len);
+  // Build a 48-bit prefix mask from the six-bit second length in the same way
+  function automatic logic [MacW-1:0] mac_mask(logic [5:0] len);
     logic [MacW-1:0] mask;
+    logic [15:0] low_ge;
+    logic [4:0] high_ge;
+    logic [3:0] high_eq;
+    for (int unsigned j = 0; j < 16; j++) begin
+      low_ge[j] = 32'(len[3:0]) >= j;
+    end
+    for (int unsigned j = 0; j < 5; j++) begin
+      high_ge[j] = 32'(len[5:4]) >= j;
+    end
+    for (int unsigned j = 0; j < 4; j++) begin
+      high_eq[j] = 32'(len[5:4]) == j;
+    end
     for (int unsigned i = 0; i < MacW; i++) begin
-      mask[i] = 32'(len) >= (MacW - i);
+      int unsigned threshold;
+      threshold = MacW - i;
+      mask[i]   = high_ge[threshold/16+1] || (high_eq[threshold/16] && low_ge[threshold%16]);
     end
     return mask;
   endfunction
@@ -62,6 +90,7 @@ module fa_slot_compare
   logic [V4AddrW-1:0] v4_low_mask;
   logic [PortW-1:0] sport_mask;
   logic [PortW-1:0] dport_mask;
+  logic [LaneW-1:0] v6_mask;
   logic [MacW-1:0] mac_high_mask;
   logic [MacW-1:0] mac_low_mask;
   logic v4_addr_ok;
@@ -94,23 +123,24 @@ module fa_slot_compare
 
   // Compare the address prefixes
   assign addr_diff = lane_i ^ slot_i.addr;
-  assign v4_high_mask = v4_mask(slot_i.addr_len_a);
-  assign v4_low_mask = v4_mask(8'(slot_i.addr_len_b));
+  assign v6_mask = lane_mask(slot_i.addr_len_a);
+  assign mac_low_mask = mac_mask(slot_i.addr_len_b);
+  assign v4_high_mask = v6_mask[LaneW-1-:V4AddrW];
+  assign v4_low_mask = mac_low_mask[MacW-1-:V4AddrW];
   assign v4_addr_ok = ((addr_diff[2*V4AddrW-1:V4AddrW] & v4_high_mask) == '0)
       && ((addr_diff[V4AddrW-1:0] & v4_low_mask) == '0);
-  assign v6_addr_ok = (addr_diff & lane_mask(slot_i.addr_len_a)) == '0;
+  assign v6_addr_ok = (addr_diff & v6_mask) == '0;
 
-  // Compare two 48-bit prefixes in the MAC mode, where a longer length acts as 48
-  assign mac_high_mask = mac_mask(slot_i.addr_len_a);
-  assign mac_low_mask = mac_mask(8'(slot_i.addr_len_b));
+  // Compare two 48-bit prefixes in the MAC mode, where a longer length acts as 48.
+  assign mac_high_mask = v6_mask[LaneW-1-:MacW];
   assign mac_addr_ok = ((addr_diff[2*MacW-1:MacW] & mac_high_mask) == '0)
       && ((addr_diff[MacW-1:0] & mac_low_mask) == '0);
 
   always_comb begin
     unique case (slot_i.kind)
       KIND_IPV4: addr_ok_d = v4_addr_ok;
-      KIND_MAC: addr_ok_d = mac_addr_ok;
-      default: addr_ok_d = v6_addr_ok;
+      KIND_MAC:  addr_ok_d = mac_addr_ok;
+      default:   addr_ok_d = v6_addr_ok;
     endcase
   end
 
@@ -165,12 +195,10 @@ module fa_slot_compare
   `FA_ASSERT_KNOWN(GateKnownA, gate_q, clk_i, rst_ni)
 
   // Kind rules of the four profiles
-  `FA_ASSERT(ReservedNoMatchA, match_o |-> ($past(profile_i) != PROFILE_RESERVED), clk_i, rst_ni)
-  `FA_ASSERT(MacKeyMacKindA,
-             match_o && ($past(profile_i) == PROFILE_MAC) |-> ($past(slot_i.kind) == KIND_MAC),
-             clk_i, rst_ni)
-  `FA_ASSERT(IpKeyNoMacKindA,
-             match_o && ($past(profile_i) != PROFILE_MAC) |-> ($past(slot_i.kind) != KIND_MAC),
-             clk_i, rst_ni)
+  `FA_ASSERT(ReservedNoMatchA, match_o |-> $past(profile_i != PROFILE_RESERVED), clk_i, rst_ni)
+  `FA_ASSERT(MacKeyMacKindA, match_o && $past(profile_i == PROFILE_MAC) |-> $past
+                             (slot_i.kind == KIND_MAC), clk_i, rst_ni)
+  `FA_ASSERT(IpKeyNoMacKindA, match_o && $past(profile_i != PROFILE_MAC) |-> $past
+                              (slot_i.kind != KIND_MAC), clk_i, rst_ni)
 
 endmodule
