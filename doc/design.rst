@@ -197,7 +197,9 @@ IP fields of the common lane. A key of the reserved profile 3 gets zero lanes.
 The range checkers take ``sport`` and ``dport`` from the builder's port select
 rather than from ``key_i``, so a checker on ``sport`` compares the EtherType of a
 MAC key. This select is the only logic that the MAC profile adds ahead of the
-range compares in S1.
+range compares in S1. It is driven by a copy of the MAC flag, registered in
+``fa_lookup_front`` beside the arbiter's key register, because the profile
+register also drives every lane select.
 
 The kind rules decide which slots and TCAM entries a key can match:
 
@@ -216,7 +218,9 @@ raw write has left a valid slot or entry of any kind. It therefore reads no
 action word and raises no ECC event. In the MAC mode ``fa_slot_compare``
 compares ``L[95:48]`` with the top ``addr_len_a`` bits of ``addr[95:48]`` and
 ``L[47:0]`` with the top ``addr_len_b`` bits of ``addr[47:0]``, a length above
-48 acting as 48. The mode is selected by the slot kind after the three address
+48 acting as 48. Each length is decoded in two small thermometers, and the
+IPv4 and MAC masks are slices of the same two decodes, so the MAC mode adds no
+length decode. The mode is selected by the slot kind after the three address
 compares, so the S4 path grows by one select.
 
 The latency is 21 cycles, one more than a compare on the macro outputs would
