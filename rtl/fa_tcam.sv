@@ -164,19 +164,22 @@ module fa_tcam
 
   // Compare every entry against the S3 key
   logic                  is_key;
-  logic                  is_ipv6;
+  logic                  odd_lane1;
   logic [NumEntries-1:0] own_match;
   logic [NumEntries-1:0] hit_d;
   logic [NumEntries-1:0] hit_q;
 
-  assign is_key  = s3_pipe_i.kind == SLOT_IS_KEY;
-  assign is_ipv6 = s3_pipe_i.key.profile == PROFILE_IPV6;
+  assign is_key = s3_pipe_i.kind == SLOT_IS_KEY;
+
+  // Select the odd entries' lane and pairing on profile bit 0 alone, which keeps this wide
+  // select one register deep. Profile 3 also has bit 0 set but matches no entry.
+  assign odd_lane1 = s3_pipe_i.key.profile[0];
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       logic [LaneW-1:0] lane;
       logic             kind_ok;
-      lane = (is_ipv6 && e % 2 == 1) ? s3_pipe_i.key.lane1 : s3_pipe_i.key.lane0;
+      lane = (odd_lane1 && e % 2 == 1) ? s3_pipe_i.key.lane1 : s3_pipe_i.key.lane0;
       unique case (s3_pipe_i.key.profile)
         PROFILE_IPV4: kind_ok = entry[e].kind == KIND_IPV4;
         PROFILE_IPV6:
@@ -191,7 +194,7 @@ module fa_tcam
 
     // Fold IPv6 pairs onto their even entry
     for (int e = 0; e < NumEntries; e += 2) begin
-      if (is_ipv6) begin
+      if (odd_lane1) begin
         hit_d[e]   = is_key && own_match[e] && own_match[e+1] && entry[e].rule == entry[e+1].rule;
         hit_d[e+1] = 1'b0;
       end else begin
@@ -305,7 +308,7 @@ module fa_tcam
   assign rdata_o = rdata_q;
 
   // Invariants
-  `FA_ASSERT(PairOnlyAtEven, is_key && is_ipv6 |-> (hit_d & {(NumEntries / 2) {2'b10}}) == '0,
+  `FA_ASSERT(PairOnlyAtEven, is_key && odd_lane1 |-> (hit_d & {(NumEntries / 2) {2'b10}}) == '0,
              clk_i, rst_ni)
   `FA_ASSERT(WriteHasWords, is_write |-> s3_pipe_i.op.word_mask != '0, clk_i, rst_ni)
   `FA_ASSERT(ReadOneWord, is_read |-> $onehot(read_mask), clk_i, rst_ni)
