@@ -15,7 +15,7 @@ module tb_gate_reset;
   logic                rst_n;
   logic                key_valid;
   logic                key_ready;
-  logic        [344:0] key;
+  logic        [364:0] key;
   logic                result_valid;
   logic                result_ready;
   logic        [ 36:0] result;

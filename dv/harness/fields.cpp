@@ -17,7 +17,9 @@ void setAddr(WideBits& bits, unsigned lo, const fa::Word128& value) {
 
 WideBits packKey(const fa::Key& key) {
   WideBits bits(fa::kKeyW);
-  bits.set(344, 1, key.profile);
+  bits.set(363, 2, key.profile);
+  bits.set(347, 16, key.ethertype);
+  bits.set(344, 3, key.pcp);
   setAddr(bits, 216, key.src);
   setAddr(bits, 88, key.dst);
   bits.set(72, 16, key.sport);

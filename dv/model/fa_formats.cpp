@@ -58,7 +58,9 @@ Word128 Word128::from_words32(const uint32_t* words) {
 
 KeyBits pack_key(const Key& key) {
   KeyBits bits;
-  bits.put(344, 1, key.profile);
+  bits.put(363, 2, key.profile);
+  bits.put(347, 16, key.ethertype);
+  bits.put(344, 3, key.pcp);
   bits.put128(216, key.src);
   bits.put128(88, key.dst);
   bits.put(72, 16, key.sport);
@@ -75,7 +77,9 @@ KeyBits pack_key(const Key& key) {
 
 Key unpack_key(const KeyBits& bits) {
   Key key;
-  key.profile = static_cast<unsigned>(bits.get(344, 1));
+  key.profile = static_cast<unsigned>(bits.get(363, 2));
+  key.ethertype = static_cast<uint16_t>(bits.get(347, 16));
+  key.pcp = static_cast<uint8_t>(bits.get(344, 3));
   key.src = bits.get128(216);
   key.dst = bits.get128(88);
   key.sport = static_cast<uint16_t>(bits.get(72, 16));
@@ -561,7 +565,7 @@ Command cmd_write_policer(unsigned policer, bool color_aware, uint32_t cir, uint
 
 Command cmd_setup_partition(unsigned partition, const PartCfg& cfg, unsigned tag) {
   Command command = make(kOpSetupPartition, tag);
-  command.args[0] = (partition & 3) | uint32_t{cfg.enable} << 8 | (cfg.profile & 1) << 9;
+  command.args[0] = (partition & 3) | uint32_t{cfg.enable} << 8 | (cfg.profile & 3) << 9;
   for (unsigned k = 0; k < 8; ++k)
     command.args[1 + k] = (cfg.pos[2 * k] & 0x1FFu) | (cfg.pos[2 * k + 1] & 0x1FFu) << 16;
   return command;
@@ -577,7 +581,7 @@ Command cmd_write_action(unsigned index, const Action& action, bool raw, unsigne
 
 Command cmd_write_default(unsigned profile, bool fail_safe, const Action& action, unsigned tag) {
   Command command = make(kOpWriteDefault, tag);
-  command.args[0] = (profile & 1) | uint32_t{fail_safe} << 1;
+  command.args[0] = (profile & 1) | uint32_t{fail_safe} << 1 | (profile & 2) << 1;
   command.args[1] = action.pack();
   return command;
 }
@@ -638,7 +642,7 @@ Command cmd_raw_dir_write(unsigned rule, uint64_t entry, bool raw, unsigned chec
   Command command = make(kOpRawDirWrite, tag);
   command.args[0] = (rule & 0x1FFF) | uint32_t{raw} << 24;
   command.args[1] = static_cast<uint32_t>(entry);
-  command.args[2] = static_cast<uint32_t>(entry >> 32) & 0x3F;
+  command.args[2] = static_cast<uint32_t>(entry >> 32) & 0x7F;
   command.args[3] = raw ? check & 0x7F : 0;
   return command;
 }

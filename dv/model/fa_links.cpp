@@ -31,19 +31,19 @@ Completion entry_failed(Completion completion, unsigned rule) {
 // Directory entry and link word formats
 
 uint64_t DirEntry::pack() const {
-  return uint64_t(copies & 0x7F) << 31 | uint64_t(len_range & 0x1F) << 26 |
-         uint64_t(dport_range & 0x1F) << 21 | uint64_t(sport_range & 0x1F) << 16 | uint64_t(head & 0x3FFF) << 2 |
-         uint64_t(profile & 1) << 1 | uint64_t{used};
+  return uint64_t(copies & 0x7F) << 32 | uint64_t(len_range & 0x1F) << 27 |
+         uint64_t(dport_range & 0x1F) << 22 | uint64_t(sport_range & 0x1F) << 17 | uint64_t(head & 0x3FFF) << 3 |
+         uint64_t(profile & 3) << 1 | uint64_t{used};
 }
 
 DirEntry DirEntry::unpack(uint64_t bits) {
   DirEntry entry;
-  entry.copies = (bits >> 31) & 0x7F;
-  entry.len_range = (bits >> 26) & 0x1F;
-  entry.dport_range = (bits >> 21) & 0x1F;
-  entry.sport_range = (bits >> 16) & 0x1F;
-  entry.head = (bits >> 2) & 0x3FFF;
-  entry.profile = (bits >> 1) & 1;
+  entry.copies = (bits >> 32) & 0x7F;
+  entry.len_range = (bits >> 27) & 0x1F;
+  entry.dport_range = (bits >> 22) & 0x1F;
+  entry.sport_range = (bits >> 17) & 0x1F;
+  entry.head = (bits >> 3) & 0x3FFF;
+  entry.profile = (bits >> 1) & 3;
   entry.used = bits & 1;
   return entry;
 }
@@ -583,7 +583,7 @@ void Model::upset_directory(unsigned rule, unsigned entry_bit) {
 
 Completion Model::do_raw_dir_write(const Command& command) {
   Completion completion;
-  uint64_t entry = command.args[1] | uint64_t(command.args[2] & 0x3F) << 32;
+  uint64_t entry = command.args[1] | uint64_t(command.args[2] & 0x7F) << 32;
   bool raw = (command.args[0] >> 24) & 1;
   directory_[command.args[0] & 0x1FFF] =
       raw ? (entry | uint64_t(command.args[3] & 0x7F) << kDirEntryW) & kDirWordMask : dir_word(entry);

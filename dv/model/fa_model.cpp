@@ -173,7 +173,7 @@ void Model::store_tcam(unsigned entry, const TcamBits& bits) {
 
 uint32_t Model::part_cfg_register(unsigned partition) const {
   const PartCfg& cfg = parts_[partition & 3];
-  return uint32_t{cfg.enable} | (cfg.profile & 1) << 1;
+  return uint32_t{cfg.enable} | (cfg.profile & 3) << 1;
 }
 
 uint32_t Model::part_pos_register(unsigned partition, unsigned k) const {
@@ -800,10 +800,14 @@ Completion Model::do_setup_partition(const Command& command) {
   Completion completion;
   PartCfg cfg;
   cfg.enable = (command.args[0] >> 8) & 1;
-  cfg.profile = (command.args[0] >> 9) & 1;
+  cfg.profile = (command.args[0] >> 9) & 3;
   for (unsigned k = 0; k < 8; ++k) {
     cfg.pos[2 * k] = command.args[1 + k] & 0x1FF;
     cfg.pos[2 * k + 1] = (command.args[1 + k] >> 16) & 0x1FF;
+  }
+  if (cfg.profile == kReserved) {
+    completion.status = kBadArg;
+    return completion;
   }
   for (uint16_t pos : cfg.pos) {
     if (pos >= kGatherSpaceW) {
@@ -899,10 +903,13 @@ Completion Model::execute(const Command& command, uint64_t time) {
       }
       case kOpWriteDefault: {
         Action action = Action::unpack(command.args[1] & 0x7FFFFFFF);
-        if ((command.args[0] >> 1) & 1)
-          fail_safe_[command.args[0] & 1] = action;
+        unsigned profile = (command.args[0] & 1) | ((command.args[0] >> 1) & 2);
+        if (profile == kReserved)
+          completion.status = kBadArg;
+        else if ((command.args[0] >> 1) & 1)
+          fail_safe_[profile] = action;
         else
-          default_[command.args[0] & 1] = action;
+          default_[profile] = action;
         break;
       }
       case kOpWriteDscpColor:
@@ -953,7 +960,7 @@ Completion Model::execute(const Command& command, uint64_t time) {
         uint64_t word = directory_[command.args[0] & 0x1FFF];
         unsigned status = dir_status(word);
         completion.data[0] = static_cast<uint32_t>(word);
-        completion.data[1] = static_cast<uint32_t>(word >> 32) & 0x3F;
+        completion.data[1] = static_cast<uint32_t>(word >> 32) & 0x7F;
         completion.data[2] = static_cast<uint32_t>(word >> kDirEntryW) & 0x7F;
         completion.uncorrectable = status == kEccUncorrectable;
         completion.corrected = status == kEccCorrected;

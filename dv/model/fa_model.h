@@ -30,23 +30,24 @@ constexpr unsigned kMaxWildcards = 2;
 constexpr unsigned kMaxMoves = 4;
 
 // Widths
-constexpr unsigned kKeyW = 345;
+constexpr unsigned kKeyW = 365;
 constexpr unsigned kResultW = 37;
 constexpr unsigned kActionW = 31;
 constexpr unsigned kSlotW = 320;
 constexpr unsigned kTcamEntryW = 464;
 constexpr unsigned kCommonW = 90;
-constexpr unsigned kDirEntryW = 38;
-constexpr unsigned kDirWordW = 45;
+constexpr unsigned kDirEntryW = 39;
+constexpr unsigned kDirWordW = 46;
 constexpr unsigned kLinkW = 28;
 constexpr unsigned kLinkWordW = 35;
 constexpr unsigned kActionWordW = 38;
 constexpr unsigned kSlotCheckLsb = 310;
 
 // Encodings
-enum Profile : unsigned { kIpv4 = 0, kIpv6 = 1 };
+enum Profile : unsigned { kIpv4 = 0, kIpv6 = 1, kMac = 2, kReserved = 3 };
+constexpr unsigned kNumProfiles = 3;
 enum SlotState : unsigned { kEmpty = 0, kPending = 1, kValid = 2, kBadState = 3 };
-enum SlotKind : unsigned { kKindIpv4 = 0, kKindIpv6First = 1, kKindIpv6Second = 2, kKindBad = 3 };
+enum SlotKind : unsigned { kKindIpv4 = 0, kKindIpv6First = 1, kKindIpv6Second = 2, kKindMac = 3 };
 enum Color : unsigned { kColorNone = 0, kGreen = 1, kYellow = 2, kRed = 3 };
 enum RangeField : unsigned { kRangeOff = 0, kRangeSport = 1, kRangeDport = 2, kRangeFrameLen = 3 };
 enum EccSource : unsigned {
@@ -225,6 +226,8 @@ uint64_t ecc_decode64(unsigned id, uint64_t stored, unsigned* status);
 // Parsed header, fa_key_t
 struct Key {
   unsigned profile = kIpv4;
+  uint16_t ethertype = 0;
+  uint8_t pcp = 0;
   Word128 src;
   Word128 dst;
   uint16_t sport = 0;
@@ -422,8 +425,8 @@ std::string to_string(const Rule& rule);
 // Actions a rule list resolves to
 struct ActionSet {
   std::vector<Action> table = std::vector<Action>(kNumActions);
-  std::array<Action, 2> default_action{};
-  std::array<Action, 2> fail_safe{};
+  std::array<Action, kNumProfiles> default_action{};
+  std::array<Action, kNumProfiles> fail_safe{};
 };
 
 // Rule-level reference, color left at NONE
@@ -641,7 +644,7 @@ struct CopyAddr {
   bool operator!=(const CopyAddr& other) const { return !(*this == other); }
 };
 
-// Rule directory entry, fa_dir_entry_t, stored as {check[6:0], entry[37:0]}
+// Rule directory entry, fa_dir_entry_t, stored as {check[6:0], entry[38:0]}
 struct DirEntry {
   unsigned copies = 0;
   unsigned len_range = 0;
@@ -655,7 +658,7 @@ struct DirEntry {
   static DirEntry unpack(uint64_t bits);
 };
 
-// Stored directory word of 38 entry bits, and its status
+// Stored directory word of 39 entry bits, and its status
 uint64_t dir_word(uint64_t entry);
 unsigned dir_status(uint64_t word);
 
@@ -918,8 +921,8 @@ class Model {
   const std::array<RangeCfg, kNumRanges>& ranges() const { return ranges_; }
   const PartCfg& partition(unsigned p) const { return parts_[p]; }
   uint64_t action_word_at(unsigned index) const { return actions_[index & 0x7FF]; }
-  const Action& default_action(unsigned profile) const { return default_[profile & 1]; }
-  const Action& fail_safe_action(unsigned profile) const { return fail_safe_[profile & 1]; }
+  const Action& default_action(unsigned profile) const { return default_[profile % kNumProfiles]; }
+  const Action& fail_safe_action(unsigned profile) const { return fail_safe_[profile % kNumProfiles]; }
   // Counter pair as a read decodes it, its status and its stored bits
   CounterPair counter(unsigned rule, unsigned* status = nullptr) const;
   const CounterWords& counter_words(unsigned rule) const { return counters_[rule & 0x1FFF]; }
@@ -1021,8 +1024,8 @@ class Model {
   std::array<RangeCfg, kNumRanges> ranges_{};
   std::array<PartCfg, kNumPartitions> parts_{};
   std::vector<uint64_t> actions_;
-  std::array<Action, 2> default_{};
-  std::array<Action, 2> fail_safe_{};
+  std::array<Action, kNumProfiles> default_{};
+  std::array<Action, kNumProfiles> fail_safe_{};
   std::array<unsigned, 64> dscp_color_{};
   std::vector<uint64_t> directory_;
   std::vector<uint64_t> slot_links_;

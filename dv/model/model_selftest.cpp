@@ -138,8 +138,16 @@ void test_packing() {
   key.profile = 1;
   KeyBits bits = pack_key(key);
   unsigned others = 0;
-  for (unsigned i = 0; i < 344; ++i) others += bits.bit(i);
-  check(bits.bit(344) && others == 0, "key profile at bit 344");
+  for (unsigned i = 0; i < 363; ++i) others += bits.bit(i);
+  check(bits.bit(363) && !bits.bit(364) && others == 0, "key profile bit 0 at bit 363");
+  key.profile = kMac;
+  key.ethertype = 0x8001;
+  key.pcp = 5;
+  bits = pack_key(key);
+  check(bits.get(363, 2) == 2 && bits.get(347, 16) == 0x8001 && bits.get(344, 3) == 5 &&
+            bits.get(0, 344) == 0 && bits.get(64, 64) == 0 && bits.get(128, 64) == 0 && bits.get(192, 64) == 0 &&
+            bits.get(256, 64) == 0 && bits.get(320, 24) == 0,
+        "key profile at 364:363, ethertype at 362:347, pcp at 346:344");
   key = Key();
   key.frame_len = 0x3FFF;
   key.sport = 0x8001;
@@ -154,7 +162,7 @@ void test_packing() {
   for (unsigned trial = 0; trial < 1000; ++trial) {
     KeyBits random_key;
     for (auto& w : random_key.word) w = static_cast<uint32_t>(rng());
-    random_key.word.back() &= (1u << (345 % 32)) - 1;
+    random_key.word.back() &= (1u << (kKeyW % 32)) - 1;
     if (pack_key(unpack_key(random_key)) != random_key) ++bad;
 
     uint64_t result = rng() & ((uint64_t{1} << 37) - 1);
@@ -837,7 +845,7 @@ void test_wildcards() {
   DirEntry entry = dir_of(model, 20);
   check(entry.used && entry.copies == 1 && entry.head == address && entry.profile == kIpv4,
         "directory: one copy, head at the slot");
-  check(model.directory(20) == dir_word(0x80000871ull), "directory entry 0x80000871, encoded");
+  check(model.directory(20) == dir_word(0x1000010E1ull), "directory entry 0x1000010E1, encoded");
 
   // 10.20.0.0/14 with any source port: wildcards at j = 14 and 15, copies 0x0285 to 0xC285
   Rule wide = any_rule(21, 6);

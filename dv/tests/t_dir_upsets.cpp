@@ -33,7 +33,7 @@ namespace {
 using Location = place::DirBackdoor::Location;
 using place::traceText;
 
-constexpr unsigned kEntryBit = 38;
+constexpr unsigned kEntryBit = fa::kDirEntryW;
 constexpr unsigned kStateHigh = 297;
 constexpr unsigned kSlotUpsetBit = 31;
 constexpr uint32_t kFourDst = 0xc0a81230;

@@ -551,8 +551,8 @@ void moveLinkUpset(Env& env, unsigned bits) {
   keys.stop();
   place::checkTables(env, "after the move", {mover.number, incoming.number});
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(mover.number));
-  env.check(((read.data[0] >> 2) & 0x1fff) == from, "directory head 0x%04x, expected the old slot 0x%04x",
-            (read.data[0] >> 2) & 0x1fff, from);
+  env.check((fa::DirEntry::unpack(read.data[0]).head & 0x1fff) == from, "directory head 0x%04x, expected the old slot 0x%04x",
+            fa::DirEntry::unpack(read.data[0]).head & 0x1fff, from);
 
   // Point the head at the new slot and give it a clean link, then the delete goes through
   fa::DirEntry entry = fa::DirEntry::unpack(env.reference.current().directory(mover.number));
@@ -604,9 +604,9 @@ void moveEntryUpset(Env& env, unsigned bits) {
   plantEntryUpset(env, mover.number, entry, bits);
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(mover.number));
   bool flagged = bits == 1 ? read.corrected && !read.uncorrectable : read.uncorrectable;
-  env.check(flagged && ((read.data[0] >> 2) & 0x1fff) == from,
+  env.check(flagged && (fa::DirEntry::unpack(read.data[0]).head & 0x1fff) == from,
             "entry of rule %u: flags corrected %u uncorrectable %u and head 0x%04x, expected %u flipped bits at 0x%04x",
-            mover.number, read.corrected, read.uncorrectable, (read.data[0] >> 2) & 0x1fff, bits, from);
+            mover.number, read.corrected, read.uncorrectable, fa::DirEntry::unpack(read.data[0]).head & 0x1fff, bits, from);
 
   // Insert with keys on the mover in every cycle, so both copies are looked up during the move
   keys.set(keysOf(env, {mover, incoming}, 16));
@@ -636,9 +636,9 @@ void moveEntryUpset(Env& env, unsigned bits) {
   env.host.run(fa::cmd_raw_link_read(to, false));
   env.host.run(fa::cmd_raw_link_read(from, false));
   read = env.host.run(fa::cmd_raw_dir_read(mover.number));
-  env.check(read.uncorrectable && ((read.data[0] >> 2) & 0x1fff) == from,
+  env.check(read.uncorrectable && (fa::DirEntry::unpack(read.data[0]).head & 0x1fff) == from,
             "entry of rule %u after the move: uncorrectable flag %u and head 0x%04x, expected 1 and 0x%04x",
-            mover.number, read.uncorrectable, (read.data[0] >> 2) & 0x1fff, from);
+            mover.number, read.uncorrectable, fa::DirEntry::unpack(read.data[0]).head & 0x1fff, from);
 
   // The entry itself fails, so both commands stop at their start
   expectError(env, fa::cmd_delete(mover.number), fa::kErrDirectory, mover.number, "delete of the mover");
@@ -1300,10 +1300,10 @@ void moveOwnEntryUpset(Env& env, unsigned bits) {
   place::readRanges(env);
   env.host.run(fa::cmd_raw_link_read(moved.to, false));
   fa::Completion read = env.host.run(fa::cmd_raw_dir_read(rule.number));
-  env.check(read.uncorrectable && ((read.data[0] >> 2) & 0x1fff) == moved.from,
+  env.check(read.uncorrectable && (fa::DirEntry::unpack(read.data[0]).head & 0x1fff) == moved.from,
             "entry of rule %u: uncorrectable flag %u and head 0x%04x, expected 1 and 0x%04x", rule.number,
             read.uncorrectable,
-            (read.data[0] >> 2) & 0x1fff, moved.from);
+            fa::DirEntry::unpack(read.data[0]).head & 0x1fff, moved.from);
   keys.start(KeyMode::kFull);
   expectError(env, fa::cmd_delete(rule.number), fa::kErrDirectory, rule.number, "delete");
   expectError(env, fa::cmd_insert(rule), fa::kErrDirectory, rule.number, "insert again");
