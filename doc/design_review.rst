@@ -94,8 +94,8 @@ open says why, and the fault is also listed in the known issues of the README.
      - The engine checks the parity of every slot it changes, leaves a failing
        slot untouched and completes with PARITY. Untouched slots of a bucket
        are written back bit for bit.
-     - t_parity_slot for the lookup and scrubber side, t_place_parity_modify
-       and t_place_parity_insert for the engine side
+     - t_slot_uncorrectable for the lookup and scrubber side, t_place_modify_uncorrectable
+       and t_place_insert_uncorrectable for the engine side
    * - DR-7
      - A CMD write in the first cycle after reset completes at once while the
        queue pointers are still in reset, so the command is lost without
@@ -117,19 +117,19 @@ open says why, and the fault is also listed in the known issues of the README.
      - Minor
      - The merge forwards the failing slot's address, a fixed priority picks
        the one recorded, and MORE records further errors.
-     - t_parity_two
+     - t_two_slots_uncorrectable
    * - DR-10
      - A raw read of a whole bucket (1,280 bits) fits neither the command nor
        the completion queue.
      - Minor
      - Raw access moves one 128-bit word of one slot or TCAM entry.
-     - t_parity_slot (read-back of every word of a reported slot)
+     - t_slot_uncorrectable (read-back of every word of a reported slot)
    * - DR-11
      - Action and counter parity errors cannot be injected, so their handling
        cannot be tested.
      - Minor
      - Parity-flip bits on action writes and raw counter writes.
-     - t_parity_action for action words, t_counter_parity for counter words
+     - t_action_uncorrectable for action words, t_counter_uncorrectable for counter words
    * - DR-12
      - The copy links need 8,320 words, one word over four macros.
      - Minor
@@ -150,7 +150,7 @@ open says why, and the fault is also listed in the known issues of the README.
      - Modify action skips the failing copy, updates all others and completes
        with PARITY. The insert clears all its copies, releases its directory
        entry and range checkers, and completes with PARITY.
-     - t_place_parity_modify, t_place_parity_insert. Every slot copy is checked
+     - t_place_modify_uncorrectable, t_place_insert_uncorrectable. Every slot copy is checked
        before any copy turns valid, so an insert never ends half installed
    * - SR-2
      - The port prefix copies of one rule overflow their bucket pair in every
@@ -177,7 +177,7 @@ open says why, and the fault is also listed in the known issues of the README.
      - A failed second check rolls the insert back like the first: all copies
        are cleared, valid ones included, the checkers and the directory entry
        are released, and the insert completes with PARITY.
-     - t_make_valid_parity, t_place_parity_insert (upset before the first
+     - t_make_valid_uncorrectable, t_place_insert_uncorrectable (upset before the first
        check), model_selftest
    * - PR-2
      - An upset in the copy link RAM or the directory, which carry no parity,
@@ -189,7 +189,7 @@ open says why, and the fault is also listed in the known issues of the README.
        number, kind and state of every copy) and write nothing when it fails,
        then a write pass. The error kind and address are given in the
        completion.
-     - t_link_parity, t_link_mismatch, t_dir_parity, t_link_read
+     - t_link_uncorrectable, t_link_mismatch, t_dir_uncorrectable, t_link_read
    * - PR-3
      - The descent of the relocation search could enter a bucket whose
        residents all point back to visited buckets, and then refuse a copy that
@@ -224,7 +224,7 @@ open says why, and the fault is also listed in the known issues of the README.
      - Both report it. A delete completes with PARITY, kind SLOT, and still
        removes the rule. A clean-up that meets a failing copy clears it and
        ends the insert with PARITY.
-     - t_delete_slot_parity, t_cleanup_parity
+     - t_delete_slot_uncorrectable, t_cleanup_uncorrectable
    * - PR-7
      - A refused insert can leave relocations behind, so raw reads and the
        split of BANK_OCC between the two banks of a partition change.
@@ -258,7 +258,7 @@ open says why, and the fault is also listed in the known issues of the README.
      - The roll-back after the second check accepts valid as well as pending
        copies. Both completing passes walk the list from its head, and copies
        turn valid in list order.
-     - t_make_valid_parity, model_selftest (upset between the two checks)
+     - t_make_valid_uncorrectable, model_selftest (upset between the two checks)
    * - ER-2
      - A path is abandoned at a move after the far end was written. The
        resident of the next move is then valid in both its old and its new
@@ -314,7 +314,7 @@ open says why, and the fault is also listed in the known issues of the README.
        stands unless the clean-up or roll-back walk stops at a LINK or
        MISMATCH. Errors in other rules' words met during relocation are not
        reported.
-     - model_selftest, t_delete_slot_parity, t_upset_rollback_mismatch
+     - model_selftest, t_delete_slot_uncorrectable, t_upset_rollback_mismatch
        (roll-back that meets a second upset)
    * - ER-7
      - The retry's tie rule could be read as applying when the two ranges have
@@ -327,7 +327,7 @@ open says why, and the fault is also listed in the known issues of the README.
        pair whose other half fails.
      - Minor
      - Neither half is written.
-     - t_modify_pair_parity, model_selftest (IPv6 halves, modify action and
+     - t_modify_pair_uncorrectable, model_selftest (IPv6 halves, modify action and
        delete)
    * - ER-9
      - A rule's directory entry takes an upset after the command's first read

@@ -40,7 +40,7 @@ be built, crashes or times out (1,500 s per test). Logs are written to
 To run one test, or to repeat a failure with another seed, call the binary
 directly::
 
-   build/harness/fa_tb --test t_parity_two --seed 109
+   build/harness/fa_tb --test t_two_slots_uncorrectable --seed 109
 
 The Verilator build carries line, branch and cover point counters, and each
 test writes its counts to ``build/harness/coverage``. ``make coverage`` merges
@@ -274,32 +274,32 @@ if the word were clean.
      - Keys held by long result backpressure see the action table as it was at their lookup, while WRITE_ACTION commands rewrite the actions they hit.
      - Results held 200 to 600 cycles while action writes complete
      - DR-1
-   * - t_parity_slot
+   * - t_slot_uncorrectable
      - 108
      - A matched slot with two flipped bits, an uncorrectable word, gives the fail-safe action with the error flag. ECC_STATUS, UNC_ADDR, UNC_COUNT and IRQ_STATUS follow, and every word of the reported slot reads back with its uncorrectable flag.
      - First event, repeated events (MORE), W1C clear, raw read of words 0 to 3, repair
      - DR-6 (lookup side), DR-10
-   * - t_parity_slot_corrected
+   * - t_slot_corrected
      - 901
      - One flipped bit in the matched slot is corrected: the result is the linear search with the error flag clear, one corrected event is recorded with the slot address, and the fix rewrites the slot, so later hits record nothing and raw reads are clean.
      - Corrected event, COR_ADDR and COR_COUNT, IRQ_STATUS.CORRECTED, repair by the fix queue, W1C clear
      - ECC outcomes (corrected)
-   * - t_parity_two
+   * - t_two_slots_uncorrectable
      - 109
      - A slot with two flipped bits that does not win is still reported. With two such slots the lowest address is recorded and MORE is set.
      - Losing slot only, two failing slots
      - DR-9
-   * - t_parity_two_corrected
+   * - t_two_slots_corrected
      - 902
-     - As ``t_parity_two`` with one flipped bit in each slot. The winner's result is unchanged, the corrected event names the losing slot, and with both slots corrected the lowest address is recorded with COR_MORE. Only that slot is posted, and its bucket was already repaired in this scrub pass, so the post is recorded as one hard error and both slots read back corrected.
+     - As ``t_two_slots_uncorrectable`` with one flipped bit in each slot. The winner's result is unchanged, the corrected event names the losing slot, and with both slots corrected the lowest address is recorded with COR_MORE. Only that slot is posted, and its bucket was already repaired in this scrub pass, so the post is recorded as one hard error and both slots read back corrected.
      - Corrected losing slot, two corrected slots, hard error on a second post of one bucket
      - ECC outcomes (corrected)
-   * - t_parity_action
+   * - t_action_uncorrectable
      - 110
      - An action word with two flipped check bits gives the fail-safe action and reports source action with the action index.
      - Action error, action and slot error in one lookup, READ_ACTION uncorrectable flag, rewrite
      - DR-11
-   * - t_parity_action_corrected
+   * - t_action_corrected
      - 903
      - An action word with one flipped check bit gives the rule's own action with the error flag clear, records a corrected event of source action and is repaired. A corrected slot and a corrected action word in one lookup record the slot with COR_MORE.
      - Corrected action word, READ_ACTION corrected flag, slot and action in one lookup
@@ -359,14 +359,14 @@ if the word were clean.
      - Preset counts carry across bits 31, 32 and 63 and saturate at 2\ :sup:`64`-1 with their flags and COUNTER_SAT. A 9,000-byte hit on a pair at 2\ :sup:`64`-2 is moved across a read-and-clear from before the push to after the completion. The read either returns 2\ :sup:`64`-1 with both flags and COUNTER_SAT is set, or it returns 2\ :sup:`64`-2 with no flags and the hit counts from zero.
      - Carries, each count saturating alone, saturated pair hit again, flags preset on small counts, zero-length hit at 2\ :sup:`64`-1, hit before, in and after the read
      - DR-8, requirements corner case
-   * - t_counter_parity
+   * - t_counter_uncorrectable
      - 121
      - A counter pair written in raw mode with two flipped check bits is found by the next read or hit. The completion carries the uncorrectable flag until a clear, ECC_STATUS records source counter with the rule number, and counting goes on from the stored value. A counter event close to a lookup event makes two events.
      - Read first, hit first, upset with saturation flags, second event sets MORE, encoded rewrite, counter and lookup events 0 to 23 keys apart
      - DR-11 (counter side)
    * - t_counter_corrected
      - 905
-     - As ``t_counter_parity`` with one flipped check bit in each planted pair and slot. Every read returns the corrected counts with no uncorrectable flag, each upset is recorded once as a corrected event, and counting goes on from the corrected value. The slot upset again after its repair is refused a second repair in the same scrub pass, which HARD_COUNT records as the model does.
+     - As ``t_counter_uncorrectable`` with one flipped check bit in each planted pair and slot. Every read returns the corrected counts with no uncorrectable flag, each upset is recorded once as a corrected event, and counting goes on from the corrected value. The slot upset again after its repair is refused a second repair in the same scrub pass, which HARD_COUNT records as the model does.
      - Read first, hit first, saturation flags, MORE, corrected counter and lookup events 0 to 23 keys apart
      - Counter ECC (corrected)
    * - t_policer
@@ -444,24 +444,24 @@ if the word were clean.
      - Keys hit IPv6 rules in every cycle while their slot pair or TCAM pair is written by insert, and while two pairs are moved by a two-move relocation.
      - IPv6 pair insert, TCAM pair insert, IPv6 pairs moved
      - IPv6 pairs, requirements corner case
-   * - t_place_parity_modify
+   * - t_place_modify_uncorrectable
      - 309
      - With two bits of the third of four copies flipped by a raw write, MODIFY_ACTION completes with ECC and its address and updates the other copies. Keys that reach the failing copy take the fail-safe action, the scrubber reports the copy, and a delete clears it.
      - Modify with a failing copy, fail-safe results, scrub event, delete of a failing copy
      - Errors met by the engine
    * - t_place_modify_corrected
      - 917
-     - As ``t_place_parity_modify`` with one flipped bit. MODIFY_ACTION completes with DONE, the scrubber finds no uncorrectable word and DELETE completes with DONE.
+     - As ``t_place_modify_uncorrectable`` with one flipped bit. MODIFY_ACTION completes with DONE, the scrubber finds no uncorrectable word and DELETE completes with DONE.
      - Modify and delete over a corrected copy
      - Errors met by the engine (corrected)
-   * - t_place_parity_insert
+   * - t_place_insert_uncorrectable
      - 310
      - Two stored bits of the third of four copies are flipped in the bank macro model's memory through the simulator, after the copy's pending write and before the next copy is written. The insert completes with ECC and the address, leaves no copy, and the same insert then succeeds. The bits are located by raw-mode writes of the slot (``dv/tests/backdoor.sv`` binds a read and a flip function into each bank macro model, which works on both simulators).
      - Upset of a pending copy, failed insert with no copy left, scrubber silent, insert again
      - Completing an insert
    * - t_place_insert_corrected
      - 918
-     - As ``t_place_parity_insert`` with one bit flipped. The insert completes with DONE and every copy in place.
+     - As ``t_place_insert_uncorrectable`` with one bit flipped. The insert completes with DONE and every copy in place.
      - Corrected pending copy
      - Completing an insert (corrected)
    * - t_place_status
@@ -494,14 +494,14 @@ if the word were clean.
      - A counter pair preset with both flags before a rule's insert reads zero with the flags clear after it, and a pair written after the insert stays readable after the delete.
      - Preset pair and flags, insert, delete
      - Counters (insert clears, delete keeps)
-   * - t_link_parity
+   * - t_link_uncorrectable
      - 401
      - With keys at full rate on a rule of four copies and its neighbour, the link word of the third copy is rewritten in raw mode with two flipped check bits. DELETE and MODIFY_ACTION of the rule complete with ECC, kind LINK and that copy's address and change no slot, link or directory entry. After the word is rewritten both commands go through.
      - Uncorrectable link on a middle copy, both commands refused, rewrite
      - Errors met by the engine, check pass
    * - t_link_corrected
      - 906
-     - As ``t_link_parity`` with one flipped check bit in the link word, which the engine corrects, so MODIFY_ACTION and DELETE complete with DONE.
+     - As ``t_link_uncorrectable`` with one flipped check bit in the link word, which the engine corrects, so MODIFY_ACTION and DELETE complete with DONE.
      - Corrected link on a middle copy, both commands done
      - Errors met by the engine (corrected)
    * - t_link_mismatch
@@ -509,39 +509,39 @@ if the word were clean.
      - The head link of a four-copy rule is pointed at a copy of another rule, at an empty slot and at the odd half of an IPv6 pair. Each time DELETE and MODIFY_ACTION complete with ECC, kind MISMATCH and the named address, while keys hit all three rules and the other rules' copies stay as they were. A head link with a previous copy and a directory count one short break the list's form and give MISMATCH at the head and at the third copy.
      - Link to another rule, to an empty slot, to an odd half, list of the wrong form, restore
      - Check pass
-   * - t_dir_parity
+   * - t_dir_uncorrectable
      - 403
      - A used directory entry and a free one are rewritten in raw mode with two flipped check bits. RAW_DIR_READ flags the entry, and INSERT, DELETE and MODIFY_ACTION of the rule and INSERT into the free entry complete with ECC, kind DIRECTORY and the rule number, with no table change. Rewriting the entries encoded repairs them.
      - Used and free entry, all three commands, repair
      - Directory ECC
    * - t_dir_corrected
      - 907
-     - As ``t_dir_parity`` with one flipped check bit in each entry. RAW_DIR_READ flags the entry as corrected, and the rule's commands and the insert into the free entry complete as if the entries were clean.
+     - As ``t_dir_uncorrectable`` with one flipped check bit in each entry. RAW_DIR_READ flags the entry as corrected, and the rule's commands and the insert into the free entry complete as if the entries were clean.
      - Used and free corrected entry, all three commands
      - Directory ECC (corrected)
-   * - t_delete_slot_parity
+   * - t_delete_slot_uncorrectable
      - 404
      - Two copies of a four-copy rule get two flipped bits each. DELETE passes its checks, clears every copy, frees the entry and completes with ECC, kind SLOT and the lower failing address.
      - Two failing copies, rule removed, second delete RULE_NOT_FOUND
      - Write pass
    * - t_delete_slot_corrected
      - 908
-     - As ``t_delete_slot_parity`` with one flipped bit in each of the two copies. DELETE completes with DONE and clears every copy.
+     - As ``t_delete_slot_uncorrectable`` with one flipped bit in each of the two copies. DELETE completes with DONE and clears every copy.
      - Two corrected copies, rule removed
      - Write pass (corrected)
-   * - t_cleanup_parity
+   * - t_cleanup_uncorrectable
      - 405
      - The fourth copy of a rule finds both buckets blocked by slots in state 3, so the partition is cleaned up. Two bits of the pending second copy are upset through the bank macro memory as soon as it is written. The clean-up walk clears every copy, and the insert completes with ECC, kind SLOT and that address without trying the TCAM, frees its entry and releases its checker. Inserted again, the rule goes to the TCAM.
      - Upset of a pending copy, clean-up walk, no TCAM after the error
      - Partitions and copies (clean-up walk)
    * - t_cleanup_corrected
      - 909
-     - As ``t_cleanup_parity`` with one bit upset. The clean-up walk treats the corrected copy as clean, and the insert completes as without the upset, in the TCAM.
+     - As ``t_cleanup_uncorrectable`` with one bit upset. The clean-up walk treats the corrected copy as clean, and the insert completes as without the upset, in the TCAM.
      - Corrected pending copy, clean-up walk, TCAM spill
      - Partitions and copies (corrected)
    * - t_cleanup_mismatch
      - 410
-     - As in ``t_cleanup_parity``, but the upset inverts rule number bit 2 (slot bit 274) of the pending second copy together with the check bits of that bit's column, as an upset of several cells can. The stored word is then a clean copy of rule 16, which no decoder can tell from a real one. The clean-up walk clears the third copy, stops at the second with ECC, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
+     - As in ``t_cleanup_uncorrectable``, but the upset inverts rule number bit 2 (slot bit 274) of the pending second copy together with the check bits of that bit's column, as an upset of several cells can. The stored word is then a clean copy of rule 16, which no decoder can tell from a real one. The clean-up walk clears the third copy, stops at the second with ECC, kind MISMATCH and its address, and leaves the first two copies pending. The entry is free and the checker released. After the two slots are cleared by raw writes the rule goes to the TCAM.
      - Clean copy of another rule, walk stopped by a mismatch, pending copy left behind
      - Partitions and copies (clean-up walk)
    * - t_move_bad_link
@@ -569,24 +569,24 @@ if the word were clean.
      - Commands are pushed without popping until both queues hold 16. The engine then waits, CMD_COUNT and STATUS stay still and a further push is refused. Completions are then popped one at a time, far apart, while pushes go on, and every completion arrives in order with the model's status and data.
      - Both queues full, engine waiting, push on a full queue, slow pops
      - Command queue, no completion lost
-   * - t_make_valid_parity
+   * - t_make_valid_uncorrectable
      - 501
      - A four-copy rule with a length checker is inserted under a TCAM rule that wins every key of it, so keys at full rate that meet a copy while it is valid still give the rule list before or after the insert. The testbench watches the state of the head copy in the bank macro, and as soon as the head turns valid it inverts a bit of the oldest copy, which turns valid last. The insert completes with ECC, kind SLOT and the oldest copy's address. Every copy is cleared, valid ones included, the entry is free, the checker is released and the counter pair, preset before the insert, reads zero. With the TCAM rule deleted, the rule is inserted again.
-     - ``MakeValidParity``, roll-back of valid copies
+     - ``MakeValidUncorrectable``, roll-back of valid copies
      - Completing an insert (second check), PR-1, ER-1
    * - t_make_valid_corrected
      - 912
-     - As ``t_make_valid_parity`` with one bit of the oldest copy upset. The second check treats the copy as clean and the insert completes with DONE.
+     - As ``t_make_valid_uncorrectable`` with one bit of the oldest copy upset. The second check treats the copy as clean and the insert completes with DONE.
      - Corrected copy at the second check
      - Completing an insert (corrected)
-   * - t_modify_pair_parity
+   * - t_modify_pair_uncorrectable
      - 502
      - An IPv6 rule of four slot pairs gets two flipped bits in the odd half of its second pair, and after a repair in the even half of its fourth pair. Each MODIFY_ACTION writes every other pair and neither half of the failing one, and completes with ECC, kind SLOT and the failing half's address, while keys hit the rule and a neighbour at full rate. DELETE then reports the even half and removes the rule.
      - Odd half failing, even half failing, repair, delete of a failing pair
      - Delete and modify action, ER-8
    * - t_modify_pair_corrected
      - 913
-     - As ``t_modify_pair_parity`` with one flipped bit in the odd half, then in the even half. MODIFY_ACTION rewrites every pair both times and DELETE completes with DONE.
+     - As ``t_modify_pair_uncorrectable`` with one flipped bit in the odd half, then in the even half. MODIFY_ACTION rewrites every pair both times and DELETE completes with DONE.
      - Corrected odd half, corrected even half
      - IPv6 pairs (corrected)
    * - t_insert_dir_upset
@@ -889,17 +889,17 @@ if the word were clean.
      - Twelve corrected slots in different buckets are hit back to back at full rate, so the posts outrun the fixes. Every bucket left unfixed (seen in the bank macro) was a dropped post, FIX_DROPS and the other registers equal the model, the test does not hang, and the next scrub passes fix the dropped buckets.
      - Fix queue full, drops, repair by a later pass
      - Fix queue
-   * - t_mutant_fix_turn
+   * - t_ecc_fix_during_walk
      - 960
      - With CTRL.WALK_EN set and no command pending, the walk wants every turn. A bit is flipped in the slot of a rule, and four hits post a fix of its bucket. After 6,000 cycles WALK_STATUS must have advanced, and a raw read of the bucket, made while the walk still runs, must return every slot clean as the model repairs it. The fix takes the turn after one walk step, so a fix left waiting behind the walk shows as a CORRECTED flag in the raw read.
      - Fix turn after a walk step with the walk always ready
      - Repair (turns)
-   * - t_mutant_pair_miss
+   * - t_ecc_pair_error_on_match
      - 961
      - An IPv6 rule that compares fields in both halves takes two flipped bits in word 2 of its second half, where no match looks, and its first half stays clean. A clean pair with the same destination shares its buckets, and a TCAM rule covers every key. IPv6 keys that read the bucket but miss the first half, the second half or both are sent at full rate with IPv4 hits, and every result must equal the model with the error flag clear while UNC_COUNT and UNC_VALID stay unchanged. Keys that match the pair are then sent between them, and exactly those take the fail-safe action with the error flag, with UNC_COUNT and UNC_ADDR (the second half) as the model gives. The second half reads back as planted.
      - Uncorrectable second half with each half missing, with the pair matching, at full rate
      - Lookup errors
-   * - t_mutant_bank_merge
+   * - t_ecc_fix_bank_merge
      - 962
      - An IPv4 rule and an IPv6 rule are placed in the same bucket of two partitions, and a third rule in another bucket, each with a flipped bit. Three keys at full rate hit the third rule and then the two others, so the repair of the third rule's bucket holds the engine while two requests for the shared bucket, each naming one bank, wait in the fix queue. The second request must add its bank to the held entry. Raw reads of both banks of the shared bucket, made before any scrub read or key can ask for it again, must return every slot clean as the model repairs it, and FIX_DROPS and HARD_COUNT stay 0.
      - Two requests for one bucket merged into one entry
@@ -1251,7 +1251,7 @@ and their outcome is checked against the model wherever they land. The steps
 that they reach are these:
 
 * Slot reads: the check and write passes of delete and modify action, the
-  search and the check before a move, the verify walk (``t_cleanup_parity``),
+  search and the check before a move, the verify walk (``t_cleanup_uncorrectable``),
   the second check of an insert and its roll-back.
 * Link reads: the check and write passes of delete and modify action
   (``t_upset_delete_link``, ``t_upset_modify_link``), the PREPEND, the verify
@@ -1264,7 +1264,7 @@ that they reach are these:
   ``t_move_own_entry_upset``), and the entry of a resident whose head copy a
   move relocates (``t_upset_move_head_entry``), and the start of every walk
   over a copy list (``t_dir_upset_*``). The first read of a command meets only
-  entries written uncorrectable by a raw-mode write (``t_dir_parity``).
+  entries written uncorrectable by a raw-mode write (``t_dir_uncorrectable``).
 
 The clean-up walk meets one injected upset per insert, so the choice between
 several errors in one walk is checked only in the model's self-test.

@@ -58,20 +58,20 @@ endif
 
 # Test list, name:seed
 TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
-  t_ranges:106 t_backpressure_cmds:107 t_parity_slot:108 t_parity_two:109 \
-  t_parity_action:110 t_latency:111 t_throughput:112 t_guard:113 t_reset:114 \
+  t_ranges:106 t_backpressure_cmds:107 t_slot_uncorrectable:108 t_two_slots_uncorrectable:109 \
+  t_action_uncorrectable:110 t_latency:111 t_throughput:112 t_guard:113 t_reset:114 \
   t_apb:115 t_random:116 t_scrub:117 t_counters:118 t_counter_race:119 \
-  t_counter_saturation:120 t_counter_parity:121 t_policer:122 t_policer_burst:123 \
+  t_counter_saturation:120 t_counter_uncorrectable:121 t_policer:122 t_policer_burst:123 \
   t_policer_read:124 t_dscp_color:125 \
   t_place_ranges:301 t_place_range_limit:302 t_place_wildcards:303 t_place_v6_ports:304 \
   t_place_four_moves:305 t_place_five_moves:306 t_place_delete_moved:307 t_place_v6_moves:308 \
-  t_place_parity_modify:309 t_place_parity_insert:310 t_place_status:311 t_place_random:312 \
+  t_place_modify_uncorrectable:309 t_place_insert_uncorrectable:310 t_place_status:311 t_place_random:312 \
   t_place_reset:313 t_place_churn:314 t_place_count_max:315 t_place_counter_clear:316 \
-  t_link_parity:401 t_link_mismatch:402 t_dir_parity:403 t_delete_slot_parity:404 \
-  t_cleanup_parity:405 t_move_bad_link:406 t_checker_tie:407 t_link_read:408 t_cpl_backpressure:409 \
+  t_link_uncorrectable:401 t_link_mismatch:402 t_dir_uncorrectable:403 t_delete_slot_uncorrectable:404 \
+  t_cleanup_uncorrectable:405 t_move_bad_link:406 t_checker_tie:407 t_link_read:408 t_cpl_backpressure:409 \
   t_cleanup_mismatch:410 \
   t_place_backtrack:317 t_place_move_upset:318 \
-  t_make_valid_parity:501 t_modify_pair_parity:502 t_insert_dir_upset:503 \
+  t_make_valid_uncorrectable:501 t_modify_pair_uncorrectable:502 t_insert_dir_upset:503 \
   t_unknown_opcode:510 t_move_bad_entry:511 t_move_own_entry_upset:512 \
   t_upset_delete_passes:601 t_upset_modify_passes:602 t_upset_next_move_resident:603 \
   t_upset_next_move_full:604 t_upset_rollback_mismatch:605 t_upset_next_move_chain:606 \
@@ -88,7 +88,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ecc_latency:813 t_ecc_reset_traffic:814 \
   t_ecc_scrub_corners:815 t_ecc_encoded_keep:816 t_ecc_hard_pair:817 t_ecc_drop_pair:818 \
   t_ecc_action_clean:819 t_ecc_clear_race:820 \
-  t_parity_slot_corrected:901 t_parity_two_corrected:902 t_parity_action_corrected:903 \
+  t_slot_corrected:901 t_two_slots_corrected:902 t_action_corrected:903 \
   t_scrub_corrected:904 t_counter_corrected:905 t_link_corrected:906 t_dir_corrected:907 \
   t_delete_slot_corrected:908 t_cleanup_corrected:909 t_move_link_corrected:910 \
   t_move_entry_corrected:911 t_make_valid_corrected:912 t_modify_pair_corrected:913 \
@@ -105,7 +105,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_dir_upset_first_check_corrected:943 t_dir_upset_valid_walk_corrected:944 \
   t_dir_upset_partition_cleanup_corrected:945 t_dir_upset_check_cleanup_corrected:946 \
   t_dir_upset_rollback_corrected:947 t_dir_upset_retry_corrected:948 \
-  t_mutant_fix_turn:960 t_mutant_pair_miss:961 t_mutant_bank_merge:962 \
+  t_ecc_fix_during_walk:960 t_ecc_pair_error_on_match:961 t_ecc_fix_bank_merge:962 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # In make test the second simulator runs the reset tests and a set of the others that reaches every
@@ -114,17 +114,17 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
 # weighted by each test's time there (--keep "$(SIM_RESET_TESTS)" --skip "$(SIM_SLOW_TESTS)").
 SIM_SLOW_TESTS ?= t_throughput t_random t_place_churn t_fill_acl_1 t_fill_acl_2 t_fill_acl_3
 SIM_RESET_TESTS ?= t_reset t_place_reset t_ecc_init_random t_ecc_reset_traffic t_counters t_policer
-SIM_CI_TESTS ?= $(SIM_RESET_TESTS) t_apb t_checker_tie t_cmd_bound_other t_counter_corrected \
-  t_counter_parity t_counter_saturation t_delete_slot_parity t_dir_corrected \
-  t_dir_upset_check_cleanup t_dir_upset_delete_walks t_dir_upset_first_check \
-  t_dir_upset_modify_walks t_dir_upset_rollback t_ecc_action_clean t_ecc_clear_race \
-  t_ecc_counter_raw t_ecc_cpl_full t_ecc_dir_links t_ecc_drop_pair t_ecc_encoded_keep \
-  t_ecc_fix_full t_ecc_hard_pair t_ecc_ipv6_half t_ecc_latency t_ecc_scrub_corners \
-  t_ecc_scrub_repair t_ecc_slot_fields t_insert_dir_corrected t_insert_dir_upset t_link_mismatch \
-  t_link_read t_move_bad_link t_move_own_entry_upset t_mutant_pair_miss t_parity_action \
-  t_parity_action_corrected t_parity_slot t_place_backtrack t_place_five_moves \
-  t_place_parity_modify t_place_range_limit t_place_ranges t_place_status t_place_v6_moves \
-  t_place_v6_ports t_place_wildcards t_upset_delete_passes_corrected t_upset_insert_link \
+SIM_CI_TESTS ?= $(SIM_RESET_TESTS) t_action_corrected t_action_uncorrectable t_apb t_checker_tie \
+  t_cmd_bound_other t_counter_corrected t_counter_saturation t_counter_uncorrectable \
+  t_delete_slot_uncorrectable t_dir_corrected t_dir_upset_check_cleanup t_dir_upset_delete_walks \
+  t_dir_upset_first_check t_dir_upset_modify_walks t_dir_upset_rollback t_ecc_action_clean \
+  t_ecc_clear_race t_ecc_counter_raw t_ecc_cpl_full t_ecc_dir_links t_ecc_drop_pair \
+  t_ecc_encoded_keep t_ecc_fix_full t_ecc_hard_pair t_ecc_ipv6_half t_ecc_latency \
+  t_ecc_pair_error_on_match t_ecc_scrub_corners t_ecc_scrub_repair t_ecc_slot_fields \
+  t_insert_dir_corrected t_insert_dir_upset t_link_mismatch t_link_read t_move_bad_link \
+  t_move_own_entry_upset t_place_backtrack t_place_five_moves t_place_modify_uncorrectable \
+  t_place_range_limit t_place_ranges t_place_status t_place_v6_moves t_place_v6_ports \
+  t_place_wildcards t_slot_uncorrectable t_upset_delete_passes_corrected t_upset_insert_link \
   t_upset_move_next_link_corrected t_upset_next_move_chain_corrected t_upset_next_move_resident
 SIM_TESTS_IN_TEST ?= $(filter $(addsuffix :%,$(SIM_CI_TESTS)),$(TESTS))
 

@@ -286,7 +286,7 @@ void loadCommands(Env& env, const std::vector<fa::Command>& commands) {
   env.host.drain();
 }
 
-void checkParityStatus(Env& env, const fa::EccEvent& expected, const char* what) {
+void checkUncorrectableStatus(Env& env, const fa::EccEvent& expected, const char* what) {
   uint32_t status = env.apb.read(reg::kEccStatus);
   uint32_t address = env.apb.read(reg::kUncAddr);
   bool valid = status & reg::kEccUncValid;

@@ -75,7 +75,7 @@ fa::Key perturb(Rng& rng, fa::Key key);
 void loadCommands(Env& env, const std::vector<fa::Command>& commands);
 
 // Uncorrectable event registers against a model event
-void checkParityStatus(Env& env, const fa::EccEvent& expected, const char* what);
+void checkUncorrectableStatus(Env& env, const fa::EccEvent& expected, const char* what);
 
 }  // namespace tb
 

@@ -809,7 +809,7 @@ void counterUpsets(Env& env, unsigned bits) {
 
 }  // namespace
 
-TB_TEST(t_counter_parity, 121) { counterUpsets(env, 2); }
+TB_TEST(t_counter_uncorrectable, 121) { counterUpsets(env, 2); }
 
 TB_TEST(t_counter_corrected, 905) { counterUpsets(env, 1); }
 

@@ -328,15 +328,15 @@ void deleteUpset(Env& env, unsigned bits) {
   place::readRanges(env);
 }
 
-TB_TEST(t_link_parity, 401) { linkUpset(env, 2); }
+TB_TEST(t_link_uncorrectable, 401) { linkUpset(env, 2); }
 
 TB_TEST(t_link_corrected, 906) { linkUpset(env, 1); }
 
-TB_TEST(t_dir_parity, 403) { entryUpset(env, 2); }
+TB_TEST(t_dir_uncorrectable, 403) { entryUpset(env, 2); }
 
 TB_TEST(t_dir_corrected, 907) { entryUpset(env, 1); }
 
-TB_TEST(t_delete_slot_parity, 404) { deleteUpset(env, 2); }
+TB_TEST(t_delete_slot_uncorrectable, 404) { deleteUpset(env, 2); }
 
 TB_TEST(t_delete_slot_corrected, 908) { deleteUpset(env, 1); }
 
@@ -424,7 +424,7 @@ void cleanupUpset(Env& env, unsigned bits) {
   readLinks(env, rule.number);
 }
 
-TB_TEST(t_cleanup_parity, 405) { cleanupUpset(env, 2); }
+TB_TEST(t_cleanup_uncorrectable, 405) { cleanupUpset(env, 2); }
 
 TB_TEST(t_cleanup_corrected, 909) { cleanupUpset(env, 1); }
 
@@ -1024,7 +1024,7 @@ void makeValidUpset(Env& env, unsigned bits) {
   readLinks(env, rule.number);
 }
 
-TB_TEST(t_make_valid_parity, 501) { makeValidUpset(env, 2); }
+TB_TEST(t_make_valid_uncorrectable, 501) { makeValidUpset(env, 2); }
 
 TB_TEST(t_make_valid_corrected, 912) { makeValidUpset(env, 1); }
 
@@ -1092,7 +1092,7 @@ void modifyPairUpset(Env& env, unsigned bits) {
   upset::readBuckets(env, copies);
 }
 
-TB_TEST(t_modify_pair_parity, 502) { modifyPairUpset(env, 2); }
+TB_TEST(t_modify_pair_uncorrectable, 502) { modifyPairUpset(env, 2); }
 
 TB_TEST(t_modify_pair_corrected, 913) { modifyPairUpset(env, 1); }
 

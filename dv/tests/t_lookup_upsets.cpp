@@ -1,4 +1,4 @@
-// Parity and scrubber tests
+// Lookup and scrubber error tests
 
 #include "common.h"
 #include "ecc.h"
@@ -15,7 +15,7 @@ fa::Rule hostRule(unsigned number, unsigned actionIndex, uint32_t dst) {
   return rule;
 }
 
-fa::ActionSet parityActions() {
+fa::ActionSet upsetActions() {
   fa::ActionSet actions;
   for (unsigned i = 0; i < 16; ++i) actions.table[i] = action(true, i + 1);
   actions.table[200] = action(true, 40, 7);
@@ -40,7 +40,7 @@ void sendOne(Env& env, const fa::Key& key) {
   sendKeys(env, {key}, traffic);
 }
 
-void clearParity(Env& env) {
+void clearUncorrectable(Env& env) {
   env.apb.write(reg::kEccStatus, reg::kEccUncValid);
   env.check((env.apb.read(reg::kEccStatus) & (reg::kEccUncValid | reg::kEccUncMore)) == 0,
             "ECC_STATUS.UNC_VALID not cleared by writing 1 to it");
@@ -88,7 +88,7 @@ void slotUpset(Env& env, unsigned bits) {
   const uint32_t host = 0x0a060001;
   std::vector<fa::Rule> rules = {hostRule(10, 1, host), hostRule(11, 2, host + 1),
                                  hostRule(12, 3, host + 2)};
-  installRules(env, rules, lowDestination(), parityActions());
+  installRules(env, rules, lowDestination(), upsetActions());
   std::vector<unsigned> slots = slotsOfRule(env.reference.current(), 10);
   env.check(slots.size() == 1, "rule 10 has %zu copies, expected one", slots.size());
   if (slots.empty()) return;
@@ -134,7 +134,7 @@ void slotUpset(Env& env, unsigned bits) {
 
   env.check(expected.result.error && expected.unc.valid, "the model sees no error on the slot");
   sendOne(env, key);
-  checkParityStatus(env, expected.unc, "first hit");
+  checkUncorrectableStatus(env, expected.unc, "first hit");
   env.check(env.apb.read(reg::kUncCount) == 1, "UNC_COUNT after one event");
   env.check(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable, "IRQ_STATUS.UNCORRECTABLE not set");
 
@@ -142,7 +142,7 @@ void slotUpset(Env& env, unsigned bits) {
   sendKeys(env, keys, traffic);
   fa::EccEvent more = expected.unc;
   more.more = true;
-  checkParityStatus(env, more, "repeated hits");
+  checkUncorrectableStatus(env, more, "repeated hits");
   env.check(env.apb.read(reg::kUncCount) == 21, "UNC_COUNT after 21 events");
 
   // Read back every word of the reported slot
@@ -153,19 +153,19 @@ void slotUpset(Env& env, unsigned bits) {
             fa::status_name(badWord.status));
 
   // Clear the status, then repair the slot
-  clearParity(env);
+  clearUncorrectable(env);
   env.check((env.apb.read(reg::kUncAddr) & 0x1fff) == reported, "UNC_ADDR lost by the clear");
   env.apb.write(reg::kIrqStatus, reg::kIrqUncorrectable);
   env.check(!(env.apb.read(reg::kIrqStatus) & reg::kIrqUncorrectable), "IRQ_STATUS.UNCORRECTABLE not cleared");
   rewriteSlotWord(env, address, 1);
   sendKeys(env, keys, traffic);
-  checkParityStatus(env, fa::EccEvent(), "after the repair");
+  checkUncorrectableStatus(env, fa::EccEvent(), "after the repair");
 }
 
 void twoSlots(Env& env, unsigned bits) {
   env.startUp();
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
-  fa::ActionSet actions = parityActions();
+  fa::ActionSet actions = upsetActions();
   writeAction(env, 1, actions.table[1]);
   writeAction(env, 2, actions.table[2]);
   writeDefault(env, fa::kIpv4, true, actions.fail_safe[fa::kIpv4]);
@@ -193,8 +193,8 @@ void twoSlots(Env& env, unsigned bits) {
     clearCorrected(env);
   } else {
     sendOne(env, key);
-    checkParityStatus(env, event, "losing slot corrupted");
-    clearParity(env);
+    checkUncorrectableStatus(env, event, "losing slot corrupted");
+    clearUncorrectable(env);
   }
 
   // Upset both: the lowest address is recorded with MORE. A corrected loser was repaired after
@@ -220,7 +220,7 @@ void twoSlots(Env& env, unsigned bits) {
     return;
   }
   sendOne(env, key);
-  checkParityStatus(env, expected.unc, "two slots corrupted");
+  checkUncorrectableStatus(env, expected.unc, "two slots corrupted");
   env.check(expected.unc.more, "the model does not set MORE for two failing slots");
   env.check(env.apb.read(reg::kUncCount) == 2, "UNC_COUNT after two lookups");
 }
@@ -228,7 +228,7 @@ void twoSlots(Env& env, unsigned bits) {
 void actionUpset(Env& env, unsigned bits) {
   env.startUp();
   const uint32_t host = 0x0a080001;
-  fa::ActionSet actions = parityActions();
+  fa::ActionSet actions = upsetActions();
   std::vector<fa::Rule> rules = {hostRule(5, 200, host), hostRule(6, 3, host + 1)};
   installRules(env, rules, lowDestination(), actions);
   fa::Key key = keyTo(env, host);
@@ -265,24 +265,24 @@ void actionUpset(Env& env, unsigned bits) {
     clearCorrected(env);
   } else {
     sendOne(env, key);
-    checkParityStatus(env, event, "action word");
+    checkUncorrectableStatus(env, event, "action word");
     sendOne(env, keyTo(env, host + 1));
-    checkParityStatus(env, event, "clean rule after the action error");
-    clearParity(env);
+    checkUncorrectableStatus(env, event, "clean rule after the action error");
+    clearUncorrectable(env);
 
     // A slot error and an action error in one lookup
     plantSlotUpset(env, address, 0, bits);
     expected = env.reference.current().lookup(key);
     sendOne(env, key);
-    checkParityStatus(env, expected.unc, "slot and action errors");
-    clearParity(env);
+    checkUncorrectableStatus(env, expected.unc, "slot and action errors");
+    clearUncorrectable(env);
   }
 
   // Rewrite both
   rewriteSlotWord(env, address, 0);
   writeAction(env, 200, actions.table[200]);
   sendOne(env, key);
-  checkParityStatus(env, fa::EccEvent(), "after the repair");
+  checkUncorrectableStatus(env, fa::EccEvent(), "after the repair");
   checkCorrectedStatus(env, fa::EccEvent(), "after the repair");
 }
 
@@ -291,7 +291,7 @@ void scrubUpset(Env& env, unsigned bits) {
   const uint32_t host = 0x0a090001;
   std::vector<fa::Rule> rules;
   for (unsigned i = 0; i < 20; ++i) rules.push_back(hostRule(10 + i, 1 + i % 8, host + i));
-  installRules(env, rules, lowDestination(), parityActions());
+  installRules(env, rules, lowDestination(), upsetActions());
 
   // Upset a rule that no key will hit
   unsigned address = slotsOfRule(env.reference.current(), 29).at(0);
@@ -355,7 +355,7 @@ void scrubUpset(Env& env, unsigned bits) {
               env.apb.read(reg::kCorCount));
     clearCorrected(env);
   } else {
-    clearParity(env);
+    clearUncorrectable(env);
   }
   unsigned empty = fa::slot_address(7, (bucket + 128) & 0xff, 3);
   plantSlotUpset(env, empty, 0, bits);
@@ -394,17 +394,17 @@ void scrubUpset(Env& env, unsigned bits) {
 
 }  // namespace
 
-TB_TEST(t_parity_slot, 108) { slotUpset(env, 2); }
+TB_TEST(t_slot_uncorrectable, 108) { slotUpset(env, 2); }
 
-TB_TEST(t_parity_slot_corrected, 901) { slotUpset(env, 1); }
+TB_TEST(t_slot_corrected, 901) { slotUpset(env, 1); }
 
-TB_TEST(t_parity_two, 109) { twoSlots(env, 2); }
+TB_TEST(t_two_slots_uncorrectable, 109) { twoSlots(env, 2); }
 
-TB_TEST(t_parity_two_corrected, 902) { twoSlots(env, 1); }
+TB_TEST(t_two_slots_corrected, 902) { twoSlots(env, 1); }
 
-TB_TEST(t_parity_action, 110) { actionUpset(env, 2); }
+TB_TEST(t_action_uncorrectable, 110) { actionUpset(env, 2); }
 
-TB_TEST(t_parity_action_corrected, 903) { actionUpset(env, 1); }
+TB_TEST(t_action_corrected, 903) { actionUpset(env, 1); }
 
 TB_TEST(t_scrub, 117) { scrubUpset(env, 2); }
 

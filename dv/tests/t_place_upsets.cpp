@@ -23,14 +23,14 @@ std::vector<fa::Key> copyKeys(Env& env, const fa::Rule& rule) {
   return keys;
 }
 
-void clearParity(Env& env) {
+void clearUncorrectable(Env& env) {
   env.apb.write(reg::kEccStatus, reg::kEccUncValid);
   env.apb.write(reg::kIrqStatus, reg::kIrqUncorrectable);
 }
 
 // Let the scrubber run until it records an event or the cycle limit passes
 uint32_t scrubFor(Env& env, unsigned cycles) {
-  clearParity(env);
+  clearUncorrectable(env);
   env.apb.write(reg::kCtrl, reg::kCtrlEnable | reg::kCtrlScrubEn);
   uint32_t status = 0;
   for (unsigned waited = 0; waited < cycles; waited += 16) {
@@ -200,11 +200,11 @@ void insertUpset(Env& env, unsigned bits) {
 
 }  // namespace
 
-TB_TEST(t_place_parity_modify, 309) { modifyUpset(env, 2); }
+TB_TEST(t_place_modify_uncorrectable, 309) { modifyUpset(env, 2); }
 
 TB_TEST(t_place_modify_corrected, 917) { modifyUpset(env, 1); }
 
-TB_TEST(t_place_parity_insert, 310) { insertUpset(env, 2); }
+TB_TEST(t_place_insert_uncorrectable, 310) { insertUpset(env, 2); }
 
 TB_TEST(t_place_insert_corrected, 918) { insertUpset(env, 1); }
 

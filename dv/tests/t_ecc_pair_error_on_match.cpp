@@ -146,7 +146,7 @@ void sendRound(Env& env, const std::vector<fa::Key>& keys, const std::vector<fa:
 
 }  // namespace
 
-TB_TEST(t_mutant_pair_miss, 961) {
+TB_TEST(t_ecc_pair_error_on_match, 961) {
   ecc::setUp(env);
   fa::Rule damaged = damagedRule();
   fa::Rule neighbour = neighbourRule();

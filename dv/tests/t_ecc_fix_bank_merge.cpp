@@ -19,7 +19,7 @@ unsigned sameBucketGathered(Env& env, unsigned first) {
 
 }  // namespace
 
-TB_TEST(t_mutant_bank_merge, 962) {
+TB_TEST(t_ecc_fix_bank_merge, 962) {
   ecc::setUp(env);
 
   // Place an IPv4 rule and an IPv6 rule in the same bucket of two partitions

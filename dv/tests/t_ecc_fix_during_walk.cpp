@@ -5,7 +5,7 @@
 
 namespace tb {
 
-TB_TEST(t_mutant_fix_turn, 960) {
+TB_TEST(t_ecc_fix_during_walk, 960) {
   ecc::setUp(env);
   fa::Rule rule = ecc::ipv4At(500, 1, 0x5a5);
   unsigned address = ecc::insertAt(env, rule);
