@@ -58,7 +58,7 @@ module fa_counter
   endfunction
 
   // Status of the word an operation leaves stored, as the operations behind it see it
-  // A raw write and a raw read store the bits they found, so their status stays with the word.
+  // A raw write keeps its own bits and a raw read those it found, so the status stays with them.
   function automatic fa_ecc_status_e left_status(fa_cnt_op_e op, fa_ecc_status_e status);
     return records(op) ? ECC_CLEAN : status;
   endfunction
@@ -515,7 +515,7 @@ module fa_counter
   // Resolve the pair that C4 leaves behind
   assign c4_stored = c4_zero_q ? '0 : c4_seen_q;
 
-  // Encode it, unless the operation writes back the bits it found
+  // Encode it, unless a raw read or raw write keeps its bits
   logic [CntCheckW-1:0] c4_packet_check;
   logic [CntCheckW-1:0] c4_byte_check;
 

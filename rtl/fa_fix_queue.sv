@@ -92,12 +92,12 @@ module fa_fix_queue
   logic           [    FenceW-1:0] fence_q;
   fix_addr_t                       fence_addr_q;
 
-  // Hard-error table
   // Hard-error table, entries in the order added
   logic           [    CountW-1:0] hard_count_q;
   logic           [NumEntries-1:0] hard_valid_q;
   logic           [NumEntries-1:0] hard_reported_q;
   fix_addr_t                       hard_q          [NumEntries];
+  // Output registers
   fa_hard_event_t                  hard_event_q;
   logic           [           1:0] drop_q;
 

@@ -209,12 +209,12 @@ module fa_rule_dir
     end
   end
 
-  // TCAM links are flops without a code
   // Read the link of the copy walk, or the one a raw read names
   assign step_addr  = (op_q == DIR_OP_NEXT) ? walk_addr_q : addr_q;
   assign tcam_index = step_addr.addr[TcamIdxW-1:0];
   assign tcam_link  = tcam_link_q[tcam_index];
 
+  // TCAM links are flops without a code
   always_comb begin
     if (step_addr.is_tcam) begin
       step_link   = tcam_link;
@@ -307,7 +307,7 @@ module fa_rule_dir
           end
         end
 
-        // Carry the link to the new place, then fix the predecessor and the successor
+        // Carry the link to the new place, then patch the predecessor and the successor
         ST_MOVE: begin
           if (walk_valid_q && !walk_addr_q.is_tcam && (walk_addr_q.addr == from_q)) begin
             walk_addr_q <= addr_q;

@@ -70,7 +70,7 @@ module fa_scrubber
   assign next_counter_o = index_q;
   assign passes_o       = passes_q;
 
-  // Check the walk
+  // Check the scrub pointers
   `FA_ASSERT(NoScrubDuringInit, init_busy_i |-> !scrub_valid_o, clk_i, rst_ni)
   `FA_ASSERT(AtZeroAfterInit, $fell(init_busy_i) |-> index_q == '0 && passes_q == '0, clk_i, rst_ni)
   `FA_ASSERT(IndexMovesOnlyOnStep, !step |=> $stable(index_q), clk_i, rst_ni)
