@@ -227,10 +227,7 @@ module fa_lookup_back
   logic        cnt_req_valid;
   fa_cnt_req_t cnt_req;
 
-  logic        unused_s9_profile;
-
   assign s9_op = s9_item_q.kind == SLOT_IS_OP;
-  assign unused_s9_profile = s9_item_q.profile;
 
   always_comb begin
     cnt_req_valid = 1'b0;
@@ -285,12 +282,14 @@ module fa_lookup_back
   assign s9_pol_op = fa_pol_op_e'(s9_item_q.sub_op);
   assign s9_init_policer = s9_item_q.index < RuleW'(NumPolicers);
 
+  // A MAC key meters on the PCP map, and a map write names its map in the top sub-op bit
   always_comb begin
     pol_req_valid = 1'b0;
     pol_req = '{
         op: POL_METER,
         index: s9_policer_idx,
         frame_len: s9_item_q.frame_len,
+        pcp_map: s9_item_q.profile == PROFILE_MAC,
         dscp: s9_item_q.dscp,
         color: fa_color_e'(s9_item_q.sub_op[1:0])
     };
@@ -298,16 +297,19 @@ module fa_lookup_back
       pol_req_valid = s9_policer_en;
     end else if (s9_op && s9_item_q.op_kind == OP_POLICER) begin
       pol_req_valid = 1'b1;
-      pol_req.op    = s9_pol_op;
-      pol_req.index = s9_item_q.index[PolicerIdxW-1:0];
+      pol_req.op      = s9_pol_op;
+      pol_req.index   = s9_item_q.index[PolicerIdxW-1:0];
+      pol_req.pcp_map = 1'b0;
     end else if (s9_op && s9_item_q.op_kind == OP_DSCP_MAP) begin
       pol_req_valid = 1'b1;
-      pol_req.op    = POL_MAP;
-      pol_req.dscp  = s9_item_q.index[DscpW-1:0];
+      pol_req.op      = POL_MAP;
+      pol_req.pcp_map = s9_item_q.sub_op[SubOpW-1];
+      pol_req.dscp    = s9_item_q.index[DscpW-1:0];
     end else if (s9_op && s9_item_q.op_kind == OP_INIT && s9_init_policer) begin
       pol_req_valid = 1'b1;
-      pol_req.op    = POL_CLEAR;
-      pol_req.index = s9_item_q.index[PolicerIdxW-1:0];
+      pol_req.op      = POL_CLEAR;
+      pol_req.index   = s9_item_q.index[PolicerIdxW-1:0];
+      pol_req.pcp_map = 1'b0;
     end
   end
 

@@ -54,8 +54,8 @@ module fa_meter_cmd
     ST_DONE
   } state_e;
 
-  // ARG0 bit 16 is the raw mode of RAW_CNT_WRITE, the word of RAW_CNT_READ and the color-aware
-  // bit of WRITE_POLICER.
+  // ARG0 bit 16 is the raw mode of RAW_CNT_WRITE, the word of RAW_CNT_READ, the color-aware
+  // bit of WRITE_POLICER and the PCP map select of WRITE_DSCP_COLOR.
   typedef struct packed {
     logic             error;
     logic             sat_bytes;
@@ -377,8 +377,9 @@ module fa_meter_cmd
           op_o.word_mask = 8'(cmd_q.opcode == OPC_READ_POLICER ? POL_READ : POL_WRITE);
         end
         default: begin
-          op_o.index     = RuleW'(cmd_q.index[DscpW-1:0]);
-          op_o.word_mask = 8'(cmd_precolor);
+          op_o.index     = cmd_q.select ? RuleW'(cmd_q.index[PcpW-1:0]) :
+              RuleW'(cmd_q.index[DscpW-1:0]);
+          op_o.word_mask = {5'b0, cmd_q.select, cmd_precolor};
         end
       endcase
     end
@@ -426,6 +427,7 @@ module fa_meter_cmd
   `FA_ASSERT(MeterCplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i,
              rst_ni)
   `FA_ASSERT_KNOWN(MeterControlKnown, {busy_o, cpl_valid_o, op_valid_o}, clk_i, rst_ni)
+  `FA_COVER(PcpMapWritten, op_accept && op_kind_q == OP_DSCP_MAP && cmd_q.select, clk_i, rst_ni)
   `FA_COVER(PolicerWriteRefused,
             cpl_valid_o && cmd_q.opcode == OPC_WRITE_POLICER && status_q == STATUS_BAD_ARG, clk_i,
             rst_ni)

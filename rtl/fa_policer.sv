@@ -22,6 +22,7 @@ module fa_policer
   localparam int unsigned PieceW = 16;
   localparam int unsigned NumPieces = TimeW / PieceW;
   localparam int unsigned NumDscp = 1 << DscpW;
+  localparam int unsigned NumPcp = 1 << PcpW;
   localparam int unsigned CfgW = $bits(fa_pol_cfg_t);
   localparam int unsigned Window = 4;
   localparam int unsigned MeterIdxW = (NumMeters > 1) ? $clog2(NumMeters) : 1;
@@ -90,7 +91,7 @@ module fa_policer
 
   assign time_now = {time_high_q, time_low_q};
 
-  // P0: register the request, read or write the DSCP map
+  // P0: register the request, read or write the DSCP or PCP map
   // The RAM addresses come from registers of their own, each loaded only for its own RAM, so
   // the request select does not drive the macro pins.
   typedef struct packed {
@@ -101,6 +102,9 @@ module fa_policer
   } req_item_t;
 
   fa_color_e                 dscp_map_q     [NumDscp];
+  fa_color_e                 pcp_map_q      [NumPcp];
+  logic      [     PcpW-1:0] req_pcp;
+  fa_color_e                 req_precolor;
   logic                      p1_valid_q;
   req_item_t                 p1_req_q;
   logic                      p1_cfg_re_q;
@@ -116,13 +120,27 @@ module fa_policer
   assign read_access = req_valid_i && needs_tokens(req_i.op);
   assign req_meter   = req_i.index[MeterIdxW-1:0];
 
+  // A MAC key and a PCP map write carry the PCP in the low DSCP bits
+  assign req_pcp = req_i.dscp[PcpW-1:0];
+  assign req_precolor = req_i.pcp_map ? pcp_map_q[req_pcp] : dscp_map_q[req_i.dscp];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < NumDscp; i++) begin
         dscp_map_q[i] <= COLOR_NONE;
       end
-    end else if (req_valid_i && req_i.op == POL_MAP) begin
+    end else if (req_valid_i && req_i.op == POL_MAP && !req_i.pcp_map) begin
       dscp_map_q[req_i.dscp] <= req_i.color;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumPcp; i++) begin
+        pcp_map_q[i] <= COLOR_NONE;
+      end
+    end else if (req_valid_i && req_i.op == POL_MAP && req_i.pcp_map) begin
+      pcp_map_q[req_pcp] <= req_i.color;
     end
   end
 
@@ -139,7 +157,7 @@ module fa_policer
           op: req_i.op,
           index: req_meter,
           frame_len: req_i.frame_len,
-          precolor: dscp_map_q[req_i.dscp]
+          precolor: req_precolor
       };
       p1_cfg_re_q <= read_access;
       p1_cfg_we_q <= req_valid_i && is_fill(req_i.op);
@@ -508,6 +526,20 @@ module fa_policer
 
   // Invariants
 `ifndef SYNTHESIS
+  // Follow the map choice to the stage that knows the mode, for the cover point
+  logic p1_pcp_q;
+  logic p2_pcp_q;
+  logic p3_pcp_q;
+  logic p3_aware_pcp;
+
+  always_ff @(posedge clk_i) begin
+    p1_pcp_q <= req_i.pcp_map;
+    p2_pcp_q <= p1_pcp_q;
+    p3_pcp_q <= p2_pcp_q;
+  end
+
+  assign p3_aware_pcp = p3_valid_q && p3_item_q.op == POL_METER && p3_item_q.aware && p3_pcp_q;
+
   // Keep the tokens and time last written for each policer
   fa_pol_tokens_t                 shadow_tokens_q[NumMeters];
   logic           [    TimeW-1:0] shadow_time_q  [NumMeters];
@@ -574,6 +606,10 @@ module fa_policer
   `FA_COVER(ForwardDistance2, p10_valid_q && p10_forward_q[1], clk_i, rst_ni)
   `FA_COVER(ForwardDistance3, p10_valid_q && p10_forward_q[2], clk_i, rst_ni)
   `FA_COVER(ForwardDistance4, p10_valid_q && p10_forward_q[3], clk_i, rst_ni)
+  `FA_COVER(PcpMapWrite, req_valid_i && req_i.op == POL_MAP && req_i.pcp_map, clk_i, rst_ni)
+  `FA_COVER(AwareMeterOnPcpMap, p3_aware_pcp, clk_i, rst_ni)
+  `FA_ASSERT(PcpMapOnlyOnMeterOrMap,
+             req_valid_i && req_i.pcp_map |-> req_i.op inside {POL_METER, POL_MAP}, clk_i, rst_ni)
   `FA_ASSERT(TimeWrapsLowHalf, time_wrap_q == &time_low_q, clk_i, rst_ni)
   `FA_COVER(ElapsedClamped, p3_valid_q && !p3_fits, clk_i, rst_ni)
 

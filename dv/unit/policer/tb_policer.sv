@@ -194,6 +194,7 @@ module tb_policer
     r.op = op;
     r.index = PolicerIdxW'(index);
     r.frame_len = FrameLenW'(frame_len);
+    r.pcp_map = 1'b0;
     r.dscp = DscpW'(dscp);
     r.color = fa_color_e'(color);
     return r;
