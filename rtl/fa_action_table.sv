@@ -34,8 +34,8 @@ module fa_action_table
     output fa_ecc_status_e                    status_o
 );
 
-  localparam int unsigned NumProfiles = 2;
-  localparam int unsigned DefaultSelW = 2;
+  localparam int unsigned DefaultSelW = 3;
+  localparam int unsigned ProfileSelW = 2;
 
   // Address the RAM in S7
   logic                              s7_is_op;
@@ -116,13 +116,19 @@ module fa_action_table
   end
 
   // Default and fail-safe actions per profile
+  // The write index is ARG0[2:0] of WRITE_DEFAULT, so bit 1 picks the fail-safe action and bits 2
+  // and 0 form the profile. The command refuses profile 3 before the write.
   logic                         s8_is_op;
   logic       [DefaultSelW-1:0] s8_select;
+  logic       [ProfileSelW-1:0] s8_write_profile;
+  logic                         default_write;
   fa_action_t                   default_q  [NumProfiles];
   fa_action_t                   fail_safe_q[NumProfiles];
 
-  assign s8_is_op  = s8_kind_q == SLOT_IS_OP;
+  assign s8_is_op = s8_kind_q == SLOT_IS_OP;
   assign s8_select = s8_index_q[DefaultSelW-1:0];
+  assign s8_write_profile = {s8_select[2], s8_select[0]};
+  assign default_write = s8_is_op && s8_op_kind_q == OP_DEFAULT_WRITE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,11 +136,15 @@ module fa_action_table
         default_q[p]   <= '0;
         fail_safe_q[p] <= '0;
       end
-    end else if (s8_is_op && s8_op_kind_q == OP_DEFAULT_WRITE) begin
-      if (s8_select[1]) begin
-        fail_safe_q[s8_select[0]] <= wdata_i[ActionW-1:0];
-      end else begin
-        default_q[s8_select[0]] <= wdata_i[ActionW-1:0];
+    end else if (default_write) begin
+      for (int p = 0; p < NumProfiles; p++) begin
+        if (s8_write_profile == ProfileSelW'(p)) begin
+          if (s8_select[1]) begin
+            fail_safe_q[p] <= wdata_i[ActionW-1:0];
+          end else begin
+            default_q[p] <= wdata_i[ActionW-1:0];
+          end
+        end
       end
     end
   end
@@ -161,9 +171,12 @@ module fa_action_table
   logic       action_cor;
   logic       action_unc;
   logic       slot_err;
+  logic       reserved;
   logic       error;
   fa_result_t result_d;
   fa_action_t action;
+  fa_action_t default_action;
+  fa_action_t fail_safe_action;
 
   assign s8_lookup = s8_kind_q == SLOT_IS_KEY;
   assign s8_scrub = s8_is_op && s8_op_kind_q == OP_SCRUB;
@@ -172,15 +185,28 @@ module fa_action_table
   assign action_cor = word_read && word_status == ECC_CORRECTED;
   assign action_unc = word_read && word_status == ECC_UNCORRECTABLE;
   assign slot_err = s8_lookup && s8_unc_valid_q;
-  assign error = slot_err || (hit && action_unc);
+  assign reserved = s8_lookup && s8_profile_q == PROFILE_RESERVED;
+  assign error = slot_err || (hit && action_unc) || reserved;
+
+  // Pick the profile's registers, the IPv4 ones for profile 3
+  always_comb begin
+    default_action   = default_q[0];
+    fail_safe_action = fail_safe_q[0];
+    for (int p = 1; p < NumProfiles; p++) begin
+      if (s8_profile_q == fa_profile_e'(p)) begin
+        default_action   = default_q[p];
+        fail_safe_action = fail_safe_q[p];
+      end
+    end
+  end
 
   always_comb begin
     if (error) begin
-      action = fail_safe_q[s8_profile_q];
+      action = fail_safe_action;
     end else if (hit) begin
       action = word_action;
     end else begin
-      action = default_q[s8_profile_q];
+      action = default_action;
     end
 
     result_d = '{
@@ -254,7 +280,8 @@ module fa_action_table
   fa_fix_bucket_t                   fix_bucket_q;
   fa_fix_action_t                   fix_action_q;
 
-  // The policer meters the carried action, so its fields leave with the result
+  // The policer meters the carried action, so its fields leave with the result. A key of
+  // profile 3 is never metered, even when the IPv4 fail-safe action names a policer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
@@ -268,7 +295,7 @@ module fa_action_table
     end else begin
       result_valid_q <= s8_lookup;
       result_q       <= result_d;
-      policer_en_q   <= s8_lookup && action.policer_en;
+      policer_en_q   <= s8_lookup && !reserved && action.policer_en;
       policer_idx_q  <= action.policer_idx;
       cor_event_q    <= cor_event_d;
       unc_event_q    <= unc_event_d;
@@ -304,6 +331,13 @@ module fa_action_table
              clk_i, rst_ni)
   `FA_ASSERT(CorMoreOnlyWithEvent, cor_event_q.more |-> cor_event_q.valid, clk_i, rst_ni)
   `FA_ASSERT(UncMoreOnlyWithEvent, unc_event_q.more |-> unc_event_q.valid, clk_i, rst_ni)
+  `FA_ASSERT(ReservedHasNoCandidate, reserved |-> !s8_winner_q.valid, clk_i, rst_ni)
+  `FA_ASSERT(ReservedMakesNoEvent,
+             reserved |-> !cor_event_d.valid && !unc_event_d.valid && !fix_bucket_d.valid
+             && !fix_action_d.valid, clk_i, rst_ni)
+  `FA_ASSERT(ReservedNotMetered, reserved |=> !policer_en_q, clk_i, rst_ni)
+  `FA_ASSERT(DefaultProfileLegal, default_write |-> s8_write_profile != ProfileSelW'(PROFILE_RESERVED),
+             clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ResultValidKnown, result_valid_q, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(EventsKnown, {cor_event_q.valid, unc_event_q.valid, fix_bucket_q.valid,
                                  fix_action_q.valid}, clk_i, rst_ni)
@@ -314,5 +348,14 @@ module fa_action_table
   `FA_COVER(ScrubActionCorrectedC, s8_scrub && word_status == ECC_CORRECTED, clk_i, rst_ni)
   `FA_COVER(ScrubActionUncorrectableC, s8_scrub && word_status == ECC_UNCORRECTABLE, clk_i, rst_ni)
   `FA_COVER(SlotAndActionUncorrectableC, slot_err && action_unc, clk_i, rst_ni)
+
+  // Profile 3 results and the six default and fail-safe registers
+  `FA_COVER(ReservedResultC, reserved, clk_i, rst_ni)
+  for (genvar p = 0; p < NumProfiles; p++) begin : g_default_cover
+    `FA_COVER(DefaultWrittenC,
+              default_write && !s8_select[1] && s8_write_profile == ProfileSelW'(p), clk_i, rst_ni)
+    `FA_COVER(FailSafeWrittenC,
+              default_write && s8_select[1] && s8_write_profile == ProfileSelW'(p), clk_i, rst_ni)
+  end
 
 endmodule

@@ -69,7 +69,7 @@ module fa_table_cmd
   localparam logic [1:0] LastSlotWord = 2'd2;
   localparam int unsigned HighHalfLsb = 16;
   localparam int unsigned FieldW = $bits(fa_range_field_e);
-  localparam int unsigned DefaultSelW = 2;
+  localparam int unsigned DefaultSelW = 3;
 
   // Held command fields
   typedef struct packed {
@@ -96,6 +96,9 @@ module fa_table_cmd
   localparam int unsigned ActionRawBit = 16;
   localparam int unsigned PartEnableBit = 8;
   localparam int unsigned PartProfileBit = 9;
+  localparam int unsigned PartProfileHighBit = 10;
+  localparam int unsigned DefaultProfileBit = 0;
+  localparam int unsigned DefaultProfileHighBit = 2;
   localparam int unsigned LinkTcamBit = 15;
 
   typedef enum logic [3:0] {
@@ -202,6 +205,8 @@ module fa_table_cmd
   fa_part_cfg_t                          cmd_part_cfg;
   fa_part_cfg_t                          held_part_cfg;
   logic                                  part_pos_bad;
+  logic                                  part_profile_bad;
+  logic                                  default_profile_bad;
   logic                                  part_occupied;
   logic            [        ActionW-1:0] arg1;
   logic            [       ApbDataW-1:0] arg2;
@@ -220,7 +225,9 @@ module fa_table_cmd
 
   always_comb begin
     cmd_part_cfg.enable  = cmd_i.args[0][PartEnableBit];
-    cmd_part_cfg.profile = fa_profile_e'(cmd_i.args[0][PartProfileBit]);
+    cmd_part_cfg.profile = fa_profile_e'({
+      cmd_i.args[0][PartProfileHighBit], cmd_i.args[0][PartProfileBit]
+    });
     for (int k = 0; k < GatherBits / 2; k++) begin
       cmd_part_cfg.pos[2*k]   = cmd_i.args[1+k][PosW-1:0];
       cmd_part_cfg.pos[2*k+1] = cmd_i.args[1+k][HighHalfLsb+:PosW];
@@ -230,6 +237,11 @@ module fa_table_cmd
   assign held_part_cfg = fa_part_cfg_t'(image_q[LowW-1:0]);
 
   assign part_pos_bad = part_pos_out_of_range(held_part_cfg);
+  assign part_profile_bad = held_part_cfg.profile == PROFILE_RESERVED;
+
+  // Refuse a default or fail-safe action for profile 3
+  assign default_profile_bad = cmd_q.arg0.addr[DefaultProfileHighBit] &&
+      cmd_q.arg0.addr[DefaultProfileBit];
 
   assign part_occupied = (bank_occ_i[{part_idx, 1'b0}] != '0) ||
       (bank_occ_i[{part_idx, 1'b1}] != '0);
@@ -345,7 +357,7 @@ module fa_table_cmd
         end else begin
           case (cmd_q.opcode)
             OPC_SETUP_PARTITION: begin
-              if (part_pos_bad) begin
+              if (part_pos_bad || part_profile_bad) begin
                 status_d = STATUS_BAD_ARG;
               end else if (part_occupied) begin
                 status_d = STATUS_PART_NOT_EMPTY;
@@ -361,10 +373,14 @@ module fa_table_cmd
               state_d    = ST_ISSUE;
             end
             OPC_WRITE_DEFAULT: begin
-              image_load = IMG_LOW;
-              image_low  = LowW'(cmd_action);
-              op_kind_d  = OP_DEFAULT_WRITE;
-              state_d    = ST_ISSUE;
+              if (default_profile_bad) begin
+                status_d = STATUS_BAD_ARG;
+              end else begin
+                image_load = IMG_LOW;
+                image_low  = LowW'(cmd_action);
+                op_kind_d  = OP_DEFAULT_WRITE;
+                state_d    = ST_ISSUE;
+              end
             end
             OPC_READ_ACTION: begin
               op_kind_d = OP_ACTION_READ;
@@ -700,6 +716,16 @@ module fa_table_cmd
   `FA_COVER(CorrectedDirRead,
             cpl_valid_o && cmd_q.opcode inside {OPC_RAW_DIR_READ, OPC_RAW_LINK_READ} && cor_flag_q,
             clk_i, rst_ni)
+  `FA_ASSERT(NoReservedDefault,
+             op_valid_o && op_kind_q == OP_DEFAULT_WRITE |-> !default_profile_bad, clk_i, rst_ni)
+  `FA_ASSERT(NoReservedPartition,
+             op_valid_o && op_kind_q == OP_PART_WRITE |-> !part_profile_bad, clk_i, rst_ni)
+  `FA_COVER(ReservedDefaultRefused,
+            cpl_valid_o && cmd_q.opcode == OPC_WRITE_DEFAULT && status_q == STATUS_BAD_ARG, clk_i,
+            rst_ni)
+  `FA_COVER(ReservedPartitionRefused,
+            state_q == ST_PREP && cmd_q.opcode == OPC_SETUP_PARTITION && part_profile_bad, clk_i,
+            rst_ni)
   `FA_COVER(UnknownOpcode, cpl_valid_o && !table_opcode(cmd_q.opcode), clk_i, rst_ni)
 
 endmodule
