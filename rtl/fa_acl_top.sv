@@ -69,6 +69,7 @@ module fa_acl_top
   logic           [      RuleW-1:0] walk_next;
   logic           [           15:0] walk_passes;
   logic                             counter_sat;
+  logic                             reserved_key;
   logic                             guard_taken;
 
   fa_host_if u_host_if (
@@ -115,6 +116,7 @@ module fa_acl_top
       .walk_next_i       (walk_next),
       .walk_passes_i     (walk_passes),
       .counter_sat_i     (counter_sat),
+      .reserved_key_i    (reserved_key),
       .guard_taken_i     (guard_taken)
   );
 
@@ -245,6 +247,7 @@ module fa_acl_top
       .result_ready_i    (result_ready_i),
       .result_o          (result_o),
       .result_pop_o      (result_pop),
+      .reserved_key_o    (reserved_key),
       .tcam_rd_valid_o   (tcam_rd_valid),
       .tcam_rdata_o      (tcam_rdata),
       .action_rd_valid_o (action_rd_valid),

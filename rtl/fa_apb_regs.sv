@@ -57,6 +57,7 @@ module fa_apb_regs
     input  fa_hard_event_t                   hard_event_i,
     input  logic           [            1:0] fix_drop_i,
     input  logic                             counter_sat_i,
+    input  logic                             reserved_key_i,
     input  logic                             guard_taken_i
 );
 
@@ -97,6 +98,7 @@ module fa_apb_regs
   localparam logic [WordW-1:0] WordCplData = WordW'(12'h144 >> 2);
   localparam logic [WordW-1:0] WordCplPop = WordW'(12'h154 >> 2);
   localparam logic [WordW-1:0] WordWalkStatus = WordW'(12'h158 >> 2);
+  localparam logic [WordW-1:0] WordRsvdCount = WordW'(12'h15C >> 2);
   localparam int unsigned PartPosWords = GatherBits / 2;
   localparam int unsigned PosPairW = $clog2(PartPosWords);
   localparam int unsigned ArgIdxW = $clog2(CmdArgs + 1);
@@ -135,10 +137,12 @@ module fa_apb_regs
     REG_CPL_HEAD,
     REG_CPL_DATA,
     REG_CPL_POP,
-    REG_WALK_STATUS
+    REG_WALK_STATUS,
+    REG_RSVD_COUNT
   } reg_e;
 
   typedef struct packed {
+    logic reserved_key;
     logic hard_error;
     logic corrected;
     logic counter_sat;
@@ -276,6 +280,7 @@ module fa_apb_regs
   logic overflow_irq_q;
   logic init_done_irq_q;
   logic counter_sat_irq_q;
+  logic reserved_irq_q;
   fa_ecc_event_t lookup_cor_q;
   fa_ecc_event_t lookup_unc_q;
   fa_ecc_event_t cnt_cor_q;
@@ -306,6 +311,7 @@ module fa_apb_regs
   logic [ApbDataW-1:0] cmd_count_q;
   logic [ApbDataW-1:0] guard_count_q;
   logic [ApbDataW-1:0] ovf_count_q;
+  logic [ApbDataW-1:0] rsvd_count_q;
   logic [CmdArgs-1:0][ApbDataW-1:0] arg_q;
 
   decode_t decode_q;
@@ -391,6 +397,7 @@ module fa_apb_regs
       [WordCplData : WordCplData + WordW'(CplDataWords - 1)]: sel = REG_CPL_DATA;
       WordCplPop: sel = REG_CPL_POP;
       WordWalkStatus: sel = REG_WALK_STATUS;
+      WordRsvdCount: sel = REG_RSVD_COUNT;
       default: sel = REG_NONE;
     endcase
   end
@@ -501,6 +508,7 @@ module fa_apb_regs
   assign unused_irq_clear = irq_clear.cpl;
 
   assign irq_status = '{
+          reserved_key: reserved_irq_q,
           hard_error: hard_irq_q,
           corrected: cor_irq_q,
           counter_sat: counter_sat_irq_q,
@@ -519,6 +527,7 @@ module fa_apb_regs
       overflow_irq_q <= 1'b0;
       init_done_irq_q <= 1'b0;
       counter_sat_irq_q <= 1'b0;
+      reserved_irq_q <= 1'b0;
       init_busy_q <= 1'b0;
       irq_q <= 1'b0;
     end else begin
@@ -528,6 +537,7 @@ module fa_apb_regs
       overflow_irq_q <= (overflow_irq_q & ~irq_clear.cmd_overflow) | push_refused;
       init_done_irq_q <= (init_done_irq_q & ~irq_clear.init_done) | init_done;
       counter_sat_irq_q <= (counter_sat_irq_q & ~irq_clear.counter_sat) | counter_sat_q;
+      reserved_irq_q <= (reserved_irq_q & ~irq_clear.reserved_key) | reserved_key_i;
       init_busy_q <= init_busy_i;
       irq_q <= |(irq_status & irq_enable_q);
     end
@@ -607,6 +617,16 @@ module fa_apb_regs
       ovf_count_next_q <= ApbDataW'(1);
     end else begin
       ovf_count_next_q <= ovf_count_q + 1'b1;
+    end
+  end
+
+  // Count keys of profile 3 in the cycle their results enter the FIFO. The event comes straight
+  // from a flop of the lookup back end, so it needs no register here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsvd_count_q <= '0;
+    end else if (reserved_key_i && rsvd_count_q != '1) begin
+      rsvd_count_q <= rsvd_count_q + 1'b1;
     end
   end
 
@@ -756,7 +776,8 @@ module fa_apb_regs
     ecc_view[WordScrubPos[EccIdxW-1:0]] = scrub_pos_word;
   end
 
-  // Line up the completion words, which read 0 on an empty queue. WALK_STATUS shares the group.
+  // Line up the completion words, which read 0 on an empty queue. WALK_STATUS and RSVD_COUNT
+  // share the group.
   always_comb begin
     cpl_view = '0;
     cpl_view[0] = cpl_head_word;
@@ -766,6 +787,7 @@ module fa_apb_regs
       end
     end
     cpl_view[WordWalkStatus[CplIdxW-1:0]] = walk_word;
+    cpl_view[WordRsvdCount[CplIdxW-1:0]] = rsvd_count_q;
   end
 
   // Select the read data from the groups in parallel, so that the address meets only shallow
@@ -836,8 +858,8 @@ module fa_apb_regs
   `FA_ASSERT_KNOWN(EventsKnown, {
                    lookup_cor_event_i.valid, lookup_unc_event_i.valid, cnt_cor_event_i.valid,
                    cnt_unc_event_i.valid, walk_cor_event_i.valid, walk_unc_event_i.valid,
-                   hard_event_i.valid, fix_drop_i, counter_sat_i, guard_taken_i, cpl_posted_i,
-                   init_busy_i}, clk_i, rst_ni)
+                   hard_event_i.valid, fix_drop_i, counter_sat_i, reserved_key_i, guard_taken_i,
+                   cpl_posted_i, init_busy_i}, clk_i, rst_ni)
   `FA_ASSERT(
       CounterEventSource,
       cnt_cor_event_i.valid || cnt_unc_event_i.valid |-> (!cnt_cor_event_i.valid || cnt_cor_event_i.source == ECC_SRC_COUNTER) && (!cnt_unc_event_i.valid || cnt_unc_event_i.source == ECC_SRC_COUNTER),
@@ -871,6 +893,11 @@ module fa_apb_regs
   `FA_ASSERT(CorCountSaturates, cor_count_q == '1 |=> cor_count_q == '1, clk_i, rst_ni)
   `FA_ASSERT(HardCountSaturates, hard_count_q == '1 |=> hard_count_q == '1, clk_i, rst_ni)
   `FA_ASSERT(FixDropsSaturate, fix_drops_q == '1 |=> fix_drops_q == '1, clk_i, rst_ni)
+  `FA_ASSERT(RsvdCountSaturates, rsvd_count_q == '1 |=> rsvd_count_q == '1, clk_i, rst_ni)
+  `FA_ASSERT(RsvdCountGrows,
+             rsvd_count_q != '1 |=> rsvd_count_q == $past(rsvd_count_q) + ApbDataW'($past
+             (reserved_key_i)), clk_i, rst_ni)
+  `FA_ASSERT(ReservedIrqSet, reserved_key_i |=> irq_status.reserved_key, clk_i, rst_ni)
   `FA_ASSERT(UncCountGrows, unc_count_q != '1 |=> unc_count_q >= $past(unc_count_q)
                             && (unc_count_q == '1 || unc_count_q == $past(unc_count_q)
                             + ApbDataW'($past(unc_events))), clk_i, rst_ni)
@@ -901,5 +928,7 @@ module fa_apb_regs
   `FA_COVER(HardActionRecordedC, hard_q.valid && hard_q.is_action, clk_i, rst_ni)
   `FA_COVER(FixDropCountedC, drop_events != '0, clk_i, rst_ni)
   `FA_COVER(FixDropsMeetC, drop_events == EventSumW'(2), clk_i, rst_ni)
+  `FA_COVER(ReservedKeyCountedC, reserved_key_i, clk_i, rst_ni)
+  `FA_COVER(ReservedClearMeetsKeyC, reserved_key_i && irq_clear.reserved_key, clk_i, rst_ni)
 
 endmodule

@@ -51,6 +51,7 @@ module fa_host_if
     input  logic           [      RuleW-1:0] walk_next_i,
     input  logic           [           15:0] walk_passes_i,
     input  logic                             counter_sat_i,
+    input  logic                             reserved_key_i,
     input  logic                             guard_taken_i
 );
 
@@ -124,6 +125,7 @@ module fa_host_if
       .hard_event_i      (hard_event_i),
       .fix_drop_i        (fix_drop_i),
       .counter_sat_i     (counter_sat_i),
+      .reserved_key_i    (reserved_key_i),
       .guard_taken_i     (guard_taken_i)
   );
 

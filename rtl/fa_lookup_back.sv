@@ -23,6 +23,7 @@ module fa_lookup_back
     input  logic                          result_ready_i,
     output fa_result_t                    result_o,
     output logic                          result_pop_o,
+    output logic                          reserved_key_o,
     output logic                          tcam_rd_valid_o,
     output logic            [  LaneW-1:0] tcam_rdata_o,
     output logic                          action_rd_valid_o,
@@ -358,18 +359,25 @@ module fa_lookup_back
   assign pol_rdata_o    = pol_rdata_q;
 
   // Delay line for the rest of the fixed latency
-  logic       delay_valid_q [DelayDepth];
-  fa_result_t delay_result_q[DelayDepth];
+  logic       s9_reserved;
+  logic       delay_valid_q   [DelayDepth];
+  logic       delay_reserved_q[DelayDepth];
+  fa_result_t delay_result_q  [DelayDepth];
+
+  assign s9_reserved = s9_valid && s9_item_q.profile == PROFILE_RESERVED;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < DelayDepth; i++) begin
-        delay_valid_q[i] <= 1'b0;
+        delay_valid_q[i]    <= 1'b0;
+        delay_reserved_q[i] <= 1'b0;
       end
     end else begin
-      delay_valid_q[0] <= s9_valid;
+      delay_valid_q[0]    <= s9_valid;
+      delay_reserved_q[0] <= s9_reserved;
       for (int i = 1; i < DelayDepth; i++) begin
-        delay_valid_q[i] <= delay_valid_q[i-1];
+        delay_valid_q[i]    <= delay_valid_q[i-1];
+        delay_reserved_q[i] <= delay_reserved_q[i-1];
       end
     end
   end
@@ -400,6 +408,9 @@ module fa_lookup_back
   );
 
   assign result_pop_o = result_valid_o && result_ready_i;
+
+  // Report a key of profile 3 as its result enters the FIFO
+  assign reserved_key_o = delay_reserved_q[ColorStage];
 
   // Invariants
   logic s3_lookup;
@@ -443,6 +454,17 @@ module fa_lookup_back
   `FA_ASSERT(ColorOnlyOnResult, pol_color != COLOR_NONE |-> delay_valid_q[ColorStage], clk_i,
              rst_ni)
   `FA_ASSERT(ColorAtPush, ColorStage == DelayDepth - 1, clk_i, rst_ni)
+  `FA_ASSERT(ReservedNotCounted, s9_reserved |-> !cnt_req_valid, clk_i, rst_ni)
+  `FA_ASSERT(ReservedNotMetered, s9_reserved |-> !pol_req_valid, clk_i, rst_ni)
+  `FA_ASSERT(ReservedResult,
+             s9_reserved |-> s9_result.error && !s9_result.hit && s9_result.rule == '0, clk_i,
+             rst_ni)
+  `FA_ASSERT(ReservedOnlyOnPush, reserved_key_o |-> delay_valid_q[ColorStage], clk_i, rst_ni)
+  `FA_ASSERT(ReservedUncolored, reserved_key_o |-> pol_color == COLOR_NONE, clk_i, rst_ni)
+  `FA_ASSERT(ReservedNoEvents,
+             $past(s7_item_q.kind == SLOT_IS_KEY && s7_item_q.profile == PROFILE_RESERVED, 2)
+             |-> !lookup_cor_event_o.valid && !lookup_unc_event_o.valid && !fix_bucket_o.valid
+             && !fix_action_o.valid, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnown, s3_pipe_i.kind, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(EventsKnown, {lookup_cor_event_o.valid, lookup_unc_event_o.valid}, clk_i, rst_ni)
 
