@@ -621,12 +621,17 @@ module fa_apb_regs
   end
 
   // Count keys of profile 3 in the cycle their results enter the FIFO. The event comes straight
-  // from a flop of the lookup back end, so it needs no register here.
+  // from a flop of the lookup back end, so it takes no register here, and it only selects the
+  // next count, which is formed from the count alone to keep it off the carry chain.
+  logic [ApbDataW-1:0] rsvd_count_next;
+
+  assign rsvd_count_next = (rsvd_count_q == '1) ? rsvd_count_q : rsvd_count_q + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsvd_count_q <= '0;
-    end else if (reserved_key_i && rsvd_count_q != '1) begin
-      rsvd_count_q <= rsvd_count_q + 1'b1;
+    end else if (reserved_key_i) begin
+      rsvd_count_q <= rsvd_count_next;
     end
   end
 
