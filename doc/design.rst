@@ -196,6 +196,18 @@ its four candidates by one stage, which costs less than carrying the key one
 stage further. The action word is decoded in S8, the stage in which the action
 is picked, so it adds no stage.
 
+The default and fail-safe actions of the three profiles (IPv4, IPv6 and MAC)
+are six flop registers in ``fa_action_table``, written by ``OP_DEFAULT_WRITE``
+in S8 and selected by the profile carried with the key. A key of the reserved
+profile 3 never has a candidate, because no partition is probed for it and the
+kind rules of the slots and the TCAM match none of its lanes. It therefore
+reads no action word and raises no ECC event or fix post. The action table
+gives it the IPv4 fail-safe action with the error flag set and clears its
+``policer_en``, so the policer never meters it and its result carries the color
+0 even when that action names a policer. Its ``hit`` is 0, so it adds to no
+counter. ``fa_lookup_back`` carries a reserved flag along the delay line and
+raises ``reserved_key_o`` for one cycle as the result enters the FIFO.
+
 Each reduction compares every pair of its inputs at once and selects the one
 candidate that is ahead of all others, so a stage costs one comparator delay
 and a one-hot select rather than a chain of comparator levels. Equal rule
@@ -210,12 +222,16 @@ read leaves no candidate at all. ``fa_merge`` asserts that a MORE bit is set
 only with its class, that the bank mask of the bucket post is set exactly with
 a corrected event and that a lookup posts at most one bank. ``fa_action_table``
 asserts that a fix post always comes with a corrected event, that a result
-with the error flag has ``hit`` clear, and that events come only from a lookup
-or a scrub read. The cover points of the lookup path count a corrected
+with the error flag has ``hit`` clear, that events come only from a lookup
+or a scrub read, and that a key of profile 3 has no candidate, forms no event
+or fix post and is not metered. ``fa_lookup_back`` asserts that such a key makes
+no counter or policer request and that its result has the error flag, ``hit``
+0, rule 0 and color 0. The cover points of the lookup path count a corrected
 and an uncorrectable slot for a lookup and for a scrub read, a corrected even
 and odd IPv6 half and an uncorrectable IPv6 half, a corrected and an
-uncorrectable action word for a lookup and for a scrub read, and a slot error
-that meets an uncorrectable action word.
+uncorrectable action word for a lookup and for a scrub read, a slot error
+that meets an uncorrectable action word, a result of profile 3 and a write of
+each of the six default and fail-safe registers.
 
 Operations and where they write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -227,7 +243,7 @@ data to the update engine at a fixed stage.
 Operation            Source                 Stage    Unit                      Data used
 ==================== ====================== ======== ========================= =================================
 ``OP_RANGE_WRITE``   RAW_RANGE_WRITE        S1       ``fa_range_check``        ``fa_range_cfg_t`` (34 bits)
-``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (146 bits)
+``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (147 bits)
 ``OP_BANK_WRITE``    RAW_SLOT_WRITE,        S2       ``fa_rule_bank``          Whole bucket (1,280 bits),
                      placement, fixes                                          encoded by the operation port
 ``OP_BANK_READ``     RAW_SLOT_READ,         S2       ``fa_rule_bank``          Stored data returns in S3,
@@ -248,7 +264,7 @@ Operation            Source                 Stage    Unit                      D
                      insert
 ``OP_POLICER``       READ_POLICER,          S9-S20   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
                      WRITE_POLICER                                             taken in S10, data returns in S20
-``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color in ``word_mask``
+``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color and map in ``word_mask``
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
                                             S7, S9   action table, counters,
                                                      policers
@@ -258,8 +274,10 @@ A write lands at the end of the stage given, except that a counter pair is
 written back in S14 and a policer's configuration in S10, its last update time
 in S12 and its token counts in S21. ``word_mask`` carries the counter
 operation (``fa_cnt_op_e``) of ``OP_COUNTER`` with the raw flag in bit 3, the
-policer operation (``fa_pol_op_e``) of ``OP_POLICER`` and the pre-color of
-``OP_DSCP_MAP``, whose ``index`` is the DSCP value. The index of ``OP_SCRUB``
+policer operation (``fa_pol_op_e``) of ``OP_POLICER``, and the pre-color of
+``OP_DSCP_MAP`` in bits 1:0 with bit 2 set for the PCP map. The ``index`` of
+``OP_DSCP_MAP`` is the DSCP or PCP value, and that of ``OP_DEFAULT_WRITE`` is
+ARG0[2:0] of WRITE_DEFAULT. The index of ``OP_SCRUB``
 is the counter pointer of the scrubber, and the action word and the bucket are
 its low 11 and 8 bits. The rule directory, the copy links, the range checker
 reference counts and the occupancy counts are not read by lookups, so the
@@ -331,7 +349,7 @@ counter pair is stored as two codewords, packets and bytes, and its 147 bits fit
 the three 64-bit columns of each row.
 
 The range checkers, partition set-up, default and fail-safe actions, the DSCP
-to pre-color map, the 128 TCAM links (28 bits each, without check bits) and the
+and PCP to pre-color maps, the 128 TCAM links (28 bits each, without check bits) and the
 occupancy counters of the engine are flops and carry no code. Only the
 state field of the TCAM entries is reset, and the init walker clears the rest.
 
@@ -418,7 +436,11 @@ of each class adds all three with one adder whose carry out saturates the
 count, and FIX_DROPS adds the two posts that can be dropped in one cycle in the
 same way. A hard error writes HARD_ADDR and sets IRQ_STATUS.HARD_ERROR.
 ``counter_sat_i`` sets IRQ_STATUS.COUNTER_SAT, which software clears like the
-other event bits. CTRL.WALK_EN reaches the engine only once the initialization
+other event bits. ``reserved_key_i`` increments RSVD_COUNT, which stops at
+0xFFFFFFFF, and sets IRQ_STATUS.RESERVED_KEY in the cycle in which the key's
+result enters the result FIFO. It is taken without a register of its own,
+because it comes straight from a flop of the delay line. RSVD_COUNT is read
+through the group of the completion words, beside WALK_STATUS. CTRL.WALK_EN reaches the engine only once the initialization
 has ended.
 
 Command queue
@@ -640,9 +662,13 @@ Tokens            ``fa_pol_tokens_t`` (Tc, Tp)        S17       S21, by meters, 
 
 A policer read writes nothing, so it leaves the meter exactly as later keys
 would have found it. The setup is read and written in the same stage, so it
-needs no forwarding. The DSCP map is 64 two-bit flops, read by meters and
-written by ``OP_DSCP_MAP`` in S9. Its entry goes with the request, and the
-color-aware bit decides in the loop stage whether it is used.
+needs no forwarding. The DSCP map is 64 and the PCP map 8 two-bit flops, read
+by meters and written by ``OP_DSCP_MAP`` in S9. A request with ``pcp_map`` set
+uses the PCP map at the low three DSCP bits, where the built key of a MAC key
+carries its PCP. ``fa_lookup_back`` sets ``pcp_map`` for a key of the MAC profile
+and for a PCP map write. The entry read goes with the request, and the
+color-aware bit decides in the loop stage whether it is used, so the loop
+stage is the same for both maps.
 
 Time
 ~~~~
@@ -662,7 +688,7 @@ Stage P\ *n* of the policer is S(9 + *n*) of the lookup pipeline.
 ====== ======= =========================================================================
 Stage  Cycle   Work
 ====== ======= =========================================================================
-P0     S9      Request, DSCP map read or write, RAM address registers
+P0     S9      Request, DSCP or PCP map read or write, RAM address registers
 P1     S10     Setup RAM read or write, last update read
 P2     S11     Time sampled, time minus last update in four 16-bit pieces, setup taken
                from the RAM or from the copy of a write
@@ -1446,12 +1472,18 @@ bucket cannot fill within the elapsed clamp. Because CBS is below
 ``fa_pol_cfg_t`` (ARG1 to ARG4 and the color-aware bit ARG0[16]) in the low 113
 bits of the data register and sends ``OP_POLICER`` with ``POL_WRITE``.
 WRITE_DSCP_COLOR sends ``OP_DSCP_MAP`` with the DSCP value in ``index`` and the
-pre-color in ``word_mask``.
+pre-color in ``word_mask``. With ARG0 bit 16 set it sends ARG0[2:0] as the
+PCP value and sets bit 2 of ``word_mask``, which selects the PCP map.
 
 RAW_RANGE_WRITE sends the checker configuration and, when the write is
 accepted, sets the checker's reference count in the planner. RAW_RANGE_READ
 returns that count next to the configuration read from ``fa_range_check``.
-SETUP_PARTITION checks PART_NOT_EMPTY against BANK_OCC.
+SETUP_PARTITION takes the profile from ARG0 bits 10 and 9 and completes with
+BAD_ARG for profile 3 or a position above 345. It then checks PART_NOT_EMPTY
+against BANK_OCC, which also refuses a change of profile alone while the
+partition holds a slot. WRITE_DEFAULT completes with BAD_ARG, without an
+operation, when ARG0 bits 2 and 0 are both set (profile 3). RAW_DIR_WRITE takes
+entry bits 38:32 from ARG2[6:0], and RAW_DIR_READ returns them in data1[6:0].
 
 Init walker
 ~~~~~~~~~~~
