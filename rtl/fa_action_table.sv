@@ -136,7 +136,7 @@ module fa_action_table
         default_q[p]   <= '0;
         fail_safe_q[p] <= '0;
       end
-    end else if (default_write) begin
+    end else if (s8_is_op && s8_op_kind_q == OP_DEFAULT_WRITE) begin
       for (int p = 0; p < NumProfiles; p++) begin
         if (s8_write_profile == ProfileSelW'(p)) begin
           if (s8_select[1]) begin
