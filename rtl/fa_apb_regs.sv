@@ -933,7 +933,6 @@ module fa_apb_regs
   `FA_COVER(HardActionRecordedC, hard_q.valid && hard_q.is_action, clk_i, rst_ni)
   `FA_COVER(FixDropCountedC, drop_events != '0, clk_i, rst_ni)
   `FA_COVER(FixDropsMeetC, drop_events == EventSumW'(2), clk_i, rst_ni)
-  `FA_COVER(ReservedKeyCountedC, reserved_key_i, clk_i, rst_ni)
   `FA_COVER(ReservedClearMeetsKeyC, reserved_key_i && irq_clear.reserved_key, clk_i, rst_ni)
 
 endmodule

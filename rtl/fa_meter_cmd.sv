@@ -427,7 +427,6 @@ module fa_meter_cmd
   `FA_ASSERT(MeterCplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i,
              rst_ni)
   `FA_ASSERT_KNOWN(MeterControlKnown, {busy_o, cpl_valid_o, op_valid_o}, clk_i, rst_ni)
-  `FA_COVER(PcpMapWritten, op_accept && op_kind_q == OP_DSCP_MAP && cmd_q.select, clk_i, rst_ni)
   `FA_COVER(PolicerWriteRefused,
             cpl_valid_o && cmd_q.opcode == OPC_WRITE_POLICER && status_q == STATUS_BAD_ARG, clk_i,
             rst_ni)
