@@ -13,7 +13,7 @@ module fa_copy_walk
     input  logic                                start_i,
     input  fa_walk_e                            mode_i,
     input  logic           [         RuleW-1:0] rule_i,
-    input  logic                                pair_i,
+    input  fa_profile_e                         profile_i,
     input  logic           [    ActionIdxW-1:0] action_i,
     output logic                                busy_o,
     output logic                                done_o,
@@ -87,6 +87,8 @@ module fa_copy_walk
   // Request
   fa_walk_e                            mode_q;
   logic           [         RuleW-1:0] rule_q;
+  fa_profile_e                         profile_q;
+  logic                                pair_request;
   logic                                pair_q;
   logic           [    ActionIdxW-1:0] action_q;
 
@@ -178,6 +180,17 @@ module fa_copy_walk
   assign form_bad = !link_bad && ((head_copy ? prev_valid_q : (!prev_valid_q || prev_q != prev_addr_q))
       || (next_valid_q == last_copy));
 
+  // Give the kind that a copy's half must carry. A reserved profile, which only a raw directory
+  // write can leave, names no kind, so its first copy is a mismatch.
+  function automatic logic kind_fits(fa_profile_e profile, int unsigned half, fa_slot_kind_e kind);
+    unique case (profile)
+      PROFILE_IPV4: return kind == KIND_IPV4;
+      PROFILE_IPV6: return kind == (half == 0 ? KIND_IPV6_FIRST : KIND_IPV6_SECOND);
+      PROFILE_MAC:  return kind == KIND_MAC;
+      default:      return 1'b0;
+    endcase
+  endfunction
+
   // Compare each half as corrected, whatever its decoder outcome
   function automatic logic state_ok(fa_walk_e mode, fa_slot_state_e state);
     unique case (mode)
@@ -204,7 +217,7 @@ module fa_copy_walk
     logic           [RuleW-1:0] seen_rule;
     fa_slot_state_e             seen_state;
     fa_slot_kind_e              seen_kind;
-    fa_slot_kind_e              want_kind;
+    logic                       seen_ok;
 
     match = 1'b1;
     for (int h = 0; h < Halves; h++) begin
@@ -212,11 +225,10 @@ module fa_copy_walk
       seen_rule = copy_is_tcam ? entry.rule : half_slot[h].rule;
       seen_state = copy_is_tcam ? entry.state : half_slot[h].state;
       seen_kind = copy_is_tcam ? entry.kind : half_slot[h].kind;
-      want_kind = !pair_q ? KIND_IPV4 : (h == 0 ? KIND_IPV6_FIRST : KIND_IPV6_SECOND);
       slot_bad[h] = !copy_is_tcam && half_status[h] == ECC_UNCORRECTABLE && (h == 0 || pair_q);
-      if ((h == 0 || pair_q) && !(seen_rule == rule_q && seen_kind == want_kind && state_ok(
-              mode_q, seen_state
-          ))) begin
+      seen_ok = seen_rule == rule_q && kind_fits(profile_q, h, seen_kind) &&
+          state_ok(mode_q, seen_state);
+      if ((h == 0 || pair_q) && !seen_ok) begin
         match = 1'b0;
       end
     end
@@ -461,12 +473,15 @@ module fa_copy_walk
   end
 
   // Hold the request
+  assign pair_request = profile_i == PROFILE_IPV6;
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      mode_q   <= mode_i;
-      rule_q   <= rule_i;
-      pair_q   <= pair_i;
-      action_q <= action_i;
+      mode_q    <= mode_i;
+      rule_q    <= rule_i;
+      profile_q <= profile_i;
+      pair_q    <= pair_request;
+      action_q  <= action_i;
     end
   end
 

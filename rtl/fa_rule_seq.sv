@@ -102,8 +102,12 @@ module fa_rule_seq
 
   localparam logic [7:0] Ipv4LenMax = 8'd32;
   localparam logic [7:0] Ipv6LenMax = 8'd128;
+  localparam logic [7:0] MacLenMax = 8'(MacPrefixMax);
   localparam int unsigned ActionLsb = 16;
   localparam int unsigned ProfileBit = 31;
+  localparam int unsigned ProfileHighBit = 30;
+  localparam int unsigned MacHighW = MacW - ApbDataW;
+  localparam logic [ApbDataW-1:0] MacDportWord = 32'hFFFF_0000;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -120,11 +124,15 @@ module fa_rule_seq
     ST_DONE
   } state_e;
 
+  function automatic fa_profile_e decode_profile(logic [ApbDataW-1:0] arg);
+    return fa_profile_e'({arg[ProfileHighBit], arg[ProfileBit]});
+  endfunction
+
   function automatic fa_rule_t decode_rule(logic [CmdArgs-1:0][ApbDataW-1:0] args);
     fa_rule_t rule;
     rule.rule           = args[0][RuleW-1:0];
     rule.action         = args[0][ActionLsb+:ActionIdxW];
-    rule.profile        = fa_profile_e'(args[0][ProfileBit]);
+    rule.profile        = decode_profile(args[0]);
     rule.src            = {args[4], args[3], args[2], args[1]};
     rule.dst            = {args[8], args[7], args[6], args[5]};
     rule.src_len        = args[9][7:0];
@@ -151,6 +159,22 @@ module fa_rule_seq
     if (rule.profile == PROFILE_IPV4) begin
       rule.src[AddrW-1:32] = '0;
       rule.dst[AddrW-1:32] = '0;
+    end
+
+    // Give a MAC rule the form of an IPv4 rule whose IP-only fields are any
+    if (rule.profile == PROFILE_MAC) begin
+      rule.src            = AddrW'({args[2][MacHighW-1:0], args[1]});
+      rule.dst            = AddrW'({args[6][MacHighW-1:0], args[5]});
+      rule.proto          = '0;
+      rule.proto_any      = 1'b1;
+      rule.dport_low      = '0;
+      rule.dport_high     = '1;
+      rule.dscp           = DscpW'(args[12][PcpW-1:0]);
+      rule.dscp_mask      = DscpW'(args[12][8+:PcpW]);
+      rule.tcp_flags      = '0;
+      rule.tcp_flags_mask = '0;
+      rule.frag           = '0;
+      rule.frag_mask      = '0;
     end
     return rule;
   endfunction
@@ -225,13 +249,32 @@ module fa_rule_seq
   logic                             walk_owns_op_q;
 
   logic                             bad_arg;
+  logic                             bad_profile;
+  logic                             bad_len;
+  logic                             ip_field;
+  logic                             ip_field_q;
+  logic           [            7:0] len_max;
   logic                             is_insert;
   logic                             pair;
 
+  // Find an IP-only field that a MAC rule names: a protocol, a destination port range other than
+  // the full one, TCP flags or fragment bits
+  assign ip_field = !cmd_i.args[9][24] || cmd_i.args[11] != MacDportWord ||
+      cmd_i.args[12][31:24] != '0 || cmd_i.args[13][29:28] != '0;
+
   // Check the arguments of an insert
-  assign bad_arg = (rule_q.profile == PROFILE_IPV4 ?
-      (rule_q.src_len > Ipv4LenMax || rule_q.dst_len > Ipv4LenMax) :
-      (rule_q.src_len > Ipv6LenMax || rule_q.dst_len > Ipv6LenMax)) ||
+  always_comb begin
+    unique case (rule_q.profile)
+      PROFILE_IPV4: len_max = Ipv4LenMax;
+      PROFILE_MAC:  len_max = MacLenMax;
+      default:      len_max = Ipv6LenMax;
+    endcase
+  end
+
+  assign bad_profile = rule_q.profile == PROFILE_RESERVED ||
+      (rule_q.profile == PROFILE_MAC && ip_field_q);
+  assign bad_len = rule_q.src_len > len_max || rule_q.dst_len > len_max;
+  assign bad_arg = bad_profile || bad_len ||
       rule_q.sport_low > rule_q.sport_high || rule_q.dport_low > rule_q.dport_high ||
       rule_q.len_low > rule_q.len_high;
 
@@ -398,9 +441,10 @@ module fa_rule_seq
       opcode_q      <= cmd_i.opcode;
       tag_q         <= cmd_i.tag;
       rule_q        <= decode_rule(cmd_i.args);
+      ip_field_q    <= ip_field;
       new_action_q  <= cmd_i.args[0][ActionLsb+:ActionIdxW];
       range_limit_q <= range_limit_i;
-      profile_q     <= fa_profile_e'(cmd_i.args[0][ProfileBit]);
+      profile_q     <= decode_profile(cmd_i.args[0]);
     end else if (state_q == ST_LOOKED_UP && !is_insert) begin
       profile_q <= entry_q.profile;
     end
@@ -497,7 +541,7 @@ module fa_rule_seq
       .start_i           (walk_start || insert_walk_start),
       .mode_i            (walk_mode),
       .rule_i            (rule_q.rule),
-      .pair_i            (pair),
+      .profile_i         (profile_q),
       .action_i          (new_action_q),
       .busy_o            (walk_busy),
       .done_o            (walk_done),
@@ -642,7 +686,25 @@ module fa_rule_seq
   `FA_ASSERT(MovesOnlyWhilePlacing, move_valid_i |-> insert_busy && !walk_busy, clk_i, rst_ni)
   `FA_ASSERT(CplHeld, cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o), clk_i, rst_ni)
   `FA_ASSERT(CplKnownWhenValid, cpl_valid_o |-> !$isunknown(cpl_o), clk_i, rst_ni)
+  `FA_ASSERT(
+      BadArgChangesNothing,
+      state_q == ST_CHECK && is_insert && bad_arg |=> state_q == ST_DONE && status_q == STATUS_BAD_ARG && !dir_req_valid_o && !insert_busy,
+      clk_i, rst_ni)
+  `FA_ASSERT(
+      MacRuleIpFieldsAny,
+      busy_o && is_insert && rule_q.profile == PROFILE_MAC |-> rule_q.proto_any && rule_q.dport_low == '0 && rule_q.dport_high == '1 && rule_q.tcp_flags_mask == '0 && rule_q.frag_mask == '0 && rule_q.dscp_mask[DscpW-1:PcpW] == '0,
+      clk_i, rst_ni)
   `FA_COVER(InsertDone, cpl_valid_o && is_insert && status_q == STATUS_DONE, clk_i, rst_ni)
+  `FA_COVER(MacInsertDone,
+            cpl_valid_o && is_insert && status_q == STATUS_DONE && rule_q.profile == PROFILE_MAC,
+            clk_i, rst_ni)
+  `FA_COVER(MacBadArg,
+            cpl_valid_o && is_insert && status_q == STATUS_BAD_ARG && rule_q.profile == PROFILE_MAC,
+            clk_i, rst_ni)
+  `FA_COVER(
+      ReservedProfileBadArg,
+      cpl_valid_o && is_insert && status_q == STATUS_BAD_ARG && rule_q.profile == PROFILE_RESERVED,
+      clk_i, rst_ni)
   `FA_COVER(DirectoryUncorrectable,
             cpl_valid_o && status_q == STATUS_ECC && err_q.kind == ERR_DIRECTORY, clk_i, rst_ni)
   `FA_COVER(CorrectedEntryUsed, state_q == ST_LOOKED_UP && entry_corrected_q && entry_q.used,
