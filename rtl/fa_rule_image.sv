@@ -38,8 +38,11 @@ module fa_rule_image
   localparam int unsigned V4OffsetW = $clog2(V4AddrW);
   localparam int unsigned PortRegionW = $clog2(2 * PortW);
   localparam int unsigned CommonPadW = PaddedW / 2 - CommonW;
+  localparam int unsigned MacOffsetW = $clog2(MacW);
+  localparam int unsigned LaneBitW = $clog2(2 * LaneW);
 
   logic ipv6;
+  logic mac;
   logic [NumRanges-1:0] checkers;
   logic [LaneW-1:0] src_mask;
   logic [LaneW-1:0] dst_mask;
@@ -47,6 +50,8 @@ module fa_rule_image
   logic [LaneW-1:0] dst_value;
   logic [V4AddrW-1:0] v4_src_value;
   logic [V4AddrW-1:0] v4_dst_value;
+  logic [MacW-1:0] mac_src_value;
+  logic [MacW-1:0] mac_dst_value;
   logic [PortW-1:0] sport_mask;
   logic [PortW-1:0] dport_mask;
   logic [ProtoW-1:0] proto_mask;
@@ -66,14 +71,20 @@ module fa_rule_image
   logic v6_src_side;
   logic [LaneOffsetW-1:0] v6_offset;
   logic [V4OffsetW-1:0] v4_offset;
+  logic [LaneBitW-1:0] lane_bit;
+  logic mac_src_side;
+  logic [MacOffsetW-1:0] mac_offset;
   fa_slot_t v4_slot;
   fa_slot_t v6_first_slot;
   fa_slot_t v6_second_slot;
+  fa_slot_t mac_slot;
   fa_tcam_entry_t v4_entry;
   fa_tcam_entry_t v6_first_entry;
   fa_tcam_entry_t v6_second_entry;
+  fa_tcam_entry_t mac_entry;
 
   assign ipv6 = rule_i.profile == PROFILE_IPV6;
+  assign mac  = rule_i.profile == PROFILE_MAC;
 
   // Collect the checkers of the rule
   always_comb begin
@@ -96,6 +107,8 @@ module fa_rule_image
   assign dst_value = rule_i.dst & dst_mask;
   assign v4_src_value = rule_i.src[V4AddrW-1:0] & src_mask[LaneW-1-:V4AddrW];
   assign v4_dst_value = rule_i.dst[V4AddrW-1:0] & dst_mask[LaneW-1-:V4AddrW];
+  assign mac_src_value = rule_i.src[MacW-1:0] & src_mask[LaneW-1-:MacW];
+  assign mac_dst_value = rule_i.dst[MacW-1:0] & dst_mask[LaneW-1-:MacW];
   assign sport_mask = ~({PortW{1'b1}} >> sport_len_i);
   assign dport_mask = ~({PortW{1'b1}} >> dport_len_i);
   assign proto_mask = {ProtoW{~rule_i.proto_any}};
@@ -145,6 +158,8 @@ module fa_rule_image
     image_value = '0;
     if (ipv6) begin
       image_value[2*LaneW-1:0] = {rule_i.dst, rule_i.src};
+    end else if (mac) begin
+      image_value[2*MacW-1:0] = {rule_i.src[MacW-1:0], rule_i.dst[MacW-1:0]};
     end else begin
       image_value[2*V4AddrW-1:0] = {rule_i.src[V4AddrW-1:0], rule_i.dst[V4AddrW-1:0]};
     end
@@ -161,9 +176,18 @@ module fa_rule_image
   assign v4_src_side = pos_i[V4OffsetW];
   assign v4_offset = ~pos_i[V4OffsetW-1:0];
 
+  // Count a MAC lane bit down from the top of its address. Lane 1 reads as exact 0.
+  assign lane_bit = pos_i[PosW-2:0];
+  assign mac_src_side = lane_bit >= LaneBitW'(MacW);
+  assign mac_offset = mac_src_side ? MacOffsetW'(LaneBitW'(2 * MacW - 1) - lane_bit) :
+      MacOffsetW'(LaneBitW'(MacW - 1) - lane_bit);
+
   always_comb begin
     if (ipv6) begin
       lane_exact = {1'b0, v6_offset} < (v6_src_side ? rule_i.src_len : rule_i.dst_len);
+    end else if (mac) begin
+      lane_exact = (lane_bit >= LaneBitW'(2 * MacW)) ||
+          (8'(mac_offset) < (mac_src_side ? rule_i.src_len : rule_i.dst_len));
     end else if (pos_i[PosW-2:V4OffsetW+1] != '0) begin
       lane_exact = 1'b1;
     end else begin
@@ -204,6 +228,28 @@ module fa_rule_image
     v4_slot.addr_len_a = rule_i.src_len;
     v4_slot.addr = LaneW'({v4_src_value, v4_dst_value});
   end
+
+  // Form the MAC slot, an IPv4 slot with the addresses widened
+  always_comb begin
+    mac_slot = v4_slot;
+    mac_slot.kind = KIND_MAC;
+    mac_slot.addr_len_b = rule_i.dst_len[$bits(mac_slot.addr_len_b)-1:0];
+    mac_slot.addr = LaneW'({mac_src_value, mac_dst_value});
+  end
+
+  // Check that a MAC slot keeps to its own fields
+  `FA_ASSERT(
+      MacSlotKind,
+      mac |-> first_slot_o.kind == KIND_MAC && first_entry_o.kind == KIND_MAC && second_slot_o == '0 && second_entry_o == '0,
+      clk_i, rst_ni)
+  `FA_ASSERT(
+      MacSlotIpFieldsAny,
+      mac |-> first_slot_o.proto_any && first_slot_o.proto == '0 && first_slot_o.tcp_flags_mask == '0 && first_slot_o.frag_mask == '0 && first_slot_o.dscp_mask[DscpW-1:PcpW] == '0,
+      clk_i, rst_ni)
+  `FA_ASSERT(
+      MacAddressInLane,
+      mac |-> first_slot_o.addr[LaneW-1:2*MacW] == '0 && first_entry_o.lane_mask[LaneW-1:2*MacW] == '0 && 32'(first_slot_o.addr_len_a) <= MacPrefixMax && 32'(first_slot_o.addr_len_b) <= MacPrefixMax,
+      clk_i, rst_ni)
 
   // Split an IPv6 rule over two slots
   always_comb begin
@@ -255,6 +301,11 @@ module fa_rule_image
     v4_entry.lane_mask = LaneW'({src_mask[LaneW-1-:V4AddrW], dst_mask[LaneW-1-:V4AddrW]});
     v4_entry.lane_value = v4_slot.addr;
 
+    mac_entry = v4_entry;
+    mac_entry.kind = KIND_MAC;
+    mac_entry.lane_mask = LaneW'({src_mask[LaneW-1-:MacW], dst_mask[LaneW-1-:MacW]});
+    mac_entry.lane_value = mac_slot.addr;
+
     v6_first_entry = '0;
     v6_first_entry.kind = KIND_IPV6_FIRST;
     v6_first_entry.state = SLOT_PENDING;
@@ -277,9 +328,9 @@ module fa_rule_image
   end
 
   // Pick the contents of the profile
-  assign first_slot_o   = ipv6 ? v6_first_slot : v4_slot;
+  assign first_slot_o   = ipv6 ? v6_first_slot : mac ? mac_slot : v4_slot;
   assign second_slot_o  = ipv6 ? v6_second_slot : '0;
-  assign first_entry_o  = ipv6 ? v6_first_entry : v4_entry;
+  assign first_entry_o  = ipv6 ? v6_first_entry : mac ? mac_entry : v4_entry;
   assign second_entry_o = ipv6 ? v6_second_entry : '0;
 
   // Check the forming
