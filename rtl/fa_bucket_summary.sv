@@ -88,7 +88,7 @@ module fa_bucket_summary
             (raw_state_q[side][s] inside {SLOT_PENDING, SLOT_VALID});
         used_d[side][s] = raw_state_q[side][s] != SLOT_EMPTY;
         free_d[side][s] = raw_correctable_q[side][s] && (raw_state_q[side][s] == SLOT_EMPTY);
-        single_d[side][s] = live[side][s] && (raw_kind_q[side][s] == KIND_IPV4);
+        single_d[side][s] = live[side][s] && (raw_kind_q[side][s] inside {KIND_IPV4, KIND_MAC});
       end
       for (int p = 0; p < PairsPerBucket; p++) begin
         pair_d[side][p] = live[side][2*p] && live[side][2*p+1] &&

@@ -870,7 +870,7 @@ module fa_place_move
       end
       if (phase_q == PHASE_EXEC && has_in && sum_single[prev_side][s] != (prev_correctable_q[s] &&
           read_prev_q[s].state inside {SLOT_PENDING, SLOT_VALID} &&
-              read_prev_q[s].kind == KIND_IPV4)) begin
+              read_prev_q[s].kind inside {KIND_IPV4, KIND_MAC})) begin
         summary_ok = 1'b0;
       end
     end
@@ -991,7 +991,12 @@ module fa_place_move
   `FA_ASSERT(OpKnown, op_valid_o |-> !$isunknown({op_o, op_occ_delta_o}), clk_i, rst_ni)
   `FA_ASSERT(WdataKnown, op_valid_o && op_o.kind == OP_BANK_WRITE |-> !$isunknown(op_wdata_o),
              clk_i, rst_ni)
+  `FA_ASSERT(MovedSingleKind,
+             move_valid_o && !in_pair |-> carry_q[0].kind inside {KIND_IPV4, KIND_MAC}, clk_i,
+             rst_ni)
   `FA_COVER(MovedPair, move_valid_o && move_ready_i && in_pair, clk_i, rst_ni)
+  `FA_COVER(MovedMacResident,
+            move_valid_o && move_ready_i && !in_pair && carry_q[0].kind == KIND_MAC, clk_i, rst_ni)
   `FA_COVER(CorrectedSlotMoved, move_valid_o && move_ready_i && carry_corrected_q, clk_i, rst_ni)
   `FA_COVER(UncorrectableSlotLeft,
             op_valid_o && op_ready_i && op_o.kind == OP_BANK_WRITE && op_keep_o != '0, clk_i,
