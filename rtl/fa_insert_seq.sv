@@ -695,6 +695,9 @@ module fa_insert_seq
       state_q == ST_WALK_END && walk_refused |=> state_q == ST_DONE && entry_lost_q && err_q.kind == ERR_DIRECTORY,
       clk_i, rst_ni)
   `FA_COVER(InsertToTcam, state_q == ST_TCAM_LINK, clk_i, rst_ni)
+  `FA_COVER(MacPlacedInBank, state_q == ST_PLACED && place_ok_q && profile_i == PROFILE_MAC, clk_i,
+            rst_ni)
+  `FA_COVER(MacSpilledToTcam, state_q == ST_TCAM_LINK && profile_i == PROFILE_MAC, clk_i, rst_ni)
   `FA_COVER(InsertRetried, state_q == ST_RETRIED && planner_ok_q, clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_o, clk_i, rst_ni)
   `FA_COVER(CleanWalkFailed,
