@@ -105,7 +105,7 @@ Word               Data bits  Check bits  Stored word
 Rule slot          302        10          The 320-bit slot, check bits in 319:310
 Action word        31         7           ``{ecc, action}``, 38 bits
 Copy link          28         7           ``{ecc, link}``, 35 bits
-Directory entry    38         7           ``{ecc, entry}``, 45 bits
+Directory entry    39         7           ``{ecc, entry}``, 46 bits
 Counter packets    65         8           ``{packet_ecc, sat_packets, packets}``, 73 bits
 Counter bytes      66         8           ``{byte_ecc, error, sat_bytes, bytes}``, 74 bits
 ================== ========== =========== ==============================================
@@ -322,11 +322,14 @@ Result FIFO          25 x 37       None (flops)        None
 Overflow TCAM        128 x 464     None (flops)        None
 ==================== ============= =================== ==========================================
 
-The directory entry has 38 data bits and 7 check bits, which do not fit one
-39-bit macro, so the array is two macros wide. The other way out, an entry of
-32 data bits whose word fits one macro exactly, would need six bits fewer of
-directory state. The copy count (7 bits), the three range references (5 bits
-each), ``head`` (14 bits), ``profile`` and ``used`` leave none to spare. A
+The directory entry has 39 data bits and 7 check bits, which do not fit one
+39-bit macro, so the array is two macros wide (78 bits, of which 46 are used).
+The two-bit profile of the MAC-key profile took one of the 32 spare bits, so
+the array kept its two 2048 x 39 macro columns and four rows. An entry of 32
+data bits, whose word would fit one macro exactly, would need seven bits fewer
+of directory state. The copy count (7 bits), the three range references (5 bits
+each), ``head`` (14 bits), ``profile`` (2 bits) and ``used`` leave none to
+spare. A
 counter pair is stored as two codewords, packets and bytes, and its 147 bits fit
 the three 64-bit columns of each row.
 
@@ -942,7 +945,26 @@ Insert
 
 At the pop ``fa_rule_seq`` decodes the 15 argument words into ``fa_rule_t``
 (``rule_o``) and captures RANGE_LIMIT, and both stay unchanged until the
-completion. The planner and the copy generator read them there. It checks the
+completion. The planner and the copy generator read them there.
+
+A MAC rule is decoded into the form of an IPv4 rule, so the planner and the
+copy generator need no MAC path of their own. Its addresses take bits 47:0 of
+``src`` and ``dst``, its EtherType range is the source port range, and its PCP
+and PCP mask fill bits 2:0 of ``dscp`` and ``dscp_mask``. The protocol is
+stored as any, the destination port range as 0 to 65535, and the TCP flags and
+fragment bits as 0 with mask 0. The decode therefore drops what the check needs
+to see, so a flag (``ip_field_q``) records at the pop whether the words name any
+IP-only field, and the check refuses a MAC rule with that flag set.
+
+``fa_rule_image`` lays a MAC rule over the gather space with the source on lane
+0 bits 95:48 and the destination on bits 47:0, each exact within its prefix,
+and with lane 0 bits 127:96 and all of lane 1 exact 0. The common lane follows
+from the decoded rule as for IPv4, so the EtherType prefix sits on the
+``sport`` positions and the IP-only positions are wildcards. The copy
+generator ranks only the partitions of the rule's profile, as for the other
+profiles. A MAC copy is one slot of kind 3, the IPv4 slot with the two 48-bit
+addresses and their lengths in ``addr``, ``addr_len_a`` and ``addr_len_b``, and
+a MAC TCAM entry is the IPv4 entry with kind 3 and the 48-bit lane masks. It checks the
 arguments, reads the directory entry and, when the entry is free and not
 uncorrectable, starts ``fa_insert_seq``, which runs the remaining steps and returns
 the status and the error of the insert. The steps follow the interface
@@ -951,7 +973,8 @@ specification ("Rule insertion").
 ==== ============================================================== =========================
 Step Work                                                           Ends with
 ==== ============================================================== =========================
-1    Check the prefix lengths and range bounds of the held rule     BAD_ARG
+1    Check the profile, prefix lengths, range bounds and, for MAC,  BAD_ARG
+     the IP-only fields of the held rule
 2    Directory READ of the rule number                              ECC (DIRECTORY),
                                                                     RULE_EXISTS
 3    Planner plan                                                   NO_RANGE
@@ -978,8 +1001,8 @@ hold the copies. The sequencer reads ``part_valid`` in the cycle after
 ``part_drop`` and ``rank_done``, and ``copy_valid`` and ``tcam_valid`` in the
 cycle after each ``first`` or ``next`` request.
 
-TABLE_FULL is decided before any TCAM write: an IPv4 rule needs as many free
-entries as it has combinations, an IPv6 rule as many free pairs. The checkers
+TABLE_FULL is decided before any TCAM write: an IPv4 or MAC rule needs as many
+free entries as it has combinations, an IPv6 rule as many free pairs. The checkers
 are then released and the entry is freed. When the clean-up walk of step 7
 meets any error, no further partition and no TCAM is tried. When the verify
 walk fails, a clean-up walk clears the pending copies, and when the valid walk
@@ -1028,7 +1051,8 @@ the bucket back. The placer offers the operations of the search and passes on
 those of ``fa_place_move``, so the engine sees one requester.
 
 One ``fa_bucket_summary`` inside ``fa_place_move`` condenses every bucket that
-either unit reads: free slots, movable IPv4 residents and IPv6 pairs, and the
+either unit reads: free slots, movable single residents (IPv4 or MAC, kind 0
+or 3) and IPv6 pairs, and the
 alternate bucket of every slot. It works on the decoded return, one cycle after
 the stored one. An uncorrectable slot is never free or movable, and a corrected
 slot is an ordinary slot. While ``fa_place_move`` is idle it summarizes
@@ -1306,7 +1330,12 @@ Turn valid       ``PLACE_MAKE_VALID``  Word 2 patched with state valid, written 
 Besides the errors of the table, every walk can stop at its start with
 DIRECTORY. Every walk keeps its errors with ``err_merge`` of ``fa_pkg``: a LINK
 or MISMATCH error stops the walk and replaces any SLOT error, and of the SLOT
-errors the one at the lowest address is kept. The check, delete and new action
+errors the one at the lowest address is kept. A copy must carry the kind of
+the rule's profile: kind 0 for IPv4, kind 3 for MAC, and kinds 1 and 2 in the
+two halves for IPv6. The profile is the directory entry's for delete and
+modify action and the command's own for an insert. A profile of 3, which only
+RAW_DIR_WRITE can leave in an entry, names no kind, so the first copy is a
+mismatch. The check, delete and new action
 walks expect the state valid, the clean-up walk expects pending and the
 rollback walk accepts either. An odd address of an IPv6 copy and an address
 above 127 in a TCAM list are mismatches. A copy that fails the content check
@@ -1328,7 +1357,7 @@ change in the same cycle.
 Directory and links
 ~~~~~~~~~~~~~~~~~~~
 
-``fa_rule_dir`` holds the 8,192 directory entries (``fa_dir_word_t``, 38 data
+``fa_rule_dir`` holds the 8,192 directory entries (``fa_dir_word_t``, 39 data
 bits and 7 check bits) and the 8,192 slot link words (``fa_link_word_t``, 28
 data bits and 7 check bits) in single-port RAMs and the 128 TCAM links in flops,
 which have no code. It decodes every word it reads and encodes every word it
