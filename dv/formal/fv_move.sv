@@ -704,13 +704,13 @@ module fv_move
           ) && !new_live_q[h]) begin
         copy_ahead = 1'b0;
       end
-      // A resident that moved passed the check of its kind
+      // A resident that moved passed the check of its kind, IPv4 or MAC for a single slot
       if (((out_source && move_halves_out[h] && u_dut.state_q != 3'd0 && u_dut.state_q != 3'd6 &&
             !u_dut.out_pair) ||
            (in_source && move_halves_in[h] && u_dut.state_q == 3'd6 && !u_dut.in_pair)) &&
           orig_live_q[h] && !(live(
               track_q[h]
-          ) && track_q[h].kind == KIND_IPV4)) begin
+          ) && track_q[h].kind inside {KIND_IPV4, KIND_MAC})) begin
         copy_ahead = 1'b0;
       end
     end

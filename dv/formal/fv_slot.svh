@@ -72,13 +72,15 @@ function automatic small_t encoded(small_t reduced);
 endfunction
 
 // Build the copy of a request from its reduced fields, on partition 0
+// A single copy takes its kind from a payload bit that only a pair uses otherwise, so the proofs
+// place IPv4 and MAC copies alike.
 function automatic fa_copy_t build_copy(logic pair, logic [SmallRuleW-1:0] rule,
                                         logic [5:0] payload, logic [SmallBucketW-1:0] bucket0,
                                         logic [SmallBucketW-1:0] bucket1);
   fa_copy_t copy;
   copy               = '0;
   copy.first.state   = SLOT_PENDING;
-  copy.first.kind    = pair ? KIND_IPV6_FIRST : KIND_IPV4;
+  copy.first.kind    = pair ? KIND_IPV6_FIRST : (payload[3] ? KIND_MAC : KIND_IPV4);
   copy.first.rule    = RuleW'(rule);
   copy.first.action  = ActionIdxW'(payload[0]);
   copy.first.addr[0] = payload[1];

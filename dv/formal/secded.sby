@@ -103,15 +103,15 @@ link_row5: read_slang -DSYNTHESIS -I . -G DataW=28 -G CheckW=7 -G Row=5 fa_pkg.s
 link_row6: read_slang -DSYNTHESIS -I . -G DataW=28 -G CheckW=7 -G Row=6 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
 link_prove: read_slang -DSYNTHESIS -I . -G DataW=28 -G CheckW=7 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
 link_cover: read_slang -DSYNTHESIS -I . -G DataW=28 -G CheckW=7 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_row0: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 -G Row=0 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_row1: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 -G Row=1 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_row2: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 -G Row=2 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_row3: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 -G Row=3 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_row4: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 -G Row=4 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_row5: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 -G Row=5 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_row6: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 -G Row=6 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_prove: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
-dir_cover: read_slang -DSYNTHESIS -I . -G DataW=38 -G CheckW=7 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_row0: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 -G Row=0 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_row1: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 -G Row=1 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_row2: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 -G Row=2 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_row3: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 -G Row=3 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_row4: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 -G Row=4 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_row5: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 -G Row=5 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_row6: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 -G Row=6 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_prove: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
+dir_cover: read_slang -DSYNTHESIS -I . -G DataW=39 -G CheckW=7 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
 packets_row0: read_slang -DSYNTHESIS -I . -G DataW=65 -G CheckW=8 -G Row=0 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
 packets_row1: read_slang -DSYNTHESIS -I . -G DataW=65 -G CheckW=8 -G Row=1 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded
 packets_row2: read_slang -DSYNTHESIS -I . -G DataW=65 -G CheckW=8 -G Row=2 fa_pkg.sv fa_secded_enc.sv fa_secded_dec.sv fv_secded.sv --top fv_secded

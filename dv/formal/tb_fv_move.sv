@@ -123,7 +123,7 @@ module tb_fv_move;
       slot = '0;
     end else if (pick < 8) begin
       slot.state = $urandom_range(0, 1) ? SLOT_VALID : SLOT_PENDING;
-      slot.kind  = KIND_IPV4;
+      slot.kind  = $urandom_range(0, 1) ? KIND_MAC : KIND_IPV4;
       slot       = encoded(slot);
     end else if (pick < 9) begin
       slot = encoded(slot);
@@ -142,7 +142,7 @@ module tb_fv_move;
     return encoded(slot);
   endfunction
 
-  // Fill a bucket with free slots, IPv4 residents, IPv6 pairs and uncorrectable slots
+  // Fill a bucket with free slots, IPv4 and MAC residents, IPv6 pairs and uncorrectable slots
   task automatic fill_bucket(int side, int bucket);
     for (int s = 0; s < SlotsPerBucket; s++) begin
       mem[side][bucket][s] = random_slot();
@@ -217,7 +217,8 @@ module tb_fv_move;
         mem[side][bucket][path_slot[m]+1] =
             resident(path_rule[m], KIND_IPV6_SECOND, path_bucket[m+1]);
       end else begin
-        mem[side][bucket][path_slot[m]] = resident(path_rule[m], KIND_IPV4, path_bucket[m+1]);
+        mem[side][bucket][path_slot[m]] = resident(
+            path_rule[m], $urandom_range(0, 1) ? KIND_MAC : KIND_IPV4, path_bucket[m+1]);
         // Keep a single move from splitting an IPv6 pair, which the search never does
         if (mem[side][bucket][path_slot[m]^1].kind inside {KIND_IPV6_FIRST, KIND_IPV6_SECOND}) begin
           mem[side][bucket][path_slot[m]^1] = '0;

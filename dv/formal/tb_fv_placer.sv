@@ -81,7 +81,7 @@ module tb_fv_placer;
             u_fv.mem_q[side][bucket][slot].rule = rule;
             u_fv.mem_q[side][bucket][slot].alt  = alt;
           end else begin
-            u_fv.mem_q[side][bucket][slot].kind = KIND_IPV4;
+            u_fv.mem_q[side][bucket][slot].kind = $urandom_range(1) ? KIND_MAC : KIND_IPV4;
           end
         end
         u_fv.mem_q[side][bucket][slot].unc = $urandom_range(29) == 0;
