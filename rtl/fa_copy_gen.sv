@@ -196,6 +196,10 @@ module fa_copy_gen
   fa_slot_t second_slot;
   fa_tcam_entry_t first_entry;
   fa_tcam_entry_t second_entry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the assertions read the mask of a TCAM entry, and only its IP-only fields.
+  fa_common_t entry_care;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign restart = rank_i || copy_first_i || tcam_first_i;
 
@@ -627,6 +631,7 @@ module fa_copy_gen
     copy_o.part = copy_part_q;
   end
 
+  assign entry_care   = fa_common_t'(first_entry.common_mask);
   assign tcam_valid_o = state_q == ST_TCAM_READY;
   assign tcam_last_o  = tcam_valid_o && combo_last;
   assign tcam_data_o  = {TcamRawW'(second_entry), TcamRawW'(first_entry)};
@@ -649,6 +654,14 @@ module fa_copy_gen
   `FA_ASSERT_KNOWN(PartKnown, part_valid_o ? {part_o, part_copies_o} : '0, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(CopyBucketsKnown, copy_valid_o ? {copy_o.bucket0, copy_o.bucket1} : '0, clk_i,
                    rst_ni)
+  `FA_ASSERT(
+      MacCopySingle,
+      copy_valid_o && rule_i.profile == PROFILE_MAC |-> !copy_o.pair && copy_o.first.kind == KIND_MAC && copy_o.first.dport_len == '0 && copy_o.first.dport == '0,
+      clk_i, rst_ni)
+  `FA_ASSERT(
+      MacEntryDportAny,
+      tcam_valid_o && rule_i.profile == PROFILE_MAC |-> first_entry.kind == KIND_MAC && entry_care.dport == '0 && entry_care.proto == '0 && entry_care.tcp_flags == '0 && entry_care.frag == '0 && entry_care.dscp[DscpW-1:PcpW] == '0,
+      clk_i, rst_ni)
   `FA_COVER(CopyOfTwoWildcards, copy_valid_o && (weight_q == WeightW'(MaxWildcards)), clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_i && part_valid_o, clk_i, rst_ni)
   `FA_COVER(SeveralCombinations, tcam_last_o && (combos_q > CopyCountW'(1)), clk_i, rst_ni)
