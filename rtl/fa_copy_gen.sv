@@ -654,13 +654,19 @@ module fa_copy_gen
   `FA_ASSERT_KNOWN(PartKnown, part_valid_o ? {part_o, part_copies_o} : '0, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(CopyBucketsKnown, copy_valid_o ? {copy_o.bucket0, copy_o.bucket1} : '0, clk_i,
                    rst_ni)
+  // Check a MAC copy and entry as the sequencer takes them. The outputs follow the held rule at
+  // once, so a generator left waiting by an earlier insert shows a mix until the next request.
   `FA_ASSERT(
-      MacCopySingle,
-      copy_valid_o && rule_i.profile == PROFILE_MAC |-> !copy_o.pair && copy_o.first.kind == KIND_MAC && copy_o.first.dport_len == '0 && copy_o.first.dport == '0,
+      MacCopyFields,
+      copy_next_i && rule_i.profile == PROFILE_MAC |-> !copy_o.pair && copy_o.first.kind == KIND_MAC && copy_o.second == '0 && copy_o.first.dport_len == '0 && copy_o.first.dport == '0 && copy_o.first.proto_any && copy_o.first.proto == '0 && copy_o.first.tcp_flags_mask == '0 && copy_o.first.frag_mask == '0 && copy_o.first.dscp_mask[DscpW-1:PcpW] == '0,
       clk_i, rst_ni)
   `FA_ASSERT(
-      MacEntryDportAny,
-      tcam_valid_o && rule_i.profile == PROFILE_MAC |-> first_entry.kind == KIND_MAC && entry_care.dport == '0 && entry_care.proto == '0 && entry_care.tcp_flags == '0 && entry_care.frag == '0 && entry_care.dscp[DscpW-1:PcpW] == '0,
+      MacCopyAddress,
+      copy_next_i && rule_i.profile == PROFILE_MAC |-> copy_o.first.addr[LaneW-1:2*MacW] == '0 && 32'(copy_o.first.addr_len_a) <= MacPrefixMax && 32'(copy_o.first.addr_len_b) <= MacPrefixMax,
+      clk_i, rst_ni)
+  `FA_ASSERT(
+      MacEntryFields,
+      tcam_next_i && rule_i.profile == PROFILE_MAC |-> first_entry.kind == KIND_MAC && second_entry == '0 && first_entry.lane_mask[LaneW-1:2*MacW] == '0 && entry_care.dport == '0 && entry_care.proto == '0 && entry_care.tcp_flags == '0 && entry_care.frag == '0 && entry_care.dscp[DscpW-1:PcpW] == '0,
       clk_i, rst_ni)
   `FA_COVER(CopyOfTwoWildcards, copy_valid_o && (weight_q == WeightW'(MaxWildcards)), clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_i && part_valid_o, clk_i, rst_ni)

@@ -237,20 +237,6 @@ module fa_rule_image
     mac_slot.addr = LaneW'({mac_src_value, mac_dst_value});
   end
 
-  // Check that a MAC slot keeps to its own fields
-  `FA_ASSERT(
-      MacSlotKind,
-      mac |-> first_slot_o.kind == KIND_MAC && first_entry_o.kind == KIND_MAC && second_slot_o == '0 && second_entry_o == '0,
-      clk_i, rst_ni)
-  `FA_ASSERT(
-      MacSlotIpFieldsAny,
-      mac |-> first_slot_o.proto_any && first_slot_o.proto == '0 && first_slot_o.tcp_flags_mask == '0 && first_slot_o.frag_mask == '0 && first_slot_o.dscp_mask[DscpW-1:PcpW] == '0,
-      clk_i, rst_ni)
-  `FA_ASSERT(
-      MacAddressInLane,
-      mac |-> first_slot_o.addr[LaneW-1:2*MacW] == '0 && first_entry_o.lane_mask[LaneW-1:2*MacW] == '0 && 32'(first_slot_o.addr_len_a) <= MacPrefixMax && 32'(first_slot_o.addr_len_b) <= MacPrefixMax,
-      clk_i, rst_ni)
-
   // Split an IPv6 rule over two slots
   always_comb begin
     v6_first_slot = '0;
