@@ -29,7 +29,12 @@ uint16_t port_in(std::mt19937_64& rng, uint16_t low, uint16_t high) {
 Key key_near(const Rule& rule, std::mt19937_64& rng) {
   Key key;
   key.profile = rule.profile;
-  if (rule.profile == kIpv4) {
+  if (rule.profile == kMac) {
+    uint64_t src_mask = mac_prefix_mask(rule.src_len);
+    uint64_t dst_mask = mac_prefix_mask(rule.dst_len);
+    key.src.lo = (rng() & kMacMask & ~src_mask) | (rule.src.lo & src_mask);
+    key.dst.lo = (rng() & kMacMask & ~dst_mask) | (rule.dst.lo & dst_mask);
+  } else if (rule.profile == kIpv4) {
     uint64_t src_mask = top_bits64(32, rule.src_len);
     uint64_t dst_mask = top_bits64(32, rule.dst_len);
     key.src.lo = ((rng() & 0xFFFFFFFFu) & ~src_mask) | (rule.src.lo & src_mask);
@@ -49,6 +54,10 @@ Key key_near(const Rule& rule, std::mt19937_64& rng) {
   key.in_port = ((rng() & ~uint64_t{rule.in_port_mask}) | (rule.in_port & rule.in_port_mask)) & 0x3F;
   key.frag = ((rng() & ~uint64_t{rule.frag_mask}) | (rule.frag & rule.frag_mask)) & 3;
   key.frame_len = port_in(rng, rule.frame_len_low, rule.frame_len_high) & 0x3FFF;
+  if (rule.profile == kMac) {
+    key.ethertype = port_in(rng, rule.sport_low, rule.sport_high);
+    key.pcp = ((rng() & ~uint64_t{rule.dscp_mask}) | (rule.dscp & rule.dscp_mask)) & 7;
+  }
 
   // Change one field in a quarter of the keys
   switch (rng() % 16) {
@@ -56,6 +65,8 @@ Key key_near(const Rule& rule, std::mt19937_64& rng) {
     case 1: key.dst.lo ^= uint64_t{1} << (rng() % 32); break;
     case 2: key.proto ^= 1; break;
     case 3: key.vlan ^= 1; break;
+    case 4: key.pcp ^= 1 << (rng() % 3); break;
+    case 5: key.src.lo ^= uint64_t{1} << (32 + rng() % 16); break;
     default: break;
   }
   return key;
@@ -89,7 +100,9 @@ unsigned Model::check_rules(unsigned keys, uint64_t seed, std::string* first) co
   for (unsigned i = 0; i < keys; ++i) {
     Key key;
     if (rules.empty() || rng() % 8 == 0) {
-      key.profile = rng() & 1;
+      key.profile = rng() & 3;
+      key.ethertype = rng() & 0xFFFF;
+      key.pcp = rng() & 7;
       key.src = {rng(), rng()};
       key.dst = {rng(), rng()};
       key.sport = rng() & 0xFFFF;
@@ -169,7 +182,7 @@ unsigned Model::check_copies(std::string* first) const {
     unsigned halves = rule.profile == kIpv6 ? 2 : 1;
     for (const CopyAddr& copy : list) {
       for (unsigned half = 0; half < halves; ++half) {
-        unsigned kind = rule.profile == kIpv4 ? kKindIpv4 : half == 0 ? kKindIpv6First : kKindIpv6Second;
+        unsigned kind = rule.profile == kIpv4 ? kKindIpv4 : rule.profile == kMac ? kKindMac : half == 0 ? kKindIpv6First : kKindIpv6Second;
         if (copy.tcam) {
           unsigned index = (copy.addr + half) & 0x7F;
           const TcamEntry& held = tcam_fields_[index];

@@ -50,12 +50,15 @@ Rule decode_insert(const Command& command) {
   Rule rule;
   rule.number = args[0] & 0x1FFF;
   rule.action = (args[0] >> 16) & 0x7FF;
-  rule.profile = (args[0] >> 31) & 1;
+  rule.profile = ((args[0] >> 31) & 1) | ((args[0] >> 30) & 1) << 1;
   rule.src = Word128::from_words32(&args[1]);
   rule.dst = Word128::from_words32(&args[5]);
   if (rule.profile == kIpv4) {
     rule.src = {rule.src.lo & 0xFFFFFFFFu, 0};
     rule.dst = {rule.dst.lo & 0xFFFFFFFFu, 0};
+  } else if (rule.profile == kMac) {
+    rule.src = {rule.src.lo & kMacMask, 0};
+    rule.dst = {rule.dst.lo & kMacMask, 0};
   }
   rule.src_len = args[9] & 0xFF;
   rule.dst_len = (args[9] >> 8) & 0xFF;
@@ -77,7 +80,27 @@ Rule decode_insert(const Command& command) {
   rule.frag_mask = (args[13] >> 28) & 3;
   rule.frame_len_low = args[14] & 0x3FFF;
   rule.frame_len_high = (args[14] >> 16) & 0x3FFF;
+
+  // Keep a MAC rule's PCP and mask, and drop the values whose masks must be 0
+  if (rule.profile == kMac) {
+    rule.dscp &= 7;
+    rule.dscp_mask &= 7;
+    rule.proto = 0;
+    rule.tcp_flags = 0;
+    rule.frag = 0;
+  }
   return rule;
+}
+
+bool bad_insert(const Rule& rule) {
+  if (rule.profile == kReserved) return true;
+  unsigned max_len = rule.profile == kIpv4 ? 32 : rule.profile == kMac ? kMacPrefixMax : 128;
+  if (rule.src_len > max_len || rule.dst_len > max_len || rule.sport_low > rule.sport_high ||
+      rule.dport_low > rule.dport_high || rule.frame_len_low > rule.frame_len_high)
+    return true;
+  if (rule.profile != kMac) return false;
+  return !rule.proto_any || rule.dport_low != 0 || rule.dport_high != 0xFFFF || rule.tcp_flags_mask != 0 ||
+         rule.frag_mask != 0;
 }
 
 unsigned range_ref(unsigned checker) { return checker == kNoChecker ? 0 : 0x10 | checker; }
@@ -139,6 +162,7 @@ struct Model::Resident {
   bool pair = false;
   unsigned rule = 0;
   unsigned alt = 0;
+  unsigned kind = kKindIpv4;
 
   unsigned slots() const { return (pair ? 3u : 1u) << slot; }
   unsigned address() const { return slot_address(bank, bucket, slot); }
@@ -183,7 +207,14 @@ void Model::build_combinations(InsertJob& job) const {
 
   // Build the parts every combination shares
   Image base;
-  if (rule.profile == kIpv4) {
+  if (rule.profile == kMac) {
+    Word128 lane = mac_lane(rule.src.lo, rule.dst.lo);
+    Word128 mask = mac_lane(mac_prefix_mask(rule.src_len), mac_prefix_mask(rule.dst_len));
+    mask = mask | Word128{0, 0xFFFFFFFF00000000ull};
+    base.put(0, 64, lane.lo, mask.lo);
+    base.put(64, 64, lane.hi, mask.hi);
+    for (unsigned pos = 128; pos < 256; pos += 64) base.put(pos, 64, 0, ~uint64_t{0});
+  } else if (rule.profile == kIpv4) {
     uint64_t lane = uint64_t(rule.src.lo & 0xFFFFFFFFu) << 32 | (rule.dst.lo & 0xFFFFFFFFu);
     uint64_t mask = uint64_t{top_mask32(rule.src_len)} << 32 | top_mask32(rule.dst_len);
     base.put(0, 64, lane, mask);
@@ -215,7 +246,12 @@ void Model::build_combinations(InsertJob& job) const {
   first.proto_any = rule.proto_any;
   first.proto = rule.proto_any ? 0 : rule.proto;
   Slot second = first;
-  if (rule.profile == kIpv4) {
+  if (rule.profile == kMac) {
+    first.kind = kKindMac;
+    first.addr = mac_lane(rule.src.lo & mac_prefix_mask(rule.src_len), rule.dst.lo & mac_prefix_mask(rule.dst_len));
+    first.addr_len_a = rule.src_len;
+    first.addr_len_b = rule.dst_len;
+  } else if (rule.profile == kIpv4) {
     first.kind = kKindIpv4;
     first.addr.lo = uint64_t(rule.src.lo & top_mask32(rule.src_len)) << 32 | (rule.dst.lo & top_mask32(rule.dst_len));
     first.addr_len_a = rule.src_len;
@@ -232,7 +268,7 @@ void Model::build_combinations(InsertJob& job) const {
     second.addr = rule.dst & Word128::top_mask(128, rule.dst_len);
     second.addr_len_a = rule.dst_len;
   }
-  Slot& rest = rule.profile == kIpv4 ? first : second;
+  Slot& rest = rule.profile == kIpv6 ? second : first;
   rest.vlan_any = rule.vlan_any;
   rest.vlan = rule.vlan_any ? 0 : rule.vlan & 0xFFF;
   rest.dscp_mask = rule.dscp_mask & 0x3F;
@@ -283,11 +319,11 @@ std::vector<Model::Resident> Model::residents(unsigned bank, unsigned bucket) co
   for (unsigned s = 0; s < kSlotsPerBucket; ++s) {
     const Slot& slot = slot_fields_[base + s];
     if (!movable(s)) continue;
-    if (slot.kind == kKindIpv4) {
-      found.push_back({bank, bucket, s, false, slot.rule, slot.alt_bucket});
+    if (slot.kind == kKindIpv4 || slot.kind == kKindMac) {
+      found.push_back({bank, bucket, s, false, slot.rule, slot.alt_bucket, slot.kind});
     } else if (slot.kind == kKindIpv6First && s % 2 == 0 && movable(s + 1) &&
                slot_fields_[base + s + 1].kind == kKindIpv6Second && slot_fields_[base + s + 1].rule == slot.rule) {
-      found.push_back({bank, bucket, s, true, slot.rule, slot.alt_bucket});
+      found.push_back({bank, bucket, s, true, slot.rule, slot.alt_bucket, kKindIpv6First});
       ++s;
     }
   }
@@ -461,7 +497,7 @@ bool Model::resident_intact(const Resident& resident) const {
   unsigned base = resident.address();
   for (unsigned half = 0; half < (resident.pair ? 2u : 1u); ++half) {
     const Slot& slot = slot_fields_[base + half];
-    unsigned kind = resident.pair ? (half ? kKindIpv6Second : kKindIpv6First) : kKindIpv4;
+    unsigned kind = resident.pair ? (half ? kKindIpv6Second : kKindIpv6First) : resident.kind;
     bool live = slot.state == kPending || slot.state == kValid;
     if (!live || slot_status_[base + half] == kEccUncorrectable || slot.kind != kind || slot.rule != resident.rule) return false;
   }
@@ -629,7 +665,10 @@ bool Model::place_in_tcam(InsertJob& job) {
     TcamEntry second = first;
 
     // Fill the lane parts
-    if (!pair) {
+    if (rule.profile == kMac) {
+      first.lane_mask = mac_lane(mac_prefix_mask(rule.src_len), mac_prefix_mask(rule.dst_len));
+      first.lane_value = slot.addr;
+    } else if (!pair) {
       first.lane_mask.lo = uint64_t{top_mask32(rule.src_len)} << 32 | top_mask32(rule.dst_len);
       first.lane_value = slot.addr;
     } else {
@@ -691,10 +730,7 @@ Completion Model::do_insert(const Command& command) {
   };
 
   // Check the arguments and the directory
-  unsigned max_len = rule.profile == kIpv4 ? 32 : 128;
-  if (rule.src_len > max_len || rule.dst_len > max_len || rule.sport_low > rule.sport_high ||
-      rule.dport_low > rule.dport_high || rule.frame_len_low > rule.frame_len_high)
-    return finish(kBadArg, InsertCause::kNone);
+  if (bad_insert(rule)) return finish(kBadArg, InsertCause::kNone);
   uint64_t directory_word = directory_[rule.number];
   if (dir_status(directory_word) == kEccUncorrectable) {
     completion.data[0] = EngineError{true, kErrDirectory, rule.number}.data();

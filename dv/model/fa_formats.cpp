@@ -94,9 +94,32 @@ Key unpack_key(const KeyBits& bits) {
   return key;
 }
 
+uint16_t common_sport(const Key& key) { return key.profile == kMac ? key.ethertype : key.sport; }
+
+uint16_t common_dport(const Key& key) { return key.profile == kMac ? 0 : key.dport; }
+
+uint8_t common_dscp(const Key& key) { return key.profile == kMac ? key.pcp & 7 : key.dscp & 0x3F; }
+
+namespace {
+
+const char* profile_name(unsigned profile) {
+  static const char* const names[] = {"v4", "v6", "mac", "rsvd"};
+  return names[profile & 3];
+}
+
+}  // namespace
+
 std::string to_string(const Key& key) {
   std::ostringstream out;
-  out << (key.profile ? "v6" : "v4") << " src=" << hex128(key.src) << " dst=" << hex128(key.dst)
+  if (key.profile == kMac) {
+    char text[120];
+    std::snprintf(text, sizeof text, "mac src=%012llx dst=%012llx type=0x%04x pcp=%u",
+                  static_cast<unsigned long long>(key.src.lo & kMacMask),
+                  static_cast<unsigned long long>(key.dst.lo & kMacMask), key.ethertype, key.pcp & 7u);
+    out << text << " vlan=" << key.vlan << " in_port=" << unsigned(key.in_port) << " len=" << key.frame_len;
+    return out.str();
+  }
+  out << profile_name(key.profile) << " src=" << hex128(key.src) << " dst=" << hex128(key.dst)
       << " sport=" << key.sport << " dport=" << key.dport << " proto=" << unsigned(key.proto)
       << " dscp=" << unsigned(key.dscp) << " flags=" << unsigned(key.tcp_flags) << " vlan=" << key.vlan
       << " in_port=" << unsigned(key.in_port) << " frag=" << unsigned(key.frag) << " len=" << key.frame_len;
@@ -336,37 +359,49 @@ void set_tcam_raw_word(TcamBits& bits, unsigned word, const Word128& value) {
 bool RangeCfg::hit(const Key& key) const {
   unsigned value = 0;
   switch (field) {
-    case kRangeSport: value = key.sport; break;
-    case kRangeDport: value = key.dport; break;
+    case kRangeSport: value = common_sport(key); break;
+    case kRangeDport: value = common_dport(key); break;
     case kRangeFrameLen: value = key.frame_len & 0x3FFF; break;
     default: return false;
   }
   return low <= value && value <= high;
 }
 
+Word128 mac_lane(uint64_t src, uint64_t dst) {
+  src &= kMacMask;
+  dst &= kMacMask;
+  return {(dst & kMacMask) | src << 48, src >> 16};
+}
+
+uint64_t mac_prefix_mask(unsigned len) { return top_bits(48, std::min(len, kMacPrefixMax)); }
+
 LookupKey build_lookup_key(const Key& key, const std::array<RangeCfg, kNumRanges>& ranges) {
   LookupKey lkey;
-  lkey.profile = key.profile & 1;
-  if (lkey.profile == kIpv4) {
-    lkey.lane0.lo = (key.src.lo & 0xFFFFFFFFu) << 32 | (key.dst.lo & 0xFFFFFFFFu);
-  } else {
+  lkey.profile = key.profile & 3;
+  bool mac = lkey.profile == kMac;
+  if (lkey.profile == kIpv6) {
     lkey.lane0 = key.src;
     lkey.lane1 = key.dst;
+  } else if (mac) {
+    lkey.lane0 = mac_lane(key.src.lo, key.dst.lo);
+  } else {
+    lkey.lane0.lo = (key.src.lo & 0xFFFFFFFFu) << 32 | (key.dst.lo & 0xFFFFFFFFu);
   }
 
   unsigned range_hit = 0;
   for (unsigned i = 0; i < kNumRanges; ++i)
     if (ranges[i].hit(key)) range_hit |= 1u << i;
 
+  // Lay the EtherType and PCP of a MAC key onto the port and DSCP fields
   CommonBits& common = lkey.common;
-  common.put(0, 16, key.sport);
-  common.put(16, 16, key.dport);
-  common.put(32, 8, key.proto);
-  common.put(40, 6, key.dscp);
-  common.put(46, 8, key.tcp_flags);
+  common.put(0, 16, common_sport(key));
+  common.put(16, 16, common_dport(key));
+  common.put(32, 8, mac ? 0 : key.proto);
+  common.put(40, 6, common_dscp(key));
+  common.put(46, 8, mac ? 0 : key.tcp_flags);
   common.put(54, 12, key.vlan);
   common.put(66, 6, key.in_port);
-  common.put(72, 2, key.frag);
+  common.put(72, 2, mac ? 0 : key.frag);
   common.put(74, 16, range_hit);
 
   lkey.gather_space.put128(0, lkey.lane0);
@@ -398,7 +433,22 @@ unsigned slot_address(unsigned bank, unsigned bucket, unsigned slot) {
 // Rule-level match
 
 bool rule_matches(const Rule& rule, const Key& key) {
-  if ((key.profile & 1) != rule.profile) return false;
+  if ((key.profile & 3) != rule.profile || rule.profile == kReserved) return false;
+
+  if (rule.profile == kMac) {
+    if ((key.src.lo ^ rule.src.lo) & mac_prefix_mask(rule.src_len)) return false;
+    if ((key.dst.lo ^ rule.dst.lo) & mac_prefix_mask(rule.dst_len)) return false;
+    uint16_t ethertype = key.ethertype;
+    if (ethertype < rule.sport_low || ethertype > rule.sport_high) return false;
+    // The built key's destination port, protocol, TCP flags and fragment bits are 0
+    if (rule.dport_low > 0 || (!rule.proto_any && rule.proto != 0)) return false;
+    if ((rule.tcp_flags & rule.tcp_flags_mask) || (rule.frag & rule.frag_mask & 3)) return false;
+    if ((key.pcp ^ rule.dscp) & rule.dscp_mask & 7) return false;
+    if (!rule.vlan_any && (key.vlan & 0xFFF) != (rule.vlan & 0xFFF)) return false;
+    if ((key.in_port ^ rule.in_port) & rule.in_port_mask & 0x3F) return false;
+    unsigned frame_len = key.frame_len & 0x3FFF;
+    return frame_len >= rule.frame_len_low && frame_len <= rule.frame_len_high;
+  }
 
   if (rule.profile == kIpv4) {
     uint64_t src_mask = top_bits(32, std::min(rule.src_len, 32u));
@@ -424,7 +474,7 @@ bool rule_matches(const Rule& rule, const Key& key) {
 
 std::string to_string(const Rule& rule) {
   std::ostringstream out;
-  out << "rule " << rule.number << " action " << rule.action << (rule.profile ? " v6 " : " v4 ")
+  out << "rule " << rule.number << " action " << rule.action << " " << profile_name(rule.profile) << " "
       << hex128(rule.src) << "/" << rule.src_len << " -> " << hex128(rule.dst) << "/" << rule.dst_len
       << " sport " << rule.sport_low << "-" << rule.sport_high << " dport " << rule.dport_low << "-"
       << rule.dport_high << " proto " << (rule.proto_any ? std::string("any") : std::to_string(rule.proto))
@@ -437,7 +487,12 @@ Result linear_search(const std::vector<Rule>& rules, const Key& key, const Actio
   for (const Rule& rule : rules)
     if ((!best || rule.number < best->number) && rule_matches(rule, key)) best = &rule;
 
-  if (!best) return result_from_action(actions.default_action[key.profile & 1]);
+  if (key.profile == kReserved) {
+    Result result = result_from_action(actions.fail_safe[kIpv4]);
+    result.error = true;
+    return result;
+  }
+  if (!best) return result_from_action(actions.default_action[key.profile & 3]);
   Result result = result_from_action(actions.table[best->action % kNumActions]);
   result.hit = true;
   result.rule = best->number;
@@ -512,7 +567,8 @@ Command cmd_nop(unsigned tag) { return make(kOpNop, tag); }
 
 Command cmd_insert(const Rule& rule, unsigned tag) {
   Command command = make(kOpInsert, tag);
-  command.args[0] = (rule.number & 0x1FFF) | (rule.action & 0x7FF) << 16 | (rule.profile & 1) << 31;
+  command.args[0] = (rule.number & 0x1FFF) | (rule.action & 0x7FF) << 16 | (rule.profile & 1) << 31 |
+                    ((rule.profile >> 1) & 1) << 30;
   put_word128(command, 1, rule.src);
   put_word128(command, 5, rule.dst);
   command.args[9] = (rule.src_len & 0xFF) | (rule.dst_len & 0xFF) << 8 | uint32_t{rule.proto} << 16 |
@@ -589,6 +645,12 @@ Command cmd_write_default(unsigned profile, bool fail_safe, const Action& action
 Command cmd_write_dscp_color(unsigned dscp, unsigned color, unsigned tag) {
   Command command = make(kOpWriteDscpColor, tag);
   command.args[0] = (dscp & 0x3F) | (color & 3) << 8;
+  return command;
+}
+
+Command cmd_write_pcp_color(unsigned pcp, unsigned color, unsigned tag) {
+  Command command = make(kOpWriteDscpColor, tag);
+  command.args[0] = (pcp & 7) | (color & 3) << 8 | 1u << 16;
   return command;
 }
 

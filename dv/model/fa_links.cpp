@@ -107,7 +107,8 @@ void Model::store_directory(unsigned rule, const DirEntry& entry) {
 
 // List walks
 
-bool Model::copy_of_rule(unsigned rule, bool pair, const CopyAddr& copy, unsigned states) const {
+bool Model::copy_of_rule(unsigned rule, unsigned profile, const CopyAddr& copy, unsigned states) const {
+  bool pair = profile == kIpv6;
   if (copy.tcam && copy.addr >= kNumTcamEntries) return false;
   if (pair && (copy.addr & 1)) return false;
 
@@ -118,17 +119,16 @@ bool Model::copy_of_rule(unsigned rule, bool pair, const CopyAddr& copy, unsigne
     unsigned held_rule = copy.tcam ? tcam_fields_[index].rule : slot_fields_[index].rule;
     return ((states >> state) & 1) && held_kind == kind && held_rule == rule;
   };
-  if (!pair) return holds(copy.addr, kKindIpv4);
+  if (!pair) return holds(copy.addr, profile == kMac ? kKindMac : kKindIpv4);
   return holds(copy.addr, kKindIpv6First) && holds(copy.addr + 1, kKindIpv6Second);
 }
 
 Model::ListWalk Model::walk_list(unsigned rule, const DirEntry& entry, unsigned states) const {
   ListWalk walk;
-  bool pair = entry.profile == kIpv6;
   CopyAddr copy{((entry.head >> 13) & 1) != 0, entry.head & 0x1FFF};
   for (unsigned visited = 0; visited < entry.copies; ++visited) {
     // Check the copy before its link, which is trusted only for a copy of the rule
-    if (!copy_of_rule(rule, pair, copy, states)) {
+    if (!copy_of_rule(rule, entry.profile, copy, states)) {
       walk.error = {true, kErrMismatch, copy.addr};
       return walk;
     }
@@ -402,7 +402,7 @@ Completion Model::do_delete(const Command& command) {
   unsigned failing = kNone;
   for (size_t i = 0; i < walk.copies.size(); ++i) {
     const CopyAddr& copy = walk.copies[i];
-    EngineError again = check_copy_again(rule, pair, walk, i);
+    EngineError again = check_copy_again(rule, entry.profile, walk, i);
     if (again.met) {
       // Stop with the entry, the checkers and the rest of the list as they are
       engine_only_ = false;
@@ -469,7 +469,7 @@ Completion Model::do_modify_action(const Command& command) {
   unsigned failing = kNone;
   for (size_t i = 0; i < walk.copies.size(); ++i) {
     const CopyAddr& copy = walk.copies[i];
-    EngineError again = check_copy_again(rule, pair, walk, i);
+    EngineError again = check_copy_again(rule, entry.profile, walk, i);
     if (again.met) {
       engine_only_ = false;
       completion.status = kEcc;
@@ -514,9 +514,9 @@ Completion Model::do_modify_action(const Command& command) {
 }
 
 // Check one copy of a walk again before the write pass changes it, as the check pass did
-EngineError Model::check_copy_again(unsigned rule, bool pair, const ListWalk& walk, size_t index) const {
+EngineError Model::check_copy_again(unsigned rule, unsigned profile, const ListWalk& walk, size_t index) const {
   const CopyAddr& copy = walk.copies[index];
-  if (!copy_of_rule(rule, pair, copy, kStatesValid)) return {true, kErrMismatch, copy.addr};
+  if (!copy_of_rule(rule, profile, copy, kStatesValid)) return {true, kErrMismatch, copy.addr};
   unsigned status = kEccClean;
   uint32_t word = link_data(copy, &status);
   if (uncorrectable(status)) return {true, kErrLink, copy.addr};

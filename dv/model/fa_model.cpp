@@ -99,6 +99,8 @@ void Model::reset() {
   default_.fill(Action());
   fail_safe_.fill(Action());
   dscp_color_.fill(0);
+  pcp_color_.fill(0);
+  rsvd_count_ = 0;
   directory_.assign(kNumRules, 0);
 
   // The initialization writes every slot link word to zero, a codeword
@@ -241,7 +243,14 @@ bool Model::slot_matches(unsigned address, unsigned slot_index, const LookupKey&
 
   bool even = slot_index % 2 == 0;
   const Word128& lane = (!even && lkey.profile == kIpv6) ? lkey.lane1 : lkey.lane0;
-  if (lkey.profile == kIpv4) {
+  if (lkey.profile == kReserved) return false;
+  if (lkey.profile == kMac) {
+    if (slot.kind != kKindMac) return false;
+    uint64_t lane_src = (lane.lo >> 48 | lane.hi << 16) & kMacMask;
+    uint64_t addr_src = (slot.addr.lo >> 48 | slot.addr.hi << 16) & kMacMask;
+    if ((lane_src ^ addr_src) & mac_prefix_mask(slot.addr_len_a)) return false;
+    if ((lane.lo ^ slot.addr.lo) & mac_prefix_mask(slot.addr_len_b)) return false;
+  } else if (lkey.profile == kIpv4) {
     if (slot.kind != kKindIpv4) return false;
     uint32_t lane_high = static_cast<uint32_t>(lane.lo >> 32);
     uint32_t lane_low = static_cast<uint32_t>(lane.lo);
@@ -304,7 +313,7 @@ Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* unco
       for (unsigned s = 0; s < kSlotsPerBucket; ++s) {
         unsigned rule = slot_fields_[base + s].rule;
         bool matched = false;
-        if (lkey.profile == kIpv4) {
+        if (lkey.profile != kIpv6) {
           matched = own[s];
           if (matched) note(base + s);
         } else if (s % 2 == 0) {
@@ -320,13 +329,14 @@ Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* unco
   }
 
   // Probe the TCAM
-  if (lkey.profile == kIpv4) {
+  if (lkey.profile == kIpv4 || lkey.profile == kMac) {
+    unsigned kind = lkey.profile == kMac ? kKindMac : kKindIpv4;
     for (unsigned e = 0; e < kNumTcamEntries; ++e) {
       const TcamEntry& entry = tcam_fields_[e];
-      if (entry.kind != kKindIpv4 || !tcam_matches(e, lkey, lkey.lane0)) continue;
+      if (entry.kind != kind || !tcam_matches(e, lkey, lkey.lane0)) continue;
       if (!winner.valid || entry.rule < winner.rule) winner = {true, entry.rule, entry.action};
     }
-  } else {
+  } else if (lkey.profile == kIpv6) {
     for (unsigned e = 0; e < kNumTcamEntries; e += 2) {
       const TcamEntry& first = tcam_fields_[e];
       const TcamEntry& second = tcam_fields_[e + 1];
@@ -341,6 +351,15 @@ Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* unco
 
 Outcome Model::lookup(const Key& key) const {
   LookupKey lkey = build_lookup_key(key, ranges_);
+
+  // Answer a key of the reserved profile without a probe
+  if (lkey.profile == kReserved) {
+    Outcome outcome;
+    outcome.result = result_from_action(fail_safe_[kIpv4]);
+    outcome.result.error = true;
+    return outcome;
+  }
+
   std::vector<unsigned> uncorrectable;
   std::vector<unsigned> corrected;
   Candidate winner = probe(lkey, &uncorrectable, &corrected);
@@ -402,8 +421,9 @@ Outcome Model::process(const Key& key, uint64_t time) {
   record_uncorrectable(outcome.unc);
   record_corrected(outcome.cor);
 
+  if (key.profile == kReserved) count_reserved_key();
   if (outcome.policer_en && options_.meter_colors) {
-    unsigned pre_color = dscp_color_[key.dscp & 0x3F];
+    unsigned pre_color = key.profile == kMac ? pcp_color_[key.pcp & 7] : dscp_color_[key.dscp & 0x3F];
     if (pre_color == kColorNone) pre_color = kGreen;
     outcome.result.color = policers_[outcome.policer_idx & 0x3FF].meter(key.frame_len & 0x3FFF, time, pre_color);
   }
@@ -913,7 +933,10 @@ Completion Model::execute(const Command& command, uint64_t time) {
         break;
       }
       case kOpWriteDscpColor:
-        dscp_color_[command.args[0] & 0x3F] = (command.args[0] >> 8) & 3;
+        if ((command.args[0] >> 16) & 1)
+          pcp_color_[command.args[0] & 7] = (command.args[0] >> 8) & 3;
+        else
+          dscp_color_[command.args[0] & 0x3F] = (command.args[0] >> 8) & 3;
         break;
       case kOpRawSlotRead: {
         unsigned address = command.args[0] & 0x1FFF;

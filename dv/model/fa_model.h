@@ -104,6 +104,7 @@ constexpr uint32_t kIrqEventUncorrectable = 1u << 1;
 constexpr uint32_t kIrqEventCounterSat = 1u << 4;
 constexpr uint32_t kIrqEventCorrected = 1u << 5;
 constexpr uint32_t kIrqEventHardError = 1u << 6;
+constexpr uint32_t kIrqEventReservedKey = 1u << 7;
 
 // Repair
 constexpr unsigned kFixQueueEntries = 8;
@@ -242,6 +243,10 @@ struct Key {
 };
 
 KeyBits pack_key(const Key& key);
+// Common lane source and destination port of a key as built: the EtherType and 0 for a MAC key
+uint16_t common_sport(const Key& key);
+uint16_t common_dport(const Key& key);
+uint8_t common_dscp(const Key& key);
 Key unpack_key(const KeyBits& bits);
 std::string to_string(const Key& key);
 
@@ -374,6 +379,12 @@ struct PartCfg {
   std::array<uint16_t, kGatherBits> pos{};
 };
 
+// MAC addresses: {32'b0, source, destination} of a lane, and the top len bits (48 at most) of one
+constexpr uint64_t kMacMask = 0xFFFFFFFFFFFFull;
+constexpr unsigned kMacPrefixMax = 48;
+Word128 mac_lane(uint64_t src, uint64_t dst);
+uint64_t mac_prefix_mask(unsigned len);
+
 // Lookup key after the key builder, fa_lkey_t
 struct LookupKey {
   unsigned profile = kIpv4;
@@ -429,7 +440,8 @@ struct ActionSet {
   std::array<Action, kNumProfiles> fail_safe{};
 };
 
-// Rule-level reference, color left at NONE
+// Rule-level reference, color left at NONE. A key of profile 3 gives the IPv4 fail-safe action
+// with the error flag.
 Result linear_search(const std::vector<Rule>& rules, const Key& key, const ActionSet& actions);
 Result result_from_action(const Action& action);
 
@@ -482,6 +494,7 @@ Command cmd_write_action(unsigned index, const Action& action, bool raw = false,
                          unsigned tag = 0);
 Command cmd_write_default(unsigned profile, bool fail_safe, const Action& action, unsigned tag = 0);
 Command cmd_write_dscp_color(unsigned dscp, unsigned color, unsigned tag = 0);
+Command cmd_write_pcp_color(unsigned pcp, unsigned color, unsigned tag = 0);
 Command cmd_raw_slot_read(unsigned address, unsigned word, unsigned tag = 0);
 // Word 2 carries the check bits in data bits 63:54, stored only in raw mode
 Command cmd_raw_slot_write(unsigned address, unsigned word, const Word128& data, bool raw = false,
@@ -898,11 +911,19 @@ class Model {
   uint32_t hard_addr() const { return hard_addr_; }
   uint32_t hard_count() const { return hard_count_; }
   uint32_t fix_drops() const { return fix_drops_; }
+  // RSVD_COUNT and IRQ_STATUS.RESERVED_KEY, for a key of profile 3 whose result enters the FIFO
+  uint32_t rsvd_count() const { return rsvd_count_; }
+  void count_reserved_key() {
+    rsvd_count_ += rsvd_count_ != 0xFFFFFFFFu;
+    irq_events_ |= kIrqEventReservedKey;
+  }
+  unsigned dscp_color(unsigned dscp) const { return dscp_color_[dscp & 0x3F]; }
+  unsigned pcp_color(unsigned pcp) const { return pcp_color_[pcp & 7]; }
   uint32_t scrub_status() const { return (scrub_pointer_ & 0xFF) | (scrub_passes_ & 0xFFFF) << 16; }
   uint32_t scrub_pos() const { return (scrub_pointer_ & 0x7FF) | (scrub_pointer_ & 0x1FFF) << 16; }
   uint32_t walk_status() const { return (walk_pointer_ & 0x1FFF) | (walk_passes_ & 0xFFFF) << 16; }
   // IRQ_STATUS bits that events set since the last take: UNCORRECTABLE, COUNTER_SAT, CORRECTED,
-  // HARD_ERROR
+  // HARD_ERROR, RESERVED_KEY
   uint32_t irq_events() const { return irq_events_; }
   void clear_irq_events(uint32_t mask) { irq_events_ &= ~mask; }
   unsigned bank_occupancy(unsigned bank) const { return bank_occ_[bank & 7]; }
@@ -972,9 +993,9 @@ class Model {
     bool unknown_link = false;
   };
   ListWalk walk_list(unsigned rule, const DirEntry& entry, unsigned states) const;
-  EngineError check_copy_again(unsigned rule, bool pair, const ListWalk& walk, size_t index) const;
+  EngineError check_copy_again(unsigned rule, unsigned profile, const ListWalk& walk, size_t index) const;
   void apply_pass_upset(const ListWalk& walk, bool pair);
-  bool copy_of_rule(unsigned rule, bool pair, const CopyAddr& copy, unsigned states) const;
+  bool copy_of_rule(unsigned rule, unsigned profile, const CopyAddr& copy, unsigned states) const;
   void store_directory(unsigned rule, const DirEntry& entry);
   void store_link(const CopyAddr& copy, uint64_t bits, bool known = true);
   void open_directory(unsigned rule, unsigned profile);
@@ -1027,6 +1048,8 @@ class Model {
   std::array<Action, kNumProfiles> default_{};
   std::array<Action, kNumProfiles> fail_safe_{};
   std::array<unsigned, 64> dscp_color_{};
+  std::array<unsigned, 8> pcp_color_{};
+  uint32_t rsvd_count_ = 0;
   std::vector<uint64_t> directory_;
   std::vector<uint64_t> slot_links_;
   std::vector<uint8_t> slot_link_known_;

@@ -97,7 +97,14 @@ Ternary rule_image(const Rule& rule, const Combination& combination, unsigned ra
   Ternary image;
 
   // Fill the address lanes
-  if (rule.profile == kIpv4) {
+  if (rule.profile == kMac) {
+    Word128 value = mac_lane(rule.src.lo, rule.dst.lo);
+    Word128 care = mac_lane(mac_prefix_mask(rule.src_len), mac_prefix_mask(rule.dst_len)) |
+                   Word128{0, 0xFFFFFFFF00000000ull};
+    image.care.put128(0, care);
+    image.value.put128(0, value & care);
+    image.care.put128(128, ~Word128());
+  } else if (rule.profile == kIpv4) {
     image.care.put128(0, ~Word128());
     image.care.put128(128, ~Word128());
     put_care(image, 32, 32, rule.src.lo, top_care(32, rule.src_len));
@@ -111,7 +118,7 @@ Ternary rule_image(const Rule& rule, const Combination& combination, unsigned ra
   put_care(image, kCommonBase + 0, 16, combination.sport.value, top_care(16, combination.sport.len));
   put_care(image, kCommonBase + 16, 16, combination.dport.value, top_care(16, combination.dport.len));
   put_care(image, kCommonBase + 32, 8, rule.proto, rule.proto_any ? 0 : 0xFF);
-  put_care(image, kCommonBase + 40, 6, rule.dscp, rule.dscp_mask & 0x3F);
+  put_care(image, kCommonBase + 40, 6, rule.dscp, rule.dscp_mask & (rule.profile == kMac ? 7 : 0x3F));
   put_care(image, kCommonBase + 46, 8, rule.tcp_flags, rule.tcp_flags_mask);
   put_care(image, kCommonBase + 54, 12, rule.vlan, rule.vlan_any ? 0 : 0xFFF);
   put_care(image, kCommonBase + 66, 6, rule.in_port, rule.in_port_mask & 0x3F);
@@ -161,12 +168,12 @@ std::vector<Slot> slot_images(const Rule& rule, const Combination& combination, 
   first.proto_any = rule.proto_any;
   first.range_req = range_req;
 
-  Slot carrier = rule.profile == kIpv4 ? first : Slot();
+  Slot carrier = rule.profile != kIpv6 ? first : Slot();
   carrier.state = kValid;
   carrier.rule = rule.number;
   carrier.action = rule.action;
-  carrier.dscp = rule.dscp;
-  carrier.dscp_mask = rule.dscp_mask;
+  carrier.dscp_mask = rule.dscp_mask & (rule.profile == kMac ? 7 : 0x3F);
+  carrier.dscp = rule.dscp & carrier.dscp_mask;
   carrier.tcp_flags = rule.tcp_flags;
   carrier.tcp_flags_mask = rule.tcp_flags_mask;
   carrier.vlan = rule.vlan;
@@ -176,6 +183,13 @@ std::vector<Slot> slot_images(const Rule& rule, const Combination& combination, 
   carrier.frag = rule.frag;
   carrier.frag_mask = rule.frag_mask;
 
+  if (rule.profile == kMac) {
+    carrier.kind = kKindMac;
+    carrier.addr = mac_lane(rule.src.lo & mac_prefix_mask(rule.src_len), rule.dst.lo & mac_prefix_mask(rule.dst_len));
+    carrier.addr_len_a = rule.src_len;
+    carrier.addr_len_b = rule.dst_len;
+    return {carrier};
+  }
   if (rule.profile == kIpv4) {
     carrier.kind = kKindIpv4;
     carrier.addr.lo = (rule.src.lo & 0xFFFFFFFFu) << 32 | (rule.dst.lo & 0xFFFFFFFFu);
@@ -353,7 +367,7 @@ std::vector<Ternary> planning_images(const Rule& rule, unsigned range_limit) {
 PlanRule plan_rule(const Rule& rule, unsigned range_limit) {
   PlanRule plan;
   plan.images = planning_images(rule, range_limit);
-  plan.profile = rule.profile & 1;
+  plan.profile = rule.profile & 3;
   plan.lengths = {rule.src_len, rule.dst_len};
   plan.merged = plan.images.front();
   for (const Ternary& image : plan.images) {
@@ -406,6 +420,48 @@ FillScore score_plan(const std::vector<Rule>& rules, const std::array<PartCfg, k
   return score;
 }
 
+// Partitions per profile in proportion to the slot demand, at least one for a profile with any.
+// Without MAC rules the IPv6 share is rounded and the rest goes to IPv4.
+bool share_partitions(const unsigned* demand, unsigned* counts) {
+  unsigned total = demand[kIpv4] + demand[kIpv6] + demand[kMac];
+  if (total == 0) return false;
+  if (demand[kMac] == 0) {
+    unsigned ipv6_parts = 0;
+    if (demand[kIpv6] > 0) {
+      ipv6_parts = (kNumPartitions * demand[kIpv6] + total / 2) / total;
+      ipv6_parts = std::max(1u, ipv6_parts);
+      if (demand[kIpv4] > 0) ipv6_parts = std::min(kNumPartitions - 1, ipv6_parts);
+    }
+    counts[kIpv4] = kNumPartitions - ipv6_parts;
+    counts[kIpv6] = ipv6_parts;
+    return true;
+  }
+
+  // Round each share, then take from or give to the largest demand until four are given
+  unsigned given = 0;
+  for (unsigned profile = 0; profile < kNumProfiles; ++profile) {
+    if (demand[profile] == 0) continue;
+    counts[profile] = std::max(1u, (kNumPartitions * demand[profile] + total / 2) / total);
+    given += counts[profile];
+  }
+  while (given != kNumPartitions) {
+    unsigned pick = kNumProfiles;
+    for (unsigned profile = 0; profile < kNumProfiles; ++profile) {
+      bool can = given > kNumPartitions ? counts[profile] > 1 : demand[profile] > 0;
+      if (can && (pick == kNumProfiles || demand[profile] > demand[pick])) pick = profile;
+    }
+    if (pick == kNumProfiles) break;
+    if (given > kNumPartitions) {
+      --counts[pick];
+      --given;
+    } else {
+      ++counts[pick];
+      ++given;
+    }
+  }
+  return true;
+}
+
 }  // namespace
 
 // Sequential forward selection
@@ -436,22 +492,17 @@ std::array<PartCfg, kNumPartitions> plan_partitions(const std::vector<Rule>& rul
   for (const Rule& rule : rules) plan.push_back(plan_rule(rule, range_limit));
 
   // Share partitions by slot demand
-  unsigned demand[2] = {0, 0};
+  unsigned demand[kNumProfiles] = {0, 0, 0};
   for (const PlanRule& rule : plan)
-    demand[rule.profile] += static_cast<unsigned>(rule.images.size()) * (rule.profile == kIpv6 ? 2 : 1);
-  if (demand[0] + demand[1] == 0) return parts;
-  unsigned ipv6_parts = 0;
-  if (demand[1] > 0) {
-    ipv6_parts = (kNumPartitions * demand[1] + (demand[0] + demand[1]) / 2) / (demand[0] + demand[1]);
-    ipv6_parts = std::max(1u, ipv6_parts);
-    if (demand[0] > 0) ipv6_parts = std::min(kNumPartitions - 1, ipv6_parts);
-  }
-  unsigned counts[2] = {kNumPartitions - ipv6_parts, ipv6_parts};
+    if (rule.profile < kNumProfiles)
+      demand[rule.profile] += static_cast<unsigned>(rule.images.size()) * (rule.profile == kIpv6 ? 2 : 1);
+  unsigned counts[kNumProfiles] = {0, 0, 0};
+  if (!share_partitions(demand, counts)) return parts;
 
   // Make candidates for every group of a length bound on one address field
   std::vector<std::array<uint16_t, kGatherBits>> candidates;
   std::vector<unsigned> candidate_profile;
-  for (unsigned profile = 0; profile < 2; ++profile) {
+  for (unsigned profile = 0; profile < kNumProfiles; ++profile) {
     if (counts[profile] == 0) continue;
     size_t profile_rules = 0;
     for (const PlanRule& rule : plan) profile_rules += rule.profile == profile;
@@ -490,7 +541,7 @@ std::array<PartCfg, kNumPartitions> plan_partitions(const std::vector<Rule>& rul
   // Give each partition in turn the candidate that fits the most rules, and go round again
   // while a change helps
   unsigned slot = 0;
-  for (unsigned profile = 0; profile < 2; ++profile)
+  for (unsigned profile = 0; profile < kNumProfiles; ++profile)
     for (unsigned i = 0; i < counts[profile]; ++i) {
       parts[slot].enable = true;
       parts[slot].profile = profile;
@@ -694,7 +745,7 @@ bool Placer::relocate(unsigned bank, unsigned bucket, bool pair) {
     for (unsigned s = 0; s < kSlotsPerBucket; ++s) {
       unsigned address = slot_address(node.bank, node.bucket, s);
       const Slot& resident = slots_[address];
-      if (!used_[address] || pinned_[address] || resident.kind != kKindIpv4) continue;
+      if (!used_[address] || pinned_[address] || (resident.kind != kKindIpv4 && resident.kind != kKindMac)) continue;
 
       // An IPv6 copy needs the partner slot of the first move already free
       if (pair && head == 0 && used_[address ^ 1]) continue;
@@ -755,7 +806,7 @@ bool Placer::place_in_tcam(const Rule& rule, const RangePlan& plan) {
     first.state = kValid;
     first.rule = rule.number;
     first.action = rule.action;
-    first.kind = pair ? kKindIpv6First : kKindIpv4;
+    first.kind = pair ? kKindIpv6First : rule.profile == kMac ? kKindMac : kKindIpv4;
     first.lane_value = image.value.get128(0);
     first.lane_mask = image.care.get128(0);
     for (unsigned b = 0; b < kCommonW; ++b) {
@@ -868,7 +919,8 @@ void Placer::emit(Placement& placement, const std::vector<Rule>& rules, const Ac
   for (const Rule& rule : rules) named[rule.action % kNumActions] = true;
   for (unsigned i = 0; i < kNumActions; ++i)
     if (named[i]) out.push_back(cmd_write_action(i, actions.table[i]));
-  for (unsigned profile = 0; profile < 2; ++profile) {
+  bool mac_rules = std::any_of(rules.begin(), rules.end(), [](const Rule& rule) { return rule.profile == kMac; });
+  for (unsigned profile = 0; profile < (mac_rules ? kNumProfiles : 2u); ++profile) {
     out.push_back(cmd_write_default(profile, false, actions.default_action[profile]));
     out.push_back(cmd_write_default(profile, true, actions.fail_safe[profile]));
   }
