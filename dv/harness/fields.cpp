@@ -53,7 +53,12 @@ fa::Result unpackResult(uint64_t bits) {
 
 std::string keyText(const fa::Key& key) {
   char buffer[320];
-  if (key.profile == fa::kIpv4) {
+  if (key.profile == fa::kMac || key.profile == fa::kReserved) {
+    std::snprintf(buffer, sizeof buffer, "%s %012llx>%012llx type=%04x pcp=%u vlan=%u in=%u len=%u",
+                  key.profile == fa::kMac ? "mac" : "rsvd", (unsigned long long)(key.src.lo & fa::kMacMask),
+                  (unsigned long long)(key.dst.lo & fa::kMacMask), key.ethertype, key.pcp, key.vlan, key.in_port,
+                  key.frame_len);
+  } else if (key.profile == fa::kIpv4) {
     std::snprintf(buffer, sizeof buffer,
                   "v4 %08x>%08x sp=%u dp=%u pr=%u dscp=%u tf=%02x vlan=%u in=%u frag=%u len=%u",
                   unsigned(key.src.lo & 0xffffffffu), unsigned(key.dst.lo & 0xffffffffu), key.sport,

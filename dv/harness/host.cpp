@@ -111,6 +111,27 @@ unsigned Host::checkEcc(const fa::Model& model, const char* what, bool corRange)
   return differences;
 }
 
+unsigned Host::checkReserved(const char* what, bool clear) {
+  fa::Model& model = env_.reference.current();
+  unsigned differences = 0;
+  uint32_t count = env_.apb.read(reg::kRsvdCount);
+  if (count != model.rsvd_count()) {
+    ++differences;
+    env_.fail("%s: RSVD_COUNT is %u, expected %u", what, count, model.rsvd_count());
+  }
+  bool expected = (model.irq_events() & fa::kIrqEventReservedKey) != 0;
+  bool seen = (env_.apb.read(reg::kIrqStatus) & reg::kIrqReservedKey) != 0;
+  if (seen != expected) {
+    ++differences;
+    env_.fail("%s: IRQ_STATUS.RESERVED_KEY is %u, expected %u", what, seen, expected);
+  }
+  if (clear) {
+    env_.apb.write(reg::kIrqStatus, reg::kIrqReservedKey);
+    model.clear_irq_events(fa::kIrqEventReservedKey);
+  }
+  return differences;
+}
+
 bool Host::checkCorCount(uint32_t low, uint32_t high, const char* what) {
   uint32_t seen = env_.apb.read(reg::kCorCount);
   bool within = seen >= low && seen <= high;

@@ -44,6 +44,7 @@ constexpr uint16_t kCplHead = 0x140;
 constexpr uint16_t kCplData = 0x144;
 constexpr uint16_t kCplPop = 0x154;
 constexpr uint16_t kWalkStatus = 0x158;
+constexpr uint16_t kRsvdCount = 0x15C;
 
 constexpr uint32_t kIdValue = 0x46410100;
 constexpr uint32_t kCtrlEnable = 1u << 0;
@@ -59,6 +60,8 @@ constexpr uint32_t kIrqInitDone = 1u << 3;
 constexpr uint32_t kIrqCounterSat = 1u << 4;
 constexpr uint32_t kIrqCorrected = 1u << 5;
 constexpr uint32_t kIrqHardError = 1u << 6;
+constexpr uint32_t kIrqReservedKey = 1u << 7;
+constexpr uint32_t kIrqAll = 0xff;
 constexpr uint32_t kEccUncValid = 1u << 0;
 constexpr uint32_t kEccUncMore = 1u << 1;
 constexpr uint32_t kEccCorValid = 1u << 8;
@@ -131,6 +134,10 @@ class Host {
   // Compare ECC_STATUS, UNC_*, COR_*, HARD_* and FIX_DROPS with a model's registers, COR_COUNT
   // only when corRange is false. Returns the number of differences.
   unsigned checkEcc(const fa::Model& model, const char* what, bool corRange = false);
+  // Compare RSVD_COUNT and IRQ_STATUS.RESERVED_KEY with the model once every key has its result;
+  // with clear set, the IRQ bit is cleared in the block and the model afterwards. Returns the
+  // number of differences.
+  unsigned checkReserved(const char* what, bool clear = false);
   // COR_COUNT between low and high, for corrected words that keys met before their fix landed
   bool checkCorCount(uint32_t low, uint32_t high, const char* what);
   // Wait until SCRUB_STATUS.PASSES, or WALK_STATUS's passes, has grown by the given number

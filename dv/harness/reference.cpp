@@ -45,6 +45,7 @@ void Reference::reset() {
   popped_ = 0;
   meters_.policers.assign(fa::kNumPolicers, fa::Policer());
   meters_.dscpColor.fill(0);
+  meters_.pcpColor.fill(0);
   policerCommands_.clear();
   metersApplied_ = 0;
 }
@@ -178,6 +179,7 @@ void Reference::onAccept(KeyRecord& record) const {
 }
 
 void Reference::onResult(const KeyRecord& record, const fa::Result& result) {
+  if (record.key.profile == fa::kReserved) current_->count_reserved_key();
   current_->count_result(result, record.key.frame_len);
 }
 
@@ -196,7 +198,10 @@ void Reference::window(const KeyRecord& record, uint64_t* lo, uint64_t* hi) cons
 
 void Reference::applyTo(Meters& meters, const fa::Command& command, uint64_t time) const {
   if ((command.opcode & 0xff) == fa::kOpWriteDscpColor) {
-    meters.dscpColor[command.args[0] & 0x3f] = (command.args[0] >> 8) & 3;
+    if ((command.args[0] >> 16) & 1)
+      meters.pcpColor[command.args[0] & 7] = (command.args[0] >> 8) & 3;
+    else
+      meters.dscpColor[command.args[0] & 0x3f] = (command.args[0] >> 8) & 3;
     return;
   }
 
@@ -223,7 +228,8 @@ void Reference::applyPolicerCommands(uint64_t k, uint64_t time) {
 unsigned Reference::meterKey(Meters& meters, const fa::Outcome& outcome, const fa::Key& key,
                              uint64_t time) const {
   if (!outcome.policer_en) return fa::kColorNone;
-  unsigned preColor = meters.dscpColor[key.dscp & 0x3f];
+  // A MAC key takes its pre-color from the PCP map and never reads the DSCP map
+  unsigned preColor = key.profile == fa::kMac ? meters.pcpColor[key.pcp & 7] : meters.dscpColor[key.dscp & 0x3f];
   if (preColor == fa::kColorNone) preColor = fa::kGreen;
   return meters.policers[outcome.policer_idx & 0x3ff].meter(key.frame_len & 0x3fff, time,
                                                             preColor);
@@ -251,6 +257,7 @@ bool Reference::matches(const KeyRecord& record, const fa::Result& seen, fa::Res
       Meters trial;
       trial.policers.assign(1, meters_.policers[index]);
       trial.dscpColor = meters_.dscpColor;
+      trial.pcpColor = meters_.pcpColor;
       uint64_t seenBy = std::max(k, metersApplied_);
       for (const PolicerCommand& pending : policerCommands_) {
         if (pending.index >= seenBy) break;

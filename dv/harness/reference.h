@@ -78,6 +78,7 @@ class Reference {
   struct Meters {
     std::vector<fa::Policer> policers;
     std::array<unsigned, 64> dscpColor{};
+    std::array<unsigned, 8> pcpColor{};
   };
 
   struct PolicerCommand {

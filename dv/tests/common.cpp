@@ -2,6 +2,8 @@
 
 #include "common.h"
 
+#include <algorithm>
+
 namespace tb {
 
 Positions positionsFrom(uint16_t first) {
@@ -43,6 +45,97 @@ void writeRange(Env& env, unsigned checker, unsigned field, uint16_t low, uint16
   config.low = low;
   config.high = high;
   runDone(env, fa::cmd_raw_range_write(checker, config));
+}
+
+fa::Rule macRule(unsigned number, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen) {
+  fa::Rule rule;
+  rule.number = number;
+  rule.action = action;
+  rule.profile = fa::kMac;
+  rule.src = fa::Word128{src & fa::kMacMask, 0};
+  rule.dst = fa::Word128{dst & fa::kMacMask, 0};
+  rule.src_len = srcLen;
+  rule.dst_len = dstLen;
+  return rule;
+}
+
+fa::Rule macRule(unsigned number, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen,
+                 uint16_t ethertypeLow, uint16_t ethertypeHigh) {
+  fa::Rule rule = macRule(number, action, src, srcLen, dst, dstLen);
+  rule.sport_low = ethertypeLow;
+  rule.sport_high = ethertypeHigh;
+  return rule;
+}
+
+fa::Key macKey(uint64_t src, uint64_t dst, uint16_t ethertype, unsigned pcp, unsigned vlan, unsigned inPort,
+               unsigned frameLen) {
+  fa::Key key;
+  key.profile = fa::kMac;
+  key.src = fa::Word128{src & fa::kMacMask, 0};
+  key.dst = fa::Word128{dst & fa::kMacMask, 0};
+  key.ethertype = ethertype;
+  key.pcp = uint8_t(pcp & 7);
+  key.vlan = uint16_t(vlan & 0xfff);
+  key.in_port = uint8_t(inPort & 0x3f);
+  key.frame_len = uint16_t(frameLen & 0x3fff);
+  return key;
+}
+
+void insertRule(Env& env, const fa::Rule& rule) { runDone(env, fa::cmd_insert(rule)); }
+
+unsigned insertStatus(Env& env, const fa::Rule& rule) { return env.host.run(fa::cmd_insert(rule)).status; }
+
+void writeDefaults(Env& env, const fa::ActionSet& actions) {
+  for (unsigned profile = 0; profile < fa::kNumProfiles; ++profile) {
+    writeDefault(env, profile, false, actions.default_action[profile]);
+    writeDefault(env, profile, true, actions.fail_safe[profile]);
+  }
+}
+
+void writePcpColor(Env& env, unsigned pcp, unsigned color) { runDone(env, fa::cmd_write_pcp_color(pcp, color)); }
+
+void setupPartitionStatus(Env& env, unsigned partition, unsigned profile, const Positions& positions,
+                          unsigned status) {
+  fa::PartCfg config;
+  config.enable = true;
+  config.profile = profile;
+  config.pos = positions;
+  fa::Completion completion = env.host.run(fa::cmd_setup_partition(partition, config));
+  env.check(completion.status == status, "SETUP_PARTITION of profile %u completed with %s, expected %s", profile,
+            fa::status_name(completion.status), fa::status_name(status));
+}
+
+Positions macPositions(unsigned dstBits, unsigned srcBits) {
+  Positions positions{};
+  unsigned next = 0;
+  for (unsigned i = 0; i < dstBits && next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacDst + 47 - i);
+  for (unsigned i = 0; i < srcBits && next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacSrc + 47 - i);
+  for (unsigned i = 0; next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacDst + 47 - dstBits - i);
+  return positions;
+}
+
+fa::Slot macSlot(unsigned rule, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen) {
+  fa::Slot slot;
+  slot.kind = fa::kKindMac;
+  slot.state = fa::kValid;
+  slot.rule = rule;
+  slot.action = action;
+  slot.addr = fa::mac_lane(src, dst);
+  slot.addr_len_a = srcLen;
+  slot.addr_len_b = dstLen;
+  return slot;
+}
+
+fa::TcamEntry macEntry(unsigned rule, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst,
+                       unsigned dstLen) {
+  fa::TcamEntry entry;
+  entry.kind = fa::kKindMac;
+  entry.state = fa::kValid;
+  entry.rule = rule;
+  entry.action = action;
+  entry.lane_mask = fa::mac_lane(fa::mac_prefix_mask(srcLen), fa::mac_prefix_mask(dstLen));
+  entry.lane_value = fa::mac_lane(src, dst) & entry.lane_mask;
+  return entry;
 }
 
 fa::Slot ipv4Slot(unsigned rule, unsigned action, uint32_t src, unsigned srcLen, uint32_t dst,
@@ -182,7 +275,13 @@ void sendKeys(Env& env, const std::vector<fa::Key>& keys, const KeyTraffic& traf
 fa::Key randomKey(Rng& rng, unsigned profile) {
   fa::Key key;
   key.profile = profile;
-  if (profile == fa::kIpv4) {
+  if (profile == fa::kMac || profile == fa::kReserved) {
+    // Fill the IP-only fields too, which a MAC key must ignore
+    key.src = fa::Word128{rng.next() & fa::kMacMask, 0};
+    key.dst = fa::Word128{rng.next() & fa::kMacMask, 0};
+    key.ethertype = uint16_t(rng.next());
+    key.pcp = uint8_t(rng.below(8));
+  } else if (profile == fa::kIpv4) {
     key.src = ipv4(uint32_t(rng.next()));
     key.dst = ipv4(uint32_t(rng.next()));
   } else {
@@ -218,6 +317,16 @@ uint8_t masked(Rng& rng, unsigned value, unsigned mask, unsigned width) {
 
 fa::Key keyForRule(Rng& rng, const fa::Rule& rule) {
   fa::Key key = randomKey(rng, rule.profile);
+  if (rule.profile == fa::kMac) {
+    key.src = withinPrefix(rng, rule.src, std::min(rule.src_len, 48u), 48);
+    key.dst = withinPrefix(rng, rule.dst, std::min(rule.dst_len, 48u), 48);
+    key.ethertype = uint16_t(rng.range(rule.sport_low, rule.sport_high));
+    key.pcp = masked(rng, rule.dscp, rule.dscp_mask & 7, 3);
+    if (!rule.vlan_any) key.vlan = rule.vlan;
+    key.in_port = masked(rng, rule.in_port, rule.in_port_mask, 6);
+    key.frame_len = uint16_t(rng.range(rule.frame_len_low, rule.frame_len_high));
+    return key;
+  }
   unsigned width = rule.profile == fa::kIpv4 ? 32 : 128;
   key.src = withinPrefix(rng, rule.src, rule.src_len, width);
   key.dst = withinPrefix(rng, rule.dst, rule.dst_len, width);
@@ -234,6 +343,19 @@ fa::Key keyForRule(Rng& rng, const fa::Rule& rule) {
 }
 
 fa::Key perturb(Rng& rng, fa::Key key) {
+  if (key.profile == fa::kMac) {
+    unsigned position = rng.below(48);
+    switch (rng.below(7)) {
+      case 0: key.src.set_bit(position, !key.src.bit(position)); break;
+      case 1: key.dst.set_bit(position, !key.dst.bit(position)); break;
+      case 2: key.ethertype ^= uint16_t(1u << rng.below(16)); break;
+      case 3: key.pcp ^= uint8_t(1u << rng.below(3)); break;
+      case 4: key.vlan ^= uint16_t(1u << rng.below(12)); break;
+      case 5: key.in_port ^= uint8_t(1u << rng.below(6)); break;
+      default: key.frame_len = uint16_t(rng.below(0x4000)); break;
+    }
+    return key;
+  }
   unsigned position = rng.below(key.profile == fa::kIpv4 ? 32 : 128);
   switch (rng.below(10)) {
     case 0:

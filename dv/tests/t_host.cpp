@@ -131,6 +131,7 @@ TB_TEST(t_apb, 115) {
                                        {reg::kFixDrops, 0},
                                        {reg::kScrubPos, 0},
                                        {reg::kWalkStatus, 0},
+                                       {reg::kRsvdCount, 0},
                                        {reg::kCplHead, 0},
                                        {reg::kCmd, 0},
                                        {reg::kCplPop, 0}};
@@ -153,7 +154,8 @@ TB_TEST(t_apb, 115) {
                                reg::kBankOcc + 12, reg::kPartCfg + 4, reg::kPartPos + 0x4c,
                                reg::kCplHead,      reg::kCplData + 8, reg::kCorAddr,
                                reg::kCorCount,     reg::kHardAddr,    reg::kHardCount,
-                               reg::kFixDrops,     reg::kScrubPos,    reg::kWalkStatus};
+                               reg::kFixDrops,     reg::kScrubPos,    reg::kWalkStatus,
+                               reg::kRsvdCount};
   for (uint16_t address : readOnly) {
     uint32_t before = env.apb.read(address);
     env.apb.writeError(address, 0xffffffff);
@@ -161,7 +163,7 @@ TB_TEST(t_apb, 115) {
   }
 
   // Unmapped offsets
-  const uint16_t unmapped[] = {0x15c, 0x160, 0x1fc, 0x200, 0x7fc, 0xffc};
+  const uint16_t unmapped[] = {0x160, 0x164, 0x1fc, 0x200, 0x7fc, 0xffc};
   for (uint16_t address : unmapped) {
     ApbResponse response = env.apb.readError(address);
     env.check(response.data == 0, "unmapped read of 0x%03x returned 0x%08x", address,
@@ -176,7 +178,7 @@ TB_TEST(t_apb, 115) {
   env.apb.write(reg::kCtrl, 0x3, 0x0);
   env.check(env.apb.read(reg::kCtrl) == 0, "CTRL written with no byte strobe");
   env.apb.write(reg::kIrqEnable, 0xffffffff);
-  env.check(env.apb.read(reg::kIrqEnable) == 0x7f, "IRQ_ENABLE keeps bits above 6");
+  env.check(env.apb.read(reg::kIrqEnable) == reg::kIrqAll, "IRQ_ENABLE keeps bits above 7");
   env.apb.write(reg::kIrqEnable, 0);
   env.apb.writeError(reg::kRangeLimit, 0);
   env.apb.writeError(reg::kRangeLimit, 17);
