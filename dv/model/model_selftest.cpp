@@ -2937,6 +2937,519 @@ void test_repair() {
         "three keys on a corrected slot: one to three corrected events");
 }
 
+namespace {
+
+Command make_command(unsigned opcode) {
+  Command command;
+  command.opcode = opcode;
+  return command;
+}
+
+// MAC profile: key builder and range checkers
+void test_mac_key() {
+  std::printf("MAC key builder\n");
+  Key key;
+  key.profile = kMac;
+  key.src = {0x001122334455ull, 0};
+  key.dst = {0x66778899AABBull, 0};
+  key.ethertype = 0x0800;
+  key.pcp = 5;
+  key.vlan = 100;
+  key.in_port = 7;
+  key.frame_len = 1500;
+  key.sport = 1234;
+  key.dport = 80;
+  key.proto = 6;
+  key.dscp = 0x2A;
+  key.tcp_flags = 0x12;
+  key.frag = 2;
+
+  std::array<RangeCfg, kNumRanges> ranges{};
+  ranges[0] = {kRangeSport, 0x0800, 0x0800, 1};
+  ranges[1] = {kRangeDport, 0, 0, 1};
+  ranges[2] = {kRangeSport, 1234, 1234, 1};
+  ranges[3] = {kRangeDport, 80, 80, 1};
+  ranges[4] = {kRangeFrameLen, 1500, 1500, 1};
+  LookupKey lkey = build_lookup_key(key, ranges);
+  check(lkey.profile == kMac && lkey.lane0.lo == 0x445566778899AABBull && lkey.lane0.hi == 0x112233 &&
+            lkey.lane1.zero(),
+        "MAC lane 0 is {32'b0, src, dst} and lane 1 is 0");
+  const CommonBits& common = lkey.common;
+  check(common.get(0, 16) == 0x0800 && common.get(16, 16) == 0 && common.get(32, 8) == 0 && common.get(40, 6) == 5 &&
+            common.get(46, 8) == 0 && common.get(54, 12) == 100 && common.get(66, 6) == 7 && common.get(72, 2) == 0,
+        "MAC common lane: EtherType as sport, PCP in dscp[2:0], IP fields 0");
+  check(common.get(74, 16) == 0x13, "checkers on sport compare the EtherType, on dport 0 (range_hit 0x13)");
+  check(lkey.gather_space.bit(267) && lkey.gather_space.bit(296) && !lkey.gather_space.bit(297) &&
+            lkey.gather_space.bit(298) && lkey.gather_space.get(299, 3) == 0 && lkey.gather_space.get(96, 32) == 0 &&
+            lkey.gather_space.get(128, 64) == 0 && lkey.gather_space.bit(48 + 2) && !lkey.gather_space.bit(47),
+        "MAC gather positions: EtherType 256-271, PCP 296-298, source 48-95, zero above 95");
+
+  // IP keys ignore the EtherType and PCP
+  Key ip = key;
+  ip.profile = kIpv4;
+  LookupKey ip_lkey = build_lookup_key(ip, ranges);
+  check(ip_lkey.lane0.lo == 0x2233445588990000ull + 0xAABB && ip_lkey.lane0.hi == 0 &&
+            ip_lkey.common.get(0, 16) == 1234 && ip_lkey.common.get(16, 16) == 80 &&
+            ip_lkey.common.get(40, 6) == 0x2A && ip_lkey.common.get(74, 16) == 0x1C,
+        "IPv4 key ignores EtherType and PCP (range_hit 0x1C)");
+  ip.ethertype = 0x86DD;
+  ip.pcp = 2;
+  check(build_lookup_key(ip, ranges).gather_space == ip_lkey.gather_space, "IPv4 gather space without EtherType and PCP");
+  Key other = key;
+  other.sport = 9;
+  other.dport = 9;
+  other.proto = 17;
+  other.dscp = 1;
+  other.tcp_flags = 0xFF;
+  other.frag = 1;
+  other.src.hi = 0xFFFF;
+  other.src.lo |= 0xFFFF000000000000ull;
+  check(build_lookup_key(other, ranges).gather_space == lkey.gather_space, "MAC gather space ignores the IP fields");
+
+  // Rule-level match of a MAC rule
+  Rule rule;
+  rule.profile = kMac;
+  rule.src = {0x001122000000ull, 0};
+  rule.src_len = 24;
+  rule.dst = {0x66778899AABBull, 0};
+  rule.dst_len = 48;
+  rule.sport_low = 0x0800;
+  rule.sport_high = 0x0806;
+  rule.dscp = 5;
+  rule.dscp_mask = 7;
+  check(rule_matches(rule, key), "MAC rule: OUI, host, EtherType range and PCP");
+  Key miss = key;
+  miss.src.lo ^= uint64_t{1} << 24;
+  check(!rule_matches(rule, miss), "MAC rule: source bit 24 inside the OUI misses");
+  miss = key;
+  miss.src.lo ^= uint64_t{1} << 23;
+  check(rule_matches(rule, miss), "MAC rule: source bit 23 below the OUI is ignored");
+  miss = key;
+  miss.ethertype = 0x0807;
+  check(!rule_matches(rule, miss), "MAC rule: EtherType above the range misses");
+  miss = key;
+  miss.pcp = 4;
+  check(!rule_matches(rule, miss), "MAC rule: PCP 4 misses PCP 5 mask 7");
+  miss = key;
+  miss.profile = kIpv4;
+  check(!rule_matches(rule, miss), "MAC rule: IPv4 key misses");
+  miss.profile = kReserved;
+  check(!rule_matches(rule, miss), "MAC rule: profile 3 key misses");
+  rule.src_len = 60;
+  rule.src = {0x001122334455ull, 0};
+  check(rule_matches(rule, key), "MAC rule: length 60 acts as 48");
+}
+
+// A slot and a TCAM entry that match every key of their kind
+Slot wildcard_slot(unsigned kind, unsigned rule, unsigned action) {
+  Slot slot;
+  slot.kind = kind;
+  slot.state = kValid;
+  slot.rule = rule;
+  slot.action = action;
+  return slot;
+}
+
+TcamEntry wildcard_entry(unsigned kind, unsigned rule, unsigned action) {
+  TcamEntry entry;
+  entry.kind = kind;
+  entry.state = kValid;
+  entry.rule = rule;
+  entry.action = action;
+  return entry;
+}
+
+Key key_of(unsigned profile) {
+  Key key;
+  key.profile = profile;
+  key.src = {0x0000AAAA00001234ull, 0};
+  key.dst = {0x0000BBBB00001234ull, 0};
+  if (profile == kIpv6) key.src = {0x1234, 0x1};
+  return key;
+}
+
+// Kind rules of every profile in slots, the TCAM and the results of profile 3
+void test_mac_kinds() {
+  std::printf("MAC and reserved kind rules\n");
+  Model model;
+  Action fail_safe;
+  fail_safe.cpu_copy = true;
+  fail_safe.policer_en = true;
+  fail_safe.policer_idx = 1;
+  Action mac_default;
+  mac_default.redirect_en = true;
+  mac_default.redirect_port = 2;
+  run(model, cmd_write_default(kIpv4, true, fail_safe));
+  run(model, cmd_write_default(kMac, false, mac_default));
+  for (unsigned p = 0; p < 3; ++p) run(model, cmd_setup_partition(p, partition_of(p, span(0, 16))));
+  check(model.part_cfg_register(2) == 0x5 && model.partition(2).profile == kMac, "PART_CFG of a MAC partition is 0x5");
+
+  // Every kind in bucket 0x26 of each partition's first bank, which all keys gathering 0x1234 probe
+  const unsigned bucket = hash_h0(0x1234);
+  check(bucket == 0x26, "h0(0x1234) = 0x26");
+  for (unsigned p = 0; p < 3; ++p) {
+    unsigned base = 10 * (p + 4);
+    write_slot(model, slot_address(2 * p, bucket, 0), wildcard_slot(kKindIpv4, base, 1));
+    write_slot(model, slot_address(2 * p, bucket, 1), wildcard_slot(kKindMac, base + 1, 1));
+    write_slot(model, slot_address(2 * p, bucket, 2), wildcard_slot(kKindIpv6First, base + 2, 1));
+    write_slot(model, slot_address(2 * p, bucket, 3), wildcard_slot(kKindIpv6Second, base + 2, 1));
+  }
+  check(model.table_winner(key_of(kIpv4)).rule == 40, "IPv4 key: kind 0 of the IPv4 partition only");
+  check(model.table_winner(key_of(kIpv6)).rule == 52, "IPv6 key: the kind 1 and 2 pair of the IPv6 partition only");
+  check(model.table_winner(key_of(kMac)).rule == 61, "MAC key: kind 3 in an odd slot of the MAC partition only");
+  check(!model.table_winner(key_of(kReserved)).hit, "profile 3 key: no slot of any kind");
+
+  // The TCAM, even and odd entries of every kind
+  Model tcam;
+  run(tcam, cmd_write_default(kIpv4, true, fail_safe));
+  write_tcam(tcam, 0, wildcard_entry(kKindMac, 30, 1));
+  write_tcam(tcam, 1, wildcard_entry(kKindMac, 31, 1));
+  write_tcam(tcam, 2, wildcard_entry(kKindIpv4, 20, 1));
+  write_tcam(tcam, 4, wildcard_entry(kKindIpv6First, 10, 1));
+  write_tcam(tcam, 5, wildcard_entry(kKindIpv6Second, 10, 1));
+  check(tcam.table_winner(key_of(kMac)).rule == 30 && tcam.table_winner(key_of(kIpv4)).rule == 20 &&
+            tcam.table_winner(key_of(kIpv6)).rule == 10 && !tcam.table_winner(key_of(kReserved)).hit,
+        "TCAM: MAC key kind 3, IPv4 kind 0, IPv6 the pair, profile 3 nothing");
+  TcamEntry empty = wildcard_entry(kKindMac, 30, 1);
+  empty.state = kEmpty;
+  write_tcam(tcam, 0, empty);
+  check(tcam.table_winner(key_of(kMac)).rule == 31, "TCAM: MAC key matches kind 3 in an odd entry");
+
+  // A profile 3 key over an uncorrectable MAC slot and a bad action word: fail-safe of IPv4, no event
+  write_slot(model, slot_address(4, bucket, 1), wildcard_slot(kKindMac, 61, 7), true);
+  run(model, bad_action(1, Action()));
+  Outcome mac = model.lookup(key_of(kMac));
+  check(mac.result.error && mac.unc.valid && mac.unc.addr == slot_address(4, bucket, 1),
+        "MAC key over the uncorrectable MAC slot has an error");
+  Outcome reserved = model.process(key_of(kReserved), 100);
+  Result expected = result_from_action(fail_safe);
+  expected.error = true;
+  check(reserved.result == expected && reserved.result.color == kColorNone && !reserved.unc.valid &&
+            !reserved.cor.valid && !reserved.posts.bucket_valid && !reserved.posts.action_valid && !reserved.policer_en,
+        "profile 3 key: IPv4 fail-safe, error 1, hit 0, rule 0, color 0, no event, no repair");
+  check(model.rsvd_count() == 1 && (model.irq_events() & kIrqEventReservedKey) && model.unc_count() == 0,
+        "profile 3 key: RSVD_COUNT 1 and IRQ bit 7, no ECC event");
+  model.process(key_of(kReserved), 101);
+  check(model.rsvd_count() == 2 && model.counter(0).packets == 0, "second profile 3 key: RSVD_COUNT 2, no counter");
+  ActionSet actions;
+  actions.fail_safe[kIpv4] = fail_safe;
+  actions.default_action[kMac] = mac_default;
+  check(linear_search({}, key_of(kReserved), actions) == expected && linear_search({}, key_of(kMac), actions) ==
+                                                                          result_from_action(mac_default),
+        "linear search: profile 3 gives the IPv4 fail-safe with error, a MAC miss the MAC default");
+}
+
+// Set up partition, defaults and the PCP map
+void test_mac_commands() {
+  std::printf("MAC profile commands\n");
+  Model model;
+  check(cmd_setup_partition(1, partition_of(kMac, span(0, 16))).args[0] == 0x501, "SETUP_PARTITION MAC is ARG0 bit 10");
+  Command reserved = cmd_setup_partition(1, partition_of(kIpv4, span(0, 16)));
+  reserved.args[0] |= 3u << 9;
+  check(run(model, reserved).status == kBadArg && !model.partition(1).enable, "SETUP_PARTITION profile 3 refused");
+  run(model, cmd_setup_partition(1, partition_of(kMac, span(0, 16))));
+  Rule rule;
+  rule.number = 5;
+  rule.profile = kMac;
+  rule.dst = {0x1234, 0};
+  rule.dst_len = 48;
+  check(run(model, cmd_insert(rule)).status == kDone && model.bank_occupancy(2) + model.bank_occupancy(3) == 1,
+        "MAC rule in the MAC partition");
+  check(run(model, cmd_setup_partition(1, partition_of(kIpv4, span(0, 16)))).status == kPartNotEmpty &&
+            model.partition(1).profile == kMac,
+        "profile change refused while the partition holds a slot");
+  run(model, cmd_delete(5));
+  check(run(model, cmd_setup_partition(1, partition_of(kIpv4, span(0, 16)))).status == kDone &&
+            model.part_cfg_register(1) == 0x1,
+        "profile change taken once empty");
+
+  // WRITE_DEFAULT: profile {ARG0[2], ARG0[0]}, ARG0[1] fail-safe
+  check(cmd_write_default(kMac, false, Action()).args[0] == 4 && cmd_write_default(kMac, true, Action()).args[0] == 6 &&
+            cmd_write_default(kIpv6, true, Action()).args[0] == 3 && cmd_write_default(kIpv4, true, Action()).args[0] == 2,
+        "WRITE_DEFAULT encodings");
+  Action actions[6];
+  for (unsigned i = 0; i < 6; ++i) {
+    actions[i].redirect_en = true;
+    actions[i].redirect_port = 10 + i;
+    Command write = make_command(kOpWriteDefault);
+    write.args[0] = ((i / 2) & 1) | (i % 2) << 1 | ((i / 2) & 2) << 1;
+    write.args[1] = actions[i].pack();
+    check(run(model, write).status == kDone, "WRITE_DEFAULT ARG0 " + hex(write.args[0]));
+  }
+  for (unsigned profile = 0; profile < kNumProfiles; ++profile) {
+    check(model.default_action(profile) == actions[2 * profile] && model.fail_safe_action(profile) == actions[2 * profile + 1],
+          "default and fail-safe of profile " + std::to_string(profile));
+  }
+  Command bad = make_command(kOpWriteDefault);
+  bad.args[0] = 5;
+  check(run(model, bad).status == kBadArg && model.fail_safe_action(kIpv6) == actions[3], "WRITE_DEFAULT profile 3 refused");
+  Key mac_key;
+  mac_key.profile = kMac;
+  check(model.lookup(mac_key).result == result_from_action(actions[4]), "MAC miss takes the MAC default");
+
+  // PCP map: ARG0 bit 16, pre-color of color-aware MAC keys only
+  check(cmd_write_pcp_color(5, kRed).args[0] == 0x10305, "WRITE_DSCP_COLOR PCP encoding");
+  const uint32_t one = 1u << 24;
+  Action metered;
+  metered.policer_en = true;
+  metered.policer_idx = 3;
+  run(model, cmd_write_default(kMac, false, metered));
+  run(model, cmd_write_default(kIpv4, false, metered));
+  run(model, cmd_write_policer(3, true, one, 2 * one, 100000, 100000), 0);
+  run(model, cmd_write_pcp_color(5, kRed));
+  run(model, cmd_write_dscp_color(0x2A, kYellow));
+  check(model.pcp_color(5) == kRed && model.dscp_color(5) == 0 && model.dscp_color(0x2A) == kYellow,
+        "PCP and DSCP maps written apart");
+  mac_key.frame_len = 64;
+  mac_key.pcp = 5;
+  mac_key.dscp = 0;
+  check(model.process(mac_key, 10).result.color == kRed, "MAC key PCP 5: red from the PCP map");
+  mac_key.pcp = 4;
+  mac_key.dscp = 0x2A;
+  check(model.process(mac_key, 11).result.color == kGreen, "MAC key PCP 4 with DSCP 0x2A: green, DSCP map not read");
+  Key ip_key;
+  ip_key.frame_len = 64;
+  ip_key.dscp = 0x2A;
+  ip_key.pcp = 5;
+  check(model.process(ip_key, 12).result.color == kYellow, "IPv4 key DSCP 0x2A: yellow, PCP map not read");
+  Model fresh;
+  check(fresh.pcp_color(5) == 0 && fresh.rsvd_count() == 0, "PCP map and RSVD_COUNT reset to 0");
+}
+
+Rule mac_rule(unsigned number, unsigned action) {
+  Rule rule;
+  rule.number = number;
+  rule.action = action;
+  rule.profile = kMac;
+  rule.src = {0x001122334455ull, 0};
+  rule.src_len = 24;
+  rule.dst = {0x66778899AABBull, 0};
+  rule.dst_len = 48;
+  rule.sport_low = rule.sport_high = 0x0800;
+  rule.dscp = 5;
+  rule.dscp_mask = 7;
+  rule.vlan = 100;
+  rule.vlan_any = false;
+  rule.in_port = 3;
+  rule.in_port_mask = 0x3F;
+  return rule;
+}
+
+// Insert checks, slot and TCAM contents and the directory entry
+void test_mac_insert() {
+  std::printf("MAC insert\n");
+  Model model;
+  Rule rule = mac_rule(77, 9);
+  Command insert = cmd_insert(rule);
+  check(insert.args[0] == (77u | 9u << 16 | 1u << 30) && insert.args[1] == 0x22334455 && insert.args[2] == 0x0011 &&
+            insert.args[5] == 0x8899AABB && insert.args[6] == 0x6677 && insert.args[9] == (24u | 48u << 8 | 1u << 24) &&
+            insert.args[10] == 0x08000800 && insert.args[11] == 0xFFFF0000 && insert.args[12] == 0x0705,
+        "MAC INSERT argument words");
+
+  // Refusals, each changing nothing
+  struct Bad {
+    const char* what;
+    Command command;
+  };
+  std::vector<Bad> bad;
+  Command reserved = cmd_insert(rule);
+  reserved.args[0] |= 1u << 31;
+  bad.push_back({"profile 3", reserved});
+  Rule changed = rule;
+  changed.src_len = 49;
+  bad.push_back({"source length 49", cmd_insert(changed)});
+  changed = rule;
+  changed.dst_len = 49;
+  bad.push_back({"destination length 49", cmd_insert(changed)});
+  changed = rule;
+  changed.sport_low = 0x0801;
+  bad.push_back({"EtherType low above high", cmd_insert(changed)});
+  changed = rule;
+  changed.proto_any = false;
+  changed.proto = 0;
+  bad.push_back({"a protocol", cmd_insert(changed)});
+  changed = rule;
+  changed.dport_low = 1;
+  bad.push_back({"destination ports 1 to 65535", cmd_insert(changed)});
+  changed = rule;
+  changed.dport_high = 65534;
+  bad.push_back({"destination ports 0 to 65534", cmd_insert(changed)});
+  changed = rule;
+  changed.tcp_flags_mask = 0x01;
+  bad.push_back({"TCP flag mask", cmd_insert(changed)});
+  changed = rule;
+  changed.frag_mask = 0x02;
+  bad.push_back({"fragment mask", cmd_insert(changed)});
+  changed = rule;
+  changed.frame_len_low = 100;
+  changed.frame_len_high = 99;
+  bad.push_back({"frame length low above high", cmd_insert(changed)});
+  for (const Bad& item : bad) {
+    check(run(model, item.command).status == kBadArg && model.directory(77) == 0 && model.tcam_occupancy() == 0 &&
+              model.range(0).ref_count == 0,
+          "MAC insert refused: " + std::string(item.what));
+  }
+
+  // Fields that a MAC rule ignores
+  changed = rule;
+  changed.src_len = 48;
+  changed.dst_len = 0;
+  changed.proto = 6;
+  changed.tcp_flags = 0x12;
+  changed.frag = 1;
+  changed.number = 78;
+  Command ignored = cmd_insert(changed);
+  ignored.args[12] |= 0x3838;
+  check(run(model, ignored).status == kDone, "MAC insert with lengths 48 and 0, protocol, flag and fragment values");
+  TcamEntry stored = TcamEntry::unpack(model.tcam(0));
+  check(stored.kind == kKindMac && stored.common_mask.get(32, 8) == 0 && stored.common_mask.get(40, 6) == 7 &&
+            stored.common_value.get(40, 6) == 5 && stored.common_mask.get(46, 8) == 0 && stored.common_mask.get(72, 2) == 0,
+        "ARG12 bits 5:3 and 13:11 and the value fields are dropped");
+
+  // TCAM entry of a MAC rule, with no partition set up, at the next free entry
+  check(run(model, cmd_insert(rule)).status == kDone && model.last_insert().where == InsertWhere::kTcam, "MAC rule to the TCAM");
+  TcamEntry entry = TcamEntry::unpack(model.tcam(1));
+  check(entry.state == kValid && entry.kind == kKindMac && entry.rule == 77 && entry.action == 9 &&
+            entry.lane_mask == Word128{0x0000FFFFFFFFFFFFull, 0xFFFFFF00} &&
+            entry.lane_value == Word128{0x000066778899AABBull, 0x00112200},
+        "TCAM lane: source prefix on 95:48, destination on 47:0");
+  check(entry.common_value.get(0, 16) == 0x0800 && entry.common_mask.get(0, 16) == 0xFFFF &&
+            entry.common_mask.get(16, 16) == 0 && entry.common_mask.get(32, 8) == 0 && entry.common_value.get(40, 6) == 5 &&
+            entry.common_mask.get(40, 6) == 7 && entry.common_value.get(54, 12) == 100 &&
+            entry.common_mask.get(54, 12) == 0xFFF && entry.common_value.get(66, 6) == 3 &&
+            entry.common_mask.get(66, 6) == 0x3F && entry.common_mask.get(74, 16) == 0,
+        "TCAM common: EtherType, PCP, VLAN and ingress port");
+
+  // Slot of a MAC rule: g = 0xAABB, h0 = 0x11, h1 = 0x6B ^ 0xAA = 0xC1
+  Model slots;
+  run(slots, cmd_setup_partition(0, partition_of(kMac, span(0, 16))));
+  check(run(slots, cmd_insert(rule)).status == kDone && slots.last_insert().copies == 1, "MAC rule in one slot");
+  unsigned address = slot_address(0, 0x11, 0);
+  Slot slot = Slot::unpack(slots.slot_at(address));
+  check(slot.kind == kKindMac && slot.state == kValid && slot.rule == 77 && slot.action == 9 && slot.alt_bucket == 0xC1 &&
+            slot.addr == Word128{0x000066778899AABBull, 0x00112200} && slot.addr_len_a == 24 && slot.addr_len_b == 48,
+        "MAC slot: kind 3, {32'b0, src, dst}, lengths 24 and 48, alt_bucket 0xC1");
+  check(slot.sport == 0x0800 && slot.sport_len == 16 && slot.dport == 0 && slot.dport_len == 0 && slot.proto == 0 &&
+            slot.proto_any && slot.dscp == 5 && slot.dscp_mask == 7 && slot.tcp_flags == 0 && slot.tcp_flags_mask == 0 &&
+            slot.frag == 0 && slot.frag_mask == 0 && slot.in_port == 3 && slot.in_port_mask == 0x3F && slot.vlan == 100 &&
+            !slot.vlan_any && slot.range_req == 0 && slot.rsvd_hi == 0 && slot.rsvd_mid == 0,
+        "MAC slot: EtherType in sport, PCP in dscp, IP fields any");
+  DirEntry dir = dir_of(slots, 77);
+  check(dir.used && dir.profile == kMac && dir.copies == 1 && dir.head == address, "directory: profile 2, one copy");
+  uint64_t entry_bits = uint64_t{1} << 32 | uint64_t{address} << 3 | 2u << 1 | 1u;
+  check(entry_bits == 0x100000225ull && slots.directory(77) == dir_word(entry_bits), "directory entry 0x100000225");
+  unsigned code = 0;
+  for (unsigned bit : {0u, 2u, 5u, 9u, 32u}) code ^= kEccDirColumns[bit];
+  check(ecc_code(kCodeDir).data_w == 39 && ecc_code(kCodeDir).check_w == 7 &&
+            (dir_word(entry_bits) >> 39) == code && kDirWordW == 46,
+        "directory code: 39 data bits, check bits the XOR of columns 0, 2, 5, 9 and 32");
+  Completion read = run(slots, cmd_raw_dir_read(77));
+  check(read.data[0] == 0x225 && read.data[1] == 1 && read.data[2] == code, "RAW_DIR_READ data1[6:0] holds bits 38:32");
+  check(run(slots, cmd_raw_dir_write(200, uint64_t{0x7F} << 32)).status == kDone &&
+            DirEntry::unpack(slots.directory_entry(200)).copies == 0x7F,
+        "RAW_DIR_WRITE ARG2[6:0] holds bits 38:32");
+
+  // Slot match: the MAC compare of the placed slot
+  Key key;
+  key.profile = kMac;
+  key.src = {0x0011229ABCDEull, 0};
+  key.dst = {0x66778899AABBull, 0};
+  key.ethertype = 0x0800;
+  key.pcp = 5;
+  key.vlan = 100;
+  key.in_port = 3;
+  key.sport = 1;
+  key.dscp = 0x3F;
+  check(slots.table_winner(key).rule == 77, "placed MAC slot matches its OUI and host");
+  Key miss = key;
+  miss.ethertype = 0x0806;
+  check(!slots.table_winner(miss).hit, "placed MAC slot misses EtherType 0x0806");
+  miss = key;
+  miss.pcp = 1;
+  check(!slots.table_winner(miss).hit, "placed MAC slot misses PCP 1");
+
+  // Lengths above 48 and address bits 127:96 in a raw slot
+  Slot raw = slot;
+  raw.rule = 90;
+  raw.addr_len_a = 200;
+  raw.addr_len_b = 63;
+  raw.addr.hi |= 0xFFFF000000000000ull;
+  raw.addr.hi = (raw.addr.hi & ~0xFFFFFFFFull) | 0x00112233;
+  raw.addr.lo = (raw.addr.lo & 0x0000FFFFFFFFFFFFull) | 0x4455000000000000ull;
+  write_slot(slots, slot_address(0, 0x11, 1), raw);
+  Key exact = key;
+  exact.src = {0x001122334455ull, 0};
+  check(slots.table_winner(exact).rule == 77 && slots.lookup(exact).result.rule == 77, "raw slot 90 behind rule 77");
+  run(slots, cmd_delete(77));
+  check(slots.table_winner(exact).rule == 90, "lengths 200 and 63 act as 48, addr[127:96] not compared");
+  miss = exact;
+  miss.src.lo ^= 1;
+  check(!slots.table_winner(miss).hit, "source bit 0 compared at length 48");
+  miss = exact;
+  miss.dst.lo ^= 1;
+  check(!slots.table_winner(miss).hit, "destination bit 0 compared at length 48");
+
+  // Delete and modify expect kind 3
+  Model kinds;
+  run(kinds, cmd_insert(rule));
+  TcamBits bits = kinds.tcam(0);
+  bits.put(372, 2, kKindIpv4);
+  run(kinds, cmd_raw_tcam_write(0, 2, tcam_raw_word(bits, 2)));
+  Completion modified = run(kinds, cmd_modify_action(77, 3));
+  check(modified.status == kEcc && modified.data[0] == (kErrMismatch << 16 | 0), "modify of a MAC rule over kind 0: MISMATCH");
+  bits.put(372, 2, kKindMac);
+  run(kinds, cmd_raw_tcam_write(0, 2, tcam_raw_word(bits, 2)));
+  check(run(kinds, cmd_modify_action(77, 3)).status == kDone && run(kinds, cmd_delete(77)).status == kDone,
+        "modify and delete of the MAC rule with kind 3");
+}
+
+// EtherType ranges on the checkers shared with source port ranges
+void test_mac_ranges() {
+  std::printf("MAC EtherType ranges\n");
+  check(expand_range(0, 0x05DC).size() == 8, "EtherType 0 to 0x05DC is 8 prefixes");
+  Model model;
+  model.set_range_limit(4);
+  run(model, cmd_setup_partition(0, partition_of(kMac, span(0, 16))));
+  run(model, cmd_setup_partition(1, partition_of(kIpv4, span(0, 16))));
+  Rule ip = any_rule(1, 1);
+  ip.dst = {0x0A000001, 0};
+  ip.dst_len = 32;
+  ip.sport_high = 0x05DC;
+  Rule mac = mac_rule(2, 2);
+  mac.sport_low = 0;
+  mac.sport_high = 0x05DC;
+  check(run(model, cmd_insert(ip)).status == kDone && run(model, cmd_insert(mac)).status == kDone,
+        "IPv4 and MAC rules with the range 0 to 0x05DC");
+  const RangeCfg& shared = model.range(0);
+  check(shared.field == kRangeSport && shared.low == 0 && shared.high == 0x05DC && shared.ref_count == 2 &&
+            model.range(1).ref_count == 0,
+        "one checker on field 1 shared, reference count 2");
+  DirEntry dir = dir_of(model, 2);
+  check(dir.sport_range == 0x10 && dir.dport_range == 0 && dir.profile == kMac, "MAC directory entry names checker 0");
+  unsigned address = model.copies_of(2).front().addr;
+  Slot slot = Slot::unpack(model.slot_at(address));
+  check(slot.range_req == 1 && slot.sport == 0 && slot.sport_len == 0, "MAC slot requires checker 0, sport 0/0");
+  Key key;
+  key.profile = kMac;
+  key.src = {0x001122000001ull, 0};
+  key.dst = {0x66778899AABBull, 0};
+  key.ethertype = 0x05DC;
+  key.pcp = 5;
+  key.vlan = 100;
+  key.in_port = 3;
+  key.sport = 0xFFFF;
+  check(model.table_winner(key).rule == 2, "EtherType 0x05DC hits through the checker");
+  key.ethertype = 0x05DD;
+  key.sport = 0;
+  check(!model.table_winner(key).hit, "EtherType 0x05DD misses, the key's sport ignored");
+  run(model, cmd_delete(1));
+  check(model.range(0).ref_count == 1, "IPv4 delete leaves the MAC reference");
+  run(model, cmd_delete(2));
+  check(model.range(0).ref_count == 0 && model.range(0).field == kRangeOff, "MAC delete frees the checker");
+}
+
+}  // namespace
+
 int main(int argc, char** argv) {
   // The upset tests of release 1.0 need uncorrectable words, two flipped bits each
   Model::set_default_upset_bits(2);
@@ -2976,6 +3489,11 @@ int main(int argc, char** argv) {
   test_raw_modes();
   test_engine_writes();
   test_repair();
+  test_mac_key();
+  test_mac_kinds();
+  test_mac_commands();
+  test_mac_insert();
+  test_mac_ranges();
 
   std::printf("engine streams against the rule list\n");
   test_engine_stream(RuleStyle::kAcl, 1, 12000);
