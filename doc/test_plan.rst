@@ -904,6 +904,11 @@ if the word were clean.
      - An IPv4 rule and an IPv6 rule are placed in the same bucket of two partitions, and a third rule in another bucket, each with a flipped bit. Three keys at full rate hit the third rule and then the two others, so the repair of the third rule's bucket holds the engine while two requests for the shared bucket, each naming one bank, wait in the fix queue. The second request must add its bank to the held entry. Raw reads of both banks of the shared bucket, made before any scrub read or key can ask for it again, must return every slot clean as the model repairs it, and FIX_DROPS and HARD_COUNT stay 0.
      - Two requests for one bucket merged into one entry
      - Repair (fix queue)
+   * - t_ecc_hard_burst
+     - 963
+     - Twelve rules in buckets of their own (IPv4 rules in partition 0, IPv6 rules in partition 1) carry stuck bits: four in the slot and the action word, four in the slot only and four in the action word only. In each round, which starts in a fresh scrub pass, the stuck words of eight addresses are repaired by one key at a time and planted again by raw writes, and a burst of keys at full rate then asks for all eight in as few cycles as possible: four keys with two requests each in four consecutive cycles, the same in a random order followed by twelve repeats, eight keys with one request each in a random order, and two pairs with four single requests followed by random repeats. No key cycle is lost, every result equals the linear search, HARD_COUNT grows by exactly eight, and HARD_ADDR, the other ECC registers and IRQ_STATUS.HARD_ERROR are as the model gives. The stuck words read back corrected, and a scrub to the end of the pass closes each round.
+     - Eight hard errors in four cycles, two a cycle, with repeats and mixed orders
+     - Repair (hard errors)
    * - t_ecc_cpl_full
      - 809
      - With the completion queue full and one command waiting behind it, a key on a corrected slot and a corrected action word posts fixes and the walk is enabled. The slot is fixed (seen in the bank macro) and the walk passes the whole directory while the queue stays full. Once the queue is emptied, the registers equal the model and the slot, the action word, the corrected directory entry and the corrected link word read back clean.
