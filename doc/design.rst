@@ -1519,8 +1519,10 @@ that cycle is kept as the first entry of the new pass. The pass ends
 post of the pass's last scrub read is classified, so that post still meets the
 table of its own pass. A bucket post names an entry when the index is equal and
 a bank is shared, and the oldest such entry decides. A bucket post and an action post can both record a
-hard error in one cycle, so the hard errors wait in a queue of four and leave
-one a cycle on ``hard_event_o``.
+hard error in one cycle, so the hard errors wait in a queue and leave one a
+cycle on ``hard_event_o``. The queue has eight entries, one for each entry of
+the table, because keys at full rate on four listed buckets and four listed
+action words report eight hard errors in four cycles, while only three leave.
 
 Fixes
 ~~~~~

@@ -10,7 +10,7 @@ module fa_fix_queue
     localparam int unsigned EntryIdxW    = $clog2(NumEntries),
     localparam int unsigned CountW       = $clog2(NumEntries + 1),
     localparam int unsigned FenceW       = $clog2(PostDistance + 1),
-    localparam int unsigned EventDepth   = 4,
+    localparam int unsigned EventDepth   = NumEntries,
     localparam int unsigned EventIdxW    = $clog2(EventDepth)
 ) (
     input  logic                            clk_i,
@@ -429,7 +429,7 @@ module fa_fix_queue
     end
   end
 
-  // Queue the hard errors, since a bucket post and an action post can both report in one cycle
+  // Queue the hard errors, one place per table entry, since a lookup can report two in one cycle
   logic                      bucket_event;
   logic                      action_event;
   fix_addr_t                 event_q       [EventDepth];
