@@ -69,7 +69,7 @@ void closePass(Env& env) {
   uint32_t hard = model.hard_count();
   ecc::runScrub(env, reads);
   unsigned bucket = model.scrub_pointer() & 0xff;
-  env.progress("scrub pass %u ended, the scrubber stopped at bucket %u", model.scrub_passes(), bucket);
+  env.progress("pass ended with PASSES at %u, the scrubber stopped at bucket %u", model.scrub_passes(), bucket);
   if (bucket >= 64) env.abort("the scrubber ran on to bucket %u, where the targets lie", bucket);
   env.check(model.hard_count() == hard, "the scrub that ends the pass records %u hard errors",
             model.hard_count() - hard);
