@@ -98,7 +98,10 @@ module fa_key_builder
     lkey_o.common.dport
   };
 
-  `FA_ASSERT(MacIpFieldsZeroA, (lkey_o.profile == PROFILE_MAC) |-> (mac_ip_fields == '0), clk_i,
+  // The port select follows its own copy of the MAC flag, which the lookup front end checks
+  // against the profile whenever S1 holds a key. Both are unreset, so they can differ when idle.
+  `FA_ASSERT(MacIpFieldsZeroA,
+             (lkey_o.profile == PROFILE_MAC) && mac_key_i |-> (mac_ip_fields == '0), clk_i,
              rst_ni)
 `endif
 
