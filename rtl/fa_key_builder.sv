@@ -88,14 +88,14 @@ module fa_key_builder
              rst_ni)
 
 `ifndef SYNTHESIS
-  logic [FragW+TcpFlagsW+DscpW-PcpW+ProtoW+PortW-1:0] mac_ip_fields;
+  // The ports follow mac_key_i, which fa_lookup_front checks against the profile of a key
+  logic [FragW+TcpFlagsW+DscpW-PcpW+ProtoW-1:0] mac_ip_fields;
 
   assign mac_ip_fields = {
     lkey_o.common.frag,
     lkey_o.common.tcp_flags,
     lkey_o.common.dscp[DscpW-1:PcpW],
-    lkey_o.common.proto,
-    lkey_o.common.dport
+    lkey_o.common.proto
   };
 
   `FA_ASSERT(MacIpFieldsZeroA, (lkey_o.profile == PROFILE_MAC) |-> (mac_ip_fields == '0), clk_i,

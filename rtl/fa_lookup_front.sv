@@ -457,8 +457,17 @@ module fa_lookup_front
   `FA_COVER(Ipv6OddHalfCorrectedC, s5_ipv6_key_q && ((s5_cor & OddSlots) != '0), clk_i, rst_ni)
   `FA_COVER(Ipv6HalfUncorrectableC, s5_ipv6_key_q && (s5_unc != '0), clk_i, rst_ni)
 
-  // MAC matches and reserved keys
+  // MAC keys in S1 and S5, and reserved keys in S4
 `ifndef SYNTHESIS
+  logic s1_mac_key;
+
+  assign s1_mac_key = (s1_kind == SLOT_IS_KEY) && (s1_key.profile == PROFILE_MAC);
+
+  `FA_ASSERT(
+      MacPortsBuiltA,
+      s1_mac_key |-> (s1_lkey.common.sport == s1_key.ethertype) && (s1_lkey.common.dport == '0),
+      clk_i, rst_ni)
+
   logic s5_mac_key_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
