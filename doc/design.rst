@@ -105,7 +105,7 @@ Word               Data bits  Check bits  Stored word
 Rule slot          302        10          The 320-bit slot, check bits in 319:310
 Action word        31         7           ``{ecc, action}``, 38 bits
 Copy link          28         7           ``{ecc, link}``, 35 bits
-Directory entry    38         7           ``{ecc, entry}``, 45 bits
+Directory entry    39         7           ``{ecc, entry}``, 46 bits
 Counter packets    65         8           ``{packet_ecc, sat_packets, packets}``, 73 bits
 Counter bytes      66         8           ``{byte_ecc, error, sat_bytes, bytes}``, 74 bits
 ================== ========== =========== ==============================================
@@ -233,6 +233,18 @@ its four candidates by one stage, which costs less than carrying the key one
 stage further. The action word is decoded in S8, the stage in which the action
 is picked, so it adds no stage.
 
+The default and fail-safe actions of the three profiles (IPv4, IPv6 and MAC)
+are six flop registers in ``fa_action_table``, written by ``OP_DEFAULT_WRITE``
+in S8 and selected by the profile carried with the key. A key of the reserved
+profile 3 never has a candidate, because no partition is probed for it and the
+kind rules of the slots and the TCAM match none of its lanes. It therefore
+reads no action word and raises no ECC event or fix post. The action table
+gives it the IPv4 fail-safe action with the error flag set and clears its
+``policer_en``, so the policer never meters it and its result carries the color
+0 even when that action names a policer. Its ``hit`` is 0, so it adds to no
+counter. ``fa_lookup_back`` carries a reserved flag along the delay line and
+raises ``reserved_key_o`` for one cycle as the result enters the FIFO.
+
 Each reduction compares every pair of its inputs at once and selects the one
 candidate that is ahead of all others, so a stage costs one comparator delay
 and a one-hot select rather than a chain of comparator levels. Equal rule
@@ -250,13 +262,17 @@ outcome, a MAC key matches only kind 3, and an IP key never matches kind 3.
 only with its class, that the bank mask of the bucket post is set exactly with
 a corrected event and that a lookup posts at most one bank. ``fa_action_table``
 asserts that a fix post always comes with a corrected event, that a result
-with the error flag has ``hit`` clear, and that events come only from a lookup
-or a scrub read. The cover points of the lookup path count a corrected
+with the error flag has ``hit`` clear, that events come only from a lookup
+or a scrub read, and that a key of profile 3 has no candidate, forms no event
+or fix post and is not metered. ``fa_lookup_back`` asserts that such a key makes
+no counter or policer request and that its result has the error flag, ``hit``
+0, rule 0 and color 0. The cover points of the lookup path count a corrected
 and an uncorrectable slot for a lookup and for a scrub read, a corrected even
 and odd IPv6 half and an uncorrectable IPv6 half, a corrected and an
 uncorrectable action word for a lookup and for a scrub read, a slot error
 that meets an uncorrectable action word, a MAC match in an even slot, in an odd
-slot and in the TCAM, and a key of profile 3 in S4.
+slot and in the TCAM, a key of profile 3 in S4, a result of profile 3 and a
+write of each of the six default and fail-safe registers.
 
 Operations and where they write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -268,7 +284,7 @@ data to the update engine at a fixed stage.
 Operation            Source                 Stage    Unit                      Data used
 ==================== ====================== ======== ========================= =================================
 ``OP_RANGE_WRITE``   RAW_RANGE_WRITE        S1       ``fa_range_check``        ``fa_range_cfg_t`` (34 bits)
-``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (146 bits)
+``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (147 bits)
 ``OP_BANK_WRITE``    RAW_SLOT_WRITE,        S2       ``fa_rule_bank``          Whole bucket (1,280 bits),
                      placement, fixes                                          encoded by the operation port
 ``OP_BANK_READ``     RAW_SLOT_READ,         S2       ``fa_rule_bank``          Stored data returns in S3,
@@ -289,7 +305,7 @@ Operation            Source                 Stage    Unit                      D
                      insert
 ``OP_POLICER``       READ_POLICER,          S9-S20   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
                      WRITE_POLICER                                             taken in S10, data returns in S20
-``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color in ``word_mask``
+``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color and map in ``word_mask``
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
                                             S7, S9   action table, counters,
                                                      policers
@@ -299,8 +315,10 @@ A write lands at the end of the stage given, except that a counter pair is
 written back in S14 and a policer's configuration in S10, its last update time
 in S12 and its token counts in S21. ``word_mask`` carries the counter
 operation (``fa_cnt_op_e``) of ``OP_COUNTER`` with the raw flag in bit 3, the
-policer operation (``fa_pol_op_e``) of ``OP_POLICER`` and the pre-color of
-``OP_DSCP_MAP``, whose ``index`` is the DSCP value. The index of ``OP_SCRUB``
+policer operation (``fa_pol_op_e``) of ``OP_POLICER``, and the pre-color of
+``OP_DSCP_MAP`` in bits 1:0 with bit 2 set for the PCP map. The ``index`` of
+``OP_DSCP_MAP`` is the DSCP or PCP value, and that of ``OP_DEFAULT_WRITE`` is
+ARG0[2:0] of WRITE_DEFAULT. The index of ``OP_SCRUB``
 is the counter pointer of the scrubber, and the action word and the bucket are
 its low 11 and 8 bits. The rule directory, the copy links, the range checker
 reference counts and the occupancy counts are not read by lookups, so the
@@ -363,16 +381,19 @@ Result FIFO          25 x 37       None (flops)        None
 Overflow TCAM        128 x 464     None (flops)        None
 ==================== ============= =================== ==========================================
 
-The directory entry has 38 data bits and 7 check bits, which do not fit one
-39-bit macro, so the array is two macros wide. The other way out, an entry of
-32 data bits whose word fits one macro exactly, would need six bits fewer of
-directory state. The copy count (7 bits), the three range references (5 bits
-each), ``head`` (14 bits), ``profile`` and ``used`` leave none to spare. A
+The directory entry has 39 data bits and 7 check bits, which do not fit one
+39-bit macro, so the array is two macros wide (78 bits, of which 46 are used).
+The two-bit profile of the MAC-key profile took one of the 32 spare bits, so
+the array kept its two 2048 x 39 macro columns and four rows. An entry of 32
+data bits, whose word would fit one macro exactly, would need seven bits fewer
+of directory state. The copy count (7 bits), the three range references (5 bits
+each), ``head`` (14 bits), ``profile`` (2 bits) and ``used`` leave none to
+spare. A
 counter pair is stored as two codewords, packets and bytes, and its 147 bits fit
 the three 64-bit columns of each row.
 
 The range checkers, partition set-up, default and fail-safe actions, the DSCP
-to pre-color map, the 128 TCAM links (28 bits each, without check bits) and the
+and PCP to pre-color maps, the 128 TCAM links (28 bits each, without check bits) and the
 occupancy counters of the engine are flops and carry no code. Only the
 state field of the TCAM entries is reset, and the init walker clears the rest.
 
@@ -459,7 +480,11 @@ of each class adds all three with one adder whose carry out saturates the
 count, and FIX_DROPS adds the two posts that can be dropped in one cycle in the
 same way. A hard error writes HARD_ADDR and sets IRQ_STATUS.HARD_ERROR.
 ``counter_sat_i`` sets IRQ_STATUS.COUNTER_SAT, which software clears like the
-other event bits. CTRL.WALK_EN reaches the engine only once the initialization
+other event bits. ``reserved_key_i`` increments RSVD_COUNT, which stops at
+0xFFFFFFFF, and sets IRQ_STATUS.RESERVED_KEY in the cycle in which the key's
+result enters the result FIFO. It is taken without a register of its own,
+because it comes straight from a flop of the delay line. RSVD_COUNT is read
+through the group of the completion words, beside WALK_STATUS. CTRL.WALK_EN reaches the engine only once the initialization
 has ended.
 
 Command queue
@@ -681,9 +706,13 @@ Tokens            ``fa_pol_tokens_t`` (Tc, Tp)        S17       S21, by meters, 
 
 A policer read writes nothing, so it leaves the meter exactly as later keys
 would have found it. The setup is read and written in the same stage, so it
-needs no forwarding. The DSCP map is 64 two-bit flops, read by meters and
-written by ``OP_DSCP_MAP`` in S9. Its entry goes with the request, and the
-color-aware bit decides in the loop stage whether it is used.
+needs no forwarding. The DSCP map is 64 and the PCP map 8 two-bit flops, read
+by meters and written by ``OP_DSCP_MAP`` in S9. A request with ``pcp_map`` set
+uses the PCP map at the low three DSCP bits, where the built key of a MAC key
+carries its PCP. ``fa_lookup_back`` sets ``pcp_map`` for a key of the MAC profile
+and for a PCP map write. The entry read goes with the request, and the
+color-aware bit decides in the loop stage whether it is used, so the loop
+stage is the same for both maps.
 
 Time
 ~~~~
@@ -703,7 +732,7 @@ Stage P\ *n* of the policer is S(9 + *n*) of the lookup pipeline.
 ====== ======= =========================================================================
 Stage  Cycle   Work
 ====== ======= =========================================================================
-P0     S9      Request, DSCP map read or write, RAM address registers
+P0     S9      Request, DSCP or PCP map read or write, RAM address registers
 P1     S10     Setup RAM read or write, last update read
 P2     S11     Time sampled, time minus last update in four 16-bit pieces, setup taken
                from the RAM or from the copy of a write
@@ -983,7 +1012,26 @@ Insert
 
 At the pop ``fa_rule_seq`` decodes the 15 argument words into ``fa_rule_t``
 (``rule_o``) and captures RANGE_LIMIT, and both stay unchanged until the
-completion. The planner and the copy generator read them there. It checks the
+completion. The planner and the copy generator read them there.
+
+A MAC rule is decoded into the form of an IPv4 rule, so the planner and the
+copy generator need no MAC path of their own. Its addresses take bits 47:0 of
+``src`` and ``dst``, its EtherType range is the source port range, and its PCP
+and PCP mask fill bits 2:0 of ``dscp`` and ``dscp_mask``. The protocol is
+stored as any, the destination port range as 0 to 65535, and the TCP flags and
+fragment bits as 0 with mask 0. The decode therefore drops what the check needs
+to see, so a flag (``ip_field_q``) records at the pop whether the words name any
+IP-only field, and the check refuses a MAC rule with that flag set.
+
+``fa_rule_image`` lays a MAC rule over the gather space with the source on lane
+0 bits 95:48 and the destination on bits 47:0, each exact within its prefix,
+and with lane 0 bits 127:96 and all of lane 1 exact 0. The common lane follows
+from the decoded rule as for IPv4, so the EtherType prefix sits on the
+``sport`` positions and the IP-only positions are wildcards. The copy
+generator ranks only the partitions of the rule's profile, as for the other
+profiles. A MAC copy is one slot of kind 3, the IPv4 slot with the two 48-bit
+addresses and their lengths in ``addr``, ``addr_len_a`` and ``addr_len_b``, and
+a MAC TCAM entry is the IPv4 entry with kind 3 and the 48-bit lane masks. It checks the
 arguments, reads the directory entry and, when the entry is free and not
 uncorrectable, starts ``fa_insert_seq``, which runs the remaining steps and returns
 the status and the error of the insert. The steps follow the interface
@@ -992,7 +1040,8 @@ specification ("Rule insertion").
 ==== ============================================================== =========================
 Step Work                                                           Ends with
 ==== ============================================================== =========================
-1    Check the prefix lengths and range bounds of the held rule     BAD_ARG
+1    Check the profile, prefix lengths, range bounds and, for MAC,  BAD_ARG
+     the IP-only fields of the held rule
 2    Directory READ of the rule number                              ECC (DIRECTORY),
                                                                     RULE_EXISTS
 3    Planner plan                                                   NO_RANGE
@@ -1019,8 +1068,8 @@ hold the copies. The sequencer reads ``part_valid`` in the cycle after
 ``part_drop`` and ``rank_done``, and ``copy_valid`` and ``tcam_valid`` in the
 cycle after each ``first`` or ``next`` request.
 
-TABLE_FULL is decided before any TCAM write: an IPv4 rule needs as many free
-entries as it has combinations, an IPv6 rule as many free pairs. The checkers
+TABLE_FULL is decided before any TCAM write: an IPv4 or MAC rule needs as many
+free entries as it has combinations, an IPv6 rule as many free pairs. The checkers
 are then released and the entry is freed. When the clean-up walk of step 7
 meets any error, no further partition and no TCAM is tried. When the verify
 walk fails, a clean-up walk clears the pending copies, and when the valid walk
@@ -1069,7 +1118,8 @@ the bucket back. The placer offers the operations of the search and passes on
 those of ``fa_place_move``, so the engine sees one requester.
 
 One ``fa_bucket_summary`` inside ``fa_place_move`` condenses every bucket that
-either unit reads: free slots, movable IPv4 residents and IPv6 pairs, and the
+either unit reads: free slots, movable single residents (IPv4 or MAC, kind 0
+or 3) and IPv6 pairs, and the
 alternate bucket of every slot. It works on the decoded return, one cycle after
 the stored one. An uncorrectable slot is never free or movable, and a corrected
 slot is an ordinary slot. While ``fa_place_move`` is idle it summarizes
@@ -1347,7 +1397,12 @@ Turn valid       ``PLACE_MAKE_VALID``  Word 2 patched with state valid, written 
 Besides the errors of the table, every walk can stop at its start with
 DIRECTORY. Every walk keeps its errors with ``err_merge`` of ``fa_pkg``: a LINK
 or MISMATCH error stops the walk and replaces any SLOT error, and of the SLOT
-errors the one at the lowest address is kept. The check, delete and new action
+errors the one at the lowest address is kept. A copy must carry the kind of
+the rule's profile: kind 0 for IPv4, kind 3 for MAC, and kinds 1 and 2 in the
+two halves for IPv6. The profile is the directory entry's for delete and
+modify action and the command's own for an insert. A profile of 3, which only
+RAW_DIR_WRITE can leave in an entry, names no kind, so the first copy is a
+mismatch. The check, delete and new action
 walks expect the state valid, the clean-up walk expects pending and the
 rollback walk accepts either. An odd address of an IPv6 copy and an address
 above 127 in a TCAM list are mismatches. A copy that fails the content check
@@ -1369,7 +1424,7 @@ change in the same cycle.
 Directory and links
 ~~~~~~~~~~~~~~~~~~~
 
-``fa_rule_dir`` holds the 8,192 directory entries (``fa_dir_word_t``, 38 data
+``fa_rule_dir`` holds the 8,192 directory entries (``fa_dir_word_t``, 39 data
 bits and 7 check bits) and the 8,192 slot link words (``fa_link_word_t``, 28
 data bits and 7 check bits) in single-port RAMs and the 128 TCAM links in flops,
 which have no code. It decodes every word it reads and encodes every word it
@@ -1487,12 +1542,18 @@ bucket cannot fill within the elapsed clamp. Because CBS is below
 ``fa_pol_cfg_t`` (ARG1 to ARG4 and the color-aware bit ARG0[16]) in the low 113
 bits of the data register and sends ``OP_POLICER`` with ``POL_WRITE``.
 WRITE_DSCP_COLOR sends ``OP_DSCP_MAP`` with the DSCP value in ``index`` and the
-pre-color in ``word_mask``.
+pre-color in ``word_mask``. With ARG0 bit 16 set it sends ARG0[2:0] as the
+PCP value and sets bit 2 of ``word_mask``, which selects the PCP map.
 
 RAW_RANGE_WRITE sends the checker configuration and, when the write is
 accepted, sets the checker's reference count in the planner. RAW_RANGE_READ
 returns that count next to the configuration read from ``fa_range_check``.
-SETUP_PARTITION checks PART_NOT_EMPTY against BANK_OCC.
+SETUP_PARTITION takes the profile from ARG0 bits 10 and 9 and completes with
+BAD_ARG for profile 3 or a position above 345. It then checks PART_NOT_EMPTY
+against BANK_OCC, which also refuses a change of profile alone while the
+partition holds a slot. WRITE_DEFAULT completes with BAD_ARG, without an
+operation, when ARG0 bits 2 and 0 are both set (profile 3). RAW_DIR_WRITE takes
+entry bits 38:32 from ARG2[6:0], and RAW_DIR_READ returns them in data1[6:0].
 
 Init walker
 ~~~~~~~~~~~
