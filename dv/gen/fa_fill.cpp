@@ -92,6 +92,11 @@ FillReport fill_table(const std::vector<Rule>& rules, const std::array<PartCfg, 
   return report;
 }
 
+const char* profile_label(unsigned profile) {
+  static const char* const labels[] = {"IPv4", "IPv6", "MAC", "reserved"};
+  return labels[profile & 3];
+}
+
 std::vector<std::string> fill_report_lines(const FillReport& report) {
   std::vector<std::string> lines;
   char text[512];
@@ -101,7 +106,7 @@ std::vector<std::string> fill_report_lines(const FillReport& report) {
   // First refusal and the table at that point
   if (report.refused) {
     std::snprintf(text, sizeof text, "first refused insert: list index %u, rule %u (%s), %s, %s", report.refused_index,
-                  report.refused_rule, report.refused_profile ? "IPv6" : "IPv4", status_name(report.refused_status),
+                  report.refused_rule, profile_label(report.refused_profile), status_name(report.refused_status),
                   cause_name(report.refused_cause));
     add(text);
   } else {

@@ -61,6 +61,9 @@ std::array<unsigned, kNumPartitions> largest_blocks(const Model& model);
 FillReport fill_table(const std::vector<Rule>& rules, const std::array<PartCfg, kNumPartitions>& parts,
                       unsigned range_limit = kRangeLimitDefault);
 
+// IPv4, IPv6, MAC or reserved
+const char* profile_label(unsigned profile);
+
 // The report as lines of text
 std::vector<std::string> fill_report_lines(const FillReport& report);
 

@@ -18,7 +18,7 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: fa_fill [--style acl|firewall|ipchain] [--seed S]... [--count N] [--ipv6 SHARE]\n"
+               "usage: fa_fill [--style acl|firewall|ipchain|mac|mixed] [--seed S]... [--count N] [--ipv6 SHARE]\n"
                "               [--range-limit N]\n"
                "A range limit of 0, the default, lets the plan choose it.\n");
 }
@@ -30,6 +30,10 @@ bool parse_style(const std::string& text, RuleStyle& style) {
     style = RuleStyle::kFirewall;
   } else if (text == "ipchain") {
     style = RuleStyle::kIpChain;
+  } else if (text == "mac") {
+    style = RuleStyle::kMac;
+  } else if (text == "mixed") {
+    style = RuleStyle::kMixed;
   } else {
     return false;
   }
@@ -87,7 +91,7 @@ int main(int argc, char** argv) {
     const std::array<PartCfg, kNumPartitions>& parts = plan.parts;
     std::printf("  RANGE_LIMIT %u\n", plan.range_limit);
     for (unsigned p = 0; p < kNumPartitions; ++p) {
-      std::printf("  partition %u: %s", p, parts[p].enable ? (parts[p].profile ? "IPv6" : "IPv4") : "off");
+      std::printf("  partition %u: %s", p, parts[p].enable ? profile_label(parts[p].profile) : "off");
       if (parts[p].enable)
         for (uint16_t position : parts[p].pos) std::printf(" %u", position);
       std::printf("\n");

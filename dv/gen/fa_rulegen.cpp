@@ -27,6 +27,17 @@ const PortRange kPortRanges[] = {{0, 65535},     {1, 65534},     {1024, 65535}, 
 
 const PortRange kFrameLenRanges[] = {{64, 1518}, {0, 127}, {1519, 16383}};
 
+// EtherType values and ranges: IPv4, ARP, IPv6, VLAN, MPLS, LLDP, EAPOL, PTP, FCoE, and the 802.3
+// length field, Ethernet II, MPLS and the slow protocols up to the Ethernet II types
+const uint16_t kEthertypes[] = {0x0800, 0x0806, 0x86DD, 0x8100, 0x8847, 0x88CC, 0x888E, 0x88F7, 0x8906};
+const PortRange kEthertypeRanges[] = {{0x0000, 0x05DC}, {0x0600, 0xFFFF}, {0x8847, 0x8848}, {0x0000, 0x05FF},
+                                      {0x8808, 0x8809}};
+
+// Multicast and broadcast destinations: all-hosts broadcast, IPv4 multicast and IPv6 multicast
+const uint64_t kBroadcast = 0xFFFFFFFFFFFFull;
+const uint64_t kIpv4MulticastOui = 0x01005E000000ull;
+const uint64_t kIpv6MulticastPrefix = 0x333300000000ull;
+
 class Builder {
  public:
   Builder(const GenOptions& options) : options_(options), rng_(options.seed) {
@@ -38,6 +49,14 @@ class Builder {
   RuleSet build();
 
  private:
+  // Draw the MAC pools after the IP ones, so that the IP sets keep their streams. The OUIs are
+  // unicast and globally administered.
+  void mac_pools() {
+    for (unsigned i = 0; i < 32; ++i) ouis_.push_back((bits(24) & 0xFCFFFF) << 24);
+    for (unsigned i = 0; i < 512; ++i) hosts_mac_.push_back(ouis_[pick(32)] | bits(24));
+    for (unsigned i = 0; i < 24; ++i) vlans_.push_back(static_cast<uint16_t>(1 + pick(4094)));
+  }
+
   uint64_t bits(unsigned width) {
     uint64_t value = rng_();
     return width >= 64 ? value : value & ((uint64_t{1} << width) - 1);
@@ -85,6 +104,9 @@ class Builder {
   Rule acl_rule(unsigned profile);
   Rule firewall_rule(unsigned profile);
   Rule chain_rule(unsigned profile);
+  Rule mac_rule();
+  void mac_address(Word128& address, unsigned& len, const std::vector<std::pair<unsigned, unsigned>>& lens,
+                   bool destination);
   Action random_action();
 
   GenOptions options_;
@@ -92,6 +114,9 @@ class Builder {
   std::vector<uint32_t> sites_v4_;
   std::vector<Word128> sites_v6_;
   std::vector<uint32_t> hosts_v4_;
+  std::vector<uint64_t> ouis_;
+  std::vector<uint64_t> hosts_mac_;
+  std::vector<uint16_t> vlans_;
 };
 
 Action Builder::random_action() {
@@ -213,6 +238,56 @@ Rule Builder::chain_rule(unsigned profile) {
   return rule;
 }
 
+// Exact hosts from a pool that shares OUIs, OUI prefixes (/24), a few multicast destinations
+void Builder::mac_address(Word128& address, unsigned& len, const std::vector<std::pair<unsigned, unsigned>>& lens,
+                          bool destination) {
+  len = weighted_len(lens);
+  uint64_t value = hosts_mac_[pick(static_cast<unsigned>(hosts_mac_.size()))];
+  if (destination && chance(0.05)) {
+    unsigned kind = pick(3);
+    value = kind == 0 ? kBroadcast : kind == 1 ? kIpv4MulticastOui | bits(23) : kIpv6MulticastPrefix | bits(32);
+    len = kind == 0 ? 48 : kind == 1 ? 25 : 16;
+  }
+  address = {value & mac_prefix_mask(len), 0};
+}
+
+// MAC addresses, an EtherType value or range, and now and then a VLAN, PCP or ingress port
+Rule Builder::mac_rule() {
+  Rule rule;
+  rule.profile = kMac;
+  mac_address(rule.src, rule.src_len, {{48, 35}, {24, 25}, {0, 40}}, false);
+  mac_address(rule.dst, rule.dst_len, {{48, 45}, {24, 30}, {0, 25}}, true);
+
+  unsigned type_draw = pick(100);
+  if (type_draw < 55) {
+    rule.sport_low = rule.sport_high = kEthertypes[pick(sizeof kEthertypes / sizeof kEthertypes[0])];
+  } else if (type_draw < 70) {
+    PortRange range = kEthertypeRanges[pick(sizeof kEthertypeRanges / sizeof kEthertypeRanges[0])];
+    rule.sport_low = range.low;
+    rule.sport_high = range.high;
+  }
+  if (chance(0.3)) {
+    rule.vlan_any = false;
+    rule.vlan = vlans_[pick(static_cast<unsigned>(vlans_.size()))];
+  }
+  if (chance(0.2)) {
+    rule.dscp = pick(8);
+    rule.dscp_mask = chance(0.7) ? 7 : 4;
+    rule.dscp &= rule.dscp_mask;
+  }
+  if (chance(0.15)) {
+    rule.in_port = pick(52);
+    rule.in_port_mask = chance(0.8) ? 0x3F : 0x30;
+    rule.in_port &= rule.in_port_mask;
+  }
+  if (chance(options_.frame_len_share)) {
+    PortRange range = kFrameLenRanges[pick(sizeof kFrameLenRanges / sizeof kFrameLenRanges[0])];
+    rule.frame_len_low = range.low;
+    rule.frame_len_high = range.high;
+  }
+  return rule;
+}
+
 RuleSet Builder::build() {
   RuleSet set;
   unsigned count = std::min(options_.count, kNumRules);
@@ -226,10 +301,22 @@ RuleSet Builder::build() {
   std::sort(numbers.begin(), numbers.end());
 
   // Firewall lists end in a few deny-all rules
+  bool mac_style = options_.style == RuleStyle::kMac || options_.style == RuleStyle::kMixed;
+  if (mac_style) mac_pools();
   unsigned tails = options_.style == RuleStyle::kFirewall ? std::min(count, 1 + count / 1000) : 0;
   for (unsigned i = 0; i < count; ++i) {
-    unsigned profile = chance(options_.ipv6_share) ? kIpv6 : kIpv4;
     Rule rule;
+    if (mac_style) {
+      double draw = unit(rng_);
+      bool mac = options_.style == RuleStyle::kMac || draw < options_.mac_share;
+      bool ipv6 = !mac && draw < options_.mac_share + options_.ipv6_share;
+      rule = mac ? mac_rule() : acl_rule(ipv6 ? kIpv6 : kIpv4);
+      rule.number = numbers[i];
+      rule.action = pick(num_actions);
+      set.rules.push_back(rule);
+      continue;
+    }
+    unsigned profile = chance(options_.ipv6_share) ? kIpv6 : kIpv4;
     if (i + tails >= count) {
       rule.profile = profile;
       rule.proto_any = chance(0.5);
@@ -253,6 +340,12 @@ RuleSet Builder::build() {
     set.actions.fail_safe[profile] = Action();
     set.actions.fail_safe[profile].cpu_copy = true;
   }
+  if (mac_style) {
+    set.actions.default_action[kMac] = random_action();
+    set.actions.fail_safe[kMac] = Action();
+    set.actions.fail_safe[kMac].cpu_copy = true;
+    set.actions.fail_safe[kMac].mirror_en = true;
+  }
   return set;
 }
 
@@ -263,6 +356,8 @@ const char* style_name(RuleStyle style) {
     case RuleStyle::kAcl: return "acl";
     case RuleStyle::kFirewall: return "firewall";
     case RuleStyle::kIpChain: return "ipchain";
+    case RuleStyle::kMac: return "mac";
+    case RuleStyle::kMixed: return "mixed";
   }
   return "unknown";
 }
@@ -282,8 +377,15 @@ unsigned KeyGenerator::between(unsigned low, unsigned high) {
 
 Key KeyGenerator::random(unsigned profile) {
   Key key;
-  key.profile = profile & 1;
-  if (key.profile == kIpv4) {
+  key.profile = profile & 3;
+  if (key.profile >= kMac) {
+    // Fill the IP fields too, which MAC and reserved keys must ignore
+    key.src = {bits(48), 0};
+    key.dst = {bits(48), 0};
+    key.ethertype = rng_() % 2 ? kEthertypes[rng_() % (sizeof kEthertypes / sizeof kEthertypes[0])]
+                               : static_cast<uint16_t>(bits(16));
+    key.pcp = static_cast<uint8_t>(bits(3));
+  } else if (key.profile == kIpv4) {
     key.src = {bits(32), 0};
     key.dst = {bits(32), 0};
   } else {
@@ -307,7 +409,12 @@ Key KeyGenerator::hit(const Rule& rule) {
   Key key = random(rule.profile);
 
   // Keep every bit the rule fixes, draw the rest
-  if (rule.profile == kIpv4) {
+  if (rule.profile == kMac) {
+    uint64_t src_mask = mac_prefix_mask(rule.src_len);
+    uint64_t dst_mask = mac_prefix_mask(rule.dst_len);
+    key.src.lo = (rule.src.lo & src_mask) | (key.src.lo & ~src_mask & kMacMask);
+    key.dst.lo = (rule.dst.lo & dst_mask) | (key.dst.lo & ~dst_mask & kMacMask);
+  } else if (rule.profile == kIpv4) {
     uint64_t src_mask = rule.src_len == 0 ? 0 : (0xFFFFFFFFull << (32 - std::min(rule.src_len, 32u))) & 0xFFFFFFFFu;
     uint64_t dst_mask = rule.dst_len == 0 ? 0 : (0xFFFFFFFFull << (32 - std::min(rule.dst_len, 32u))) & 0xFFFFFFFFu;
     key.src.lo = (rule.src.lo & src_mask) | (key.src.lo & ~src_mask & 0xFFFFFFFFu);
@@ -335,6 +442,10 @@ Key KeyGenerator::hit(const Rule& rule) {
   if (!rule.vlan_any) key.vlan = rule.vlan & 0xFFF;
   key.in_port = static_cast<uint8_t>(((rule.in_port & rule.in_port_mask) | (key.in_port & ~rule.in_port_mask)) & 0x3F);
   key.frag = static_cast<uint8_t>(((rule.frag & rule.frag_mask) | (key.frag & ~rule.frag_mask)) & 0x3);
+  if (rule.profile == kMac) {
+    key.ethertype = static_cast<uint16_t>(in_range(rule.sport_low, rule.sport_high));
+    key.pcp = static_cast<uint8_t>(((rule.dscp & rule.dscp_mask) | (key.pcp & ~rule.dscp_mask)) & 7);
+  }
   return key;
 }
 
@@ -355,7 +466,7 @@ Key KeyGenerator::near(const Rule& rule) {
   if (rule.frame_len_low != 0 || rule.frame_len_high < 16383) fields.push_back(10);
   if (fields.empty()) return key;
 
-  unsigned width = rule.profile == kIpv4 ? 32 : 128;
+  unsigned width = rule.profile == kIpv4 ? 32 : rule.profile == kMac ? 48 : 128;
   auto flip_prefix = [&](Word128& address, unsigned len) {
     unsigned bit = width - 1 - static_cast<unsigned>(rng_() % std::min(len, width));
     address.set_bit(bit, !address.bit(bit));
@@ -374,10 +485,20 @@ Key KeyGenerator::near(const Rule& rule) {
   switch (fields[rng_() % fields.size()]) {
     case 0: flip_prefix(key.src, rule.src_len); break;
     case 1: flip_prefix(key.dst, rule.dst_len); break;
-    case 2: key.sport = static_cast<uint16_t>(outside(rule.sport_low, rule.sport_high, 0xFFFF)); break;
+    case 2:
+      if (rule.profile == kMac)
+        key.ethertype = static_cast<uint16_t>(outside(rule.sport_low, rule.sport_high, 0xFFFF));
+      else
+        key.sport = static_cast<uint16_t>(outside(rule.sport_low, rule.sport_high, 0xFFFF));
+      break;
     case 3: key.dport = static_cast<uint16_t>(outside(rule.dport_low, rule.dport_high, 0xFFFF)); break;
     case 4: key.proto = static_cast<uint8_t>(rule.proto ^ (1u << (rng_() % 8))); break;
-    case 5: key.dscp = static_cast<uint8_t>(flip_masked(key.dscp, rule.dscp_mask & 0x3F)); break;
+    case 5:
+      if (rule.profile == kMac)
+        key.pcp = static_cast<uint8_t>(flip_masked(key.pcp, rule.dscp_mask & 7));
+      else
+        key.dscp = static_cast<uint8_t>(flip_masked(key.dscp, rule.dscp_mask & 0x3F));
+      break;
     case 6: key.tcp_flags = static_cast<uint8_t>(flip_masked(key.tcp_flags, rule.tcp_flags_mask)); break;
     case 7: key.vlan = static_cast<uint16_t>(rule.vlan ^ (1u << (rng_() % 12))); break;
     case 8: key.in_port = static_cast<uint8_t>(flip_masked(key.in_port, rule.in_port_mask & 0x3F)); break;
@@ -391,7 +512,7 @@ Key KeyGenerator::near(const Rule& rule) {
 
 Key KeyGenerator::draw(const std::vector<Rule>& rules, double hit_share, double near_share) {
   double draw = unit(rng_);
-  if (rules.empty() || draw >= hit_share + near_share) return random(static_cast<unsigned>(rng_() % 2));
+  if (rules.empty() || draw >= hit_share + near_share) return random(static_cast<unsigned>(rng_() % profiles_));
   const Rule& rule = rules[rng_() % rules.size()];
   return draw < hit_share ? hit(rule) : near(rule);
 }

@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <random>
 #include <vector>
@@ -10,7 +11,9 @@
 
 namespace fa {
 
-enum class RuleStyle { kAcl, kFirewall, kIpChain };
+// MAC sets hold MAC rules only, mixed sets MAC rules (mac_share), IPv6 rules (ipv6_share) and IPv4
+// rules, the IP rules in the ACL style
+enum class RuleStyle { kAcl, kFirewall, kIpChain, kMac, kMixed };
 
 const char* style_name(RuleStyle style);
 
@@ -19,6 +22,7 @@ struct GenOptions {
   unsigned count = 1000;
   uint64_t seed = 1;
   double ipv6_share = 0.1;
+  double mac_share = 0.4;
   double frame_len_share = 0.02;
   unsigned num_actions = 64;
 };
@@ -38,12 +42,15 @@ class KeyGenerator {
   Key near(const Rule& rule);
   Key random(unsigned profile);
   Key draw(const std::vector<Rule>& rules, double hit_share, double near_share = 0.25);
+  // Profiles that draw's random keys take, 0 to count - 1 (IPv4 and IPv6 unless set)
+  void set_profiles(unsigned count) { profiles_ = std::max(1u, std::min(count, 4u)); }
 
  private:
   uint64_t bits(unsigned width);
   unsigned between(unsigned low, unsigned high);
 
   std::mt19937_64 rng_;
+  unsigned profiles_ = 2;
 };
 
 }  // namespace fa

@@ -13,13 +13,18 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: fa_rulegen [--style acl|firewall|ipchain] [--count N] [--seed S] [--ipv6 SHARE]\n"
+               "usage: fa_rulegen [--style acl|firewall|ipchain|mac|mixed] [--count N] [--seed S] [--ipv6 SHARE]\n"
                "                  [--len-share SHARE] [--actions N] [--fill] [--quiet]\n");
 }
 
 std::string address_text(const Rule& rule, const Word128& address, unsigned len) {
   char text[48];
-  if (rule.profile == kIpv4) {
+  if (rule.profile == kMac) {
+    uint64_t value = address.lo & kMacMask;
+    std::snprintf(text, sizeof text, "%02x:%02x:%02x:%02x:%02x:%02x/%u", unsigned(value >> 40), unsigned(value >> 32) & 0xFF,
+                  unsigned(value >> 24) & 0xFF, unsigned(value >> 16) & 0xFF, unsigned(value >> 8) & 0xFF,
+                  unsigned(value) & 0xFF, len);
+  } else if (rule.profile == kIpv4) {
     uint32_t value = static_cast<uint32_t>(address.lo);
     std::snprintf(text, sizeof text, "%u.%u.%u.%u/%u", value >> 24, (value >> 16) & 0xFF, (value >> 8) & 0xFF,
                   value & 0xFF, len);
@@ -34,7 +39,7 @@ void print_rule(const Rule& rule) {
   std::string proto = rule.proto_any ? "any" : std::to_string(rule.proto);
   std::string vlan = rule.vlan_any ? "any" : std::to_string(rule.vlan);
   std::printf("%u %u %s %s %s %u-%u %u-%u %s %u/%u %u/%u %s %u/%u %u/%u %u-%u\n", rule.number, rule.action,
-              rule.profile ? "v6" : "v4", address_text(rule, rule.src, rule.src_len).c_str(),
+              rule.profile == kMac ? "mac" : rule.profile ? "v6" : "v4", address_text(rule, rule.src, rule.src_len).c_str(),
               address_text(rule, rule.dst, rule.dst_len).c_str(), rule.sport_low, rule.sport_high, rule.dport_low,
               rule.dport_high, proto.c_str(), rule.dscp, rule.dscp_mask, rule.tcp_flags, rule.tcp_flags_mask,
               vlan.c_str(), rule.in_port, rule.in_port_mask, rule.frag, rule.frag_mask, rule.frame_len_low,
@@ -60,6 +65,10 @@ int main(int argc, char** argv) {
         options.style = RuleStyle::kFirewall;
       } else if (style == "ipchain") {
         options.style = RuleStyle::kIpChain;
+      } else if (style == "mac") {
+        options.style = RuleStyle::kMac;
+      } else if (style == "mixed") {
+        options.style = RuleStyle::kMixed;
       } else {
         usage();
         return 2;

@@ -3499,9 +3499,13 @@ int main(int argc, char** argv) {
   test_engine_stream(RuleStyle::kAcl, 1, 12000);
   test_engine_stream(RuleStyle::kFirewall, 2, 12000);
   test_engine_stream(RuleStyle::kIpChain, 3, 12000);
+  test_engine_stream(RuleStyle::kMac, 4, 12000);
+  test_engine_stream(RuleStyle::kMixed, 5, 12000);
   std::printf("engine fill\n");
   test_fill(RuleStyle::kAcl, 1);
   test_fill(RuleStyle::kFirewall, 1);
+  test_fill(RuleStyle::kMac, 1);
+  test_fill(RuleStyle::kMixed, 1);
 
   std::printf("placement against linear search\n");
   test_tcam_only(5);

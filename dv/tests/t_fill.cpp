@@ -67,7 +67,7 @@ void fill(Env& env, fa::RuleStyle style, uint64_t setSeed) {
     std::string text;
     for (uint16_t position : plan.parts[p].pos) text += " " + std::to_string(position);
     env.progress("partition %u: %s%s", p,
-                 plan.parts[p].enable ? (plan.parts[p].profile ? "IPv6" : "IPv4") : "off",
+                 plan.parts[p].enable ? fa::profile_label(plan.parts[p].profile) : "off",
                  plan.parts[p].enable ? text.c_str() : "");
   }
 
@@ -81,7 +81,8 @@ void fill(Env& env, fa::RuleStyle style, uint64_t setSeed) {
     while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
     env.host.push(fa::cmd_write_action(index, actions.table[index]));
   }
-  for (unsigned profile : {0u, 1u}) {
+  bool mac = style == fa::RuleStyle::kMac || style == fa::RuleStyle::kMixed;
+  for (unsigned profile = 0; profile < (mac ? fa::kNumProfiles : 2u); ++profile) {
     env.host.push(fa::cmd_write_default(profile, false, actions.default_action[profile]));
     env.host.push(fa::cmd_write_default(profile, true, actions.fail_safe[profile]));
   }
@@ -131,6 +132,7 @@ void fill(Env& env, fa::RuleStyle style, uint64_t setSeed) {
   std::vector<fa::Rule> installed(set.rules.begin(), set.rules.begin() + report.inserted);
   auto generator = std::make_shared<fa::KeyGenerator>(env.seed() * 7 + 1);
   auto source = std::make_shared<std::vector<fa::Rule>>(std::move(installed));
+  if (mac) generator->set_profiles(4);
   env.keys.setSource([generator, source]() { return generator->draw(*source, 0.7); });
   KeyTraffic traffic;
   traffic.mode = KeyMode::kFull;
@@ -140,6 +142,7 @@ void fill(Env& env, fa::RuleStyle style, uint64_t setSeed) {
   waitResults(env);
   env.progress("%llu results checked on the filled table",
                (unsigned long long)(env.results.checked() - checkedBefore));
+  if (mac) env.host.checkReserved("after the keys on the filled table");
 
   // The target holds for the ACL style only
   if (style == fa::RuleStyle::kAcl) {
@@ -162,5 +165,10 @@ TB_TEST(t_fill_acl_3, 3) { fill(env, fa::RuleStyle::kAcl, 3); }
 TB_TEST(t_fill_firewall, 1) { fill(env, fa::RuleStyle::kFirewall, env.seed()); }
 
 TB_TEST(t_fill_ipchain, 1) { fill(env, fa::RuleStyle::kIpChain, env.seed()); }
+
+// MAC and mixed sets are measured without a target
+TB_TEST(t_fill_mac, 1) { fill(env, fa::RuleStyle::kMac, env.seed()); }
+
+TB_TEST(t_fill_mixed, 1) { fill(env, fa::RuleStyle::kMixed, env.seed()); }
 
 }  // namespace tb
