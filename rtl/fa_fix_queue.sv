@@ -10,7 +10,7 @@ module fa_fix_queue
     localparam int unsigned EntryIdxW    = $clog2(NumEntries),
     localparam int unsigned CountW       = $clog2(NumEntries + 1),
     localparam int unsigned FenceW       = $clog2(PostDistance + 1),
-    localparam int unsigned EventDepth   = 4,
+    localparam int unsigned EventDepth   = NumEntries,
     localparam int unsigned EventIdxW    = $clog2(EventDepth)
 ) (
     input  logic                            clk_i,
@@ -92,12 +92,12 @@ module fa_fix_queue
   logic           [    FenceW-1:0] fence_q;
   fix_addr_t                       fence_addr_q;
 
-  // Hard-error table
   // Hard-error table, entries in the order added
   logic           [    CountW-1:0] hard_count_q;
   logic           [NumEntries-1:0] hard_valid_q;
   logic           [NumEntries-1:0] hard_reported_q;
   fix_addr_t                       hard_q          [NumEntries];
+  // Output registers
   fa_hard_event_t                  hard_event_q;
   logic           [           1:0] drop_q;
 
@@ -429,7 +429,7 @@ module fa_fix_queue
     end
   end
 
-  // Queue the hard errors, since a bucket post and an action post can both report in one cycle
+  // Queue the hard errors, one place per table entry, since a lookup can report two in one cycle
   logic                      bucket_event;
   logic                      action_event;
   fix_addr_t                 event_q       [EventDepth];

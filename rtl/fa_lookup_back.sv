@@ -23,6 +23,7 @@ module fa_lookup_back
     input  logic                          result_ready_i,
     output fa_result_t                    result_o,
     output logic                          result_pop_o,
+    output logic                          reserved_key_o,
     output logic                          tcam_rd_valid_o,
     output logic            [  LaneW-1:0] tcam_rdata_o,
     output logic                          action_rd_valid_o,
@@ -227,10 +228,7 @@ module fa_lookup_back
   logic        cnt_req_valid;
   fa_cnt_req_t cnt_req;
 
-  logic        unused_s9_profile;
-
   assign s9_op = s9_item_q.kind == SLOT_IS_OP;
-  assign unused_s9_profile = s9_item_q.profile;
 
   always_comb begin
     cnt_req_valid = 1'b0;
@@ -285,12 +283,14 @@ module fa_lookup_back
   assign s9_pol_op = fa_pol_op_e'(s9_item_q.sub_op);
   assign s9_init_policer = s9_item_q.index < RuleW'(NumPolicers);
 
+  // A MAC key meters on the PCP map, and a map write names its map in the top sub-op bit
   always_comb begin
     pol_req_valid = 1'b0;
     pol_req = '{
         op: POL_METER,
         index: s9_policer_idx,
         frame_len: s9_item_q.frame_len,
+        pcp_map: s9_item_q.profile == PROFILE_MAC,
         dscp: s9_item_q.dscp,
         color: fa_color_e'(s9_item_q.sub_op[1:0])
     };
@@ -298,16 +298,19 @@ module fa_lookup_back
       pol_req_valid = s9_policer_en;
     end else if (s9_op && s9_item_q.op_kind == OP_POLICER) begin
       pol_req_valid = 1'b1;
-      pol_req.op    = s9_pol_op;
-      pol_req.index = s9_item_q.index[PolicerIdxW-1:0];
+      pol_req.op      = s9_pol_op;
+      pol_req.index   = s9_item_q.index[PolicerIdxW-1:0];
+      pol_req.pcp_map = 1'b0;
     end else if (s9_op && s9_item_q.op_kind == OP_DSCP_MAP) begin
       pol_req_valid = 1'b1;
-      pol_req.op    = POL_MAP;
-      pol_req.dscp  = s9_item_q.index[DscpW-1:0];
+      pol_req.op      = POL_MAP;
+      pol_req.pcp_map = s9_item_q.sub_op[SubOpW-1];
+      pol_req.dscp    = s9_item_q.index[DscpW-1:0];
     end else if (s9_op && s9_item_q.op_kind == OP_INIT && s9_init_policer) begin
       pol_req_valid = 1'b1;
-      pol_req.op    = POL_CLEAR;
-      pol_req.index = s9_item_q.index[PolicerIdxW-1:0];
+      pol_req.op      = POL_CLEAR;
+      pol_req.index   = s9_item_q.index[PolicerIdxW-1:0];
+      pol_req.pcp_map = 1'b0;
     end
   end
 
@@ -356,18 +359,25 @@ module fa_lookup_back
   assign pol_rdata_o    = pol_rdata_q;
 
   // Delay line for the rest of the fixed latency
-  logic       delay_valid_q [DelayDepth];
-  fa_result_t delay_result_q[DelayDepth];
+  logic       s9_reserved;
+  logic       delay_valid_q   [DelayDepth];
+  logic       delay_reserved_q[DelayDepth];
+  fa_result_t delay_result_q  [DelayDepth];
+
+  assign s9_reserved = s9_valid && s9_item_q.profile == PROFILE_RESERVED;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < DelayDepth; i++) begin
-        delay_valid_q[i] <= 1'b0;
+        delay_valid_q[i]    <= 1'b0;
+        delay_reserved_q[i] <= 1'b0;
       end
     end else begin
-      delay_valid_q[0] <= s9_valid;
+      delay_valid_q[0]    <= s9_valid;
+      delay_reserved_q[0] <= s9_reserved;
       for (int i = 1; i < DelayDepth; i++) begin
-        delay_valid_q[i] <= delay_valid_q[i-1];
+        delay_valid_q[i]    <= delay_valid_q[i-1];
+        delay_reserved_q[i] <= delay_reserved_q[i-1];
       end
     end
   end
@@ -398,6 +408,9 @@ module fa_lookup_back
   );
 
   assign result_pop_o = result_valid_o && result_ready_i;
+
+  // Report a key of profile 3 as its result enters the FIFO
+  assign reserved_key_o = delay_reserved_q[ColorStage];
 
   // Invariants
   logic s3_lookup;
@@ -441,6 +454,17 @@ module fa_lookup_back
   `FA_ASSERT(ColorOnlyOnResult, pol_color != COLOR_NONE |-> delay_valid_q[ColorStage], clk_i,
              rst_ni)
   `FA_ASSERT(ColorAtPush, ColorStage == DelayDepth - 1, clk_i, rst_ni)
+  `FA_ASSERT(ReservedNotCounted, s9_reserved |-> !cnt_req_valid, clk_i, rst_ni)
+  `FA_ASSERT(ReservedNotMetered, s9_reserved |-> !pol_req_valid, clk_i, rst_ni)
+  `FA_ASSERT(ReservedResult,
+             s9_reserved |-> s9_result.error && !s9_result.hit && s9_result.rule == '0, clk_i,
+             rst_ni)
+  `FA_ASSERT(ReservedOnlyOnPush, reserved_key_o |-> delay_valid_q[ColorStage], clk_i, rst_ni)
+  `FA_ASSERT(ReservedUncolored, reserved_key_o |-> pol_color == COLOR_NONE, clk_i, rst_ni)
+  `FA_ASSERT(ReservedNoEvents,
+             $past(s7_item_q.kind == SLOT_IS_KEY && s7_item_q.profile == PROFILE_RESERVED, 2)
+             |-> !lookup_cor_event_o.valid && !lookup_unc_event_o.valid && !fix_bucket_o.valid
+             && !fix_action_o.valid, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(S3KindKnown, s3_pipe_i.kind, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(EventsKnown, {lookup_cor_event_o.valid, lookup_unc_event_o.valid}, clk_i, rst_ni)
 
