@@ -1096,8 +1096,9 @@ sets (seeds 1, 2 and 3) run in ``make test`` as ``t_fill_acl_1``, ``t_fill_acl_2
 and ``t_fill_acl_3``, which take two to three minutes each. ``make fill`` in
 ``dv/`` runs the model's fill tool (``build/harness/fa_fill``, source
 ``dv/gen/fa_fill_main.cpp``) on the three ACL sets and on one firewall and one
-IP-chain set (seed 1), and then the top-level tests ``t_fill_firewall`` and
-``t_fill_ipchain``, which have no target.
+IP-chain set (seed 1), a MAC and a mixed set (seed 1), and then the top-level
+tests ``t_fill_firewall``, ``t_fill_ipchain``, ``t_fill_mac`` and
+``t_fill_mixed``, which have no target.
 
 In the ACL style 90 % of the rules are IPv4. Source prefixes are /32, /28,
 /24, /16 or /0 and destination prefixes /32, /24, /20, /16 or /8, below 48
@@ -1105,6 +1106,19 @@ site prefixes. Nine rules in ten name TCP or UDP, and of those 65 % name a
 service port as destination port, and 10 % take 1024-65535 as source port.
 The firewall style has far more address wildcards (a source /0 in 35 % of
 the rules), and the IP-chain style mostly host addresses.
+
+The MAC style holds MAC rules only. Source addresses are exact hosts (35 %),
+OUI prefixes /24 (25 %) or any, and destination addresses exact hosts (45 %),
+OUI prefixes (30 %) or any, the hosts drawn from 512 addresses below 32
+unicast OUIs. One destination in twenty is the broadcast address, the IPv4
+multicast prefix /25 or the IPv6 multicast prefix /16. Over half of the rules
+name one EtherType (IPv4, ARP, IPv6, VLAN, MPLS, LLDP, EAPOL, PTP or FCoE), 15 %
+a range such as 0 to 0x05DC or 0x0600 to 0xFFFF, and the rest any. A VLAN is
+named in 30 % of the rules, a PCP value or its top bit in 20 % and an ingress
+port in 15 %. The mixed style draws MAC rules (40 %), IPv6 rules (10 %) and
+IPv4 rules, the IP rules in the ACL style. The keys of ``t_fill_mac`` and
+``t_fill_mixed`` include random keys of all four profiles, and RSVD_COUNT and
+IRQ_STATUS.RESERVED_KEY are compared with the model at the end.
 
 Software plans the table before it inserts, as the model's planner does
 (``plan_table`` in ``dv/model/fa_placement.cpp``):
@@ -1178,6 +1192,18 @@ search of the interface specification.
      - 7,402 (90.4 %)
      - 128
      - 51 fit no partition, 44 met full bucket pairs
+   * - MAC, seed 1
+     - 1
+     - 1,175
+     - 2,202 (26.9 %)
+     - 128
+     - 113 fit no partition, 15 met full bucket pairs
+   * - Mixed, seed 1
+     - 2
+     - 1,694
+     - 2,837 (34.6 %)
+     - 128
+     - 81 fit no partition, 45 met full bucket pairs
 
 Every first refusal is TABLE_FULL with the TCAM full. All three ACL sets meet
 the target of 75 %, seed 3 by the smallest margin. Most of its TCAM holds rules
@@ -1187,6 +1213,11 @@ copies count, the share of slots in use also depends on how many copies a plan
 gives each rule, and plans that fit about as many rules can differ by several
 points. The planner therefore maximizes the rules that fit, not the slots in
 use.
+
+The MAC and mixed sets fill far less, because one MAC rule in ten has no
+address prefix at all and is exact only in its EtherType, VLAN or PCP. The
+planner groups rules by address prefix lengths only, so no candidate mask
+vector gathers those fields, and such rules fill the TCAM early.
 
 Formal proofs
 -------------
