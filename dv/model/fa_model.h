@@ -657,7 +657,14 @@ struct CopyAddr {
   bool operator!=(const CopyAddr& other) const { return !(*this == other); }
 };
 
-// Rule directory entry, fa_dir_entry_t, stored as {check[6:0], entry[38:0]}
+// Rule directory entry, fa_dir_entry_t, stored as {check[6:0], entry[38:0]}, and the low bit of
+// each field
+constexpr unsigned kDirProfileLsb = 1;
+constexpr unsigned kDirHeadLsb = 3;
+constexpr unsigned kDirSportRangeLsb = 17;
+constexpr unsigned kDirDportRangeLsb = 22;
+constexpr unsigned kDirLenRangeLsb = 27;
+constexpr unsigned kDirCopiesLsb = 32;
 struct DirEntry {
   unsigned copies = 0;
   unsigned len_range = 0;

@@ -403,7 +403,7 @@ void sweepInsertEnd(Env& env, unsigned targetWalk, unsigned bits) {
     }
     std::vector<Location> targets = locateEntryUpset(env, backdoor, rule.number, kEntryBit);
     const Location& target = targets[0];
-    Location fourth = locateEntryBit(env, backdoor, rule.number, 33);
+    Location fourth = locateEntryBit(env, backdoor, rule.number, fa::kDirCopiesLsb + 2);
     keys.add(place::hitsOf(env, rule, 8));
 
     // Outcomes of the model
@@ -586,8 +586,8 @@ void partitionCleanup(Env& env, unsigned bits) {
   // Locate the entry bit and the copy count bits
   std::vector<Location> targets = locateEntryUpset(env, backdoor, four.rule.number, kEntryBit);
   const Location& target = targets[0];
-  std::vector<Location> three = {locateEntryBit(env, backdoor, four.rule.number, 31),
-                                 locateEntryBit(env, backdoor, four.rule.number, 32)};
+  std::vector<Location> three = {locateEntryBit(env, backdoor, four.rule.number, fa::kDirCopiesLsb),
+                                 locateEntryBit(env, backdoor, four.rule.number, fa::kDirCopiesLsb + 1)};
 
   // Insert, and upset the entry once it counts the third copy, which is the last written before
   // the clean-up walk
@@ -657,7 +657,7 @@ void checkCleanup(Env& env, unsigned bits) {
       place::locateSlotUpset(env, banks, second, kSlotUpsetBit, upsetBits);
   std::vector<Location> targets = locateEntryUpset(env, backdoor, four.rule.number, kEntryBit);
   const Location& target = targets[0];
-  Location fourth = locateEntryBit(env, backdoor, four.rule.number, 33);
+  Location fourth = locateEntryBit(env, backdoor, four.rule.number, fa::kDirCopiesLsb + 2);
 
   // Insert, upset the second copy when it is written, then the entry as soon as the first check
   // has read it
@@ -796,8 +796,8 @@ TB_TEST(t_dir_upset_rollback_corrected, 947) { rollbackCleanup(env, 1); }
 // each, and the retry puts the range on a checker, which leaves one combination
 constexpr uint16_t kRetryPortLow = 0x0200;
 constexpr uint16_t kRetryPortHigh = 0x13ff;
-constexpr unsigned kSportValidBit = 20;
-constexpr unsigned kCopiesLowBit = 31;
+constexpr unsigned kSportValidBit = fa::kDirSportRangeLsb + 4;
+constexpr unsigned kCopiesLowBit = fa::kDirCopiesLsb;
 
 // Cycles after the push at which the entry was read and the retry's write was seen
 struct RetryTimes {
