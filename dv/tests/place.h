@@ -58,8 +58,8 @@ std::vector<fa::Key> hitsOf(Env& env, const fa::Rule& rule, unsigned count);
 std::vector<fa::Key> missesOf(Env& env, const fa::Rule& rule, unsigned count);
 
 // Builds a bucket layout in one partition on a copy of the model, then replays it. Rules have
-// one copy each, IPv4 rules a destination /32 whose low 16 bits are the gathered value, IPv6
-// rules a source /128 likewise. The anchor buckets are filled first, so a temporary rule that
+// one copy each, IPv4 rules a destination /32 whose low 16 bits are the gathered value, MAC
+// rules a destination /48 and IPv6 rules a source /128 likewise. The anchor buckets are filled first, so a temporary rule that
 // names an anchor bucket must take its other bucket.
 class Layout {
  public:

@@ -1,10 +1,13 @@
 // Latency, throughput, guard and backpressure tests
 
 #include <algorithm>
+#include <array>
+#include <memory>
 
 #include "Vfa_acl_top.h"
 #include "common.h"
 #include "fa_plan.h"
+#include "mac_rules.h"
 
 namespace tb {
 namespace {
@@ -30,6 +33,75 @@ Loaded loadAcl(Env& env, unsigned count, uint64_t seed) {
 void drawKeys(Env& env, const std::vector<fa::Rule>& rules, uint64_t seed) {
   auto generator = std::make_shared<fa::KeyGenerator>(seed);
   env.keys.setSource([generator, &rules]() { return generator->draw(rules, 0.7); });
+}
+
+// Keys of all three profiles: every third key is a MAC key, most of them hits of the MAC rules,
+// and the others come from the generator's IPv4 and IPv6 draw. The counts are kept by profile.
+using ProfileCounts = std::array<uint64_t, 3>;
+
+std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rule>& rules,
+                                             const std::vector<fa::Rule>& macRules, uint64_t seed) {
+  auto generator = std::make_shared<fa::KeyGenerator>(seed);
+  auto macRng = std::make_shared<Rng>(seed + 1);
+  auto counts = std::make_shared<ProfileCounts>();
+  auto turn = std::make_shared<unsigned>(0);
+  env.keys.setSource([generator, macRng, counts, turn, &rules, &macRules]() {
+    fa::Key key;
+    if (++*turn % 3 == 0 && !macRules.empty()) {
+      key = macRng->below(10) < 7
+                ? mac::hit(*macRng, macRules[macRng->below(uint32_t(macRules.size()))])
+                : mac::randomKey(*macRng);
+    } else {
+      key = generator->draw(rules, 0.7);
+    }
+    ++(*counts)[key.profile % 3];
+    return key;
+  });
+  return counts;
+}
+
+// MAC rules that the ACL table's partitions do not take, so they sit in the TCAM
+std::vector<fa::Rule> loadMacRules(Env& env, unsigned count) {
+  Rng& rng = env.rng();
+  runDone(env, fa::cmd_write_default(fa::kMac, false, mac::defaultAction()));
+  runDone(env, fa::cmd_write_default(fa::kMac, true, mac::failSafeAction()));
+  std::vector<fa::Rule> rules;
+  std::vector<bool> used(fa::kNumRules, false);
+  for (const auto& entry : env.reference.current().installed_rules()) used[entry.first] = true;
+  unsigned number = fa::kNumRules - 1;
+  for (unsigned i = 0; i < count; ++i) {
+    while (used[number]) --number;
+    used[number] = true;
+    uint64_t dst = rng.next() & mac::kMacMask;
+    fa::Rule rule = mac::rule(number, 1 + rng.below(63), rng.next() & mac::kMacMask,
+                              i % 4 == 0 ? 24 : 0, dst, i % 4 == 1 ? 24 : 48);
+    if (i % 3 == 0) rule.sport_low = rule.sport_high = i % 2 ? 0x0800 : 0x88cc;
+    if (i % 5 == 0) {
+      rule.dscp = uint8_t(i % 8);
+      rule.dscp_mask = 7;
+    }
+    if (i % 2 == 0) {
+      rule.vlan_any = false;
+      rule.vlan = uint16_t(i);
+    }
+    fa::Completion completion = env.host.run(fa::cmd_insert(rule));
+    if (completion.status == fa::kDone) rules.push_back(rule);
+  }
+  env.host.checkOccupancy("MAC rules loaded");
+  env.progress("%zu of %u MAC rules inserted, %u TCAM entries in use", rules.size(), count,
+               env.reference.current().tcam_occupancy());
+  env.check(!rules.empty(), "scenario: no MAC rule could be inserted");
+  return rules;
+}
+
+// Report the keys drawn in a phase and start the next count
+void reportProfiles(Env& env, const char* phase, ProfileCounts& counts) {
+  env.progress("%s: keys drawn by profile: IPv4 %llu, IPv6 %llu, MAC %llu", phase,
+               (unsigned long long)counts[0], (unsigned long long)counts[1],
+               (unsigned long long)counts[2]);
+  env.check(counts[0] > 0 && counts[1] > 0 && counts[2] > 0,
+            "%s: the traffic lacked keys of a profile", phase);
+  counts.fill(0);
 }
 
 uint32_t guardCount(Env& env) { return env.apb.read(reg::kGuardCount); }
@@ -301,7 +373,8 @@ TB_TEST(t_throughput, 112) {
   const uint64_t keys = 100000;
   env.startUp();
   UpdateTable table = loadByInsert(env, 12, kLoadShare);
-  drawKeys(env, table.set.rules, 1212);
+  std::vector<fa::Rule> macRules = loadMacRules(env, 48);
+  std::shared_ptr<ProfileCounts> profiles = drawMixedKeys(env, table.set.rules, macRules, 1212);
   env.results.setStrictLatency(true);
   KeyTraffic full;
   full.mode = KeyMode::kFull;
@@ -318,6 +391,7 @@ TB_TEST(t_throughput, 112) {
                (unsigned long long)env.keys.accepted(), (unsigned long long)offered, rate);
   env.check(env.keys.stallCycles() == 0, "%llu cycles lost without commands",
             (unsigned long long)env.keys.stallCycles());
+  reportProfiles(env, "full load", *profiles);
 
   // Full load with the update stream
   env.progress("full load with updates, %llu keys", (unsigned long long)keys);
@@ -339,6 +413,7 @@ TB_TEST(t_throughput, 112) {
       (unsigned long long)offered, lost ? double(offered) / double(lost) : 0.0, guards,
       (unsigned long long)(lost > 1 ? spacing : 0));
   reportUpdates(env, "full load", stats);
+  reportProfiles(env, "full load with updates", *profiles);
   env.check(lost == guards, "%llu lost cycles but GUARD_COUNT grew by %u", (unsigned long long)lost,
             guards);
   env.check(lost * kGuardSpacing <= offered + kGuardSpacing, "more than one cycle in %u lost",
@@ -370,6 +445,7 @@ TB_TEST(t_throughput, 112) {
       (unsigned long long)env.keys.waitedKeys(), (unsigned long long)env.keys.stallCycles(),
       guards);
   reportUpdates(env, "57% load", stats);
+  reportProfiles(env, "57% load", *profiles);
   env.check(env.keys.stallCycles() == 0, "%llu key cycles waited at 57%% load",
             (unsigned long long)env.keys.stallCycles());
   env.host.checkOccupancy("after the 57% load updates");

@@ -209,7 +209,7 @@ Layout::Layout(Env& env, unsigned partition, unsigned profile, unsigned anchor0,
   }
 
   // Fill both anchor buckets, which equal loads make alternate
-  unsigned perBucket = profile == fa::kIpv4 ? 4 : 2;
+  unsigned perBucket = profile == fa::kIpv6 ? 2 : 4;
   for (unsigned i = 0; i < 2 * perBucket; ++i) insert(rule(kAnchorBase + i, anchor0, anchor1));
   if (room(0, anchor0) || room(1, anchor1)) env.abort("layout: anchor buckets not filled");
 }
@@ -228,7 +228,7 @@ bool Layout::room(unsigned half, unsigned bucket) const {
     const fa::SlotBits& bits = model_.slot(bank(half), bucket, slot);
     return fa::Slot::unpack(bits).state == fa::kEmpty && (fa::slot_status(bits) != fa::kEccUncorrectable);
   };
-  if (profile_ == fa::kIpv4) return free(0) || free(1) || free(2) || free(3);
+  if (profile_ != fa::kIpv6) return free(0) || free(1) || free(2) || free(3);
   return (free(0) && free(1)) || (free(2) && free(3));
 }
 
@@ -237,6 +237,13 @@ fa::Rule Layout::rule(unsigned number, unsigned bucket0, unsigned bucket1, unsig
   unsigned serial = serial_++;
   if (profile_ == fa::kIpv4) {
     return ipv4Rule(number, actionIndex, (0x40u + serial) << 16 | gathered, 32);
+  }
+  if (profile_ == fa::kMac) {
+    fa::Rule rule = ipv4Rule(number, actionIndex, 0, 0);
+    rule.profile = fa::kMac;
+    rule.dst = fa::Word128{uint64_t(0x020000u + serial) << 16 | gathered, 0};
+    rule.dst_len = 48;
+    return rule;
   }
   fa::Word128 src = word128(0x20010db800000000ull | serial, uint64_t(serial) << 16 | gathered);
   return ipv6Rule(number, actionIndex, src, 128);
