@@ -966,7 +966,7 @@ if the word were clean.
      - Recording
    * - t_mac_match
      - 1401
-     - MAC rules in three MAC partitions (destination, source and EtherType positions) and in the TCAM give the linear search's result for every key at full rate, and again in gaps with random ready. Ten /48 destinations that share their gathered bits fill one bucket pair, even and odd slots, and the last two spill to the TCAM. Keys cover both sides of every prefix bound at lengths 0, 1, 24, 47 and 48 on both addresses, both sides of each EtherType and frame length bound, each PCP and ingress port bit and the VLAN. IPv4 rules of higher priority on the same lane bits, an IPv4 catch-all on an ingress port and an IPv6 catch-all on a VLAN, both in the TCAM, never match a MAC key, and the MAC keys' copies as IPv4 and IPv6 keys never match a MAC rule.
+     - MAC rules in three MAC partitions (destination, source, and EtherType with VLAN positions) and in the TCAM give the linear search's result for every key at full rate, and again in gaps with random ready. Ten /48 destinations that share their gathered bits fill one bucket pair, even and odd slots, and the last two spill to the TCAM. Keys cover both sides of every prefix bound at lengths 0, 1, 24, 47 and 48 on both addresses, both sides of each EtherType and frame length bound, each PCP and ingress port bit and the VLAN. IPv4 rules of higher priority on the same lane bits, an IPv4 catch-all on an ingress port and an IPv6 catch-all on a VLAN, both in the TCAM, never match a MAC key, and the MAC keys' copies as IPv4 and IPv6 keys never match a MAC rule.
      - Winners in even slots, odd slots and the TCAM, EtherType exact, by prefixes and on checkers, PCP masks 0 to 7, VLAN any and exact, ingress port masks, frame length checker, random bits in every field that a MAC key ignores
      - MAC key profile, slot and TCAM kind rules
    * - t_mac_counters
@@ -1001,7 +1001,7 @@ if the word were clean.
      - Argument checks, DR-25
    * - t_mac_mixed
      - 1408
-     - A pool of IPv4, IPv6 and MAC rules, half of it installed, takes a random stream of inserts, deletes and modify actions of every profile while 40,000 keys of all three profiles run at full rate. Every result lies in the before-or-after window of the command in flight, every profile has inserts, deletes, modify actions and hits, and the occupancy and a sample of the rules equal the model at the end.
+     - A pool of IPv4, IPv6 and MAC rules, half of it installed, takes a random stream of inserts, deletes and modify actions of every profile while 30,000 keys of all three profiles run at full rate and 20,000 more in bursts with random ready. Every result lies in the before-or-after window of the command in flight, every profile has inserts, deletes, modify actions and hits, and the occupancy and a sample of the rules equal the model at the end.
      - Commands of every profile under full load, IPv6 and MAC partitions side by side, shared checkers
      - Requirements invariant while commands run
 

@@ -17,6 +17,7 @@ constexpr uint16_t kPosDstMac = 0;
 constexpr uint16_t kPosSrcMac = 48;
 constexpr uint16_t kPosEthertype = 256;
 constexpr uint16_t kPosPcp = 296;
+constexpr uint16_t kPosVlan = 310;
 
 // Actions of the defaults, apart from those of place::writeActions
 fa::Action defaultAction();

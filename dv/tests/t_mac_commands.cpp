@@ -1,6 +1,7 @@
 // MAC argument checks and mixed command streams
 
 #include <algorithm>
+#include <array>
 #include <memory>
 #include <string>
 
@@ -337,10 +338,58 @@ struct ProfileTally {
   unsigned modifies = 0;
 };
 
+// Installed and waiting rules of each profile
+struct MixedTable {
+  std::array<std::vector<fa::Rule>, 3> installed;
+  std::array<std::vector<fa::Rule>, 3> waiting;
+  std::array<ProfileTally, 3> tally;
+};
+
+// Inserts, deletes and modify actions of a profile drawn in turn while the keys run
+void mixedStream(Env& env, MixedTable& table, unsigned depth) {
+  Rng& rng = env.rng();
+  while (env.keys.budget() > 0) {
+    if (env.reference.pushed() - env.reference.popped() >= depth) {
+      env.host.poll();
+      continue;
+    }
+    unsigned profile = rng.below(3);
+    std::vector<fa::Rule>& installed = table.installed[profile];
+    std::vector<fa::Rule>& waiting = table.waiting[profile];
+    ProfileTally& tally = table.tally[profile];
+    unsigned draw = rng.below(100);
+    if (draw < 40 && !waiting.empty()) {
+      size_t index = rng.below(uint32_t(waiting.size()));
+      fa::Rule rule = waiting[index];
+      env.host.push(fa::cmd_insert(rule));
+      ++tally.inserts;
+      if (env.reference.current().last_insert().status == fa::kDone) {
+        ++tally.inserted;
+        waiting[index] = waiting.back();
+        waiting.pop_back();
+        installed.push_back(rule);
+      }
+    } else if (draw < 70 && !installed.empty()) {
+      size_t index = rng.below(uint32_t(installed.size()));
+      fa::Rule rule = installed[index];
+      env.host.push(fa::cmd_delete(rule.number));
+      ++tally.deletes;
+      installed[index] = installed.back();
+      installed.pop_back();
+      waiting.push_back(rule);
+    } else if (!installed.empty()) {
+      const fa::Rule& rule = installed[rng.below(uint32_t(installed.size()))];
+      env.host.push(fa::cmd_modify_action(rule.number, 1 + rng.below(63)));
+      ++tally.modifies;
+    } else {
+      env.host.poll();
+    }
+  }
+}
+
 }  // namespace
 
 TB_TEST(t_mac_mixed, 1408) {
-  const uint64_t keyCount = 40000;
   env.startUp();
   mac::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
@@ -352,23 +401,27 @@ TB_TEST(t_mac_mixed, 1408) {
   // Install half of a pool of all three profiles with no key in flight
   std::vector<fa::Rule> pool = mixedPool(rng, 160, 60, 180);
   mac::shuffle(rng, pool);
-  std::vector<fa::Rule> installed;
-  std::vector<fa::Rule> waiting;
+  MixedTable table;
   env.reference.setSnapshots(false);
-  for (const fa::Rule& rule : pool) {
-    if (installed.size() >= pool.size() / 2) {
-      waiting.push_back(rule);
+  for (size_t i = 0; i < pool.size(); ++i) {
+    const fa::Rule& rule = pool[i];
+    if (i % 2) {
+      table.waiting[rule.profile].push_back(rule);
       continue;
     }
     while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
     env.host.push(fa::cmd_insert(rule));
-    (env.reference.current().last_insert().status == fa::kDone ? installed : waiting).push_back(rule);
+    bool done = env.reference.current().last_insert().status == fa::kDone;
+    (done ? table.installed : table.waiting)[rule.profile].push_back(rule);
   }
   env.host.drain();
   env.reference.setSnapshots(true);
   env.host.checkOccupancy("half of the pool inserted");
-  env.progress("%zu rules installed, %zu waiting, %u TCAM entries", installed.size(),
-               waiting.size(), env.reference.current().tcam_occupancy());
+  for (unsigned profile = 0; profile < 3; ++profile) {
+    env.progress("%s: %zu rules installed, %zu waiting", mac::profileName(profile),
+                 table.installed[profile].size(), table.waiting[profile].size());
+  }
+  env.progress("%u TCAM entries in use", env.reference.current().tcam_occupancy());
 
   // Keys around every rule of the pool and random keys of every profile
   auto keys = std::make_shared<std::vector<fa::Key>>(mac::keysFor(rng, pool, 10, 8));
@@ -377,50 +430,38 @@ TB_TEST(t_mac_mixed, 1408) {
   }
   auto picker = std::make_shared<Rng>(env.seed() * 31 + 7);
   env.keys.setSource([keys, picker]() { return (*keys)[picker->below(uint32_t(keys->size()))]; });
-  KeyTraffic full;
-  full.mode = KeyMode::kFull;
-  env.keys.setTraffic(full);
-  env.keys.setBudget(keyCount);
   env.results.keepResults(true);
 
-  // Inserts, deletes and modify actions of every profile while the keys run
-  ProfileTally tally[3];
-  const unsigned depth = 4;
-  while (env.keys.budget() > 0) {
-    if (env.reference.pushed() - env.reference.popped() >= depth) {
-      env.host.poll();
-      continue;
-    }
-    unsigned draw = rng.below(100);
-    if (draw < 40 && !waiting.empty()) {
-      size_t index = rng.below(uint32_t(waiting.size()));
-      fa::Rule rule = waiting[index];
-      env.host.push(fa::cmd_insert(rule));
-      ++tally[rule.profile].inserts;
-      if (env.reference.current().last_insert().status == fa::kDone) {
-        ++tally[rule.profile].inserted;
-        waiting[index] = waiting.back();
-        waiting.pop_back();
-        installed.push_back(rule);
-      }
-    } else if (draw < 70 && !installed.empty()) {
-      size_t index = rng.below(uint32_t(installed.size()));
-      fa::Rule rule = installed[index];
-      env.host.push(fa::cmd_delete(rule.number));
-      ++tally[rule.profile].deletes;
-      installed[index] = installed.back();
-      installed.pop_back();
-      waiting.push_back(rule);
-    } else if (!installed.empty()) {
-      const fa::Rule& rule = installed[rng.below(uint32_t(installed.size()))];
-      env.host.push(fa::cmd_modify_action(rule.number, 1 + rng.below(63)));
-      ++tally[rule.profile].modifies;
-    } else {
-      env.host.poll();
-    }
+  // Full rate, where commands get the guard slots, then bursts with gaps and random ready
+  struct Phase {
+    const char* what;
+    KeyTraffic traffic;
+    ReadyPattern ready;
+    uint64_t keys;
+  };
+  Phase phases[2];
+  phases[0].what = "full rate";
+  phases[0].traffic.mode = KeyMode::kFull;
+  phases[0].keys = 30000;
+  phases[1].what = "gaps";
+  phases[1].traffic.mode = KeyMode::kGaps;
+  phases[1].traffic.burstMax = 40;
+  phases[1].traffic.gapMax = 8;
+  phases[1].ready.mode = ReadyMode::kRandom;
+  phases[1].ready.probability = 0.8;
+  phases[1].keys = 20000;
+  for (const Phase& phase : phases) {
+    uint64_t pushedBefore = env.reference.pushed();
+    env.keys.setTraffic(phase.traffic);
+    env.results.setReady(phase.ready);
+    env.keys.setBudget(phase.keys);
+    mixedStream(env, table, 4);
+    waitResults(env, 40 * phase.keys);
+    env.host.drain();
+    env.results.setReady(ReadyPattern());
+    env.progress("%s: %llu keys, %llu commands", phase.what, (unsigned long long)phase.keys,
+                 (unsigned long long)(env.reference.pushed() - pushedBefore));
   }
-  waitResults(env, 40 * keyCount);
-  env.host.drain();
 
   // Count the hits by profile
   unsigned hits[3] = {};
@@ -432,7 +473,7 @@ TB_TEST(t_mac_mixed, 1408) {
   }
   env.results.keepResults(false);
   for (unsigned profile = 0; profile < 3; ++profile) {
-    const ProfileTally& item = tally[profile];
+    const ProfileTally& item = table.tally[profile];
     env.progress("%s: %u inserts (%u done), %u deletes, %u modify actions, %u of %u results hit",
                  mac::profileName(profile), item.inserts, item.inserted, item.deletes,
                  item.modifies, hits[profile], results[profile]);
@@ -445,7 +486,9 @@ TB_TEST(t_mac_mixed, 1408) {
 
   // Read back a sample of the installed rules
   env.host.checkOccupancy("after the stream");
-  for (size_t i = 0; i < installed.size(); i += 9) mac::readRuleWithLinks(env, installed[i].number);
+  for (const auto& installed : table.installed) {
+    for (size_t i = 0; i < installed.size(); i += 9) mac::readRuleWithLinks(env, installed[i].number);
+  }
 }
 
 }  // namespace tb

@@ -45,7 +45,10 @@ TB_TEST(t_mac_match, 1401) {
   mac::writeActions(env);
   setupPartition(env, 0, fa::kMac, positionsFrom(mac::kPosDstMac));
   setupPartition(env, 1, fa::kMac, positionsFrom(mac::kPosSrcMac));
-  setupPartition(env, 2, fa::kMac, positionsFrom(mac::kPosEthertype));
+  // Partition 2 gathers twelve EtherType bits and four VLAN bits, so rules of any VLAN leave it
+  Positions ethertypeVlan = positionsFrom(mac::kPosEthertype);
+  for (unsigned i = 0; i < 4; ++i) ethertypeVlan[12 + i] = uint16_t(mac::kPosVlan + i);
+  setupPartition(env, 2, fa::kMac, ethertypeVlan);
   setupPartition(env, 3, fa::kIpv4, positionsFrom(kPosLane0));
   Rng& rng = env.rng();
   std::vector<fa::Rule> rules;
@@ -101,7 +104,11 @@ TB_TEST(t_mac_match, 1401) {
   for (const auto& lengthPair : pairs) {
     fa::Rule rule = mac::rule(number, 1 + number % 63, randomMac(rng), lengthPair.first,
                               randomMac(rng), lengthPair.second);
-    if (lengthPair.first == 0 && lengthPair.second == 0) rule.sport_low = rule.sport_high = 0x88cc;
+    if (lengthPair.first == 0 && lengthPair.second == 0) {
+      rule.sport_low = rule.sport_high = 0x88cc;
+      rule.vlan_any = false;
+      rule.vlan = 0x123;
+    }
     rules.push_back(rule);
     ++number;
   }
@@ -128,9 +135,9 @@ TB_TEST(t_mac_match, 1401) {
     rule.sport_high = type.high;
     rule.dscp = uint8_t(type.pcp);
     rule.dscp_mask = uint8_t(type.pcpMask);
-    if (number == 2004) {
+    if (number <= 2001 || number == 2004) {
       rule.vlan_any = false;
-      rule.vlan = 100;
+      rule.vlan = uint16_t(100 + number % 8);
     }
     rules.push_back(rule);
     ++number;
@@ -194,9 +201,8 @@ TB_TEST(t_mac_match, 1401) {
   unsigned checkerHits = 0;
   for (const fa::Key& key : keys) {
     fa::Model::Winner winner = model.linear_winner(key);
-    if (!winner.hit) continue;
+    if (!winner.hit || key.profile != fa::kMac) continue;
     ++tally[unsigned(whereOf(model, winner.rule))];
-    if (key.profile != fa::kMac) continue;
     ++macHits;
     const fa::Rule& rule = model.installed_rules().at(winner.rule);
     checkerHits += fa::expand_range(rule.sport_low, rule.sport_high).size() > 8 ||
