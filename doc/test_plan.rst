@@ -389,6 +389,46 @@ if the word were clean.
      - With ample tokens a color-aware policer gives the pre-color of the key's DSCP entry (green, yellow, red, and green for 0 or an unwritten entry), and a color-blind policer gives green. With few tokens a green pre-color falls to yellow and red and a yellow one to red. Rewritten entries apply to the keys behind them, also while keys flow.
      - Each pre-color, entry 0, unwritten entry, blind policer, map writes under traffic
      - DSCP map, color-aware metering
+   * - t_mac_match
+     - 1401
+     - MAC rules in three MAC partitions (destination, source, and EtherType with VLAN positions) and in the TCAM give the linear search's result for every key at full rate, and again in gaps with random ready. Ten /48 destinations that share their gathered bits fill one bucket pair, even and odd slots, and the last two spill to the TCAM. Keys cover both sides of every prefix bound at lengths 0, 1, 24, 47 and 48 on both addresses, both sides of each EtherType and frame length bound, each PCP and ingress port bit and the VLAN. IPv4 rules of higher priority on the same lane bits, an IPv4 catch-all on an ingress port and an IPv6 catch-all on a VLAN, both in the TCAM, never match a MAC key, and the MAC keys' copies as IPv4 and IPv6 keys never match a MAC rule.
+     - Winners in even slots, odd slots and the TCAM, EtherType exact, by prefixes and on checkers, PCP masks 0 to 7, VLAN any and exact, ingress port masks, frame length checker, random bits in every field that a MAC key ignores
+     - MAC key profile, slot and TCAM kind rules
+   * - t_mac_counters
+     - 1402
+     - Read-and-clears of a MAC rule in the banks and of one in the TCAM run while full-rate keys hit them, their neighbours in counter index (rule number bits 0 and 12) and an IPv4 rule. Each read returns the next run of hits with exactly their frame bytes, together they return every hit once, and the neighbours' pairs equal the model.
+     - Read-and-clears inside the hit stream, frame lengths 0 and 16,383, TCAM hits, gaps with random ready
+     - Counters of MAC hits, counter forwarding
+   * - t_mac_place_ranges
+     - 1403
+     - With keys at full rate, an EtherType range is expanded into its prefixes, one copy each, and moves to a checker when its prefix count is above RANGE_LIMIT or when it is 1-65534. One checker is shared by an IPv4 source port range, an equal EtherType range and an equal IPv6 source port range, and RAW_RANGE_READ shows the count go 3, 2, 1, 0 with the IP rules deleted first, then 2, 1, 0 with the MAC rule inserted and deleted first. Checker reads, occupancy and directory entries follow the model after each step.
+     - Three and six EtherType prefixes, limit 4, checker shared across three profiles, release in either order
+     - Range expansion and checkers for MAC rules
+   * - t_mac_place_wildcards
+     - 1404
+     - On partitions that gather destination bits with the two low EtherType bits, and source bits with the three PCP bits, wildcard counts 0, 1 and 2 give 1, 2 and 4 copies, a count of 3 sends the rule to the other partition or the TCAM, and the partition with fewer copies, then the lower occupancy, takes the rule. Every copy, directory entry and link is read back.
+     - Wildcards on destination, EtherType and PCP positions, partition order, TCAM
+     - Copies and partition choice for MAC rules
+   * - t_mac_place_moves
+     - 1405
+     - A chain of MAC residents built by real inserts needs exactly four moves, made while keys hit every rule at full rate. A rule whose bucket pair is full of residents that lead back to it spills to the TCAM. With the TCAM then filled by MAC rules that no partition takes, an insert that needs a checker completes with TABLE_FULL, gives the checker back, and leaves every raw read the same.
+     - Four moves of MAC residents, spill, TABLE_FULL with the table unchanged
+     - Relocation, TCAM spill and table full for MAC rules
+   * - t_mac_delete_modify
+     - 1406
+     - Modify action and delete of MAC rules with several bank copies, with copies in two partitions and in the TCAM, while keys hit them at full rate. Raw reads of the directory entries, slots, TCAM entries and links follow the model, the former copies read empty, and a second delete or modify action finds no rule. A MAC copy rewritten as kind 0 and an IPv4 copy rewritten as kind 3 make delete and modify action complete with ECC of kind MISMATCH.
+     - Delete and modify action of MAC rules, reinsert, kind check of a MAC rule
+     - Delete and modify action
+   * - t_mac_bad_arg
+     - 1407
+     - Every BAD_ARG case of a MAC insert (a prefix length above 48 on either address, an EtherType low bound above the high bound, any protocol 0, a destination port range other than 0-65535, a TCP flag or fragment mask other than 0) and profile 3 in INSERT, SETUP_PARTITION and WRITE_DEFAULT complete with BAD_ARG and change no raw read, occupancy, partition register or default action. A profile change of an occupied partition gets PART_NOT_EMPTY. IPv4 and IPv6 inserts with the same argument bits are still accepted, and a MAC insert with bits set in the ignored PCP bits and in the protocol, TCP flag and fragment values is accepted.
+     - Each refused argument, profile 3 in three commands, IPv6 insert with ARG0 bit 30 clear
+     - Argument checks, DR-25
+   * - t_mac_mixed
+     - 1408
+     - A pool of IPv4, IPv6 and MAC rules, half of it installed, takes a random stream of inserts, deletes and modify actions of every profile while 30,000 keys of all three profiles run at full rate and 20,000 more in bursts with random ready. Every result lies in the before-or-after window of the command in flight, every profile has inserts, deletes, modify actions and hits, and the occupancy and a sample of the rules equal the model at the end.
+     - Commands of every profile under full load, IPv6 and MAC partitions side by side, shared checkers
+     - Requirements invariant while commands run
    * - t_place_ranges
      - 301
      - With keys at full rate, 0-65535 is placed as one prefix without a checker and 1-65534 takes a checker. Equal ranges share a checker and its count. Sixteen distinct ranges fill the checkers, a seventeenth gets NO_RANGE, and a rule that needs two new checkers with one free gets NO_RANGE and gives the first back. Raw checker reads, occupancy and directory entries follow the model after each step.
@@ -964,46 +1004,6 @@ if the word were clean.
      - Twenty-four uncorrectable slots (two check bits flipped) are hit at full rate, one event a cycle, and a write of 1 to ECC_STATUS bit 0 is swept over 40 cycle offsets of the stream. Four corrected slots are then made hard errors, so that their later posts are dropped, and 32 keys over them give one corrected event a cycle while a write of 1 to bit 8 is swept the same way. After each offset the registers equal the model with the clear placed before the event that UNC_ADDR or COR_ADDR names, and each offset one cycle later keeps the next event.
      - UncClearMeetsEventC, CorClearMeetsEventC
      - Recording
-   * - t_mac_match
-     - 1401
-     - MAC rules in three MAC partitions (destination, source, and EtherType with VLAN positions) and in the TCAM give the linear search's result for every key at full rate, and again in gaps with random ready. Ten /48 destinations that share their gathered bits fill one bucket pair, even and odd slots, and the last two spill to the TCAM. Keys cover both sides of every prefix bound at lengths 0, 1, 24, 47 and 48 on both addresses, both sides of each EtherType and frame length bound, each PCP and ingress port bit and the VLAN. IPv4 rules of higher priority on the same lane bits, an IPv4 catch-all on an ingress port and an IPv6 catch-all on a VLAN, both in the TCAM, never match a MAC key, and the MAC keys' copies as IPv4 and IPv6 keys never match a MAC rule.
-     - Winners in even slots, odd slots and the TCAM, EtherType exact, by prefixes and on checkers, PCP masks 0 to 7, VLAN any and exact, ingress port masks, frame length checker, random bits in every field that a MAC key ignores
-     - MAC key profile, slot and TCAM kind rules
-   * - t_mac_counters
-     - 1402
-     - Read-and-clears of a MAC rule in the banks and of one in the TCAM run while full-rate keys hit them, their neighbours in counter index (rule number bits 0 and 12) and an IPv4 rule. Each read returns the next run of hits with exactly their frame bytes, together they return every hit once, and the neighbours' pairs equal the model.
-     - Read-and-clears inside the hit stream, frame lengths 0 and 16,383, TCAM hits, gaps with random ready
-     - Counters of MAC hits, counter forwarding
-   * - t_mac_place_ranges
-     - 1403
-     - With keys at full rate, an EtherType range is expanded into its prefixes, one copy each, and moves to a checker when its prefix count is above RANGE_LIMIT or when it is 1-65534. One checker is shared by an IPv4 source port range, an equal EtherType range and an equal IPv6 source port range, and RAW_RANGE_READ shows the count go 3, 2, 1, 0 with the IP rules deleted first, then 2, 1, 0 with the MAC rule inserted and deleted first. Checker reads, occupancy and directory entries follow the model after each step.
-     - Three and six EtherType prefixes, limit 4, checker shared across three profiles, release in either order
-     - Range expansion and checkers for MAC rules
-   * - t_mac_place_wildcards
-     - 1404
-     - On partitions that gather destination bits with the two low EtherType bits, and source bits with the three PCP bits, wildcard counts 0, 1 and 2 give 1, 2 and 4 copies, a count of 3 sends the rule to the other partition or the TCAM, and the partition with fewer copies, then the lower occupancy, takes the rule. Every copy, directory entry and link is read back.
-     - Wildcards on destination, EtherType and PCP positions, partition order, TCAM
-     - Copies and partition choice for MAC rules
-   * - t_mac_place_moves
-     - 1405
-     - A chain of MAC residents built by real inserts needs exactly four moves, made while keys hit every rule at full rate. A rule whose bucket pair is full of residents that lead back to it spills to the TCAM. With the TCAM then filled by MAC rules that no partition takes, an insert that needs a checker completes with TABLE_FULL, gives the checker back, and leaves every raw read the same.
-     - Four moves of MAC residents, spill, TABLE_FULL with the table unchanged
-     - Relocation, TCAM spill and table full for MAC rules
-   * - t_mac_delete_modify
-     - 1406
-     - Modify action and delete of MAC rules with several bank copies, with copies in two partitions and in the TCAM, while keys hit them at full rate. Raw reads of the directory entries, slots, TCAM entries and links follow the model, the former copies read empty, and a second delete or modify action finds no rule. A MAC copy rewritten as kind 0 and an IPv4 copy rewritten as kind 3 make delete and modify action complete with ECC of kind MISMATCH.
-     - Delete and modify action of MAC rules, reinsert, kind check of a MAC rule
-     - Delete and modify action
-   * - t_mac_bad_arg
-     - 1407
-     - Every BAD_ARG case of a MAC insert (a prefix length above 48 on either address, an EtherType low bound above the high bound, any protocol 0, a destination port range other than 0-65535, a TCP flag or fragment mask other than 0) and profile 3 in INSERT, SETUP_PARTITION and WRITE_DEFAULT complete with BAD_ARG and change no raw read, occupancy, partition register or default action. A profile change of an occupied partition gets PART_NOT_EMPTY. IPv4 and IPv6 inserts with the same argument bits are still accepted, and a MAC insert with bits set in the ignored PCP bits and in the protocol, TCP flag and fragment values is accepted.
-     - Each refused argument, profile 3 in three commands, IPv6 insert with ARG0 bit 30 clear
-     - Argument checks, DR-25
-   * - t_mac_mixed
-     - 1408
-     - A pool of IPv4, IPv6 and MAC rules, half of it installed, takes a random stream of inserts, deletes and modify actions of every profile while 30,000 keys of all three profiles run at full rate and 20,000 more in bursts with random ready. Every result lies in the before-or-after window of the command in flight, every profile has inserts, deletes, modify actions and hits, and the occupancy and a sample of the rules equal the model at the end.
-     - Commands of every profile under full load, IPv6 and MAC partitions side by side, shared checkers
-     - Requirements invariant while commands run
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.

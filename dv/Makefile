@@ -71,6 +71,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_cleanup_parity:405 t_move_bad_link:406 t_checker_tie:407 t_link_read:408 t_cpl_backpressure:409 \
   t_cleanup_mismatch:410 \
   t_place_backtrack:317 t_place_move_upset:318 \
+  t_mac_match:1401 t_mac_counters:1402 t_mac_place_ranges:1403 t_mac_place_wildcards:1404 \
+  t_mac_place_moves:1405 t_mac_delete_modify:1406 t_mac_bad_arg:1407 t_mac_mixed:1408 \
   t_make_valid_parity:501 t_modify_pair_parity:502 t_insert_dir_upset:503 \
   t_unknown_opcode:510 t_move_bad_entry:511 t_move_own_entry_upset:512 \
   t_upset_delete_passes:601 t_upset_modify_passes:602 t_upset_next_move_resident:603 \
@@ -106,8 +108,6 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_dir_upset_partition_cleanup_corrected:945 t_dir_upset_check_cleanup_corrected:946 \
   t_dir_upset_rollback_corrected:947 t_dir_upset_retry_corrected:948 \
   t_mutant_fix_turn:960 t_mutant_pair_miss:961 t_mutant_bank_merge:962 \
-  t_mac_match:1401 t_mac_counters:1402 t_mac_place_ranges:1403 t_mac_place_wildcards:1404 \
-  t_mac_place_moves:1405 t_mac_delete_modify:1406 t_mac_bad_arg:1407 t_mac_mixed:1408 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # In make test the second simulator runs the reset tests and a set of the others that reaches every

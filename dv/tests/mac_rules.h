@@ -8,16 +8,9 @@
 #include "common.h"
 
 namespace tb {
-namespace mac {
+namespace macrules {
 
-constexpr uint64_t kMacMask = (uint64_t{1} << 48) - 1;
-
-// Gather positions of the MAC key fields
-constexpr uint16_t kPosDstMac = 0;
-constexpr uint16_t kPosSrcMac = 48;
-constexpr uint16_t kPosEthertype = 256;
-constexpr uint16_t kPosPcp = 296;
-constexpr uint16_t kPosVlan = 310;
+using fa::kMacMask;
 
 // Actions of the defaults, apart from those of place::writeActions
 fa::Action defaultAction();
@@ -59,5 +52,5 @@ void readRuleWithLinks(Env& env, unsigned rule);
 
 const char* profileName(unsigned profile);
 
-}  // namespace mac
+}  // namespace macrules
 }  // namespace tb

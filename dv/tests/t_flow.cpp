@@ -49,8 +49,8 @@ std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rul
     fa::Key key;
     if (++*turn % 3 == 0 && !macRules.empty()) {
       key = macRng->below(10) < 7
-                ? mac::hit(*macRng, macRules[macRng->below(uint32_t(macRules.size()))])
-                : mac::randomKey(*macRng);
+                ? macrules::hit(*macRng, macRules[macRng->below(uint32_t(macRules.size()))])
+                : macrules::randomKey(*macRng);
     } else {
       key = generator->draw(rules, 0.7);
     }
@@ -63,8 +63,8 @@ std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rul
 // MAC rules that the ACL table's partitions do not take, so they sit in the TCAM
 std::vector<fa::Rule> loadMacRules(Env& env, unsigned count) {
   Rng& rng = env.rng();
-  runDone(env, fa::cmd_write_default(fa::kMac, false, mac::defaultAction()));
-  runDone(env, fa::cmd_write_default(fa::kMac, true, mac::failSafeAction()));
+  runDone(env, fa::cmd_write_default(fa::kMac, false, macrules::defaultAction()));
+  runDone(env, fa::cmd_write_default(fa::kMac, true, macrules::failSafeAction()));
   std::vector<fa::Rule> rules;
   std::vector<bool> used(fa::kNumRules, false);
   for (const auto& entry : env.reference.current().installed_rules()) used[entry.first] = true;
@@ -72,8 +72,8 @@ std::vector<fa::Rule> loadMacRules(Env& env, unsigned count) {
   for (unsigned i = 0; i < count; ++i) {
     while (used[number]) --number;
     used[number] = true;
-    uint64_t dst = rng.next() & mac::kMacMask;
-    fa::Rule rule = mac::rule(number, 1 + rng.below(63), rng.next() & mac::kMacMask,
+    uint64_t dst = rng.next() & macrules::kMacMask;
+    fa::Rule rule = macrules::rule(number, 1 + rng.below(63), rng.next() & macrules::kMacMask,
                               i % 4 == 0 ? 24 : 0, dst, i % 4 == 1 ? 24 : 48);
     if (i % 3 == 0) rule.sport_low = rule.sport_high = i % 2 ? 0x0800 : 0x88cc;
     if (i % 5 == 0) {

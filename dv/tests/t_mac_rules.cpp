@@ -7,7 +7,7 @@
 #include "place.h"
 
 namespace tb {
-namespace mac {
+namespace macrules {
 
 namespace {
 
@@ -248,5 +248,5 @@ const char* profileName(unsigned profile) {
   }
 }
 
-}  // namespace mac
+}  // namespace macrules
 }  // namespace tb
