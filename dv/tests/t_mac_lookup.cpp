@@ -262,6 +262,10 @@ unsigned raceReadClear(Env& env, unsigned target, const std::vector<fa::Rule>& r
   }
   env.results.watchRule(target);
 
+  // Clear the pair of the hits that earlier keys left on it
+  env.host.pushUnordered(fa::cmd_read_counter(target, true));
+  env.host.drain();
+
   // Push read-and-clears while the keys flow
   std::vector<uint64_t> reads;
   env.results.setReady(ready);
