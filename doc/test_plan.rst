@@ -311,7 +311,7 @@ if the word were clean.
      - Latency target
    * - t_throughput
      - 112
-     - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use, and 48 MAC rules go to the TCAM. Every third key is a MAC key, and the others are the generator's IPv4 and IPv6 keys. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 21 cycles after its key.
+     - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use, and up to 32 MAC rules go to the TCAM, taking at most half of its free entries. Every third key is a MAC key, and the others are the generator's IPv4 and IPv6 keys. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 21 cycles after its key.
      - Full load, full load with updates, 57 % load with updates, keys of all three profiles, inserts that relocate, read-and-clear while keys flow, timed inserts at 57 % and full load
      - Throughput and latency targets with updates, insert time
    * - t_guard

@@ -60,9 +60,11 @@ std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rul
   return counts;
 }
 
-// MAC rules that the ACL table's partitions do not take, so they sit in the TCAM
-std::vector<fa::Rule> loadMacRules(Env& env, unsigned count) {
+// MAC rules that the ACL table's partitions do not take, so they sit in the TCAM. They take at
+// most half of the free entries, so that the update stream still finds room to spill.
+std::vector<fa::Rule> loadMacRules(Env& env, unsigned most) {
   Rng& rng = env.rng();
+  unsigned count = std::min(most, (fa::kNumTcamEntries - env.reference.current().tcam_occupancy()) / 2);
   runDone(env, fa::cmd_write_default(fa::kMac, false, macrules::defaultAction()));
   runDone(env, fa::cmd_write_default(fa::kMac, true, macrules::failSafeAction()));
   std::vector<fa::Rule> rules;
@@ -373,7 +375,7 @@ TB_TEST(t_throughput, 112) {
   const uint64_t keys = 100000;
   env.startUp();
   UpdateTable table = loadByInsert(env, 12, kLoadShare);
-  std::vector<fa::Rule> macRules = loadMacRules(env, 48);
+  std::vector<fa::Rule> macRules = loadMacRules(env, 32);
   std::shared_ptr<ProfileCounts> profiles = drawMixedKeys(env, table.set.rules, macRules, 1212);
   env.results.setStrictLatency(true);
   KeyTraffic full;
