@@ -964,6 +964,41 @@ if the word were clean.
      - Twenty-four uncorrectable slots (two check bits flipped) are hit at full rate, one event a cycle, and a write of 1 to ECC_STATUS bit 0 is swept over 40 cycle offsets of the stream. Four corrected slots are then made hard errors, so that their later posts are dropped, and 32 keys over them give one corrected event a cycle while a write of 1 to bit 8 is swept the same way. After each offset the registers equal the model with the clear placed before the event that UNC_ADDR or COR_ADDR names, and each offset one cycle later keeps the next event.
      - UncClearMeetsEventC, CorClearMeetsEventC
      - Recording
+   * - t_mac_pcp_color
+     - 1201
+     - A MAC rule, an IPv4 rule and the MAC default action are metered by color-aware policers with ample tokens, and both color maps are written so that neighbouring entries differ. MAC hits sent in pairs that differ only in ``key_i.dscp`` get the same color, the PCP map entry of their PCP. MAC misses follow the PCP map too, and IPv4 hits sent in pairs that differ only in ``key_i.pcp`` follow the DSCP map. A PCP map write pushed into a spaced stream of MAC keys of one PCP changes the color once, with the old pre-color before the push and the new one after the completion. Random writes of both maps while MAC and IPv4 keys flow are checked by the model's window.
+     - PCP map, DSCP field of MAC keys ignored, PCP field of IP keys ignored, map write in mid-traffic
+     - DR-23
+   * - t_mac_reserved_kinds
+     - 1202
+     - The probed buckets of an IPv4, an IPv6 and a MAC partition hold raw-written valid slots of all four kinds in even and odd slots, and the TCAM holds entries of all four kinds, even and odd. The kinds that a profile must not match carry lower rule numbers than the one it matches, so a match of a wrong kind would win. Keys of profiles 0 to 3 then hit their own kind only, and profile 3 keys take the IPv4 fail-safe action with the error flag. Profile 3 copies of MAC keys over the MAC slot and MAC entries, whose action words hold one and then two flipped bits, record no ECC event and post no repair (ECC_STATUS, the counts and FIX_DROPS unchanged, READ_ACTION returns the planted word), increment RSVD_COUNT once per key and set IRQ_STATUS.RESERVED_KEY, which raises ``irq_o`` with its enable and clears by W1C. A MAC key on the same words then records the uncorrectable event, so the plant is live.
+     - Kind rules of slots and TCAM entries for every profile, reserved key over flipped action words, RSVD_COUNT, RESERVED_KEY and ``irq_o``
+     - DR-24
+   * - t_mac_reserved_counts
+     - 1207
+     - Hits of a MAC, an IPv4 and an IPv6 rule are mixed at full rate under backpressure with profile 3 copies of them and random profile 3 keys, and the IPv4 fail-safe action names a slow color-blind policer. Each rule counts exactly the packets and bytes of its own non-reserved hits, RSVD_COUNT grows by the number of profile 3 keys, every profile 3 result carries the fail-safe action with color 0, and the policer's buckets do not drain. Profile 3 keys alone, sent while the counters are read and cleared, leave every counter at zero and set no COUNTER_SAT.
+     - No counter hit and no metering of profile 3 keys, RSVD_COUNT with counter reads
+     - Reserved profile
+   * - t_mac_defaults
+     - 1203
+     - An IPv4, an IPv6 and a MAC rule each hold two flipped check bits in their bank copy. WRITE_DEFAULT of profile 3 (ARG0 5 and 7) and INSERT of profile 3 (ARG0 bits 31:30 set) complete with BAD_ARG. Each of the six default and fail-safe actions is then written with its own ARG0 encoding (bits 0, 1 and 2), and after each write a miss and an error (a hit on the planted slot) of every profile and a profile 3 key must give exactly the actions written so far, so a write that lands in another profile's register shows. ``t_default`` and ``t_fields`` cover the unchanged IPv4 and IPv6 encodings.
+     - Six default and fail-safe registers, WRITE_DEFAULT and INSERT of profile 3
+     - DR-25
+   * - t_mac_ecc_fields
+     - 1204
+     - A MAC rule that compares every field a MAC slot carries (a source prefix of 40, a destination of 48, an exact EtherType, PCP and mask, VLAN, ingress port and a frame length checker) sits in one slot with a TCAM rule below it. One bit flipped in each field, the two address halves, the unused address bits 127:96 and the check bits gives the linear-search result with the error flag clear and one corrected event, and after a scrub pass the same bit flipped again is repaired by the scrubber alone, which raw reads of all three words confirm. Two bits flipped in each field (a field bit with an unused address bit or a check bit) give the MAC fail-safe action with the error flag at one key and 24 at full rate, except in the state and kind, where the slot no longer matches and the rule below wins. The scrubber then reports each such slot and leaves it as stored, and encoded writes restore it.
+     - Corrected and uncorrectable MAC slot fields, repair by the scrubber, uncorrectable slots left as stored
+     - ECC outcomes of MAC slots
+   * - t_mac_part_profile
+     - 1205
+     - Partition 0 is set up for IPv4 and SETUP_PARTITION with profile 3 completes with BAD_ARG. Its probed buckets hold slots of kinds 0 and 3 and an IPv6 pair, and IPv4 keys hit the kind 0 slot while IPv6 and MAC keys take their defaults. A change of only the profile completes with PART_NOT_EMPTY while either bank holds a slot in state pending, valid or invalid, leaving PART_CFG as it was, and is taken once both banks are empty. After the change to MAC (PART_CFG 0x5), and later to IPv6 (0x3) and back to IPv4 (0x1), the same slots are hit by keys of the new profile only and keys of the old profile take their default. With no MAC partition left, a MAC insert spills to the TCAM.
+     - PART_NOT_EMPTY on a profile change, PART_CFG bits 1 and 2, probing by the new profile
+     - Partitions
+   * - t_mac_reset
+     - 1206
+     - MAC rules with prefixes, EtherType ranges, PCP masks and VLANs, and IPv4 rules, are hit at full rate with random backpressure by MAC, IPv4 and profile 3 keys while MAC inserts, a delete, a modify action, a PCP map write, a MAC default write, a MAC partition set-up and a read-and-clear are queued. A reset drops all of them with the outputs quiet. RSVD_COUNT reads 0 in the first cycle after the release, and after the initialization IRQ_STATUS holds INIT_DONE only, PART_CFG is 0 and every default and fail-safe action is zero. After a fresh program the PCP map gives green to every PCP, and the key mix runs again with a command stream.
+     - Reset with MAC keys and MAC commands, RSVD_COUNT in the first cycle, PCP map reset
+     - Reset requirements
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.

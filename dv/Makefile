@@ -106,6 +106,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_dir_upset_partition_cleanup_corrected:945 t_dir_upset_check_cleanup_corrected:946 \
   t_dir_upset_rollback_corrected:947 t_dir_upset_retry_corrected:948 \
   t_mutant_fix_turn:960 t_mutant_pair_miss:961 t_mutant_bank_merge:962 \
+  t_mac_pcp_color:1201 t_mac_reserved_kinds:1202 t_mac_defaults:1203 t_mac_ecc_fields:1204 \
+  t_mac_part_profile:1205 t_mac_reset:1206 t_mac_reserved_counts:1207 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # In make test the second simulator runs the reset tests and a set of the others that reaches every
