@@ -986,7 +986,7 @@ if the word were clean.
      - DR-25
    * - t_mac_ecc_fields
      - 1204
-     - A MAC rule that compares every field a MAC slot carries (a source prefix of 40, a destination of 48, an exact EtherType, PCP and mask, VLAN, ingress port and a frame length checker) sits in one slot with a TCAM rule below it. One bit flipped in each field, the two address halves, the unused address bits 127:96 and the check bits gives the linear-search result with the error flag clear and one corrected event, and after a scrub pass the same bit flipped again is repaired by the scrubber alone, which raw reads of all three words confirm. Two bits flipped in each field (a field bit with an unused address bit or a check bit) give the MAC fail-safe action with the error flag at one key and 24 at full rate, except in the state and kind, where the slot no longer matches and the rule below wins. The scrubber then reports each such slot and leaves it as stored, and encoded writes restore it.
+     - A MAC rule that compares every field a MAC slot carries (a source prefix of 40, a destination of 48, an exact EtherType, PCP and mask, VLAN, ingress port and a frame length checker) sits in one slot with a TCAM rule below it. One bit flipped in each field, the two address halves, the unused address bits 127:96 and the check bits gives the linear-search result with the error flag clear and one corrected event, and after a scrub pass the same bit flipped again is repaired by the scrubber alone, which raw reads of all three words confirm. Two bits flipped in each field (a field bit with an unused address bit or a check bit, a destination bit above the 16 gathered ones and a range bit that the rule requires) and a key that matches the slot as stored give the MAC fail-safe action with the error flag at one key and 24 at full rate, except in the state and kind, where the slot no longer matches and the rule below wins. The scrubber then reports each such slot and leaves it as stored, and encoded writes restore it.
      - Corrected and uncorrectable MAC slot fields, repair by the scrubber, uncorrectable slots left as stored
      - ECC outcomes of MAC slots
    * - t_mac_part_profile

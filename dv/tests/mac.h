@@ -71,8 +71,10 @@ std::vector<TakenResult> sendKept(Env& env, const std::vector<fa::Key>& keys, co
 KeyTraffic fullRate();
 KeyTraffic spaced(unsigned distance);
 
-// Reserved key count and interrupt
+// Reserved key count and interrupt. The clear writes 1 to IRQ_STATUS.RESERVED_KEY and clears the
+// model's event with it.
 uint32_t reservedCount(Env& env);
+void clearReservedIrq(Env& env);
 
 }  // namespace mac
 }  // namespace tb

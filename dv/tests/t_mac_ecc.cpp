@@ -130,6 +130,10 @@ TB_TEST(t_mac_ecc_fields, 1204) {
   // Flip two bits of each field, or one of the field and one that a MAC slot does not compare
   for (const Field& field : macFields()) {
     unsigned bit = field.low + rng.below(field.width);
+
+    // Keep the gathered destination bits 15:0, so that the key still probes the slot's bucket, and
+    // clear a range bit that the rule requires, because a bit of an unused checker never matches
+    if (field.low == 0) bit = 16 + rng.below(32);
     if (field.low == 256) {
       std::vector<unsigned> owned = setBits(fields.range_req, 16);
       bit = 256 + owned[rng.below(uint32_t(owned.size()))];

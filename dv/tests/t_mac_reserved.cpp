@@ -134,7 +134,7 @@ struct Quiet {
 void reservedOverFlips(Env& env, const std::vector<fa::Key>& macHits, const std::vector<unsigned>& indices,
                        const char* what) {
   env.host.clearEcc(true, true);
-  env.apb.write(reg::kIrqStatus, mac::kIrqReservedKey);
+  mac::clearReservedIrq(env);
   env.apb.write(reg::kIrqEnable, mac::kIrqReservedKey);
   env.tick(2);
   env.check(!env.dut().irq_o, "%s: irq_o set before the reserved keys", what);
@@ -179,10 +179,11 @@ void reservedOverFlips(Env& env, const std::vector<fa::Key>& macHits, const std:
   }
 
   // Raise RESERVED_KEY and irq_o, and clear both by W1C
+  env.host.checkReserved(what);
   uint32_t irq = env.apb.read(reg::kIrqStatus);
   env.check(irq & mac::kIrqReservedKey, "%s: IRQ_STATUS 0x%08x without RESERVED_KEY", what, irq);
   env.check(env.dut().irq_o, "%s: irq_o low with RESERVED_KEY enabled", what);
-  env.apb.write(reg::kIrqStatus, mac::kIrqReservedKey);
+  mac::clearReservedIrq(env);
   env.tick(2);
   irq = env.apb.read(reg::kIrqStatus);
   env.check(!(irq & mac::kIrqReservedKey), "%s: IRQ_STATUS 0x%08x after the W1C of RESERVED_KEY", what, irq);
@@ -358,6 +359,7 @@ TB_TEST(t_mac_reserved_counts, 1207) {
   env.check(counted == reserved + keys.size(), "RSVD_COUNT grew by %u for %zu reserved keys", counted,
             reserved + keys.size());
   env.check(!(env.apb.read(reg::kIrqStatus) & reg::kIrqCounterSat), "COUNTER_SAT set");
+  env.host.checkReserved("after the reserved keys");
   env.finish();
 }
 

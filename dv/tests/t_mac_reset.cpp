@@ -183,6 +183,7 @@ TB_TEST(t_mac_reset, 1206) {
   env.results.setReady(ReadyPattern());
   uint32_t counted = mac::reservedCount(env) - reservedBefore;
   env.check(counted == reserved, "RSVD_COUNT grew by %u for %u reserved keys", counted, reserved);
+  env.host.checkReserved("after the reset");
   env.progress("%llu results checked after the reset", (unsigned long long)env.results.checked());
   env.finish();
 }

@@ -220,5 +220,10 @@ KeyTraffic spaced(unsigned distance) {
 
 uint32_t reservedCount(Env& env) { return env.apb.read(kRsvdCount); }
 
+void clearReservedIrq(Env& env) {
+  env.apb.write(reg::kIrqStatus, kIrqReservedKey);
+  env.reference.current().clear_irq_events(fa::kIrqEventReservedKey);
+}
+
 }  // namespace mac
 }  // namespace tb
