@@ -79,7 +79,7 @@ unsigned fillTcam(Env& env, unsigned target) {
   for (unsigned entry = 0; entry < 6; ++entry) {
     writeTcam(env, entry, mac::wildcardEntry(kinds[entry], numbers[entry], numbers[entry]));
   }
-  env.progress("TCAM entries 0 to 5 hold every kind, %s kinds on rules 8 and 9", profileName(target));
+  env.progress("TCAM entries 0 to 5 hold every kind, the %s kinds on the higher rules", profileName(target));
   return 8;
 }
 
@@ -217,10 +217,11 @@ TB_TEST(t_mac_reserved_kinds, 1202) {
   }
   place::readBucket(env, 2 * mac::kPartMac, probedBucket(env.reference.current(), mac::kPartMac, 0,
                                                          mac::keyGathering(env.rng(), fa::kMac, kGathered)));
+  std::vector<fa::Command> reads;
   for (unsigned entry = 0; entry < 6; ++entry) {
-    for (unsigned word = 0; word < 4; ++word) env.host.push(fa::cmd_raw_tcam_read(entry, word));
+    for (unsigned word = 0; word < 4; ++word) reads.push_back(fa::cmd_raw_tcam_read(entry, word));
   }
-  env.host.drain();
+  loadCommands(env, reads);
 
   // Flip one, then two bits of the action words of the MAC slot and the MAC entries
   std::vector<fa::Key> macHits;
@@ -345,10 +346,21 @@ TB_TEST(t_mac_reserved_counts, 1207) {
     key.profile = fa::kReserved;
     keys.push_back(key);
   }
-  for (const fa::Rule& rule : rules) env.host.push(fa::cmd_read_counter(rule.number, true));
+  std::vector<uint64_t> clears;
+  for (const fa::Rule& rule : rules) clears.push_back(env.host.pushUnordered(fa::cmd_read_counter(rule.number, true)));
   startKeys(env, keys, mac::fullRate());
   env.host.drain();
   waitResults(env);
+  for (unsigned r = 0; r < 3; ++r) {
+    fa::Completion read;
+    bool done = env.host.unorderedDone(clears[r], &read);
+    uint64_t seenPackets = read.data[0] | uint64_t(read.data[1]) << 32;
+    uint64_t seenBytes = read.data[2] | uint64_t(read.data[3]) << 32;
+    env.check(done && seenPackets == packets[r] && seenBytes == bytes[r],
+              "read-and-clear of rule %u under reserved keys: %s, %llu packets and %llu bytes, expected %llu and %llu",
+              rules[r].number, done ? "done" : "missing", (unsigned long long)seenPackets,
+              (unsigned long long)seenBytes, (unsigned long long)packets[r], (unsigned long long)bytes[r]);
+  }
   for (const fa::Rule& rule : rules) {
     fa::Completion read = env.host.run(fa::cmd_read_counter(rule.number, false));
     env.check(read.data[0] == 0 && read.data[1] == 0 && read.data[2] == 0 && read.data[3] == 0,

@@ -111,7 +111,13 @@ TB_TEST(t_mac_reset, 1206) {
   env.results.setReady(ready);
   startKeys(env, keys, mac::fullRate());
   env.tick(40);
-  for (const fa::Command& command : macCommands(env)) env.host.push(command);
+  for (const fa::Command& command : macCommands(env)) {
+    if (command.opcode == fa::kOpReadClearCnt) {
+      env.host.pushUnordered(command);
+    } else {
+      env.host.push(command);
+    }
+  }
   env.tick(137);
   env.progress("reset with %zu keys in flight and %llu commands outstanding", env.results.outstanding(),
                (unsigned long long)(env.reference.pushed() - env.reference.popped()));
