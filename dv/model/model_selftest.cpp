@@ -3368,7 +3368,11 @@ void test_mac_insert() {
   miss.pcp = 1;
   check(!slots.table_winner(miss).hit, "placed MAC slot misses PCP 1");
 
-  // Lengths above 48 and address bits 127:96 in a raw slot
+  // Lengths above 48 and address bits 127:96 in a raw slot, in a partition that gathers
+  // destination bits 16 to 31 (g = 0x8899, h0 = 0x11), so that address bits 0 decide alone
+  Model wide;
+  run(wide, cmd_setup_partition(0, partition_of(kMac, span(16, 16))));
+  check(hash_h0(0x8899) == 0x11, "h0(0x8899) = 0x11");
   Slot raw = slot;
   raw.rule = 90;
   raw.addr_len_a = 200;
@@ -3376,18 +3380,16 @@ void test_mac_insert() {
   raw.addr.hi |= 0xFFFF000000000000ull;
   raw.addr.hi = (raw.addr.hi & ~0xFFFFFFFFull) | 0x00112233;
   raw.addr.lo = (raw.addr.lo & 0x0000FFFFFFFFFFFFull) | 0x4455000000000000ull;
-  write_slot(slots, slot_address(0, 0x11, 1), raw);
+  write_slot(wide, slot_address(0, 0x11, 1), raw);
   Key exact = key;
   exact.src = {0x001122334455ull, 0};
-  check(slots.table_winner(exact).rule == 77 && slots.lookup(exact).result.rule == 77, "raw slot 90 behind rule 77");
-  run(slots, cmd_delete(77));
-  check(slots.table_winner(exact).rule == 90, "lengths 200 and 63 act as 48, addr[127:96] not compared");
+  check(wide.table_winner(exact).rule == 90, "lengths 200 and 63 act as 48, addr[127:96] not compared");
   miss = exact;
   miss.src.lo ^= 1;
-  check(!slots.table_winner(miss).hit, "source bit 0 compared at length 48");
+  check(!wide.table_winner(miss).hit, "source bit 0 compared at length 48");
   miss = exact;
   miss.dst.lo ^= 1;
-  check(!slots.table_winner(miss).hit, "destination bit 0 compared at length 48");
+  check(!wide.table_winner(miss).hit, "destination bit 0 compared at length 48");
 
   // Delete and modify expect kind 3
   Model kinds;
