@@ -1011,7 +1011,7 @@ if the word were clean.
      - Recording
    * - t_mac_pcp_color
      - 1201
-     - A MAC rule, an IPv4 rule and the MAC default action are metered by color-aware policers with ample tokens, and both color maps are written so that neighbouring entries differ. MAC hits sent in pairs that differ only in ``key_i.dscp`` get the same color, the PCP map entry of their PCP. MAC misses follow the PCP map too, and IPv4 hits sent in pairs that differ only in ``key_i.pcp`` follow the DSCP map. A PCP map write pushed into a spaced stream of MAC keys of one PCP changes the color once, with the old pre-color before the push and the new one after the completion. Random writes of both maps while MAC and IPv4 keys flow are checked by the model's window.
+     - A MAC rule, an IPv4 rule and the MAC default action are metered by color-aware policers with ample tokens, and both color maps are written so that neighbouring entries differ. MAC hits sent in pairs that differ only in ``key_i.dscp`` get the same color, the PCP map entry of their PCP. MAC misses follow the PCP map too, and IPv4 hits sent in pairs that differ only in ``key_i.pcp`` follow the DSCP map. Six MAC hits on the MAC policer run short of tokens give green, yellow, yellow, red, red and red by their PCP pre-colors. A PCP map write pushed into a spaced stream of MAC keys of one PCP changes the color once, with the old pre-color before the push and the new one after the completion. Random writes of both maps while MAC and IPv4 keys flow are checked by the model's window.
      - PCP map, DSCP field of MAC keys ignored, PCP field of IP keys ignored, map write in mid-traffic
      - DR-23
    * - t_mac_reserved_kinds

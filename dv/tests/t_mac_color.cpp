@@ -156,6 +156,21 @@ TB_TEST(t_mac_pcp_color, 1201) {
   expectColors(env, taken, colors, "IPv4 hits by DSCP");
   env.progress("MAC keys follow the PCP map, IPv4 keys the DSCP map");
 
+  // Run the MAC policer short of tokens with green, yellow and red pre-colors
+  waitResults(env);
+  runDone(env, fa::cmd_write_policer(kMacPolicer, true, 1u << 16, 1u << 16, 1000, 3000));
+  env.reference.applyPolicerCommands(env.reference.pushed(), env.cycle());
+  keys.clear();
+  for (unsigned pcp : {0u, 0u, 1u, 0u, 3u, 2u}) {
+    fa::Key key = mac::macHit(rng, macRule);
+    key.pcp = uint8_t(pcp);
+    key.frame_len = 1000;
+    keys.push_back(key);
+  }
+  expectColors(env, mac::sendKept(env, keys, mac::fullRate()),
+               {fa::kGreen, fa::kYellow, fa::kYellow, fa::kRed, fa::kRed, fa::kRed}, "MAC hits short of tokens");
+  writeAmplePolicer(env, kMacPolicer);
+
   // Rewrite one PCP entry while spaced MAC keys of that PCP flow. Keys accepted before the push
   // take the old pre-color and keys accepted after the completion the new one.
   const unsigned pcp = 5;
