@@ -702,7 +702,11 @@ module fa_counter
   `FA_ASSERT(SatOnlyFromHit, sat_o |-> c4_valid_q && c4_op_q == CNT_HIT, clk_i, rst_ni)
   `FA_ASSERT(OneEventPerOperation, !(cor_event_o.valid && unc_event_o.valid), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ReqValidKnown, req_valid_i, clk_i, rst_ni)
-  `FA_ASSERT(ReqKnown, req_valid_i |-> !$isunknown(req_i), clk_i, rst_ni)
+  // Only a hit reads the frame length. Other requests carry whatever the slot's key field held,
+  // which is unknown until the first key.
+  `FA_ASSERT(ReqKnown,
+             req_valid_i |-> !$isunknown({req_i.op, req_i.raw, req_i.rule}) &&
+             (req_i.op != CNT_HIT || !$isunknown(req_i.frame_len)), clk_i, rst_ni)
   `FA_ASSERT(WriteDataKnown,
              req_valid_i && req_i.op == CNT_WRITE |-> !$isunknown
              (req_i.raw ? wdata_i : {{(WordW - PairW) {1'b0}}, wdata_i[PairW-1:0]}), clk_i, rst_ni)

@@ -565,7 +565,14 @@ module fa_policer
   `FA_ASSERT(ReadNotColored, !(p11_read_q && p11_color_q != COLOR_NONE), clk_i, rst_ni)
   `FA_ASSERT(ForwardOneHot, $onehot0(p8_forward_q), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ReqValidKnown, req_valid_i, clk_i, rst_ni)
-  `FA_ASSERT(ReqKnown, req_valid_i |-> !$isunknown(req_i), clk_i, rst_ni)
+  // Check only the fields that the operation reads. The frame length and the DSCP value come from
+  // the slot's key field and are unknown until the first key, and a map write has no policer.
+  `FA_ASSERT(ReqKnown,
+             req_valid_i |-> !$isunknown(req_i.op) &&
+             (req_i.op == POL_MAP || !$isunknown(req_i.index)) &&
+             (req_i.op != POL_METER || !$isunknown(req_i.frame_len)) &&
+             (!(req_i.op inside {POL_METER, POL_MAP}) || !$isunknown(req_i.dscp)) &&
+             (req_i.op != POL_MAP || !$isunknown(req_i.color)), clk_i, rst_ni)
   `FA_ASSERT(WriteDataKnown, p1_valid_q && p1_req_q.op == POL_WRITE |-> !$isunknown(wdata_i),
              clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ColorKnown, color_o, clk_i, rst_ni)
