@@ -359,7 +359,10 @@ module fa_copy_gen
       .first_slot_o  (first_slot),
       .second_slot_o (second_slot),
       .first_entry_o (first_entry),
-      .second_entry_o(second_entry)
+      .second_entry_o(second_entry),
+      .pos_used_i    (pos_valid_q),
+      .slots_used_i  (copy_valid_o),
+      .entries_used_i(tcam_valid_o)
   );
 
   // Apply the combination's port prefixes to the descriptors

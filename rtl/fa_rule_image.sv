@@ -29,7 +29,11 @@ module fa_rule_image
     output fa_slot_t                      first_slot_o,
     output fa_slot_t                      second_slot_o,
     output fa_tcam_entry_t                first_entry_o,
-    output fa_tcam_entry_t                second_entry_o
+    output fa_tcam_entry_t                second_entry_o,
+    // Cycles in which the copy generator takes the position, the slots and the entries
+    input  logic                          pos_used_i,
+    input  logic                          slots_used_i,
+    input  logic                          entries_used_i
 );
 
   localparam int unsigned PaddedW = 1 << PosW;
@@ -283,13 +287,17 @@ module fa_rule_image
   assign second_entry_o = ipv6 ? v6_second_entry : '0;
 
   // Check the forming
-  `FA_ASSERT(PortKindsExclusive, !(pos_sport_o && pos_dport_o), clk_i, rst_ni)
+  // The inputs are not reset and are unknown while the generator is idle, so the checks that read
+  // them cover the cycles in which their outputs are taken.
+  `FA_ASSERT(PortKindsExclusive, pos_used_i |-> !(pos_sport_o && pos_dport_o), clk_i, rst_ni)
   `FA_ASSERT(PortPositionsNotFixed, (pos_sport_o || pos_dport_o) |-> !pos_exact_o, clk_i, rst_ni)
-  `FA_ASSERT(SlotValueInsideMasks, (first_slot_o.dscp & ~first_slot_o.dscp_mask) == '0, clk_i,
-             rst_ni)
+  `FA_ASSERT(SlotValueInsideMasks,
+             slots_used_i |-> (first_slot_o.dscp & ~first_slot_o.dscp_mask) == '0, clk_i, rst_ni)
   `FA_ASSERT(
       EntryValueInsideMasks,
-      ((first_entry_o.common_value & ~first_entry_o.common_mask) == '0) && ((second_entry_o.lane_value & ~second_entry_o.lane_mask) == '0),
+      entries_used_i |->
+      ((first_entry_o.common_value & ~first_entry_o.common_mask) == '0) &&
+      ((second_entry_o.lane_value & ~second_entry_o.lane_mask) == '0),
       clk_i, rst_ni)
 
 endmodule
