@@ -12,6 +12,8 @@ module fa_bucket_summary
     input logic rst_ni,
     input logic capture_i,
     input logic [PartIdxW-1:0] part_i,
+    // Sides whose bank the captured read covers
+    input logic [Sides-1:0] read_sides_i,
     input logic [BucketW-1:0] bank_rdata_i[NumBanks],
     input fa_ecc_status_e [SlotsPerBucket-1:0] bank_status_i[NumBanks],
     // Corrected buckets of the two banks of the partition, straight from the decoders
@@ -129,7 +131,24 @@ module fa_bucket_summary
   `FA_ASSERT(FreeIsUnused, valid_o |-> (free_o & used_o) == '0, clk_i, rst_ni)
   `FA_ASSERT(ResidentNotFree, valid_o |-> (single_o & free_o) == '0, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ValidKnown, valid_o, clk_i, rst_ni)
-  `FA_ASSERT(SummaryKnown, valid_o |-> !$isunknown({free_o, used_o, single_o, pair_o}), clk_i,
-             rst_ni)
+
+  // A move that reads one bucket leaves the other side's bank output unread, and the move takes
+  // nothing from that side
+`ifndef SYNTHESIS
+  logic [Sides-1:0] read_sides_q;
+
+  always_ff @(posedge clk_i) begin
+    if (capture_i) begin
+      read_sides_q <= read_sides_i;
+    end
+  end
+`endif
+
+  for (genvar side = 0; side < Sides; side++) begin : g_side_known
+    `FA_ASSERT(SummaryKnown,
+               valid_o && read_sides_q[side] |-> !$isunknown(
+                   {free_o[side], used_o[side], single_o[side], pair_o[side]}
+               ), clk_i, rst_ni)
+  end
 
 endmodule

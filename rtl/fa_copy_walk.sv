@@ -595,7 +595,9 @@ module fa_copy_walk
   `FA_ASSERT(NoWriteAfterMismatch,
              state_q == ST_ACT && checks_content && !match_q |=> !place_req_valid_o && !op_valid_o,
              clk_i, rst_ni)
-  `FA_ASSERT(WalkWithinCopies, busy_o && !start_i |-> visited_q <= copies_q, clk_i, rst_ni)
+  // The count is loaded by the first directory read, and nothing is visited before it
+  `FA_ASSERT(WalkWithinCopies, busy_o && !start_i && visited_q != '0 |-> visited_q <= copies_q,
+             clk_i, rst_ni)
   `FA_ASSERT(WalkEndsAtCount,
              state_q == ST_STEP && !walk_valid_q && visited_q != '0 |-> visited_q == copies_q,
              clk_i, rst_ni)

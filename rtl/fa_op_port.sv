@@ -611,8 +611,11 @@ module fa_op_port
                                  planner_op_valid, fix_op_valid_i}), clk_i, rst_ni)
   `FA_ASSERT(OwnerKeepsPort, owner_q != OWN_NONE && settle_idle |-> owner_valid, clk_i, rst_ni)
   `FA_ASSERT(AcceptFromOwner, op_accept |-> owner_q != OWN_NONE, clk_i, rst_ni)
+  // Compare the write data bit for bit, because the bits that an operation does not use may be
+  // unknown and must be held as they are
   `FA_ASSERT(PortHoldsOwnerOp,
-             port_valid_q |-> port_op_q == owner_op && port_wdata_q == owner_encoded, clk_i, rst_ni)
+             port_valid_q |-> port_op_q == owner_op && port_wdata_q === owner_encoded, clk_i,
+             rst_ni)
   `FA_ASSERT(
       ReadsWithinOwner,
       (bank_rd_valid_i || bank_dec_valid_i || tcam_rd_valid_i || action_rd_valid_i) |-> owner_q != OWN_NONE,

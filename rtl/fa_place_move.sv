@@ -221,11 +221,18 @@ module fa_place_move
   assign capture  = bank_dec_valid_i && rd_pending_q;
   assign sum_part = state_q == ST_IDLE ? search_part_i : part_q;
 
+  // Name the sides that the captured read covers, both for a search and its own for a move
+  logic [Sides-1:0] sum_read_sides;
+
+  assign sum_read_sides = search_capture_i ? '1 :
+      {op_q.bank_mask[{part_q, 1'b1}], op_q.bank_mask[{part_q, 1'b0}]};
+
   fa_bucket_summary u_summary (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .capture_i    (capture || search_capture_i),
       .part_i       (sum_part),
+      .read_sides_i (sum_read_sides),
       .bank_rdata_i (bank_dec_rdata_i),
       .bank_status_i(bank_dec_status_i),
       .side_bucket_o(side_bucket),
