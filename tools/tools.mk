@@ -50,6 +50,10 @@ SIM_RUN      = $(POPPY) sim
 SIM_VERILATE = $(POPPY) verilate
 SIM_RANDOM_START = --two-state=random:$(SEED) --two-state-module
 
+# RTL runs in four states from unknown values: sources and top follow. One thread, because
+# make test runs the run beside JOBS other entries.
+FOUR_STATE_SIM_RUN = $(POPPY) sim --seed 1 --threads 1
+
 # Netlist runs: four states from unknown values with the cell models' timing left out
 GATE_SIM_RUN = $(POPPY) sim --seed 1 -nospecify
 
