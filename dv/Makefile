@@ -135,7 +135,7 @@ KNOWN_FAILURES ?=
 RUN_TESTS := bash $(DV_DIR)/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT) -k "$(KNOWN_FAILURES)"
 
 .PHONY: build test coverage sim sim-build gate gate-build gate-reset gate-inputs clean mutant-build \
-  mutant-run selftest fill FORCE
+  mutant-run selftest fill four-state FORCE
 
 build: $(BUILD)/fa_tb
 
@@ -171,7 +171,7 @@ test:
 TESTS_FIRST ?= t_fill_acl_1 t_fill_acl_2 t_fill_acl_3 t_throughput t_random t_place_churn \
   t_place_random t_cmd_bound_insert t_ecc_reset_traffic t_ecc_init_random
 TEST_ORDER = $(foreach name,$(TESTS_FIRST),$(filter $(name):%,$(TESTS))) \
-  $(if $(SELFTEST_SRC),make:selftest) $(addprefix make:,$(UNIT_RUNS)) \
+  $(if $(SELFTEST_SRC),make:selftest) $(addprefix make:,$(UNIT_RUNS) $(FOUR_STATE_RUNS)) \
   $(addprefix second:,$(SIM_TESTS_IN_TEST)) $(filter-out $(addsuffix :%,$(TESTS_FIRST)),$(TESTS))
 
 # Coverage of the last test run, or of a new one when there is none for the current build
@@ -298,6 +298,26 @@ $(eval $(call unit_testbench,unit-policer,policer,$(UNIT_POLICER_SEED),))
 $(foreach size,$(UNIT_COUNTER_SIZES),$(eval $(call unit_testbench,unit-counter-$(size),counter,$(or $(UNIT_COUNTER_SEED_$(size)),$(error no seed for unit-counter-$(size))),NumPairs=$(size))))
 $(foreach size,$(UNIT_POLICER_SIZES),$(eval $(call unit_testbench,unit-policer-$(size),policer,$(UNIT_POLICER_REDUCED_SEED),NumMeters=$(size))))
 
+# Four-state run of the RTL from unknown state into traffic. It fails on a missing simulator, an
+# assertion, an unknown control output or a run that stops before its end.
+FOUR_STATE_BUILD := $(ROOT)/build/fourstate
+FOUR_STATE_LOG := $(FOUR_STATE_BUILD)/tb_four_state.log
+FOUR_STATE_RUNS := four-state
+
+four-state:
+	@mkdir -p $(FOUR_STATE_BUILD)
+	@command -v $(firstword $(FOUR_STATE_SIM_RUN)) > /dev/null 2>&1 \
+	  || { echo "FAIL four-state (the simulator is not installed)"; exit 1; }
+	@echo "Running tb_four_state on the RTL in four states"
+	@$(FOUR_STATE_SIM_RUN) --top tb_four_state -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f \
+	  $(DV_DIR)/fourstate/tb_four_state.sv > $(FOUR_STATE_LOG) 2>&1; status=$$?; \
+	  grep -E "^(ERROR|Reset|STATUS|SCRUB_STATUS|PASS|FAIL)|assertion .* failed" $(FOUR_STATE_LOG) | head -n 30; \
+	  if [ $$status -ne 0 ] || grep -q "assertion .* failed" $(FOUR_STATE_LOG); then \
+	    echo "FAIL four-state (exit $$status, see $(FOUR_STATE_LOG))"; exit 1; \
+	  fi; \
+	  grep -q "^PASS tb_four_state" $(FOUR_STATE_LOG) \
+	    || { echo "FAIL four-state (the run did not reach its end, see $(FOUR_STATE_LOG))"; exit 1; }
+
 # Build and run one test on a mutated copy of the design. A top-level test builds the harness,
 # and unit-counter or unit-policer builds only that unit testbench at the chip's size.
 MUTANT_UNIT := $(patsubst unit-%,%,$(filter unit-counter unit-policer,$(TEST)))
@@ -384,4 +404,4 @@ fill:
 	[ $$fail -eq 0 ]
 
 clean:
-	rm -rf $(BUILD) $(SIM_BUILD) $(GATE_BUILD)
+	rm -rf $(BUILD) $(SIM_BUILD) $(GATE_BUILD) $(FOUR_STATE_BUILD)
