@@ -1680,6 +1680,17 @@ high. All logic is reset by the synchronized reset. While the block is in reset
 ``key_ready_o``, ``result_valid_o``, ``irq_o``, ``apb_pready_o`` and
 ``apb_pslverr_o`` are low and ``apb_prdata_o`` is 0.
 
+These outputs are known in every cycle from the assertion of ``rst_ni`` on, even
+when every flop and RAM bit of the block starts unknown. So are ``apb_prdata_o``
+in the access phase of a read and ``result_o`` while ``result_valid_o`` is high.
+You may leave ``key_i`` unknown while ``key_valid_i`` is low, and
+``apb_paddr_i``, ``apb_pwdata_i`` and ``apb_pstrb_i`` unknown while
+``apb_psel_i`` is low. Inside the block every request that a unit acts on is
+known in the fields that the unit reads for it, so no unknown value is written
+to a table, counter or policer or reaches a result or a completion. A
+four-state simulation of the RTL checks both from reset into traffic (see the
+top-level test plan, section "Four-state run").
+
 ``apb_pready_o`` stays low while ``rst_ni`` is low and until the internal reset
 is released, so no APB transfer completes against logic in reset. It goes high
 on the second rising edge of ``clk_i`` that samples ``rst_ni`` high. An access

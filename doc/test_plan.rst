@@ -15,7 +15,8 @@ From ``dv/`` you run the whole suite with ``make test``. It builds the
 top-level testbench twice, once with Verilator and once with the second
 simulator's Verilator-compatible front end, and then runs the reference model's
 self-test, the counter and policer units' own testbenches at every size in
-`Unit testbenches`_, every test below on its own seed on Verilator, and the tests
+`Unit testbenches`_, the `Four-state run`_ of the RTL, every test below on its
+own seed on Verilator, and the tests
 of ``SIM_CI_TESTS`` in ``dv/Makefile`` on the second simulator. These are the
 reset tests (``t_reset``, ``t_place_reset``, ``t_ecc_init_random``,
 ``t_ecc_reset_traffic``, ``t_counters`` and ``t_policer``) and a set of the
@@ -1031,6 +1032,52 @@ another one in use.
      - 204
      - ``NumMeters=128``
      - The policer of the ``fa_lookup_back`` layout, one macro row in each RAM. All 128 meters, each reached through four of its eight policer indexes, and the same directed and random parts with policer 131 sharing the meter of policer 3.
+
+Four-state run
+--------------
+
+The C++ harness runs in two states on both simulators, so ``make test`` also
+runs the SystemVerilog testbench ``dv/fourstate/tb_four_state.sv`` on the RTL in
+four states on the second simulator (target ``four-state``, log in
+``build/fourstate``). Every flop and RAM bit starts unknown, and ``key_i`` and
+the APB address, write data and strobes are driven unknown whenever they are
+not in use. Every assertion of the RTL runs, the ``FA_ASSERT_KNOWN`` checks and
+the known-value checks of each unit's requests among them. The target fails on
+a failed assertion, on an exit status other than 0, on a missing simulator and
+when the log has no closing ``PASS`` line. The run takes about 12,000 cycles and
+6 to 13 s on one thread. The testbench does the following, and every expected value is worked out
+from the specification:
+
+* It asserts ``rst_ni`` for four cycles and fails when ``key_ready_o``,
+  ``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o`` or ``irq_o`` is
+  unknown in any cycle from then on, when an output is not low or 0 in reset,
+  when ``apb_prdata_o`` is unknown in the access phase of a read, or when
+  ``result_o`` is unknown while ``result_valid_o`` is high.
+* It reads ID, waits for STATUS.INIT_BUSY to clear and checks
+  IRQ_STATUS.INIT_DONE.
+* It runs every opcode from 0x00 to 0x18 and the unknown opcode 0x3F, and
+  checks the opcode, tag and status of each completion. The reads return the
+  action written, the full buckets of a new policer (Tc = CBS·2\ :sup:`24`, Tp =
+  PBS·2\ :sup:`24`), and the words written by raw writes to a slot, TCAM entry,
+  range checker, directory entry, link word and counter pair that no rule uses.
+* Partition 0 gathers IPv4 destination address bits 15:0 and partition 1 IPv6
+  source address bits 15:0. One rule of each profile with exact addresses is
+  inserted, and hits and misses of both profiles give the rule's action or the
+  profile's default, with the hit flag and rule number. Four 64-byte frames on a
+  policer with 100 committed and 200 peak bytes and the lowest rates are colored
+  green, yellow, yellow and red.
+* READ_CLEAR_CNT returns 4 packets and 256 bytes for the IPv4 rule, and READ_CNT
+  then returns 0. The pair written by RAW_CNT_WRITE is read and cleared with its
+  saturation flag and reads back as 0.
+* After MODIFY_ACTION of the IPv6 rule and DELETE of the IPv4 rule, the keys
+  behind them take the new action and the IPv4 default.
+* With CTRL.SCRUB_EN set and a key in flight, one scrub pass ends, and then
+  ECC_STATUS, UNC_COUNT, COR_COUNT, HARD_COUNT, FIX_DROPS and TCAM_OCC read 0,
+  the IPv6 rule holds two slots of partition 1 and no other bank holds a slot,
+  and CMD_COUNT equals the completions taken.
+
+Keys are written through the fields of ``fa_key_t`` and the profile values of
+``fa_pkg``, so the testbench follows a change of the key layout.
 
 Figures measured
 ----------------

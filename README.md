@@ -160,6 +160,7 @@ says otherwise.
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. The whole table ran in one `make mutants` on this release's RTL, five rows at a time beside the proofs, in 360 s in the CI run below | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
+| Four-state run of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | all control outputs known in every one of 11,879 cycles from the assertion of `rst_ni`, with 35 commands and 10 results as the specification gives them and no assertion failed, in 6 to 13 s on one thread | `make test` (four-state) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units | `make equiv-UNIT` |
@@ -172,7 +173,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, the four-state run of the RTL, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
@@ -425,17 +426,17 @@ Tests and specification:
   that has both a predecessor and a successor in its rule's list, and a search
   step that uses up a candidate whose alternate bucket offers none while other
   candidates remain at its level.
-- The second simulator runs the C++ harness through its Verilator-compatible
-  front end in two states, as Verilator does, so the `FA_ASSERT_KNOWN` checks
-  can never fire in `make test` or `make sim`. Only the netlist reset of `make
-  gate` and the simulator runs of the formal testbenches run in four states.
-  A four-state run of the netlist reset testbench on the RTL (outside every
-  make target) passes its output checks but fails three assertions of
-  `fa_rule_image` (`PortKindsExclusive`, `SlotValueInsideMasks`,
-  `EntryValueInsideMasks`), which read its unreset request data while it is
-  idle, and `ReqKnown` of the counter and the policer in every cycle of their
-  initialization walks, whose requests carry unknown bits. Which request
-  fields are unknown, and whether any of them is used, has not been examined.
-  This run is not part of any make target or of CI.
+- The C++ harness runs in two states on both simulators, the second through
+  its Verilator-compatible front end, so the `FA_ASSERT_KNOWN` checks and the
+  known-value checks of the units' requests cannot fire in the top-level tests,
+  the unit testbenches or `make sim`. In `make test` only the four-state run
+  (`four-state`, `dv/fourstate/tb_four_state.sv`) runs the RTL in four states,
+  from reset into directed traffic of both key profiles, every command opcode,
+  a read-and-clear and a scrub pass. Beyond `make test`, the netlist reset of
+  `make gate` (not in CI) and the simulator runs of the formal testbenches also
+  run in four states. Relocation, TCAM placement, range checkers in use, errors and their
+  repair, the directory and link walk, result backpressure and resets in
+  mid-traffic still run in two states only, so an unknown value that only they
+  reach would not be seen.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
