@@ -599,7 +599,10 @@ a read meeting a write of its word never uses the RAM data, that a clear
 writes a zero word, that every word written back re-encoded is a codeword, and
 that no operation records an error that an operation ahead has already
 recorded. These checks compare against a shadow copy of every pair written,
-kept in simulation only. The cover points count forwarding from each stage, a
+kept in simulation only. The shadow entries of the pair in C4 are held in
+registers loaded a cycle ahead, because an array read by a variable index inside
+a property made Verilator copy the whole 8,192-entry array in every cycle, which
+took 62% of the instructions of ``t_smoke``. The cover points count forwarding from each stage, a
 carry in flight, a saturation in flight, a corrected and an uncorrectable
 event, forwarding from a raw write with an error, a forwarded operation that
 drops a stale word's outcome, and a scrub that repairs a pair.

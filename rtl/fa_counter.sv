@@ -621,8 +621,10 @@ module fa_counter
   fa_cnt_word_t                  shadow_word_q  [NumPairs];
   logic           [NumPairs-1:0] shadow_known_q;
   logic           [PairIdxW-1:0] c4_pair;
-  fa_cnt_pair_t                  shadow;
-  fa_ecc_status_e                shadow_status;
+  logic           [PairIdxW-1:0] c3_pair;
+  fa_cnt_pair_t                  c4_shadow_q;
+  fa_ecc_status_e                c4_shadow_status_q;
+  fa_cnt_word_t                  c4_shadow_word_q;
   logic                          c4_checked;
   logic                          c4_read;
   logic                          c4_hit;
@@ -648,9 +650,23 @@ module fa_counter
     end
   end
 
+  // Load what the arrays will hold for the pair that enters C4, with the write of C4 itself
+  // forwarded, so that the properties read registers. An array read by a variable index in a
+  // property made the simulator copy the whole sampled array in every cycle.
+  always_ff @(posedge clk_i) begin
+    if (c4_valid_q && c4_pair == c3_pair) begin
+      c4_shadow_q        <= c4_stored;
+      c4_shadow_status_q <= left_status(c4_op_q, c4_status_q);
+      c4_shadow_word_q   <= c4_word;
+    end else begin
+      c4_shadow_q        <= shadow_q[c3_pair];
+      c4_shadow_status_q <= shadow_status_q[c3_pair];
+      c4_shadow_word_q   <= shadow_word_q[c3_pair];
+    end
+  end
+
+  assign c3_pair = c3_rule_q[PairIdxW-1:0];
   assign c4_pair = c4_rule_q[PairIdxW-1:0];
-  assign shadow = shadow_q[c4_pair];
-  assign shadow_status = shadow_status_q[c4_pair];
   assign c4_checked = c4_valid_q && shadow_known_q[c4_pair];
   assign c4_read = c4_checked && (c4_op_q inside {CNT_READ, CNT_READ_CLEAR, CNT_RAW_READ});
   assign c4_hit = c4_checked && c4_op_q == CNT_HIT;
@@ -658,19 +674,18 @@ module fa_counter
 
   // A read returns the stored pair, with the error flag also set for an uncorrectable word that it
   // records
-  assign read_matches = c4_seen_q.packets == shadow.packets && c4_seen_q.bytes == shadow.bytes &&
-      c4_seen_q.sat_packets == shadow.sat_packets && c4_seen_q.sat_bytes == shadow.sat_bytes &&
-      c4_seen_q.error == (shadow.error || (records(
-      c4_op_q
-  ) && shadow_status == ECC_UNCORRECTABLE));
+  assign read_matches = c4_seen_q.packets == c4_shadow_q.packets &&
+      c4_seen_q.bytes == c4_shadow_q.bytes && c4_seen_q.sat_packets == c4_shadow_q.sat_packets &&
+      c4_seen_q.sat_bytes == c4_shadow_q.sat_bytes && c4_seen_q.error == (c4_shadow_q.error ||
+      (records(c4_op_q) && c4_shadow_status_q == ECC_UNCORRECTABLE));
 
   // A hit adds one packet below the top and keeps both flags once set
   assign hit_packets_ok = c4_seen_q.packets ==
-      ((shadow.packets == '1) ? '1 : shadow.packets + 1'b1);
-  assign hit_flags_ok = (c4_seen_q.sat_packets || !shadow.sat_packets) &&
-      (c4_seen_q.sat_bytes || !shadow.sat_bytes) &&
-      (c4_seen_q.packets == '1 || !c4_seen_q.sat_packets || shadow.sat_packets) &&
-      (c4_seen_q.bytes == '1 || !c4_seen_q.sat_bytes || shadow.sat_bytes);
+      ((c4_shadow_q.packets == '1) ? '1 : c4_shadow_q.packets + 1'b1);
+  assign hit_flags_ok = (c4_seen_q.sat_packets || !c4_shadow_q.sat_packets) &&
+      (c4_seen_q.sat_bytes || !c4_shadow_q.sat_bytes) &&
+      (c4_seen_q.packets == '1 || !c4_seen_q.sat_packets || c4_shadow_q.sat_packets) &&
+      (c4_seen_q.bytes == '1 || !c4_seen_q.sat_bytes || c4_shadow_q.sat_bytes);
 
   // Every word written back re-encoded is a codeword
   assign word_encoded = c4_word.packet_ecc == ecc_check_cnt_packets(
@@ -682,11 +697,11 @@ module fa_counter
 
   `FA_ASSERT(ReadSeesLastWrite, c4_read |-> read_matches, clk_i, rst_ni)
   `FA_ASSERT(RawReadSeesStoredBits,
-             c4_read && c4_op_q == CNT_RAW_READ |-> raw_o == shadow_word_q[c4_pair], clk_i, rst_ni)
-  `FA_ASSERT(ErrorRecordedOnce, c4_checked && uses_old(c4_op_q) |-> c4_status_q == shadow_status,
-             clk_i, rst_ni)
+             c4_read && c4_op_q == CNT_RAW_READ |-> raw_o == c4_shadow_word_q, clk_i, rst_ni)
+  `FA_ASSERT(ErrorRecordedOnce,
+             c4_checked && uses_old(c4_op_q) |-> c4_status_q == c4_shadow_status_q, clk_i, rst_ni)
   `FA_ASSERT(HitAddsOnePacket, c4_hit |-> hit_packets_ok, clk_i, rst_ni)
-  `FA_ASSERT(HitNeverLowersBytes, c4_hit |-> c4_seen_q.bytes >= shadow.bytes, clk_i, rst_ni)
+  `FA_ASSERT(HitNeverLowersBytes, c4_hit |-> c4_seen_q.bytes >= c4_shadow_q.bytes, clk_i, rst_ni)
   `FA_ASSERT(SaturationAtTopAndSticky, c4_hit |-> hit_flags_ok, clk_i, rst_ni)
   `FA_ASSERT(WriteBackEncoded, c4_valid_q && !c4_keeps_q |-> word_encoded, clk_i, rst_ni)
   `FA_ASSERT(OnlyRawOpsKeepBits, c4_keeps_q |-> c4_op_q == CNT_RAW_READ || c4_op_q == CNT_WRITE,
