@@ -31,19 +31,19 @@ Completion entry_failed(Completion completion, unsigned rule) {
 // Directory entry and link word formats
 
 uint64_t DirEntry::pack() const {
-  return uint64_t(copies & 0x7F) << 32 | uint64_t(len_range & 0x1F) << 27 |
-         uint64_t(dport_range & 0x1F) << 22 | uint64_t(sport_range & 0x1F) << 17 | uint64_t(head & 0x3FFF) << 3 |
-         uint64_t(profile & 3) << 1 | uint64_t{used};
+  return uint64_t(copies & 0x7F) << kDirCopiesLsb | uint64_t(len_range & 0x1F) << kDirLenRangeLsb |
+         uint64_t(dport_range & 0x1F) << kDirDportRangeLsb | uint64_t(sport_range & 0x1F) << kDirSportRangeLsb |
+         uint64_t(head & 0x3FFF) << kDirHeadLsb | uint64_t(profile & 3) << kDirProfileLsb | uint64_t{used};
 }
 
 DirEntry DirEntry::unpack(uint64_t bits) {
   DirEntry entry;
-  entry.copies = (bits >> 32) & 0x7F;
-  entry.len_range = (bits >> 27) & 0x1F;
-  entry.dport_range = (bits >> 22) & 0x1F;
-  entry.sport_range = (bits >> 17) & 0x1F;
-  entry.head = (bits >> 3) & 0x3FFF;
-  entry.profile = (bits >> 1) & 3;
+  entry.copies = (bits >> kDirCopiesLsb) & 0x7F;
+  entry.len_range = (bits >> kDirLenRangeLsb) & 0x1F;
+  entry.dport_range = (bits >> kDirDportRangeLsb) & 0x1F;
+  entry.sport_range = (bits >> kDirSportRangeLsb) & 0x1F;
+  entry.head = (bits >> kDirHeadLsb) & 0x3FFF;
+  entry.profile = (bits >> kDirProfileLsb) & 3;
   entry.used = bits & 1;
   return entry;
 }

@@ -657,6 +657,15 @@ struct CopyAddr {
   bool operator!=(const CopyAddr& other) const { return !(*this == other); }
 };
 
+// Field positions of fa_dir_entry_t. A range field is {valid, checker[3:0]}.
+constexpr unsigned kDirProfileLsb = 1;
+constexpr unsigned kDirHeadLsb = 3;
+constexpr unsigned kDirSportRangeLsb = 17;
+constexpr unsigned kDirDportRangeLsb = 22;
+constexpr unsigned kDirLenRangeLsb = 27;
+constexpr unsigned kDirCopiesLsb = 32;
+constexpr unsigned kDirRangeValid = 4;
+
 // Rule directory entry, fa_dir_entry_t, stored as {check[6:0], entry[38:0]}
 struct DirEntry {
   unsigned copies = 0;

@@ -36,6 +36,7 @@ using place::traceText;
 constexpr unsigned kEntryBit = fa::kDirEntryW;
 constexpr unsigned kStateHigh = 297;
 constexpr unsigned kSlotUpsetBit = 31;
+constexpr unsigned kFourCopiesBit = fa::kDirCopiesLsb + 2;
 constexpr uint32_t kFourDst = 0xc0a81230;
 constexpr uint32_t kSweepDst = 0xc0a85500;
 constexpr uint64_t kWaitLimit = 200000;
@@ -403,7 +404,7 @@ void sweepInsertEnd(Env& env, unsigned targetWalk, unsigned bits) {
     }
     std::vector<Location> targets = locateEntryUpset(env, backdoor, rule.number, kEntryBit);
     const Location& target = targets[0];
-    Location fourth = locateEntryBit(env, backdoor, rule.number, 33);
+    Location fourth = locateEntryBit(env, backdoor, rule.number, kFourCopiesBit);
     keys.add(place::hitsOf(env, rule, 8));
 
     // Outcomes of the model
@@ -586,8 +587,8 @@ void partitionCleanup(Env& env, unsigned bits) {
   // Locate the entry bit and the copy count bits
   std::vector<Location> targets = locateEntryUpset(env, backdoor, four.rule.number, kEntryBit);
   const Location& target = targets[0];
-  std::vector<Location> three = {locateEntryBit(env, backdoor, four.rule.number, 31),
-                                 locateEntryBit(env, backdoor, four.rule.number, 32)};
+  std::vector<Location> three = {locateEntryBit(env, backdoor, four.rule.number, fa::kDirCopiesLsb),
+                                 locateEntryBit(env, backdoor, four.rule.number, fa::kDirCopiesLsb + 1)};
 
   // Insert, and upset the entry once it counts the third copy, which is the last written before
   // the clean-up walk
@@ -657,7 +658,7 @@ void checkCleanup(Env& env, unsigned bits) {
       place::locateSlotUpset(env, banks, second, kSlotUpsetBit, upsetBits);
   std::vector<Location> targets = locateEntryUpset(env, backdoor, four.rule.number, kEntryBit);
   const Location& target = targets[0];
-  Location fourth = locateEntryBit(env, backdoor, four.rule.number, 33);
+  Location fourth = locateEntryBit(env, backdoor, four.rule.number, kFourCopiesBit);
 
   // Insert, upset the second copy when it is written, then the entry as soon as the first check
   // has read it
@@ -796,8 +797,8 @@ TB_TEST(t_dir_upset_rollback_corrected, 947) { rollbackCleanup(env, 1); }
 // each, and the retry puts the range on a checker, which leaves one combination
 constexpr uint16_t kRetryPortLow = 0x0200;
 constexpr uint16_t kRetryPortHigh = 0x13ff;
-constexpr unsigned kSportValidBit = 20;
-constexpr unsigned kCopiesLowBit = 31;
+constexpr unsigned kSportValidBit = fa::kDirSportRangeLsb + fa::kDirRangeValid;
+constexpr unsigned kCopiesLowBit = fa::kDirCopiesLsb;
 
 // Cycles after the push at which the entry was read and the retry's write was seen
 struct RetryTimes {
@@ -1039,7 +1040,7 @@ void retrySweep(Env& env, unsigned bits) {
       if (flip.fromWrite) delay = window > flip.delay + 1 ? window - flip.delay - 1 : 0;
       watch.delay(delay);
 
-      // Name the landing from what the entry shows, then invert bit 38
+      // Name the landing from what the entry shows, then upset the entry
       unsigned seen = monitor.reads();
       bool written = backdoor.read(sportValid);
       bool linked = backdoor.read(copiesLow);

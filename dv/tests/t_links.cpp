@@ -1118,7 +1118,7 @@ void insertEntryUpset(Env& env, unsigned bits) {
       plain.checkers.size() != 1 || plain.where != fa::InsertWhere::kPartition) {
     env.abort("scenario: rule %u should take four bank copies and one checker without moves", rule.number);
   }
-  const unsigned bit = 38;
+  const unsigned bit = fa::kDirEntryW;
   fa::Model upset = env.reference.current();
   upset.arm_directory_upset(1, bit);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
@@ -1128,8 +1128,8 @@ void insertEntryUpset(Env& env, unsigned bits) {
   }
 
   // Watch the low bit of the entry's copy count, which the first copy sets. The upset lands on
-  // check bits from bit 38 on.
-  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, 31);
+  // the check bits.
+  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, fa::kDirCopiesLsb);
   std::vector<place::DirBackdoor::Location> targets = upset::locateEntryUpset(env, backdoor, rule.number, bit, bits);
 
   // Insert, and upset the entry as soon as it counts the first copy
@@ -1245,7 +1245,7 @@ void moveOwnEntryUpset(Env& env, unsigned bits) {
     env.abort("scenario: the third copy of rule %u should move the second", rule.number);
   }
   fa::Move moved = plain.moves[0];
-  const unsigned bit = 38;
+  const unsigned bit = fa::kDirEntryW;
   fa::Model upset = env.reference.current();
   upset.arm_directory_upset(2, bit);
   fa::Completion planned = upset.execute(fa::cmd_insert(rule));
@@ -1255,7 +1255,7 @@ void moveOwnEntryUpset(Env& env, unsigned bits) {
   }
 
   // Watch bit 1 of the copy count, which the second copy sets
-  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, 32);
+  place::DirBackdoor::Location counted = locateEntryBit(env, backdoor, rule.number, fa::kDirCopiesLsb + 1);
   std::vector<place::DirBackdoor::Location> targets = upset::locateEntryUpset(env, backdoor, rule.number, bit, bits);
 
   // Insert at full key rate, and upset the entry as soon as it counts the second copy

@@ -24,7 +24,7 @@ constexpr unsigned kRuns = kSpreadRuns + kNearRuns;
 constexpr unsigned kPrevBit = 3;
 constexpr unsigned kPrevValid = 13;
 constexpr unsigned kNextBit = 17;
-constexpr unsigned kCopiesBit = 37;
+constexpr unsigned kCopiesBit = fa::kDirCopiesLsb + 6;
 constexpr unsigned kBankBit = 10;
 
 // Word of the resident's list that is upset
@@ -213,7 +213,7 @@ void sweepMove(Env& env, Target target, unsigned bits) {
       case Target::kHeadEntry:
         region.flips = upset::locateEntryUpset(env, links, region.resident.number, kCopiesBit, bits);
         region.target = {region.flips[0], true, region.resident.number, kCopiesBit};
-        region.witness = entryWatch(env, links, region.resident.number, 2 + kBankBit);
+        region.witness = entryWatch(env, links, region.resident.number, fa::kDirHeadLsb + kBankBit);
         region.moved = region.witness;
         break;
     }

@@ -25,8 +25,8 @@ fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule);
 // Plan a rule that must take four bank copies without moves, and abort when it would not
 fa::InsertTrace planFourCopies(Env& env, const fa::Rule& rule);
 
-// Macro bit of one stored bit of a slot's link word (0 to 34) or of a directory word (0 to 44,
-// check bits from 38), found as for slots by raw-mode writes. The link word is left 0 and the
+// Macro bit of one stored bit of a slot's link word (0 to 34) or of a directory word (0 to 45,
+// check bits from 39), found as for slots by raw-mode writes. The link word is left 0 and the
 // directory word as the model holds it.
 Location locateLinkBit(Env& env, place::DirBackdoor& backdoor, unsigned address, unsigned bit);
 Location locateEntryBit(Env& env, place::DirBackdoor& backdoor, unsigned rule, unsigned entryBit);
