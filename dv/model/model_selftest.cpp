@@ -426,15 +426,15 @@ void test_raw_commands() {
   key.frame_len = 1518;
   check(build_lookup_key(key, model.ranges()).common.get(74 + 15, 1) == 1, "frame length 1518 hits checker 15");
 
-  run(model, cmd_raw_dir_write(4000, 0x3FFFFFFFFFull));
+  run(model, cmd_raw_dir_write(4000, 0x7FFFFFFFFFull));
   read = run(model, cmd_raw_dir_read(4000));
-  check(read.data[0] == 0xFFFFFFFF && read.data[1] == 0x3F &&
-            read.data[2] == (dir_word(0x3FFFFFFFFFull) >> kDirEntryW) && !read.uncorrectable && !read.corrected,
-        "38-bit directory entry round trip with computed check bits");
+  check(read.data[0] == 0xFFFFFFFF && read.data[1] == 0x7F &&
+            read.data[2] == (dir_word(0x7FFFFFFFFFull) >> kDirEntryW) && !read.uncorrectable && !read.corrected,
+        "39-bit directory entry round trip with computed check bits");
   Completion forged = run(model, cmd_delete(4000));
   check(forged.status == kEcc && forged.data[0] == (kErrMismatch << 16 | 0x1FFF),
         "delete through a head in TCAM entry 0x1FFF is a mismatch");
-  check(run(model, cmd_raw_dir_read(4000)).data[1] == 0x3F, "the failed delete leaves the entry");
+  check(run(model, cmd_raw_dir_read(4000)).data[1] == 0x7F, "the failed delete leaves the entry");
   DirEntry forged_entry;
   forged_entry.used = true;
   forged_entry.sport_range = forged_entry.dport_range = forged_entry.len_range = 0x1F;
@@ -1544,12 +1544,12 @@ void test_directory_upset() {
   check(run(plain, cmd_insert(four)).status == kDone && plain.copies_of(20).size() == 4, "rule 20 in four copies");
   std::vector<CopyAddr> planned = plain.copies_of(20);
 
-  model.arm_directory_upset(1, 38);
+  model.arm_directory_upset(1, kDirEntryW);
   Completion completion = run(model, cmd_insert(four));
   check(completion.status == kEcc && completion.data[0] == (kErrDirectory << 16 | 20),
         "PARITY, kind DIRECTORY, the rule number");
   uint64_t word = model.directory(20);
-  DirEntry entry = DirEntry::unpack(word ^ uint64_t{3} << 38);
+  DirEntry entry = DirEntry::unpack(word ^ uint64_t{3} << kDirEntryW);
   check(!(dir_status(word) != kEccUncorrectable) && entry.used && entry.copies == 1 && entry.head == planned[0].encode(),
         "the entry keeps the upset and names the first copy");
   auto state = [&](unsigned copy) { return Slot::unpack(model.slot_at(planned[copy].addr)).state; };
@@ -1596,9 +1596,9 @@ void test_walk_upsets() {
   for (unsigned walk = 0; walk < 2; ++walk) {
     for (bool remove : {true, false}) {
       Model model = plain;
-      model.arm_walk_upset(walk, 38);
+      model.arm_walk_upset(walk, kDirEntryW);
       Completion completion = run(model, remove ? cmd_delete(20) : cmd_modify_action(20, 7));
-      bool same = model.directory(20) == (installed ^ uint64_t{3} << 38) && checker_count(model) == 1;
+      bool same = model.directory(20) == (installed ^ uint64_t{3} << kDirEntryW) && checker_count(model) == 1;
       for (const CopyAddr& copy : placed) same = same && model.slot_at(copy.addr) == plain.slot_at(copy.addr);
       check(completion.status == kEcc && completion.data[0] == directory_error && same &&
                 model.last_walks() == walk + 1 && model.installed_rules().count(20) == 1,
@@ -1611,9 +1611,9 @@ void test_walk_upsets() {
   // counter pair
   for (unsigned walk = 0; walk < 2; ++walk) {
     Model model = fresh();
-    model.arm_walk_upset(walk, 38);
+    model.arm_walk_upset(walk, kDirEntryW);
     Completion completion = run(model, cmd_insert(four));
-    DirEntry entry = DirEntry::unpack(model.directory(20) ^ uint64_t{3} << 38);
+    DirEntry entry = DirEntry::unpack(model.directory(20) ^ uint64_t{3} << kDirEntryW);
     const CounterPair& pair = model.counter(20);
     check(completion.status == kEcc && completion.data[0] == directory_error &&
               !(dir_status(model.directory(20)) != kEccUncorrectable) && entry.used && entry.copies == 4 && entry.len_range == 0x10 &&
@@ -1632,17 +1632,17 @@ void test_walk_upsets() {
   check(run(spilled, cmd_insert(four)).status == kDone && spilled.last_insert().where == InsertWhere::kTcam &&
             spilled.last_walks() == 3,
         "fourth copy blocked: clean-up walk, then the TCAM and two more walks");
-  blocked.arm_walk_upset(0, 38);
+  blocked.arm_walk_upset(0, kDirEntryW);
   Completion completion = run(blocked, cmd_insert(four));
   check(completion.status == kEcc && completion.data[0] == directory_error && blocked.tcam_occupancy() == 0 &&
             blocked.copies_of(20).size() == 3 && checker_count(blocked) == 1 &&
-            DirEntry::unpack(blocked.directory(20) ^ uint64_t{3} << 38).copies == 3,
+            DirEntry::unpack(blocked.directory(20) ^ uint64_t{3} << kDirEntryW).copies == 3,
         "clean-up of the partition stopped: three pending copies, no TCAM entry");
 
   // A clean-up after a failed first check does not start
   Model checked = fresh();
   checked.arm_insert_upset(1, 5);
-  checked.arm_walk_upset(1, 38);
+  checked.arm_walk_upset(1, kDirEntryW);
   completion = run(checked, cmd_insert(four));
   check(completion.status == kEcc && completion.data[0] == directory_error &&
             states(checked, placed) == std::vector<unsigned>(4, kPending) && !(slot_status(checked.slot_at(placed[1].addr)) != kEccUncorrectable) &&
@@ -1652,7 +1652,7 @@ void test_walk_upsets() {
   // A roll-back that does not start leaves the copies ahead of the failing one valid
   Model rolled = fresh();
   rolled.arm_insert_upset(0, 31, true);
-  rolled.arm_walk_upset(2, 38);
+  rolled.arm_walk_upset(2, kDirEntryW);
   completion = run(rolled, cmd_insert(four));
   check(completion.status == kEcc && completion.data[0] == directory_error &&
             states(rolled, placed) == std::vector<unsigned>({kPending, kValid, kValid, kValid}) &&
@@ -1687,7 +1687,7 @@ void test_retry_upset() {
 
   // Before the write: the same tables as without the upset
   Model before = blocked;
-  before.arm_retry_upset(false, 38);
+  before.arm_retry_upset(false, kDirEntryW);
   Completion completion = run(before, cmd_insert(rule));
   check(completion.status == kDone && before.directory(40) == plain.directory(40) &&
             before.copies_of(40) == plain.copies_of(40) && before.installed_rules().count(40) == 1,
@@ -1695,9 +1695,9 @@ void test_retry_upset() {
 
   // After the write: the retry's copy stays pending off the list, and its checker stays counted
   Model after = blocked;
-  after.arm_retry_upset(true, 38);
+  after.arm_retry_upset(true, kDirEntryW);
   completion = run(after, cmd_insert(rule));
-  DirEntry entry = DirEntry::unpack(after.directory(40) ^ uint64_t{3} << 38);
+  DirEntry entry = DirEntry::unpack(after.directory(40) ^ uint64_t{3} << kDirEntryW);
   unsigned first = plain.copies_of(40).front().addr;
   check(completion.status == kEcc && completion.data[0] == directory_error && !(dir_status(after.directory(40)) != kEccUncorrectable) &&
             entry.used && entry.copies == 0 && entry.sport_range == 0x10 &&
@@ -1752,14 +1752,14 @@ void test_directory_upset_at_move() {
         "without an upset the third copy moves the second");
   Move moved = plain.last_insert().moves[0];
 
-  model.arm_directory_upset(2, 38);
+  model.arm_directory_upset(2, kDirEntryW);
   Completion completion = run(model, cmd_insert(four));
   check(completion.status == kEcc && completion.data[0] == (kErrDirectory << 16 | 20),
         "PARITY, kind DIRECTORY, the rule number");
   check(model.last_insert().moves.size() == 1 && model.last_insert().moves[0].to == moved.to,
         "the move is made");
   uint64_t word = model.directory(20);
-  DirEntry entry = DirEntry::unpack(word ^ uint64_t{3} << 38);
+  DirEntry entry = DirEntry::unpack(word ^ uint64_t{3} << kDirEntryW);
   check(!(dir_status(word) != kEccUncorrectable) && entry.used && entry.copies == 2 && entry.head == moved.from,
         "the entry keeps the upset and still names the old place");
   auto state = [&](unsigned address) { return Slot::unpack(model.slot_at(address)).state; };
@@ -2736,7 +2736,7 @@ void test_raw_modes() {
   // Directory and links
   run(model, cmd_raw_dir_write(30, 0x2512345678ull, true, 0x55));
   read = run(model, cmd_raw_dir_read(30));
-  unsigned planted_status = dir_status(0x2512345678ull | uint64_t{0x55} << 38);
+  unsigned planted_status = dir_status(0x2512345678ull | uint64_t{0x55} << kDirEntryW);
   check(read.data[0] == 0x12345678 && read.data[1] == 0x25 && read.data[2] == 0x55 && planted_status != kEccClean &&
             read.uncorrectable == (planted_status == kEccUncorrectable) &&
             read.corrected == (planted_status == kEccCorrected),
