@@ -591,7 +591,7 @@ if the word were clean.
      - IPv6 pairs (corrected)
    * - t_insert_dir_upset
      - 503
-     - The rule's directory entry is found in the directory macros by raw directory writes (``dv/tests/backdoor.sv`` binds a read and a flip function into that macro model as well). As soon as the entry counts the first copy of a four-copy insert, bit 38 is inverted. The insert completes with ECC, kind DIRECTORY, and leaves the entry with its upset and its checker named, the checker counted, the first copy on the list and the second copy pending. DELETE and INSERT of the rule are then refused. After raw writes clear the entry, the copies and the checker, the rule is inserted again.
+     - The rule's directory entry is found in the directory macros by raw directory writes (``dv/tests/backdoor.sv`` binds a read and a flip function into that macro model as well). As soon as the entry counts the first copy of a four-copy insert, bit 39 is inverted. The insert completes with ECC, kind DIRECTORY, and leaves the entry with its upset and its checker named, the checker counted, the first copy on the list and the second copy pending. DELETE and INSERT of the rule are then refused. After raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - Own entry failing during placement, pending copies left, checker kept
      - Errors met by the engine, ER-5
    * - t_insert_dir_corrected
@@ -616,7 +616,7 @@ if the word were clean.
      - Relocation (corrected)
    * - t_move_own_entry_upset
      - 512
-     - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 38 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with ECC, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
+     - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 39 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with ECC, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
      - ``OwnEntryLostAtMove``, own entry failing at a move, bucket left with the copy taken out
      - Errors met by the engine, ER-5
    * - t_move_own_entry_corrected
@@ -771,7 +771,7 @@ if the word were clean.
      - Completion bounds (other opcodes)
    * - t_dir_upset_delete_walks
      - 711
-     - Thirteen runs each insert a fresh rule of four copies under a TCAM rule that wins every key of them, and delete it with keys at full rate. A read monitor bound into the directory macro model (``dv/tests/backdoor.sv``) counts the reads of the rule's entry row. The command reads the entry once for itself and once at the start of each pass, so run 0, which has no upset, must show exactly three reads. The other runs invert bit 38 of the entry after 0 to 3 of these reads and a further 0 to 13 cycles (3,000 in the last run), and the reads seen before the upset name where it landed. The model then gives the outcome: before the command, at the check pass or at the write pass (ECC, kind DIRECTORY, nothing written and the entry failing), after the write pass has read the entry (DONE, the free entry written over the upset) or after the free (DONE, the free entry failing). The completion, the occupancy, the entry and every copy must equal that outcome. DELETE, MODIFY_ACTION and INSERT of every rule left with a failing entry are then refused with DIRECTORY. The test fails unless an upset lands between the command's read and the check pass, and another between the passes.
+     - Thirteen runs each insert a fresh rule of four copies under a TCAM rule that wins every key of them, and delete it with keys at full rate. A read monitor bound into the directory macro model (``dv/tests/backdoor.sv``) counts the reads of the rule's entry row. The command reads the entry once for itself and once at the start of each pass, so run 0, which has no upset, must show exactly three reads. The other runs invert bit 39 of the entry after 0 to 3 of these reads and a further 0 to 13 cycles (3,000 in the last run), and the reads seen before the upset name where it landed. The model then gives the outcome: before the command, at the check pass or at the write pass (ECC, kind DIRECTORY, nothing written and the entry failing), after the write pass has read the entry (DONE, the free entry written over the upset) or after the free (DONE, the free entry failing). The completion, the occupancy, the entry and every copy must equal that outcome. DELETE, MODIFY_ACTION and INSERT of every rule left with a failing entry are then refused with DIRECTORY. The test fails unless an upset lands between the command's read and the check pass, and another between the passes.
      - Check pass and write pass not started, upset written over by the free, upset in a free entry
      - Errors met by the engine (walk start), Delete and modify action
    * - t_dir_upset_delete_walks_corrected
@@ -791,7 +791,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_dir_upset_first_check
      - 713
-     - Nine runs each insert a fresh rule of four copies and a length checker under a TCAM rule that wins every key of them, with keys at full rate and the rule's counter pair preset to 5 packets and 500 bytes. As soon as the entry counts the fourth copy in the directory macro, the read monitor notes the reads so far, and the run inverts bit 38 after 0 to 21 more cycles (800 in the last run). The next two reads belong to the first check and to the walk that turns the copies valid, and run 0 must show exactly these two. An upset before the first check leaves four pending copies, the failing entry and the checker counted, with the counter pair as preset. One between the two walks leaves the same, with the counter pair cleared. One after both leaves the rule installed with the entry failing. The completion, the tables, the checkers and the counter pairs must equal the outcome, and delete, modify action and insert of each rule with a failing entry are refused with DIRECTORY. The test fails when no upset lands at the start of the first check.
+     - Nine runs each insert a fresh rule of four copies and a length checker under a TCAM rule that wins every key of them, with keys at full rate and the rule's counter pair preset to 5 packets and 500 bytes. As soon as the entry counts the fourth copy in the directory macro, the read monitor notes the reads so far, and the run inverts bit 39 after 0 to 21 more cycles (800 in the last run). The next two reads belong to the first check and to the walk that turns the copies valid, and run 0 must show exactly these two. An upset before the first check leaves four pending copies, the failing entry and the checker counted, with the counter pair as preset. One between the two walks leaves the same, with the counter pair cleared. One after both leaves the rule installed with the entry failing. The completion, the tables, the checkers and the counter pairs must equal the outcome, and delete, modify action and insert of each rule with a failing entry are refused with DIRECTORY. The test fails when no upset lands at the start of the first check.
      - First check not started, walk to valid not started, upset kept after the insert
      - Errors met by the engine (walk start), Completing an insert
    * - t_dir_upset_first_check_corrected
@@ -811,7 +811,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_dir_upset_partition_cleanup
      - 715
-     - Both buckets of the fourth copy of a four-copy rule with a length checker are blocked, so the partition fails and, without an upset, the TCAM takes the rule. With keys at full rate on the rule and a neighbour, bit 38 of the entry is inverted in the directory macro as soon as it counts the third copy, the last one written before the clean-up walk, and the read monitor must see the entry read again after that. The insert completes with ECC, kind DIRECTORY. The entry keeps its upset, the three copies stay pending with their link words, the checker stays counted and the TCAM is not used. DELETE, MODIFY_ACTION and INSERT of the rule are then refused with DIRECTORY and change nothing.
+     - Both buckets of the fourth copy of a four-copy rule with a length checker are blocked, so the partition fails and, without an upset, the TCAM takes the rule. With keys at full rate on the rule and a neighbour, bit 39 of the entry is inverted in the directory macro as soon as it counts the third copy, the last one written before the clean-up walk, and the read monitor must see the entry read again after that. The insert completes with ECC, kind DIRECTORY. The entry keeps its upset, the three copies stay pending with their link words, the checker stays counted and the TCAM is not used. DELETE, MODIFY_ACTION and INSERT of the rule are then refused with DIRECTORY and change nothing.
      - Clean-up of a failed partition not started, no TCAM spill
      - Errors met by the engine (walk start), Partitions and copies
    * - t_dir_upset_partition_cleanup_corrected
@@ -821,7 +821,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_dir_upset_check_cleanup
      - 716
-     - The second copy of a four-copy rule takes a two-bit upset in the bank macro as it is written, so the first check fails. As soon as the read monitor sees the first check read the entry, bit 38 of the entry is inverted, so the clean-up walk that follows does not start. The insert completes with ECC, kind DIRECTORY, not with the SLOT error of the check. The four copies stay pending, one with its failing parity, and the entry and the checker count stay. The follow-up commands are refused as in ``t_dir_upset_partition_cleanup``.
+     - The second copy of a four-copy rule takes a two-bit upset in the bank macro as it is written, so the first check fails. As soon as the read monitor sees the first check read the entry, bit 39 of the entry is inverted, so the clean-up walk that follows does not start. The insert completes with ECC, kind DIRECTORY, not with the SLOT error of the check. The four copies stay pending, one with its failing parity, and the entry and the checker count stay. The follow-up commands are refused as in ``t_dir_upset_partition_cleanup``.
      - Clean-up after a failed first check not started, DIRECTORY before SLOT
      - Completing an insert (walk after a failed check), Errors met by the engine
    * - t_dir_upset_check_cleanup_corrected
@@ -831,7 +831,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_dir_upset_rollback
      - 717
-     - A four-copy rule with a length checker and a preset counter pair is inserted with keys at full rate on it and a neighbour. As soon as the head turns valid, the oldest copy, the last in list order, takes a two-bit upset and bit 38 of the entry is inverted. The second check stops at the oldest copy and the roll-back does not start. The insert completes with ECC, kind DIRECTORY. The three copies ahead stay valid and keys hit them, the oldest stays pending with its upset, the rule stays installed with its failing entry and its checker counted, and the counter pair reads zero. DELETE, MODIFY_ACTION and INSERT are then refused with DIRECTORY while keys still hit the valid copies.
+     - A four-copy rule with a length checker and a preset counter pair is inserted with keys at full rate on it and a neighbour. As soon as the head turns valid, the oldest copy, the last in list order, takes a two-bit upset and bit 39 of the entry is inverted. The second check stops at the oldest copy and the roll-back does not start. The insert completes with ECC, kind DIRECTORY. The three copies ahead stay valid and keys hit them, the oldest stays pending with its upset, the rule stays installed with its failing entry and its checker counted, and the counter pair reads zero. DELETE, MODIFY_ACTION and INSERT are then refused with DIRECTORY while keys still hit the valid copies.
      - Roll-back not started, rule left installed
      - Completing an insert (roll-back), Errors met by the engine
    * - t_dir_upset_rollback_corrected
@@ -841,7 +841,7 @@ if the word were clean.
      - ECC outcomes (corrected)
    * - t_dir_upset_retry
      - 718
-     - Twenty-one runs each insert a fresh rule whose source range 0x0200 to 0x13FF gives four combinations, under a TCAM rule that wins every key of them, with keys at full rate. Slot 3 of the rule's bucket in bank 0 and the whole bucket in bank 1 hold slots that are neither free nor movable, so partition 0 fails at the fourth copy, the clean-up walk clears the other three, and the retry moves the source range to checker 0, writes the entry anew and places one copy. The read monitor counts the reads of the entry, and the retry's write shows in the macro as the valid bit of the entry's source range. Run 0, which has no upset, must show five reads before that write (the command, three links and the clean-up walk) and three after it. The other runs invert bit 38 of the entry 0 to 5 cycles after it counts three copies, 0 to 3 cycles after the clean-up walk has read it, 1 to 6 cycles before the retry's write as timed in the run before, or 0 to 8 cycles (3,000 in the last run) after that write shows. The reads seen, the valid bit and the low bit of the copy count name where the upset landed, and the model gives the outcome. Before the clean-up walk's read, the walk does not start (ECC, kind DIRECTORY, three pending copies). Between that read and the retry's write, the write goes over the upset and the insert completes with DONE as without it. After the write, the retry's link or a later walk finds the entry failing (ECC, kind DIRECTORY), and after the last read the upset stays in the installed rule's entry. The completion, the occupancy, the entry, both buckets and the checkers must equal the outcome. Rules left with a failing entry refuse DELETE, MODIFY_ACTION and INSERT with DIRECTORY. The TCAM rule is then deleted, so that keys reach the sweep rules, and the sweep rules whose entries pass their parity are deleted with DONE, which releases checker 0 down to the count of the stopped rules. Their counter pairs are read once the keys have stopped. The test prints where each upset landed and fails when none landed between the last read before the retry and the retry's write.
+     - Twenty-one runs each insert a fresh rule whose source range 0x0200 to 0x13FF gives four combinations, under a TCAM rule that wins every key of them, with keys at full rate. Slot 3 of the rule's bucket in bank 0 and the whole bucket in bank 1 hold slots that are neither free nor movable, so partition 0 fails at the fourth copy, the clean-up walk clears the other three, and the retry moves the source range to checker 0, writes the entry anew and places one copy. The read monitor counts the reads of the entry, and the retry's write shows in the macro as the valid bit of the entry's source range. Run 0, which has no upset, must show five reads before that write (the command, three links and the clean-up walk) and three after it. The other runs invert bit 39 of the entry 0 to 5 cycles after it counts three copies, 0 to 3 cycles after the clean-up walk has read it, 1 to 6 cycles before the retry's write as timed in the run before, or 0 to 8 cycles (3,000 in the last run) after that write shows. The reads seen, the valid bit and the low bit of the copy count name where the upset landed, and the model gives the outcome. Before the clean-up walk's read, the walk does not start (ECC, kind DIRECTORY, three pending copies). Between that read and the retry's write, the write goes over the upset and the insert completes with DONE as without it. After the write, the retry's link or a later walk finds the entry failing (ECC, kind DIRECTORY), and after the last read the upset stays in the installed rule's entry. The completion, the occupancy, the entry, both buckets and the checkers must equal the outcome. Rules left with a failing entry refuse DELETE, MODIFY_ACTION and INSERT with DIRECTORY. The TCAM rule is then deleted, so that keys reach the sweep rules, and the sweep rules whose entries pass their parity are deleted with DONE, which releases checker 0 down to the count of the stopped rules. Their counter pairs are read once the keys have stopped. The test prints where each upset landed and fails when none landed between the last read before the retry and the retry's write.
      - Upset written over by the retry's write, retry's link meets a failing entry
      - Partitions and copies (retry), Errors met by the engine (whole writes)
    * - t_dir_upset_retry_corrected
