@@ -12,7 +12,8 @@ checks made before a delete or modify action writes, and the depth-first
 relocation search. Row ER-9 was found later, when the walks over a copy list
 were checked against that review's rules. Rows DR-14 to DR-22 come from a
 review of the change that replaced parity with SECDED codes, scrubbing and
-repair.
+repair, and rows DR-23 to DR-25 from a review of the MAC-key profile against
+the built specification.
 
 The rows before DR-14 were written for the parity of the first release. Where
 they say parity, a parity error or bad parity, the block now has the
@@ -424,6 +425,35 @@ open says why, and the fault is also listed in the known issues of the README.
      - An operation whose data comes from forwarding ignores the outcome of the
        array word that it read.
      - t_ecc_counter_raw, unit-counter
+   * - DR-23
+     - A color-aware policer hit by a MAC rule takes its pre-color from the
+       DSCP map at the key's DSCP field, which a MAC key ignores. Two MAC keys
+       that differ only in that field get green and red, and a model that
+       ignores the field cannot follow.
+     - Serious
+     - An eight-entry PCP-to-color map, written by WRITE_DSCP_COLOR with ARG0
+       bit 16 set, indexed by the PCP of the built key and carried down the
+       pipeline as the DSCP is for IP keys. MAC keys never read the DSCP map.
+     - t_mac_pcp_color
+   * - DR-24
+     - With all four kind values in use, a key of the reserved profile 3 whose
+       lane matches a MAC slot or TCAM entry could win, read its action word
+       and record a corrected or uncorrectable event and a repair.
+     - Minor
+     - The kind rules give a profile-3 key no candidate in any slot or entry,
+       so it reads no action word. It takes the IPv4 fail-safe action with the
+       error flag and is counted in RSVD_COUNT with its own interrupt event.
+     - t_mac_reserved_kinds, t_mac_reserved_counts
+   * - DR-25
+     - Widening the profile field in place changes old encodings: WRITE_DEFAULT
+       ARG0 = 2 (the IPv4 fail-safe action) would read as the MAC default, and
+       an IPv6 insert with ARG0 bit 31 set would read as profile 2.
+     - Minor
+     - The second profile bit goes into a free bit of each word (INSERT ARG0
+       bit 30, WRITE_DEFAULT ARG0 bit 2, SETUP_PARTITION ARG0 bit 10, PART_CFG
+       bit 2).
+     - t_mac_defaults, t_mac_bad_arg, and the IPv4 and IPv6 tests unchanged
+       (t_default, t_fields, t_ipv6)
 
 The same review checked these cases and found them sound: a neighbour link or
 directory entry failing during a move (since tested by t_upset_move_prev_link,
@@ -445,3 +475,11 @@ counter scrub against an insert's clear, a read-and-clear, hits and saturation
 bucket write (t_ecc_ipv6_half), the check-bit counts against the macro widths,
 and a reset in mid-repair (one reset domain, and the init walker rewrites every
 table array, tested by t_ecc_reset_traffic).
+
+The review of the MAC-key profile checked these cases and found them sound: the
+slot and directory widths, the insert argument words, the key port width, the
+timing of the S1 overlay and the S4 compare, the latency of 21, one range
+checker shared by an IP source port range and a MAC EtherType range
+(t_mac_place_ranges), and relocation, TCAM spill, delete, modify action, ECC and
+counting of MAC rules (t_mac_place_moves, t_mac_delete_modify, t_mac_ecc_fields,
+t_mac_counters).
