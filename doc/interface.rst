@@ -825,7 +825,7 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
 * MODIFY_ACTION rewrites the action index in all copies of the rule, after the
   same checks.
 * SETUP_PARTITION gets BAD_ARG when any position is above 345 or the profile is
-  3, and
+  3, whatever the partition holds, and otherwise
   PART_NOT_EMPTY when either bank of the partition holds a slot whose state is
   not 0. The new configuration takes effect for keys behind the operation. A
   change of profile alone is refused in the same way, because it is a change of
@@ -1364,8 +1364,9 @@ An insert gets BAD_ARG when any of these holds:
 
 A MAC rule takes the argument words of an IPv4 rule. Its MAC addresses are
 bits 47:0 of the address words, its EtherType range sits in the source port
-words, its PCP is ``ARG12[2:0]`` and its PCP mask ``ARG12[10:8]``, and ARG12
-bits 5:3 and 13:11 are ignored. The values of the protocol, the TCP flags and
+words, its PCP is ``ARG12[2:0]`` and its PCP mask ``ARG12[10:8]``. ARG12
+bits 5:3 and 13:11, ``ARG2[31:16]``, ARG3, ARG4, ``ARG6[31:16]``, ARG7 and ARG8
+are ignored. The values of the protocol, the TCP flags and
 the fragment bits are ignored, because their masks must be 0. An insert then gets ECC, kind DIRECTORY, when
 the directory entry of the rule number is uncorrectable, and RULE_EXISTS when the
 entry is not free. None of these changes anything.
