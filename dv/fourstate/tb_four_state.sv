@@ -32,12 +32,14 @@ module tb_four_state;
   localparam logic [11:0] CplHeadAddr = 12'h140;
   localparam logic [11:0] CplDataAddr = 12'h144;
   localparam logic [11:0] CplPopAddr = 12'h154;
+  localparam logic [11:0] RsvdCountAddr = 12'h15C;
 
   localparam logic [31:0] IdValue = 32'h4641_0100;
   localparam logic [31:0] CtrlEnable = 32'h1;
   localparam logic [31:0] CtrlScrub = 32'h2;
   localparam int unsigned InitBusyBit = 0;
   localparam int unsigned InitDoneBit = 3;
+  localparam int unsigned ReservedKeyBit = 7;
   localparam int unsigned CplValidBit = 31;
 
   // Command opcodes
@@ -75,16 +77,23 @@ module tb_four_state;
   // Rules, actions and policer of the run
   localparam logic [12:0] RuleV4 = 13'd10;
   localparam logic [12:0] RuleV6 = 13'd20;
+  localparam logic [12:0] RuleMac = 13'd30;
   localparam logic [12:0] RuleCounter = 13'd100;
   localparam logic [12:0] RuleDirectory = 13'd8000;
   localparam logic [10:0] ActionV4 = 11'd5;
   localparam logic [10:0] ActionV6 = 11'd6;
+  localparam logic [10:0] ActionMac = 11'd8;
   localparam logic [10:0] ActionModified = 11'd7;
   localparam logic [9:0] Policer = 10'd3;
+  localparam logic [9:0] PolicerMac = 10'd4;
   localparam logic [31:0] PolicerCbs = 32'd100;
   localparam logic [31:0] PolicerPbs = 32'd200;
   localparam logic [13:0] FrameV4 = 14'd64;
   localparam logic [13:0] FrameV6 = 14'd1500;
+  localparam logic [13:0] FrameMac = 14'd80;
+  localparam logic [15:0] EtherTypeMac = 16'h88B5;
+  localparam logic [2:0] PcpYellow = 3'd5;
+  localparam logic [2:0] PcpGreen = 3'd6;
 
   // A slot, link and TCAM entry that no rule uses: bank 7 (partition 3, never enabled),
   // bucket 5, slot 1
@@ -367,28 +376,30 @@ module tb_four_state;
     return value;
   endfunction
 
+  // Build keys with every field that the profile does not use left unknown
   function automatic fa_key_t ipv4_key(input logic [31:0] source, input logic [31:0] destination,
                                        input logic [13:0] frame_len);
     fa_key_t value;
-    value           = '0;
-    value.profile   = PROFILE_IPV4;
-    value.src_addr  = 128'(source);
-    value.dst_addr  = 128'(destination);
-    value.sport     = 16'd1234;
-    value.dport     = 16'd80;
-    value.proto     = 8'd6;
-    value.dscp      = 6'd10;
-    value.tcp_flags = 8'h10;
-    value.vlan      = 12'd100;
-    value.in_port   = 6'd3;
-    value.frame_len = frame_len;
+    value                = 'x;
+    value.profile        = PROFILE_IPV4;
+    value.src_addr[31:0] = source;
+    value.dst_addr[31:0] = destination;
+    value.sport          = 16'd1234;
+    value.dport          = 16'd80;
+    value.proto          = 8'd6;
+    value.dscp           = 6'd10;
+    value.tcp_flags      = 8'h10;
+    value.vlan           = 12'd100;
+    value.in_port        = 6'd3;
+    value.frag           = '0;
+    value.frame_len      = frame_len;
     return value;
   endfunction
 
   function automatic fa_key_t ipv6_key(input logic [127:0] source, input logic [127:0] destination,
                                        input logic [13:0] frame_len);
     fa_key_t value;
-    value           = '0;
+    value           = 'x;
     value.profile   = PROFILE_IPV6;
     value.src_addr  = source;
     value.dst_addr  = destination;
@@ -396,9 +407,34 @@ module tb_four_state;
     value.dport     = 16'd443;
     value.proto     = 8'd17;
     value.dscp      = 6'd46;
+    value.tcp_flags = '0;
     value.vlan      = 12'd200;
     value.in_port   = 6'd9;
+    value.frag      = '0;
     value.frame_len = frame_len;
+    return value;
+  endfunction
+
+  function automatic fa_key_t mac_key(input logic [47:0] source, input logic [47:0] destination,
+                                      input logic [15:0] ethertype, input logic [2:0] pcp,
+                                      input logic [13:0] frame_len);
+    fa_key_t value;
+    value                = 'x;
+    value.profile        = PROFILE_MAC;
+    value.ethertype      = ethertype;
+    value.pcp            = pcp;
+    value.src_addr[47:0] = source;
+    value.dst_addr[47:0] = destination;
+    value.vlan           = 12'd300;
+    value.in_port        = 6'd12;
+    value.frame_len      = frame_len;
+    return value;
+  endfunction
+
+  function automatic fa_key_t reserved_key();
+    fa_key_t value;
+    value         = 'x;
+    value.profile = PROFILE_RESERVED;
     return value;
   endfunction
 
@@ -407,7 +443,7 @@ module tb_four_state;
                              input fa_profile_e profile, input logic [127:0] source,
                              input logic [127:0] destination, input logic [7:0] length);
     clear_args();
-    arg[0] = {1'(profile), 4'd0, action, 3'd0, rule};
+    arg[0] = {profile[0], profile[1], 3'd0, action, 3'd0, rule};
     for (int i = 0; i < 4; i++) begin
       arg[1+i] = source[32*i+:32];
       arg[5+i] = destination[32*i+:32];
@@ -419,21 +455,51 @@ module tb_four_state;
     arg[14] = {2'd0, 14'h3FFF, 16'd0};
   endtask
 
+  // Fill the arguments of a MAC insert: exact addresses, EtherType, VLAN and ingress port, and PCP
+  // bit 2 set. The words and bits that a MAC insert ignores are all ones.
+  task automatic mac_insert_args(input logic [12:0] rule, input logic [10:0] action,
+                                 input logic [47:0] source, input logic [47:0] destination);
+    clear_args();
+    arg[0]  = {1'b0, 1'b1, 3'd0, action, 3'd0, rule};
+    arg[1]  = source[31:0];
+    arg[2]  = {16'hFFFF, source[47:32]};
+    arg[3]  = '1;
+    arg[4]  = '1;
+    arg[5]  = destination[31:0];
+    arg[6]  = {16'hFFFF, destination[47:32]};
+    arg[7]  = '1;
+    arg[8]  = '1;
+    arg[9]  = {7'd0, 1'b1, 8'hFF, 8'd48, 8'd48};
+    arg[10] = {EtherTypeMac, EtherTypeMac};
+    arg[11] = 32'hFFFF_0000;
+    arg[12] = {8'd0, 8'hFF, 2'd0, 3'b111, 3'b100, 2'd0, 3'b111, 3'b100};
+    arg[13] = {2'd0, 2'd0, 6'h3F, 6'd12, 2'b11, 1'b0, 1'b0, 12'd300};
+    arg[14] = {2'd0, 14'h3FFF, 16'd0};
+  endtask
+
   initial begin
     fa_action_t  action_v4;
     fa_action_t  action_v6;
     fa_action_t  action_modified;
     fa_action_t  default_v4;
     fa_action_t  default_v6;
+    fa_action_t  action_mac;
+    fa_action_t  default_mac;
+    fa_action_t  failsafe_v4;
+    fa_action_t  failsafe_mac;
+    fa_result_t  reserved_result;
     logic [31:0] status;
     logic [31:0] value;
     logic [31:0] source_v4;
     logic [31:0] dest_v4;
     logic [127:0] source_v6;
     logic [127:0] dest_v6;
+    logic [47:0] source_mac;
+    logic [47:0] dest_mac;
     logic [127:0] pattern;
     int unsigned waited;
     int unsigned occupied;
+    int unsigned occupied_mac;
 
     // Hold the control inputs known from time zero and the data inputs unknown while they are
     // not used, and assert the reset before the first clock edge
@@ -482,6 +548,7 @@ module tb_four_state;
     if (value[InitDoneBit] !== 1'b1) begin
       fail($sformatf("IRQ_STATUS reads %h without INIT_DONE", value));
     end
+    expect_register("RSVD_COUNT", RsvdCountAddr, '0);
     apb_write(CtrlAddr, CtrlEnable);
 
     // Plain commands
@@ -490,7 +557,8 @@ module tb_four_state;
     run_command("NOP", OpNop, StatusDone);
     run_command("unknown opcode", OpUnknown, StatusBadArg);
 
-    // Partition 0 gathers IPv4 destination bits 15:0, partition 1 IPv6 source bits 15:0
+    // Partition 0 gathers IPv4 destination bits 15:0, partition 1 IPv6 source bits 15:0 and
+    // partition 2 MAC destination bits 7:0 and EtherType bits 7:0
     clear_args();
     arg[0] = {22'd0, 1'b0, 1'b1, 6'd0, 2'd0};
     for (int k = 0; k < 8; k++) begin
@@ -499,6 +567,13 @@ module tb_four_state;
     run_command("SETUP_PARTITION IPv4", OpSetupPartition, StatusDone);
     arg[0] = {22'd0, 1'b1, 1'b1, 6'd0, 2'd1};
     run_command("SETUP_PARTITION IPv6", OpSetupPartition, StatusDone);
+    for (int k = 0; k < 4; k++) begin
+      arg[5+k] = {7'd0, 9'(257 + 2 * k), 7'd0, 9'(256 + 2 * k)};
+    end
+    arg[0] = {21'd0, 1'b1, 1'b0, 1'b1, 6'd0, 2'd2};
+    run_command("SETUP_PARTITION MAC", OpSetupPartition, StatusDone);
+    arg[0] = {21'd0, 1'b1, 1'b1, 1'b1, 6'd0, 2'd3};
+    run_command("SETUP_PARTITION reserved profile", OpSetupPartition, StatusBadArg);
 
     // Actions
     action_v4 = '0;
@@ -521,6 +596,26 @@ module tb_four_state;
     default_v6 = '0;
     default_v6.mirror_en = 1'b1;
     default_v6.mirror_session = 3'd5;
+    action_mac = '0;
+    action_mac.permit = 1'b1;
+    action_mac.mirror_en = 1'b1;
+    action_mac.mirror_session = 3'd4;
+    action_mac.policer_en = 1'b1;
+    action_mac.policer_idx = PolicerMac;
+    default_mac = '0;
+    default_mac.redirect_en = 1'b1;
+    default_mac.redirect_port = 6'd20;
+    default_mac.cpu_copy = 1'b1;
+    failsafe_v4 = '0;
+    failsafe_v4.cpu_copy = 1'b1;
+    failsafe_v4.mirror_en = 1'b1;
+    failsafe_v4.mirror_session = 3'd7;
+    failsafe_v4.policer_en = 1'b1;
+    failsafe_v4.policer_idx = PolicerMac;
+    failsafe_mac = '0;
+    failsafe_mac.permit = 1'b1;
+    failsafe_mac.dscp_en = 1'b1;
+    failsafe_mac.dscp = 6'h15;
 
     clear_args();
     arg[0] = 32'(ActionV4);
@@ -531,6 +626,9 @@ module tb_four_state;
     run_command("WRITE_ACTION", OpWriteAction, StatusDone);
     arg[0] = 32'(ActionModified);
     arg[1] = 32'(action_modified);
+    run_command("WRITE_ACTION", OpWriteAction, StatusDone);
+    arg[0] = 32'(ActionMac);
+    arg[1] = 32'(action_mac);
     run_command("WRITE_ACTION", OpWriteAction, StatusDone);
     clear_args();
     arg[0] = 32'(ActionV4);
@@ -547,6 +645,18 @@ module tb_four_state;
     arg[0] = 32'd1;
     arg[1] = 32'(default_v6);
     run_command("WRITE_DEFAULT IPv6", OpWriteDefault, StatusDone);
+    arg[0] = 32'b100;
+    arg[1] = 32'(default_mac);
+    run_command("WRITE_DEFAULT MAC", OpWriteDefault, StatusDone);
+    arg[0] = 32'b110;
+    arg[1] = 32'(failsafe_mac);
+    run_command("WRITE_DEFAULT MAC fail-safe", OpWriteDefault, StatusDone);
+    arg[0] = 32'b010;
+    arg[1] = 32'(failsafe_v4);
+    run_command("WRITE_DEFAULT IPv4 fail-safe", OpWriteDefault, StatusDone);
+    arg[0] = 32'b101;
+    arg[1] = 32'(action_modified);
+    run_command("WRITE_DEFAULT reserved profile", OpWriteDefault, StatusBadArg);
 
     // Policer with full buckets of 100 and 200 bytes and the slowest refill allowed for them,
     // which adds far less than a byte during the run
@@ -562,8 +672,24 @@ module tb_four_state;
     run_command("READ_POLICER", OpReadPolicer, StatusDone);
     expect_data("READ_POLICER", '{PolicerCbs << 24, 32'd0, PolicerPbs << 24, 32'd0}, 4'b0000);
 
+    // Color-aware policer of the MAC rule with the buckets and rates of the first
+    clear_args();
+    arg[0] = {15'd0, 1'b1, 6'd0, PolicerMac};
+    arg[1] = 32'd1;
+    arg[2] = 32'd1;
+    arg[3] = PolicerCbs;
+    arg[4] = PolicerPbs;
+    run_command("WRITE_POLICER color-aware", OpWritePolicer, StatusDone);
+
     clear_args();
     arg[0] = {22'd0, 2'd2, 2'd0, 6'd10};
+    run_command("WRITE_DSCP_COLOR", OpWriteDscpColor, StatusDone);
+
+    // PCP 5 is yellow. DSCP 6 is red, so a MAC key that took its pre-color from the DSCP map at
+    // its PCP would turn red.
+    arg[0] = {15'd0, 1'b1, 6'd0, 2'd2, 5'd0, PcpYellow};
+    run_command("WRITE_DSCP_COLOR PCP", OpWriteDscpColor, StatusDone);
+    arg[0] = {22'd0, 2'd3, 2'd0, 6'(PcpGreen)};
     run_command("WRITE_DSCP_COLOR", OpWriteDscpColor, StatusDone);
 
     // One rule of each profile
@@ -575,8 +701,12 @@ module tb_four_state;
     run_command("INSERT IPv4", OpInsert, StatusDone);
     insert_args(RuleV6, ActionV6, PROFILE_IPV6, source_v6, dest_v6, 8'd128);
     run_command("INSERT IPv6", OpInsert, StatusDone);
+    source_mac = 48'h0200_5E00_0001;
+    dest_mac   = 48'h0200_5E00_00A5;
+    mac_insert_args(RuleMac, ActionMac, source_mac, dest_mac);
+    run_command("INSERT MAC", OpInsert, StatusDone);
 
-    // Keys of both profiles. Four 64-byte frames on the policer take 64 of 100 committed and
+    // Keys of the IP profiles. Four 64-byte frames on the policer take 64 of 100 committed and
     // 200 peak bytes: green, yellow twice with 136 and 72 peak bytes left, then red with 8.
     $display("Sending keys");
     send_key("IPv4 hit 1", ipv4_key(source_v4, dest_v4, FrameV4),
@@ -618,6 +748,40 @@ module tb_four_state;
     send_key("IPv4 after delete", ipv4_key(source_v4, dest_v4, FrameV4),
              result_of(default_v4, 1'b0, '0, COLOR_NONE));
     wait_results();
+
+    // MAC keys and one of the reserved profile. The MAC policer starts with 100 committed and 200
+    // peak bytes. An 80-byte frame of PCP 5 is pre-colored yellow and leaves 120 peak bytes, and
+    // one of PCP 6 is green and leaves 20 and 40. The reserved key is metered by no policer,
+    // although its fail-safe action names the MAC policer.
+    $display("Sending MAC and reserved keys");
+    reserved_result = result_of(failsafe_v4, 1'b0, '0, COLOR_NONE);
+    reserved_result.error = 1'b1;
+    send_key("MAC hit pre-colored yellow",
+             mac_key(source_mac, dest_mac, EtherTypeMac, PcpYellow, FrameMac),
+             result_of(action_mac, 1'b1, RuleMac, COLOR_YELLOW));
+    send_key("reserved profile", reserved_key(), reserved_result);
+    send_key("MAC hit pre-colored green",
+             mac_key(source_mac, dest_mac, EtherTypeMac, PcpGreen, FrameMac),
+             result_of(action_mac, 1'b1, RuleMac, COLOR_GREEN));
+    send_key("MAC miss on EtherType",
+             mac_key(source_mac, dest_mac, EtherTypeMac ^ 16'h1, PcpYellow, FrameMac),
+             result_of(default_mac, 1'b0, '0, COLOR_NONE));
+    send_key("MAC miss on PCP", mac_key(source_mac, dest_mac, EtherTypeMac, 3'd2, FrameMac),
+             result_of(default_mac, 1'b0, '0, COLOR_NONE));
+    send_key("MAC miss on source",
+             mac_key(source_mac ^ 48'h0100_0000_0000, dest_mac, EtherTypeMac, PcpGreen, FrameMac),
+             result_of(default_mac, 1'b0, '0, COLOR_NONE));
+    wait_results();
+
+    clear_args();
+    arg[0] = 32'(RuleMac);
+    run_command("READ_CNT MAC", OpReadCnt, StatusDone);
+    expect_data("READ_CNT MAC", '{32'd2, 32'd0, 32'(2 * FrameMac), 32'd0}, 4'b0000);
+    expect_register("RSVD_COUNT", RsvdCountAddr, 32'd1);
+    apb_read(IrqStatusAddr, value);
+    if (value[ReservedKeyBit] !== 1'b1) begin
+      fail($sformatf("IRQ_STATUS reads %h without RESERVED_KEY", value));
+    end
 
     // Raw writes and reads of words that no rule uses
     pattern = 128'h0123_4567_89AB_CDEF_FEDC_BA98_7654_3210;
@@ -731,24 +895,31 @@ module tb_four_state;
     expect_register("HARD_COUNT", HardCountAddr, '0);
     expect_register("FIX_DROPS", FixDropsAddr, '0);
 
-    // Occupancy: the IPv6 pair in one bank of partition 1, nothing in partition 0 or the TCAM
+    // Occupancy: the IPv6 pair in partition 1, the MAC rule in partition 2, nothing in partitions
+    // 0 and 3 or the TCAM
     occupied = 0;
+    occupied_mac = 0;
     for (int b = 0; b < 8; b++) begin
       apb_read(BankOccAddr + 12'(4 * b), value);
-      if ($isunknown(value) || ((b < 2 || b > 3) && value != 0)) begin
+      if ($isunknown(value) || ((b < 2 || b > 5) && value != 0)) begin
         fail($sformatf("BANK_OCC[%0d] reads %h", b, value));
       end else if (b >= 2 && b <= 3) begin
         occupied += value;
+      end else if (b >= 4 && b <= 5) begin
+        occupied_mac += value;
       end
     end
     if (occupied != 2) begin
       fail($sformatf("partition 1 holds %0d slots, expected 2", occupied));
     end
+    if (occupied_mac != 1) begin
+      fail($sformatf("partition 2 holds %0d slots, expected 1", occupied_mac));
+    end
     expect_register("TCAM_OCC", TcamOccAddr, '0);
     expect_register("CMD_COUNT", CmdCountAddr, completions);
 
-    if (results_seen != 10) begin
-      fail($sformatf("%0d results seen, expected 10", results_seen));
+    if (results_seen != 16) begin
+      fail($sformatf("%0d results seen, expected 16", results_seen));
     end
     if (errors == 0) begin
       $display("PASS tb_four_state (%0d cycles, %0d commands, %0d results)", cycle, completions,
