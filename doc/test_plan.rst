@@ -1121,11 +1121,15 @@ runs the SystemVerilog testbench ``dv/fourstate/tb_four_state.sv`` on the RTL in
 four states on the second simulator (target ``four-state``, log in
 ``build/fourstate``). Every flop and RAM bit starts unknown, and ``key_i`` and
 the APB address, write data and strobes are driven unknown whenever they are
-not in use. Every assertion of the RTL runs, the ``FA_ASSERT_KNOWN`` checks and
+not in use. In a valid key every field that its profile does not use is
+unknown: the EtherType and PCP of IPv4 and IPv6 keys, address bits 127:32 of
+IPv4 keys, the address bits above 47, ports, protocol, DSCP, TCP flags and
+fragment bits of MAC keys, and every field but the profile of a key of profile
+3. Every assertion of the RTL runs, the ``FA_ASSERT_KNOWN`` checks and
 the known-value checks of each unit's requests among them. The target fails on
 a failed assertion, on an exit status other than 0, on a missing simulator and
-when the log has no closing ``PASS`` line. The run takes about 12,000 cycles and
-6 to 13 s on one thread. The testbench does the following, and every expected value is worked out
+when the log has no closing ``PASS`` line. The run takes about 13,000 cycles and
+about 14 s on one thread. The testbench does the following, and every expected value is worked out
 from the specification:
 
 * It asserts ``rst_ni`` for four cycles and fails when ``key_ready_o``,
@@ -1140,12 +1144,24 @@ from the specification:
   action written, the full buckets of a new policer (Tc = CBS·2\ :sup:`24`, Tp =
   PBS·2\ :sup:`24`), and the words written by raw writes to a slot, TCAM entry,
   range checker, directory entry, link word and counter pair that no rule uses.
-* Partition 0 gathers IPv4 destination address bits 15:0 and partition 1 IPv6
-  source address bits 15:0. One rule of each profile with exact addresses is
-  inserted, and hits and misses of both profiles give the rule's action or the
-  profile's default, with the hit flag and rule number. Four 64-byte frames on a
-  policer with 100 committed and 200 peak bytes and the lowest rates are colored
-  green, yellow, yellow and red.
+* Partition 0 gathers IPv4 destination address bits 15:0, partition 1 IPv6
+  source address bits 15:0 and partition 2 MAC destination address bits 7:0
+  and EtherType bits 7:0. SETUP_PARTITION and WRITE_DEFAULT of profile 3 get
+  BAD_ARG. One rule of each of the profiles IPv4, IPv6 and MAC with exact
+  addresses is inserted, and hits and misses of the three profiles give the
+  rule's action or the profile's default, with the hit flag and rule number.
+  Four 64-byte frames on a color-blind policer with 100 committed and 200 peak
+  bytes and the lowest rates are colored green, yellow, yellow and red.
+* The MAC rule also requires its EtherType, VLAN, ingress port and PCP bit 2,
+  and its insert carries all ones in the argument bits that a MAC insert
+  ignores. Its action names a color-aware policer with the same buckets. With
+  PCP map entry 5 yellow and DSCP map entry 6 red, 80-byte MAC frames of PCP 5
+  and 6 are colored yellow and green. MAC keys that differ from the rule in the
+  EtherType, PCP or source address take the MAC default, and READ_CNT returns
+  2 packets and 160 bytes for the rule.
+* A key of profile 3, sent between the MAC keys, takes the IPv4 fail-safe
+  action with the error flag and color 0, although that action names the MAC
+  policer. RSVD_COUNT then reads 1 and IRQ_STATUS.RESERVED_KEY is set.
 * READ_CLEAR_CNT returns 4 packets and 256 bytes for the IPv4 rule, and READ_CNT
   then returns 0. The pair written by RAW_CNT_WRITE is read and cleared with its
   saturation flag and reads back as 0.
@@ -1153,8 +1169,9 @@ from the specification:
   behind them take the new action and the IPv4 default.
 * With CTRL.SCRUB_EN set and a key in flight, one scrub pass ends, and then
   ECC_STATUS, UNC_COUNT, COR_COUNT, HARD_COUNT, FIX_DROPS and TCAM_OCC read 0,
-  the IPv6 rule holds two slots of partition 1 and no other bank holds a slot,
-  and CMD_COUNT equals the completions taken.
+  the IPv6 rule holds two slots of partition 1, the MAC rule one slot of
+  partition 2 and no other bank holds a slot, and CMD_COUNT equals the
+  completions taken.
 
 Keys are written through the fields of ``fa_key_t`` and the profile values of
 ``fa_pkg``, so the testbench follows a change of the key layout.
