@@ -1790,7 +1790,8 @@ high. All logic is reset by the synchronized reset. While the block is in reset
 These outputs are known in every cycle from the assertion of ``rst_ni`` on, even
 when every flop and RAM bit of the block starts unknown. So are ``apb_prdata_o``
 in the access phase of a read and ``result_o`` while ``result_valid_o`` is high.
-You may leave ``key_i`` unknown while ``key_valid_i`` is low, and
+You may leave ``key_i`` unknown while ``key_valid_i`` is low, the fields that
+a valid key's profile ignores (see `Key format`_) unknown, and
 ``apb_paddr_i``, ``apb_pwdata_i`` and ``apb_pstrb_i`` unknown while
 ``apb_psel_i`` is low. Inside the block every request that a unit acts on is
 known in the fields that the unit reads for it, so no unknown value is written
