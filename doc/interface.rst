@@ -825,7 +825,7 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
 * MODIFY_ACTION rewrites the action index in all copies of the rule, after the
   same checks.
 * SETUP_PARTITION gets BAD_ARG when any position is above 345 or the profile is
-  3, and
+  3, whatever the partition holds, and otherwise
   PART_NOT_EMPTY when either bank of the partition holds a slot whose state is
   not 0. The new configuration takes effect for keys behind the operation. A
   change of profile alone is refused in the same way, because it is a change of
@@ -1364,8 +1364,9 @@ An insert gets BAD_ARG when any of these holds:
 
 A MAC rule takes the argument words of an IPv4 rule. Its MAC addresses are
 bits 47:0 of the address words, its EtherType range sits in the source port
-words, its PCP is ``ARG12[2:0]`` and its PCP mask ``ARG12[10:8]``, and ARG12
-bits 5:3 and 13:11 are ignored. The values of the protocol, the TCP flags and
+words, its PCP is ``ARG12[2:0]`` and its PCP mask ``ARG12[10:8]``. ARG12
+bits 5:3 and 13:11, ``ARG2[31:16]``, ARG3, ARG4, ``ARG6[31:16]``, ARG7 and ARG8
+are ignored. The values of the protocol, the TCP flags and
 the fragment bits are ignored, because their masks must be 0. An insert then gets ECC, kind DIRECTORY, when
 the directory entry of the rule number is uncorrectable, and RULE_EXISTS when the
 entry is not free. None of these changes anything.
@@ -1785,6 +1786,18 @@ and released on the second rising edge of ``clk_i`` that samples ``rst_ni``
 high. All logic is reset by the synchronized reset. While the block is in reset
 ``key_ready_o``, ``result_valid_o``, ``irq_o``, ``apb_pready_o`` and
 ``apb_pslverr_o`` are low and ``apb_prdata_o`` is 0.
+
+These outputs are known in every cycle from the assertion of ``rst_ni`` on, even
+when every flop and RAM bit of the block starts unknown. So are ``apb_prdata_o``
+in the access phase of a read and ``result_o`` while ``result_valid_o`` is high.
+You may leave ``key_i`` unknown while ``key_valid_i`` is low, the fields that
+a valid key's profile ignores (see `Key format`_) unknown, and
+``apb_paddr_i``, ``apb_pwdata_i`` and ``apb_pstrb_i`` unknown while
+``apb_psel_i`` is low. Inside the block every request that a unit acts on is
+known in the fields that the unit reads for it, so no unknown value is written
+to a table, counter or policer or reaches a result or a completion. A
+four-state simulation of the RTL checks both from reset into traffic (see the
+top-level test plan, section "Four-state run").
 
 ``apb_pready_o`` stays low while ``rst_ni`` is low and until the internal reset
 is released, so no APB transfer completes against logic in reset. It goes high
