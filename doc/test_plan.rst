@@ -1037,7 +1037,7 @@ if the word were clean.
      - ECC outcomes of MAC slots
    * - t_mac_part_profile
      - 1205
-     - Partition 0 is set up for IPv4 and SETUP_PARTITION with profile 3 completes with BAD_ARG. Its probed buckets hold slots of kinds 0 and 3 and an IPv6 pair, and IPv4 keys hit the kind 0 slot while IPv6 and MAC keys take their defaults. A change of only the profile completes with PART_NOT_EMPTY while either bank holds a slot in state pending, valid or invalid, leaving PART_CFG as it was, and is taken once both banks are empty. After the change to MAC (PART_CFG 0x5), and later to IPv6 (0x3) and back to IPv4 (0x1), the same slots are hit by keys of the new profile only and keys of the old profile take their default. With no MAC partition left, a MAC insert spills to the TCAM.
+     - Partition 0 is set up for IPv4 and SETUP_PARTITION with profile 3 completes with BAD_ARG. Its probed buckets hold slots of kinds 0 and 3 and an IPv6 pair, and IPv4 keys hit the kind 0 slot while IPv6 and MAC keys take their defaults. A change of only the profile completes with PART_NOT_EMPTY while either bank holds a slot in state pending, valid or invalid, leaving PART_CFG as it was, and is taken once both banks are empty. Profile 3 gets BAD_ARG with slots present too. After the change to MAC (PART_CFG 0x5), and later to IPv6 (0x3) and back to IPv4 (0x1), the same slots are hit by keys of the new profile only and keys of the old profile take their default. With no MAC partition left, a MAC insert spills to the TCAM.
      - PART_NOT_EMPTY on a profile change, PART_CFG bits 1 and 2, probing by the new profile
      - Partitions
    * - t_mac_reset

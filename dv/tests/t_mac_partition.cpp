@@ -104,8 +104,11 @@ TB_TEST(t_mac_part_profile, 1205) {
   sendProbes(env, {{fa::kIpv4, true, kOldRule}, {fa::kIpv6, false, 0}, {fa::kMac, false, 0}},
              "IPv4 partition with slots of three kinds");
 
-  // Refuse the change while either bank holds a slot in any state but empty
+  // Refuse the change while either bank holds a slot in any state but empty, and profile 3 as a bad
+  // argument whatever the partition holds
   expectStatus(env, setup(fa::kMac), fa::kPartNotEmpty, "profile change with both banks holding slots");
+  expectStatus(env, setup(fa::kReserved), fa::kBadArg, "SETUP_PARTITION of profile 3 with slots");
+  expectPartCfg(env, true, fa::kIpv4, "after the refused changes");
   clearBuckets(env, even, odd);
   for (unsigned state : {fa::kPending, fa::kValid, fa::kBadState}) {
     fa::Slot slot = mac::wildcardSlot(fa::kKindMac, kMacSlotRule, kMacSlotRule);
