@@ -88,7 +88,7 @@ module fa_key_builder
              rst_ni)
 
 `ifndef SYNTHESIS
-  // The ports follow mac_key_i, which fa_lookup_front checks against the profile of a key
+  // Leave out the ports, which follow mac_key_i and are checked in fa_lookup_front for keys
   logic [FragW+TcpFlagsW+DscpW-PcpW+ProtoW-1:0] mac_ip_fields;
 
   assign mac_ip_fields = {
@@ -98,10 +98,7 @@ module fa_key_builder
     lkey_o.common.proto
   };
 
-  // The port select follows its own copy of the MAC flag, which the lookup front end checks
-  // against the profile whenever S1 holds a key. Both are unreset, so they can differ when idle.
-  `FA_ASSERT(MacIpFieldsZeroA,
-             (lkey_o.profile == PROFILE_MAC) && mac_key_i |-> (mac_ip_fields == '0), clk_i,
+  `FA_ASSERT(MacIpFieldsZeroA, (lkey_o.profile == PROFILE_MAC) |-> (mac_ip_fields == '0), clk_i,
              rst_ni)
 `endif
 
