@@ -311,8 +311,8 @@ if the word were clean.
      - Latency target
    * - t_throughput
      - 112
-     - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 20 cycles after its key.
-     - Full load, full load with updates, 57 % load with updates, inserts that relocate, read-and-clear while keys flow, timed inserts at 57 % and full load
+     - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use, and up to 32 MAC rules go to the TCAM, taking at most half of its free entries. Every third key is a MAC key, and the others are the generator's IPv4 and IPv6 keys. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 21 cycles after its key.
+     - Full load, full load with updates, 57 % load with updates, keys of all three profiles, inserts that relocate, read-and-clear while keys flow, timed inserts at 57 % and full load
      - Throughput and latency targets with updates, insert time
    * - t_guard
      - 113
@@ -389,6 +389,46 @@ if the word were clean.
      - With ample tokens a color-aware policer gives the pre-color of the key's DSCP entry (green, yellow, red, and green for 0 or an unwritten entry), and a color-blind policer gives green. With few tokens a green pre-color falls to yellow and red and a yellow one to red. Rewritten entries apply to the keys behind them, also while keys flow.
      - Each pre-color, entry 0, unwritten entry, blind policer, map writes under traffic
      - DSCP map, color-aware metering
+   * - t_mac_match
+     - 1401
+     - MAC rules in three MAC partitions (destination, source, and EtherType with VLAN positions) and in the TCAM give the linear search's result for every key at full rate, and again in gaps with random ready. Ten /48 destinations that share their gathered bits fill one bucket pair, even and odd slots, and the last two spill to the TCAM. Keys cover both sides of every prefix bound at lengths 0, 1, 24, 47 and 48 on both addresses, both sides of each EtherType and frame length bound, each PCP and ingress port bit and the VLAN. IPv4 rules of higher priority on the same lane bits, an IPv4 catch-all on an ingress port and an IPv6 catch-all on a VLAN, both in the TCAM, never match a MAC key, and the MAC keys' copies as IPv4 and IPv6 keys never match a MAC rule.
+     - Winners in even slots, odd slots and the TCAM, EtherType exact, by prefixes and on checkers, PCP masks 0 to 7, VLAN any and exact, ingress port masks, frame length checker, random bits in every field that a MAC key ignores
+     - MAC key profile, slot and TCAM kind rules
+   * - t_mac_counters
+     - 1402
+     - Read-and-clears of a MAC rule in the banks and of one in the TCAM run while full-rate keys hit them, their neighbours in counter index (rule number bits 0 and 12) and an IPv4 rule. Each read returns the next run of hits with exactly their frame bytes, together they return every hit once, and the neighbours' pairs equal the model.
+     - Read-and-clears inside the hit stream, frame lengths 0 and 16,383, TCAM hits, gaps with random ready
+     - Counters of MAC hits, counter forwarding
+   * - t_mac_place_ranges
+     - 1403
+     - With keys at full rate, an EtherType range is expanded into its prefixes, one copy each, and moves to a checker when its prefix count is above RANGE_LIMIT or when it is 1-65534. One checker is shared by an IPv4 source port range, an equal EtherType range and an equal IPv6 source port range, and RAW_RANGE_READ shows the count go 3, 2, 1, 0 with the IP rules deleted first, then 2, 1, 0 with the MAC rule inserted and deleted first. Checker reads, occupancy and directory entries follow the model after each step.
+     - Three and six EtherType prefixes, limit 4, checker shared across three profiles, release in either order
+     - Range expansion and checkers for MAC rules
+   * - t_mac_place_wildcards
+     - 1404
+     - On partitions that gather destination bits with the two low EtherType bits, and source bits with the three PCP bits, wildcard counts 0, 1 and 2 give 1, 2 and 4 copies, a count of 3 sends the rule to the other partition or the TCAM, and the partition with fewer copies, then the lower occupancy, takes the rule. Every copy, directory entry and link is read back.
+     - Wildcards on destination, EtherType and PCP positions, partition order, TCAM
+     - Copies and partition choice for MAC rules
+   * - t_mac_place_moves
+     - 1405
+     - A chain of MAC residents built by real inserts needs exactly four moves, made while keys hit every rule at full rate. A rule whose bucket pair is full of residents that lead back to it spills to the TCAM. With the TCAM then filled by MAC rules that no partition takes, an insert that needs a checker completes with TABLE_FULL, gives the checker back, and leaves every raw read the same.
+     - Four moves of MAC residents, spill, TABLE_FULL with the table unchanged
+     - Relocation, TCAM spill and table full for MAC rules
+   * - t_mac_delete_modify
+     - 1406
+     - Modify action and delete of MAC rules with several bank copies, with copies in two partitions and in the TCAM, while keys hit them at full rate. Raw reads of the directory entries, slots, TCAM entries and links follow the model, the former copies read empty, and a second delete or modify action finds no rule. A MAC copy rewritten as kind 0 and an IPv4 copy rewritten as kind 3 make delete and modify action complete with ECC of kind MISMATCH.
+     - Delete and modify action of MAC rules, reinsert, kind check of a MAC rule
+     - Delete and modify action
+   * - t_mac_bad_arg
+     - 1407
+     - Every BAD_ARG case of a MAC insert (a prefix length above 48 on either address, an EtherType low bound above the high bound, any protocol 0, a destination port range other than 0-65535, a TCP flag or fragment mask other than 0) and profile 3 in INSERT, SETUP_PARTITION and WRITE_DEFAULT complete with BAD_ARG and change no raw read, occupancy, partition register or default action. A profile change of an occupied partition gets PART_NOT_EMPTY. IPv4 and IPv6 inserts with the same argument bits are still accepted, and a MAC insert with bits set in the ignored PCP bits and in the protocol, TCP flag and fragment values is accepted.
+     - Each refused argument, profile 3 in three commands, IPv6 insert with ARG0 bit 30 clear
+     - Argument checks, DR-25
+   * - t_mac_mixed
+     - 1408
+     - A pool of IPv4, IPv6 and MAC rules, half of it installed, takes a random stream of inserts, deletes and modify actions of every profile while 30,000 keys of all three profiles run at full rate and 20,000 more in bursts with random ready. Every result lies in the before-or-after window of the command in flight, every profile has inserts, deletes, modify actions and hits, and the occupancy and a sample of the rules equal the model at the end.
+     - Commands of every profile under full load, IPv6 and MAC partitions side by side, shared checkers
+     - Requirements invariant while commands run
    * - t_place_ranges
      - 301
      - With keys at full rate, 0-65535 is placed as one prefix without a checker and 1-65534 takes a checker. Equal ranges share a checker and its count. Sixteen distinct ranges fill the checkers, a seventeenth gets NO_RANGE, and a rule that needs two new checkers with one free gets NO_RANGE and gives the first back. Raw checker reads, occupancy and directory entries follow the model after each step.
@@ -969,6 +1009,41 @@ if the word were clean.
      - Twenty-four uncorrectable slots (two check bits flipped) are hit at full rate, one event a cycle, and a write of 1 to ECC_STATUS bit 0 is swept over 40 cycle offsets of the stream. Four corrected slots are then made hard errors, so that their later posts are dropped, and 32 keys over them give one corrected event a cycle while a write of 1 to bit 8 is swept the same way. After each offset the registers equal the model with the clear placed before the event that UNC_ADDR or COR_ADDR names, and each offset one cycle later keeps the next event.
      - UncClearMeetsEventC, CorClearMeetsEventC
      - Recording
+   * - t_mac_pcp_color
+     - 1201
+     - A MAC rule, an IPv4 rule and the MAC default action are metered by color-aware policers with ample tokens, and both color maps are written so that neighbouring entries differ. MAC hits sent in pairs that differ only in ``key_i.dscp`` get the same color, the PCP map entry of their PCP. MAC misses follow the PCP map too, and IPv4 hits sent in pairs that differ only in ``key_i.pcp`` follow the DSCP map. A PCP map write pushed into a spaced stream of MAC keys of one PCP changes the color once, with the old pre-color before the push and the new one after the completion. Random writes of both maps while MAC and IPv4 keys flow are checked by the model's window.
+     - PCP map, DSCP field of MAC keys ignored, PCP field of IP keys ignored, map write in mid-traffic
+     - DR-23
+   * - t_mac_reserved_kinds
+     - 1202
+     - The probed buckets of an IPv4, an IPv6 and a MAC partition hold raw-written valid slots of all four kinds in even and odd slots, and the TCAM holds entries of all four kinds, even and odd. The kinds that a profile must not match carry lower rule numbers than the one it matches, so a match of a wrong kind would win. Keys of profiles 0 to 3 then hit their own kind only, and profile 3 keys take the IPv4 fail-safe action with the error flag. Profile 3 copies of MAC keys over the MAC slot and MAC entries, whose action words hold one and then two flipped bits, record no ECC event and post no repair (ECC_STATUS, the counts and FIX_DROPS unchanged, READ_ACTION returns the planted word), increment RSVD_COUNT once per key and set IRQ_STATUS.RESERVED_KEY, which raises ``irq_o`` with its enable and clears by W1C. A MAC key on the same words then records the uncorrectable event, so the plant is live.
+     - Kind rules of slots and TCAM entries for every profile, reserved key over flipped action words, RSVD_COUNT, RESERVED_KEY and ``irq_o``
+     - DR-24
+   * - t_mac_reserved_counts
+     - 1207
+     - Hits of a MAC, an IPv4 and an IPv6 rule are mixed at full rate under backpressure with profile 3 copies of them and random profile 3 keys, and the IPv4 fail-safe action names a slow color-blind policer. Each rule counts exactly the packets and bytes of its own non-reserved hits, RSVD_COUNT grows by the number of profile 3 keys, every profile 3 result carries the fail-safe action with color 0, and the policer's buckets do not drain. Profile 3 keys alone, sent while the counters are read and cleared, leave every counter at zero and set no COUNTER_SAT.
+     - No counter hit and no metering of profile 3 keys, RSVD_COUNT with counter reads
+     - Reserved profile
+   * - t_mac_defaults
+     - 1203
+     - An IPv4, an IPv6 and a MAC rule each hold two flipped check bits in their bank copy. WRITE_DEFAULT of profile 3 (ARG0 5 and 7) and INSERT of profile 3 (ARG0 bits 31:30 set) complete with BAD_ARG. Each of the six default and fail-safe actions is then written with its own ARG0 encoding (bits 0, 1 and 2), and after each write a miss and an error (a hit on the planted slot) of every profile and a profile 3 key must give exactly the actions written so far, so a write that lands in another profile's register shows. ``t_default`` and ``t_fields`` cover the unchanged IPv4 and IPv6 encodings.
+     - Six default and fail-safe registers, WRITE_DEFAULT and INSERT of profile 3
+     - DR-25
+   * - t_mac_ecc_fields
+     - 1204
+     - A MAC rule that compares every field a MAC slot carries (a source prefix of 40, a destination of 48, an exact EtherType, PCP and mask, VLAN, ingress port and a frame length checker) sits in one slot with a TCAM rule below it. One bit flipped in each field, the two address halves, the unused address bits 127:96 and the check bits gives the linear-search result with the error flag clear and one corrected event, and after a scrub pass the same bit flipped again is repaired by the scrubber alone, which raw reads of all three words confirm. Two bits flipped in each field (a field bit with an unused address bit or a check bit, a destination bit above the 16 gathered ones and a range bit that the rule requires) and a key that matches the slot as stored give the MAC fail-safe action with the error flag at one key and 24 at full rate, except in the state and kind, where the slot no longer matches and the rule below wins. The scrubber then reports each such slot and leaves it as stored, and encoded writes restore it.
+     - Corrected and uncorrectable MAC slot fields, repair by the scrubber, uncorrectable slots left as stored
+     - ECC outcomes of MAC slots
+   * - t_mac_part_profile
+     - 1205
+     - Partition 0 is set up for IPv4 and SETUP_PARTITION with profile 3 completes with BAD_ARG. Its probed buckets hold slots of kinds 0 and 3 and an IPv6 pair, and IPv4 keys hit the kind 0 slot while IPv6 and MAC keys take their defaults. A change of only the profile completes with PART_NOT_EMPTY while either bank holds a slot in state pending, valid or invalid, leaving PART_CFG as it was, and is taken once both banks are empty. After the change to MAC (PART_CFG 0x5), and later to IPv6 (0x3) and back to IPv4 (0x1), the same slots are hit by keys of the new profile only and keys of the old profile take their default. With no MAC partition left, a MAC insert spills to the TCAM.
+     - PART_NOT_EMPTY on a profile change, PART_CFG bits 1 and 2, probing by the new profile
+     - Partitions
+   * - t_mac_reset
+     - 1206
+     - MAC rules with prefixes, EtherType ranges, PCP masks and VLANs, and IPv4 rules, are hit at full rate with random backpressure by MAC, IPv4 and profile 3 keys while MAC inserts, a delete, a modify action, a PCP map write, a MAC default write, a MAC partition set-up and a read-and-clear are queued. A reset drops all of them with the outputs quiet. RSVD_COUNT reads 0 in the first cycle after the release, and after the initialization IRQ_STATUS holds INIT_DONE only, PART_CFG is 0 and every default and fail-safe action is zero. After a fresh program the PCP map gives green to every PCP, and the key mix runs again with a command stream.
+     - Reset with MAC keys and MAC commands, RSVD_COUNT in the first cycle, PCP map reset
+     - Reset requirements
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -1096,8 +1171,9 @@ sets (seeds 1, 2 and 3) run in ``make test`` as ``t_fill_acl_1``, ``t_fill_acl_2
 and ``t_fill_acl_3``, which take two to three minutes each. ``make fill`` in
 ``dv/`` runs the model's fill tool (``build/harness/fa_fill``, source
 ``dv/gen/fa_fill_main.cpp``) on the three ACL sets and on one firewall and one
-IP-chain set (seed 1), and then the top-level tests ``t_fill_firewall`` and
-``t_fill_ipchain``, which have no target.
+IP-chain set (seed 1), a MAC and a mixed set (seed 1), and then the top-level
+tests ``t_fill_firewall``, ``t_fill_ipchain``, ``t_fill_mac`` and
+``t_fill_mixed``, which have no target.
 
 In the ACL style 90 % of the rules are IPv4. Source prefixes are /32, /28,
 /24, /16 or /0 and destination prefixes /32, /24, /20, /16 or /8, below 48
@@ -1105,6 +1181,19 @@ site prefixes. Nine rules in ten name TCP or UDP, and of those 65 % name a
 service port as destination port, and 10 % take 1024-65535 as source port.
 The firewall style has far more address wildcards (a source /0 in 35 % of
 the rules), and the IP-chain style mostly host addresses.
+
+The MAC style holds MAC rules only. Source addresses are exact hosts (35 %),
+OUI prefixes /24 (25 %) or any, and destination addresses exact hosts (45 %),
+OUI prefixes (30 %) or any, the hosts drawn from 512 addresses below 32
+unicast OUIs. One destination in twenty is the broadcast address, the IPv4
+multicast prefix /25 or the IPv6 multicast prefix /16. Over half of the rules
+name one EtherType (IPv4, ARP, IPv6, VLAN, MPLS, LLDP, EAPOL, PTP or FCoE), 15 %
+a range such as 0 to 0x05DC or 0x0600 to 0xFFFF, and the rest any. A VLAN is
+named in 30 % of the rules, a PCP value or its top bit in 20 % and an ingress
+port in 15 %. The mixed style draws MAC rules (40 %), IPv6 rules (10 %) and
+IPv4 rules, the IP rules in the ACL style. The keys of ``t_fill_mac`` and
+``t_fill_mixed`` include random keys of all four profiles, and RSVD_COUNT and
+IRQ_STATUS.RESERVED_KEY are compared with the model at the end.
 
 Software plans the table before it inserts, as the model's planner does
 (``plan_table`` in ``dv/model/fa_placement.cpp``):
@@ -1178,6 +1267,18 @@ search of the interface specification.
      - 7,402 (90.4 %)
      - 128
      - 51 fit no partition, 44 met full bucket pairs
+   * - MAC, seed 1
+     - 1
+     - 1,175
+     - 2,202 (26.9 %)
+     - 128
+     - 113 fit no partition, 15 met full bucket pairs
+   * - Mixed, seed 1
+     - 2
+     - 1,694
+     - 2,837 (34.6 %)
+     - 128
+     - 81 fit no partition, 45 met full bucket pairs
 
 Every first refusal is TABLE_FULL with the TCAM full. All three ACL sets meet
 the target of 75 %, seed 3 by the smallest margin. Most of its TCAM holds rules
@@ -1187,6 +1288,11 @@ copies count, the share of slots in use also depends on how many copies a plan
 gives each rule, and plans that fit about as many rules can differ by several
 points. The planner therefore maximizes the rules that fit, not the slots in
 use.
+
+The MAC and mixed sets fill far less, because one MAC rule in ten has no
+address prefix at all and is exact only in its EtherType, VLAN or PCP. The
+planner groups rules by address prefix lengths only, so no candidate mask
+vector gathers those fields, and such rules fill the TCAM early.
 
 Formal proofs
 -------------

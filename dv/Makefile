@@ -71,6 +71,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_cleanup_uncorrectable:405 t_move_bad_link:406 t_checker_tie:407 t_link_read:408 t_cpl_backpressure:409 \
   t_cleanup_mismatch:410 \
   t_place_backtrack:317 t_place_move_upset:318 \
+  t_mac_match:1401 t_mac_counters:1402 t_mac_place_ranges:1403 t_mac_place_wildcards:1404 \
+  t_mac_place_moves:1405 t_mac_delete_modify:1406 t_mac_bad_arg:1407 t_mac_mixed:1408 \
   t_make_valid_uncorrectable:501 t_modify_pair_uncorrectable:502 t_insert_dir_upset:503 \
   t_unknown_opcode:510 t_move_bad_entry:511 t_move_own_entry_upset:512 \
   t_upset_delete_passes:601 t_upset_modify_passes:602 t_upset_next_move_resident:603 \
@@ -106,6 +108,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_dir_upset_partition_cleanup_corrected:945 t_dir_upset_check_cleanup_corrected:946 \
   t_dir_upset_rollback_corrected:947 t_dir_upset_retry_corrected:948 \
   t_ecc_fix_during_walk:960 t_ecc_pair_error_on_match:961 t_ecc_fix_bank_merge:962 t_ecc_hard_burst:963 \
+  t_mac_pcp_color:1201 t_mac_reserved_kinds:1202 t_mac_defaults:1203 t_mac_ecc_fields:1204 \
+  t_mac_part_profile:1205 t_mac_reset:1206 t_mac_reserved_counts:1207 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # In make test the second simulator runs the reset tests and a set of the others that reaches every
@@ -350,8 +354,8 @@ endif
 # Table fill: the model's figures for every set, then the fill test of the firewall and
 # IP-chain sets. The ACL sets run in the test list.
 FILL_SEEDS ?= 1 2 3
-FILL_MODEL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:$(seed)) firewall:1 ipchain:1
-FILL_RUNS := firewall:t_fill_firewall:1 ipchain:t_fill_ipchain:1
+FILL_MODEL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:$(seed)) firewall:1 ipchain:1 mac:1 mixed:1
+FILL_RUNS := firewall:t_fill_firewall:1 ipchain:t_fill_ipchain:1 mac:t_fill_mac:1 mixed:t_fill_mixed:1
 
 $(BUILD)/fa_fill: $(ROOT)/dv/gen/fa_fill_main.cpp $(MODEL_SRCS) $(TB_HDRS)
 	@mkdir -p $(BUILD)
