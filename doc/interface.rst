@@ -138,6 +138,8 @@ IPv6 (1)    ``src_addr``                                    ``dst_addr``
 MAC (2)     ``{32'b0, src_addr[47:0], dst_addr[47:0]}``     0
 =========== =============================================== =====================
 
+A key of profile 3 takes part in no compare, so its lanes are not specified.
+
 The common lane (``fa_common_t``) is laid out as follows. The frame length is
 not part of it and reaches the rules only through range checkers.
 
@@ -332,7 +334,7 @@ The top *n* bits of a *w*-bit field are bits *w*-1 down to *w*-*n*, and a length
 of 0 compares nothing. The port, protocol, VLAN, mask and range conditions are
 the same for every kind and compare the common lane of the key as built, so a
 MAC slot compares its ``sport`` field with the key's EtherType and its ``dscp``
-field with the key's PCP in ``dscp[2:0]``. An IPv4 rule matches when its slot matches. An IPv6 rule
+field with the key's PCP in ``dscp[2:0]``. An IPv4 or MAC rule matches when its slot matches. An IPv6 rule
 sits in slots 0 and 1 or in slots 2 and 3 of one bucket. It matches when both
 slots match on their own and carry the same rule number, and it is a candidate
 at the position of its even slot, with the action index of the even slot. A pair whose second half is not valid, or
