@@ -1,8 +1,8 @@
 # Futtsu-ACL
 
 Futtsu-ACL is an algorithmic ACL classification engine for a 48-port 2.5G access
-switch with four 25G uplinks. It classifies one parsed IPv4 or IPv6 header per
-clock cycle at 575 MHz on ASAP7 and replaces a large TCAM with SRAM: eight
+switch with four 25G uplinks. It classifies one parsed IPv4, IPv6 or Ethernet
+(MAC) header per clock cycle at 575 MHz on ASAP7 and replaces a large TCAM with SRAM: eight
 hashed rule banks of 256 buckets by four slots, a 128-entry overflow TCAM in
 flops, and a 2,048-word action table. The lowest matching rule number wins, so a
 result equals a linear search over the installed rules wherever they are placed.
@@ -64,14 +64,22 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 
 - One key per clock at a fixed latency of 21 cycles, with result backpressure
   that stalls the key port without loss or reordering.
-- IPv4 and IPv6 key profiles. An IPv6 rule takes two adjacent slots of one
+- IPv4, IPv6 and MAC key profiles. An IPv6 rule takes two adjacent slots of one
   bucket or an even/odd TCAM entry pair.
+- MAC rules for L2 ACLs: source and destination MAC prefixes of up to 48 bits
+  (exact hosts or OUIs), an EtherType range, PCP by mask, VLAN, ingress port and
+  frame length range. A MAC key is laid onto the same key lanes as an IP key, so
+  MAC rules share the banks, partitions, range checkers, relocation and the
+  overflow TCAM with IP rules, take one slot each, and never match an IP key.
+- A reserved profile 3. Such a key matches nothing, takes the IPv4 fail-safe
+  action with the error flag, is never counted or metered, and is counted in
+  RSVD_COUNT with an interrupt event of its own.
 - Compact slot masks: prefix lengths for addresses and ports, exact-or-any for
   protocol and VLAN, bit masks for DSCP, TCP flags, ingress port and fragment
   bits, and 16 programmable port or frame-length range checkers.
 - Four partitions, each gathering 16 key bits by its own mask vector and hashing
   them into two banks.
-- Default and fail-safe actions per profile.
+- A default and a fail-safe action for each of the three profiles.
 - A Hsiao SECDED code on every slot, action, counter, directory and copy link
   word. All 32 slots of a key are decoded in a stage of their own, so a single
   flipped bit in any field never changes a result or sets the error flag. An
@@ -98,7 +106,8 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   in pipeline order with read-and-clear in the same stream, so no hit is lost or
   counted twice.
 - 1,024 two-rate three-color policers (RFC 2698, color-blind and color-aware
-  with a DSCP-to-color map) that refill lazily from a 64-bit timestamp.
+  with a DSCP-to-color map for IP keys and a PCP-to-color map for MAC keys)
+  that refill lazily from a 64-bit timestamp.
 - APB4 host port with zero wait states, a 16-deep command queue and a 16-deep
   completion queue, a scrubber and one level interrupt.
 - Rule placement in hardware: INSERT expands each port range into its minimal
@@ -131,6 +140,15 @@ UNC_ADDR and COR_ADDR until you clear it by writing 1 to its VALID bit, and the
 counts saturate. A hard error names a bucket or action word whose repair did
 not hold within one scrub pass, which points at a stuck cell. To plant errors
 for a test, use the raw mode of the raw write commands.
+
+To classify Ethernet headers, give one or more partitions profile 2 with
+SETUP_PARTITION (ARG0 bit 10) and gather positions that name MAC fields (the
+destination MAC at positions 0 to 47, the source at 48 to 95, the EtherType at
+256 to 271, the PCP at 296 to 298), then insert MAC rules with INSERT ARG0 bit
+30 set. Write the MAC default and fail-safe actions with WRITE_DEFAULT ARG0 bit
+2, and the PCP-to-color map with WRITE_DSCP_COLOR ARG0 bit 16. Every IPv4 and
+IPv6 encoding keeps its meaning, so software that knows only those profiles
+runs unchanged.
 
 ## Measured results
 
