@@ -729,7 +729,7 @@ WRITE_DEFAULT     ARG0     0        Profile bit 0
 WRITE_DEFAULT     ARG0     2        Profile bit 1, so ``{ARG0[2], ARG0[0]}`` is 0 IPv4, 1 IPv6, 2 MAC
 WRITE_DEFAULT     ARG0     1        0 default action, 1 fail-safe action
 WRITE_DEFAULT     ARG1     30:0     Action
-WRITE_DSCP_COLOR  ARG0     5:0      DSCP value, or the PCP value in bits 2:0 when bit 16 is 1
+WRITE_DSCP_COLOR  ARG0     5:0      DSCP value, or the PCP value in bits 2:0 when bit 16 is 1 (bits 5:3 ignored)
 WRITE_DSCP_COLOR  ARG0     9:8      Pre-color: 1 green, 2 yellow, 3 red, 0 taken as green
 WRITE_DSCP_COLOR  ARG0     16       0 writes the DSCP map, 1 writes the PCP map
 RAW_SLOT_READ     ARG0     12:0     Slot address

@@ -117,7 +117,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
 # reach, and make sim runs every test there. dv/coverage/sim_ci_set.py computes the set as a cover
 # weighted by each test's time there (--keep "$(SIM_RESET_TESTS)" --skip "$(SIM_SLOW_TESTS)").
 SIM_SLOW_TESTS ?= t_throughput t_random t_place_churn t_fill_acl_1 t_fill_acl_2 t_fill_acl_3
-SIM_RESET_TESTS ?= t_reset t_place_reset t_ecc_init_random t_ecc_reset_traffic t_counters t_policer
+SIM_RESET_TESTS ?= t_reset t_place_reset t_ecc_init_random t_ecc_reset_traffic t_counters t_policer t_mac_reset
 SIM_CI_TESTS ?= $(SIM_RESET_TESTS) t_action_corrected t_action_uncorrectable t_apb t_checker_tie \
   t_cmd_bound_other t_counter_corrected t_counter_saturation t_counter_uncorrectable \
   t_delete_slot_uncorrectable t_dir_corrected t_dir_upset_check_cleanup t_dir_upset_delete_walks \
