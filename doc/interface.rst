@@ -1597,7 +1597,9 @@ Field                            IPv4 (kind 0)                IPv6 first half (k
 ================================ ============================ =========================== =========================== ==============================
 
 A port on a checker is stored with length 0 and its ``range_req`` bit set. A
-value field whose any bit is 1 is stored as 0.
+value field whose any bit is 1 is stored as 0, and a value field with a bit mask
+(``dscp``, ``tcp_flags``, ``in_port``, ``frag``) is stored with its bits outside
+the mask at 0.
 
 A TCAM entry carries the same parts in value and mask form: ``lane_value`` and
 ``lane_mask`` hold the slot's address and the top bits given by its lengths
@@ -1703,7 +1705,9 @@ entry, and the copy's link word. The check fails at the first copy where:
   that copy. These link checks are made only on a link word that is not uncorrectable.
 
 A copy that fails both checks reports MISMATCH, because a link is only
-trusted once the copy it belongs to is the rule's. When the check fails, the
+trusted once the copy it belongs to is the rule's. A directory entry whose
+profile is 3, which only RAW_DIR_WRITE can leave, names no kind, so the check
+pass stops at its first copy with ECC, kind MISMATCH. When the check fails, the
 command completes with ECC, the kind and the address of that copy, and
 changes nothing. The rule stays installed as it was.
 
