@@ -617,6 +617,9 @@ module fa_policer
   `FA_COVER(AwareMeterOnPcpMap, p3_aware_pcp, clk_i, rst_ni)
   `FA_ASSERT(PcpMapOnlyOnMeterOrMap,
              req_valid_i && req_i.pcp_map |-> req_i.op inside {POL_METER, POL_MAP}, clk_i, rst_ni)
+  `FA_ASSERT(PcpMapKnown,
+             req_valid_i && req_i.op inside {POL_METER, POL_MAP} |-> !$isunknown(req_i.pcp_map),
+             clk_i, rst_ni)
   `FA_ASSERT(TimeWrapsLowHalf, time_wrap_q == &time_low_q, clk_i, rst_ni)
   `FA_COVER(ElapsedClamped, p3_valid_q && !p3_fits, clk_i, rst_ni)
 
