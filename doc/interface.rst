@@ -138,6 +138,8 @@ IPv6 (1)    ``src_addr``                                    ``dst_addr``
 MAC (2)     ``{32'b0, src_addr[47:0], dst_addr[47:0]}``     0
 =========== =============================================== =====================
 
+A key of profile 3 takes part in no compare, so its lanes are not specified.
+
 The common lane (``fa_common_t``) is laid out as follows. The frame length is
 not part of it and reaches the rules only through range checkers.
 
@@ -332,7 +334,7 @@ The top *n* bits of a *w*-bit field are bits *w*-1 down to *w*-*n*, and a length
 of 0 compares nothing. The port, protocol, VLAN, mask and range conditions are
 the same for every kind and compare the common lane of the key as built, so a
 MAC slot compares its ``sport`` field with the key's EtherType and its ``dscp``
-field with the key's PCP in ``dscp[2:0]``. An IPv4 rule matches when its slot matches. An IPv6 rule
+field with the key's PCP in ``dscp[2:0]``. An IPv4 or MAC rule matches when its slot matches. An IPv6 rule
 sits in slots 0 and 1 or in slots 2 and 3 of one bucket. It matches when both
 slots match on their own and carry the same rule number, and it is a candidate
 at the position of its even slot, with the action index of the even slot. A pair whose second half is not valid, or
@@ -727,7 +729,7 @@ WRITE_DEFAULT     ARG0     0        Profile bit 0
 WRITE_DEFAULT     ARG0     2        Profile bit 1, so ``{ARG0[2], ARG0[0]}`` is 0 IPv4, 1 IPv6, 2 MAC
 WRITE_DEFAULT     ARG0     1        0 default action, 1 fail-safe action
 WRITE_DEFAULT     ARG1     30:0     Action
-WRITE_DSCP_COLOR  ARG0     5:0      DSCP value, or the PCP value in bits 2:0 when bit 16 is 1
+WRITE_DSCP_COLOR  ARG0     5:0      DSCP value, or the PCP value in bits 2:0 when bit 16 is 1 (bits 5:3 ignored)
 WRITE_DSCP_COLOR  ARG0     9:8      Pre-color: 1 green, 2 yellow, 3 red, 0 taken as green
 WRITE_DSCP_COLOR  ARG0     16       0 writes the DSCP map, 1 writes the PCP map
 RAW_SLOT_READ     ARG0     12:0     Slot address
@@ -825,7 +827,7 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
 * MODIFY_ACTION rewrites the action index in all copies of the rule, after the
   same checks.
 * SETUP_PARTITION gets BAD_ARG when any position is above 345 or the profile is
-  3, and
+  3, whatever the partition holds, and otherwise
   PART_NOT_EMPTY when either bank of the partition holds a slot whose state is
   not 0. The new configuration takes effect for keys behind the operation. A
   change of profile alone is refused in the same way, because it is a change of
@@ -1364,8 +1366,9 @@ An insert gets BAD_ARG when any of these holds:
 
 A MAC rule takes the argument words of an IPv4 rule. Its MAC addresses are
 bits 47:0 of the address words, its EtherType range sits in the source port
-words, its PCP is ``ARG12[2:0]`` and its PCP mask ``ARG12[10:8]``, and ARG12
-bits 5:3 and 13:11 are ignored. The values of the protocol, the TCP flags and
+words, its PCP is ``ARG12[2:0]`` and its PCP mask ``ARG12[10:8]``. ARG12
+bits 5:3 and 13:11, ``ARG2[31:16]``, ARG3, ARG4, ``ARG6[31:16]``, ARG7 and ARG8
+are ignored. The values of the protocol, the TCP flags and
 the fragment bits are ignored, because their masks must be 0. An insert then gets ECC, kind DIRECTORY, when
 the directory entry of the rule number is uncorrectable, and RULE_EXISTS when the
 entry is not free. None of these changes anything.
@@ -1594,7 +1597,9 @@ Field                            IPv4 (kind 0)                IPv6 first half (k
 ================================ ============================ =========================== =========================== ==============================
 
 A port on a checker is stored with length 0 and its ``range_req`` bit set. A
-value field whose any bit is 1 is stored as 0.
+value field whose any bit is 1 is stored as 0, and a value field with a bit mask
+(``dscp``, ``tcp_flags``, ``in_port``, ``frag``) is stored with its bits outside
+the mask at 0.
 
 A TCAM entry carries the same parts in value and mask form: ``lane_value`` and
 ``lane_mask`` hold the slot's address and the top bits given by its lengths
@@ -1700,7 +1705,9 @@ entry, and the copy's link word. The check fails at the first copy where:
   that copy. These link checks are made only on a link word that is not uncorrectable.
 
 A copy that fails both checks reports MISMATCH, because a link is only
-trusted once the copy it belongs to is the rule's. When the check fails, the
+trusted once the copy it belongs to is the rule's. A directory entry whose
+profile is 3, which only RAW_DIR_WRITE can leave, names no kind, so the check
+pass stops at its first copy with ECC, kind MISMATCH. When the check fails, the
 command completes with ECC, the kind and the address of that copy, and
 changes nothing. The rule stays installed as it was.
 
@@ -1785,6 +1792,18 @@ and released on the second rising edge of ``clk_i`` that samples ``rst_ni``
 high. All logic is reset by the synchronized reset. While the block is in reset
 ``key_ready_o``, ``result_valid_o``, ``irq_o``, ``apb_pready_o`` and
 ``apb_pslverr_o`` are low and ``apb_prdata_o`` is 0.
+
+These outputs are known in every cycle from the assertion of ``rst_ni`` on, even
+when every flop and RAM bit of the block starts unknown. So are ``apb_prdata_o``
+in the access phase of a read and ``result_o`` while ``result_valid_o`` is high.
+You may leave ``key_i`` unknown while ``key_valid_i`` is low, the fields that
+a valid key's profile ignores (see `Key format`_) unknown, and
+``apb_paddr_i``, ``apb_pwdata_i`` and ``apb_pstrb_i`` unknown while
+``apb_psel_i`` is low. Inside the block every request that a unit acts on is
+known in the fields that the unit reads for it, so no unknown value is written
+to a table, counter or policer or reaches a result or a completion. A
+four-state simulation of the RTL checks both from reset into traffic (see the
+top-level test plan, section "Four-state run").
 
 ``apb_pready_o`` stays low while ``rst_ni`` is low and until the internal reset
 is released, so no APB transfer completes against logic in reset. It goes high

@@ -1,8 +1,8 @@
 # Futtsu-ACL
 
 Futtsu-ACL is an algorithmic ACL classification engine for a 48-port 2.5G access
-switch with four 25G uplinks. It classifies one parsed IPv4 or IPv6 header per
-clock cycle at 575 MHz on ASAP7 and replaces a large TCAM with SRAM: eight
+switch with four 25G uplinks. It classifies one parsed IPv4, IPv6 or Ethernet
+(MAC) header per clock cycle at 575 MHz on ASAP7 and replaces a large TCAM with SRAM: eight
 hashed rule banks of 256 buckets by four slots, a 128-entry overflow TCAM in
 flops, and a 2,048-word action table. The lowest matching rule number wins, so a
 result equals a linear search over the installed rules wherever they are placed.
@@ -64,14 +64,22 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 
 - One key per clock at a fixed latency of 21 cycles, with result backpressure
   that stalls the key port without loss or reordering.
-- IPv4 and IPv6 key profiles. An IPv6 rule takes two adjacent slots of one
+- IPv4, IPv6 and MAC key profiles. An IPv6 rule takes two adjacent slots of one
   bucket or an even/odd TCAM entry pair.
+- MAC rules for L2 ACLs: source and destination MAC prefixes of up to 48 bits
+  (exact hosts or OUIs), an EtherType range, PCP by mask, VLAN, ingress port and
+  frame length range. A MAC key is laid onto the same key lanes as an IP key, so
+  MAC rules share the banks, partitions, range checkers, relocation and the
+  overflow TCAM with IP rules, take one slot each, and never match an IP key.
+- A reserved profile 3. Such a key matches nothing, takes the IPv4 fail-safe
+  action with the error flag, is never counted or metered, and is counted in
+  RSVD_COUNT with an interrupt event of its own.
 - Compact slot masks: prefix lengths for addresses and ports, exact-or-any for
   protocol and VLAN, bit masks for DSCP, TCP flags, ingress port and fragment
   bits, and 16 programmable port or frame-length range checkers.
 - Four partitions, each gathering 16 key bits by its own mask vector and hashing
   them into two banks.
-- Default and fail-safe actions per profile.
+- A default and a fail-safe action for each of the three profiles.
 - A Hsiao SECDED code on every slot, action, counter, directory and copy link
   word. All 32 slots of a key are decoded in a stage of their own, so a single
   flipped bit in any field never changes a result or sets the error flag. An
@@ -98,7 +106,8 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   in pipeline order with read-and-clear in the same stream, so no hit is lost or
   counted twice.
 - 1,024 two-rate three-color policers (RFC 2698, color-blind and color-aware
-  with a DSCP-to-color map) that refill lazily from a 64-bit timestamp.
+  with a DSCP-to-color map for IP keys and a PCP-to-color map for MAC keys)
+  that refill lazily from a 64-bit timestamp.
 - APB4 host port with zero wait states, a 16-deep command queue and a 16-deep
   completion queue, a scrubber and one level interrupt.
 - Rule placement in hardware: INSERT expands each port range into its minimal
@@ -132,6 +141,15 @@ counts saturate. A hard error names a bucket or action word whose repair did
 not hold within one scrub pass, which points at a stuck cell. To plant errors
 for a test, use the raw mode of the raw write commands.
 
+To classify Ethernet headers, give one or more partitions profile 2 with
+SETUP_PARTITION (ARG0 bit 10) and gather positions that name MAC fields (the
+destination MAC at positions 0 to 47, the source at 48 to 95, the EtherType at
+256 to 271, the PCP at 296 to 298), then insert MAC rules with INSERT ARG0 bit
+30 set. Write the MAC default and fail-safe actions with WRITE_DEFAULT ARG0 bit
+2, and the PCP-to-color map with WRITE_DSCP_COLOR ARG0 bit 16. Every IPv4 and
+IPv6 encoding keeps its meaning, so software that knows only those profiles
+runs unchanged.
+
 ## Measured results
 
 Every figure below was measured on this release's RTL, except where the row
@@ -160,6 +178,7 @@ says otherwise.
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. The whole table ran in one `make mutants` on this release's RTL, five rows at a time beside the proofs, in 360 s in the CI run below | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
+| Four-state run of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in 14 s on one thread | `make test` (four-state) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units | `make equiv-UNIT` |
@@ -172,7 +191,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, the four-state run of the RTL, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
@@ -425,17 +444,18 @@ Tests and specification:
   that has both a predecessor and a successor in its rule's list, and a search
   step that uses up a candidate whose alternate bucket offers none while other
   candidates remain at its level.
-- The second simulator runs the C++ harness through its Verilator-compatible
-  front end in two states, as Verilator does, so the `FA_ASSERT_KNOWN` checks
-  can never fire in `make test` or `make sim`. Only the netlist reset of `make
-  gate` and the simulator runs of the formal testbenches run in four states.
-  A four-state run of the netlist reset testbench on the RTL (outside every
-  make target) passes its output checks but fails three assertions of
-  `fa_rule_image` (`PortKindsExclusive`, `SlotValueInsideMasks`,
-  `EntryValueInsideMasks`), which read its unreset request data while it is
-  idle, and `ReqKnown` of the counter and the policer in every cycle of their
-  initialization walks, whose requests carry unknown bits. Which request
-  fields are unknown, and whether any of them is used, has not been examined.
-  This run is not part of any make target or of CI.
+- The C++ harness runs in two states on both simulators, the second through
+  its Verilator-compatible front end, so the `FA_ASSERT_KNOWN` checks and the
+  known-value checks of the units' requests cannot fire in the top-level tests,
+  the unit testbenches or `make sim`. In `make test` only the four-state run
+  (`four-state`, `dv/fourstate/tb_four_state.sv`) runs the RTL in four states,
+  from reset into directed traffic of the IPv4, IPv6 and MAC key profiles and
+  the reserved profile 3, every command opcode,
+  a read-and-clear and a scrub pass. Beyond `make test`, the netlist reset of
+  `make gate` (not in CI) and the simulator runs of the formal testbenches also
+  run in four states. Relocation, TCAM placement, range checkers in use, errors and their
+  repair, the directory and link walk, result backpressure and resets in
+  mid-traffic still run in two states only, so an unknown value that only they
+  reach would not be seen.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
