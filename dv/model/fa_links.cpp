@@ -108,7 +108,9 @@ void Model::store_directory(unsigned rule, const DirEntry& entry) {
 // List walks
 
 bool Model::copy_of_rule(unsigned rule, unsigned profile, const CopyAddr& copy, unsigned states) const {
+  // An entry of profile 3 names no kind, so no copy is the rule's
   bool pair = profile == kIpv6;
+  if (profile == kReserved) return false;
   if (copy.tcam && copy.addr >= kNumTcamEntries) return false;
   if (pair && (copy.addr & 1)) return false;
 

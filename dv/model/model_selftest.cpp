@@ -3401,8 +3401,17 @@ void test_mac_insert() {
   check(modified.status == kEcc && modified.data[0] == (kErrMismatch << 16 | 0), "modify of a MAC rule over kind 0: MISMATCH");
   bits.put(372, 2, kKindMac);
   run(kinds, cmd_raw_tcam_write(0, 2, tcam_raw_word(bits, 2)));
-  check(run(kinds, cmd_modify_action(77, 3)).status == kDone && run(kinds, cmd_delete(77)).status == kDone,
-        "modify and delete of the MAC rule with kind 3");
+  check(run(kinds, cmd_modify_action(77, 3)).status == kDone, "modify of the MAC rule with kind 3");
+
+  // An entry whose profile a raw write made 3 fails the check at its first copy
+  uint64_t mac_entry = kinds.directory_entry(77);
+  run(kinds, cmd_raw_dir_write(77, mac_entry | uint64_t{3} << kDirProfileLsb));
+  Completion reserved_delete = run(kinds, cmd_delete(77));
+  check(reserved_delete.status == kEcc && reserved_delete.data[0] == (kErrMismatch << 16 | 0) &&
+            kinds.tcam_occupancy() == 1,
+        "delete over a directory entry of profile 3: MISMATCH at the first copy, nothing changed");
+  run(kinds, cmd_raw_dir_write(77, mac_entry));
+  check(run(kinds, cmd_delete(77)).status == kDone && kinds.tcam_occupancy() == 0, "delete once the entry is MAC again");
 }
 
 // EtherType ranges on the checkers shared with source port ranges
