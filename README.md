@@ -147,9 +147,9 @@ says otherwise.
 | Insert time on a table at 70% (no target) | none | mean 248.5 and worst 600 cycles at 57% load, mean 923.4 and worst 3,885 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), equal in the model and the RTL | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 75,887.9 um2, 1.97 x the TCAM's 38,502.9 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | +30.7 ps with an ideal clock before repair (in the counter's decode of the word read) and +47.0 ps by the layout estimate | `make synth` |
-| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +130.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers | `make synth` |
+| Standard-cell area without macros | at most 4 x TCAM area | 76,209.7 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | missed: -122.1 ps with an ideal clock before repair, in the counter's C3 packet add, behind the forwarding flag `c2_same2_q`, whose nets of many pins synthesis leaves for the layout to buffer. 18 endpoints are negative, 15 in the counter (down to -122.1 ps) and 3 in the fix queue (down to -70.1 ps). By the layout estimate the slack is +41.0 ps | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +115.3 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +40.5 ps by the layout estimate, where it is the latest path of the block | `make synth` |
 | Line and branch coverage | 90% | 98.0% of lines (5,040 of 5,142) and 98.4% of branches (1,373 of 1,396) of `rtl/`, without the macro models, the same figures as before the upset sweeps, `t_random` and `t_place_random` were shortened | `make coverage` (in `bash .ci/run`) |
 | Cover points hit | every `FA_COVER` point | all 149 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
@@ -159,9 +159,9 @@ says otherwise.
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. The whole table ran in one `make mutants` on this release's RTL, five rows at a time beside the proofs, in 360 s in the CI run below | `make mutants` (in `bash .ci/run`) |
-| Synthesized netlist passes a top-level test | pass | `t_smoke` passes on the full-size netlist with the ASAP7 cell models | `make gate` |
+| Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models, in 116 s | `make gate` |
 | Four-state run of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in 14 s on one thread | `make test` (four-state) |
-| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE | `make gate` |
+| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles in 173 s | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units | `make equiv-UNIT` |
 
