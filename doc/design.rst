@@ -1851,7 +1851,7 @@ over about 128 inputs per check bit, compares it with 302 data columns and 10
 unit columns and ends in the outcome register ``s4_status_q`` of the slot. The
 correction itself is one XOR per data bit behind the column match and ends in
 the registered slot. ``make synth-fa_lookup_front``
-gives this stage a worst setup slack of +47.1 ps with an ideal clock and +41 ps
+gives this stage a worst setup slack of +34.1 ps with an ideal clock and +73 ps
 by the layout estimate, at the slow corner and 575 MHz, on the path from the
 outputs of a bank macro to ``s4_status_q``.
 

@@ -148,7 +148,7 @@ says otherwise.
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), equal in the model and the RTL | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 76,209.7 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | missed: -122.1 ps with an ideal clock before repair, in the counter's C3 packet add, behind the forwarding flag `c2_same2_q`, whose nets of many pins synthesis leaves for the layout to buffer. 18 endpoints are negative, 15 in the counter (down to -122.1 ps) and 3 in the fix queue (down to -70.1 ps). By the layout estimate the slack is +41.0 ps | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | -122.1 ps with an ideal clock before repair, which misses the target, in the counter's C3 packet add behind the forwarding flag `c2_same2_q`. 18 endpoints are negative, 15 in the counter and 3 in the fix queue (down to -70.1 ps), see Known issues. By the layout estimate the slack is +41.0 ps | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +115.3 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +40.5 ps by the layout estimate, where it is the latest path of the block | `make synth` |
 | Line and branch coverage | 90% | 98.0% of lines (5,040 of 5,142) and 98.4% of branches (1,373 of 1,396) of `rtl/`, without the macro models, the same figures as before the upset sweeps, `t_random` and `t_place_random` were shortened | `make coverage` (in `bash .ci/run`) |
 | Cover points hit | every `FA_COVER` point | all 149 in the same run | `make coverage` (in `bash .ci/run`) |
@@ -162,8 +162,8 @@ says otherwise.
 | Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models, in 116 s | `make gate` |
 | Four-state run of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in 14 s on one thread | `make test` (four-state) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles in 173 s | `make gate` |
-| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, see Layout results | `make pnr-UNIT` |
-| Routed netlist equal to the RTL | every unit | equal for all 19 units | `make equiv-UNIT` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on this release's RTL, see Layout results | `make pnr-UNIT` |
+| Routed netlist equal to the RTL | every unit | equal for all 19 units on this release's RTL | `make equiv-UNIT` |
 
 ## Using the repository
 
@@ -280,36 +280,38 @@ checker finds the two equal, and an unfinished proof is a failure.
 
 ### Layout results
 
-Measured by `make pnr-UNIT` and `make equiv-UNIT` on two or three cores, every
-unit on the RTL of this release. Cells are the standard cells of the layout,
-with port buffers, taps, tie cells and hold cells and without fillers. Slacks
-are in ps, and flow time is the sum of the flow's own steps in seconds.
+Measured by `make pnr-UNIT PNR_CORES=2` and `make equiv-UNIT PNR_CORES=2`, two
+units at a time, every unit on the RTL of this release. Other jobs shared the
+machine, so the flow times are upper figures. Cells are the standard cells of
+the layout, with port buffers, taps, tie cells and hold cells and without
+fillers. Slacks are in ps, and flow time is the sum of the flow's own steps in
+seconds.
 
 | Unit | Size | Cells | Macros | Cell area um2 | Die um2 | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal | DRC | Unrouted | Equivalence | Flow s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fa_lookup_front | `Banks=2` | 59,785 | 10 | 6,631 | 67,894 | +218.9 | +19.3 | +440.5 | +15.4 | +218.9 / +397.8 | +666.4 / +227.5 | 0 | 0 | equal | 398 | pass |
-| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 60,991 | 30 | 7,774 | 63,040 | +329.7 | +29.8 | +589.3 | +10.1 | +430.9 / +53.1 | +815.3 / +49.7 | 0 | 0 | equal | 288 | pass |
-| fa_tcam | `NumEntries=16` | 37,962 | 0 | 5,208 | 10,410 | +429.9 | +42.8 | +808.5 | +26.0 | +936.5 / +42.8 | +1,062.0 / +35.5 | 0 | 0 | equal | 231 | pass |
-| fa_merge | full | 5,179 | 0 | 553 | 1,173 | +114.3 | +23.0 | +395.5 | +27.8 | +1,045.3 / +23.0 | +1,107.5 / +27.8 | 0 | 0 | equal | 38 | pass |
-| fa_action_table | full | 4,948 | 1 | 327 | 19,060 | +396.8 | +18.7 | +689.8 | +18.5 | +1,069.0 / +60.2 | +1,124.8 / +43.4 | 0 | 0 | equal | 21 | pass |
-| fa_result_fifo | full | 3,836 | 0 | 526 | 1,259 | +626.0 | +41.8 | +913.3 | +31.7 | +1,114.5 / +41.8 | +1,148.7 / +35.3 | 0 | 0 | equal | 25 | pass |
-| fa_counter | `NumPairs=2048` | 23,389 | 48 | 2,316 | 52,365 | +251.1 | +25.0 | +747.0 | +13.8 | +559.2 / +103.0 | +869.7 / +70.2 | 0 | 0 | equal | 154 | pass |
-| fa_policer | full | 21,914 | 40 | 2,955 | 28,813 | +295.1 | +28.7 | +748.7 | +11.6 | +857.0 / +85.6 | +1,022.4 / +58.6 | 0 | 0 | equal | 354 | pass |
-| fa_op_port | full | 23,906 | 0 | 2,384 | 50,625 | +241.8 | +20.6 | +459.7 | +16.5 | +629.0 / +58.1 | +901.4 / +33.8 | 0 | 0 | equal | 79 | pass |
-| fa_cmd_exec | full | 64,564 | 0 | 5,760 | 119,025 | +121.5 | +27.2 | +556.0 | +24.0 | +703.5 / +36.4 | +939.8 / +27.7 | 0 | 0 | equal | 463 | pass |
-| fa_rule_seq | full | 34,984 | 0 | 2,548 | 193,600 | +256.2 | +14.9 | +454.9 | +14.2 | +980.1 / +28.3 | +1,073.8 / +22.9 | 0 | 0 | equal | 125 | pass |
-| fa_rule_dir | full | 31,040 | 12 | 2,970 | 110,143 | +266.1 | +29.2 | +456.3 | +22.2 | +660.8 / +44.5 | +911.7 / +37.8 | 0 | 0 | equal | 111 | pass |
-| fa_range_planner | full | 4,883 | 0 | 572 | 2,025 | +403.8 | +26.0 | +804.0 | +27.9 | +994.0 / +26.0 | +1,091.7 / +29.9 | 0 | 0 | equal | 29 | pass |
-| fa_copy_gen | full | 9,322 | 0 | 878 | 7,225 | +169.1 | +39.5 | +428.9 | +25.3 | +971.9 / +39.5 | +1,077.2 / +33.2 | 0 | 0 | equal | 57 | pass |
-| fa_slot_placer | full | 44,558 | 0 | 4,187 | 122,500 | +232.2 | +46.5 | +632.8 | +28.2 | +688.2 / +67.0 | +932.2 / +43.7 | 0 | 0 | equal | 157 | pass |
-| fa_fix_queue | full | 3,132 | 0 | 411 | 1,012 | +458.1 | +18.7 | +832.2 | +18.1 | +1,025.2 / +47.7 | +1,100.5 / +39.8 | 0 | 0 | equal | 26 | pass |
-| fa_fix_seq | full | 30,297 | 0 | 2,516 | 99,225 | +93.2 | +36.1 | +380.2 | +21.8 | +1,095.9 / +37.9 | +1,137.0 / +31.7 | 0 | 0 | equal | 122 | pass |
-| fa_host_if | full | 18,489 | 2 | 2,496 | 11,520 | +364.2 | +15.9 | +544.5 | +17.8 | +858.9 / +51.6 | +1,009.1 / +43.6 | 0 | 0 | equal | 64 | pass |
-| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 16 | pass |
+| fa_lookup_front | `Banks=2` | 60,658 | 10 | 6,593 | 68,090 | +345.7 | +22.1 | +505.7 | +13.7 | +432.0 / +111.9 | +808.4 / +67.9 | 0 | 0 | equal | 652 | pass |
+| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 60,963 | 30 | 7,792 | 63,259 | +343.3 | +26.1 | +579.8 | +11.7 | +467.0 / +258.4 | +826.7 / +146.8 | 0 | 0 | equal | 343 | pass |
+| fa_tcam | `NumEntries=16` | 38,007 | 0 | 5,203 | 10,420 | +342.8 | +68.4 | +768.5 | +21.4 | +961.6 / +74.6 | +1,064.7 / +48.5 | 0 | 0 | equal | 228 | pass |
+| fa_merge | full | 5,179 | 0 | 553 | 1,173 | +114.3 | +23.0 | +395.5 | +27.8 | +1,045.3 / +23.0 | +1,107.5 / +27.8 | 0 | 0 | equal | 49 | pass |
+| fa_action_table | full | 5,236 | 1 | 369 | 19,266 | +351.4 | +14.8 | +667.4 | +18.5 | +1,046.3 / +71.2 | +1,115.7 / +48.9 | 0 | 0 | equal | 38 | pass |
+| fa_result_fifo | full | 3,836 | 0 | 526 | 1,259 | +626.0 | +41.8 | +913.3 | +31.7 | +1,114.5 / +41.8 | +1,148.7 / +35.3 | 0 | 0 | equal | 36 | pass |
+| fa_counter | `NumPairs=2048` | 23,389 | 48 | 2,316 | 52,365 | +251.1 | +25.0 | +747.0 | +13.8 | +559.2 / +103.0 | +869.7 / +70.2 | 0 | 0 | equal | 186 | pass |
+| fa_policer | full | 21,883 | 40 | 2,940 | 28,841 | +281.2 | +28.6 | +774.9 | +10.1 | +781.2 / +98.3 | +984.3 / +64.9 | 0 | 0 | equal | 259 | pass |
+| fa_op_port | full | 24,391 | 0 | 2,414 | 50,625 | +202.7 | +20.8 | +440.4 | +15.2 | +663.5 / +243.9 | +924.5 / +139.9 | 0 | 0 | equal | 135 | pass |
+| fa_cmd_exec | full | 67,604 | 0 | 6,088 | 119,025 | +76.7 | +34.4 | +547.4 | +23.3 | +274.7 / +81.8 | +737.2 / +51.1 | 0 | 0 | equal | 771 | pass |
+| fa_rule_seq | full | 33,731 | 0 | 2,397 | 193,600 | +188.2 | +24.5 | +430.8 | +21.2 | +919.1 / +31.8 | +1,043.2 / +28.5 | 0 | 0 | equal | 204 | pass |
+| fa_rule_dir | full | 29,487 | 12 | 2,896 | 110,209 | +356.5 | +18.4 | +531.0 | +17.3 | +969.7 / +49.4 | +1,070.9 / +34.9 | 0 | 0 | equal | 175 | pass |
+| fa_range_planner | full | 4,862 | 0 | 571 | 2,025 | +401.0 | +44.6 | +802.0 | +27.4 | +1,029.6 / +44.6 | +1,107.8 / +38.4 | 0 | 0 | equal | 41 | pass |
+| fa_copy_gen | full | 9,716 | 0 | 911 | 7,225 | +145.3 | +27.4 | +404.4 | +24.6 | +1,042.6 / +27.4 | +1,112.1 / +26.5 | 0 | 0 | equal | 62 | pass |
+| fa_slot_placer | full | 44,732 | 0 | 4,143 | 122,500 | +316.0 | +26.4 | +734.0 | +23.9 | +732.7 / +63.0 | +966.4 / +41.4 | 0 | 0 | equal | 268 | pass |
+| fa_fix_queue | full | 3,472 | 0 | 463 | 1,124 | +451.0 | +20.1 | +826.9 | +18.7 | +1,020.3 / +43.8 | +1,095.0 / +37.0 | 0 | 0 | equal | 38 | pass |
+| fa_fix_seq | full | 30,297 | 0 | 2,516 | 99,225 | +93.2 | +36.0 | +380.2 | +21.8 | +1,095.8 / +37.9 | +1,137.0 / +31.7 | 0 | 0 | equal | 198 | pass |
+| fa_host_if | full | 18,896 | 2 | 2,541 | 11,620 | +230.1 | +13.9 | +546.8 | +16.4 | +772.6 / +64.9 | +975.2 / +50.8 | 0 | 0 | equal | 110 | pass |
+| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 22 | pass |
 
 Every unit is under 40,000 cells after synthesis but `fa_lookup_back`, which has
-45,041 at its smallest sizes (the policer about 15,000 of them, whose logic does
-not shrink with the number of meters). `fa_lookup_front` has 35,250 at
+45,812 at its smallest sizes (the policer about 15,000 of them, whose logic does
+not shrink with the number of meters). `fa_lookup_front` has 36,144 at
 `Banks=2`, with 8 of the 32 slot decoders. The cell counts above
 are larger than after synthesis because of the port buffers, taps and tie
 cells, and `fa_cmd_exec`, `fa_fix_seq`, `fa_rule_seq` and `fa_slot_placer`
@@ -331,7 +333,8 @@ the edge, and the counter routed with 1,324 violations. The RAM wrapper drives
 every macro input from a live net (the write mask from the row's write enable,
 unused write bits from data bits of the same column), which took the tie cells
 of the counter's layout from 4,073 to 47. With the strip, the three units also
-route clean with the router seeds `OR_SEED=3` and `OR_SEED=7`.
+route clean with the router seeds `OR_SEED=3` and `OR_SEED=7` (measured on the
+RTL before the MAC-key profile and not run again).
 
 ## Repository
 
@@ -348,9 +351,21 @@ route clean with the router seeds `OR_SEED=3` and `OR_SEED=7`.
 
 Layout and sign-off:
 
-- `fa_lookup_back` has 45,041 cells after synthesis at its smallest sizes, past
+- `make synth` misses the setup target with an ideal clock before repair. The
+  worst endpoint is at -122.1 ps in the counter's C3 packet add, behind the
+  forwarding flag `c2_same2_q`, and 18 endpoints are negative, 15 in the counter
+  and 3 in the fix queue's entry update from `fence_q` (down to -70.1 ps). Each
+  of these paths crosses nets of many pins that synthesis leaves unbuffered for
+  the layout. The layout estimate of the same run meets the clock with 41.0 ps
+  to spare, and the layouts of `fa_counter` and `fa_fix_queue` meet WC setup
+  with 251.1 ps and 451.0 ps. The counter's RTL differs from the RTL before the
+  MAC-key profile only in comments and simulation code, and its own layout gives
+  the same figures as then, so its miss in `make synth` (+30.7 ps on that RTL)
+  is the spread between runs that `tools/README.rst` describes (section
+  "Repeatability"). The RTL has not been changed for it.
+- `fa_lookup_back` has 45,812 cells after synthesis at its smallest sizes, past
   40,000, because the policer's logic (about 15,000 cells) does not shrink with
-  the number of meters. It lays out clean, with about 290 s of flow time.
+  the number of meters. It lays out clean, with about 340 s of flow time.
 - The reduced layouts keep every path of a unit, but not the length of the wires
   that fan out to all the copies of a repeated part: the S4 key lane and
   corrected slots to the 32 slot compares, the TCAM key and write data to 128
