@@ -157,14 +157,14 @@ says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys | `make test` (t_throughput) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,191 of 101,191 offered cycles lost (1 in 85.0), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT, with 230 commands (relocating inserts, deletes, modify actions and read-and-clears) | `make test` (t_throughput) |
-| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals with 1,284 commands | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | 21 for every one of 457,068 results | `make test` (t_latency, t_throughput) |
+| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,940 IPv4, 7,727 IPv6 and 33,333 MAC) | `make test` (t_throughput) |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,200 of 101,200 offered cycles lost (1 in 84.3), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT (with 16 MAC rules in the TCAM), with 214 commands (relocating inserts, deletes, modify actions and read-and-clears) and a third of the keys MAC keys | `make test` (t_throughput) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,253 commands | `make test` (t_throughput) |
+| Latency | fixed, at most 24 | 21 for every one of 462,418 results | `make test` (t_latency, t_throughput) |
 | Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
-| Insert time on a table at 70% (no target) | none | mean 248.5 and worst 600 cycles at 57% load, mean 923.4 and worst 3,885 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
+| Insert time on a table at 70% (no target) | none | mean 278.7 and worst 1,590 cycles at 57% load, mean 914.8 and worst 6,168 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
-| Fill, firewall and IP-chain sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), equal in the model and the RTL | `make -C dv fill` |
+| Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL, see Known issues for the MAC sets | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 76,209.7 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | -122.1 ps with an ideal clock before repair, which misses the target, in the counter's C3 packet add behind the forwarding flag `c2_same2_q`. 18 endpoints are negative, 15 in the counter and 3 in the fix queue (down to -70.1 ps), see Known issues. By the layout estimate the slack is +41.0 ps | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +115.3 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +40.5 ps by the layout estimate, where it is the latest path of the block | `make synth` |
