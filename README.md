@@ -13,11 +13,12 @@ flipped bit is corrected on every read and repaired in place, and two flipped
 bits give the fail-safe action with the error flag.
 
 This release has every feature of the specification, with SECDED codes,
-scrubbing and repair on every table, counter, directory and link word. Every
-unit is laid out with all nets routed, no router DRC violation and no negative
-slack at either corner, and every routed netlist is proved equal to its RTL. No
-test is a known failure and no data-corruption case or hang is known. What is
-not yet checked or built is listed under Known issues.
+scrubbing and repair on every table, counter, directory and link word, and a
+third key profile for rules on Ethernet headers. Every unit is laid out with
+all nets routed, no router DRC violation and no negative slack at either
+corner, and every routed netlist is proved equal to its RTL. No test is a known
+failure and no data-corruption case or hang is known. What is not yet checked
+or built, and the targets that are missed, are listed under Known issues.
 
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
 generator and Verilator harness (`dv/`). The behaviour at the ports and
@@ -202,7 +203,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make pnr` | layout of each unit at the WC and BC corners, some at reduced sizes, outside CI (see Layout) |
 | `make equiv` | equivalence of each routed unit with its RTL, after `make pnr`, outside CI |
-| `make -C dv fill` | the model's fill tool on the three ACL sets and one firewall and one IP-chain set, and the fill tests of the firewall and IP-chain sets (minutes per set) |
+| `make -C dv fill` | the model's fill tool on the three ACL sets and one firewall, one IP-chain, one MAC and one mixed set, and the fill tests of the firewall, IP-chain, MAC and mixed sets (minutes per set) |
 | `bash .ci/run` | what CI runs: lint, test, elab, coverage, formal and mutants |
 
 One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
@@ -446,6 +447,22 @@ Proofs:
   the RTL package, so surviving mutants are proved with eqy.
 
 Tests and specification:
+
+- The MAC set fills 26.9% and the mixed set 34.6% of the slots before the first
+  refused insert (no target). The model's partition planner groups rules by the
+  prefix lengths of their addresses, so the MAC rules that name no address
+  (about one in ten) are gathered by no partition and fill the TCAM early. The
+  hardware places what it is given; a planner that also gathers EtherType, VLAN
+  or PCP bits for such rules is not written.
+- `t_throughput` carries MAC keys in a third of its traffic, but its 16 MAC
+  rules sit in the TCAM and its update stream has no MAC command. MAC commands
+  under full load are run by `t_mac_mixed`, where about 55 of 175 commands land
+  in the full-rate phase because commands then get only guard slots.
+- RSVD_COUNT is not driven to its saturation at 0xFFFFFFFF (2^32 keys), and the
+  tests compare RSVD_COUNT and IRQ_STATUS.RESERVED_KEY after the results are
+  taken, not in the cycle in which a reserved key's result enters the FIFO.
+- A partition's profile can change only while its banks are empty, so no test
+  can see a profile change in the middle of traffic that hits the partition.
 
 - An upset of three or more cells that turns a word into another codeword is
   not seen by the decoder, as with any SECDED code. `t_cleanup_mismatch` plants
