@@ -623,7 +623,9 @@ of the nearest operation of the same rule, in three places:
 * C1 takes the pair left by C4, C5 or C6, whichever is nearest, in place of the
   decoded RAM data.
 * C2 takes the whole pair left by C4 and, with priority, the low sums of C3.
-  The rule comparisons for C2 are made a cycle earlier in C1.
+  The rule comparisons for C2 are made a cycle earlier in C1, and each low
+  half gets its own registered select, so the flag that loads the whole pair
+  stays off the adders.
 * C3 takes the high halves and flags left by C4 when the operation directly
   ahead has the same rule. Its low half came from C3 in the cycle before.
 

@@ -29,6 +29,7 @@ module fa_counter
   localparam int unsigned PairIdxW = $clog2(NumPairs);
   localparam int unsigned RamBankDepth = NumPairs / NumRamBanks;
   localparam int unsigned RamAddrW = PairIdxW - RamBankW;
+  localparam int unsigned PacketWordW = CntCheckW + 1 + CounterW;
 
   typedef logic [HalfW-1:0] half_t;
 
@@ -87,6 +88,8 @@ module fa_counter
   logic                             c2_hit_q;
   logic                             c2_same1_q;
   logic                             c2_same2_q;
+  logic                             c2_packets_from_c4_q;
+  logic                             c2_bytes_kept_q;
 
   logic                             c3_valid_q;
   fa_cnt_op_e                       c3_op_q;
@@ -144,6 +147,9 @@ module fa_counter
   logic           [   RamBankW-1:0] c1_bank;
   logic           [      WordW-1:0] bank_rdata         [NumRamBanks];
   logic           [      WordW-1:0] ram_rdata;
+  logic           [WordW-PacketWordW-1:0] byte_word;
+  logic           [PacketWordW-1:0] packet_word;
+  logic           [NumRamBanks-1:0] c1_bank_hot_q;
   logic           [NumRamBanks-1:0] bank_we_q;
   logic           [   RamAddrW-1:0] bank_waddr_q       [NumRamBanks];
   logic           [      WordW-1:0] bank_wdata_q       [NumRamBanks];
@@ -187,7 +193,28 @@ module fa_counter
     );
   end
 
-  assign ram_rdata = bank_rdata[c1_bank];
+  // Select the packet word by a one-hot copy of the read bank
+  // The rule bits then load only the byte word's select, which halves the fan-out ahead of the
+  // decoders.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_bank_hot_q <= NumRamBanks'(1);
+    end else begin
+      for (int b = 0; b < NumRamBanks; b++) begin
+        c1_bank_hot_q[b] <= read_bank == RamBankW'(b);
+      end
+    end
+  end
+
+  always_comb begin
+    packet_word = '0;
+    for (int b = 0; b < NumRamBanks; b++) begin
+      packet_word |= bank_rdata[b][PacketWordW-1:0] & {PacketWordW{c1_bank_hot_q[b]}};
+    end
+  end
+
+  assign byte_word = bank_rdata[c1_bank][WordW-1:PacketWordW];
+  assign ram_rdata = {byte_word, packet_word};
 
   // C0 to C1, with the write data from the bus
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -318,6 +345,8 @@ module fa_counter
       c2_hit_q      <= 1'b0;
       c2_same1_q    <= 1'b0;
       c2_same2_q    <= 1'b0;
+      c2_packets_from_c4_q <= 1'b0;
+      c2_bytes_kept_q      <= 1'b1;
     end else begin
       c2_valid_q    <= c1_valid_q;
       c2_req_q      <= c1_req_q;
@@ -327,6 +356,8 @@ module fa_counter
       c2_hit_q      <= c1_req_q.op == CNT_HIT;
       c2_same1_q    <= uses_old(c1_req_q.op) && c1_same2;
       c2_same2_q    <= uses_old(c1_req_q.op) && c1_same3;
+      c2_packets_from_c4_q <= uses_old(c1_req_q.op) && c1_same3 && !c1_same2;
+      c2_bytes_kept_q      <= !(uses_old(c1_req_q.op) && (c1_same2 || c1_same3));
     end
   end
 
@@ -363,8 +394,11 @@ module fa_counter
       c2_bits   = c4_bits_q;
     end
 
-    c2_lo_packets = c2_base.packets[HalfW-1:0];
-    c2_lo_bytes   = c2_base.bytes[HalfW-1:0];
+    // Select the low halves by their own copies of the C4 compare, so the forwarding flag that
+    // loads the whole pair stays off the adders
+    c2_lo_packets = c2_packets_from_c4_q ? c4_stored.packets[HalfW-1:0] :
+        c2_old_q.packets[HalfW-1:0];
+    c2_lo_bytes = c2_bytes_kept_q ? c2_old_q.bytes[HalfW-1:0] : c4_stored.bytes[HalfW-1:0];
     if (c2_same1_q) begin
       c2_lo_packets = c3_zero_q ? '0 : c3_lo_packets_q;
       c2_lo_bytes   = c3_zero_q ? '0 : c3_lo_bytes_q;
@@ -714,6 +748,10 @@ module fa_counter
              c4_valid_q && c4_zero_q |=> bank_we_q[c5_bank] && bank_wdata_q[c5_bank] == '0, clk_i,
              rst_ni)
   `FA_ASSERT(OneBankWritten, $onehot0(bank_we_q), clk_i, rst_ni)
+  `FA_ASSERT(BankCopyMatches, c1_bank_hot_q == NumRamBanks'(1) << c1_bank, clk_i, rst_ni)
+  `FA_ASSERT(LowSelectsMatch,
+             c2_packets_from_c4_q == (c2_same2_q && !c2_same1_q) &&
+             c2_bytes_kept_q == !(c2_same1_q || c2_same2_q), clk_i, rst_ni)
   `FA_ASSERT(SatOnlyFromHit, sat_o |-> c4_valid_q && c4_op_q == CNT_HIT, clk_i, rst_ni)
   `FA_ASSERT(OneEventPerOperation, !(cor_event_o.valid && unc_event_o.valid), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(ReqValidKnown, req_valid_i, clk_i, rst_ni)
