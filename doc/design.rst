@@ -1590,7 +1590,9 @@ from ``fa_lookup_back``, which drives them from registers. The queue registers
 each post once and classifies it in the next cycle, and posts made while the
 initialization runs are dropped there. The compares of a post with the fix in
 flight, the fence and the hard-error table are made in the cycle in which the
-post arrives, from the post's own address, and registered with it. Three cases
+post arrives, from the post's own address, and registered with it. The fence
+compare also records whether the fence stays open in the next cycle, so the
+classification does not decode the fence counter. Three cases
 are forwarded into that result, because the state that they compare with can
 change in between: the head taken as the new fix, a fix write that moves the
 fence, and an entry added to the hard-error table. Only the merge compares with

@@ -112,6 +112,8 @@ module fa_fix_queue
   } post_t;
 
   // Compares of a post with the registered addresses, taken a cycle ahead
+  // The fence compare also holds whether the fence stays open into the next cycle, so the
+  // classification does not decode fence_q.
   typedef struct packed {
     logic                  active;
     logic                  head;
@@ -154,7 +156,7 @@ module fa_fix_queue
     ahead_t result;
     result.active = active_addr_q.key == key;
     result.head   = head_addr.key == key;
-    result.fence  = fence_addr_q.key == key;
+    result.fence  = fence_addr_q.key == key && fence_q > FenceW'(1);
     for (int i = 0; i < NumEntries; i++) begin
       result.hard[i] = hard_q[i].key == key;
     end
@@ -208,7 +210,7 @@ module fa_fix_queue
     if (fly_valid && seen.active) begin
       stale_banks |= post.key.action ? NumBanks'(1) : fly_addr.banks;
     end
-    if (fence_q != '0 && seen.fence) begin
+    if (seen.fence) begin
       stale_banks |= post.key.action ? NumBanks'(1) : fence_addr_q.banks;
     end
     result.addr = post;
@@ -553,6 +555,8 @@ module fa_fix_queue
       FenceForwarded,
       fence_q != '0 |-> bucket_seen.fence == (fence_addr_q.key == bucket_post.key) && action_seen.fence == (fence_addr_q.key == action_post.key),
       clk_i, rst_ni)
+  `FA_ASSERT(FenceClosedUnseen, fence_q == '0 |-> !bucket_seen.fence && !action_seen.fence, clk_i,
+             rst_ni)
   `FA_ASSERT(HardForwarded, hard_seen_wrong == '0, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(HeadValidKnown, head_valid_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(HardEventKnown, hard_event_o.valid, clk_i, rst_ni)
