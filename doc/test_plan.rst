@@ -1025,6 +1025,11 @@ if the word were clean.
      - Hits of a MAC, an IPv4 and an IPv6 rule are mixed at full rate under backpressure with profile 3 copies of them and random profile 3 keys, and the IPv4 fail-safe action names a slow color-blind policer. Each rule counts exactly the packets and bytes of its own non-reserved hits, RSVD_COUNT grows by the number of profile 3 keys, every profile 3 result carries the fail-safe action with color 0, and the policer's buckets do not drain. Profile 3 keys alone, sent while the counters are read and cleared, leave every counter at zero and set no COUNTER_SAT.
      - No counter hit and no metering of profile 3 keys, RSVD_COUNT with counter reads
      - Reserved profile
+   * - t_mac_reserved_clear
+     - 1208
+     - Profile 3 keys run at full rate, so a reserved key's result enters the FIFO in every cycle, while IRQ_STATUS.RESERVED_KEY is cleared by W1C 24 times. Every read after a clear finds the bit set, RSVD_COUNT grows by exactly the 800 keys sent, and a clear after the keys have stopped leaves the bit 0.
+     - A W1C clear meeting the reserved-key event in one cycle
+     - Reserved profile, IRQ_STATUS clear against a set
    * - t_mac_defaults
      - 1203
      - An IPv4, an IPv6 and a MAC rule each hold two flipped check bits in their bank copy. WRITE_DEFAULT of profile 3 (ARG0 5 and 7) and INSERT of profile 3 (ARG0 bits 31:30 set) complete with BAD_ARG. Each of the six default and fail-safe actions is then written with its own ARG0 encoding (bits 0, 1 and 2), and after each write a miss and an error (a hit on the planted slot) of every profile and a profile 3 key must give exactly the actions written so far, so a write that lands in another profile's register shows. ``t_default`` and ``t_fields`` cover the unchanged IPv4 and IPv6 encodings.

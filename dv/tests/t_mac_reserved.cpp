@@ -376,3 +376,39 @@ TB_TEST(t_mac_reserved_counts, 1207) {
 }
 
 }  // namespace tb
+
+namespace tb {
+
+// A W1C clear of RESERVED_KEY in a cycle in which a reserved key's result also sets it leaves
+// the bit set
+TB_TEST(t_mac_reserved_clear, 1208) {
+  mac::setUp(env);
+  Rng& rng = env.rng();
+  uint32_t reservedBefore = mac::reservedCount(env);
+
+  // Keep a reserved key's result in every cycle and clear the bit while they come
+  env.keys.setSource([&rng]() { return mac::reservedKey(rng); });
+  env.keys.setTraffic(mac::fullRate());
+  env.keys.setBudget(800);
+  env.tick(2 * kLatency);
+  for (unsigned i = 0; i < 24; ++i) {
+    env.apb.write(reg::kIrqStatus, mac::kIrqReservedKey);
+    uint32_t irq = env.apb.read(reg::kIrqStatus);
+    env.check(irq & mac::kIrqReservedKey, "clear %u: IRQ_STATUS 0x%08x without RESERVED_KEY while reserved keys flow",
+              i, irq);
+  }
+  waitResults(env);
+  uint32_t counted = mac::reservedCount(env) - reservedBefore;
+  env.check(counted == 800, "RSVD_COUNT grew by %u for 800 reserved keys", counted);
+
+  // Clear the bit once the keys have stopped
+  mac::clearReservedIrq(env);
+  env.tick(2);
+  uint32_t irq = env.apb.read(reg::kIrqStatus);
+  env.check(!(irq & mac::kIrqReservedKey), "IRQ_STATUS 0x%08x after the last clear", irq);
+  env.host.checkReserved("after the clears");
+  env.progress("24 clears met reserved key results, RSVD_COUNT grew by %u", counted);
+  env.finish();
+}
+
+}  // namespace tb
