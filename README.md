@@ -166,9 +166,9 @@ says otherwise.
 | Insert time on a table at 70% (no target) | none | mean 278.7 and worst 1,590 cycles at 57% load, mean 914.8 and worst 6,168 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL, see Known issues for the MAC sets | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 76,209.7 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | -122.1 ps with an ideal clock before repair, which misses the target, in the counter's C3 packet add behind the forwarding flag `c2_same2_q`. 18 endpoints are negative, 15 in the counter and 3 in the fix queue (down to -70.1 ps), see Known issues. By the layout estimate the slack is +41.0 ps | `make synth` |
-| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +115.3 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +40.5 ps by the layout estimate, where it is the latest path of the block | `make synth` |
+| Standard-cell area without macros | at most 4 x TCAM area | 76,384.9 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | -64.8 ps with an ideal clock before repair, which misses the target, in the relocation search (`state_q` to `path_q`, 53 negative endpoints), see Known issues. By the layout estimate the slack is +63.0 ps | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +123.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +66.2 ps by the layout estimate | `make synth` |
 | Line and branch coverage | 90% | 98.0% of lines (5,040 of 5,142) and 98.4% of branches (1,373 of 1,396) of `rtl/`, without the macro models, the same figures as before the upset sweeps, `t_random` and `t_place_random` were shortened | `make coverage` (in `bash .ci/run`) |
 | Cover points hit | every `FA_COVER` point | all 149 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
@@ -309,12 +309,12 @@ seconds.
 | Unit | Size | Cells | Macros | Cell area um2 | Die um2 | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal | DRC | Unrouted | Equivalence | Flow s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | fa_lookup_front | `Banks=2` | 60,658 | 10 | 6,593 | 68,090 | +345.7 | +22.1 | +505.7 | +13.7 | +432.0 / +111.9 | +808.4 / +67.9 | 0 | 0 | equal | 652 | pass |
-| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 60,963 | 30 | 7,792 | 63,259 | +343.3 | +26.1 | +579.8 | +11.7 | +467.0 / +258.4 | +826.7 / +146.8 | 0 | 0 | equal | 343 | pass |
+| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 64,778 | 30 | 8,061 | 63,254 | +292.7 | +21.4 | +590.9 | +7.8 | +630.5 / +107.2 | +910.4 / +61.2 | 0 | 0 | equal | 292 | pass |
 | fa_tcam | `NumEntries=16` | 38,007 | 0 | 5,203 | 10,420 | +342.8 | +68.4 | +768.5 | +21.4 | +961.6 / +74.6 | +1,064.7 / +48.5 | 0 | 0 | equal | 228 | pass |
 | fa_merge | full | 5,179 | 0 | 553 | 1,173 | +114.3 | +23.0 | +395.5 | +27.8 | +1,045.3 / +23.0 | +1,107.5 / +27.8 | 0 | 0 | equal | 49 | pass |
 | fa_action_table | full | 5,236 | 1 | 369 | 19,266 | +351.4 | +14.8 | +667.4 | +18.5 | +1,046.3 / +71.2 | +1,115.7 / +48.9 | 0 | 0 | equal | 38 | pass |
 | fa_result_fifo | full | 3,836 | 0 | 526 | 1,259 | +626.0 | +41.8 | +913.3 | +31.7 | +1,114.5 / +41.8 | +1,148.7 / +35.3 | 0 | 0 | equal | 36 | pass |
-| fa_counter | `NumPairs=2048` | 23,389 | 48 | 2,316 | 52,365 | +251.1 | +25.0 | +747.0 | +13.8 | +559.2 / +103.0 | +869.7 / +70.2 | 0 | 0 | equal | 186 | pass |
+| fa_counter | `NumPairs=2048` | 23,544 | 48 | 2,337 | 52,405 | +156.2 | +26.5 | +726.5 | +12.7 | +758.7 / +76.1 | +975.4 / +55.5 | 0 | 0 | equal | 253 | pass |
 | fa_policer | full | 21,883 | 40 | 2,940 | 28,841 | +281.2 | +28.6 | +774.9 | +10.1 | +781.2 / +98.3 | +984.3 / +64.9 | 0 | 0 | equal | 259 | pass |
 | fa_op_port | full | 24,391 | 0 | 2,414 | 50,625 | +202.7 | +20.8 | +440.4 | +15.2 | +663.5 / +243.9 | +924.5 / +139.9 | 0 | 0 | equal | 135 | pass |
 | fa_cmd_exec | full | 67,604 | 0 | 6,088 | 119,025 | +76.7 | +34.4 | +547.4 | +23.3 | +274.7 / +81.8 | +737.2 / +51.1 | 0 | 0 | equal | 771 | pass |
@@ -323,13 +323,13 @@ seconds.
 | fa_range_planner | full | 4,862 | 0 | 571 | 2,025 | +401.0 | +44.6 | +802.0 | +27.4 | +1,029.6 / +44.6 | +1,107.8 / +38.4 | 0 | 0 | equal | 41 | pass |
 | fa_copy_gen | full | 9,716 | 0 | 911 | 7,225 | +145.3 | +27.4 | +404.4 | +24.6 | +1,042.6 / +27.4 | +1,112.1 / +26.5 | 0 | 0 | equal | 62 | pass |
 | fa_slot_placer | full | 44,732 | 0 | 4,143 | 122,500 | +316.0 | +26.4 | +734.0 | +23.9 | +732.7 / +63.0 | +966.4 / +41.4 | 0 | 0 | equal | 268 | pass |
-| fa_fix_queue | full | 3,472 | 0 | 463 | 1,124 | +451.0 | +20.1 | +826.9 | +18.7 | +1,020.3 / +43.8 | +1,095.0 / +37.0 | 0 | 0 | equal | 38 | pass |
+| fa_fix_queue | full | 3,506 | 0 | 463 | 1,120 | +445.5 | +15.6 | +825.3 | +20.9 | +1,007.5 / +70.0 | +1,101.1 / +50.2 | 0 | 0 | equal | 32 | pass |
 | fa_fix_seq | full | 30,297 | 0 | 2,516 | 99,225 | +93.2 | +36.0 | +380.2 | +21.8 | +1,095.8 / +37.9 | +1,137.0 / +31.7 | 0 | 0 | equal | 198 | pass |
 | fa_host_if | full | 18,896 | 2 | 2,541 | 11,620 | +230.1 | +13.9 | +546.8 | +16.4 | +772.6 / +64.9 | +975.2 / +50.8 | 0 | 0 | equal | 110 | pass |
 | fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 22 | pass |
 
 Every unit is under 40,000 cells after synthesis but `fa_lookup_back`, which has
-45,812 at its smallest sizes (the policer about 15,000 of them, whose logic does
+45,471 at its smallest sizes (the policer about 15,000 of them, whose logic does
 not shrink with the number of meters). `fa_lookup_front` has 36,144 at
 `Banks=2`, with 8 of the 32 slot decoders. The cell counts above
 are larger than after synthesis because of the port buffers, taps and tie
@@ -370,19 +370,21 @@ RTL before the MAC-key profile and not run again).
 
 Layout and sign-off:
 
-- `make synth` misses the setup target with an ideal clock before repair. The
-  worst endpoint is at -122.1 ps in the counter's C3 packet add, behind the
-  forwarding flag `c2_same2_q`, and 18 endpoints are negative, 15 in the counter
-  and 3 in the fix queue's entry update from `fence_q` (down to -70.1 ps). Each
-  of these paths crosses nets of many pins that synthesis leaves unbuffered for
-  the layout. The layout estimate of the same run meets the clock with 41.0 ps
-  to spare, and the layouts of `fa_counter` and `fa_fix_queue` meet WC setup
-  with 251.1 ps and 451.0 ps. The counter's RTL differs from the RTL before the
-  MAC-key profile only in comments and simulation code, and its own layout gives
-  the same figures as then, so its miss in `make synth` (+30.7 ps on that RTL)
-  is the spread between runs that `tools/README.rst` describes (section
-  "Repeatability"). The RTL has not been changed for it.
-- `fa_lookup_back` has 45,812 cells after synthesis at its smallest sizes, past
+- `make synth` misses the setup target with an ideal clock before repair, at
+  -64.8 ps, and meets it by the layout estimate, at +63.0 ps. On the RTL of the
+  MAC-key profile the ideal-clock figure first came out at -122.1 ps, with 15
+  negative endpoints in the counter's C3 packet add behind the forwarding flag
+  `c2_same2_q` and 3 in the fix queue's entry update from `fence_q`. Both were
+  fixed in the RTL (the low-half adds, the packet word decode and the fence
+  state now have registered selects of their own), and those paths now have
+  +96.1 ps and +84.9 ps. The worst endpoint then moved to the relocation
+  search, which the MAC-key profile did not change: `state_q` to `path_q` in
+  `fa_place_search`, 53 endpoints down to -64.8 ps, through two nets of about
+  90 pins that synthesis leaves unbuffered for the layout. This is the spread
+  between runs that `tools/README.rst` describes (section "Repeatability"), and
+  the search's own layout in `fa_slot_placer` meets WC setup with +316.0 ps. A
+  second attempt, splitting the search's state decode, has not been made.
+- `fa_lookup_back` has 45,471 cells after synthesis at its smallest sizes, past
   40,000, because the policer's logic (about 15,000 cells) does not shrink with
   the number of meters. It lays out clean, with about 340 s of flow time.
 - The reduced layouts keep every path of a unit, but not the length of the wires
