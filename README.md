@@ -178,9 +178,9 @@ says otherwise.
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. The whole table ran in one `make mutants` on this release's RTL, five rows at a time beside the proofs, in 360 s in the CI run below | `make mutants` (in `bash .ci/run`) |
-| Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models, in 116 s | `make gate` |
+| Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Four-state run of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in 14 s on one thread | `make test` (four-state) |
-| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles in 173 s | `make gate` |
+| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on this release's RTL, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units on this release's RTL | `make equiv-UNIT` |
 
