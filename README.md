@@ -169,8 +169,8 @@ says otherwise.
 | Standard-cell area without macros | at most 4 x TCAM area | 76,384.9 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | -64.8 ps with an ideal clock before repair, which misses the target, in the relocation search (`state_q` to `path_q`, 53 negative endpoints), see Known issues. By the layout estimate the slack is +63.0 ps | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +123.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +66.2 ps by the layout estimate | `make synth` |
-| Line and branch coverage | 90% | 98.0% of lines (5,040 of 5,142) and 98.4% of branches (1,373 of 1,396) of `rtl/`, without the macro models, the same figures as before the upset sweeps, `t_random` and `t_place_random` were shortened | `make coverage` (in `bash .ci/run`) |
-| Cover points hit | every `FA_COVER` point | all 149 in the same run | `make coverage` (in `bash .ci/run`) |
+| Line and branch coverage | 90% | 98.1% of lines (5,220 of 5,322) and 98.4% of branches (1,413 of 1,436) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
+| Cover points hit | every `FA_COVER` point | all 167 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
 | Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
