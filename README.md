@@ -177,7 +177,7 @@ says otherwise.
 | Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 4 to 5 of 9 runs per test, a relocation path was abandoned at its first move in 3 of 17 runs (bucket turned full) and 2 of 9 (resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 8 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean | `make test` (t_upset_*, t_dir_upset_*) |
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 67 rows (two draws, the second over the lines of the ECC change): 64 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. The whole table ran in one `make mutants` on this release's RTL, five rows at a time beside the proofs, in 360 s in the CI run below | `make mutants` (in `bash .ci/run`) |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 77 rows (three draws, the second over the lines of the ECC change and the third, M096 to M107, over the lines of the MAC-key profile; M014 was taken out because its line is gone and M097 because it does not build): 74 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100 and M107 survived the MAC test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`). In the CI run below the whole table ran in one `make mutants`, with M099 still naming its drawn test, under which it survived; with `t_place_v6_moves` it was run on its own and killed | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models | `make gate` |
 | Four-state run of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in 14 s on one thread | `make test` (four-state) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles | `make gate` |
@@ -215,17 +215,19 @@ step, then coverage, and then the proofs on three cores beside the mutants on
 the others. It prints each step's time as it ends and a table of all step times
 with the total at the end. The run below was measured on a clean clone with an
 empty HOME, on a machine of eight cores, with `env HOME=$(mktemp -d) bash
-.ci/run`. Other builds and tests ran on the machine at the same time (load
-average 11 to 15 during the test step), so the times are upper figures. It
-printed `ci: 216 passed, 0 failed`.
+.ci/run`, on the RTL of this release. Layouts and other tests ran on the
+machine at the same time (load average 8 to 13), so the times are upper
+figures. The test step printed `230 passed, 0 failed`, and the run ended with
+`ci: 234 passed, 1 failed`, the failure being mutant M099 under the test it
+was drawn with (see Mutants above).
 
 | Step | Time | Runs beside |
 |---|---|---|
 | install and tool check | 0 s (nothing was missing) | |
-| test | 884 s (14m44s) | lint (21 s), elab (1 s) |
-| coverage | 3 s | |
-| mutants | 360 s (6m00s) | formal (207 s, 74 jobs) |
-| total | 1,247 s (20m47s) | |
+| test | 1,482 s (24m42s) | lint (39 s), elab (2 s) |
+| coverage | 7 s | |
+| mutants | 872 s (14m32s) | formal (336 s, 74 jobs) |
+| total | 2,361 s (39m21s) | |
 
 The test step builds the two harnesses in under two minutes and then starts
 the longest runs first, so the three ACL fill tests, which took 305 to 628 s
