@@ -38,7 +38,7 @@ Port                Dir   Width             Description
 ``rst_ni``          in    1                 Reset, active low, asynchronous assertion
 ``key_valid_i``     in    1                 Key valid
 ``key_ready_o``     out   1                 Key ready, driven from a register
-``key_i``           in    365               Parsed header (``fa_key_t``)
+``key_i``           in    891               Parsed header (``fa_key_t``)
 ``result_valid_o``  out   1                 Result valid
 ``result_ready_i``  in    1                 Result ready
 ``result_o``        out   37                Result (``fa_result_t``)
@@ -68,6 +68,10 @@ Key format
 ================ ========== ==============================================================
 Field            Bits       Description
 ================ ========== ==============================================================
+``window``       890:379    64 bytes of the frame from the first byte of the L3 header, byte *i* in bits 379+8\ *i*\ +7 to 379+8\ *i*
+``window_len``   378:372    Window bytes that hold frame data, 0 to 64
+``l4_offset``    371:366    Offset of the L4 header in the window, 0 to 63
+``l4_valid``     365        The L4 header starts inside the window at ``l4_offset``
 ``profile``      364:363    0 IPv4, 1 IPv6, 2 MAC, 3 reserved
 ``ethertype``    362:347    EtherType (MAC keys)
 ``pcp``          346:344    Priority code point of the outer VLAN tag (MAC keys)
@@ -89,14 +93,25 @@ Each profile uses only some of the fields, and the others are ignored:
 =========== ====================================================================================
 Profile     Fields used
 =========== ====================================================================================
-IPv4 (0)    ``src_addr[31:0]``, ``dst_addr[31:0]``, ``sport`` to ``frame_len``
-IPv6 (1)    ``src_addr``, ``dst_addr``, ``sport`` to ``frame_len``
+IPv4 (0)    ``src_addr[31:0]``, ``dst_addr[31:0]``, ``sport`` to ``frame_len``, the window fields
+IPv6 (1)    ``src_addr``, ``dst_addr``, ``sport`` to ``frame_len``, the window fields
 MAC (2)     ``ethertype``, ``pcp``, ``src_addr[47:0]``, ``dst_addr[47:0]``, ``vlan``, ``in_port``,
-            ``frame_len``
+            ``frame_len``, the window fields
 =========== ====================================================================================
 
 The parser must fill every field that the key's profile uses. A key of the
 reserved profile 3 matches no rule (see `Reserved profile`_).
+
+The window fields carry the bytes that user-defined fields are taken from (see
+`User-defined fields`_). The window starts at the first byte of the L3 header,
+and for a MAC key at the first byte after the EtherType of the outer tags.
+``window_len`` is the number of window bytes that hold frame data, which is
+less than 64 for a short frame. The window bytes from ``window_len`` on are
+ignored and may hold any value, unknown values included. A ``window_len``
+above 64 is taken as 64. The parser drives ``l4_valid`` 0 for a non-first
+fragment, for a frame that is not IPv4 or IPv6, for a packet whose L4 header
+it does not know, and when the L4 header starts past byte 63. ``l4_offset`` is
+ignored while ``l4_valid`` is 0.
 
 Result format
 ~~~~~~~~~~~~~
@@ -127,7 +142,7 @@ Lookup
 Key lanes
 ~~~~~~~~~
 
-The key builder turns the header into two 128-bit address lanes and one 90-bit
+The key builder turns the header into two 128-bit address lanes and one 124-bit
 common lane.
 
 =========== =============================================== =====================
@@ -146,6 +161,9 @@ not part of it and reaches the rules only through range checkers.
 ================ ========== ====================
 Field            Bits       Gather positions
 ================ ========== ====================
+``udf_present``  123:122    378 to 379
+``udf1``         121:106    362 to 377
+``udf0``         105:90     346 to 361
 ``range_hit``    89:74      330 to 345
 ``frag``         73:72      328 to 329
 ``in_port``      71:66      322 to 327
@@ -157,9 +175,11 @@ Field            Bits       Gather positions
 ``sport``        15:0       256 to 271
 ================ ========== ====================
 
-The gather space is the 346-bit vector ``{common, lane1, lane0}``. Position
-*p* from 0 to 127 is ``lane0[p]``, 128 to 255 is ``lane1[p-128]`` and 256 to 345
-is ``common[p-256]``. For an IPv4 key the destination address sits at positions
+The gather space is the 380-bit vector ``{common, lane1, lane0}``. Position
+*p* from 0 to 127 is ``lane0[p]``, 128 to 255 is ``lane1[p-128]`` and 256 to 379
+is ``common[p-256]``. ``udf0`` and ``udf1`` are the two UDF chunks of the key's
+profile and ``udf_present[c]`` is the present bit of chunk *c* (see
+`User-defined fields`_). They are built the same way for keys of every profile. For an IPv4 key the destination address sits at positions
 0 to 31 and the source address at 32 to 63. For an IPv6 key the source address
 sits at positions 0 to 127 and the destination address at 128 to 255.
 
@@ -178,9 +198,50 @@ Source MAC          48 to 95
 ``vlan``            310 to 321
 ``in_port``         322 to 327
 ``range_hit``       330 to 345
+``udf0``, ``udf1``  346 to 377
+``udf_present``     378 to 379
 =================== ====================
 
 All other positions of a MAC key are 0.
+
+User-defined fields
+~~~~~~~~~~~~~~~~~~~
+
+Each of the profiles IPv4, IPv6 and MAC has two UDF chunks of 16 bits, which
+let rules match bytes that the parser does not decode, such as a tunnel's
+network identifier or a field behind the L4 header. Chunk *c* of profile *p* is
+configured by ``fa_udf_cfg_t``, written with the SETUP_UDF command:
+
+=========== ========== ================================================================
+Field       Bits       Description
+=========== ========== ================================================================
+``offset``  7:2        Byte offset from the anchor, 0 to 63
+``anchor``  1          0 the L3 start (window byte 0), 1 the L4 header
+``enable``  0          The chunk is extracted
+=========== ========== ================================================================
+
+The chunk's position is the anchor plus the offset, 0 to 126: *pos* =
+``offset`` for anchor 0 and *pos* = ``l4_offset + offset`` for anchor 1. The
+chunk is present when all of these hold:
+
+* ``enable`` is 1.
+* The anchor is present: anchor 0 always is, anchor 1 when ``l4_valid`` is 1.
+* Both bytes lie inside the frame data: *pos* + 2 is at most ``window_len``
+  (taken as 64 when it is above 64).
+
+A present chunk is ``{window[pos], window[pos+1]}``, so the first byte sits in
+bits 15:8, as the bytes stand in the frame. An absent chunk is 0 with its
+present bit 0. The key builder puts chunk 0 in ``udf0``, chunk 1 in ``udf1`` and
+their present bits in ``udf_present[0]`` and ``udf_present[1]``. A key of
+profile 3 has no chunks, and its ``udf0``, ``udf1`` and ``udf_present`` are 0.
+After reset every chunk of every profile is disabled with anchor 0 and
+offset 0, so every key's chunks are absent.
+
+A rule names a 32-bit UDF value and a 32-bit mask over the two chunks of its own
+profile, ``{chunk 1, chunk 0}``, and matches when ``(({udf1, udf0} ^ value) &
+mask) == 0``. A chunk whose 16 mask bits are not all 0 also requires that chunk
+to be present, so a rule never matches on the zeros of an absent chunk. A rule
+whose mask is 0 matches whatever the chunks hold.
 
 Range checkers
 ~~~~~~~~~~~~~~
@@ -243,7 +304,7 @@ the rule (see `Rule insertion`_), which follows the grouping of rules by
 field-length combination in "Improving Packet Classification by Projected Tuple
 Pruning" (section 3). Changing a partition's positions is a table rebuild, so
 the set up partition command is refused while the partition holds any slot.
-Positions above 345 and profile 3 are refused. After reset all partitions are disabled with
+Positions above 379 and profile 3 are refused. After reset all partitions are disabled with
 profile 0 and all positions 0.
 
 Slot format
@@ -284,6 +345,24 @@ Field                Bits       Description
 ``addr_len_a``       135:128    First address prefix length
 ``addr``             127:0      Address lane value
 ==================== ========== ===========================================================
+
+A rule's UDF value and mask are stored in bits that the slot's kind leaves
+unused, all of them inside the slot code:
+
+=================== ======================================= =========================================================
+Kind                UDF value                               UDF mask
+=================== ======================================= =========================================================
+IPv4 (0)            ``addr[95:64]``                         ``addr[127:96]``
+IPv6 first (1)      chunk 0 in bits 208:193                 chunk 0 in bits 224:209
+IPv6 second (2)     chunk 1 in bits 157:142 (``sport``)     chunk 1 in bits 173:158 (``sport_len`` and ``dport[10:0]``)
+MAC (3)             ``addr[127:96]``                        bits 15:0 in ``dport``, bits 31:16 in bits 220:205
+=================== ======================================= =========================================================
+
+Bits 208:193 are ``dscp``, ``dscp_mask`` and ``tcp_flags[3:0]``, bits 224:209
+are ``tcp_flags[7:4]``, ``tcp_flags_mask`` and ``in_port[3:0]``, and bits
+220:205 are ``tcp_flags`` and ``tcp_flags_mask``. An IPv6 pair splits the UDF by
+chunk: the first half holds chunk 0 and the second half chunk 1, and the chunk
+that a half does not hold is taken as value 0 and mask 0 in that half.
 
 A slot is read and written by raw commands as three 128-bit words. Word *w* is
 bits 128\ *w*\ +127 to 128\ *w*. Word 2 is bits 319:256 zero-extended, so it
@@ -329,10 +408,25 @@ when all conditions below hold:
 * DSCP, TCP flags, ingress port and fragment bits: ``((K.f ^ slot.f) &
   slot.f_mask) == 0``.
 * Ranges: ``(K.range_hit & range_req) == range_req``.
+* UDF: with the slot's value *V* and mask *M* as given in `Slot format`_,
+  ``(({K.udf1, K.udf0} ^ V) & M) == 0``, and ``K.udf_present[c]`` is 1 for each
+  chunk *c* whose mask bits ``M[16c+15:16c]`` are not all 0.
+
+The field compares whose bits hold the UDF are taken as true for that kind:
+
+============ ==================================================
+Kind         Compares taken as true
+============ ==================================================
+IPv4 (0)     none (``addr[127:64]`` is not compared)
+IPv6 (1)     DSCP, TCP flags, ingress port
+IPv6 (2)     source port, destination port
+MAC (3)      destination port, TCP flags
+============ ==================================================
 
 The top *n* bits of a *w*-bit field are bits *w*-1 down to *w*-*n*, and a length
-of 0 compares nothing. The port, protocol, VLAN, mask and range conditions are
-the same for every kind and compare the common lane of the key as built, so a
+of 0 compares nothing. Apart from the compares taken as true above, the port, protocol, VLAN, mask
+and range conditions are the same for every kind and compare the common lane of
+the key as built, so a
 MAC slot compares its ``sport`` field with the key's EtherType and its ``dscp``
 field with the key's PCP in ``dscp[2:0]``. An IPv4 or MAC rule matches when its slot matches. An IPv6 rule
 sits in slots 0 and 1 or in slots 2 and 3 of one bucket. It matches when both
@@ -355,28 +449,36 @@ EtherType in ``sport`` and its PCP in ``dscp`` (see `Slot and TCAM contents`_).
 TCAM entry format
 ~~~~~~~~~~~~~~~~~
 
-The overflow TCAM holds 128 entries (``fa_tcam_entry_t``, 464 bits) with a
-value and a mask bit for each lane and common bit. It carries no code.
+The overflow TCAM holds 128 entries (``fa_tcam_entry_t``, 532 bits) with a
+value and a mask bit for each lane and common bit. It carries no code. Bits
+463:0 are laid out as in the first release, and the UDF part of the common
+lane (``common[123:90]``, which is ``{udf_present, udf1, udf0}``) has its value
+and mask appended above them.
 
 ==================== ========== =====================================================
 Field                Bits       Description
 ==================== ========== =====================================================
-``common_mask``      463:374    Mask over the common lane, 1 compares the bit
+``udf_mask``         531:498    Mask over ``common[123:90]``, 1 compares the bit
+``udf_value``        497:464    Value of ``common[123:90]``
+``common_mask``      463:374    Mask over ``common[89:0]``, 1 compares the bit
 ``kind``             373:372    As for slots
 ``state``            371:370    As for slots
 ``action``           369:359    Action index
 ``rule``             358:346    Rule number
-``common_value``     345:256    Common lane value
+``common_value``     345:256    Value of ``common[89:0]``
 ``lane_mask``        255:128    Mask over the address lane
 ``lane_value``       127:0      Address lane value
 ==================== ========== =====================================================
 
-Raw word *w* (0 to 3) is bits 128\ *w*\ +127 to 128\ *w* of the entry
-zero-extended to 512 bits, so word 3 holds bits 463:384. Note that ``state``
-sits in word 2.
+Raw word *w* (0 to 4) is bits 128\ *w*\ +127 to 128\ *w* of the entry
+zero-extended to 640 bits, so word 3 holds bits 511:384 and word 4 holds bits
+531:512 in its bits 19:0. Note that ``state`` sits in word 2, so a raw write
+sequence that writes word 2 last turns the entry valid over all its other
+fields, the UDF fields included.
 
 Entry *e* matches key *K* when ``state`` is 2 and ``((L ^ lane_value) &
-lane_mask) == 0`` and ``((K.common ^ common_value) & common_mask) == 0``. The
+lane_mask) == 0`` and ``((K.common[89:0] ^ common_value) & common_mask) == 0``
+and ``((K.common[123:90] ^ udf_value) & udf_mask) == 0``. The
 kind and lane rules follow the slots, with even and odd entries in place of even
 and odd slots. An IPv4 key compares kind 0 entries against lane 0, and a MAC key
 compares kind 3 entries, even and odd, against lane 0. A key of profile 3
@@ -513,6 +615,8 @@ Offset           Name                         Access Reset        Description
 0x154            CPL_POP                      WO     ..           Pops the head completion
 0x158            WALK_STATUS                  RO     0x00000000   Directory and link walk position and passes
 0x15C            RSVD_COUNT                   RO     0x00000000   Keys of the reserved profile, saturating at 0xFFFFFFFF
+0x160 + 4i       ARG[15+i], i = 0 to 1        RW     0x00000000   Command argument words 15 and 16
+0x170 + 8p + 4c  UDF_CFG[p][c], p = 0 to 2    RO     0x00000000   Configuration of UDF chunk c (0 or 1) of profile p
 ================ ============================ ====== ============ ==========================================================
 
 All other offsets are unmapped. The reset value of STATUS shows INIT_BUSY, which
@@ -564,6 +668,9 @@ BANK_OCC       10:0    COUNT         0      0 to 1,024
 PART_CFG       0       ENABLE        0      Partition enabled
 PART_CFG       1       PROFILE       0      Profile bit 0 (0 IPv4, 1 IPv6 with PROFILE_HI 0)
 PART_CFG       2       PROFILE_HI    0      Profile bit 1 (1 MAC with PROFILE 0)
+UDF_CFG        0       ENABLE        0      The chunk is extracted
+UDF_CFG        1       ANCHOR        0      0 the L3 start, 1 the L4 header
+UDF_CFG        13:8    OFFSET        0      Byte offset from the anchor
 PART_POS       8:0     POS_EVEN      0      Gather position 2k
 PART_POS       24:16   POS_ODD       0      Gather position 2k+1
 CMD            7:0     OPCODE        ..     Command opcode
@@ -585,7 +692,8 @@ sets a bit in the cycle in which software clears it, the bit stays set. A write
 of RANGE_LIMIT with byte 0 enabled and ``pwdata[4:0]`` outside 1 to 16 gets
 PSLVERR and leaves the register unchanged. Bits 31:5 of the write are ignored.
 PART_CFG and PART_POS show the configuration written by the set up partition
-command. The occupancy registers count the slots and entries whose state is not
+command, and UDF_CFG the configuration written by SETUP_UDF, from the cycle in
+which its operation lands in S1. The occupancy registers count the slots and entries whose state is not
 0, and they follow all writes of the engine, raw writes included. A slot's state
 is taken as the decoder gives it, corrected when the slot is corrected and as
 stored when it is uncorrectable. They are up to
@@ -594,9 +702,9 @@ date when the completion of the writing command is posted.
 Command queue
 ~~~~~~~~~~~~~
 
-To issue a command, write its argument words to ARG0 to ARG14 and then write the
+To issue a command, write its argument words to ARG0 to ARG16 and then write the
 opcode and a tag of your choice to CMD. The write to CMD pushes the command
-together with a copy of all 15 ARG registers, so you can write the next
+together with a copy of all 17 ARG registers, so you can write the next
 command's arguments at once. Unused argument bits are ignored. A write to CMD
 while the queue holds 16 commands gets PSLVERR. The command is dropped,
 OVF_COUNT is incremented and IRQ_STATUS.CMD_OVERFLOW is set. Commands may be
@@ -662,6 +770,7 @@ Opcode  Name                  Purpose
 0x16    RAW_LINK_READ         Reads the copy link word of a slot or TCAM entry
 0x17    RAW_LINK_WRITE        Writes the copy link word of a slot or TCAM entry
 0x18    RAW_CNT_READ          Reads the stored bits of one word of a counter pair
+0x19    SETUP_UDF             Configures one UDF chunk of a profile
 ======= ===================== ===============================================================
 
 Any other opcode completes with BAD_ARG and changes nothing. When a command has
@@ -681,6 +790,7 @@ INSERT            ARG0     12:0     Rule number
 INSERT            ARG0     26:16    Action index
 INSERT            ARG0     31       Profile bit 0
 INSERT            ARG0     30       Profile bit 1, so ``{ARG0[30], ARG0[31]}`` is 0 IPv4, 1 IPv6, 2 MAC
+INSERT            ARG0     29       UDF valid: the rule takes its UDF value and mask from ARG15 and ARG16
 INSERT            ARG1-4   31:0     Source address, ARG1 = bits 31:0 (IPv4 uses ARG1, MAC ARG1 and ARG2[15:0])
 INSERT            ARG5-8   31:0     Destination address, ARG5 = bits 31:0 (IPv4 uses ARG5, MAC ARG5 and ARG6[15:0])
 INSERT            ARG9     7:0      Source prefix length
@@ -703,6 +813,8 @@ INSERT            ARG13    27:22    Ingress port mask
 INSERT            ARG13    29:28    Fragment mask
 INSERT            ARG14    13:0     Frame length low
 INSERT            ARG14    29:16    Frame length high
+INSERT            ARG15    31:0     UDF value, chunk 1 in bits 31:16 and chunk 0 in bits 15:0
+INSERT            ARG16    31:0     UDF mask, in the same bits
 DELETE            ARG0     12:0     Rule number
 MODIFY_ACTION     ARG0     12:0     Rule number
 MODIFY_ACTION     ARG0     26:16    New action index
@@ -739,9 +851,9 @@ RAW_SLOT_WRITE    ARG0     17:16    Word, 0 to 2
 RAW_SLOT_WRITE    ARG0     24       Raw mode
 RAW_SLOT_WRITE    ARG1-4   31:0     Word data, ARG1 = bits 31:0
 RAW_TCAM_READ     ARG0     6:0      Entry
-RAW_TCAM_READ     ARG0     17:16    Word, 0 to 3
+RAW_TCAM_READ     ARG0     18:16    Word, 0 to 4
 RAW_TCAM_WRITE    ARG0     6:0      Entry
-RAW_TCAM_WRITE    ARG0     17:16    Word, 0 to 3
+RAW_TCAM_WRITE    ARG0     18:16    Word, 0 to 4
 RAW_TCAM_WRITE    ARG1-4   31:0     Word data, ARG1 = bits 31:0
 RAW_RANGE_READ    ARG0     3:0      Checker
 RAW_RANGE_WRITE   ARG0     3:0      Checker
@@ -774,6 +886,11 @@ RAW_LINK_WRITE    ARG1     27:0     Link bits 27:0
 RAW_LINK_WRITE    ARG2     6:0      Check bits, raw mode only
 RAW_CNT_READ      ARG0     12:0     Rule number
 RAW_CNT_READ      ARG0     16       Word, 0 the packet word, 1 the byte word
+SETUP_UDF         ARG0     1:0      Profile, 0 IPv4, 1 IPv6, 2 MAC
+SETUP_UDF         ARG0     4        Chunk, 0 or 1
+SETUP_UDF         ARG0     8        Enable
+SETUP_UDF         ARG0     9        Anchor, 0 the L3 start, 1 the L4 header
+SETUP_UDF         ARG0     21:16    Byte offset from the anchor
 ================= ======== ======== ==================================================================
 
 Statuses and completion data
@@ -796,8 +913,8 @@ WRITE_DEFAULT     DONE, BAD_ARG
 WRITE_DSCP_COLOR  DONE
 RAW_SLOT_READ     DONE, BAD_ARG                                               The stored word, data0 = bits 31:0, and the flag of the slot's outcome
 RAW_SLOT_WRITE    DONE, BAD_ARG
-RAW_TCAM_READ     DONE                                                        The word, data0 = bits 31:0
-RAW_TCAM_WRITE    DONE
+RAW_TCAM_READ     DONE, BAD_ARG                                               The word, data0 = bits 31:0
+RAW_TCAM_WRITE    DONE, BAD_ARG
 RAW_RANGE_READ    DONE                                                        data0 = {high, low}, data1[1:0] field, data1[29:16] reference count
 RAW_RANGE_WRITE   DONE
 RAW_DIR_READ      DONE                                                        data0 = entry bits 31:0, data1[6:0] = entry bits 38:32, data2[6:0] = check bits, as stored, and the flag of the entry's outcome
@@ -807,6 +924,7 @@ READ_ACTION       DONE                                                        da
 RAW_LINK_READ     DONE                                                        data0[27:0] = the stored link, data1[6:0] = the stored check bits, and the flag of the word's outcome
 RAW_LINK_WRITE    DONE
 RAW_CNT_READ      DONE                                                        data0/1 = the stored count bits 31:0/63:32, data2[0] the stored saturation flag, data2[1] the stored error flag (byte word), data2[15:8] the stored check bits, and the flag of the word's outcome
+SETUP_UDF         DONE, BAD_ARG
 ================= =========================================================== ==================================================================================
 
 The outcome flag of a raw read or READ_ACTION is UNCORRECTABLE or CORRECTED, or
@@ -826,7 +944,7 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
   `Delete and modify action`_).
 * MODIFY_ACTION rewrites the action index in all copies of the rule, after the
   same checks.
-* SETUP_PARTITION gets BAD_ARG when any position is above 345 or the profile is
+* SETUP_PARTITION gets BAD_ARG when any position is above 379 or the profile is
   3, whatever the partition holds, and otherwise
   PART_NOT_EMPTY when either bank of the partition holds a slot whose state is
   not 0. The new configuration takes effect for keys behind the operation. A
@@ -847,7 +965,16 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
   uncorrectable and re-encoded from their corrected data otherwise. Two raw-mode
   writes to different words of one slot therefore leave both planted errors in
   place.
-* RAW_TCAM_WRITE ignores data bits above entry bit 463. The TCAM has no code.
+* RAW_TCAM_READ and RAW_TCAM_WRITE get BAD_ARG for words 5 to 7. RAW_TCAM_WRITE
+  of word 4 ignores data bits 127:20. The TCAM has no code.
+* SETUP_UDF gets BAD_ARG for profile 3 and otherwise writes the chunk's
+  configuration with an operation that lands in S1, where the chunks are
+  extracted, so every key is extracted either with the old configuration or
+  with the new one. It is accepted at any time, whatever the table holds,
+  because installed rules keep their values and masks and are compared with the
+  chunks as the key was extracted. The lookup result stays the linear search
+  over the installed rules, taken on the new chunks. The completion is posted
+  once the operation has entered the pipeline.
 * RAW_DIR_WRITE stores the 39 entry bits with their check bits computed, or in
   raw mode with the check bits of ARG3. RAW_LINK_WRITE does the same for the
   28-bit link word with the check bits of ARG2. A TCAM entry's link has no code:
@@ -875,7 +1002,7 @@ occupies cycle c1, S2 occupies c2 and so on.
 ======= ======= ================================================================ ====================================
 Stage   Cycle   Work                                                             Writes that land at the end of it
 ======= ======= ================================================================ ====================================
-S1      c1      Select the item, build the key lanes, range checkers             Range checker
+S1      c1      Select the item, build the key lanes, range checkers, UDF chunks Range checker, UDF configuration
 S2      c2      Gather and hash, bank addresses                                  Partition, bank bucket, bank init
 S3      c3      Bank data out, decode of the 32 slots, TCAM compare              TCAM entry
 S4      c4      Slot compare part 1 on the corrected slots, TCAM minimum         ..
@@ -1363,6 +1490,13 @@ An insert gets BAD_ARG when any of these holds:
 * A MAC rule names an IP-only field: any protocol (ARG9 bit 24) is 0, the
   destination port range is not 0 to 65535, the TCP flag mask is not 0 or the
   fragment mask is not 0.
+* The UDF-valid bit (ARG0 bit 29) is 1 and a bit of the UDF value (ARG15) is 1
+  where the UDF mask (ARG16) is 0.
+
+When the UDF-valid bit is 0, ARG15 and ARG16 are ignored and the rule's UDF
+value and mask are 0, so software that writes only ARG0 to ARG14 never installs
+a UDF left in ARG15 and ARG16 by an earlier insert. A UDF on profile 3 is
+refused with the profile.
 
 A MAC rule takes the argument words of an IPv4 rule. Its MAC addresses are
 bits 47:0 of the address words, its EtherType range sits in the source port
@@ -1411,7 +1545,7 @@ prefix *j*.
 Rule image and wildcards
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-For one combination the rule has an image over the 346 gather positions (see
+For one combination the rule has an image over the 380 gather positions (see
 `Partitions and hashing`_). Each position is either exact, with a value, or a
 wildcard:
 
@@ -1430,11 +1564,14 @@ Address lane bits           Within the prefix of the address in that lane bit (t
 ``dscp``, ``tcp_flags``,    The mask bit of that position is 1
 ``in_port``, ``frag``
 ``range_hit[i]``            Checker *i* is one of the rule's checkers, and then the value is 1
+``udf0``, ``udf1``          The UDF mask bit of that position is 1
+``udf_present[c]``          The 16 UDF mask bits of chunk *c* are not all 0, and then the value is 1
 =========================== ============================================================================
 
 The value of an exact position is the rule's bit. A MAC rule's PCP and PCP
 mask take the places of ``dscp[2:0]`` and its mask, so ``dscp[5:3]`` is
-wildcard, as are the protocol, the TCP flags and the fragment bits. For a
+wildcard, as are the protocol, the TCP flags and the fragment bits. A rule
+without a UDF has all 34 UDF positions wildcard. For a
 partition, the rule's
 wildcard count *w* of a combination is the number of the partition's 16
 positions that are wildcards.
@@ -1594,7 +1731,15 @@ Field                            IPv4 (kind 0)                IPv6 first half (k
 ``in_port``, ``in_port_mask``    rule                         0 with mask 0               rule                        rule
 ``vlan``, ``vlan_any``           rule                         0, 1                        rule                        rule
 ``rule``, ``action``             rule                         rule                        rule                        rule
+UDF value and mask               both chunks                  chunk 0                     chunk 1                     both chunks
 ================================ ============================ =========================== =========================== ==============================
+
+The UDF value and mask sit in the bits that `Slot format`_ gives for the kind,
+and the fields whose bits they share are not stored otherwise for that kind, so
+for kind 1 the ``dscp``, ``tcp_flags`` and ``in_port`` rows above give way to
+the UDF bits, as do ``sport`` and ``dport`` for kind 2 and ``dport`` and
+``tcp_flags`` for kind 3. Each field keeps every bit that the UDF does not use
+(for kind 1, ``in_port[5:4]`` and ``in_port_mask`` stay 0).
 
 A port on a checker is stored with length 0 and its ``range_req`` bit set. A
 value field whose any bit is 1 is stored as 0, and a value field with a bit mask
@@ -1608,8 +1753,11 @@ MAC on bits 95:48 and 47:0),
 ``common_value`` and ``common_mask`` hold the ports with their prefix masks, the
 protocol with mask 0xFF unless any, DSCP, TCP flags, ingress port and fragment
 bits with their masks, the VLAN with mask 0xFFF unless any, and in
-``range_hit`` the rule's checkers as both value and mask. Each half of an IPv6
-pair carries the parts of the slot half of the same kind, and a MAC rule takes
+``range_hit`` the rule's checkers as both value and mask, and ``udf_value``
+and ``udf_mask`` hold the UDF value and mask with ``udf_present[c]`` 1 in both
+value and mask for each chunk *c* whose mask is not 0. Each half of an IPv6
+pair carries the parts of the slot half of the same kind, so the even entry
+holds chunk 0 and its present bit and the odd entry chunk 1 and its present bit, and a MAC rule takes
 one entry of kind 3 for each combination, at any free entry. Value bits outside
 the mask are 0.
 
@@ -1797,7 +1945,8 @@ These outputs are known in every cycle from the assertion of ``rst_ni`` on, even
 when every flop and RAM bit of the block starts unknown. So are ``apb_prdata_o``
 in the access phase of a read and ``result_o`` while ``result_valid_o`` is high.
 You may leave ``key_i`` unknown while ``key_valid_i`` is low, the fields that
-a valid key's profile ignores (see `Key format`_) unknown, and
+a valid key's profile ignores (see `Key format`_) unknown, the window bytes
+from ``window_len`` on unknown, ``l4_offset`` unknown while ``l4_valid`` is 0, and
 ``apb_paddr_i``, ``apb_pwdata_i`` and ``apb_pstrb_i`` unknown while
 ``apb_psel_i`` is low. Inside the block every request that a unit acts on is
 known in the fields that the unit reads for it, so no unknown value is written
@@ -1816,8 +1965,8 @@ After the release the initialization walk writes all tables to their empty
 state: 256 all-zero buckets in each bank, 2,048 all-zero action words, 8,192
 free directory entries, 8,192 all-zero slot link words, 128 all-zero TCAM
 entries, 8,192 zero counter pairs and 1,024 zero policers. Every word written is
-a clean codeword. The range checkers, partitions, default and fail-safe actions,
-the DSCP map and the PCP map are reset directly. The walk takes about 8,200 cycles.
+a clean codeword. The range checkers, partitions, UDF chunk configurations, default and
+fail-safe actions, the DSCP map and the PCP map are reset directly. The walk takes about 8,200 cycles.
 STATUS.INIT_BUSY is 1 until it ends, and then IRQ_STATUS.INIT_DONE is set.
 Until then ``key_ready_o`` stays low, the scrubber, the repairs and the
 directory and link walk do not run, and the engine starts no command. They
@@ -1852,6 +2001,9 @@ A DSCP map write while color-aware keys use the entry           S1 order decides
 A PCP map write while color-aware MAC keys use the entry        S1 order decides. A key behind the write takes the new pre-color. MAC keys never read the DSCP map, and IP keys never read the PCP map.
 A key of one profile over slots or entries of another kind      The kind rules decide, whatever raw writes have left there. Such a slot or entry never matches, so it gives no candidate, no error, no ECC event and no repair request. The scrubber still decodes every slot.
 One range checker shared by an IP port range and a MAC range    Both rules count in the checker's reference count, which deletes release in either order. The checker compares ``sport`` for IP keys and the EtherType for MAC keys, and a rule requires it only through ``range_req`` of its own slots or entries.
+A SETUP_UDF while keys of its profile flow                      S1 order decides. A key ahead of the operation is extracted with the old configuration and a key behind it with the new one, and each result is the linear search over the installed rules on the chunks as its key was extracted.
+A SETUP_UDF and an insert of a rule that uses the changed chunk The engine runs one command at a time, and neither changes the other. The rule keeps its value and mask and is placed by them alone, so it is placed the same way before or after the SETUP_UDF, and every key compares it with the chunk as configured when the key passed S1.
+A SETUP_UDF while a partition gathers UDF positions             Accepted. Keys behind the operation gather the new chunks and are hashed by them, and every rule stays in the buckets that its own value bits select.
 A set up partition that changes only the profile                Refused with PART_NOT_EMPTY while either bank of the partition holds a slot that is not empty. When it is taken, keys behind the operation probe the partition by its new profile, and keys of the old profile no longer probe it.
 An error in a lookup and in a scrub in the same cycle           Cannot share a cycle, because each S1 slot holds one item. The first reported is recorded and the second sets MORE.
 A counter event in the same cycle as a lookup or walk event     Lookup first, then counter, then walk. The first is recorded when VALID is 0 and the others set MORE. The count grows by one for each.

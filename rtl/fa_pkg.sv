@@ -48,7 +48,19 @@ package fa_pkg;
   localparam int unsigned PcpW = 3;
   localparam int unsigned MacW = 48;
   localparam int unsigned MacPrefixMax = 48;
-  localparam int unsigned CommonW = 90;
+  localparam int unsigned CommonBaseW = 90;
+
+  // User-defined fields
+  localparam int unsigned UdfWindowBytes = 64;
+  localparam int unsigned UdfWindowLenW = 7;
+  localparam int unsigned UdfOffsetW = 6;
+  localparam int unsigned UdfPosW = 7;
+  localparam int unsigned UdfChunks = 2;
+  localparam int unsigned UdfChunkW = 16;
+  localparam int unsigned UdfW = UdfChunks * UdfChunkW;
+  localparam int unsigned UdfLaneW = UdfW + UdfChunks;
+
+  localparam int unsigned CommonW = CommonBaseW + UdfLaneW;
   localparam int unsigned GatherSpaceW = 2 * LaneW + CommonW;
 
   // Pipeline and queues
@@ -57,7 +69,8 @@ package fa_pkg;
   localparam int unsigned GuardWait = 63;
   localparam int unsigned CmdQueueDepth = 16;
   localparam int unsigned CplQueueDepth = 16;
-  localparam int unsigned CmdArgs = 15;
+  localparam int unsigned CmdArgs = 17;
+  localparam int unsigned CmdArgsLow = 15;
   localparam int unsigned OpSettleCycles = 8;
   localparam int unsigned PolicerLatency = 11;
   localparam int unsigned RangeLimitDefault = 8;
@@ -102,8 +115,13 @@ package fa_pkg;
 
   localparam int unsigned NumProfiles = 3;
 
-  // Parsed header from the parser. A MAC key carries its addresses in bits 47:0.
+  // Parsed header from the parser. A MAC key carries its addresses in bits 47:0. Byte i of the
+  // window is window[i], counted from the start of the L3 header.
   typedef struct packed {
+    logic [UdfWindowBytes-1:0][7:0] window;
+    logic [UdfWindowLenW-1:0] window_len;
+    logic [UdfOffsetW-1:0]    l4_offset;
+    logic                     l4_valid;
     fa_profile_e          profile;
     logic [EtherTypeW-1:0] ethertype;
     logic [PcpW-1:0]      pcp;
@@ -121,8 +139,11 @@ package fa_pkg;
   } fa_key_t;
 
   // Common lane of the lookup key, sport in bits 15:0. A MAC key carries its EtherType in
-  // sport and its PCP in dscp[2:0].
+  // sport and its PCP in dscp[2:0]. The UDF chunks sit above the 90 bits of the first release.
   typedef struct packed {
+    logic [UdfChunks-1:0] udf_present;
+    logic [UdfChunkW-1:0] udf1;
+    logic [UdfChunkW-1:0] udf0;
     logic [NumRanges-1:0] range_hit;
     logic [FragW-1:0]     frag;
     logic [InPortW-1:0]   in_port;
@@ -191,14 +212,17 @@ package fa_pkg;
 
   typedef fa_slot_t [SlotsPerBucket-1:0] fa_bucket_t;
 
-  // Overflow TCAM entry, 464 stored bits, read and written as four 128-bit words
+  // Overflow TCAM entry, 532 stored bits, read and written as five 128-bit words. The UDF
+  // value and mask, {udf_present, udf1, udf0} of the common lane, sit above bit 463.
   typedef struct packed {
-    logic [CommonW-1:0]    common_mask;
-    fa_slot_kind_e         kind;
-    fa_slot_state_e        state;
-    logic [ActionIdxW-1:0] action;
-    logic [RuleW-1:0]      rule;
-    logic [CommonW-1:0]    common_value;
+    logic [UdfLaneW-1:0]    udf_mask;
+    logic [UdfLaneW-1:0]    udf_value;
+    logic [CommonBaseW-1:0] common_mask;
+    fa_slot_kind_e          kind;
+    fa_slot_state_e         state;
+    logic [ActionIdxW-1:0]  action;
+    logic [RuleW-1:0]       rule;
+    logic [CommonBaseW-1:0] common_value;
     logic [LaneW-1:0]      lane_mask;
     logic [LaneW-1:0]      lane_value;
   } fa_tcam_entry_t;
@@ -262,6 +286,18 @@ package fa_pkg;
     logic [PortW-1:0] low;
     fa_range_field_e  field;
   } fa_range_cfg_t;
+
+  // UDF chunk configuration, one per profile and chunk
+  typedef enum logic {
+    UDF_ANCHOR_L3 = 1'b0,
+    UDF_ANCHOR_L4 = 1'b1
+  } fa_udf_anchor_e;
+
+  typedef struct packed {
+    logic [UdfOffsetW-1:0] offset;
+    fa_udf_anchor_e        anchor;
+    logic                  enable;
+  } fa_udf_cfg_t;
 
   // Partition configuration
   typedef struct packed {
@@ -341,7 +377,8 @@ package fa_pkg;
     OPC_READ_ACTION      = 8'h15,
     OPC_RAW_LINK_READ    = 8'h16,
     OPC_RAW_LINK_WRITE   = 8'h17,
-    OPC_RAW_CNT_READ     = 8'h18
+    OPC_RAW_CNT_READ     = 8'h18,
+    OPC_SETUP_UDF        = 8'h19
   } fa_opcode_e;
 
   typedef enum logic [3:0] {
@@ -386,7 +423,8 @@ package fa_pkg;
   localparam int unsigned RefCountW = RuleW + 1;
   localparam int unsigned OccW = $clog2(NumBuckets * SlotsPerBucket + 1);
   localparam int unsigned TcamOccW = $clog2(NumTcamEntries + 1);
-  localparam int unsigned TcamRawW = 512;
+  localparam int unsigned TcamWords = 5;
+  localparam int unsigned TcamRawW = TcamWords * 128;
 
   // Rule directory entry, private to the update engine
   // Copy address: slot address, or TCAM entry in the low bits
@@ -477,8 +515,11 @@ package fa_pkg;
     WALK_VALID    = 3'd6
   } fa_walk_e;
 
-  // Rule of an insert command, decoded from its argument words
+  // Rule of an insert command, decoded from its argument words. The UDF value and mask are 0
+  // unless the insert sets its UDF-valid bit.
   typedef struct packed {
+    logic [UdfW-1:0]       udf_value;
+    logic [UdfW-1:0]       udf_mask;
     logic [RuleW-1:0]      rule;
     logic [ActionIdxW-1:0] action;
     fa_profile_e           profile;
@@ -570,7 +611,8 @@ package fa_pkg;
     OP_SCRUB         = 4'd11,
     OP_COUNTER       = 4'd12,
     OP_POLICER       = 4'd13,
-    OP_DSCP_MAP      = 4'd14
+    OP_DSCP_MAP      = 4'd14,
+    OP_UDF_WRITE     = 4'd15
   } fa_op_kind_e;
 
   typedef struct packed {
@@ -687,6 +729,57 @@ package fa_pkg;
     bits = slot;
     bits[307:256] = data[301:250];
     bits[249:0] = data[249:0];
+    return fa_slot_t'(bits);
+  endfunction
+
+  // UDF value and mask of a slot, {chunk 1, chunk 0}, from the bits that its kind leaves unused.
+  // An IPv6 half holds only its own chunk, and the other chunk reads as 0.
+  function automatic logic [UdfW-1:0] slot_udf_value(fa_slot_t slot);
+    logic [SlotW-1:0] bits;
+    bits = slot;
+    unique case (slot.kind)
+      KIND_IPV4:        return bits[95:64];
+      KIND_IPV6_FIRST:  return {16'b0, bits[208:193]};
+      KIND_IPV6_SECOND: return {bits[157:142], 16'b0};
+      default:          return bits[127:96];
+    endcase
+  endfunction
+
+  function automatic logic [UdfW-1:0] slot_udf_mask(fa_slot_t slot);
+    logic [SlotW-1:0] bits;
+    bits = slot;
+    unique case (slot.kind)
+      KIND_IPV4:        return bits[127:96];
+      KIND_IPV6_FIRST:  return {16'b0, bits[224:209]};
+      KIND_IPV6_SECOND: return {bits[173:158], 16'b0};
+      default:          return {bits[220:205], bits[178:163]};
+    endcase
+  endfunction
+
+  // Slot with its UDF value and mask placed by its kind. An IPv6 half takes only its own chunk.
+  function automatic fa_slot_t slot_with_udf(fa_slot_t slot, logic [UdfW-1:0] value,
+                                             logic [UdfW-1:0] mask);
+    logic [SlotW-1:0] bits;
+    bits = slot;
+    unique case (slot.kind)
+      KIND_IPV4: begin
+        bits[95:64]  = value;
+        bits[127:96] = mask;
+      end
+      KIND_IPV6_FIRST: begin
+        bits[208:193] = value[15:0];
+        bits[224:209] = mask[15:0];
+      end
+      KIND_IPV6_SECOND: begin
+        bits[157:142] = value[31:16];
+        bits[173:158] = mask[31:16];
+      end
+      default: begin
+        bits[127:96]  = value;
+        bits[178:163] = mask[15:0];
+        bits[220:205] = mask[31:16];
+      end
+    endcase
     return fa_slot_t'(bits);
   endfunction
 
