@@ -299,6 +299,9 @@ package fa_pkg;
     logic                  enable;
   } fa_udf_cfg_t;
 
+  // Chunk configurations of the IPv4, IPv6 and MAC profiles, [profile][chunk]
+  typedef fa_udf_cfg_t [NumProfiles-1:0][UdfChunks-1:0] fa_udf_cfg_set_t;
+
   // Partition configuration
   typedef struct packed {
     logic [GatherBits-1:0][PosW-1:0] pos;
