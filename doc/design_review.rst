@@ -12,8 +12,9 @@ checks made before a delete or modify action writes, and the depth-first
 relocation search. Row ER-9 was found later, when the walks over a copy list
 were checked against that review's rules. Rows DR-14 to DR-22 come from a
 review of the change that replaced parity with SECDED codes, scrubbing and
-repair, and rows DR-23 to DR-25 from a review of the MAC-key profile against
-the built specification.
+repair, rows DR-23 to DR-25 from a review of the MAC-key profile against
+the built specification, and rows DR-26 to DR-29 from a review of the
+user-defined fields against the built specification.
 
 The rows before DR-14 were written for the parity of the first release. Where
 they say parity, a parity error or bad parity, the block now has the
@@ -454,6 +455,44 @@ open says why, and the fault is also listed in the known issues of the README.
        bit 2).
      - t_mac_defaults, t_mac_bad_arg, and the IPv4 and IPv6 tests unchanged
        (t_default, t_fields, t_ipv6)
+   * - DR-26
+     - An IPv6 rule with a 32-bit UDF value and mask needs 64 coded bits in its
+       first half, which has 63 free (57 small-field bits and the unused second
+       length), because that half already carries the ports, protocol and range
+       bits. One mask bit would be dropped or stored outside the code, and a
+       key that the linear search rejects would match.
+     - Serious
+     - The pair splits the UDF by chunk. The first half holds chunk 0 in its
+       small-field bits and the second half chunk 1 in its port bits, and each
+       half compares its own chunk and present bit.
+     - t_udf_v6
+   * - DR-27
+     - The argument registers keep their values, so an insert written by
+       software that knows only ARG0 to ARG14, after a UDF insert, takes the
+       stale UDF words. A deny rule then requires a present chunk, and keys
+       without those bytes fall through to a later permit.
+     - Serious
+     - A UDF-valid bit in INSERT ARG0 (bit 29). When it is 0 the UDF value and
+       mask are taken as 0.
+     - t_udf_args
+   * - DR-28
+     - The two new argument words widen each command queue entry past its two
+       256-bit macros, and the next free offsets after ARG14 belong to the
+       completion queue.
+     - Minor
+     - ARG15 and ARG16 sit at the free offsets 0x160 and 0x164, and the queue
+       keeps them in a 16 by 64 flop array of its own behind the RAM wrapper.
+     - t_apb, and the macro list of ``make synth``
+   * - DR-29
+     - Growing the TCAM entry's common fields in place moves the state and rule
+       into other raw words, so a raw write sequence that ends with word 2 turns
+       the entry valid early over stale fields, and the word field cannot name
+       a fifth word.
+     - Minor
+     - Bits 463:0 keep their places and the UDF value and mask are appended
+       above them. The word field widens to ARG0 bits 18:16, and words 5 to 7
+       are refused with BAD_ARG.
+     - t_udf_raw_tcam
 
 The same review checked these cases and found them sound: a neighbour link or
 directory entry failing during a move (since tested by t_upset_move_prev_link,
@@ -483,3 +522,13 @@ checker shared by an IP source port range and a MAC EtherType range
 (t_mac_place_ranges), and relocation, TCAM spill, delete, modify action, ECC and
 counting of MAC rules (t_mac_place_moves, t_mac_delete_modify, t_mac_ecc_fields,
 t_mac_counters).
+
+The review of the user-defined fields checked these cases and found them sound:
+the IPv4 and MAC slot budgets, placement and SETUP_UDF at any time, also while
+a partition gathers UDF positions (t_udf_setup, t_udf_place), absent chunks at
+every boundary, with positions up to 126 in seven bits and a chunk present when
+its position plus two is at most the byte count (t_udf_extract), the present
+bit in the gather image, the slot compare and the TCAM, relocation, delete,
+repair and the walks (t_udf_place, t_udf_upsets), the 380 gather positions in
+nine bits, the S1 extraction, the S4 compare, the area, and profile 3
+(t_udf_extract).
