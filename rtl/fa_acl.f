@@ -15,6 +15,7 @@ fa_secded_dec.sv
 fa_slot_arbiter.sv
 fa_key_builder.sv
 fa_range_check.sv
+fa_udf_extract.sv
 fa_partition_index.sv
 fa_rule_bank.sv
 fa_slot_compare.sv
