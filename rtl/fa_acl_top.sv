@@ -40,37 +40,38 @@ module fa_acl_top
   );
 
   // Host interface
-  logic                             cmd_valid;
-  fa_cmd_t                          cmd;
-  logic                             cmd_ready;
-  logic                             cpl_valid;
-  fa_cpl_t                          cpl;
-  logic                             cpl_ready;
-  logic           [RangeLimitW-1:0] range_limit;
-  logic                             ctrl_enable;
-  logic                             scrub_valid;
-  logic           [      RuleW-1:0] scrub_index;
-  logic                             scrub_ready;
-  logic                             scrub_wrap;
-  logic                             walk_en;
-  logic                             init_busy;
-  logic                             engine_busy;
-  logic           [   BankOccW-1:0] bank_occ         [     NumBanks];
-  logic           [   TcamOccW-1:0] tcam_occ;
-  fa_part_cfg_t                     part_cfg         [NumPartitions];
-  fa_ecc_event_t                    lookup_cor_event;
-  fa_ecc_event_t                    lookup_unc_event;
-  fa_ecc_event_t                    cnt_cor_event;
-  fa_ecc_event_t                    cnt_unc_event;
-  fa_ecc_event_t                    walk_cor_event;
-  fa_ecc_event_t                    walk_unc_event;
-  fa_hard_event_t                   hard_event;
-  logic           [            1:0] fix_drop;
-  logic           [      RuleW-1:0] walk_next;
-  logic           [           15:0] walk_passes;
-  logic                             counter_sat;
-  logic                             reserved_key;
-  logic                             guard_taken;
+  logic                              cmd_valid;
+  fa_cmd_t                           cmd;
+  logic                              cmd_ready;
+  logic                              cpl_valid;
+  fa_cpl_t                           cpl;
+  logic                              cpl_ready;
+  logic            [RangeLimitW-1:0] range_limit;
+  logic                              ctrl_enable;
+  logic                              scrub_valid;
+  logic            [      RuleW-1:0] scrub_index;
+  logic                              scrub_ready;
+  logic                              scrub_wrap;
+  logic                              walk_en;
+  logic                              init_busy;
+  logic                              engine_busy;
+  logic            [   BankOccW-1:0] bank_occ         [     NumBanks];
+  logic            [   TcamOccW-1:0] tcam_occ;
+  fa_part_cfg_t                      part_cfg         [NumPartitions];
+  fa_udf_cfg_set_t                   udf_cfg;
+  fa_ecc_event_t                     lookup_cor_event;
+  fa_ecc_event_t                     lookup_unc_event;
+  fa_ecc_event_t                     cnt_cor_event;
+  fa_ecc_event_t                     cnt_unc_event;
+  fa_ecc_event_t                     walk_cor_event;
+  fa_ecc_event_t                     walk_unc_event;
+  fa_hard_event_t                    hard_event;
+  logic            [            1:0] fix_drop;
+  logic            [      RuleW-1:0] walk_next;
+  logic            [           15:0] walk_passes;
+  logic                              counter_sat;
+  logic                              reserved_key;
+  logic                              guard_taken;
 
   fa_host_if u_host_if (
       .clk_i             (clk_i),
@@ -105,6 +106,7 @@ module fa_acl_top
       .bank_occ_i        (bank_occ),
       .tcam_occ_i        (tcam_occ),
       .part_cfg_i        (part_cfg),
+      .udf_cfg_i         (udf_cfg),
       .lookup_cor_event_i(lookup_cor_event),
       .lookup_unc_event_i(lookup_unc_event),
       .cnt_cor_event_i   (cnt_cor_event),
@@ -223,6 +225,7 @@ module fa_acl_top
       .guard_taken_o    (guard_taken),
       .range_cfg_o      (range_cfg),
       .part_cfg_o       (part_cfg),
+      .udf_cfg_o        (udf_cfg),
       .bank_rd_valid_o  (bank_rd_valid),
       .bank_rdata_o     (bank_rdata),
       .bank_dec_valid_o (bank_dec_valid),

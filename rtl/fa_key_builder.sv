@@ -5,14 +5,16 @@
 module fa_key_builder
   import fa_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  fa_key_t                  key_i,
-    input  logic                     mac_key_i,
-    input  logic     [NumRanges-1:0] range_hit_i,
-    output logic     [    PortW-1:0] sport_o,
-    output logic     [    PortW-1:0] dport_o,
-    output fa_lkey_t                 lkey_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  fa_key_t                                 key_i,
+    input  logic                                    mac_key_i,
+    input  logic     [NumRanges-1:0]                range_hit_i,
+    input  logic     [UdfChunks-1:0][UdfChunkW-1:0] udf_i,
+    input  logic     [UdfChunks-1:0]                udf_present_i,
+    output logic     [    PortW-1:0]                sport_o,
+    output logic     [    PortW-1:0]                dport_o,
+    output fa_lkey_t                                lkey_o
 );
 
   localparam int unsigned V4AddrW = 32;
@@ -52,6 +54,9 @@ module fa_key_builder
 
   // Fill the common lane, with the EtherType and PCP in place of the IP fields of a MAC key
   always_comb begin
+    lkey_o.common.udf_present = udf_present_i;
+    lkey_o.common.udf1 = udf_i[1];
+    lkey_o.common.udf0 = udf_i[0];
     lkey_o.common.range_hit = range_hit_i;
     lkey_o.common.in_port = key_i.in_port;
     lkey_o.common.vlan = key_i.vlan;
@@ -73,6 +78,11 @@ module fa_key_builder
   assign lkey_o.profile   = key_i.profile;
   assign lkey_o.frame_len = key_i.frame_len;
 
+  // Leave out the window, which only the chunk extraction reads
+  logic unused_window;
+
+  assign unused_window = ^{key_i.window, key_i.window_len, key_i.l4_offset, key_i.l4_valid};
+
   `FA_ASSERT(Ipv4LaneOneZeroA, (lkey_o.profile == PROFILE_IPV4) |-> (lkey_o.lane1 == '0), clk_i,
              rst_ni)
   `FA_ASSERT(Ipv4UpperLaneZeroA,
@@ -83,6 +93,9 @@ module fa_key_builder
   `FA_ASSERT(MacUpperLaneZeroA,
              (lkey_o.profile == PROFILE_MAC) |-> (lkey_o.lane0[LaneW-1:2*MacW] == '0), clk_i,
              rst_ni)
+  `FA_ASSERT(ReservedUdfZeroA,
+             (lkey_o.profile == PROFILE_RESERVED) |-> (lkey_o.common[CommonW-1:CommonBaseW] == '0),
+             clk_i, rst_ni)
   `FA_ASSERT(ReservedLanesZeroA,
              (lkey_o.profile == PROFILE_RESERVED) |-> ({lkey_o.lane1, lkey_o.lane0} == '0), clk_i,
              rst_ni)

@@ -6,32 +6,33 @@ module fa_lookup_front
     parameter  int unsigned Banks = NumBanks,
     localparam int unsigned Slots = Banks * SlotsPerBucket
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                enable_i,
-    input  logic                                key_valid_i,
-    output logic                                key_ready_o,
-    input  fa_key_t                             key_i,
-    input  logic                                result_pop_i,
-    input  logic                                op_valid_i,
-    input  fa_op_t                              op_i,
-    output logic                                op_ready_o,
-    input  logic           [       BucketW-1:0] op_wdata_i,
-    input  logic                                scrub_valid_i,
-    input  logic           [         RuleW-1:0] scrub_index_i,
-    output logic                                scrub_ready_o,
-    output logic                                guard_taken_o,
-    output fa_range_cfg_t                       range_cfg_o      [    NumRanges],
-    output fa_part_cfg_t                        part_cfg_o       [NumPartitions],
-    output logic                                bank_rd_valid_o,
-    output logic           [       BucketW-1:0] bank_rdata_o     [        Banks],
-    output logic                                bank_dec_valid_o,
-    output logic           [       BucketW-1:0] bank_dec_rdata_o [        Banks],
-    output fa_ecc_status_e [SlotsPerBucket-1:0] bank_dec_status_o[        Banks],
-    output fa_pipe_t                            s3_pipe_o,
-    output fa_cand_t                            slot_cand_o      [        Slots],
-    output logic                                slot_cor_o       [        Slots],
-    output logic                                slot_unc_o       [        Slots]
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 enable_i,
+    input  logic                                 key_valid_i,
+    output logic                                 key_ready_o,
+    input  fa_key_t                              key_i,
+    input  logic                                 result_pop_i,
+    input  logic                                 op_valid_i,
+    input  fa_op_t                               op_i,
+    output logic                                 op_ready_o,
+    input  logic            [       BucketW-1:0] op_wdata_i,
+    input  logic                                 scrub_valid_i,
+    input  logic            [         RuleW-1:0] scrub_index_i,
+    output logic                                 scrub_ready_o,
+    output logic                                 guard_taken_o,
+    output fa_range_cfg_t                        range_cfg_o      [    NumRanges],
+    output fa_part_cfg_t                         part_cfg_o       [NumPartitions],
+    output fa_udf_cfg_set_t                      udf_cfg_o,
+    output logic                                 bank_rd_valid_o,
+    output logic            [       BucketW-1:0] bank_rdata_o     [        Banks],
+    output logic                                 bank_dec_valid_o,
+    output logic            [       BucketW-1:0] bank_dec_rdata_o [        Banks],
+    output fa_ecc_status_e  [SlotsPerBucket-1:0] bank_dec_status_o[        Banks],
+    output fa_pipe_t                             s3_pipe_o,
+    output fa_cand_t                             slot_cand_o      [        Slots],
+    output logic                                 slot_cor_o       [        Slots],
+    output logic                                 slot_unc_o       [        Slots]
 );
 
   `include "fa_assert.svh"
@@ -47,6 +48,10 @@ module fa_lookup_front
   // Odd and even slots of the S5 flag vectors
   localparam logic [Slots-1:0] OddSlots = {(Slots / 2) {2'b10}};
 
+  // Chunk and profile of an OP_UDF_WRITE in its index
+  localparam int unsigned UdfChunkBit = 0;
+  localparam int unsigned UdfProfileLsb = 1;
+
   // S1 signals
   fa_stage_kind_e s1_kind;
   fa_op_t s1_op;
@@ -57,6 +62,9 @@ module fa_lookup_front
   logic [PortW-1:0] s1_range_sport;
   logic [PortW-1:0] s1_range_dport;
   logic s1_range_write;
+  logic s1_udf_write;
+  logic [UdfChunks-1:0][UdfChunkW-1:0] s1_udf;
+  logic [UdfChunks-1:0] s1_udf_present;
 
   // S2 signals
   fa_stage_kind_e s2_kind_q;
@@ -157,15 +165,43 @@ module fa_lookup_front
       .cfg_o      (range_cfg_o)
   );
 
+  // Check that the chunk configuration fits the operation's word_mask
+  if ($bits(fa_udf_cfg_t) > $bits(s1_op.word_mask)) begin : g_bad_udf_carrier
+    $error("fa_lookup_front: fa_udf_cfg_t does not fit word_mask");
+  end
+
+  // Extract the UDF chunks of the key's profile beside the range checkers
+  assign s1_udf_write = (s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_UDF_WRITE);
+
+  fa_udf_extract u_udf_extract (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (s1_udf_write),
+      .write_profile_i(fa_profile_e'(s1_op.index[UdfProfileLsb+:$bits(fa_profile_e)])),
+      .write_chunk_i  (s1_op.index[UdfChunkBit]),
+      .cfg_i          (s1_op.word_mask[$bits(fa_udf_cfg_t)-1:0]),
+      .key_valid_i    (s1_kind == SLOT_IS_KEY),
+      .profile_i      (s1_key.profile),
+      .window_i       (s1_key.window),
+      .window_len_i   (s1_key.window_len),
+      .l4_offset_i    (s1_key.l4_offset),
+      .l4_valid_i     (s1_key.l4_valid),
+      .present_o      (s1_udf_present),
+      .chunk_o        (s1_udf),
+      .cfg_o          (udf_cfg_o)
+  );
+
   fa_key_builder u_key_builder (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .key_i      (s1_key),
-      .mac_key_i  (s1_mac_key_q),
-      .range_hit_i(s1_range_hit),
-      .sport_o    (s1_range_sport),
-      .dport_o    (s1_range_dport),
-      .lkey_o     (s1_lkey)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .key_i        (s1_key),
+      .mac_key_i    (s1_mac_key_q),
+      .range_hit_i  (s1_range_hit),
+      .udf_i        (s1_udf),
+      .udf_present_i(s1_udf_present),
+      .sport_o      (s1_range_sport),
+      .dport_o      (s1_range_dport),
+      .lkey_o       (s1_lkey)
   );
 
   // Advance S1 to S2
