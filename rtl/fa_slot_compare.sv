@@ -96,15 +96,25 @@ module fa_slot_compare
   logic v4_addr_ok;
   logic v6_addr_ok;
   logic mac_addr_ok;
+  logic sport_free;
+  logic dport_free;
+  logic dscp_free;
+  logic tcp_flags_free;
+  logic in_port_free;
+  logic [UdfW-1:0] udf_value;
+  logic [UdfW-1:0] udf_mask;
+  logic [UdfChunks-1:0] udf_needed;
   logic gate_d;
   logic addr_ok_d;
   logic port_ok_d;
   logic field_ok_d;
+  logic udf_ok_d;
 
   logic gate_q;
   logic addr_ok_q;
   logic port_ok_q;
   logic field_ok_q;
+  logic udf_ok_q;
   fa_ecc_status_e status_q;
   logic [RuleW-1:0] rule_q;
   logic [ActionIdxW-1:0] action_q;
@@ -144,20 +154,39 @@ module fa_slot_compare
     endcase
   end
 
+  // Pass the fields whose bits hold the UDF value or mask of the kind
+  assign sport_free = slot_i.kind == KIND_IPV6_SECOND;
+  assign dport_free = (slot_i.kind == KIND_IPV6_SECOND) || (slot_i.kind == KIND_MAC);
+  assign dscp_free = slot_i.kind == KIND_IPV6_FIRST;
+  assign tcp_flags_free = (slot_i.kind == KIND_IPV6_FIRST) || (slot_i.kind == KIND_MAC);
+  assign in_port_free = slot_i.kind == KIND_IPV6_FIRST;
+
   // Compare the port prefixes
   assign sport_mask = port_mask(slot_i.sport_len);
   assign dport_mask = port_mask(slot_i.dport_len);
-  assign port_ok_d = (((common_i.sport ^ slot_i.sport) & sport_mask) == '0)
-      && (((common_i.dport ^ slot_i.dport) & dport_mask) == '0);
+  assign port_ok_d = (sport_free || (((common_i.sport ^ slot_i.sport) & sport_mask) == '0))
+      && (dport_free || (((common_i.dport ^ slot_i.dport) & dport_mask) == '0));
 
   // Compare the small fields and the range bits
   assign field_ok_d = (slot_i.proto_any || (common_i.proto == slot_i.proto))
       && (slot_i.vlan_any || (common_i.vlan == slot_i.vlan))
-      && (((common_i.dscp ^ slot_i.dscp) & slot_i.dscp_mask) == '0)
-      && (((common_i.tcp_flags ^ slot_i.tcp_flags) & slot_i.tcp_flags_mask) == '0)
-      && (((common_i.in_port ^ slot_i.in_port) & slot_i.in_port_mask) == '0)
+      && (dscp_free || (((common_i.dscp ^ slot_i.dscp) & slot_i.dscp_mask) == '0))
+      && (tcp_flags_free
+          || (((common_i.tcp_flags ^ slot_i.tcp_flags) & slot_i.tcp_flags_mask) == '0))
+      && (in_port_free || (((common_i.in_port ^ slot_i.in_port) & slot_i.in_port_mask) == '0))
       && (((common_i.frag ^ slot_i.frag) & slot_i.frag_mask) == '0)
       && ((common_i.range_hit & slot_i.range_req) == slot_i.range_req);
+
+  // Compare the UDF chunks, and require each chunk that the mask names to be present
+  assign udf_value = slot_udf_value(slot_i);
+  assign udf_mask = slot_udf_mask(slot_i);
+
+  for (genvar c = 0; c < UdfChunks; c++) begin : g_udf_chunk
+    assign udf_needed[c] = udf_mask[c*UdfChunkW+:UdfChunkW] != '0;
+  end
+
+  assign udf_ok_d = ((({common_i.udf1, common_i.udf0} ^ udf_value) & udf_mask) == '0)
+      && ((common_i.udf_present & udf_needed) == udf_needed);
 
   // Leave out the check and reserved bits, which take no part in the compare
   logic unused_bits;
@@ -177,20 +206,21 @@ module fa_slot_compare
     addr_ok_q <= addr_ok_d;
     port_ok_q <= port_ok_d;
     field_ok_q <= field_ok_d;
+    udf_ok_q <= udf_ok_d;
     status_q <= status_i;
     rule_q <= slot_i.rule;
     action_q <= slot_i.action;
   end
 
   // Finish the match in S5
-  assign match_o  = gate_q && addr_ok_q && port_ok_q && field_ok_q;
+  assign match_o  = gate_q && addr_ok_q && port_ok_q && field_ok_q && udf_ok_q;
   assign status_o = status_q;
   assign rule_o   = rule_q;
   assign action_o = action_q;
 
   `FA_ASSERT(ProbedSlotKnownA, probed_i |-> !$isunknown({slot_i, status_i}), clk_i, rst_ni)
-  `FA_ASSERT(PartialsKnownA, gate_q |-> !$isunknown({addr_ok_q, port_ok_q, field_ok_q, status_q,
-                                                     rule_q}), clk_i, rst_ni)
+  `FA_ASSERT(PartialsKnownA, gate_q |-> !$isunknown({addr_ok_q, port_ok_q, field_ok_q, udf_ok_q,
+                                                     status_q, rule_q}), clk_i, rst_ni)
   `FA_ASSERT(StatusInRangeA, gate_q |-> status_q != fa_ecc_status_e'(2'd3), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(GateKnownA, gate_q, clk_i, rst_ni)
 
@@ -198,7 +228,14 @@ module fa_slot_compare
   `FA_ASSERT(ReservedNoMatchA, match_o |-> $past(profile_i != PROFILE_RESERVED), clk_i, rst_ni)
   `FA_ASSERT(MacKeyMacKindA, match_o && $past(profile_i == PROFILE_MAC) |-> $past
                              (slot_i.kind == KIND_MAC), clk_i, rst_ni)
+  `FA_ASSERT(UdfPresentA, match_o |-> $past(((common_i.udf_present & udf_needed) == udf_needed)),
+             clk_i, rst_ni)
   `FA_ASSERT(IpKeyNoMacKindA, match_o && $past(profile_i != PROFILE_MAC) |-> $past
                               (slot_i.kind != KIND_MAC), clk_i, rst_ni)
+
+  // UDF rules seen by lookups
+  `FA_COVER(UdfMatchC, match_o && $past(udf_needed != '0), clk_i, rst_ni)
+  `FA_COVER(UdfAbsentMissC, gate_q && !udf_ok_q && $past
+            ((common_i.udf_present & udf_needed) != udf_needed), clk_i, rst_ni)
 
 endmodule
