@@ -20,7 +20,8 @@ module fa_partition_index
     output logic         [  BucketIdxW-1:0] bucket_o      [     NumBanks]
 );
 
-  // Positions above the gather space read as zero
+  // Positions above the gather space read as zero. The engine refuses them, so only a
+  // fault can select one.
   localparam int unsigned PaddedW = 1 << PosW;
 
   // Check the number of partitions built
@@ -76,6 +77,17 @@ module fa_partition_index
   end
 
   assign cfg_o = cfg_q;
+
+`ifndef SYNTHESIS
+  // Check that a written partition gathers only from the gather space
+  logic [GatherBits-1:0] write_pos_ok;
+
+  for (genvar j = 0; j < GatherBits; j++) begin : g_write_pos
+    assign write_pos_ok[j] = 32'(cfg_i.pos[j]) < GatherSpaceW;
+  end
+
+  `FA_ASSERT(WritePosInSpaceA, write_i |-> (write_pos_ok == '1), clk_i, rst_ni)
+`endif
 
   `FA_ASSERT(ProbeOnlyKeysA, (probe_o != '0) |-> key_valid_i, clk_i, rst_ni)
   `FA_ASSERT(ReservedNoProbeA, (profile_i == PROFILE_RESERVED) |-> (probe_o == '0), clk_i, rst_ni)
