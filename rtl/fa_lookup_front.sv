@@ -174,21 +174,22 @@ module fa_lookup_front
   assign s1_udf_write = (s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_UDF_WRITE);
 
   fa_udf_extract u_udf_extract (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .write_i        (s1_udf_write),
-      .write_profile_i(fa_profile_e'(s1_op.index[UdfProfileLsb+:$bits(fa_profile_e)])),
-      .write_chunk_i  (s1_op.index[UdfChunkBit]),
-      .cfg_i          (s1_op.word_mask[$bits(fa_udf_cfg_t)-1:0]),
-      .key_valid_i    (s1_kind == SLOT_IS_KEY),
-      .profile_i      (s1_key.profile),
-      .window_i       (s1_key.window),
-      .window_len_i   (s1_key.window_len),
-      .l4_offset_i    (s1_key.l4_offset),
-      .l4_valid_i     (s1_key.l4_valid),
-      .present_o      (s1_udf_present),
-      .chunk_o        (s1_udf),
-      .cfg_o          (udf_cfg_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .write_i         (s1_udf_write),
+      .write_profile_i (fa_profile_e'(s1_op.index[UdfProfileLsb+:$bits(fa_profile_e)])),
+      .write_chunk_i   (s1_op.index[UdfChunkBit]),
+      .cfg_i           (s1_op.word_mask[$bits(fa_udf_cfg_t)-1:0]),
+      .key_accept_i    (key_valid_i && key_ready_o),
+      .key_profile_i   (key_i.profile),
+      .key_window_len_i(key_i.window_len),
+      .key_l4_offset_i (key_i.l4_offset),
+      .key_l4_valid_i  (key_i.l4_valid),
+      .s1_key_valid_i  (s1_kind == SLOT_IS_KEY),
+      .s1_window_i     (s1_key.window),
+      .present_o       (s1_udf_present),
+      .chunk_o         (s1_udf),
+      .cfg_o           (udf_cfg_o)
   );
 
   fa_key_builder u_key_builder (
@@ -495,6 +496,49 @@ module fa_lookup_front
 
   // MAC keys in S1 and S5, and reserved keys in S4
 `ifndef SYNTHESIS
+  // Extract the chunks of the S1 key again from the configuration that it meets there, to check
+  // the placement that the extraction makes at the handshake
+  fa_udf_cfg_t s1_udf_cfg[UdfChunks];
+  logic [UdfChunks-1:0] s1_udf_anchor_ok;
+  logic [UdfChunks-1:0] s1_udf_fits;
+  logic [UdfChunks-1:0] s1_udf_present_ref;
+  logic [UdfChunks-1:0][UdfChunkW-1:0] s1_udf_ref;
+
+  always_comb begin
+    for (int c = 0; c < UdfChunks; c++) begin
+      int unsigned limit;
+      int unsigned pos;
+      s1_udf_cfg[c] = (s1_key.profile == PROFILE_RESERVED) ? '0 : udf_cfg_o[s1_key.profile][c];
+      limit = (32'(s1_key.window_len) > UdfWindowBytes) ? UdfWindowBytes : 32'(s1_key.window_len);
+      pos = 32'(s1_udf_cfg[c].offset)
+          + ((s1_udf_cfg[c].anchor == UDF_ANCHOR_L4) ? 32'(s1_key.l4_offset) : 0);
+      s1_udf_anchor_ok[c] = (s1_udf_cfg[c].anchor == UDF_ANCHOR_L3) || s1_key.l4_valid;
+      s1_udf_fits[c] = pos + 2 <= limit;
+      s1_udf_present_ref[c] = s1_udf_cfg[c].enable && s1_udf_anchor_ok[c] && s1_udf_fits[c];
+      s1_udf_ref[c] = s1_udf_present_ref[c] ? {s1_key.window[pos], s1_key.window[pos+1]} : '0;
+    end
+  end
+
+  `FA_ASSERT(UdfPresentRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf_present == s1_udf_present_ref),
+             clk_i, rst_ni)
+  `FA_ASSERT(UdfChunkRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf == s1_udf_ref), clk_i, rst_ni)
+
+  // Chunks at each anchor, past the frame data and without their L4 header
+  for (genvar c = 0; c < UdfChunks; c++) begin : g_udf_cover
+    logic s1_udf_key;
+
+    assign s1_udf_key = (s1_kind == SLOT_IS_KEY) && s1_udf_cfg[c].enable;
+
+    `FA_COVER(UdfL3ChunkC,
+              s1_udf_key && s1_udf_present[c] && (s1_udf_cfg[c].anchor == UDF_ANCHOR_L3), clk_i,
+              rst_ni)
+    `FA_COVER(UdfL4ChunkC,
+              s1_udf_key && s1_udf_present[c] && (s1_udf_cfg[c].anchor == UDF_ANCHOR_L4), clk_i,
+              rst_ni)
+    `FA_COVER(UdfShortFrameC, s1_udf_key && s1_udf_anchor_ok[c] && !s1_udf_fits[c], clk_i, rst_ni)
+    `FA_COVER(UdfNoL4HeaderC, s1_udf_key && !s1_udf_anchor_ok[c], clk_i, rst_ni)
+  end
+
   logic s1_mac_key;
 
   assign s1_mac_key = (s1_kind == SLOT_IS_KEY) && (s1_key.profile == PROFILE_MAC);
