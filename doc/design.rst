@@ -66,6 +66,7 @@ Module                   Instantiated in       Function                         
 ``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S5                                      ``rtl/fa_lookup_front.sv``
 ``fa_slot_arbiter``      ``fa_lookup_front``   Key handshake, credits, guard, S1 selection          ``rtl/fa_slot_arbiter.sv``
 ``fa_range_check``       ``fa_lookup_front``   16 range checkers                                    ``rtl/fa_range_check.sv``
+``fa_udf_extract``       ``fa_lookup_front``   UDF chunk configurations and extraction              ``rtl/fa_udf_extract.sv``
 ``fa_key_builder``       ``fa_lookup_front``   Address lanes and common lane                        ``rtl/fa_key_builder.sv``
 ``fa_partition_index``   ``fa_lookup_front``   Partition set-up, gather and bucket hash             ``rtl/fa_partition_index.sv``
 ``fa_rule_bank``         ``fa_lookup_front``   One bank of 256 buckets, eight instances             ``rtl/fa_rule_bank.sv``
@@ -153,6 +154,8 @@ Stage   Units                            Work
 ======= ================================ =====================================================================
 S1      ``fa_slot_arbiter``              Selects the item for S1
 S1      ``fa_range_check``               Compares the selected field of each checker with its bounds
+S1      ``fa_udf_extract``               Selects the two byte pairs of the key's UDF chunks, placed at the
+                                         key's handshake (see `User-defined fields`_)
 S1      ``fa_key_builder``               Places the addresses in lanes 0 and 1, fills the common lane and
                                          selects the ports that the range checkers compare
 S2      ``fa_partition_index``           Gathers 16 bits per partition and hashes them to two bucket indices
@@ -164,8 +167,8 @@ S3      ``fa_lookup_front``              Returns the stored buckets to the engin
 S3      ``fa_tcam``                      Compares all 128 entries of the key's kinds and pairs IPv6 entries on
                                          the even entry
 S4      ``fa_slot_compare``              Gates on state and kind, compares address (IPv4, IPv6 or MAC mode),
-                                         ports and small fields of the corrected slot, and registers these
-                                         partial results
+                                         ports, small fields and UDF chunks of the corrected slot, and
+                                         registers these partial results
 S4      ``fa_lookup_front``              Returns the decoded buckets to the engine
 S4      ``fa_tcam``                      Takes the minimum of each group of four entries
 S5      ``fa_slot_compare``              Combines the partial results
@@ -274,6 +277,61 @@ that meets an uncorrectable action word, a MAC match in an even slot, in an odd
 slot and in the TCAM, a key of profile 3 in S4, a result of profile 3 and a
 write of each of the six default and fail-safe registers.
 
+User-defined fields
+~~~~~~~~~~~~~~~~~~~
+
+``fa_udf_extract`` holds the six chunk configurations (``fa_udf_cfg_set_t``,
+two chunks for each of the IPv4, IPv6 and MAC profiles), which reset to zero
+and are written by ``OP_UDF_WRITE`` at the end of S1. The extraction is split
+over two cycles so that S1 holds only a byte select. At the key's handshake
+the unit places each chunk of the incoming key: it adds the anchor to the
+offset in seven bits, checks the anchor and both bytes against ``l4_valid``
+and ``window_len`` (clamped to 64), and registers the present bit and the
+six-bit position beside the arbiter's key register. In S1 it selects the byte
+pair at that position from the window in the key register, and the present
+bit clears the pair of an absent chunk.
+
+The placement must use the configuration that the key meets in S1, and an
+operation in S1 in the cycle of the handshake writes it before the key gets
+there. The unit therefore places each chunk under all three profiles'
+configurations and under the write data at once, and the key's profile and a
+write that hits the key's profile and chunk select the result last. The
+profile comes from ``key_i`` and the write enable from the arbiter's S1
+select, so both arrive late, and neither passes through an adder.
+
+The window bytes are paired with their next byte in 63 pairs. A chunk cannot
+start at byte 63, because its second byte would lie outside the window, so
+the 64th pair of the select is zero. Only the present bit lets a pair through,
+so the window bytes past ``window_len`` never reach the common lane, even when
+they are unknown. The key builder copies both chunks and their present bits
+into ``common[123:90]`` for keys of every profile, and a key of profile 3 gets
+zeros because the extraction holds no configuration for it.
+``fa_partition_index`` gathers from the 380-bit gather space, padded with
+zeros to the 512 positions that a 9-bit position names.
+
+``fa_slot_compare`` takes the UDF value and mask of a slot by its kind
+(``slot_udf_value`` and ``slot_udf_mask`` of ``fa_pkg``) and compares them
+with ``{udf1, udf0}`` in S4, beside the address compare, and it requires the
+present bit of each chunk whose half of the mask is not zero. The field
+compares that the kind gives up to the UDF bits are passed by a decode of the
+kind ahead of the S4 registers, so the UDF adds one register per slot
+(``udf_ok_q``) and one term to the S5 match.
+
+``fa_udf_extract`` asserts that an absent chunk is zero, that a present chunk
+lies inside the frame data and never starts at byte 63, that a write never
+names profile 3 and that a key of profile 3 has no chunk. In simulation it
+also asserts that a key whose bytes of frame data are known gets known chunks,
+which the four-state run checks with unknown bytes past ``window_len``.
+``fa_lookup_front`` extracts every S1 key's chunks again from the
+configuration register and the key register and asserts that both agree,
+which checks the forwarding of a write. ``fa_slot_compare`` asserts that a
+match has every present bit that its mask requires, and
+``fa_partition_index`` asserts that a partition write gathers only positions
+below 380. The cover points count a chunk at each anchor, a chunk past the
+frame data, an L4 chunk without its L4 header, a chunk on the last byte pair,
+a write forwarded to a key at its handshake, a match of a rule with a UDF
+mask, and a miss on an absent chunk.
+
 Operations and where they write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -284,6 +342,8 @@ data to the update engine at a fixed stage.
 Operation            Source                 Stage    Unit                      Data used
 ==================== ====================== ======== ========================= =================================
 ``OP_RANGE_WRITE``   RAW_RANGE_WRITE        S1       ``fa_range_check``        ``fa_range_cfg_t`` (34 bits)
+``OP_UDF_WRITE``     SETUP_UDF              S1       ``fa_udf_extract``        ``fa_udf_cfg_t`` (8 bits) in
+                                                                               ``word_mask``
 ``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (147 bits)
 ``OP_BANK_WRITE``    RAW_SLOT_WRITE,        S2       ``fa_rule_bank``          Whole bucket (1,280 bits),
                      placement, fixes                                          encoded by the operation port
@@ -318,7 +378,8 @@ operation (``fa_cnt_op_e``) of ``OP_COUNTER`` with the raw flag in bit 3, the
 policer operation (``fa_pol_op_e``) of ``OP_POLICER``, and the pre-color of
 ``OP_DSCP_MAP`` in bits 1:0 with bit 2 set for the PCP map. The ``index`` of
 ``OP_DSCP_MAP`` is the DSCP or PCP value, and that of ``OP_DEFAULT_WRITE`` is
-ARG0[2:0] of WRITE_DEFAULT. The index of ``OP_SCRUB``
+ARG0[2:0] of WRITE_DEFAULT. The ``index`` of ``OP_UDF_WRITE`` names the
+profile in bits 2:1 and the chunk in bit 0. The index of ``OP_SCRUB``
 is the counter pointer of the scrubber, and the action word and the bucket are
 its low 11 and 8 bits. The rule directory, the copy links, the range checker
 reference counts and the occupancy counts are not read by lookups, so the
@@ -1855,9 +1916,21 @@ over about 128 inputs per check bit, compares it with 302 data columns and 10
 unit columns and ends in the outcome register ``s4_status_q`` of the slot. The
 correction itself is one XOR per data bit behind the column match and ends in
 the registered slot. ``make synth-fa_lookup_front``
-gives this stage a worst setup slack of +34.1 ps with an ideal clock and +73 ps
+gives this stage a worst setup slack of +2.4 ps with an ideal clock and +36.1 ps
 by the layout estimate, at the slow corner and 575 MHz, on the path from the
 outputs of a bank macro to ``s4_status_q``.
+
+Chunk extraction
+~~~~~~~~~~~~~~~~
+
+With the whole UDF extraction in S1, the key's profile reached the chunk
+adders through the decode that also drives the lane selects, and ``make
+synth-fa_lookup_front`` missed the ideal clock by 114 ps on the path into the
+chunk bits of the S2 key register. With the placement at the handshake (see
+`User-defined fields`_), the same run gives the byte select in S1 a slack of
++741 ps, the range compare +609 ps, and the placement +302 ps on its path from
+``key_i``, which starts behind the 520 ps input delay. The extraction therefore
+takes no stage of its own, and the latency stays 21 cycles.
 
 Update paths
 ~~~~~~~~~~~~
