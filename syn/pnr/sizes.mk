@@ -6,12 +6,13 @@
 # size.
 
 # Lookup front end with one partition, so two of the eight rule banks and 8 of
-# the 32 slot decoders and compares. The arbiter, range checkers, key builder
-# and stage registers stay at full size, and the gather, hash, bank access,
-# decode and compare of one partition are those of every partition. What
-# shrinks is the fan-out of the S2 to S4 key registers, the operation and the
-# write data, to a quarter, and the die, to 10 macros of 40. The full size is
-# about three times past 40,000 cells, and this size stays under it.
+# the 32 slot decoders and compares. The arbiter, range checkers, chunk
+# extraction, key builder and stage registers stay at full size, and the
+# gather, hash, bank access, decode and compare of one partition are those of
+# every partition. What shrinks is the fan-out of the S2 to S4 key registers,
+# the operation and the write data, to a quarter, and the die, to 10 macros of
+# 40. The full size is about three times past 40,000 cells, and this size stays
+# under it.
 PNR_PARAMS_fa_lookup_front = Banks=2
 
 # Four groups of four entries feed one candidate tree, as each of the four trees

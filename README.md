@@ -47,8 +47,9 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
                                             directory and link walk
                               | operations               ^ fix posts
                               v                          |
- key_i --> fa_slot_arbiter --> S1  fa_key_builder, fa_range_check (16 checkers)
-           (credits, guard)    S2  fa_partition_index (gather 16 bits, hash h0/h1)
+ key_i --> fa_slot_arbiter --> S1  fa_key_builder, fa_range_check (16 checkers),
+           (credits, guard)        fa_udf_extract (two 16-bit chunks from the window)
+                               S2  fa_partition_index (gather 16 bits, hash h0/h1)
                                S3  fa_rule_bank x8 (256 x 1,280 SRAM)   fa_tcam (128 entries)
                                    fa_secded_dec x32 (slot decode)
                                S4-S5 fa_slot_compare x32               TCAM minimum tree
