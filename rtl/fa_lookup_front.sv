@@ -150,13 +150,16 @@ module fa_lookup_front
     end
   end
 
-  assign s1_range_write = (s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_RANGE_WRITE);
+  // Decode the S1 writes from the engine's port rather than from the S1 select. Only a granted
+  // operation writes, and the scrub read's select drives every bucket bit of the S1 operation,
+  // which slowed the checker write enables.
+  assign s1_range_write = op_ready_o && (op_i.kind == OP_RANGE_WRITE);
 
   fa_range_check u_range_check (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .write_i    (s1_range_write),
-      .index_i    (s1_op.index[RangeIdxW-1:0]),
+      .index_i    (op_i.index[RangeIdxW-1:0]),
       .cfg_i      (op_wdata_i[$bits(fa_range_cfg_t)-1:0]),
       .sport_i    (s1_range_sport),
       .dport_i    (s1_range_dport),
@@ -166,20 +169,20 @@ module fa_lookup_front
   );
 
   // Check that the chunk configuration fits the operation's word_mask
-  if ($bits(fa_udf_cfg_t) > $bits(s1_op.word_mask)) begin : g_bad_udf_carrier
+  if ($bits(fa_udf_cfg_t) > $bits(op_i.word_mask)) begin : g_bad_udf_carrier
     $error("fa_lookup_front: fa_udf_cfg_t does not fit word_mask");
   end
 
   // Extract the UDF chunks of the key's profile beside the range checkers
-  assign s1_udf_write = (s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_UDF_WRITE);
+  assign s1_udf_write = op_ready_o && (op_i.kind == OP_UDF_WRITE);
 
   fa_udf_extract u_udf_extract (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .write_i         (s1_udf_write),
-      .write_profile_i (fa_profile_e'(s1_op.index[UdfProfileLsb+:$bits(fa_profile_e)])),
-      .write_chunk_i   (s1_op.index[UdfChunkBit]),
-      .cfg_i           (s1_op.word_mask[$bits(fa_udf_cfg_t)-1:0]),
+      .write_profile_i (fa_profile_e'(op_i.index[UdfProfileLsb+:$bits(fa_profile_e)])),
+      .write_chunk_i   (op_i.index[UdfChunkBit]),
+      .cfg_i           (op_i.word_mask[$bits(fa_udf_cfg_t)-1:0]),
       .key_accept_i    (key_valid_i && key_ready_o),
       .key_profile_i   (key_i.profile),
       .key_window_len_i(key_i.window_len),
@@ -519,6 +522,12 @@ module fa_lookup_front
     end
   end
 
+  `FA_ASSERT(RangeWriteInS1A,
+             s1_range_write == ((s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_RANGE_WRITE)), clk_i,
+             rst_ni)
+  `FA_ASSERT(UdfWriteInS1A,
+             s1_udf_write == ((s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_UDF_WRITE)), clk_i,
+             rst_ni)
   `FA_ASSERT(UdfPresentRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf_present == s1_udf_present_ref),
              clk_i, rst_ni)
   `FA_ASSERT(UdfChunkRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf == s1_udf_ref), clk_i, rst_ni)
