@@ -736,8 +736,7 @@ package fa_pkg;
   endfunction
 
   // UDF value and mask of a slot, {chunk 1, chunk 0}, from the bits that its kind leaves unused.
-  // An IPv6 half holds only its own chunk, and the other chunk reads as 0. Each kind reads a
-  // few bits of the slot, so the unused bits are waived for the linter.
+  // An IPv6 half holds only its own chunk, and the other chunk reads as 0.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [UdfW-1:0] slot_udf_value(fa_slot_t slot);
     logic [SlotW-1:0] bits;
