@@ -15,10 +15,7 @@ module fa_lookup_back
     input  fa_cand_t                      slot_cand_i       [NumSlotsProbed],
     input  logic                          slot_cor_i        [NumSlotsProbed],
     input  logic                          slot_unc_i        [NumSlotsProbed],
-    // The TCAM pair, action words, counter pair and policer setup use the sideband data
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic            [BucketW-1:0] op_wdata_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                          result_valid_o,
     input  logic                          result_ready_i,
     output fa_result_t                    result_o,
@@ -45,8 +42,7 @@ module fa_lookup_back
     output fa_pol_tokens_t                pol_rdata_o
 );
 
-  localparam int unsigned TcamPairWords = 8;
-  localparam int unsigned TcamDataW = TcamPairWords * LaneW;
+  localparam int unsigned TcamDataW = 2 * TcamRawW;
   localparam int unsigned NumTcamCands = 4;
   localparam int unsigned ResultStage = 8;
   localparam int unsigned FirstStage = 3;

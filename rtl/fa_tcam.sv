@@ -6,8 +6,9 @@ module fa_tcam
   import fa_pkg::*;
 #(
     parameter  int unsigned NumEntries    = NumTcamEntries,
-    localparam int unsigned WordsPerEntry = 4,
-    localparam int unsigned RawEntryW     = WordsPerEntry * LaneW,
+    localparam int unsigned WordsPerEntry = TcamWords,
+    localparam int unsigned WriteGroups   = 4,
+    localparam int unsigned RawEntryW     = TcamRawW,
     localparam int unsigned PairDataW     = 2 * RawEntryW,
     localparam int unsigned GroupSize     = 4,
     localparam int unsigned GroupsPerCand = 8,
@@ -16,7 +17,7 @@ module fa_tcam
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  fa_pipe_t                 s3_pipe_i,
-    // Bits above the 464 stored bits of each entry are ignored
+    // Bits above the 532 stored bits of each entry are ignored
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [PairDataW-1:0] wdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,8 +26,9 @@ module fa_tcam
     output logic     [    LaneW-1:0] rdata_o
 );
 
-  localparam int unsigned StateLo = ActionIdxW + RuleW + CommonW + 2 * LaneW;
+  localparam int unsigned StateLo = ActionIdxW + RuleW + CommonBaseW + 2 * LaneW;
   localparam int unsigned StateHi = StateLo + 1;
+  localparam int unsigned LastWordLo = (WordsPerEntry - 1) * LaneW;
   localparam int unsigned EntryIdxW = $clog2(NumEntries);
   localparam int unsigned NumGroups = NumEntries / GroupSize;
   localparam int unsigned NumLiveCands = (NumGroups + GroupsPerCand - 1) / GroupsPerCand;
@@ -83,17 +85,17 @@ module fa_tcam
   end
 
   // Decode writes and init clears
-  logic                     is_op;
-  logic                     is_write;
-  logic                     is_init;
-  logic [    EntryIdxW-1:0] first_idx;
-  logic [   TcamEntryW-1:0] even_data;
-  logic [   TcamEntryW-1:0] odd_data;
-  logic [   TcamEntryW-1:0] pair_next    [         2];
-  logic [WordsPerEntry-1:0] first_words;
-  logic [WordsPerEntry-1:0] second_words;
-  logic [   NumEntries-1:0] first_sel;
-  logic [WordsPerEntry-1:0] word_we      [NumEntries];
+  logic                   is_op;
+  logic                   is_write;
+  logic                   is_init;
+  logic [  EntryIdxW-1:0] first_idx;
+  logic [ TcamEntryW-1:0] even_data;
+  logic [ TcamEntryW-1:0] odd_data;
+  logic [ TcamEntryW-1:0] pair_next    [         2];
+  logic [WriteGroups-1:0] first_words;
+  logic [WriteGroups-1:0] second_words;
+  logic [ NumEntries-1:0] first_sel;
+  logic [WriteGroups-1:0] word_we      [NumEntries];
 
   assign is_op = s3_pipe_i.kind == SLOT_IS_OP;
   assign is_write = is_op && s3_pipe_i.op.kind == OP_TCAM_WRITE;
@@ -110,8 +112,10 @@ module fa_tcam
   assign pair_next[1] = is_init ? '0 : odd_data;
 
   // Mask the words by the operation first, so that each entry needs one gate after its decode
-  assign first_words = is_init ? '1 : is_write ? s3_pipe_i.op.word_mask[WordsPerEntry-1:0] : '0;
-  assign second_words = is_write ? s3_pipe_i.op.word_mask[2*WordsPerEntry-1:WordsPerEntry] : '0;
+  // Write group 3 is words 3 and 4 together, so that the whole-entry mask 0x0F and the pair mask
+  // 0xFF keep their meaning. A raw write of word 3 or 4 carries the other word as stored.
+  assign first_words = is_init ? '1 : is_write ? s3_pipe_i.op.word_mask[WriteGroups-1:0] : '0;
+  assign second_words = is_write ? s3_pipe_i.op.word_mask[2*WriteGroups-1:WriteGroups] : '0;
 
   // Decode the index once and take the entry after it as the second of the pair
   always_comb begin
@@ -119,15 +123,19 @@ module fa_tcam
       first_sel[e] = first_idx == EntryIdxW'(e);
     end
     for (int e = 0; e < NumEntries; e++) begin
-      word_we[e] = (first_words & {WordsPerEntry{first_sel[e]}}) |
-          (second_words & {WordsPerEntry{first_sel[(e+NumEntries-1)%NumEntries]}});
+      word_we[e] = (first_words & {WriteGroups{first_sel[e]}}) |
+          (second_words & {WriteGroups{first_sel[(e+NumEntries-1)%NumEntries]}});
     end
   end
 
-  // Write each word under its own enable at the end of S3.
+  // Write each word group under its own enable at the end of S3.
   // Word 2 holds the end of low_q, the state and the start of high_q.
   if (StateLo < 2 * LaneW || StateHi >= 3 * LaneW) begin : g_state_outside_word2
     $error("fa_tcam: the state field must lie in word 2");
+  end
+
+  if (TcamEntryW <= LastWordLo || TcamEntryW > RawEntryW) begin : g_entry_outside_words
+    $error("fa_tcam: the entry must end in its last raw word");
   end
 
   always_ff @(posedge clk_i) begin
@@ -163,13 +171,17 @@ module fa_tcam
   end
 
   // Compare every entry against the S3 key
-  logic                  is_key;
-  logic                  odd_lane1;
-  logic [NumEntries-1:0] own_match;
-  logic [NumEntries-1:0] hit_d;
-  logic [NumEntries-1:0] hit_q;
+  logic                   is_key;
+  logic [CommonBaseW-1:0] key_base;
+  logic [   UdfLaneW-1:0] key_udf;
+  logic                   odd_lane1;
+  logic [ NumEntries-1:0] own_match;
+  logic [ NumEntries-1:0] hit_d;
+  logic [ NumEntries-1:0] hit_q;
 
   assign is_key = s3_pipe_i.kind == SLOT_IS_KEY;
+  assign key_base = s3_pipe_i.key.common[CommonBaseW-1:0];
+  assign key_udf = s3_pipe_i.key.common[CommonW-1:CommonBaseW];
 
   // Select the odd entries' lane and pairing on profile bit 0 alone, which keeps this wide
   // select one register deep. Profile 3 also has bit 0 set but matches no entry.
@@ -189,7 +201,8 @@ module fa_tcam
       endcase
       own_match[e] = entry[e].state == SLOT_VALID && kind_ok &&
           ((lane ^ entry[e].lane_value) & entry[e].lane_mask) == '0 &&
-          ((s3_pipe_i.key.common ^ entry[e].common_value) & entry[e].common_mask) == '0;
+          ((key_base ^ entry[e].common_value) & entry[e].common_mask) == '0 &&
+          ((key_udf ^ entry[e].udf_value) & entry[e].udf_mask) == '0;
     end
 
     // Fold IPv6 pairs onto their even entry
@@ -314,17 +327,22 @@ module fa_tcam
   `FA_ASSERT(ReadOneWord, is_read |-> $onehot(read_mask), clk_i, rst_ni)
   `FA_ASSERT(ReadDataFollows, rd_valid_q |-> !$isunknown(rdata_q), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(HitKnown, hit_q, clk_i, rst_ni)
+  `FA_ASSERT(KeyUdfKnown, is_key |-> !$isunknown(key_udf), clk_i, rst_ni)
+  `FA_ASSERT(ReadInEntry, is_read |-> (s3_pipe_i.op.word_mask >> WordsPerEntry) == '0, clk_i,
+             rst_ni)
 
   // Kind rules of the four profiles
 `ifndef SYNTHESIS
   logic                  is_mac;
   logic [NumEntries-1:0] mac_entry;
+  logic [NumEntries-1:0] udf_entry;
 
   assign is_mac = s3_pipe_i.key.profile == PROFILE_MAC;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       mac_entry[e] = entry[e].kind == KIND_MAC;
+      udf_entry[e] = entry[e].udf_mask != '0;
     end
   end
 
@@ -333,6 +351,8 @@ module fa_tcam
   `FA_ASSERT(MacKeyHitsMacKind, is_key && is_mac |-> (hit_d & ~mac_entry) == '0, clk_i, rst_ni)
   `FA_ASSERT(IpKeyMissesMacKind, is_key && !is_mac |-> (hit_d & mac_entry) == '0, clk_i, rst_ni)
   `FA_COVER(MacEntryHit, is_key && is_mac && hit_d != '0, clk_i, rst_ni)
+  `FA_COVER(UdfEntryHit, is_key && (hit_d & udf_entry) != '0, clk_i, rst_ni)
+  `FA_COVER(UdfWordRead, is_read && read_mask[WordsPerEntry-1], clk_i, rst_ni)
 `endif
 
 endmodule
