@@ -64,9 +64,11 @@ module fa_table_cmd
 );
 
   localparam int unsigned LowW = $bits(fa_part_cfg_t);
-  localparam int unsigned TcamWords = 4;
   localparam logic [PosW-1:0] LastPos = PosW'(GatherSpaceW - 1);
   localparam logic [1:0] LastSlotWord = 2'd2;
+  localparam int unsigned WordFieldW = 3;
+  localparam logic [WordFieldW-1:0] LastTcamWord = WordFieldW'(TcamWords - 1);
+  localparam logic [WordFieldW-1:0] TcamHighWord = WordFieldW'(3);
   localparam int unsigned HighHalfLsb = 16;
   localparam int unsigned FieldW = $bits(fa_range_field_e);
   localparam int unsigned DefaultSelW = 3;
@@ -79,11 +81,12 @@ module fa_table_cmd
   } slot_addr_t;
 
   typedef struct packed {
-    logic       link_tcam;
-    logic       raw;
-    logic       action_raw;
-    logic [1:0] word;
-    slot_addr_t addr;
+    fa_udf_cfg_t           udf_cfg;
+    logic                  link_tcam;
+    logic                  raw;
+    logic                  action_raw;
+    logic [WordFieldW-1:0] word;
+    slot_addr_t            addr;
   } held_arg_t;
 
   typedef struct packed {
@@ -100,6 +103,10 @@ module fa_table_cmd
   localparam int unsigned DefaultProfileBit = 0;
   localparam int unsigned DefaultProfileHighBit = 2;
   localparam int unsigned LinkTcamBit = 15;
+  localparam int unsigned UdfChunkBit = 4;
+  localparam int unsigned UdfEnableBit = 8;
+  localparam int unsigned UdfAnchorBit = 9;
+  localparam int unsigned UdfOffsetLsb = 16;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -120,7 +127,8 @@ module fa_table_cmd
     IMG_BANK,
     IMG_DECODED,
     IMG_SLOT,
-    IMG_TCAM
+    IMG_TCAM,
+    IMG_TCAM_MERGE
   } image_load_e;
 
   function automatic logic table_opcode(fa_opcode_e opcode);
@@ -128,7 +136,7 @@ module fa_table_cmd
                           OPC_READ_ACTION, OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE,
                           OPC_RAW_TCAM_READ, OPC_RAW_TCAM_WRITE, OPC_RAW_RANGE_READ,
                           OPC_RAW_RANGE_WRITE, OPC_RAW_DIR_READ, OPC_RAW_DIR_WRITE,
-                          OPC_RAW_LINK_READ, OPC_RAW_LINK_WRITE};
+                          OPC_RAW_LINK_READ, OPC_RAW_LINK_WRITE, OPC_SETUP_UDF};
   endfunction
 
   // This reads one field of a whole struct, so the other bits are unused by design.
@@ -157,71 +165,90 @@ module fa_table_cmd
     endcase
   endfunction
 
-  state_e                                state_q;
-  state_e                                state_d;
-  held_cmd_t                             cmd_q;
-  logic            [                7:0] cmd_tag_q;
-  logic            [          WordW-1:0] cmd_data_q;
-  fa_op_kind_e                           op_kind_q;
-  fa_op_kind_e                           op_kind_d;
-  fa_status_e                            status_q;
-  fa_status_e                            status_d;
-  logic                                  unc_flag_q;
-  logic                                  unc_flag_d;
-  logic                                  cor_flag_q;
-  logic                                  cor_flag_d;
-  logic                                  op_waits_read;
-  logic                                  data_en_q;
-  logic                                  data_en_d;
-  logic            [        BucketW-1:0] image_q;
-  logic            [        BucketW-1:0] image_d;
-  image_load_e                           image_load;
-  logic            [           LowW-1:0] image_low;
-  logic                                  occ_inc_q;
-  logic                                  occ_inc_d;
-  logic                                  occ_dec_q;
-  logic                                  occ_dec_d;
-  logic                                  op_accept;
-  fa_bucket_t                            image_bucket;
-  fa_bucket_t                            patched_bucket;
-  fa_slot_t                              sel_slot;
-  fa_slot_t                              new_slot;
-  logic            [          SlotW-1:0] patched_bits;
-  logic            [          WordW-1:0] sel_word;
-  fa_ecc_status_e  [ SlotsPerBucket-1:0] slot_status_q;
-  fa_ecc_status_e                        sel_status;
-  logic            [ SlotsPerBucket-1:0] keep_q;
-  logic            [ SlotsPerBucket-1:0] keep_d;
-  logic                                  encoded_write;
-  fa_slot_state_e                        old_state_q;
-  fa_slot_state_e                        new_state;
-  fa_bucket_t                            read_bucket;
+  state_e                               state_q;
+  state_e                               state_d;
+  held_cmd_t                            cmd_q;
+  logic            [               7:0] cmd_tag_q;
+  logic            [         WordW-1:0] cmd_data_q;
+  fa_op_kind_e                          op_kind_q;
+  fa_op_kind_e                          op_kind_d;
+  fa_status_e                           status_q;
+  fa_status_e                           status_d;
+  logic                                 unc_flag_q;
+  logic                                 unc_flag_d;
+  logic                                 cor_flag_q;
+  logic                                 cor_flag_d;
+  logic                                 op_waits_read;
+  logic                                 data_en_q;
+  logic                                 data_en_d;
+  logic            [       BucketW-1:0] image_q;
+  logic            [       BucketW-1:0] image_d;
+  image_load_e                          image_load;
+  logic            [          LowW-1:0] image_low;
+  logic                                 occ_inc_q;
+  logic                                 occ_inc_d;
+  logic                                 occ_dec_q;
+  logic                                 occ_dec_d;
+  logic                                 op_accept;
+  fa_bucket_t                           image_bucket;
+  fa_bucket_t                           patched_bucket;
+  fa_slot_t                             sel_slot;
+  fa_slot_t                             new_slot;
+  logic            [         SlotW-1:0] patched_bits;
+  logic            [         WordW-1:0] sel_word;
+  fa_ecc_status_e  [SlotsPerBucket-1:0] slot_status_q;
+  fa_ecc_status_e                       sel_status;
+  logic            [SlotsPerBucket-1:0] keep_q;
+  logic            [SlotsPerBucket-1:0] keep_d;
+  logic                                 encoded_write;
+  fa_slot_state_e                       old_state_q;
+  fa_slot_state_e                       new_state;
+  fa_bucket_t                           read_bucket;
 
   // Only the state of a slot written in raw mode is taken from its decoder.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [      SlotDataW-1:0] written_data;
-  fa_ecc_status_e                        written_status;
+  logic            [     SlotDataW-1:0] written_data;
+  fa_ecc_status_e                       written_status;
   /* verilator lint_on UNUSEDSIGNAL */
-  fa_part_cfg_t                          cmd_part_cfg;
-  fa_part_cfg_t                          held_part_cfg;
-  logic                                  part_pos_bad;
-  logic                                  part_profile_bad;
-  logic                                  default_profile_bad;
-  logic                                  part_occupied;
-  logic            [        ActionW-1:0] arg1;
-  logic            [       ApbDataW-1:0] arg2;
-  logic            [      DirCheckW-1:0] arg3;
-  logic            [       ApbDataW-1:0] range_word1;
-  fa_action_t                            cmd_action;
-  fa_action_word_t                       cmd_action_word;
-  fa_range_cfg_t                         cmd_range_cfg;
-  logic            [TcamWords*WordW-1:0] tcam_words;
-  logic            [      RangeIdxW-1:0] range_idx;
-  logic            [       PartIdxW-1:0] part_idx;
+  fa_part_cfg_t                         cmd_part_cfg;
+  fa_part_cfg_t                         held_part_cfg;
+  logic                                 part_pos_bad;
+  logic                                 part_profile_bad;
+  logic                                 default_profile_bad;
+  logic                                 part_occupied;
+  logic            [       ActionW-1:0] arg1;
+  logic            [      ApbDataW-1:0] arg2;
+  logic            [     DirCheckW-1:0] arg3;
+  logic            [      ApbDataW-1:0] range_word1;
+  fa_action_t                           cmd_action;
+  fa_action_word_t                      cmd_action_word;
+  fa_range_cfg_t                        cmd_range_cfg;
+  logic            [       BucketW-1:0] tcam_words;
+  logic            [       BucketW-1:0] tcam_merged;
+  logic            [     TcamWords-1:0] tcam_mask;
+  logic            [    WordFieldW-1:0] tcam_other_word;
+  logic                                 tcam_word_bad;
+  logic                                 tcam_merge;
+  logic            [    WordFieldW-1:0] tcam_write_word;
+  logic            [     RangeIdxW-1:0] range_idx;
+  logic            [      PartIdxW-1:0] part_idx;
+  fa_udf_cfg_t                          cmd_udf_cfg;
+  fa_profile_e                          udf_profile;
+  logic                                 udf_chunk;
+  logic                                 udf_profile_bad;
 
   // Decode the arguments
   assign range_idx = cmd_q.arg0.addr[RangeIdxW-1:0];
-  assign part_idx  = cmd_q.arg0.addr[PartIdxW-1:0];
+  assign part_idx = cmd_q.arg0.addr[PartIdxW-1:0];
+
+  assign cmd_udf_cfg = '{
+          offset: cmd_i.args[0][UdfOffsetLsb+:UdfOffsetW],
+          anchor: fa_udf_anchor_e'(cmd_i.args[0][UdfAnchorBit]),
+          enable: cmd_i.args[0][UdfEnableBit]
+      };
+  assign udf_profile = fa_profile_e'(cmd_q.arg0.addr[$bits(fa_profile_e)-1:0]);
+  assign udf_chunk = cmd_q.arg0.addr[UdfChunkBit];
+  assign udf_profile_bad = udf_profile == PROFILE_RESERVED;
 
   always_comb begin
     cmd_part_cfg.enable  = cmd_i.args[0][PartEnableBit];
@@ -276,7 +303,7 @@ module fa_table_cmd
   // top ten bits are the check bits. The operation port replaces them in encoded mode.
   always_comb begin
     patched_bits = sel_slot;
-    case (cmd_q.arg0.word)
+    case (cmd_q.arg0.word[1:0])
       2'd0: patched_bits[WordW-1:0] = cmd_data_q;
       2'd1: patched_bits[2*WordW-1:WordW] = cmd_data_q;
       default: patched_bits[SlotW-1:2*WordW] = cmd_data_q[SlotW-1-2*WordW:0];
@@ -293,7 +320,7 @@ module fa_table_cmd
   end
 
   always_comb begin
-    case (cmd_q.arg0.word)
+    case (cmd_q.arg0.word[1:0])
       2'd0: sel_word = sel_slot[WordW-1:0];
       2'd1: sel_word = sel_slot[2*WordW-1:WordW];
       default: sel_word = WordW'(sel_slot[SlotW-1:2*WordW]);
@@ -320,8 +347,36 @@ module fa_table_cmd
   // Decide whether the op returns data
   assign op_waits_read = op_is_read(op_kind_q);
 
-  // Repeat the raw TCAM word for each word position
-  assign tcam_words = {TcamWords{cmd_data_q}};
+  // Repeat the raw TCAM word for each word position of the pair
+  assign tcam_words = {(2 * TcamWords) {cmd_data_q}};
+
+  // Merge words 3 and 4 for a raw write of either
+  // The TCAM writes both words under one enable, so the word not named is read first and written
+  // back as it was.
+  assign tcam_word_bad = cmd_q.arg0.word > LastTcamWord;
+  assign tcam_merge = cmd_q.opcode == OPC_RAW_TCAM_WRITE && cmd_q.arg0.word >= TcamHighWord;
+  assign tcam_other_word = (cmd_q.arg0.word == TcamHighWord) ? LastTcamWord : TcamHighWord;
+  assign tcam_write_word = tcam_merge ? TcamHighWord : cmd_q.arg0.word;
+
+  always_comb begin
+    tcam_merged = tcam_words;
+    for (int h = 0; h < 2; h++) begin
+      tcam_merged[h*TcamRawW+int'(tcam_other_word)*WordW+:WordW] = tcam_rdata_i;
+    end
+  end
+
+  // Name the raw words of a TCAM operation
+  // A read names one word. A write names word groups, and group 3 holds words 3 and 4.
+  always_comb begin
+    tcam_mask = '0;
+    if (op_kind_q == OP_TCAM_WRITE) begin
+      tcam_mask[tcam_write_word] = 1'b1;
+    end else if (tcam_merge) begin
+      tcam_mask[tcam_other_word] = 1'b1;
+    end else begin
+      tcam_mask[cmd_q.arg0.word] = 1'b1;
+    end
+  end
 
   // Sequence one command at a time
   always_comb begin
@@ -387,7 +442,7 @@ module fa_table_cmd
               state_d   = ST_ISSUE;
             end
             OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE: begin
-              if (cmd_q.arg0.word > LastSlotWord) begin
+              if (cmd_q.arg0.word[1:0] > LastSlotWord) begin
                 status_d = STATUS_BAD_ARG;
               end else begin
                 op_kind_d = OP_BANK_READ;
@@ -395,13 +450,32 @@ module fa_table_cmd
               end
             end
             OPC_RAW_TCAM_READ: begin
-              op_kind_d = OP_TCAM_READ;
-              state_d   = ST_ISSUE;
+              if (tcam_word_bad) begin
+                status_d = STATUS_BAD_ARG;
+              end else begin
+                op_kind_d = OP_TCAM_READ;
+                state_d   = ST_ISSUE;
+              end
             end
             OPC_RAW_TCAM_WRITE: begin
-              image_load = IMG_TCAM;
-              op_kind_d  = OP_TCAM_WRITE;
-              state_d    = ST_ISSUE;
+              if (tcam_word_bad) begin
+                status_d = STATUS_BAD_ARG;
+              end else if (tcam_merge) begin
+                op_kind_d = OP_TCAM_READ;
+                state_d   = ST_ISSUE;
+              end else begin
+                image_load = IMG_TCAM;
+                op_kind_d  = OP_TCAM_WRITE;
+                state_d    = ST_ISSUE;
+              end
+            end
+            OPC_SETUP_UDF: begin
+              if (udf_profile_bad) begin
+                status_d = STATUS_BAD_ARG;
+              end else begin
+                op_kind_d = OP_UDF_WRITE;
+                state_d   = ST_ISSUE;
+              end
             end
             OPC_RAW_RANGE_READ: begin
               image_load = IMG_LOW;
@@ -446,6 +520,10 @@ module fa_table_cmd
           image_low  = LowW'(tcam_rdata_i);
           data_en_d  = 1'b1;
           state_d    = ST_DONE;
+        end else if (cmd_q.opcode == OPC_RAW_TCAM_WRITE && tcam_rd_valid_i) begin
+          image_load = IMG_TCAM_MERGE;
+          op_kind_d  = OP_TCAM_WRITE;
+          state_d    = ST_ISSUE;
         end else if (cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
           // Take the stored bucket for a read or a raw write, the corrected one for an encoded
           // write. The corrected bucket and the statuses come one cycle after the stored one.
@@ -555,7 +633,8 @@ module fa_table_cmd
       cmd_q.arg0.link_tcam  <= cmd_i.args[0][LinkTcamBit];
       cmd_q.arg0.raw        <= cmd_i.args[0][RawBit];
       cmd_q.arg0.action_raw <= cmd_i.args[0][ActionRawBit];
-      cmd_q.arg0.word       <= cmd_i.args[0][WordLsb+:2];
+      cmd_q.arg0.word       <= cmd_i.args[0][WordLsb+:WordFieldW];
+      cmd_q.arg0.udf_cfg    <= cmd_udf_cfg;
       cmd_q.arg0.addr       <= cmd_i.args[0][SlotAddrW-1:0];
     end
   end
@@ -575,12 +654,13 @@ module fa_table_cmd
 
     image_d = image_q;
     case (image_load)
-      IMG_LOW:     image_d[LowW-1:0] = image_low;
-      IMG_BANK:    image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
-      IMG_DECODED: image_d = bank_dec_rdata_i[cmd_q.arg0.addr.bank];
-      IMG_SLOT:    image_d = patched_bucket;
-      IMG_TCAM:    image_d[TcamWords*WordW-1:0] = tcam_words;
-      default:     ;
+      IMG_LOW:        image_d[LowW-1:0] = image_low;
+      IMG_BANK:       image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_DECODED:    image_d = bank_dec_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_SLOT:       image_d = patched_bucket;
+      IMG_TCAM:       image_d = tcam_words;
+      IMG_TCAM_MERGE: image_d = tcam_merged;
+      default:        ;
     endcase
   end
 
@@ -615,7 +695,12 @@ module fa_table_cmd
         op_o.bucket = {NumBanks{cmd_q.arg0.addr.bucket}};
       end
       if (op_kind_q inside {OP_TCAM_READ, OP_TCAM_WRITE}) begin
-        op_o.word_mask[3'(cmd_q.arg0.word)] = 1'b1;
+        op_o.word_mask = 8'(tcam_mask);
+      end
+      // Carry a chunk configuration to S1 in the index and the word mask
+      if (op_kind_q == OP_UDF_WRITE) begin
+        op_o.index     = RuleW'({udf_profile, udf_chunk});
+        op_o.word_mask = cmd_q.arg0.udf_cfg;
       end
     end
   end
@@ -678,6 +763,7 @@ module fa_table_cmd
   logic [SlotsPerBucket-1:0] uncorrectable_others;
   logic [SlotsPerBucket-1:0] corrected_others;
   logic                      slot_write;
+  logic                      tcam_op;
 
   // Find the other slots of the bucket that decoded with an error
   always_comb begin
@@ -690,6 +776,7 @@ module fa_table_cmd
   end
 
   assign slot_write = op_valid_o && op_kind_q == OP_BANK_WRITE;
+  assign tcam_op = op_valid_o && op_kind_q inside {OP_TCAM_READ, OP_TCAM_WRITE};
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == ST_IDLE, clk_i, rst_ni)
   `FA_ASSERT(TableOpHeld, op_valid_o && !op_ready_i |=> op_valid_o && $stable(op_o) && $stable
@@ -727,5 +814,40 @@ module fa_table_cmd
             state_q == ST_PREP && cmd_q.opcode == OPC_SETUP_PARTITION && part_profile_bad, clk_i,
             rst_ni)
   `FA_COVER(UnknownOpcode, cpl_valid_o && !table_opcode(cmd_q.opcode), clk_i, rst_ni)
+  `FA_ASSERT(NoReservedUdf, op_valid_o && op_kind_q == OP_UDF_WRITE |-> !udf_profile_bad, clk_i,
+             rst_ni)
+  `FA_ASSERT_KNOWN(UdfCfgKnown, cmd_q.arg0.udf_cfg, clk_i, rst_ni)
+`ifndef SYNTHESIS
+  logic udf_sent_q;
+
+  // Note whether the command's chunk write has entered the pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      udf_sent_q <= 1'b0;
+    end else if (start_i) begin
+      udf_sent_q <= 1'b0;
+    end else if (op_accept && op_kind_q == OP_UDF_WRITE) begin
+      udf_sent_q <= 1'b1;
+    end
+  end
+
+  `FA_ASSERT(
+      UdfCplAfterOp,
+      cpl_valid_o && cmd_q.opcode == OPC_SETUP_UDF |-> udf_sent_q == (status_q == STATUS_DONE),
+      clk_i, rst_ni)
+`endif
+  `FA_ASSERT(TcamWordInEntry, tcam_op |-> !tcam_word_bad && $onehot(tcam_mask), clk_i, rst_ni)
+  `FA_ASSERT(TcamMergeReadsOther,
+             tcam_op && op_kind_q == OP_TCAM_READ && tcam_merge |-> tcam_mask[tcam_other_word],
+             clk_i, rst_ni)
+  `FA_ASSERT(TcamMergeWritesBoth,
+             tcam_op && op_kind_q == OP_TCAM_WRITE && tcam_merge |-> tcam_mask[TcamHighWord],
+             clk_i, rst_ni)
+  `FA_COVER(ReservedUdfRefused,
+            cpl_valid_o && cmd_q.opcode == OPC_SETUP_UDF && status_q == STATUS_BAD_ARG, clk_i,
+            rst_ni)
+  `FA_COVER(TcamWordRefused, cpl_valid_o && tcam_word_bad && status_q == STATUS_BAD_ARG, clk_i,
+            rst_ni)
+  `FA_COVER(TcamMergedWrite, op_accept && op_kind_q == OP_TCAM_WRITE && tcam_merge, clk_i, rst_ni)
 
 endmodule
