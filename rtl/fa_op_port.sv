@@ -578,6 +578,11 @@ module fa_op_port
 
   assign sel_bank_mask = port_op_q.bank_mask;
 
+  // Name a chunk of profile 0 to 2 in a UDF write
+  logic udf_chunk_in_range;
+
+  assign udf_chunk_in_range = port_op_q.index < RuleW'(NumProfiles * UdfChunks);
+
 `ifndef SYNTHESIS
   logic [1:0] open_cmds_q;
   logic [1:0] passed_q;
@@ -624,6 +629,10 @@ module fa_op_port
   `FA_ASSERT(OneBankWritten,
              op_accept && port_op_q.kind == OP_BANK_WRITE |-> $onehot(sel_bank_mask), clk_i, rst_ni)
   `FA_ASSERT(OccDeltaOnlyOnWrite, op_accept && occ_delta != '0 |-> port_op_q.kind == OP_BANK_WRITE,
+             clk_i, rst_ni)
+  `FA_ASSERT(UdfWriteFromExec, op_accept && port_op_q.kind == OP_UDF_WRITE |-> owner_q == OWN_EXEC,
+             clk_i, rst_ni)
+  `FA_ASSERT(UdfWriteInRange, op_accept && port_op_q.kind == OP_UDF_WRITE |-> udf_chunk_in_range,
              clk_i, rst_ni)
   `FA_ASSERT(InitOpsOnly, init_busy_o && op_valid_o |-> op_o.kind == OP_INIT, clk_i, rst_ni)
   `FA_ASSERT(NoInitOpAfterWalk, !init_busy_o && op_valid_o |-> op_o.kind != OP_INIT, clk_i, rst_ni)
