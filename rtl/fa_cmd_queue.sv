@@ -20,6 +20,8 @@ module fa_cmd_queue
 
   localparam int unsigned PtrW = $clog2(CmdQueueDepth);
   localparam int unsigned CmdW = $bits(fa_cmd_t);
+  localparam int unsigned HighArgsW = (CmdArgs - CmdArgsLow) * ApbDataW;
+  localparam int unsigned LowW = CmdW - HighArgsW;
 
   logic [PtrW:0] wr_ptr_q;
   logic [PtrW:0] wr_ptr_d;
@@ -46,16 +48,32 @@ module fa_cmd_queue
   assign read_req = ~push_i & ~ram_empty & ~read_pending_q & ~head_valid_q;
   assign ram_addr = push_i ? wr_ptr_q[PtrW-1:0] : rd_ptr_q[PtrW-1:0];
 
+  // Keep ARG15 and ARG16 in a RAM of their own
+  // The opcode, the tag and ARG0 to ARG14 fill two macro columns exactly. The two later words
+  // would need a third column, and as 16 x 64 bits they are held in flops instead. Both RAMs
+  // share every access, so the queue behaves as one memory.
   fa_ram_sp #(
       .Depth(CmdQueueDepth),
-      .Width(CmdW)
+      .Width(LowW)
   ) u_ram (
       .clk_i  (clk_i),
       .req_i  (push_i | read_req),
       .we_i   (push_i),
       .addr_i (ram_addr),
-      .wdata_i(push_cmd_i),
-      .rdata_o(ram_rdata)
+      .wdata_i(push_cmd_i[LowW-1:0]),
+      .rdata_o(ram_rdata[LowW-1:0])
+  );
+
+  fa_ram_sp #(
+      .Depth(CmdQueueDepth),
+      .Width(HighArgsW)
+  ) u_high_ram (
+      .clk_i  (clk_i),
+      .req_i  (push_i | read_req),
+      .we_i   (push_i),
+      .addr_i (ram_addr),
+      .wdata_i(push_cmd_i[CmdW-1:LowW]),
+      .rdata_o(ram_rdata[CmdW-1:LowW])
   );
 
   // Advance pointers and occupancy
@@ -126,5 +144,7 @@ module fa_cmd_queue
   `FA_ASSERT_KNOWN(PushKnown, push_i, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(CmdValidKnown, cmd_valid_o, clk_i, rst_ni)
   `FA_ASSERT(CmdKnownWhenValid, cmd_valid_o |-> !$isunknown(cmd_o), clk_i, rst_ni)
+  `FA_ASSERT(HighArgsKnownOnPush, push_i |-> !$isunknown(push_cmd_i.args[CmdArgs-1:CmdArgsLow]),
+             clk_i, rst_ni)
 
 endmodule
