@@ -11,54 +11,55 @@ module fa_apb_regs
     localparam int unsigned CplCountW = $clog2(CplQueueDepth + 1),
     localparam int unsigned PassW     = 16
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             ext_rst_ni,
-    input  logic                             apb_psel_i,
-    input  logic                             apb_penable_i,
-    input  logic                             apb_pwrite_i,
-    input  logic           [   ApbAddrW-1:0] apb_paddr_i,
-    input  logic           [   ApbDataW-1:0] apb_pwdata_i,
-    input  logic           [      StrbW-1:0] apb_pstrb_i,
-    output logic                             apb_pready_o,
-    output logic           [   ApbDataW-1:0] apb_prdata_o,
-    output logic                             apb_pslverr_o,
-    output logic                             irq_o,
-    output logic                             ctrl_enable_o,
-    output logic                             scrub_en_o,
-    output logic                             walk_run_o,
-    output logic           [RangeLimitW-1:0] range_limit_o,
-    output logic                             cmd_push_o,
-    output fa_cmd_t                          cmd_push_cmd_o,
-    input  logic                             cmdq_full_i,
-    input  logic           [  CmdCountW-1:0] cmdq_count_i,
-    input  logic                             cpl_posted_i,
-    output logic                             cpl_pop_o,
-    input  logic                             cpl_head_valid_i,
-    input  fa_cpl_t                          cpl_head_i,
-    input  logic           [  CplCountW-1:0] cplq_count_i,
-    input  logic           [ BucketIdxW-1:0] scrub_bucket_i,
-    input  logic           [ ActionIdxW-1:0] scrub_action_i,
-    input  logic           [      RuleW-1:0] scrub_counter_i,
-    input  logic           [      PassW-1:0] scrub_passes_i,
-    input  logic           [      RuleW-1:0] walk_next_i,
-    input  logic           [      PassW-1:0] walk_passes_i,
-    input  logic                             init_busy_i,
-    input  logic                             engine_busy_i,
-    input  logic           [   BankOccW-1:0] bank_occ_i        [     NumBanks],
-    input  logic           [   TcamOccW-1:0] tcam_occ_i,
-    input  fa_part_cfg_t                     part_cfg_i        [NumPartitions],
-    input  fa_ecc_event_t                    lookup_cor_event_i,
-    input  fa_ecc_event_t                    lookup_unc_event_i,
-    input  fa_ecc_event_t                    cnt_cor_event_i,
-    input  fa_ecc_event_t                    cnt_unc_event_i,
-    input  fa_ecc_event_t                    walk_cor_event_i,
-    input  fa_ecc_event_t                    walk_unc_event_i,
-    input  fa_hard_event_t                   hard_event_i,
-    input  logic           [            1:0] fix_drop_i,
-    input  logic                             counter_sat_i,
-    input  logic                             reserved_key_i,
-    input  logic                             guard_taken_i
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              ext_rst_ni,
+    input  logic                              apb_psel_i,
+    input  logic                              apb_penable_i,
+    input  logic                              apb_pwrite_i,
+    input  logic            [   ApbAddrW-1:0] apb_paddr_i,
+    input  logic            [   ApbDataW-1:0] apb_pwdata_i,
+    input  logic            [      StrbW-1:0] apb_pstrb_i,
+    output logic                              apb_pready_o,
+    output logic            [   ApbDataW-1:0] apb_prdata_o,
+    output logic                              apb_pslverr_o,
+    output logic                              irq_o,
+    output logic                              ctrl_enable_o,
+    output logic                              scrub_en_o,
+    output logic                              walk_run_o,
+    output logic            [RangeLimitW-1:0] range_limit_o,
+    output logic                              cmd_push_o,
+    output fa_cmd_t                           cmd_push_cmd_o,
+    input  logic                              cmdq_full_i,
+    input  logic            [  CmdCountW-1:0] cmdq_count_i,
+    input  logic                              cpl_posted_i,
+    output logic                              cpl_pop_o,
+    input  logic                              cpl_head_valid_i,
+    input  fa_cpl_t                           cpl_head_i,
+    input  logic            [  CplCountW-1:0] cplq_count_i,
+    input  logic            [ BucketIdxW-1:0] scrub_bucket_i,
+    input  logic            [ ActionIdxW-1:0] scrub_action_i,
+    input  logic            [      RuleW-1:0] scrub_counter_i,
+    input  logic            [      PassW-1:0] scrub_passes_i,
+    input  logic            [      RuleW-1:0] walk_next_i,
+    input  logic            [      PassW-1:0] walk_passes_i,
+    input  logic                              init_busy_i,
+    input  logic                              engine_busy_i,
+    input  logic            [   BankOccW-1:0] bank_occ_i        [     NumBanks],
+    input  logic            [   TcamOccW-1:0] tcam_occ_i,
+    input  fa_part_cfg_t                      part_cfg_i        [NumPartitions],
+    input  fa_udf_cfg_set_t                   udf_cfg_i,
+    input  fa_ecc_event_t                     lookup_cor_event_i,
+    input  fa_ecc_event_t                     lookup_unc_event_i,
+    input  fa_ecc_event_t                     cnt_cor_event_i,
+    input  fa_ecc_event_t                     cnt_unc_event_i,
+    input  fa_ecc_event_t                     walk_cor_event_i,
+    input  fa_ecc_event_t                     walk_unc_event_i,
+    input  fa_hard_event_t                    hard_event_i,
+    input  logic            [            1:0] fix_drop_i,
+    input  logic                              counter_sat_i,
+    input  logic                              reserved_key_i,
+    input  logic                              guard_taken_i
 );
 
   localparam int unsigned WordW = ApbAddrW - 2;
@@ -99,15 +100,20 @@ module fa_apb_regs
   localparam logic [WordW-1:0] WordCplPop = WordW'(12'h154 >> 2);
   localparam logic [WordW-1:0] WordWalkStatus = WordW'(12'h158 >> 2);
   localparam logic [WordW-1:0] WordRsvdCount = WordW'(12'h15C >> 2);
+  localparam logic [WordW-1:0] WordArgHigh = WordW'(12'h160 >> 2);
+  localparam logic [WordW-1:0] WordUdfCfg = WordW'(12'h170 >> 2);
   localparam int unsigned PartPosWords = GatherBits / 2;
   localparam int unsigned PosPairW = $clog2(PartPosWords);
-  localparam int unsigned ArgIdxW = $clog2(CmdArgs + 1);
+  localparam int unsigned ArgIdxW = $clog2(CmdArgsLow + 1);
+  localparam int unsigned HighArgs = CmdArgs - CmdArgsLow;
+  localparam int unsigned UdfCfgWords = NumProfiles * UdfChunks;
+  localparam int unsigned UdfIdxW = $clog2(UdfCfgWords);
   localparam int unsigned ScalarIdxW = 4;
   localparam int unsigned EccIdxW = 2;
   localparam int unsigned CplIdxW = 3;
   localparam int unsigned ArgGroupBit = $clog2(WordCmd);
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
     REG_CTRL,
@@ -134,11 +140,13 @@ module fa_apb_regs
     REG_PART_POS,
     REG_CMD,
     REG_ARG,
+    REG_ARG_HIGH,
     REG_CPL_HEAD,
     REG_CPL_DATA,
     REG_CPL_POP,
     REG_WALK_STATUS,
-    REG_RSVD_COUNT
+    REG_RSVD_COUNT,
+    REG_UDF_CFG
   } reg_e;
 
   typedef struct packed {
@@ -202,6 +210,14 @@ module fa_apb_regs
     logic [6:0]      rsvd_lo;
     logic [PosW-1:0] pos_even;
   } part_pos_word_t;
+
+  typedef struct packed {
+    logic [17:0]           rsvd_hi;
+    logic [UdfOffsetW-1:0] offset;
+    logic [5:0]            rsvd_lo;
+    fa_udf_anchor_e        anchor;
+    logic                  enable;
+  } udf_cfg_word_t;
 
   typedef struct packed {
     logic [PassW-1:0]      passes;
@@ -333,9 +349,14 @@ module fa_apb_regs
   logic hit_part_pos;
   logic hit_arg;
   logic hit_cpl;
+  logic hit_arg_high;
+  logic hit_udf_cfg;
+  logic [UdfIdxW-1:0] udf_index;
+  fa_udf_cfg_t udf_cfg;
+  udf_cfg_word_t udf_cfg_word;
   logic [2**ScalarIdxW-1:0][ApbDataW-1:0] scalar_view;
   logic [2**EccIdxW-1:0][ApbDataW-1:0] ecc_view;
-  logic [CmdArgs:0][ApbDataW-1:0] arg_view;
+  logic [CmdArgsLow:0][ApbDataW-1:0] arg_view;
   logic [2**CplIdxW-1:0][ApbDataW-1:0] cpl_view;
   logic [PartIdxW-1:0] part_index;
   logic [PosPairW-1:0] pos_pair;
@@ -398,6 +419,8 @@ module fa_apb_regs
       WordCplPop: sel = REG_CPL_POP;
       WordWalkStatus: sel = REG_WALK_STATUS;
       WordRsvdCount: sel = REG_RSVD_COUNT;
+      [WordArgHigh : WordArgHigh + WordW'(HighArgs - 1)]: sel = REG_ARG_HIGH;
+      [WordUdfCfg : WordUdfCfg + WordW'(UdfCfgWords - 1)]: sel = REG_UDF_CFG;
       default: sel = REG_NONE;
     endcase
   end
@@ -421,7 +444,8 @@ module fa_apb_regs
     case (sel)
       REG_NONE: slverr = 1'b1;
       REG_RANGE_LIMIT: slverr = apb_pwrite_i & range_limit_bad;
-      REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ECC_STATUS, REG_ARG, REG_CMD, REG_CPL_POP:
+      REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ECC_STATUS, REG_ARG, REG_ARG_HIGH, REG_CMD,
+          REG_CPL_POP:
       slverr = 1'b0;
       default: slverr = apb_pwrite_i;
     endcase
@@ -441,8 +465,11 @@ module fa_apb_regs
       decode_d.write_irq_enable = (sel == REG_IRQ_ENABLE) & apb_pstrb_i[0];
       decode_d.clear_unc = (sel == REG_ECC_STATUS) & apb_pstrb_i[0] & apb_pwdata_i[0];
       decode_d.clear_cor = (sel == REG_ECC_STATUS) & apb_pstrb_i[1] & apb_pwdata_i[8];
-      for (int i = 0; i < CmdArgs; i++) begin
+      for (int i = 0; i < CmdArgsLow; i++) begin
         decode_d.write_arg[i] = (sel == REG_ARG) & (arg_slot == ArgIdxW'(i + 1));
+      end
+      for (int i = CmdArgsLow; i < CmdArgs; i++) begin
+        decode_d.write_arg[i] = (sel == REG_ARG_HIGH) & (word[0] == 1'(i - CmdArgsLow));
       end
     end
   end
@@ -749,7 +776,22 @@ module fa_apb_regs
   assign pos_pair = word[PosPairW-1:0];
 
   // Offset the arguments by one word, because ARG0 sits one word above CMD
-  assign arg_view = {arg_q, ApbDataW'(0)};
+  assign arg_view = {arg_q[CmdArgsLow-1:0], ApbDataW'(0)};
+
+  // Match ARG15, ARG16 and the UDF_CFG words
+  assign hit_arg_high = sel == REG_ARG_HIGH;
+  assign hit_udf_cfg = sel == REG_UDF_CFG;
+
+  // Number the UDF_CFG words from the first, whose low three word bits are 4
+  assign udf_index = word[UdfIdxW-1:0] - WordUdfCfg[UdfIdxW-1:0];
+  assign udf_cfg = udf_cfg_i[udf_index[UdfIdxW-1:1]][udf_index[0]];
+
+  always_comb begin
+    udf_cfg_word = '0;
+    udf_cfg_word.offset = udf_cfg.offset;
+    udf_cfg_word.anchor = udf_cfg.anchor;
+    udf_cfg_word.enable = udf_cfg.enable;
+  end
 
   // Line up the single registers by word
   always_comb begin
@@ -818,6 +860,12 @@ module fa_apb_regs
     end
     if (hit_cpl) begin
       rdata = rdata | cpl_view[word[CplIdxW-1:0]];
+    end
+    if (hit_arg_high) begin
+      rdata = rdata | arg_q[CmdArgsLow+int'(word[0])];
+    end
+    if (hit_udf_cfg) begin
+      rdata = rdata | udf_cfg_word;
     end
   end
 
@@ -915,6 +963,8 @@ module fa_apb_regs
       (unc_events != '0)) && (irq_status.corrected || !$past(cor_events != '0)
       ) && (irq_status.hard_error || !$past(hard_q.valid)), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
+  `FA_ASSERT_KNOWN(UdfCfgKnown, udf_cfg_i, clk_i, rst_ni)
+  `FA_ASSERT(UdfCfgReadInRange, hit_udf_cfg |-> udf_index < UdfIdxW'(UdfCfgWords), clk_i, rst_ni)
 
   // Sources recorded, MORE set, hard errors and dropped fixes
   for (genvar s = 0; s <= int'(ECC_SRC_LINK); s++) begin : g_source_cover
