@@ -34,12 +34,14 @@ extern "C" {
 #define FA_ACL_SCRUB_POS        0x07Cu
 #define FA_ACL_PART_POS(p, k)   (0x080u + 0x20u * (uint32_t)(p) + 4u * (uint32_t)(k))
 #define FA_ACL_CMD              0x100u
-#define FA_ACL_ARG(i)           (0x104u + 4u * (uint32_t)(i))
+#define FA_ACL_ARG(i)           ((uint32_t)(i) < FA_ACL_NUM_ARGS_LOW ? 0x104u + 4u * (uint32_t)(i) : \
+                                 0x160u + 4u * ((uint32_t)(i) - FA_ACL_NUM_ARGS_LOW))
 #define FA_ACL_CPL_HEAD         0x140u
 #define FA_ACL_CPL_DATA(i)      (0x144u + 4u * (uint32_t)(i))
 #define FA_ACL_CPL_POP          0x154u
 #define FA_ACL_WALK_STATUS      0x158u
 #define FA_ACL_RSVD_COUNT       0x15Cu
+#define FA_ACL_UDF_CFG(p, c)    (0x170u + 8u * (uint32_t)(p) + 4u * (uint32_t)(c))
 
 /* Geometry */
 #define FA_ACL_ID_VALUE         0x46410100u
@@ -48,13 +50,14 @@ extern "C" {
 #define FA_ACL_SLOTS_PER_BUCKET 4u
 #define FA_ACL_NUM_PARTITIONS   4u
 #define FA_ACL_NUM_POSITIONS    16u
-#define FA_ACL_MAX_POSITION     345u
+#define FA_ACL_MAX_POSITION     379u
 #define FA_ACL_NUM_TCAM_ENTRIES 128u
 #define FA_ACL_NUM_RANGES       16u
 #define FA_ACL_NUM_RULES        8192u
 #define FA_ACL_NUM_ACTIONS      2048u
 #define FA_ACL_NUM_POLICERS     1024u
-#define FA_ACL_NUM_ARGS         15u
+#define FA_ACL_NUM_ARGS         17u
+#define FA_ACL_NUM_ARGS_LOW     15u
 #define FA_ACL_CMDQ_DEPTH       16u
 #define FA_ACL_CPLQ_DEPTH       16u
 #define FA_ACL_LATENCY          21u
@@ -177,6 +180,14 @@ extern "C" {
 #define FA_ACL_PART_POS_ODD_SHIFT       16u
 #define FA_ACL_PART_POS_ODD_MASK        0x01FF0000u
 
+/* UDF_CFG */
+#define FA_ACL_UDF_CFG_ENABLE_SHIFT     0u
+#define FA_ACL_UDF_CFG_ENABLE_MASK      0x00000001u
+#define FA_ACL_UDF_CFG_ANCHOR_SHIFT     1u
+#define FA_ACL_UDF_CFG_ANCHOR_MASK      0x00000002u
+#define FA_ACL_UDF_CFG_OFFSET_SHIFT     8u
+#define FA_ACL_UDF_CFG_OFFSET_MASK      0x00003F00u
+
 /* CMD */
 #define FA_ACL_CMD_OPCODE_SHIFT         0u
 #define FA_ACL_CMD_OPCODE_MASK          0x000000FFu
@@ -227,6 +238,7 @@ extern "C" {
 #define FA_ACL_OPC_RAW_LINK_READ        0x16u
 #define FA_ACL_OPC_RAW_LINK_WRITE       0x17u
 #define FA_ACL_OPC_RAW_CNT_READ         0x18u
+#define FA_ACL_OPC_SETUP_UDF            0x19u
 
 /* Completion status codes */
 #define FA_ACL_ST_DONE                  0u
@@ -253,6 +265,14 @@ extern "C" {
 #define FA_ACL_INS_PROFILE_MASK         0x80000000u
 #define FA_ACL_INS_PROFILE_HI_SHIFT     30u
 #define FA_ACL_INS_PROFILE_HI_MASK      0x40000000u
+#define FA_ACL_INS_UDF_VALID_SHIFT      29u
+#define FA_ACL_INS_UDF_VALID_MASK       0x20000000u
+#define FA_ACL_INS_ARG_UDF_VALUE        15u
+#define FA_ACL_INS_ARG_UDF_MASK         16u
+#define FA_ACL_INS_UDF_CHUNK0_SHIFT     0u
+#define FA_ACL_INS_UDF_CHUNK0_MASK      0x0000FFFFu
+#define FA_ACL_INS_UDF_CHUNK1_SHIFT     16u
+#define FA_ACL_INS_UDF_CHUNK1_MASK      0xFFFF0000u
 #define FA_ACL_INS_MAC_MAX_LEN          48u
 #define FA_ACL_INS_PCP_SHIFT            0u
 #define FA_ACL_INS_PCP_MASK             0x00000007u
@@ -324,6 +344,25 @@ extern "C" {
 #define FA_ACL_SETUP_PROFILE_HI_SHIFT   10u
 #define FA_ACL_SETUP_PROFILE_HI_MASK    0x00000400u
 
+/* SETUP_UDF arguments */
+#define FA_ACL_SETUP_UDF_PROFILE_SHIFT  0u
+#define FA_ACL_SETUP_UDF_PROFILE_MASK   0x00000003u
+#define FA_ACL_SETUP_UDF_CHUNK_SHIFT    4u
+#define FA_ACL_SETUP_UDF_CHUNK_MASK     0x00000010u
+#define FA_ACL_SETUP_UDF_ENABLE_SHIFT   8u
+#define FA_ACL_SETUP_UDF_ENABLE_MASK    0x00000100u
+#define FA_ACL_SETUP_UDF_ANCHOR_SHIFT   9u
+#define FA_ACL_SETUP_UDF_ANCHOR_MASK    0x00000200u
+#define FA_ACL_SETUP_UDF_OFFSET_SHIFT   16u
+#define FA_ACL_SETUP_UDF_OFFSET_MASK    0x003F0000u
+
+/* User-defined fields */
+#define FA_ACL_UDF_CHUNKS               2u
+#define FA_ACL_UDF_WINDOW_BYTES         64u
+#define FA_ACL_UDF_OFFSET_MAX           63u
+#define FA_ACL_UDF_ANCHOR_L3            0u
+#define FA_ACL_UDF_ANCHOR_L4            1u
+
 /* WRITE_ACTION and READ_ACTION arguments */
 #define FA_ACL_WACT_INDEX_SHIFT         0u
 #define FA_ACL_WACT_INDEX_MASK          0x000007FFu
@@ -381,7 +420,11 @@ extern "C" {
 /* RAW_TCAM_READ and RAW_TCAM_WRITE arguments */
 #define FA_ACL_RAW_TCAM_ENTRY_SHIFT     0u
 #define FA_ACL_RAW_TCAM_ENTRY_MASK      0x0000007Fu
-#define FA_ACL_TCAM_WORDS               4u
+#define FA_ACL_RAW_TCAM_WORD_SHIFT      16u
+#define FA_ACL_RAW_TCAM_WORD_MASK       0x00070000u
+#define FA_ACL_TCAM_WORDS               5u
+/* Word 4 holds entry bits 531:512 in its bits 19:0 */
+#define FA_ACL_TCAM_WORD4_MASK          0x000FFFFFu
 
 /* RAW_RANGE_READ and RAW_RANGE_WRITE */
 #define FA_ACL_RAW_RANGE_INDEX_SHIFT    0u
@@ -528,7 +571,10 @@ extern "C" {
 #define FA_ACL_STATE_PENDING            1u
 #define FA_ACL_STATE_VALID              2u
 
-/* TCAM entry fields within the 464-bit entry */
+/* TCAM entry fields within the 532-bit entry */
+#define FA_ACL_TCAM_UDF_MASK_LSB        498u
+#define FA_ACL_TCAM_UDF_VALUE_LSB       464u
+#define FA_ACL_TCAM_UDF_WIDTH           34u
 #define FA_ACL_TCAM_COMMON_MASK_LSB     374u
 #define FA_ACL_TCAM_KIND_LSB            372u
 #define FA_ACL_TCAM_STATE_LSB           370u
@@ -550,6 +596,9 @@ extern "C" {
 #define FA_ACL_COMMON_IN_PORT_LSB       66u
 #define FA_ACL_COMMON_FRAG_LSB          72u
 #define FA_ACL_COMMON_RANGE_HIT_LSB     74u
+#define FA_ACL_COMMON_UDF0_LSB          90u
+#define FA_ACL_COMMON_UDF1_LSB          106u
+#define FA_ACL_COMMON_UDF_PRESENT_LSB   122u
 #define FA_ACL_GATHER_COMMON_BASE       256u
 
 /* Rule directory entry, 39 bits: bits 31:0 in the first word, 38:32 in the second, and the
