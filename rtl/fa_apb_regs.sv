@@ -413,7 +413,7 @@ module fa_apb_regs
       WordScrubPos: sel = REG_SCRUB_POS;
       [WordPartPos : WordPartPos + WordW'(NumPartitions * PartPosWords - 1)]: sel = REG_PART_POS;
       WordCmd: sel = REG_CMD;
-      [WordArg : WordArg + WordW'(CmdArgs - 1)]: sel = REG_ARG;
+      [WordArg : WordArg + WordW'(CmdArgsLow - 1)]: sel = REG_ARG;
       WordCplHead: sel = REG_CPL_HEAD;
       [WordCplData : WordCplData + WordW'(CplDataWords - 1)]: sel = REG_CPL_DATA;
       WordCplPop: sel = REG_CPL_POP;
@@ -964,6 +964,7 @@ module fa_apb_regs
       ) && (irq_status.hard_error || !$past(hard_q.valid)), clk_i, rst_ni)
   `FA_ASSERT_KNOWN(IrqKnown, irq_o, clk_i, rst_ni)
   `FA_ASSERT_KNOWN(UdfCfgKnown, udf_cfg_i, clk_i, rst_ni)
+  `FA_ASSERT(ArgWordsMapped, apb_psel_i && sel == REG_ARG |-> word < WordCplHead, clk_i, rst_ni)
   `FA_ASSERT(UdfCfgReadInRange, hit_udf_cfg |-> udf_index < UdfIdxW'(UdfCfgWords), clk_i, rst_ni)
 
   // Sources recorded, MORE set, hard errors and dropped fixes
