@@ -161,8 +161,8 @@ S2      ``fa_rule_bank``                 Drives the macro address for a probe, a
                                          or an init step
 S3      ``fa_lookup_front``              Returns the stored buckets to the engine, decodes all 32 slots on the
                                          macro outputs and registers the corrected slots and their outcomes
-S3      ``fa_tcam``                      Compares all 128 entries of the key's kinds and pairs IPv6 entries on
-                                         the even entry
+S3      ``fa_tcam``                      Compares all 128 entries of the key's kinds, UDF chunks included, and
+                                         pairs IPv6 entries on the even entry
 S4      ``fa_slot_compare``              Gates on state and kind, compares address (IPv4, IPv6 or MAC mode),
                                          ports and small fields of the corrected slot, and registers these
                                          partial results
@@ -258,6 +258,8 @@ are known, that an IPv6 key leaves no candidate on an odd slot and that a scrub
 read leaves no candidate at all. It and ``fa_slot_compare`` and ``fa_tcam``
 also assert the kind rules: a key of profile 3 has no candidate and no slot
 outcome, a MAC key matches only kind 3, and an IP key never matches kind 3.
+``fa_tcam`` also asserts that the UDF chunks of every key in S3 are known and
+that a raw read names one of the five words of an entry.
 ``fa_merge`` asserts that a MORE bit is set
 only with its class, that the bank mask of the bucket post is set exactly with
 a corrected event and that a lookup posts at most one bank. ``fa_action_table``
@@ -292,7 +294,7 @@ Operation            Source                 Stage    Unit                      D
 ``OP_SCRUB``         Scrubber               S2, S7,  All eight banks, action   Events and fix posts formed in
                                             S9       table, counters           S8, counter pair repaired in S9
                                                                                to S14
-``OP_TCAM_WRITE``    RAW_TCAM_WRITE         S3       ``fa_tcam``               Two entry images (1,024 bits)
+``OP_TCAM_WRITE``    RAW_TCAM_WRITE         S3       ``fa_tcam``               Two entry images (1,280 bits)
 ``OP_TCAM_READ``     RAW_TCAM_READ          S3       ``fa_tcam``               Data returns in S4
 ``OP_ACTION_WRITE``  WRITE_ACTION, fixes    S7       ``fa_action_table``       Stored action word (38 bits)
 ``OP_ACTION_READ``   READ_ACTION, fixes     S7       ``fa_action_table``       Stored and decoded word return in
@@ -306,6 +308,7 @@ Operation            Source                 Stage    Unit                      D
 ``OP_POLICER``       READ_POLICER,          S9-S20   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
                      WRITE_POLICER                                             taken in S10, data returns in S20
 ``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color and map in ``word_mask``
+``OP_UDF_WRITE``     SETUP_UDF              S1       ``fa_lookup_front``       ``fa_udf_cfg_t`` in ``word_mask``
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
                                             S7, S9   action table, counters,
                                                      policers
@@ -318,7 +321,9 @@ operation (``fa_cnt_op_e``) of ``OP_COUNTER`` with the raw flag in bit 3, the
 policer operation (``fa_pol_op_e``) of ``OP_POLICER``, and the pre-color of
 ``OP_DSCP_MAP`` in bits 1:0 with bit 2 set for the PCP map. The ``index`` of
 ``OP_DSCP_MAP`` is the DSCP or PCP value, and that of ``OP_DEFAULT_WRITE`` is
-ARG0[2:0] of WRITE_DEFAULT. The index of ``OP_SCRUB``
+ARG0[2:0] of WRITE_DEFAULT. ``OP_UDF_WRITE`` names the chunk in ``index``, the
+profile in bits 2:1 and the chunk in bit 0, and carries its configuration in
+``word_mask``. The index of ``OP_SCRUB``
 is the counter pointer of the scrubber, and the action word and the bucket are
 its low 11 and 8 bits. The rule directory, the copy links, the range checker
 reference counts and the occupancy counts are not read by lookups, so the
@@ -376,9 +381,10 @@ Policer setup        1,024 x 113   ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x6
 Policer last update  1,024 x 64    ``fa_ram_1r1w``     8 ``fakeregfile_128x64``
 Policer tokens       1,024 x 96    ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x64``
 Command queue        16 x 496      ``fa_ram_sp``       2 ``fakeram7_64x256`` side by side
+Command ARG15, ARG16 16 x 64       ``fa_ram_sp``       None (flops)
 Completion queue     16 x 152      None (flops)        None
 Result FIFO          25 x 37       None (flops)        None
-Overflow TCAM        128 x 464     None (flops)        None
+Overflow TCAM        128 x 532     None (flops)        None
 ==================== ============= =================== ==========================================
 
 The directory entry has 39 data bits and 7 check bits, which do not fit one
@@ -413,10 +419,15 @@ Field           Bits   Use
 ``bucket``      8 x 8  Bucket index for each bank
 ``index``       13     Rule number, action index, TCAM entry, checker, partition, default select,
                        scrub index or init step
-``word_mask``   8      TCAM words to write or read, bits 3:0 for the entry and 7:4 for the next
-                       one, or the counter operation (``fa_cnt_op_e``) and raw flag of
-                       ``OP_COUNTER``
+``word_mask``   8      TCAM words, the counter operation (``fa_cnt_op_e``) and raw flag of
+                       ``OP_COUNTER``, or the chunk configuration of ``OP_UDF_WRITE``
 =============== ====== ============================================================================
+
+A TCAM read names its one word in bits 4:0 of ``word_mask``. A TCAM write names
+four word groups of the entry at ``index`` in bits 3:0 and of the entry after it
+in bits 7:4, and group 3 writes words 3 and 4 together. A whole entry is
+therefore 0x0F, a pair 0xFF and the state words of a pair 0x44, as they were
+with four-word entries.
 
 Write data does not travel with the operation. The engine drives it on one
 sideband bus (``op_wdata_o``, 1,280 bits), and each unit takes its bits from
@@ -484,15 +495,24 @@ other event bits. ``reserved_key_i`` increments RSVD_COUNT, which stops at
 0xFFFFFFFF, and sets IRQ_STATUS.RESERVED_KEY in the cycle in which the key's
 result enters the result FIFO. It is taken without a register of its own,
 because it comes straight from a flop of the delay line. RSVD_COUNT is read
-through the group of the completion words, beside WALK_STATUS. CTRL.WALK_EN reaches the engine only once the initialization
+through the group of the completion words, beside WALK_STATUS. ARG15 and ARG16
+sit apart from the other argument words (0x160 and 0x164), because the words
+after ARG14 belong to the completion queue, and the argument decode covers ARG0
+to ARG14 alone. UDF_CFG shows ``udf_cfg_i``, the chunk configurations as the
+lookup front end holds them, so a read sees a SETUP_UDF from the cycle in which
+its operation lands in S1. CTRL.WALK_EN reaches the engine only once the initialization
 has ended.
 
 Command queue
 ~~~~~~~~~~~~~
 
-A write to CMD pushes the opcode, the tag and a copy of the 15 ARG registers
-(496 bits) into ``fa_cmd_queue``. The queue keeps its entries in a single-port
-RAM and presents the oldest one to the engine from a head register. The head
+A write to CMD pushes the opcode, the tag and a copy of the 17 ARG registers
+(560 bits) into ``fa_cmd_queue``. The queue keeps its entries in single-port
+RAM and presents the oldest one to the engine from a head register. The opcode,
+the tag and ARG0 to ARG14 (496 bits) fill two macro columns, and ARG15 and ARG16
+are kept in a second ``fa_ram_sp`` of 16 x 64 bits, which the wrapper builds
+from flops. Both RAMs take every push and every refill read together, so they
+act as one memory. The head
 register is refilled by a RAM read when it is empty. A push always takes the
 RAM port, and a refill that meets a push waits for the next cycle without
 one. The count behind CMDQ_COUNT and CMDQ_FULL includes the head
@@ -1550,13 +1570,24 @@ WRITE_DSCP_COLOR sends ``OP_DSCP_MAP`` with the DSCP value in ``index`` and the
 pre-color in ``word_mask``. With ARG0 bit 16 set it sends ARG0[2:0] as the
 PCP value and sets bit 2 of ``word_mask``, which selects the PCP map.
 
+RAW_TCAM_READ and RAW_TCAM_WRITE take the word from ARG0 bits 18:16 and
+complete with BAD_ARG for words 5 to 7. The TCAM writes words 3 and 4 under one
+enable, so a raw write of either word is a TCAM read of the other one followed
+by a write of both, with the word read placed beside the given one in the image
+register. Nothing else writes the TCAM in between, because the engine runs one
+command at a time. The raw slot commands read only bits 17:16 of the word field.
+
+SETUP_UDF completes with BAD_ARG, without an operation, for profile 3.
+Otherwise it sends one ``OP_UDF_WRITE`` and completes once the operation has
+been accepted, which is the cycle in which it enters S1.
+
 RAW_RANGE_WRITE sends the checker configuration and, when the write is
 accepted, sets the checker's reference count in the planner. RAW_RANGE_READ
 returns that count next to the configuration read from ``fa_range_check``.
 SETUP_PARTITION takes the profile from ARG0 bits 10 and 9 and completes with
-BAD_ARG for profile 3 or a position above 345. It then checks PART_NOT_EMPTY
-against BANK_OCC, which also refuses a change of profile alone while the
-partition holds a slot. WRITE_DEFAULT completes with BAD_ARG, without an
+BAD_ARG for profile 3 or a position above 379, the last of the gather space. It
+then checks PART_NOT_EMPTY against BANK_OCC, which also refuses a change of
+profile alone while the partition holds a slot. WRITE_DEFAULT completes with BAD_ARG, without an
 operation, when ARG0 bits 2 and 0 are both set (profile 3). RAW_DIR_WRITE takes
 entry bits 38:32 from ARG2[6:0], and RAW_DIR_READ returns them in data1[6:0].
 
@@ -1790,7 +1821,11 @@ followed no further, and that no walk starts from a failing entry.
 ``fa_cmd_exec`` asserts that at most one of its units is busy and that the port
 and the completion follow the unit that received the command. ``fa_tcam_space``
 checks TCAM_OCC against its bitmap and that every reported free entry and pair
-is free.
+is free. ``fa_table_cmd`` asserts that no operation names profile 3 or a TCAM
+word past 4, that a merged raw write reads the other word of words 3 and 4 and
+writes group 3, and that SETUP_UDF completes with DONE exactly when its
+operation has been accepted. ``fa_op_port`` asserts that a UDF write comes from
+the executor and names one of the six chunks of profiles 0 to 2.
 
 ``fa_op_port`` asserts that at most one command, fix or walk step is given a
 turn in a cycle, that fixes and walk steps run only between commands and never
