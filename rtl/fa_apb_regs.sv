@@ -352,6 +352,7 @@ module fa_apb_regs
   logic hit_arg_high;
   logic hit_udf_cfg;
   logic [UdfIdxW-1:0] udf_index;
+  fa_udf_cfg_t [2**(UdfIdxW-1)-1:0][UdfChunks-1:0] udf_cfg_padded;
   fa_udf_cfg_t udf_cfg;
   udf_cfg_word_t udf_cfg_word;
   logic [2**ScalarIdxW-1:0][ApbDataW-1:0] scalar_view;
@@ -784,7 +785,10 @@ module fa_apb_regs
 
   // Number the UDF_CFG words from the first, whose low three word bits are 4
   assign udf_index = word[UdfIdxW-1:0] - WordUdfCfg[UdfIdxW-1:0];
-  assign udf_cfg = udf_cfg_i[udf_index[UdfIdxW-1:1]][udf_index[0]];
+
+  // Pad the set to four profiles, so that no index passes its end
+  assign udf_cfg_padded = {{UdfChunks{fa_udf_cfg_t'('0)}}, udf_cfg_i};
+  assign udf_cfg = udf_cfg_padded[udf_index[UdfIdxW-1:1]][udf_index[0]];
 
   always_comb begin
     udf_cfg_word = '0;
