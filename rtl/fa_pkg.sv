@@ -737,6 +737,7 @@ package fa_pkg;
 
   // UDF value and mask of a slot, {chunk 1, chunk 0}, from the bits that its kind leaves unused.
   // An IPv6 half holds only its own chunk, and the other chunk reads as 0.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [UdfW-1:0] slot_udf_value(fa_slot_t slot);
     logic [SlotW-1:0] bits;
     bits = slot;
@@ -758,6 +759,7 @@ package fa_pkg;
       default:          return {bits[220:205], bits[178:163]};
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot with its UDF value and mask placed by its kind. An IPv6 half takes only its own chunk.
   function automatic fa_slot_t slot_with_udf(fa_slot_t slot, logic [UdfW-1:0] value,
