@@ -106,6 +106,9 @@ module fa_rule_seq
   localparam int unsigned ActionLsb = 16;
   localparam int unsigned ProfileBit = 31;
   localparam int unsigned ProfileHighBit = 30;
+  localparam int unsigned UdfValidBit = 29;
+  localparam int unsigned UdfValueArg = 15;
+  localparam int unsigned UdfMaskArg = 16;
   localparam int unsigned MacHighW = MacW - ApbDataW;
   localparam logic [ApbDataW-1:0] MacDportWord = 32'hFFFF_0000;
 
@@ -155,6 +158,16 @@ module fa_rule_seq
     rule.frag_mask      = args[13][29:28];
     rule.len_low        = args[14][FrameLenW-1:0];
     rule.len_high       = args[14][16+:FrameLenW];
+
+    // Ignore the UDF words unless the valid bit is set, because the argument registers keep the
+    // words of an earlier insert
+    rule.udf_value      = '0;
+    rule.udf_mask       = '0;
+    if (args[0][UdfValidBit]) begin
+      rule.udf_value = args[UdfValueArg];
+      rule.udf_mask  = args[UdfMaskArg];
+    end
+
     // An IPv4 rule takes ARG1 and ARG5 only
     if (rule.profile == PROFILE_IPV4) begin
       rule.src[AddrW-1:32] = '0;
@@ -251,6 +264,7 @@ module fa_rule_seq
   logic                             bad_arg;
   logic                             bad_profile;
   logic                             bad_len;
+  logic                             bad_udf;
   logic                             ip_field;
   logic                             ip_field_q;
   logic           [            7:0] len_max;
@@ -274,7 +288,8 @@ module fa_rule_seq
   assign bad_profile = rule_q.profile == PROFILE_RESERVED ||
       (rule_q.profile == PROFILE_MAC && ip_field_q);
   assign bad_len = rule_q.src_len > len_max || rule_q.dst_len > len_max;
-  assign bad_arg = bad_profile || bad_len ||
+  assign bad_udf = (rule_q.udf_value & ~rule_q.udf_mask) != '0;
+  assign bad_arg = bad_profile || bad_len || bad_udf ||
       rule_q.sport_low > rule_q.sport_high || rule_q.dport_low > rule_q.dport_high ||
       rule_q.len_low > rule_q.len_high;
 
@@ -694,7 +709,18 @@ module fa_rule_seq
       MacRuleIpFieldsAny,
       busy_o && is_insert && rule_q.profile == PROFILE_MAC |-> rule_q.proto_any && rule_q.dport_low == '0 && rule_q.dport_high == '1 && rule_q.tcp_flags_mask == '0 && rule_q.frag_mask == '0 && rule_q.dscp_mask[DscpW-1:PcpW] == '0,
       clk_i, rst_ni)
+  `FA_ASSERT(
+      UdfZeroWhenNotValid,
+      start_i && !cmd_i.args[0][UdfValidBit] |=> rule_q.udf_value == '0 && rule_q.udf_mask == '0,
+      clk_i, rst_ni)
+  `FA_ASSERT(UdfInsideMaskAtInsert, insert_start |-> (rule_q.udf_value & ~rule_q.udf_mask) == '0,
+             clk_i, rst_ni)
   `FA_COVER(InsertDone, cpl_valid_o && is_insert && status_q == STATUS_DONE, clk_i, rst_ni)
+  `FA_COVER(UdfInsertDone,
+            cpl_valid_o && is_insert && status_q == STATUS_DONE && rule_q.udf_mask != '0, clk_i,
+            rst_ni)
+  `FA_COVER(UdfBadArg, cpl_valid_o && is_insert && status_q == STATUS_BAD_ARG && bad_udf, clk_i,
+            rst_ni)
   `FA_COVER(MacInsertDone,
             cpl_valid_o && is_insert && status_q == STATUS_DONE && rule_q.profile == PROFILE_MAC,
             clk_i, rst_ni)
