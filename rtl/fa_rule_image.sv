@@ -45,6 +45,20 @@ module fa_rule_image
   localparam int unsigned MacOffsetW = $clog2(MacW);
   localparam int unsigned LaneBitW = $clog2(2 * LaneW);
 
+  // Split a common lane image over the base fields of an entry and the UDF fields above them
+  function automatic fa_tcam_entry_t with_common(fa_tcam_entry_t entry, fa_common_t value,
+                                                 fa_common_t care);
+    logic [CommonW-1:0] value_bits;
+    logic [CommonW-1:0] care_bits;
+    value_bits = value;
+    care_bits = care;
+    entry.common_value = value_bits[CommonBaseW-1:0];
+    entry.common_mask = care_bits[CommonBaseW-1:0];
+    entry.udf_value = value_bits[CommonW-1:CommonBaseW];
+    entry.udf_mask = care_bits[CommonW-1:CommonBaseW];
+    return entry;
+  endfunction
+
   logic ipv6;
   logic mac;
   logic [NumRanges-1:0] checkers;
@@ -60,6 +74,8 @@ module fa_rule_image
   logic [PortW-1:0] dport_mask;
   logic [ProtoW-1:0] proto_mask;
   logic [VlanW-1:0] vlan_mask;
+  logic [UdfChunks-1:0] udf_present;
+  logic [UdfW-1:0] udf_value;
   fa_common_t common_value;
   fa_common_t common_care;
   fa_common_t first_common_value;
@@ -82,6 +98,7 @@ module fa_rule_image
   fa_slot_t v6_first_slot;
   fa_slot_t v6_second_slot;
   fa_slot_t mac_slot;
+  fa_slot_t first_slot;
   fa_tcam_entry_t v4_entry;
   fa_tcam_entry_t v6_first_entry;
   fa_tcam_entry_t v6_second_entry;
@@ -118,8 +135,18 @@ module fa_rule_image
   assign proto_mask = {ProtoW{~rule_i.proto_any}};
   assign vlan_mask = {VlanW{~rule_i.vlan_any}};
 
+  // Require a chunk to be present when any of its mask bits is set
+  for (genvar c = 0; c < UdfChunks; c++) begin : g_udf_present
+    assign udf_present[c] = rule_i.udf_mask[c*UdfChunkW+:UdfChunkW] != '0;
+  end
+
+  assign udf_value = rule_i.udf_value & rule_i.udf_mask;
+
   // Fill the common lane image
   always_comb begin
+    common_value.udf_present = udf_present;
+    common_value.udf1 = udf_value[UdfChunkW+:UdfChunkW];
+    common_value.udf0 = udf_value[UdfChunkW-1:0];
     common_value.range_hit = checkers;
     common_value.frag = rule_i.frag & rule_i.frag_mask;
     common_value.in_port = rule_i.in_port & rule_i.in_port_mask;
@@ -130,6 +157,9 @@ module fa_rule_image
     common_value.dport = dport_i & dport_mask;
     common_value.sport = sport_i & sport_mask;
 
+    common_care.udf_present = udf_present;
+    common_care.udf1 = rule_i.udf_mask[UdfChunkW+:UdfChunkW];
+    common_care.udf0 = rule_i.udf_mask[UdfChunkW-1:0];
     common_care.range_hit = checkers;
     common_care.frag = rule_i.frag_mask;
     common_care.in_port = rule_i.in_port_mask;
@@ -141,14 +171,18 @@ module fa_rule_image
     common_care.sport = sport_mask;
   end
 
-  // Share the common lane between the IPv6 halves
+  // Share the common lane between the IPv6 halves, chunk 0 going with the first
   always_comb begin
     first_common_value = '0;
+    first_common_value.udf_present[0] = common_value.udf_present[0];
+    first_common_value.udf0 = common_value.udf0;
     first_common_value.range_hit = common_value.range_hit;
     first_common_value.proto = common_value.proto;
     first_common_value.dport = common_value.dport;
     first_common_value.sport = common_value.sport;
     first_common_care = '0;
+    first_common_care.udf_present[0] = common_care.udf_present[0];
+    first_common_care.udf0 = common_care.udf0;
     first_common_care.range_hit = common_care.range_hit;
     first_common_care.proto = common_care.proto;
     first_common_care.dport = common_care.dport;
@@ -286,10 +320,9 @@ module fa_rule_image
     v4_entry.state = SLOT_PENDING;
     v4_entry.action = rule_i.action;
     v4_entry.rule = rule_i.rule;
-    v4_entry.common_mask = common_care;
-    v4_entry.common_value = common_value;
     v4_entry.lane_mask = LaneW'({src_mask[LaneW-1-:V4AddrW], dst_mask[LaneW-1-:V4AddrW]});
     v4_entry.lane_value = v4_slot.addr;
+    v4_entry = with_common(v4_entry, common_value, common_care);
 
     mac_entry = v4_entry;
     mac_entry.kind = KIND_MAC;
@@ -301,40 +334,61 @@ module fa_rule_image
     v6_first_entry.state = SLOT_PENDING;
     v6_first_entry.action = rule_i.action;
     v6_first_entry.rule = rule_i.rule;
-    v6_first_entry.common_mask = first_common_care;
-    v6_first_entry.common_value = first_common_value;
     v6_first_entry.lane_mask = src_mask;
     v6_first_entry.lane_value = src_value;
+    v6_first_entry = with_common(v6_first_entry, first_common_value, first_common_care);
 
     v6_second_entry = '0;
     v6_second_entry.kind = KIND_IPV6_SECOND;
     v6_second_entry.state = SLOT_PENDING;
     v6_second_entry.action = rule_i.action;
     v6_second_entry.rule = rule_i.rule;
-    v6_second_entry.common_mask = second_common_care;
-    v6_second_entry.common_value = second_common_value;
     v6_second_entry.lane_mask = dst_mask;
     v6_second_entry.lane_value = dst_value;
+    v6_second_entry = with_common(v6_second_entry, second_common_value, second_common_care);
   end
 
-  // Pick the contents of the profile
-  assign first_slot_o   = ipv6 ? v6_first_slot : mac ? mac_slot : v4_slot;
-  assign second_slot_o  = ipv6 ? v6_second_slot : '0;
-  assign first_entry_o  = ipv6 ? v6_first_entry : mac ? mac_entry : v4_entry;
+  // Pick the contents of the profile and place the UDF by slot kind
+  assign first_slot = ipv6 ? v6_first_slot : mac ? mac_slot : v4_slot;
+  assign first_slot_o = slot_with_udf(first_slot, udf_value, rule_i.udf_mask);
+  assign second_slot_o = ipv6 ? slot_with_udf(v6_second_slot, udf_value, rule_i.udf_mask) : '0;
+  assign first_entry_o = ipv6 ? v6_first_entry : mac ? mac_entry : v4_entry;
   assign second_entry_o = ipv6 ? v6_second_entry : '0;
 
   // Check the forming
+  logic slot_udf_outside;
+  logic [UdfW-1:0] slot_udf_mask_union;
+  logic entry_present_exact;
+
+  assign slot_udf_outside = ((slot_udf_value(
+      first_slot_o
+  ) & ~slot_udf_mask(
+      first_slot_o
+  )) | (slot_udf_value(
+      second_slot_o
+  ) & ~slot_udf_mask(
+      second_slot_o
+  ))) != '0;
+  assign slot_udf_mask_union = slot_udf_mask(first_slot_o) | slot_udf_mask(second_slot_o);
+  assign entry_present_exact =
+      first_entry_o.udf_value[UdfW+:UdfChunks] == first_entry_o.udf_mask[UdfW+:UdfChunks] &&
+      second_entry_o.udf_value[UdfW+:UdfChunks] == second_entry_o.udf_mask[UdfW+:UdfChunks];
+
   // The inputs are not reset and are unknown while the generator is idle, so the checks that read
   // them cover the cycles in which their outputs are taken.
   `FA_ASSERT(PortKindsExclusive, pos_used_i |-> !(pos_sport_o && pos_dport_o), clk_i, rst_ni)
   `FA_ASSERT(PortPositionsNotFixed, (pos_sport_o || pos_dport_o) |-> !pos_exact_o, clk_i, rst_ni)
-  `FA_ASSERT(SlotValueInsideMasks,
-             slots_used_i |-> (first_slot_o.dscp & ~first_slot_o.dscp_mask) == '0, clk_i, rst_ni)
+  // The DSCP fields of an IPv6 first half hold chunk 0 of the UDF value
+  `FA_ASSERT(
+      SlotValueInsideMasks,
+      slots_used_i && first_slot_o.kind != KIND_IPV6_FIRST |-> (first_slot_o.dscp & ~first_slot_o.dscp_mask) == '0,
+      clk_i, rst_ni)
   `FA_ASSERT(
       EntryValueInsideMasks,
-      entries_used_i |->
-      ((first_entry_o.common_value & ~first_entry_o.common_mask) == '0) &&
-      ((second_entry_o.lane_value & ~second_entry_o.lane_mask) == '0),
+      entries_used_i |-> ((first_entry_o.common_value & ~first_entry_o.common_mask) == '0) && ((first_entry_o.udf_value & ~first_entry_o.udf_mask) == '0) && ((second_entry_o.udf_value & ~second_entry_o.udf_mask) == '0) && ((second_entry_o.lane_value & ~second_entry_o.lane_mask) == '0),
       clk_i, rst_ni)
+  `FA_ASSERT(SlotUdfInsideMask, slots_used_i |-> !slot_udf_outside, clk_i, rst_ni)
+  `FA_ASSERT(SlotUdfOfRule, slots_used_i |-> slot_udf_mask_union == rule_i.udf_mask, clk_i, rst_ni)
+  `FA_ASSERT(EntryPresentBitsExact, entries_used_i |-> entry_present_exact, clk_i, rst_ni)
 
 endmodule
