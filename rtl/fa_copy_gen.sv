@@ -634,10 +634,36 @@ module fa_copy_gen
     copy_o.part = copy_part_q;
   end
 
-  assign entry_care   = fa_common_t'(first_entry.common_mask);
+  assign entry_care   = fa_common_t'({first_entry.udf_mask, first_entry.common_mask});
   assign tcam_valid_o = state_q == ST_TCAM_READY;
   assign tcam_last_o  = tcam_valid_o && combo_last;
   assign tcam_data_o  = {TcamRawW'(second_entry), TcamRawW'(first_entry)};
+
+  // Gather the UDF of the taken copy or entry pair, an IPv6 pair from both halves
+  logic [UdfW-1:0] copy_udf_value;
+  logic [UdfW-1:0] copy_udf_mask;
+  logic [UdfW-1:0] entry_udf_value;
+  logic [UdfW-1:0] entry_udf_mask;
+  logic [UdfChunks-1:0] entry_present;
+  logic [UdfChunks-1:0] udf_chunks_used;
+
+  always_comb begin
+    copy_udf_value = slot_udf_value(copy_o.first);
+    copy_udf_mask  = slot_udf_mask(copy_o.first);
+    if (copy_o.pair) begin
+      copy_udf_value |= slot_udf_value(copy_o.second);
+      copy_udf_mask |= slot_udf_mask(copy_o.second);
+    end
+  end
+
+  assign entry_udf_value = first_entry.udf_value[UdfW-1:0] | second_entry.udf_value[UdfW-1:0];
+  assign entry_udf_mask = first_entry.udf_mask[UdfW-1:0] | second_entry.udf_mask[UdfW-1:0];
+  assign entry_present = first_entry.udf_mask[UdfW+:UdfChunks] |
+      second_entry.udf_mask[UdfW+:UdfChunks];
+
+  for (genvar c = 0; c < UdfChunks; c++) begin : g_chunk_used
+    assign udf_chunks_used[c] = rule_i.udf_mask[c*UdfChunkW+:UdfChunkW] != '0;
+  end
 
   // Check the requests and the sequence
   `FA_ASSERT(OneRequestAtATime, $onehot0({rank_i, copy_first_i, tcam_first_i}), clk_i, rst_ni)
@@ -661,18 +687,31 @@ module fa_copy_gen
   // once, so a generator left waiting by an earlier insert shows a mix until the next request.
   `FA_ASSERT(
       MacCopyFields,
-      copy_next_i && rule_i.profile == PROFILE_MAC |-> !copy_o.pair && copy_o.first.kind == KIND_MAC && copy_o.second == '0 && copy_o.first.dport_len == '0 && copy_o.first.dport == '0 && copy_o.first.proto_any && copy_o.first.proto == '0 && copy_o.first.tcp_flags_mask == '0 && copy_o.first.frag_mask == '0 && copy_o.first.dscp_mask[DscpW-1:PcpW] == '0,
+      copy_next_i && rule_i.profile == PROFILE_MAC |-> !copy_o.pair && copy_o.first.kind == KIND_MAC && copy_o.second == '0 && copy_o.first.dport_len == '0 && copy_o.first.proto_any && copy_o.first.proto == '0 && copy_o.first.frag_mask == '0 && copy_o.first.dscp_mask[DscpW-1:PcpW] == '0,
       clk_i, rst_ni)
   `FA_ASSERT(
       MacCopyAddress,
-      copy_next_i && rule_i.profile == PROFILE_MAC |-> copy_o.first.addr[LaneW-1:2*MacW] == '0 && 32'(copy_o.first.addr_len_a) <= MacPrefixMax && 32'(copy_o.first.addr_len_b) <= MacPrefixMax,
+      copy_next_i && rule_i.profile == PROFILE_MAC |-> 32'(copy_o.first.addr_len_a) <= MacPrefixMax && 32'(copy_o.first.addr_len_b) <= MacPrefixMax,
       clk_i, rst_ni)
   `FA_ASSERT(
       MacEntryFields,
       tcam_next_i && rule_i.profile == PROFILE_MAC |-> first_entry.kind == KIND_MAC && second_entry == '0 && first_entry.lane_mask[LaneW-1:2*MacW] == '0 && entry_care.dport == '0 && entry_care.proto == '0 && entry_care.tcp_flags == '0 && entry_care.frag == '0 && entry_care.dscp[DscpW-1:PcpW] == '0,
       clk_i, rst_ni)
+  // Check the UDF of every copy and entry as the sequencer takes them
+  `FA_ASSERT(
+      CopyUdfOfRule,
+      copy_next_i |-> copy_udf_mask == rule_i.udf_mask && copy_udf_value == (rule_i.udf_value & rule_i.udf_mask),
+      clk_i, rst_ni)
+  `FA_ASSERT(
+      EntryUdfOfRule,
+      tcam_next_i |-> entry_udf_mask == rule_i.udf_mask && entry_udf_value == (rule_i.udf_value & rule_i.udf_mask),
+      clk_i, rst_ni)
+  `FA_ASSERT(EntryPresentOfMask, tcam_next_i |-> entry_present == udf_chunks_used, clk_i, rst_ni)
   `FA_COVER(CopyOfTwoWildcards, copy_valid_o && (weight_q == WeightW'(MaxWildcards)), clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_i && part_valid_o, clk_i, rst_ni)
+  `FA_COVER(UdfCopyTaken, copy_next_i && rule_i.udf_mask != '0, clk_i, rst_ni)
+  `FA_COVER(UdfPairTaken, copy_next_i && copy_o.pair && udf_chunks_used == '1, clk_i, rst_ni)
+  `FA_COVER(UdfEntryTaken, tcam_next_i && rule_i.udf_mask != '0, clk_i, rst_ni)
   `FA_COVER(SeveralCombinations, tcam_last_o && (combos_q > CopyCountW'(1)), clk_i, rst_ni)
 
 endmodule
