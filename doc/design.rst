@@ -1015,9 +1015,14 @@ of the writing command can be read.
 Insert
 ~~~~~~
 
-At the pop ``fa_rule_seq`` decodes the 15 argument words into ``fa_rule_t``
+At the pop ``fa_rule_seq`` decodes the 17 argument words into ``fa_rule_t``
 (``rule_o``) and captures RANGE_LIMIT, and both stay unchanged until the
 completion. The planner and the copy generator read them there.
+
+The UDF value and mask are taken from ARG15 and ARG16 only when the UDF-valid
+bit (ARG0 bit 29) is set, and are 0 otherwise, because the argument registers
+keep the words of an earlier insert. The check of step 1 refuses a value bit
+outside the mask together with the other BAD_ARG cases.
 
 A MAC rule is decoded into the form of an IPv4 rule, so the planner and the
 copy generator need no MAC path of their own. Its addresses take bits 47:0 of
@@ -1036,17 +1041,35 @@ from the decoded rule as for IPv4, so the EtherType prefix sits on the
 generator ranks only the partitions of the rule's profile, as for the other
 profiles. A MAC copy is one slot of kind 3, the IPv4 slot with the two 48-bit
 addresses and their lengths in ``addr``, ``addr_len_a`` and ``addr_len_b``, and
-a MAC TCAM entry is the IPv4 entry with kind 3 and the 48-bit lane masks. It checks the
-arguments, reads the directory entry and, when the entry is free and not
-uncorrectable, starts ``fa_insert_seq``, which runs the remaining steps and returns
-the status and the error of the insert. The steps follow the interface
-specification ("Rule insertion").
+a MAC TCAM entry is the IPv4 entry with kind 3 and the 48-bit lane masks.
+
+``fa_rule_image`` also lays the UDF over positions 346 to 379. A UDF bit is
+exact with the rule's bit where its mask bit is 1, and the present bit of a
+chunk is exact 1 when any of the chunk's 16 mask bits is 1. All other UDF
+positions are wildcards, so ranking and replication count them like any other
+bit. The copy generator reads the image one gather position per cycle, 16
+cycles per partition, whatever the width of the gather space. The UDF therefore
+adds no cycle to ranking or copy generation, which stay inside the 4,096 cycles
+that `Completion bounds`_ allows for the steps without operations. The slots are formed without the UDF and then take it with
+``slot_with_udf`` of ``fa_pkg``, which places it by kind in the bits that the
+interface specification gives ("Slot format"). An IPv6 first half takes chunk
+0 and the second half chunk 1. A TCAM entry takes the UDF part of the common
+image in ``udf_value`` and ``udf_mask``, with the present bits set in both. The
+common image of an IPv6 rule is split between the two entries of the pair, with
+chunk 0 and its present bit in the even entry and chunk 1 and its present bit
+in the odd one.
+
+``fa_rule_seq`` checks the arguments, reads the directory entry and, when the
+entry is free and not uncorrectable, starts ``fa_insert_seq``, which runs the
+remaining steps and returns the status and the error of the insert. The steps
+follow the interface specification ("Rule insertion").
 
 ==== ============================================================== =========================
 Step Work                                                           Ends with
 ==== ============================================================== =========================
-1    Check the profile, prefix lengths, range bounds and, for MAC,  BAD_ARG
-     the IP-only fields of the held rule
+1    Check the profile, prefix lengths, range bounds, the UDF value BAD_ARG
+     against its mask and, for MAC, the IP-only fields of the held
+     rule
 2    Directory READ of the rule number                              ECC (DIRECTORY),
                                                                     RULE_EXISTS
 3    Planner plan                                                   NO_RANGE
@@ -1773,7 +1796,12 @@ acceptance, that the write data holds through the settle window, and that every
 bank write names one bank. It asserts that each popped command ends in exactly
 one completion from one sequencer, posted only when no operation is pending.
 ``fa_rule_seq`` asserts one completion per command, a write walk only after a
-check walk that passed and nothing after a walk that stopped. ``fa_copy_walk``
+check walk that passed and nothing after a walk that stopped. It also asserts
+that an insert without the UDF-valid bit holds a UDF value and mask of 0 and that
+no insert starts with a UDF value bit outside its mask. ``fa_rule_image`` and
+``fa_copy_gen`` assert that every copy and TCAM entry that the sequencer takes
+carries the rule's UDF value and mask, with the value inside the mask and each
+present bit equal in value and mask. ``fa_copy_walk``
 asserts that a check or verify walk never writes, that nothing is written after
 a LINK or MISMATCH error, that a walk visits no more copies than the entry's
 ``copies``, that a walk that was not stopped has visited exactly ``copies``
