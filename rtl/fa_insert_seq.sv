@@ -82,6 +82,7 @@ module fa_insert_seq
 );
 
   localparam int unsigned TcamWdataW = 2 * TcamRawW;
+  // Bit 3 of an entry's word mask writes its words 3 and 4 together, so four bits write all five
   localparam logic [7:0] EntryWords = 8'h0F;
   localparam logic [7:0] PairWords = 8'hFF;
 
@@ -651,6 +652,16 @@ module fa_insert_seq
 
   // Assertions
   logic [CopyCountW-1:0] placed_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The checks read only the state and the UDF mask of a written entry.
+  fa_tcam_entry_t written_first;
+  fa_tcam_entry_t written_second;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic tcam_write;
+
+  assign written_first = fa_tcam_entry_t'(wdata_q[TcamEntryW-1:0]);
+  assign written_second = fa_tcam_entry_t'(wdata_q[TcamRawW+:TcamEntryW]);
+  assign tcam_write = op_valid_o && op_kind_q == OP_TCAM_WRITE;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -682,6 +693,12 @@ module fa_insert_seq
              clk_i, rst_ni)
   `FA_ASSERT(PairAtEvenEntry, op_valid_o && op_kind_q == OP_TCAM_WRITE && pair |-> !op_index_q[0],
              clk_i, rst_ni)
+  `FA_ASSERT(TcamCopyWhole, tcam_write |-> op_mask_q == (pair ? PairWords : EntryWords), clk_i,
+             rst_ni)
+  `FA_ASSERT(
+      TcamCopyPending,
+      tcam_write |-> written_first.state == SLOT_PENDING && (!pair || written_second.state == SLOT_PENDING),
+      clk_i, rst_ni)
   `FA_ASSERT(EntryLostEndsInsert, state_q == ST_PLACED && entry_lost_q |=> state_q == ST_DONE,
              clk_i, rst_ni)
   `FA_ASSERT(StoppedPathNotPlaced,
@@ -695,6 +712,9 @@ module fa_insert_seq
       state_q == ST_WALK_END && walk_refused |=> state_q == ST_DONE && entry_lost_q && err_q.kind == ERR_DIRECTORY,
       clk_i, rst_ni)
   `FA_COVER(InsertToTcam, state_q == ST_TCAM_LINK, clk_i, rst_ni)
+  `FA_COVER(UdfPairToTcam,
+            tcam_write && pair && written_first.udf_mask != '0 && written_second.udf_mask != '0,
+            clk_i, rst_ni)
   `FA_COVER(MacPlacedInBank, state_q == ST_PLACED && place_ok_q && profile_i == PROFILE_MAC, clk_i,
             rst_ni)
   `FA_COVER(MacSpilledToTcam, state_q == ST_TCAM_LINK && profile_i == PROFILE_MAC, clk_i, rst_ni)
