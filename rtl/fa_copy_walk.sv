@@ -56,6 +56,7 @@ module fa_copy_walk
   localparam int unsigned TcamWdataW = 2 * TcamRawW;
   localparam int unsigned StateWord = 2;
   localparam int unsigned Halves = 2;
+  // Bit 3 of an entry's word mask writes its words 3 and 4 together, so four bits write all five
   localparam logic [7:0] EntryWords = 8'h0F;
   localparam logic [7:0] PairWords = 8'hFF;
   localparam logic [7:0] EntryStateWord = 8'h04;
@@ -630,6 +631,13 @@ module fa_copy_walk
                          (op_wdata_o), clk_i, rst_ni)
   `FA_ASSERT(PairAtEvenEntry,
              op_valid_o && pair_q && op_kind_q == OP_TCAM_WRITE |-> !op_index_q[0], clk_i, rst_ni)
+  `FA_ASSERT(ClearWritesWholeEntry,
+             tcam_write && wdata_q == '0 |-> op_mask_q == (pair_q ? PairWords : EntryWords), clk_i,
+             rst_ni)
+  `FA_ASSERT(
+      PatchWritesStateWord,
+      tcam_write && wdata_q != '0 |-> op_mask_q == (pair_q ? PairStateWords : EntryStateWord),
+      clk_i, rst_ni)
   `FA_ASSERT(ReadOnlyWhenAsked, bank_dec_valid_i && busy_o |-> state_q == ST_BANK_WAIT, clk_i,
              rst_ni)
   `FA_ASSERT_KNOWN(ControlKnown, {busy_o, done_o, op_valid_o, place_req_valid_o, dir_req_valid_o},
