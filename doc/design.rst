@@ -1447,7 +1447,9 @@ and writes it whole, or is a TCAM write of the walker. Nothing else writes a
 bank while a command runs, so the bucket that the placer writes is the one the
 walker has just checked. For a TCAM pair the walker writes both entries in one
 operation (``word_mask`` 0x44 or 0xFF), so the two halves of an IPv6 rule
-change in the same cycle.
+change in the same cycle. Bit 3 of an entry's word mask writes its words 3 and 4
+together, so an all-zero write (0x0F or 0xFF) clears the UDF fields with the
+rest of the entry, and a patch of word 2 (0x04 or 0x44) leaves them as stored.
 
 Directory and links
 ~~~~~~~~~~~~~~~~~~~
@@ -1811,8 +1813,10 @@ that the copies placed in a partition match ``part_copies`` and belong to the
 ranked partition, that a placer move never meets its done, that ECC always
 carries an error, that an insert that found its own entry failing ends without
 releasing a checker or writing the entry, that a walk that does not start ends
-the insert in the same way, and that a placer stopped at such a move reports
-its copy as not placed. ``fa_rule_dir`` asserts that an uncorrectable entry or
+the insert in the same way, that a placer stopped at such a move reports
+its copy as not placed, and that every TCAM copy is written whole and pending.
+The walker checks that a TCAM clear writes the whole entry or pair and that a
+patch writes only word 2. ``fa_rule_dir`` asserts that an uncorrectable entry or
 link word is never written over, that a failing moved link is copied as read and
 followed no further, and that no walk starts from a failing entry.
 ``fa_cmd_exec`` asserts that at most one of its units is busy and that the port
