@@ -17,6 +17,10 @@ void setAddr(WideBits& bits, unsigned lo, const fa::Word128& value) {
 
 WideBits packKey(const fa::Key& key) {
   WideBits bits(fa::kKeyW);
+  for (unsigned i = 0; i < fa::kWindowBytes; ++i) bits.set(379 + 8 * i, 8, key.window[i]);
+  bits.set(372, 7, key.window_len);
+  bits.set(366, 6, key.l4_offset);
+  bits.set(365, 1, key.l4_valid);
   bits.set(363, 2, key.profile);
   bits.set(347, 16, key.ethertype);
   bits.set(344, 3, key.pcp);
@@ -73,7 +77,16 @@ std::string keyText(const fa::Key& key) {
                   key.dport, key.proto, key.dscp, key.tcp_flags, key.vlan, key.in_port, key.frag,
                   key.frame_len);
   }
-  return buffer;
+  std::string text = buffer;
+
+  // Append the window bytes that hold frame data
+  std::snprintf(buffer, sizeof buffer, " win=%u l4=%s%u ", key.window_len, key.l4_valid ? "" : "!", key.l4_offset);
+  text += buffer;
+  for (unsigned i = 0; i < key.window_len && i < fa::kWindowBytes; ++i) {
+    std::snprintf(buffer, sizeof buffer, "%02x", key.window[i]);
+    text += buffer;
+  }
+  return text;
 }
 
 std::string resultText(const fa::Result& result) {

@@ -7,12 +7,13 @@
 namespace tb {
 
 void Host::writeArgs(const fa::Command& command) {
-  for (unsigned i = 0; i < fa::kCmdArgs; ++i) {
-    if (argsKnown_ && args_[i] == command.args[i]) continue;
-    env_.apb.write(uint16_t(reg::kArg + 4 * i), command.args[i]);
+  unsigned count = fa::uses_udf_args(command) ? fa::kCmdArgs : 15;
+  for (unsigned i = 0; i < count; ++i) {
+    if (argKnown_[i] && args_[i] == command.args[i]) continue;
+    env_.apb.write(reg::argOffset(i), command.args[i]);
     args_[i] = command.args[i];
+    argKnown_[i] = true;
   }
-  argsKnown_ = true;
 }
 
 bool Host::push(fa::Command command, bool expectFull) {
@@ -242,7 +243,7 @@ void Host::readBackRule(unsigned rule) {
   push(fa::cmd_raw_dir_read(rule));
   for (const fa::CopyAddr& copy : copies) {
     for (unsigned half = 0; half < halves; ++half) {
-      for (unsigned word = 0; word < (copy.tcam ? 4u : 3u); ++word) {
+      for (unsigned word = 0; word < (copy.tcam ? fa::kTcamWords : 3u); ++word) {
         while (env_.reference.pushed() - env_.reference.popped() >= 12) poll();
         push(copy.tcam ? fa::cmd_raw_tcam_read(copy.addr + half, word)
                        : fa::cmd_raw_slot_read(copy.addr + half, word));

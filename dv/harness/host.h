@@ -45,6 +45,12 @@ constexpr uint16_t kCplData = 0x144;
 constexpr uint16_t kCplPop = 0x154;
 constexpr uint16_t kWalkStatus = 0x158;
 constexpr uint16_t kRsvdCount = 0x15C;
+constexpr uint16_t kArgHigh = 0x160;
+constexpr uint16_t kUdfCfg = 0x170;
+
+// ARG0 to ARG14 follow CMD, ARG15 and ARG16 sit above RSVD_COUNT
+inline uint16_t argOffset(unsigned i) { return uint16_t(i < 15 ? kArg + 4 * i : kArgHigh + 4 * (i - 15)); }
+inline uint16_t udfCfgOffset(unsigned profile, unsigned chunk) { return uint16_t(kUdfCfg + 8 * profile + 4 * chunk); }
 
 constexpr uint32_t kIdValue = 0x46410100;
 constexpr uint32_t kCtrlEnable = 1u << 0;
@@ -94,14 +100,15 @@ class Host {
   explicit Host(Env& env) : env_(env) {}
 
   // ARG registers hold their values, so only changed ones are written
-  void forgetArgs() { argsKnown_ = false; }
+  void forgetArgs() { argKnown_.fill(false); }
   // After a reset every ARG register reads 0
   void assumeArgsReset() {
     args_.fill(0);
-    argsKnown_ = true;
+    argKnown_.fill(true);
   }
 
-  // Write the ARG registers of a command without pushing it
+  // Write the ARG registers of a command without pushing it. ARG15 and ARG16 are written only
+  // for a command that uses them, so a test can leave stale values there.
   void writeArgs(const fa::Command& command);
   // Push one command; false when the queue refused it with PSLVERR
   bool push(fa::Command command, bool expectFull = false);
@@ -158,7 +165,7 @@ class Host {
 
   Env& env_;
   std::array<uint32_t, fa::kCmdArgs> args_{};
-  bool argsKnown_ = false;
+  std::array<bool, fa::kCmdArgs> argKnown_{};
   uint64_t sequence_ = 0;
   uint64_t mismatches_ = 0;
   std::deque<fa::Completion> history_;

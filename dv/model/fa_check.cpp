@@ -80,14 +80,14 @@ bool Model::Winner::operator==(const Winner& other) const {
 
 Model::Winner Model::linear_winner(const Key& key) const {
   for (const auto& item : installed_)
-    if (rule_matches(item.second, key)) return {true, item.first, item.second.action};
+    if (rule_matches(item.second, key, udf_)) return {true, item.first, item.second.action};
   return {};
 }
 
 Model::Winner Model::table_winner(const Key& key) const {
   std::vector<unsigned> uncorrectable;
   std::vector<unsigned> corrected;
-  Candidate winner = probe(build_lookup_key(key, ranges_), &uncorrectable, &corrected);
+  Candidate winner = probe(build_lookup_key(key, ranges_, udf_), &uncorrectable, &corrected);
   if (!winner.valid) return {};
   return {true, winner.rule, winner.action};
 }

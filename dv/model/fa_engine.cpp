@@ -22,6 +22,8 @@ constexpr unsigned kPosVlan = 310;
 constexpr unsigned kPosInPort = 322;
 constexpr unsigned kPosFrag = 328;
 constexpr unsigned kPosRangeHit = 330;
+constexpr unsigned kPosUdf = 346;
+constexpr unsigned kPosUdfPresent = 378;
 
 uint32_t top_mask32(unsigned len) { return len == 0 ? 0 : len >= 32 ? 0xFFFFFFFFu : ~((1u << (32 - len)) - 1); }
 
@@ -80,6 +82,11 @@ Rule decode_insert(const Command& command) {
   rule.frag_mask = (args[13] >> 28) & 3;
   rule.frame_len_low = args[14] & 0x3FFF;
   rule.frame_len_high = (args[14] >> 16) & 0x3FFF;
+  rule.udf_valid = (args[0] >> 29) & 1;
+  if (rule.udf_valid) {
+    rule.udf_value = args[15];
+    rule.udf_mask = args[16];
+  }
 
   // Keep a MAC rule's PCP and mask, and drop the values whose masks must be 0
   if (rule.profile == kMac) {
@@ -94,6 +101,7 @@ Rule decode_insert(const Command& command) {
 
 bool bad_insert(const Rule& rule) {
   if (rule.profile == kReserved) return true;
+  if (rule.udf_valid && (rule.udf_value & ~rule.udf_mask)) return true;
   unsigned max_len = rule.profile == kIpv4 ? 32 : rule.profile == kMac ? kMacPrefixMax : 128;
   if (rule.src_len > max_len || rule.dst_len > max_len || rule.sport_low > rule.sport_high ||
       rule.dport_low > rule.dport_high || rule.frame_len_low > rule.frame_len_high)
@@ -236,6 +244,13 @@ void Model::build_combinations(InsertJob& job) const {
   base.put(kPosFrag, 2, rule.frag, rule.frag_mask & 3);
   base.put(kPosRangeHit, 16, range_req, range_req);
 
+  // Make the UDF bits exact where masked, and each masked chunk's present bit exact 1
+  uint32_t udf_value = rule_udf_value(rule);
+  uint32_t udf_mask = rule_udf_mask(rule);
+  base.put(kPosUdf, 32, udf_value, udf_mask);
+  for (unsigned c = 0; c < kUdfChunks; ++c)
+    if ((udf_mask >> (16 * c)) & 0xFFFF) base.put(kPosUdfPresent + c, 1, 1, 1);
+
   // Fill the slot fields every combination shares
   Slot zero = Slot::unpack(SlotBits());
   Slot first = zero;
@@ -294,6 +309,10 @@ void Model::build_combinations(InsertJob& job) const {
       combination.first.dport = dport.value & top_mask16(dport.len);
       combination.first.dport_len = dport.len;
       combination.second = second;
+
+      // Put the UDF into the bits that the kind leaves unused, by chunk for a pair
+      set_slot_udf(combination.first, udf_value & udf_mask, udf_mask);
+      if (rule.profile == kIpv6) set_slot_udf(combination.second, udf_value & udf_mask, udf_mask);
       job.combinations.push_back(combination);
     }
   }
@@ -694,6 +713,16 @@ bool Model::place_in_tcam(InsertJob& job) {
     put(rest, 54, 12, rule.vlan, rule.vlan_any ? 0 : 0xFFF);
     put(rest, 66, 6, rule.in_port, rule.in_port_mask & 0x3F);
     put(rest, 72, 2, rule.frag, rule.frag_mask & 3);
+
+    // Append the UDF with the present bit of each masked chunk, chunk 1 in the odd entry of a pair
+    uint32_t udf_value = rule_udf_value(rule);
+    uint32_t udf_mask = rule_udf_mask(rule);
+    for (unsigned c = 0; c < kUdfChunks; ++c) {
+      unsigned chunk_mask = (udf_mask >> (16 * c)) & 0xFFFF;
+      TcamEntry& holder = pair && c == 1 ? second : first;
+      put(holder, 90 + 16 * c, 16, (udf_value >> (16 * c)) & 0xFFFF, chunk_mask);
+      put(holder, 122 + c, 1, 1, chunk_mask != 0);
+    }
 
     store_tcam(entries[i], first.pack());
     if (pair) store_tcam(entries[i] + 1, second.pack());

@@ -58,6 +58,10 @@ Word128 Word128::from_words32(const uint32_t* words) {
 
 KeyBits pack_key(const Key& key) {
   KeyBits bits;
+  for (unsigned i = 0; i < kWindowBytes; ++i) bits.put(379 + 8 * i, 8, key.window[i]);
+  bits.put(372, 7, key.window_len);
+  bits.put(366, 6, key.l4_offset);
+  bits.put(365, 1, key.l4_valid);
   bits.put(363, 2, key.profile);
   bits.put(347, 16, key.ethertype);
   bits.put(344, 3, key.pcp);
@@ -77,6 +81,10 @@ KeyBits pack_key(const Key& key) {
 
 Key unpack_key(const KeyBits& bits) {
   Key key;
+  for (unsigned i = 0; i < kWindowBytes; ++i) key.window[i] = static_cast<uint8_t>(bits.get(379 + 8 * i, 8));
+  key.window_len = static_cast<unsigned>(bits.get(372, 7));
+  key.l4_offset = static_cast<unsigned>(bits.get(366, 6));
+  key.l4_valid = bits.get(365, 1);
   key.profile = static_cast<unsigned>(bits.get(363, 2));
   key.ethertype = static_cast<uint16_t>(bits.get(347, 16));
   key.pcp = static_cast<uint8_t>(bits.get(344, 3));
@@ -109,6 +117,23 @@ const char* profile_name(unsigned profile) {
 
 }  // namespace
 
+namespace {
+
+std::string window_text(const Key& key) {
+  std::ostringstream out;
+  out << " win=" << key.window_len << " l4=" << (key.l4_valid ? std::to_string(key.l4_offset) : std::string("-"))
+      << " bytes=";
+  unsigned shown = std::min(key.window_len, kWindowBytes);
+  char text[4];
+  for (unsigned i = 0; i < shown; ++i) {
+    std::snprintf(text, sizeof text, "%02x", key.window[i]);
+    out << text;
+  }
+  return out.str();
+}
+
+}  // namespace
+
 std::string to_string(const Key& key) {
   std::ostringstream out;
   if (key.profile == kMac) {
@@ -116,13 +141,15 @@ std::string to_string(const Key& key) {
     std::snprintf(text, sizeof text, "mac src=%012llx dst=%012llx type=0x%04x pcp=%u",
                   static_cast<unsigned long long>(key.src.lo & kMacMask),
                   static_cast<unsigned long long>(key.dst.lo & kMacMask), key.ethertype, key.pcp & 7u);
-    out << text << " vlan=" << key.vlan << " in_port=" << unsigned(key.in_port) << " len=" << key.frame_len;
+    out << text << " vlan=" << key.vlan << " in_port=" << unsigned(key.in_port) << " len=" << key.frame_len
+        << window_text(key);
     return out.str();
   }
   out << profile_name(key.profile) << " src=" << hex128(key.src) << " dst=" << hex128(key.dst)
       << " sport=" << key.sport << " dport=" << key.dport << " proto=" << unsigned(key.proto)
       << " dscp=" << unsigned(key.dscp) << " flags=" << unsigned(key.tcp_flags) << " vlan=" << key.vlan
-      << " in_port=" << unsigned(key.in_port) << " frag=" << unsigned(key.frag) << " len=" << key.frame_len;
+      << " in_port=" << unsigned(key.in_port) << " frag=" << unsigned(key.frag) << " len=" << key.frame_len
+      << window_text(key);
   return out.str();
 }
 
@@ -296,6 +323,52 @@ Slot Slot::unpack(const SlotBits& bits) {
   return slot;
 }
 
+// UDF bits of a slot by kind
+
+uint32_t slot_udf_value(const Slot& slot) {
+  SlotBits bits = slot.pack();
+  switch (slot.kind) {
+    case kKindIpv4: return static_cast<uint32_t>(bits.get(64, 32));
+    case kKindMac: return static_cast<uint32_t>(bits.get(96, 32));
+    case kKindIpv6First: return static_cast<uint32_t>(bits.get(193, 16));
+    default: return static_cast<uint32_t>(bits.get(142, 16)) << 16;
+  }
+}
+
+uint32_t slot_udf_mask(const Slot& slot) {
+  SlotBits bits = slot.pack();
+  switch (slot.kind) {
+    case kKindIpv4: return static_cast<uint32_t>(bits.get(96, 32));
+    case kKindMac: return static_cast<uint32_t>(bits.get(163, 16) | bits.get(205, 16) << 16);
+    case kKindIpv6First: return static_cast<uint32_t>(bits.get(209, 16));
+    default: return static_cast<uint32_t>(bits.get(158, 16)) << 16;
+  }
+}
+
+void set_slot_udf(Slot& slot, uint32_t value, uint32_t mask) {
+  SlotBits bits = slot.pack();
+  switch (slot.kind) {
+    case kKindIpv4:
+      bits.put(64, 32, value);
+      bits.put(96, 32, mask);
+      break;
+    case kKindMac:
+      bits.put(96, 32, value);
+      bits.put(163, 16, mask & 0xFFFF);
+      bits.put(205, 16, mask >> 16);
+      break;
+    case kKindIpv6First:
+      bits.put(193, 16, value & 0xFFFF);
+      bits.put(209, 16, mask & 0xFFFF);
+      break;
+    default:
+      bits.put(142, 16, value >> 16);
+      bits.put(158, 16, mask >> 16);
+      break;
+  }
+  slot = Slot::unpack(bits);
+}
+
 Word128 slot_raw_word(const SlotBits& bits, unsigned word) {
   if (word < 2) return bits.get128(128 * word);
   return {bits.get(256, 64), 0};
@@ -312,9 +385,13 @@ void set_slot_raw_word(SlotBits& bits, unsigned word, const Word128& value) {
 
 TcamBits TcamEntry::pack() const {
   TcamBits bits;
-  for (unsigned i = 0; i < kCommonW; ++i) {
+  for (unsigned i = 0; i < kCommonBaseW; ++i) {
     bits.set_bit(374 + i, common_mask.bit(i));
     bits.set_bit(256 + i, common_value.bit(i));
+  }
+  for (unsigned i = kCommonBaseW; i < kCommonW; ++i) {
+    bits.set_bit(498 + i - kCommonBaseW, common_mask.bit(i));
+    bits.set_bit(464 + i - kCommonBaseW, common_value.bit(i));
   }
   bits.put(372, 2, kind);
   bits.put(370, 2, state);
@@ -327,9 +404,13 @@ TcamBits TcamEntry::pack() const {
 
 TcamEntry TcamEntry::unpack(const TcamBits& bits) {
   TcamEntry entry;
-  for (unsigned i = 0; i < kCommonW; ++i) {
+  for (unsigned i = 0; i < kCommonBaseW; ++i) {
     entry.common_mask.set_bit(i, bits.bit(374 + i));
     entry.common_value.set_bit(i, bits.bit(256 + i));
+  }
+  for (unsigned i = kCommonBaseW; i < kCommonW; ++i) {
+    entry.common_mask.set_bit(i, bits.bit(498 + i - kCommonBaseW));
+    entry.common_value.set_bit(i, bits.bit(464 + i - kCommonBaseW));
   }
   entry.kind = static_cast<unsigned>(bits.get(372, 2));
   entry.state = static_cast<unsigned>(bits.get(370, 2));
@@ -340,18 +421,14 @@ TcamEntry TcamEntry::unpack(const TcamBits& bits) {
   return entry;
 }
 
+// Word 4 holds bits 531:512 in its bits 19:0; the Bits accessors stop at bit 531
 Word128 tcam_raw_word(const TcamBits& bits, unsigned word) {
-  if (word < 3) return bits.get128(128 * word);
-  return {bits.get(384, 64), bits.get(448, 16)};
+  if (word >= kTcamWords) return {};
+  return bits.get128(128 * word);
 }
 
 void set_tcam_raw_word(TcamBits& bits, unsigned word, const Word128& value) {
-  if (word < 3) {
-    bits.put128(128 * word, value);
-  } else {
-    bits.put(384, 64, value.lo);
-    bits.put(448, 16, value.hi);
-  }
+  if (word < kTcamWords) bits.put128(128 * word, value);
 }
 
 // Key builder
@@ -375,7 +452,35 @@ Word128 mac_lane(uint64_t src, uint64_t dst) {
 
 uint64_t mac_prefix_mask(unsigned len) { return top_bits(48, std::min(len, kMacPrefixMax)); }
 
-LookupKey build_lookup_key(const Key& key, const std::array<RangeCfg, kNumRanges>& ranges) {
+// UDF extraction
+
+unsigned udf_position(const Key& key, const UdfChunkCfg& cfg) {
+  unsigned offset = cfg.offset & 0x3F;
+  return cfg.anchor == kAnchorL4 ? (key.l4_offset & 0x3F) + offset : offset;
+}
+
+bool udf_chunk_present(const Key& key, const UdfChunkCfg& cfg) {
+  if (!cfg.enable) return false;
+  if (cfg.anchor == kAnchorL4 && !key.l4_valid) return false;
+  unsigned count = std::min(key.window_len & 0x7F, kWindowBytes);
+  return udf_position(key, cfg) + 2 <= count;
+}
+
+UdfChunks extract_udf(const Key& key, const UdfConfig& config) {
+  UdfChunks chunks;
+  unsigned profile = key.profile & 3;
+  if (profile == kReserved) return chunks;
+  for (unsigned c = 0; c < kUdfChunks; ++c) {
+    const UdfChunkCfg& cfg = config[profile][c];
+    if (!udf_chunk_present(key, cfg)) continue;
+    unsigned pos = udf_position(key, cfg);
+    chunks.value[c] = static_cast<uint16_t>(key.window[pos] << 8 | key.window[pos + 1]);
+    chunks.present |= 1u << c;
+  }
+  return chunks;
+}
+
+LookupKey build_lookup_key(const Key& key, const std::array<RangeCfg, kNumRanges>& ranges, const UdfConfig& udf) {
   LookupKey lkey;
   lkey.profile = key.profile & 3;
   bool mac = lkey.profile == kMac;
@@ -403,6 +508,11 @@ LookupKey build_lookup_key(const Key& key, const std::array<RangeCfg, kNumRanges
   common.put(66, 6, key.in_port);
   common.put(72, 2, mac ? 0 : key.frag);
   common.put(74, 16, range_hit);
+
+  // Append the UDF chunks
+  UdfChunks chunks = extract_udf(key, udf);
+  common.put(90, 32, chunks.packed());
+  common.put(122, 2, chunks.present);
 
   lkey.gather_space.put128(0, lkey.lane0);
   lkey.gather_space.put128(128, lkey.lane1);
@@ -432,8 +542,21 @@ unsigned slot_address(unsigned bank, unsigned bucket, unsigned slot) {
 
 // Rule-level match
 
-bool rule_matches(const Rule& rule, const Key& key) {
+uint32_t rule_udf_value(const Rule& rule) { return rule.udf_valid ? rule.udf_value : 0; }
+
+uint32_t rule_udf_mask(const Rule& rule) { return rule.udf_valid ? rule.udf_mask : 0; }
+
+bool udf_matches(const Rule& rule, const UdfChunks& chunks) {
+  uint32_t mask = rule_udf_mask(rule);
+  if ((chunks.packed() ^ rule_udf_value(rule)) & mask) return false;
+  for (unsigned c = 0; c < kUdfChunks; ++c)
+    if (((mask >> (16 * c)) & 0xFFFF) != 0 && !chunks.has(c)) return false;
+  return true;
+}
+
+bool rule_matches(const Rule& rule, const Key& key, const UdfConfig& udf) {
   if ((key.profile & 3) != rule.profile || rule.profile == kReserved) return false;
+  if (!udf_matches(rule, extract_udf(key, udf))) return false;
 
   if (rule.profile == kMac) {
     if ((key.src.lo ^ rule.src.lo) & mac_prefix_mask(rule.src_len)) return false;
@@ -479,13 +602,19 @@ std::string to_string(const Rule& rule) {
       << " sport " << rule.sport_low << "-" << rule.sport_high << " dport " << rule.dport_low << "-"
       << rule.dport_high << " proto " << (rule.proto_any ? std::string("any") : std::to_string(rule.proto))
       << " len " << rule.frame_len_low << "-" << rule.frame_len_high;
+  if (rule.udf_valid) {
+    char text[40];
+    std::snprintf(text, sizeof text, " udf %08x/%08x", rule.udf_value, rule.udf_mask);
+    out << text;
+  }
   return out.str();
 }
 
-Result linear_search(const std::vector<Rule>& rules, const Key& key, const ActionSet& actions) {
+Result linear_search(const std::vector<Rule>& rules, const Key& key, const ActionSet& actions,
+                     const UdfConfig& udf) {
   const Rule* best = nullptr;
   for (const Rule& rule : rules)
-    if ((!best || rule.number < best->number) && rule_matches(rule, key)) best = &rule;
+    if ((!best || rule.number < best->number) && rule_matches(rule, key, udf)) best = &rule;
 
   if (key.profile == kReserved) {
     Result result = result_from_action(actions.fail_safe[kIpv4]);
@@ -527,7 +656,7 @@ const char* opcode_name(unsigned opcode) {
       "READ_POLICER",  "WRITE_POLICER",   "SETUP_PARTITION", "WRITE_ACTION",  "WRITE_DEFAULT",  "WRITE_DSCP_COLOR",
       "RAW_SLOT_READ", "RAW_SLOT_WRITE",  "RAW_TCAM_READ",  "RAW_TCAM_WRITE", "RAW_RANGE_READ", "RAW_RANGE_WRITE",
       "RAW_DIR_READ",  "RAW_DIR_WRITE",   "RAW_CNT_WRITE",  "READ_ACTION",
-      "RAW_LINK_READ", "RAW_LINK_WRITE", "RAW_CNT_READ"};
+      "RAW_LINK_READ", "RAW_LINK_WRITE", "RAW_CNT_READ",  "SETUP_UDF"};
   return opcode < sizeof kNames / sizeof kNames[0] ? kNames[opcode] : "UNKNOWN";
 }
 
@@ -581,6 +710,11 @@ Command cmd_insert(const Rule& rule, unsigned tag) {
                      (rule.in_port & 0x3Fu) << 16 | (rule.in_port_mask & 0x3Fu) << 22 |
                      (rule.frag_mask & 3u) << 28;
   command.args[14] = (rule.frame_len_low & 0x3FFFu) | (rule.frame_len_high & 0x3FFFu) << 16;
+  if (rule.udf_valid) {
+    command.args[0] |= 1u << 29;
+    command.args[15] = rule.udf_value;
+    command.args[16] = rule.udf_mask;
+  }
   return command;
 }
 
@@ -669,13 +803,13 @@ Command cmd_raw_slot_write(unsigned address, unsigned word, const Word128& data,
 
 Command cmd_raw_tcam_read(unsigned entry, unsigned word, unsigned tag) {
   Command command = make(kOpRawTcamRead, tag);
-  command.args[0] = (entry & 0x7F) | (word & 3) << 16;
+  command.args[0] = (entry & 0x7F) | (word & 7) << 16;
   return command;
 }
 
 Command cmd_raw_tcam_write(unsigned entry, unsigned word, const Word128& data, unsigned tag) {
   Command command = make(kOpRawTcamWrite, tag);
-  command.args[0] = (entry & 0x7F) | (word & 3) << 16;
+  command.args[0] = (entry & 0x7F) | (word & 7) << 16;
   put_word128(command, 1, data);
   return command;
 }
@@ -754,5 +888,14 @@ Command cmd_raw_link_write(unsigned address, bool tcam, uint32_t link, bool raw,
   command.args[2] = raw ? check & 0x7F : 0;
   return command;
 }
+
+Command cmd_setup_udf(unsigned profile, unsigned chunk, const UdfChunkCfg& cfg, unsigned tag) {
+  Command command = make(kOpSetupUdf, tag);
+  command.args[0] = (profile & 3) | (chunk & 1) << 4 | uint32_t{cfg.enable} << 8 | (cfg.anchor & 1) << 9 |
+                    (cfg.offset & 0x3F) << 16;
+  return command;
+}
+
+bool uses_udf_args(const Command& command) { return command.opcode == kOpInsert && ((command.args[0] >> 29) & 1); }
 
 }  // namespace fa

@@ -95,6 +95,7 @@ void Model::reset() {
   tcam_fields_.fill(TcamEntry::unpack(TcamBits()));
   ranges_.fill(RangeCfg());
   parts_.fill(PartCfg());
+  udf_ = UdfConfig{};
   actions_.assign(kNumActions, 0);
   default_.fill(Action());
   fail_safe_.fill(Action());
@@ -263,19 +264,32 @@ bool Model::slot_matches(unsigned address, unsigned slot_index, const LookupKey&
     if (!((lane ^ slot.addr) & Word128::top_mask(128, slot.addr_len_a)).zero()) return false;
   }
 
+  // Take as true the compares whose bits hold the UDF for the kind
+  bool first_half = slot.kind == kKindIpv6First;
+  bool second_half = slot.kind == kKindIpv6Second;
+  bool mac_slot = slot.kind == kKindMac;
   const CommonBits& common = lkey.common;
   unsigned sport = static_cast<unsigned>(common.get(0, 16));
   unsigned dport = static_cast<unsigned>(common.get(16, 16));
-  if ((sport ^ slot.sport) & top_mask16(slot.sport_len)) return false;
-  if ((dport ^ slot.dport) & top_mask16(slot.dport_len)) return false;
+  if (!second_half && ((sport ^ slot.sport) & top_mask16(slot.sport_len))) return false;
+  if (!second_half && !mac_slot && ((dport ^ slot.dport) & top_mask16(slot.dport_len))) return false;
   if (!slot.proto_any && common.get(32, 8) != slot.proto) return false;
-  if ((common.get(40, 6) ^ slot.dscp) & slot.dscp_mask) return false;
-  if ((common.get(46, 8) ^ slot.tcp_flags) & slot.tcp_flags_mask) return false;
+  if (!first_half && ((common.get(40, 6) ^ slot.dscp) & slot.dscp_mask)) return false;
+  if (!first_half && !mac_slot && ((common.get(46, 8) ^ slot.tcp_flags) & slot.tcp_flags_mask)) return false;
   if (!slot.vlan_any && common.get(54, 12) != slot.vlan) return false;
-  if ((common.get(66, 6) ^ slot.in_port) & slot.in_port_mask) return false;
+  if (!first_half && ((common.get(66, 6) ^ slot.in_port) & slot.in_port_mask)) return false;
   if ((common.get(72, 2) ^ slot.frag) & slot.frag_mask) return false;
   unsigned range_hit = static_cast<unsigned>(common.get(74, 16));
-  return (range_hit & slot.range_req) == slot.range_req;
+  if ((range_hit & slot.range_req) != slot.range_req) return false;
+
+  // Compare the UDF and require each masked chunk
+  uint32_t udf_mask = slot_udf_mask(slot);
+  uint32_t chunks = static_cast<uint32_t>(common.get(90, 32));
+  unsigned present = static_cast<unsigned>(common.get(122, 2));
+  if ((chunks ^ slot_udf_value(slot)) & udf_mask) return false;
+  for (unsigned c = 0; c < kUdfChunks; ++c)
+    if (((udf_mask >> (16 * c)) & 0xFFFF) != 0 && !((present >> c) & 1)) return false;
+  return true;
 }
 
 bool Model::tcam_matches(unsigned entry, const LookupKey& lkey, const Word128& lane) const {
@@ -350,7 +364,7 @@ Model::Candidate Model::probe(const LookupKey& lkey, std::vector<unsigned>* unco
 }
 
 Outcome Model::lookup(const Key& key) const {
-  LookupKey lkey = build_lookup_key(key, ranges_);
+  LookupKey lkey = build_lookup_key(key, ranges_, udf_);
 
   // Answer a key of the reserved profile without a probe
   if (lkey.profile == kReserved) {
@@ -845,6 +859,21 @@ Completion Model::do_setup_partition(const Command& command) {
   return completion;
 }
 
+Completion Model::do_setup_udf(const Command& command) {
+  Completion completion;
+  unsigned profile = command.args[0] & 3;
+  if (profile == kReserved) {
+    completion.status = kBadArg;
+    return completion;
+  }
+  UdfChunkCfg cfg;
+  cfg.enable = (command.args[0] >> 8) & 1;
+  cfg.anchor = (command.args[0] >> 9) & 1;
+  cfg.offset = (command.args[0] >> 16) & 0x3F;
+  udf_[profile][(command.args[0] >> 4) & 1] = cfg;
+  return completion;
+}
+
 Completion Model::do_raw_slot_write(const Command& command) {
   Completion completion;
   unsigned address = command.args[0] & 0x1FFF;
@@ -914,6 +943,9 @@ Completion Model::execute(const Command& command, uint64_t time) {
       case kOpSetupPartition:
         completion = do_setup_partition(command);
         break;
+      case kOpSetupUdf:
+        completion = do_setup_udf(command);
+        break;
       case kOpWriteAction: {
         uint64_t word = action_word(Action::unpack(command.args[1] & 0x7FFFFFFF));
         if ((command.args[0] >> 16) & 1)
@@ -953,13 +985,24 @@ Completion Model::execute(const Command& command, uint64_t time) {
       case kOpRawSlotWrite:
         completion = do_raw_slot_write(command);
         break;
-      case kOpRawTcamRead:
-        put_data128(completion, tcam_raw_word(tcam_[command.args[0] & 0x7F], (command.args[0] >> 16) & 3));
+      case kOpRawTcamRead: {
+        unsigned word = (command.args[0] >> 16) & 7;
+        if (word >= kTcamWords) {
+          completion.status = kBadArg;
+          break;
+        }
+        put_data128(completion, tcam_raw_word(tcam_[command.args[0] & 0x7F], word));
         break;
+      }
       case kOpRawTcamWrite: {
         unsigned entry = command.args[0] & 0x7F;
+        unsigned word = (command.args[0] >> 16) & 7;
+        if (word >= kTcamWords) {
+          completion.status = kBadArg;
+          break;
+        }
         TcamBits bits = tcam_[entry];
-        set_tcam_raw_word(bits, (command.args[0] >> 16) & 3, arg_word128(command, 1));
+        set_tcam_raw_word(bits, word, arg_word128(command, 1));
         store_tcam(entry, bits);
         engine_only_ = false;
         break;

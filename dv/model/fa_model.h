@@ -18,24 +18,28 @@ constexpr unsigned kNumBuckets = 256;
 constexpr unsigned kSlotsPerBucket = 4;
 constexpr unsigned kNumPartitions = 4;
 constexpr unsigned kGatherBits = 16;
-constexpr unsigned kGatherSpaceW = 346;
+constexpr unsigned kGatherSpaceW = 380;
 constexpr unsigned kNumTcamEntries = 128;
 constexpr unsigned kNumRanges = 16;
 constexpr unsigned kNumRules = 8192;
 constexpr unsigned kNumActions = 2048;
 constexpr unsigned kNumPolicers = 1024;
-constexpr unsigned kCmdArgs = 15;
+constexpr unsigned kCmdArgs = 17;
 constexpr unsigned kRangeLimitDefault = 8;
 constexpr unsigned kMaxWildcards = 2;
 constexpr unsigned kMaxMoves = 4;
+constexpr unsigned kUdfChunks = 2;
+constexpr unsigned kWindowBytes = 64;
+constexpr unsigned kTcamWords = 5;
 
 // Widths
-constexpr unsigned kKeyW = 365;
+constexpr unsigned kKeyW = 891;
 constexpr unsigned kResultW = 37;
 constexpr unsigned kActionW = 31;
 constexpr unsigned kSlotW = 320;
-constexpr unsigned kTcamEntryW = 464;
-constexpr unsigned kCommonW = 90;
+constexpr unsigned kTcamEntryW = 532;
+constexpr unsigned kCommonW = 124;
+constexpr unsigned kCommonBaseW = 90;
 constexpr unsigned kDirEntryW = 39;
 constexpr unsigned kDirWordW = 46;
 constexpr unsigned kLinkW = 28;
@@ -85,7 +89,8 @@ enum Opcode : unsigned {
   kOpReadAction = 0x15,
   kOpRawLinkRead = 0x16,
   kOpRawLinkWrite = 0x17,
-  kOpRawCntRead = 0x18
+  kOpRawCntRead = 0x18,
+  kOpSetupUdf = 0x19
 };
 
 enum Status : unsigned {
@@ -240,6 +245,10 @@ struct Key {
   uint8_t in_port = 0;
   uint8_t frag = 0;
   uint16_t frame_len = 0;
+  std::array<uint8_t, kWindowBytes> window{};
+  unsigned window_len = 0;
+  unsigned l4_offset = 0;
+  bool l4_valid = false;
 };
 
 KeyBits pack_key(const Key& key);
@@ -345,7 +354,14 @@ std::vector<unsigned> slot_codeword_bits(unsigned slot_bit);
 Word128 slot_raw_word(const SlotBits& bits, unsigned word);
 void set_slot_raw_word(SlotBits& bits, unsigned word, const Word128& value);
 
-// Overflow TCAM entry, fa_tcam_entry_t
+// UDF value and mask of a slot, {chunk 1, chunk 0}, in the bits that its kind leaves unused. An
+// IPv6 half holds only its own chunk and reads 0 for the other.
+uint32_t slot_udf_value(const Slot& slot);
+uint32_t slot_udf_mask(const Slot& slot);
+void set_slot_udf(Slot& slot, uint32_t value, uint32_t mask);
+
+// Overflow TCAM entry, fa_tcam_entry_t. Common bits 123:90 are the UDF part, stored in
+// udf_value and udf_mask above bit 463.
 struct TcamEntry {
   CommonBits common_mask;
   unsigned kind = kKindIpv4;
@@ -379,6 +395,39 @@ struct PartCfg {
   std::array<uint16_t, kGatherBits> pos{};
 };
 
+// UDF chunk configuration, fa_udf_cfg_t {offset[5:0], anchor, enable}
+enum UdfAnchor : unsigned { kAnchorL3 = 0, kAnchorL4 = 1 };
+
+struct UdfChunkCfg {
+  bool enable = false;
+  unsigned anchor = kAnchorL3;
+  unsigned offset = 0;
+
+  uint32_t pack() const { return (offset & 0x3F) << 2 | (anchor & 1) << 1 | unsigned{enable}; }
+  static UdfChunkCfg unpack(uint32_t bits) { return {(bits & 1) != 0, (bits >> 1) & 1, (bits >> 2) & 0x3F}; }
+  // UDF_CFG register layout: ENABLE bit 0, ANCHOR bit 1, OFFSET bits 13:8
+  uint32_t reg() const { return (offset & 0x3F) << 8 | (anchor & 1) << 1 | unsigned{enable}; }
+  bool operator==(const UdfChunkCfg& other) const { return pack() == other.pack(); }
+  bool operator!=(const UdfChunkCfg& other) const { return !(*this == other); }
+};
+
+// Chunk configurations in force, [profile][chunk]; the reset value is all disabled
+using UdfConfig = std::array<std::array<UdfChunkCfg, kUdfChunks>, kNumProfiles>;
+
+// Chunks of one key: {udf1, udf0} and udf_present, as the common lane carries them
+struct UdfChunks {
+  std::array<uint16_t, kUdfChunks> value{};
+  unsigned present = 0;
+
+  uint32_t packed() const { return uint32_t{value[1]} << 16 | value[0]; }
+  bool has(unsigned chunk) const { return (present >> chunk) & 1; }
+};
+
+// Position of a chunk in the window (0 to 126), and whether it is present for the key
+unsigned udf_position(const Key& key, const UdfChunkCfg& cfg);
+bool udf_chunk_present(const Key& key, const UdfChunkCfg& cfg);
+UdfChunks extract_udf(const Key& key, const UdfConfig& config);
+
 // MAC addresses: {32'b0, source, destination} of a lane, and the top len bits (48 at most) of one
 constexpr uint64_t kMacMask = 0xFFFFFFFFFFFFull;
 constexpr unsigned kMacPrefixMax = 48;
@@ -394,7 +443,8 @@ struct LookupKey {
   GatherBits gather_space;
 };
 
-LookupKey build_lookup_key(const Key& key, const std::array<RangeCfg, kNumRanges>& ranges);
+LookupKey build_lookup_key(const Key& key, const std::array<RangeCfg, kNumRanges>& ranges,
+                           const UdfConfig& udf = UdfConfig{});
 unsigned gather(const GatherBits& space, const std::array<uint16_t, kGatherBits>& pos);
 unsigned gf_xtime(unsigned value);
 unsigned hash_h0(unsigned gathered);
@@ -428,9 +478,18 @@ struct Rule {
   uint8_t frag_mask = 0;
   uint16_t frame_len_low = 0;
   uint16_t frame_len_high = 16383;
+  // UDF over {chunk 1, chunk 0}, installed only when the insert sets its UDF-valid bit
+  bool udf_valid = false;
+  uint32_t udf_value = 0;
+  uint32_t udf_mask = 0;
 };
 
-bool rule_matches(const Rule& rule, const Key& key);
+// UDF value and mask that the engine installs: 0 without the UDF-valid bit
+uint32_t rule_udf_value(const Rule& rule);
+uint32_t rule_udf_mask(const Rule& rule);
+bool udf_matches(const Rule& rule, const UdfChunks& chunks);
+
+bool rule_matches(const Rule& rule, const Key& key, const UdfConfig& udf = UdfConfig{});
 std::string to_string(const Rule& rule);
 
 // Actions a rule list resolves to
@@ -442,7 +501,8 @@ struct ActionSet {
 
 // Rule-level reference, color left at NONE. A key of profile 3 gives the IPv4 fail-safe action
 // with the error flag.
-Result linear_search(const std::vector<Rule>& rules, const Key& key, const ActionSet& actions);
+Result linear_search(const std::vector<Rule>& rules, const Key& key, const ActionSet& actions,
+                     const UdfConfig& udf = UdfConfig{});
 Result result_from_action(const Action& action);
 
 // Port range to prefixes
@@ -515,6 +575,9 @@ Command cmd_read_action(unsigned index, unsigned tag = 0);
 Command cmd_raw_link_read(unsigned address, bool tcam, unsigned tag = 0);
 Command cmd_raw_link_write(unsigned address, bool tcam, uint32_t link, bool raw = false, unsigned check = 0,
                            unsigned tag = 0);
+Command cmd_setup_udf(unsigned profile, unsigned chunk, const UdfChunkCfg& cfg, unsigned tag = 0);
+// ARG15 and ARG16 take part only in an INSERT with its UDF-valid bit set
+bool uses_udf_args(const Command& command);
 
 // One corrected or uncorrectable event
 struct EccEvent {
@@ -937,6 +1000,10 @@ class Model {
   unsigned tcam_occupancy() const { return tcam_occ_; }
   uint32_t part_cfg_register(unsigned partition) const;
   uint32_t part_pos_register(unsigned partition, unsigned k) const;
+  const UdfConfig& udf_config() const { return udf_; }
+  uint32_t udf_cfg_register(unsigned profile, unsigned chunk) const {
+    return profile < kNumProfiles && chunk < kUdfChunks ? udf_[profile][chunk].reg() : 0;
+  }
 
   // State
   const SlotBits& slot(unsigned bank, unsigned bucket, unsigned slot) const;
@@ -1018,6 +1085,7 @@ class Model {
   Completion do_read_counter(const Command& command, bool clear);
   Completion do_write_policer(const Command& command, uint64_t time);
   Completion do_setup_partition(const Command& command);
+  Completion do_setup_udf(const Command& command);
   Completion do_raw_slot_write(const Command& command);
   bool count_hit(unsigned rule, unsigned frame_len, EccEvent* unc, EccEvent* cor);
   // Read-modify-write of a counter pair: the corrected pair and its events
@@ -1051,6 +1119,7 @@ class Model {
   std::array<TcamEntry, kNumTcamEntries> tcam_fields_{};
   std::array<RangeCfg, kNumRanges> ranges_{};
   std::array<PartCfg, kNumPartitions> parts_{};
+  UdfConfig udf_{};
   std::vector<uint64_t> actions_;
   std::array<Action, kNumProfiles> default_{};
   std::array<Action, kNumProfiles> fail_safe_{};

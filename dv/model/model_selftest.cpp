@@ -241,8 +241,11 @@ void test_directed_lookup() {
   for (unsigned j = 0; j < 16; ++j) cfg.pos[j] = static_cast<uint16_t>(48 + j);
   check(run(model, cmd_setup_partition(0, cfg)).status == kDone, "set up partition 0");
   PartCfg bad_cfg = cfg;
-  bad_cfg.pos[3] = 346;
-  check(run(model, cmd_setup_partition(1, bad_cfg)).status == kBadArg, "position 346 refused");
+  bad_cfg.pos[3] = 380;
+  check(run(model, cmd_setup_partition(1, bad_cfg)).status == kBadArg, "position 380 refused");
+  bad_cfg.pos[3] = 379;
+  Model spare;
+  check(run(spare, cmd_setup_partition(1, bad_cfg)).status == kDone, "position 379 taken");
 
   Action permit;
   permit.permit = true;
@@ -409,8 +412,13 @@ void test_raw_commands() {
 
   run(model, cmd_raw_tcam_write(9, 3, ones));
   Completion read = run(model, cmd_raw_tcam_read(9, 3));
-  check(read.data[0] == 0xFFFFFFFF && read.data[1] == 0xFFFFFFFF && read.data[2] == 0xFFFF && read.data[3] == 0,
-        "TCAM word 3 keeps bits 463:384 only");
+  check(read.data[0] == 0xFFFFFFFF && read.data[1] == 0xFFFFFFFF && read.data[2] == 0xFFFFFFFF &&
+            read.data[3] == 0xFFFFFFFF,
+        "TCAM word 3 keeps bits 511:384");
+  run(model, cmd_raw_tcam_write(9, 4, ones));
+  read = run(model, cmd_raw_tcam_read(9, 4));
+  check(read.data[0] == 0x000FFFFF && read.data[1] == 0 && read.data[2] == 0 && read.data[3] == 0,
+        "TCAM word 4 keeps bits 531:512 only");
   check(model.tcam_occupancy() == 0, "TCAM entry with empty state not counted");
   run(model, cmd_raw_tcam_write(9, 2, ones));
   check(model.tcam_occupancy() == 1, "TCAM entry counted once state is written");

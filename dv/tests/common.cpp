@@ -204,7 +204,7 @@ void writeTcam(Env& env, unsigned entry, const fa::TcamEntry& image) {
   fa::TcamBits bits = image.pack();
 
   // Write word 2, which holds the state, last
-  for (unsigned word : {0u, 1u, 3u, 2u}) {
+  for (unsigned word : {0u, 1u, 3u, 4u, 2u}) {
     env.host.push(fa::cmd_raw_tcam_write(entry, word, fa::tcam_raw_word(bits, word)));
   }
   env.host.drain();

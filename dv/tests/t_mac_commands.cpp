@@ -25,7 +25,7 @@ std::vector<fa::Command> snapshotReads(const std::vector<unsigned>& rules,
     for (unsigned word = 0; word < 3; ++word) reads.push_back(fa::cmd_raw_slot_read(address, word));
   }
   for (unsigned entry = 0; entry < 8; ++entry) {
-    for (unsigned word = 0; word < 4; ++word) reads.push_back(fa::cmd_raw_tcam_read(entry, word));
+    for (unsigned word = 0; word < fa::kTcamWords; ++word) reads.push_back(fa::cmd_raw_tcam_read(entry, word));
   }
   for (unsigned checker = 0; checker < fa::kNumRanges; ++checker) {
     reads.push_back(fa::cmd_raw_range_read(checker));

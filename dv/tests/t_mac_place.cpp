@@ -297,7 +297,7 @@ TB_TEST(t_mac_place_moves, 1405) {
   env.check(expected.status == fa::kTableFull, "scenario: rule 12 should find the table full");
   std::vector<fa::Command> reads;
   for (unsigned entry = 0; entry < fa::kNumTcamEntries; entry += 9) {
-    for (unsigned word = 0; word < 4; ++word) reads.push_back(fa::cmd_raw_tcam_read(entry, word));
+    for (unsigned word = 0; word < fa::kTcamWords; ++word) reads.push_back(fa::cmd_raw_tcam_read(entry, word));
   }
   for (unsigned checker = 0; checker < fa::kNumRanges; ++checker) {
     reads.push_back(fa::cmd_raw_range_read(checker));
@@ -370,7 +370,7 @@ TB_TEST(t_mac_delete_modify, 1406) {
               rule);
     env.host.run(fa::cmd_raw_dir_read(rule));
     for (const fa::CopyAddr& copy : copies) {
-      for (unsigned word = 0; word < (copy.tcam ? 4u : 3u); ++word) {
+      for (unsigned word = 0; word < (copy.tcam ? fa::kTcamWords : 3u); ++word) {
         env.host.push(copy.tcam ? fa::cmd_raw_tcam_read(copy.addr, word)
                                 : fa::cmd_raw_slot_read(copy.addr, word));
       }

@@ -219,7 +219,7 @@ TB_TEST(t_mac_reserved_kinds, 1202) {
                                                          mac::keyGathering(env.rng(), fa::kMac, kGathered)));
   std::vector<fa::Command> reads;
   for (unsigned entry = 0; entry < 6; ++entry) {
-    for (unsigned word = 0; word < 4; ++word) reads.push_back(fa::cmd_raw_tcam_read(entry, word));
+    for (unsigned word = 0; word < fa::kTcamWords; ++word) reads.push_back(fa::cmd_raw_tcam_read(entry, word));
   }
   loadCommands(env, reads);
 

@@ -122,7 +122,7 @@ void readRule(Env& env, unsigned rule) {
   unsigned halves = fa::DirEntry::unpack(model.directory(rule)).profile == fa::kIpv6 ? 2 : 1;
   for (const fa::CopyAddr& copy : model.copies_of(rule)) {
     for (unsigned half = 0; half < halves; ++half) {
-      for (unsigned word = 0; word < (copy.tcam ? 4u : 3u); ++word) {
+      for (unsigned word = 0; word < (copy.tcam ? fa::kTcamWords : 3u); ++word) {
         reads.push_back(copy.tcam ? fa::cmd_raw_tcam_read(copy.addr + half, word)
                                   : fa::cmd_raw_slot_read(copy.addr + half, word));
       }
