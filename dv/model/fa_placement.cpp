@@ -124,6 +124,12 @@ Ternary rule_image(const Rule& rule, const Combination& combination, unsigned ra
   put_care(image, kCommonBase + 66, 6, rule.in_port, rule.in_port_mask & 0x3F);
   put_care(image, kCommonBase + 72, 2, rule.frag, rule.frag_mask & 3);
   put_care(image, kRangeHitBase, 16, range_req, range_req);
+
+  // Add the UDF bits and the present bit of each masked chunk
+  uint32_t udf_mask = rule_udf_mask(rule);
+  put_care(image, kCommonBase + 90, 32, rule_udf_value(rule), udf_mask);
+  for (unsigned c = 0; c < kUdfChunks; ++c)
+    if ((udf_mask >> (16 * c)) & 0xFFFF) put_care(image, kCommonBase + 122 + c, 1, 1, 1);
   return image;
 }
 
@@ -182,12 +188,15 @@ std::vector<Slot> slot_images(const Rule& rule, const Combination& combination, 
   carrier.in_port_mask = rule.in_port_mask;
   carrier.frag = rule.frag;
   carrier.frag_mask = rule.frag_mask;
+  uint32_t udf_mask = rule_udf_mask(rule);
+  uint32_t udf_value = rule_udf_value(rule) & udf_mask;
 
   if (rule.profile == kMac) {
     carrier.kind = kKindMac;
     carrier.addr = mac_lane(rule.src.lo & mac_prefix_mask(rule.src_len), rule.dst.lo & mac_prefix_mask(rule.dst_len));
     carrier.addr_len_a = rule.src_len;
     carrier.addr_len_b = rule.dst_len;
+    set_slot_udf(carrier, udf_value, udf_mask);
     return {carrier};
   }
   if (rule.profile == kIpv4) {
@@ -195,6 +204,7 @@ std::vector<Slot> slot_images(const Rule& rule, const Combination& combination, 
     carrier.addr.lo = (rule.src.lo & 0xFFFFFFFFu) << 32 | (rule.dst.lo & 0xFFFFFFFFu);
     carrier.addr_len_a = rule.src_len;
     carrier.addr_len_b = rule.dst_len;
+    set_slot_udf(carrier, udf_value, udf_mask);
     return {carrier};
   }
 
@@ -204,6 +214,8 @@ std::vector<Slot> slot_images(const Rule& rule, const Combination& combination, 
   carrier.kind = kKindIpv6Second;
   carrier.addr = rule.dst;
   carrier.addr_len_a = rule.dst_len;
+  set_slot_udf(first, udf_value, udf_mask);
+  set_slot_udf(carrier, udf_value, udf_mask);
   return {first, carrier};
 }
 
@@ -934,7 +946,7 @@ void Placer::emit(Placement& placement, const std::vector<Rule>& rules, const Ac
   }
 
   // Write the odd entry of a pair first, and word 2 last in each entry
-  static const unsigned kTcamWordOrder[] = {0, 1, 3, 2};
+  static const unsigned kTcamWordOrder[] = {0, 1, 3, 4, 2};
   for (unsigned base = 0; base < kNumTcamEntries; base += 2) {
     for (unsigned e : {base + 1, base}) {
       if (!tcam_used_[e]) continue;
