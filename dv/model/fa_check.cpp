@@ -26,7 +26,7 @@ uint16_t port_in(std::mt19937_64& rng, uint16_t low, uint16_t high) {
 }
 
 // Key inside a rule, with edges of its ranges and now and then one field changed
-Key key_near(const Rule& rule, std::mt19937_64& rng) {
+Key key_near(const Rule& rule, const UdfConfig& udf, std::mt19937_64& rng) {
   Key key;
   key.profile = rule.profile;
   if (rule.profile == kMac) {
@@ -59,6 +59,13 @@ Key key_near(const Rule& rule, std::mt19937_64& rng) {
     key.pcp = ((rng() & ~uint64_t{rule.dscp_mask}) | (rule.dscp & rule.dscp_mask)) & 7;
   }
 
+  // Draw a window, short or past 64 now and then, and meet the rule's UDF in most keys
+  for (uint8_t& byte : key.window) byte = rng() & 0xFF;
+  key.window_len = rng() % 4 == 0 ? rng() % 128 : kWindowBytes;
+  key.l4_offset = rng() % 64;
+  key.l4_valid = rng() % 4 != 0;
+  if (rule_udf_mask(rule) != 0 && rng() % 8 != 0) place_udf(key, rule, udf);
+
   // Change one field in a quarter of the keys
   switch (rng() % 16) {
     case 0: key.src.lo ^= uint64_t{1} << (rng() % 32); break;
@@ -67,6 +74,8 @@ Key key_near(const Rule& rule, std::mt19937_64& rng) {
     case 3: key.vlan ^= 1; break;
     case 4: key.pcp ^= 1 << (rng() % 3); break;
     case 5: key.src.lo ^= uint64_t{1} << (32 + rng() % 16); break;
+    case 6: key.window[rng() % kWindowBytes] ^= 1 << (rng() % 8); break;
+    case 7: key.window_len = rng() % 64; break;
     default: break;
   }
   return key;
@@ -109,7 +118,7 @@ unsigned Model::check_rules(unsigned keys, uint64_t seed, std::string* first) co
       key.dport = rng() & 0xFFFF;
       key.frame_len = rng() & 0x3FFF;
     } else {
-      key = key_near(*rules[rng() % rules.size()], rng);
+      key = key_near(*rules[rng() % rules.size()], udf_, rng);
     }
     Winner table = table_winner(key);
     Winner linear = linear_winner(key);

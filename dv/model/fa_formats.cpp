@@ -554,6 +554,40 @@ bool udf_matches(const Rule& rule, const UdfChunks& chunks) {
   return true;
 }
 
+bool place_udf(Key& key, const Rule& rule, const UdfConfig& udf) {
+  unsigned profile = rule.profile & 3;
+  if (profile == kReserved || (key.profile & 3) != profile) return false;
+  uint32_t mask = rule_udf_mask(rule);
+  uint32_t value = rule_udf_value(rule);
+
+  // Bring the L4 anchor inside the window for every masked chunk that uses it
+  for (unsigned c = 0; c < kUdfChunks; ++c) {
+    const UdfChunkCfg& cfg = udf[profile][c];
+    if (((mask >> (16 * c)) & 0xFFFF) == 0) continue;
+    if (!cfg.enable || cfg.offset + 2 > kWindowBytes) return false;
+    if (cfg.anchor != kAnchorL4) continue;
+    if (!key.l4_valid) key.l4_offset = 0;
+    key.l4_valid = true;
+    key.l4_offset = std::min(key.l4_offset & 0x3F, kWindowBytes - 2 - cfg.offset);
+  }
+
+  // Stretch the count and write the masked bits
+  unsigned count = std::min(key.window_len & 0x7F, kWindowBytes);
+  for (unsigned c = 0; c < kUdfChunks; ++c) {
+    unsigned chunk_mask = (mask >> (16 * c)) & 0xFFFF;
+    if (chunk_mask == 0) continue;
+    unsigned pos = udf_position(key, udf[profile][c]);
+    count = std::max(count, pos + 2);
+    unsigned chunk_value = (value >> (16 * c)) & 0xFFFF;
+    unsigned bytes = key.window[pos] << 8 | key.window[pos + 1];
+    bytes = (bytes & ~chunk_mask) | (chunk_value & chunk_mask);
+    key.window[pos] = static_cast<uint8_t>(bytes >> 8);
+    key.window[pos + 1] = static_cast<uint8_t>(bytes);
+  }
+  if (key.window_len < count) key.window_len = count;
+  return udf_matches(rule, extract_udf(key, udf));
+}
+
 bool rule_matches(const Rule& rule, const Key& key, const UdfConfig& udf) {
   if ((key.profile & 3) != rule.profile || rule.profile == kReserved) return false;
   if (!udf_matches(rule, extract_udf(key, udf))) return false;

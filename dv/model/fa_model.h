@@ -490,6 +490,10 @@ uint32_t rule_udf_mask(const Rule& rule);
 bool udf_matches(const Rule& rule, const UdfChunks& chunks);
 
 bool rule_matches(const Rule& rule, const Key& key, const UdfConfig& udf = UdfConfig{});
+// Give the key window bytes, count and L4 offset that meet the rule's UDF under the configuration,
+// keeping the other window bytes. False when no window can (a masked chunk disabled or never
+// inside the 64 bytes, or two chunks that overlap with other bits).
+bool place_udf(Key& key, const Rule& rule, const UdfConfig& udf);
 std::string to_string(const Rule& rule);
 
 // Actions a rule list resolves to

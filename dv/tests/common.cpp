@@ -297,7 +297,21 @@ fa::Key randomKey(Rng& rng, unsigned profile) {
   key.in_port = uint8_t(rng.below(64));
   key.frag = uint8_t(rng.below(4));
   key.frame_len = uint16_t(rng.range(64, 9216));
+  randomWindow(rng, key);
   return key;
+}
+
+void randomWindow(Rng& rng, fa::Key& key) {
+  for (uint8_t& byte : key.window) byte = uint8_t(rng.next());
+
+  // Take a full window in most keys, a short one or a count above 64 in the rest
+  switch (rng.below(8)) {
+    case 0: key.window_len = unsigned(rng.below(64)); break;
+    case 1: key.window_len = unsigned(rng.range(65, 127)); break;
+    default: key.window_len = fa::kWindowBytes; break;
+  }
+  key.l4_offset = unsigned(rng.below(64));
+  key.l4_valid = rng.below(8) != 0;
 }
 
 namespace {
@@ -339,6 +353,12 @@ fa::Key keyForRule(Rng& rng, const fa::Rule& rule) {
   key.in_port = masked(rng, rule.in_port, rule.in_port_mask, 6);
   key.frag = masked(rng, rule.frag, rule.frag_mask, 2);
   key.frame_len = uint16_t(rng.range(rule.frame_len_low, rule.frame_len_high));
+  return key;
+}
+
+fa::Key keyForRule(Rng& rng, const fa::Rule& rule, const fa::UdfConfig& udf) {
+  fa::Key key = keyForRule(rng, rule);
+  fa::place_udf(key, rule, udf);
   return key;
 }
 

@@ -103,6 +103,10 @@ void waitResults(Env& env, uint64_t cycleLimit = 200000);
 // Random keys near the rules of a model state
 fa::Key randomKey(Rng& rng, unsigned profile);
 fa::Key keyForRule(Rng& rng, const fa::Rule& rule);
+// The same with the window bytes that meet the rule's UDF under the configuration, where a window can
+fa::Key keyForRule(Rng& rng, const fa::Rule& rule, const fa::UdfConfig& udf);
+// Random window bytes, count and L4 offset
+void randomWindow(Rng& rng, fa::Key& key);
 fa::Key perturb(Rng& rng, fa::Key key);
 
 // Load a list of commands with occasional polling, then drain
