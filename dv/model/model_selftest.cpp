@@ -3467,6 +3467,455 @@ void test_mac_ranges() {
   check(model.range(0).ref_count == 0 && model.range(0).field == kRangeOff, "MAC delete frees the checker");
 }
 
+// User-defined fields. Window byte i holds 0x10 + i, so a chunk at position p reads
+// {0x10 + p, 0x11 + p}, and every expected chunk below is written out from that.
+Key window_key(unsigned profile, unsigned window_len, bool l4_valid = false, unsigned l4_offset = 0) {
+  Key key;
+  key.profile = profile;
+  for (unsigned i = 0; i < kWindowBytes; ++i) key.window[i] = static_cast<uint8_t>(0x10 + i);
+  key.window_len = window_len;
+  key.l4_valid = l4_valid;
+  key.l4_offset = l4_offset;
+  return key;
+}
+
+UdfConfig one_chunk(unsigned profile, unsigned chunk, bool enable, unsigned anchor, unsigned offset) {
+  UdfConfig config{};
+  config[profile][chunk] = {enable, anchor, offset};
+  return config;
+}
+
+// Chunks as {present, udf1, udf0}, the order of the common lane's bits 123:90
+uint64_t chunk_word(const UdfChunks& chunks) { return uint64_t{chunks.present} << 32 | chunks.packed(); }
+
+void test_udf_extract() {
+  std::printf("UDF extraction\n");
+  struct Case {
+    const char* what;
+    unsigned window_len;
+    bool l4_valid;
+    unsigned l4_offset;
+    bool enable;
+    unsigned anchor;
+    unsigned offset;
+    uint64_t chunk0;
+  };
+  static const Case kCases[] = {
+      {"reset configuration", 64, true, 0, false, 0, 0, 0},
+      {"L3 offset 0", 64, false, 0, true, 0, 0, 0x1'0000'1011},
+      {"L3 offset 1", 64, false, 0, true, 0, 1, 0x1'0000'1112},
+      {"L3 offset 62, last byte is byte 63", 64, false, 0, true, 0, 62, 0x1'0000'4E4F},
+      {"L3 offset 62, count 63 one byte short", 63, false, 0, true, 0, 62, 0},
+      {"L3 offset 61, count 63 ends on the last byte", 63, false, 0, true, 0, 61, 0x1'0000'4D4E},
+      {"L3 offset 63 never fits", 64, false, 0, true, 0, 63, 0},
+      {"count 2, offset 0", 2, false, 0, true, 0, 0, 0x1'0000'1011},
+      {"count 1, offset 0", 1, false, 0, true, 0, 0, 0},
+      {"count 0, offset 0", 0, false, 0, true, 0, 0, 0},
+      {"count 65 taken as 64", 65, false, 0, true, 0, 62, 0x1'0000'4E4F},
+      {"count 127 taken as 64", 127, false, 0, true, 0, 62, 0x1'0000'4E4F},
+      {"count 100 keeps offset 63 out", 100, false, 0, true, 0, 63, 0},
+      {"disabled chunk", 64, true, 0, false, 1, 4, 0},
+      {"L4 anchor with l4_valid 0", 64, false, 20, true, 1, 0, 0},
+      {"L4 anchor 20, offset 8", 64, true, 20, true, 1, 8, 0x1'0000'2C2D},
+      {"L4 anchor 0, offset 0", 64, true, 0, true, 1, 0, 0x1'0000'1011},
+      {"L4 anchor 62, offset 0", 64, true, 62, true, 1, 0, 0x1'0000'4E4F},
+      {"L4 anchor 63, offset 0 past the window", 64, true, 63, true, 1, 0, 0},
+      {"L4 anchor 40, offset 23 past the window", 64, true, 40, true, 1, 23, 0},
+      {"L4 anchor 40, offset 22", 64, true, 40, true, 1, 22, 0x1'0000'4E4F},
+      {"L4 anchor 63, offset 63, position 126", 64, true, 63, true, 1, 63, 0},
+      {"L4 anchor 30, offset 10, count 42 ends on the last byte", 42, true, 30, true, 1, 10, 0x1'0000'3839},
+      {"L4 anchor 30, offset 10, count 41 one byte short", 41, true, 30, true, 1, 10, 0},
+  };
+
+  // Check each case on chunk 0 and chunk 1 of every profile
+  for (const Case& c : kCases) {
+    for (unsigned profile = 0; profile < kNumProfiles; ++profile) {
+      for (unsigned chunk = 0; chunk < kUdfChunks; ++chunk) {
+        Key key = window_key(profile, c.window_len, c.l4_valid, c.l4_offset);
+        UdfConfig config = one_chunk(profile, chunk, c.enable, c.anchor, c.offset);
+        uint64_t expected = chunk == 0 ? c.chunk0 : (c.chunk0 >> 32) << 33 | (c.chunk0 & 0xFFFF) << 16;
+        UdfChunks chunks = extract_udf(key, config);
+        check(chunk_word(chunks) == expected, std::string(c.what) + ", profile " + std::to_string(profile) +
+                                                  " chunk " + std::to_string(chunk) + ": " + hex(chunk_word(chunks)));
+
+        // Check that the other profiles see no chunk
+        Key other = key;
+        other.profile = (profile + 1) % kNumProfiles;
+        check(chunk_word(extract_udf(other, config)) == 0, std::string(c.what) + ", other profile sees nothing");
+      }
+    }
+  }
+
+  // Profile 3 takes no chunk whatever the configuration
+  UdfConfig all{};
+  for (auto& profile : all)
+    for (auto& cfg : profile) cfg = {true, kAnchorL3, 0};
+  check(chunk_word(extract_udf(window_key(kReserved, 64), all)) == 0, "profile 3 has no chunks");
+  check(chunk_word(extract_udf(window_key(kIpv6, 64), all)) == 0x3'1011'1011, "both IPv6 chunks at offset 0");
+
+  // Two chunks of one profile at once, one anchored at L4
+  UdfConfig both{};
+  both[kMac][0] = {true, kAnchorL3, 14};
+  both[kMac][1] = {true, kAnchorL4, 2};
+  check(chunk_word(extract_udf(window_key(kMac, 64, true, 8), both)) == 0x3'1A1B'1E1F, "MAC chunks at 14 and L4 8 + 2");
+  check(chunk_word(extract_udf(window_key(kMac, 64, false, 8), both)) == 0x1'0000'1E1F, "MAC chunk 1 absent without L4");
+
+  // Check the chunks' place in the common lane and the gather space
+  Key key = window_key(kIpv4, 64, true, 20);
+  LookupKey lkey = build_lookup_key(key, {}, both);
+  check(lkey.common.get(90, 34) == 0, "MAC chunks leave an IPv4 key's lane at 0");
+  UdfConfig v4{};
+  v4[kIpv4][0] = {true, kAnchorL4, 8};
+  v4[kIpv4][1] = {true, kAnchorL3, 0};
+  lkey = build_lookup_key(key, {}, v4);
+  check(lkey.common.get(90, 16) == 0x2C2D && lkey.common.get(106, 16) == 0x1011 && lkey.common.get(122, 2) == 3,
+        "udf0, udf1 and udf_present in common bits 105:90, 121:106 and 123:122");
+  check(lkey.gather_space.get(346, 16) == 0x2C2D && lkey.gather_space.get(362, 16) == 0x1011 &&
+            lkey.gather_space.get(378, 2) == 3,
+        "UDF gather positions 346 to 379");
+
+  // Pack the window fields at their key bits
+  Key packed = key;
+  packed.window[0] = 0xAB;
+  packed.window[63] = 0xCD;
+  packed.window_len = 0x41;
+  packed.l4_offset = 0x2A;
+  KeyBits bits = pack_key(packed);
+  check(bits.get(379, 8) == 0xAB && bits.get(883, 8) == 0xCD && bits.get(387, 8) == 0x11,
+        "window bytes 0, 1 and 63 at key bits 386:379, 394:387 and 890:883");
+  check(bits.get(372, 7) == 0x41 && bits.get(366, 6) == 0x2A && bits.get(365, 1) == 1,
+        "window_len, l4_offset and l4_valid at key bits 378:372, 371:366 and 365");
+  Key back = unpack_key(bits);
+  check(back.window == packed.window && back.window_len == 0x41 && back.l4_offset == 0x2A && back.l4_valid,
+        "key window round trip");
+}
+
+Rule udf_rule(unsigned number, unsigned profile, uint32_t value, uint32_t mask) {
+  Rule rule = any_rule(number);
+  rule.profile = profile;
+  rule.udf_valid = true;
+  rule.udf_value = value;
+  rule.udf_mask = mask;
+  return rule;
+}
+
+void test_udf_match() {
+  std::printf("UDF rule matching\n");
+  UdfConfig config{};
+  config[kIpv4][0] = {true, kAnchorL3, 4};
+  config[kIpv4][1] = {true, kAnchorL4, 0};
+
+  // Window byte 4 on gives chunk 0 = 0x1415, L4 at 30 gives chunk 1 = 0x2E2F
+  Key key = window_key(kIpv4, 64, true, 30);
+  check(rule_matches(udf_rule(1, kIpv4, 0x2E2F1415, 0xFFFFFFFF), key, config), "both chunks exact");
+  check(!rule_matches(udf_rule(1, kIpv4, 0x2E2F1414, 0xFFFFFFFF), key, config), "chunk 0 bit 0 differs");
+  check(rule_matches(udf_rule(1, kIpv4, 0x2E2F1414, 0xFFFFFFFE), key, config), "chunk 0 bit 0 unmasked");
+  check(!rule_matches(udf_rule(1, kIpv4, 0xAE2F1415, 0xFFFFFFFF), key, config), "chunk 1 bit 15 differs");
+  check(rule_matches(udf_rule(1, kIpv4, 0x00001400, 0x0000FF00), key, config), "chunk 0 first byte");
+  check(rule_matches(udf_rule(1, kIpv4, 0, 0), key, config), "mask 0 matches");
+
+  // An absent chunk never matches its zeros
+  Key no_l4 = key;
+  no_l4.l4_valid = false;
+  check(!rule_matches(udf_rule(1, kIpv4, 0, 0xFFFF0000), no_l4, config), "absent chunk 1 with value 0");
+  check(rule_matches(udf_rule(1, kIpv4, 0x00001415, 0x0000FFFF), no_l4, config), "chunk 0 alone while chunk 1 absent");
+  check(!rule_matches(udf_rule(1, kIpv4, 0x00000000, 0x00010000), no_l4, config), "one mask bit requires chunk 1");
+  check(!rule_matches(udf_rule(1, kIpv4, 0x00001415, 0x0000FFFF), key, UdfConfig{}), "reset configuration");
+
+  // Without the UDF-valid bit the value and mask are 0
+  Rule stale = udf_rule(1, kIpv4, 0x12345678, 0xFFFFFFFF);
+  stale.udf_valid = false;
+  check(rule_matches(stale, no_l4, config), "UDF ignored without the valid bit");
+
+  // Search linearly with the configuration
+  ActionSet actions;
+  actions.table[1].permit = true;
+  std::vector<Rule> rules = {udf_rule(5, kIpv4, 0x00001415, 0x0000FFFF), any_rule(9, 2)};
+  check(linear_search(rules, key, actions, config).rule == 5, "linear search takes the UDF rule");
+  check(linear_search(rules, key, actions, UdfConfig{}).rule == 9, "linear search without the chunk");
+}
+
+Completion setup_udf(Model& model, unsigned profile, unsigned chunk, bool enable, unsigned anchor, unsigned offset) {
+  return run(model, cmd_setup_udf(profile, chunk, {enable, anchor, offset}));
+}
+
+void test_udf_commands() {
+  std::printf("UDF commands\n");
+  Model model;
+  for (unsigned p = 0; p < kNumProfiles; ++p)
+    for (unsigned c = 0; c < kUdfChunks; ++c) check(model.udf_cfg_register(p, c) == 0, "UDF_CFG reset 0");
+
+  // Build the argument word and check the read-back register
+  Command command = cmd_setup_udf(1, 1, {true, kAnchorL4, 40});
+  check(command.opcode == 0x19 && command.args[0] == 0x00280311, "SETUP_UDF ARG0: " + hex(command.args[0]));
+  check(run(model, command).status == kDone, "SETUP_UDF IPv6 chunk 1");
+  check(model.udf_cfg_register(1, 1) == 0x2803, "UDF_CFG[1][1]: " + hex(model.udf_cfg_register(1, 1)));
+  check(model.udf_cfg_register(1, 0) == 0 && model.udf_cfg_register(0, 1) == 0, "other chunks unchanged");
+  check(setup_udf(model, 2, 0, true, kAnchorL3, 63).status == kDone &&
+            model.udf_cfg_register(2, 0) == 0x3F01,
+        "UDF_CFG[2][0] offset 63");
+
+  // Ignore the bits outside the fields
+  Command noisy;
+  noisy.opcode = kOpSetupUdf;
+  noisy.args[0] = 0xFFC0FFFC;
+  check(run(model, noisy).status == kDone && model.udf_cfg_register(0, 0) == 0 &&
+            model.udf_cfg_register(0, 1) == 0x0003,
+        "SETUP_UDF reads bits 21:16, 9, 8, 4 and 1:0 only: " + hex(model.udf_cfg_register(0, 1)));
+
+  // Refuse profile 3 and change nothing
+  std::array<uint32_t, 6> before{};
+  for (unsigned i = 0; i < 6; ++i) before[i] = model.udf_cfg_register(i / 2, i % 2);
+  Command reserved = cmd_setup_udf(3, 0, {true, kAnchorL3, 5});
+  check(reserved.args[0] == 0x00050103, "SETUP_UDF profile 3 ARG0");
+  check(run(model, reserved).status == kBadArg, "SETUP_UDF profile 3 BAD_ARG");
+  bool same = true;
+  for (unsigned i = 0; i < 6; ++i) same = same && model.udf_cfg_register(i / 2, i % 2) == before[i];
+  check(same, "profile 3 changes no configuration");
+
+  // Insert words: bit 29, ARG15 and ARG16
+  Rule rule = udf_rule(7, kIpv4, 0x00AB0012, 0x00FF00FF);
+  Command insert = cmd_insert(rule);
+  check(insert.args[0] == (0x20000007u | 1u << 16) && insert.args[15] == 0x00AB0012 && insert.args[16] == 0x00FF00FF,
+        "INSERT ARG0 bit 29, ARG15 and ARG16");
+  check(uses_udf_args(insert), "a UDF insert uses ARG15 and ARG16");
+  Command plain = cmd_insert(any_rule(8));
+  check(!uses_udf_args(plain) && ((plain.args[0] >> 29) & 1) == 0, "a plain insert leaves bit 29 clear");
+
+  // Refuse value bits outside the mask, each bit alone, before any other check
+  Model inserts;
+  for (unsigned bit : {0u, 15u, 16u, 31u}) {
+    Command bad = cmd_insert(any_rule(3));
+    bad.args[0] |= 1u << 29;
+    bad.args[15] = 1u << bit;
+    bad.args[16] = ~(1u << bit);
+    check(run(inserts, bad).status == kBadArg, "value bit " + std::to_string(bit) + " outside the mask is BAD_ARG");
+  }
+  check(inserts.installed_rules().empty() && total_occupancy(inserts) == 0, "refused inserts change nothing");
+  check(inserts.execute(cmd_insert(udf_rule(3, kIpv4, 0x00010000, 0x00010000))).status == kDone,
+        "value inside the mask is taken");
+  Command exists = cmd_insert(any_rule(3));
+  exists.args[0] |= 1u << 29;
+  exists.args[15] = 1;
+  exists.args[16] = 0;
+  check(run(inserts, exists).status == kBadArg, "BAD_ARG comes before RULE_EXISTS");
+  Command reserved_udf = cmd_insert(udf_rule(4, kReserved, 0x1, 0x1));
+  check(run(inserts, reserved_udf).status == kBadArg, "a UDF on profile 3 is BAD_ARG");
+
+  // Take value and mask as 0 when bit 29 is clear, whatever ARG15 and ARG16 hold
+  Command stale = cmd_insert(any_rule(5));
+  stale.args[15] = 0x12345678;
+  stale.args[16] = 0x0000FFFF;
+  check(run(inserts, stale).status == kDone, "stale ARG15 and ARG16 with bit 29 clear are ignored");
+  const Rule& taken = inserts.installed_rules().at(5);
+  check(rule_udf_mask(taken) == 0 && rule_udf_value(taken) == 0, "the rule's UDF is 0 without bit 29");
+  Key key = window_key(kIpv4, 0);
+  check(inserts.lookup(key).result.hit && inserts.lookup(key).result.rule == 5,
+        "the plain rule matches a key without chunks");
+
+  // Refuse TCAM words 5 to 7 in both directions and leave the entry alone
+  Model tcam;
+  Word128 ones = ~Word128();
+  for (unsigned word = 0; word < kTcamWords; ++word) run(tcam, cmd_raw_tcam_write(3, word, ones));
+  TcamBits full = tcam.tcam(3);
+  for (unsigned word = 5; word < 8; ++word) {
+    check(run(tcam, cmd_raw_tcam_read(3, word)).status == kBadArg, "RAW_TCAM_READ word " + std::to_string(word));
+    check(run(tcam, cmd_raw_tcam_write(3, word, Word128())).status == kBadArg,
+          "RAW_TCAM_WRITE word " + std::to_string(word));
+  }
+  check(tcam.tcam(3) == full, "refused TCAM words change nothing");
+  check(cmd_raw_tcam_read(3, 4).args[0] == 0x00040003 && cmd_raw_tcam_write(3, 6, ones).args[0] == 0x00060003,
+        "TCAM word field in ARG0 bits 18:16");
+  Completion word4 = run(tcam, cmd_raw_tcam_read(3, 4));
+  check(word4.status == kDone && word4.data[0] == 0xFFFFF && word4.data[1] == 0, "TCAM word 4 reads bits 531:512");
+  unsigned occupied = tcam.tcam_occupancy();
+  check(occupied == 1, "an entry written all ones counts as occupied");
+}
+
+// Slot and TCAM contents of UDF rules, read back at their bit positions
+void test_udf_contents() {
+  std::printf("UDF slot and TCAM contents\n");
+
+  // IPv4 in one slot: value in addr[95:64], mask in addr[127:96]
+  Model v4;
+  run(v4, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+  Rule v4_rule = udf_rule(10, kIpv4, 0x12340078, 0xFFFF00FF);
+  v4_rule.dst = {0x0A000001, 0};
+  v4_rule.dst_len = 32;
+  check(run(v4, cmd_insert(v4_rule)).status == kDone, "IPv4 UDF rule placed");
+  check(!v4.copies_of(10).at(0).tcam, "IPv4 UDF rule in a slot");
+  SlotBits slot = v4.slot_data(v4.copies_of(10).at(0).addr);
+  check(slot.get(64, 32) == 0x12340078 && slot.get(96, 32) == 0xFFFF00FF, "IPv4 slot UDF bits 127:64");
+
+  // MAC: value in addr[127:96], mask bits 15:0 in dport and 31:16 in bits 220:205
+  Model mac;
+  run(mac, cmd_setup_partition(0, partition_of(kMac, span(0, 16))));
+  Rule mac_rule = udf_rule(11, kMac, 0x0A0B1200, 0x0F0FFF00);
+  mac_rule.dst = {0x0000AABBCCDDull, 0};
+  mac_rule.dst_len = 48;
+  check(run(mac, cmd_insert(mac_rule)).status == kDone, "MAC UDF rule placed");
+  check(!mac.copies_of(11).at(0).tcam, "MAC UDF rule in a slot");
+  slot = mac.slot_data(mac.copies_of(11).at(0).addr);
+  check(slot.get(96, 32) == 0x0A0B1200 && slot.get(163, 16) == 0xFF00 && slot.get(205, 16) == 0x0F0F,
+        "MAC slot UDF bits");
+  check(slot.get(0, 48) == 0xAABBCCDD && slot.get(48, 48) == 0, "MAC addresses keep bits 95:0");
+
+  // IPv6 pair: chunk 0 in the first half's bits 224:193, chunk 1 in the second half's 173:142
+  Model v6;
+  run(v6, cmd_setup_partition(0, partition_of(kIpv6, span(0, 16))));
+  Rule v6_rule = udf_rule(12, kIpv6, 0xBEEF1200, 0xFFFFFF00);
+  v6_rule.src = {0x1111, 0};
+  v6_rule.src_len = 128;
+  v6_rule.dscp = 0x2A;
+  v6_rule.dscp_mask = 0x3F;
+  check(run(v6, cmd_insert(v6_rule)).status == kDone, "IPv6 UDF rule placed");
+  check(!v6.copies_of(12).at(0).tcam, "IPv6 UDF rule in a slot pair");
+  unsigned even = v6.copies_of(12).at(0).addr;
+  SlotBits first = v6.slot_data(even);
+  SlotBits second = v6.slot_data(even + 1);
+  check(first.get(193, 16) == 0x1200 && first.get(209, 16) == 0xFF00 && first.get(225, 8) == 0,
+        "IPv6 first half chunk 0, in_port[5:4] and in_port_mask 0");
+  check(second.get(142, 16) == 0xBEEF && second.get(158, 16) == 0xFFFF, "IPv6 second half chunk 1");
+  check(second.get(193, 6) == 0x2A && second.get(199, 6) == 0x3F, "IPv6 second half keeps its DSCP");
+
+  // Spill the same rules to the TCAM: {present, udf1, udf0} value at 497:464 and mask at 531:498
+  Model spill;
+  check(run(spill, cmd_insert(udf_rule(20, kIpv4, 0x12340078, 0xFFFF00FF))).status == kDone, "IPv4 UDF to TCAM");
+  check(spill.tcam(0).get(464, 34) == 0x3'1234'0078ull && spill.tcam(0).get(498, 34) == 0x3'FFFF'00FFull,
+        "IPv4 TCAM entry UDF value and mask");
+  check(run(spill, cmd_insert(udf_rule(21, kIpv4, 0x56780000, 0xFFFF0000))).status == kDone, "chunk 1 alone to TCAM");
+  check(spill.tcam(1).get(464, 34) == 0x2'5678'0000ull && spill.tcam(1).get(498, 34) == 0x2'FFFF'0000ull,
+        "chunk 1 alone sets present bit 1 only");
+  check(run(spill, cmd_insert(v6_rule)).status == kDone, "IPv6 UDF rule to the TCAM");
+  check(spill.tcam(2).get(464, 34) == 0x1'0000'1200ull && spill.tcam(2).get(498, 34) == 0x1'0000'FF00ull,
+        "even entry holds chunk 0");
+  check(spill.tcam(3).get(464, 34) == 0x2'BEEF'0000ull && spill.tcam(3).get(498, 34) == 0x2'FFFF'0000ull,
+        "odd entry holds chunk 1");
+  check(spill.tcam(0).get(370, 2) == kValid && spill.tcam(2).get(370, 2) == kValid, "TCAM entries valid");
+  Completion word3 = run(spill, cmd_raw_tcam_read(0, 3));
+  Completion word4 = run(spill, cmd_raw_tcam_read(0, 4));
+  check(word3.data[2] == 0x00780000 && word3.data[3] == (0xFFu << 18 | 0x3u << 16 | 0x1234u),
+        "raw word 3 holds UDF value bits 33:0 and mask bits 13:0: " + hex(word3.data[3]));
+  check(word4.data[0] == 0xFFFFC && word4.data[1] == 0, "raw word 4 holds mask bits 33:14: " + hex(word4.data[0]));
+}
+
+// Gather positions on UDF bits, forced compares and the chunk split of an IPv6 pair
+void test_udf_placement() {
+  std::printf("UDF rule images and compares\n");
+  UdfConfig config{};
+
+  // Gather udf0: a rule exact on chunk 0 = 0x1234 has g = 0x1234, bucket 0x26 of bank 0
+  Model model;
+  run(model, cmd_setup_partition(0, partition_of(kIpv4, span(346, 16))));
+  run(model, cmd_setup_udf(kIpv4, 0, {true, kAnchorL4, 2}));
+  config[kIpv4][0] = {true, kAnchorL4, 2};
+  check(run(model, cmd_insert(udf_rule(30, kIpv4, 0x1234, 0xFFFF))).status == kDone, "exact chunk 0 rule");
+  check(model.copies_of(30).size() == 1 && !model.copies_of(30)[0].tcam && model.copies_of(30)[0].addr == 0x098,
+        "one copy at bank 0 bucket 0x26 slot 0");
+
+  // Two wildcard bits give four copies, three send the rule to the TCAM
+  check(run(model, cmd_insert(udf_rule(31, kIpv4, 0x5670, 0xFFFC))).status == kDone, "two wildcard bits");
+  check(model.copies_of(31).size() == 4 && !model.copies_of(31)[0].tcam, "four copies for two wildcards");
+  check(run(model, cmd_insert(udf_rule(32, kIpv4, 0x9AB0, 0xFFF8))).status == kDone, "three wildcard bits");
+  check(model.copies_of(32).size() == 1 && model.copies_of(32)[0].tcam, "three wildcards go to the TCAM");
+  check(run(model, cmd_insert(any_rule(33))).status == kDone && model.copies_of(33)[0].tcam,
+        "a rule without a UDF is all wildcard on udf0");
+
+  // Gather the present bits: exact 1 for a masked chunk, wildcard without one
+  Model present;
+  std::vector<uint16_t> positions = span(0, 14);
+  positions.push_back(378);
+  positions.push_back(379);
+  run(present, cmd_setup_partition(0, partition_of(kIpv4, positions)));
+  Rule host = udf_rule(40, kIpv4, 0x00000001, 0x00000001);
+  host.dst = {0x00003FFF, 0};
+  host.dst_len = 32;
+  check(run(present, cmd_insert(host)).status == kDone && present.copies_of(40).size() == 2,
+        "chunk 0 masked: present 0 exact, present 1 wildcard, two copies");
+  Rule plain = any_rule(41);
+  plain.dst = {0x00001234, 0};
+  plain.dst_len = 32;
+  check(run(present, cmd_insert(plain)).status == kDone && present.copies_of(41).size() == 4,
+        "no UDF: both present positions wildcard, four copies");
+
+  // Look up through the slots with keys worked out by hand
+  Key key = window_key(kIpv4, 64, true, 10);
+  key.window[12] = 0x12;
+  key.window[13] = 0x34;
+  check(model.lookup(key).result.hit && model.lookup(key).result.rule == 30, "chunk 0x1234 hits rule 30");
+  key.window[13] = 0x73;
+  key.window[12] = 0x56;
+  check(model.lookup(key).result.rule == 31, "chunk 0x5673 hits rule 31 through a wildcard copy");
+  key.window[13] = 0x74;
+  check(model.lookup(key).result.rule == 33, "chunk 0x5674 falls to rule 33");
+  key.window[12] = 0x9A;
+  key.window[13] = 0xB7;
+  check(model.lookup(key).result.rule == 32, "chunk 0x9AB7 hits rule 32 in the TCAM");
+  key.l4_valid = false;
+  check(model.lookup(key).result.rule == 33, "no L4 header: chunk absent, rule 33");
+
+  // Forced compares: fields that hold UDF bits never decide for their kind
+  Model forced;
+  run(forced, cmd_setup_partition(0, partition_of(kIpv6, span(346, 16))));
+  run(forced, cmd_setup_partition(1, partition_of(kMac, span(362, 16))));
+  run(forced, cmd_setup_udf(kIpv6, 0, {true, kAnchorL3, 0}));
+  run(forced, cmd_setup_udf(kIpv6, 1, {true, kAnchorL3, 2}));
+  run(forced, cmd_setup_udf(kMac, 0, {true, kAnchorL3, 0}));
+  run(forced, cmd_setup_udf(kMac, 1, {true, kAnchorL3, 2}));
+  check(run(forced, cmd_insert(udf_rule(50, kIpv6, 0xFFFFFFFF, 0xFFFFFFFF))).status == kDone, "IPv6 all-ones UDF");
+  check(run(forced, cmd_insert(udf_rule(51, kMac, 0xFFFFFFFF, 0xFFFFFFFF))).status == kDone, "MAC all-ones UDF");
+  check(!forced.copies_of(50).at(0).tcam && !forced.copies_of(51).at(0).tcam, "both rules in slots");
+  Key ones = window_key(kIpv6, 4);
+  for (unsigned i = 0; i < 4; ++i) ones.window[i] = 0xFF;
+  ones.sport = 0x1234;
+  ones.dport = 0x0001;
+  check(forced.lookup(ones).result.rule == 50 && forced.lookup(ones).result.hit,
+        "IPv6 halves ignore DSCP, TCP flags, in_port and ports that hold the UDF");
+  ones.profile = kMac;
+  check(forced.lookup(ones).result.rule == 51 && forced.lookup(ones).result.hit,
+        "MAC slot ignores the destination port and TCP flags that hold the UDF");
+  ones.window[3] = 0xFE;
+  check(!forced.lookup(ones).result.hit, "MAC chunk 1 bit 0 still compared");
+
+  // IPv6 chunks alone and together, every mask bit exercised by a one-bit change
+  std::vector<std::pair<unsigned, uint32_t>> pairs;
+  for (unsigned place = 0; place < 2; ++place)
+    for (uint32_t mask : {0x0000FFFFu, 0xFFFF0000u, 0xFFFFFFFFu}) pairs.push_back({place, mask});
+  for (auto [place, mask] : pairs) {
+    Model pair;
+    std::string where = place == 0 ? "IPv6 slot pair, mask " : "IPv6 TCAM pair, mask ";
+    if (place == 0) run(pair, cmd_setup_partition(0, partition_of(kIpv6, span(mask & 0xFFFF ? 346 : 362, 16))));
+    run(pair, cmd_setup_udf(kIpv6, 0, {true, kAnchorL3, 8}));
+    run(pair, cmd_setup_udf(kIpv6, 1, {true, kAnchorL4, 0}));
+    uint32_t value = 0xC0DE5A5Au & mask;
+    run(pair, cmd_insert(udf_rule(60, kIpv6, value, mask)));
+    check(pair.copies_of(60).size() == 1 && pair.copies_of(60)[0].tcam == (place == 1), where + hex(mask) + " placed");
+    Key base = window_key(kIpv6, 64, true, 40);
+    base.window[8] = 0x5A;
+    base.window[9] = 0x5A;
+    base.window[40] = 0xC0;
+    base.window[41] = 0xDE;
+    check(pair.lookup(base).result.hit, where + hex(mask) + " hits");
+    unsigned misses = 0;
+    unsigned hits = 0;
+    for (unsigned bit = 0; bit < 32; ++bit) {
+      Key changed = base;
+      unsigned index = bit < 16 ? 9 - bit / 8 : 41 - (bit - 16) / 8;
+      changed.window[index] ^= static_cast<uint8_t>(1u << (bit % 8));
+      bool masked = (mask >> bit) & 1;
+      bool hit = pair.lookup(changed).result.hit;
+      misses += masked && !hit;
+      hits += !masked && hit;
+    }
+    unsigned masked_bits = __builtin_popcount(mask);
+    check(misses == masked_bits && hits == 32 - masked_bits, where + hex(mask) + ": each masked bit misses, each open bit hits");
+    Key short_window = base;
+    short_window.window_len = 9;
+    check(!pair.lookup(short_window).result.hit,
+          where + hex(mask) + ": count 9 leaves chunk 0 absent and chunk 1 past the count");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -3513,6 +3962,11 @@ int main(int argc, char** argv) {
   test_mac_commands();
   test_mac_insert();
   test_mac_ranges();
+  test_udf_extract();
+  test_udf_match();
+  test_udf_commands();
+  test_udf_contents();
+  test_udf_placement();
 
   std::printf("engine streams against the rule list\n");
   test_engine_stream(RuleStyle::kAcl, 1, 12000);
