@@ -18,6 +18,7 @@ using Positions = std::array<uint16_t, fa::kGatherBits>;
 // Gather positions of the address lane and the source port
 constexpr uint16_t kPosLane0 = 0;
 constexpr uint16_t kPosSport = 256;
+constexpr uint16_t kPosUdf0 = 346;
 
 // Gather positions of a MAC key's fields
 constexpr uint16_t kPosMacDst = 0;

@@ -59,8 +59,9 @@ std::vector<fa::Key> missesOf(Env& env, const fa::Rule& rule, unsigned count);
 
 // Builds a bucket layout in one partition on a copy of the model, then replays it. Rules have
 // one copy each, IPv4 rules a destination /32 whose low 16 bits are the gathered value, MAC
-// rules a destination /48 and IPv6 rules a source /128 likewise. The anchor buckets are filled first, so a temporary rule that
-// names an anchor bucket must take its other bucket.
+// rules a destination /48 and IPv6 rules a source /128 likewise. An IPv4 partition on the 16
+// bits of UDF chunk 0 takes rules whose exact chunk 0 is the gathered value. The anchor buckets
+// are filled first, so a temporary rule that names an anchor bucket must take its other bucket.
 class Layout {
  public:
   Layout(Env& env, unsigned partition, unsigned profile, unsigned anchor0, unsigned anchor1);
@@ -91,6 +92,7 @@ class Layout {
   fa::Model model_;
   unsigned partition_;
   unsigned profile_;
+  bool udf_ = false;
   unsigned anchor0_;
   unsigned anchor1_;
   unsigned serial_ = 1;

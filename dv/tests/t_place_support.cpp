@@ -203,7 +203,8 @@ Layout::Layout(Env& env, unsigned partition, unsigned profile, unsigned anchor0,
       anchor0_(anchor0),
       anchor1_(anchor1) {
   const fa::PartCfg& config = model_.partition(partition);
-  if (!config.enable || config.profile != profile || config.pos != positionsFrom(0)) {
+  udf_ = profile == fa::kIpv4 && config.pos == positionsFrom(kPosUdf0);
+  if (!config.enable || config.profile != profile || (config.pos != positionsFrom(0) && !udf_)) {
     env.abort("layout: partition %u is not set up for profile %u on positions 0 to 15", partition,
               profile);
   }
@@ -235,6 +236,13 @@ bool Layout::room(unsigned half, unsigned bucket) const {
 fa::Rule Layout::rule(unsigned number, unsigned bucket0, unsigned bucket1, unsigned actionIndex) {
   unsigned gathered = gatheredFor(bucket0, bucket1);
   unsigned serial = serial_++;
+  if (udf_) {
+    fa::Rule rule = ipv4Rule(number, actionIndex, 0x0b000000u | serial, 32);
+    rule.udf_valid = true;
+    rule.udf_value = gathered;
+    rule.udf_mask = 0xffff;
+    return rule;
+  }
   if (profile_ == fa::kIpv4) {
     return ipv4Rule(number, actionIndex, (0x40u + serial) << 16 | gathered, 32);
   }
