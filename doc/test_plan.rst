@@ -19,7 +19,8 @@ self-test, the counter and policer units' own testbenches at every size in
 own seed on Verilator, and the tests
 of ``SIM_CI_TESTS`` in ``dv/Makefile`` on the second simulator. These are the
 reset tests (``t_reset``, ``t_place_reset``, ``t_ecc_init_random``,
-``t_ecc_reset_traffic``, ``t_counters`` and ``t_policer``) and a set of the
+``t_ecc_reset_traffic``, ``t_counters``, ``t_policer``, ``t_mac_reset`` and
+``t_udf_reset``) and a set of the
 others that together reach every line, branch and cover point that the Verilator
 tests reach, so that each piece of logic that the tests reach also runs with its
 assertions on in a second implementation of the language. Two cases are reached
@@ -1049,6 +1050,31 @@ if the word were clean.
      - 1206
      - MAC rules with prefixes, EtherType ranges, PCP masks and VLANs, and IPv4 rules, are hit at full rate with random backpressure by MAC, IPv4 and profile 3 keys while MAC inserts, a delete, a modify action, a PCP map write, a MAC default write, a MAC partition set-up and a read-and-clear are queued. A reset drops all of them with the outputs quiet. RSVD_COUNT reads 0 in the first cycle after the release, and after the initialization IRQ_STATUS holds INIT_DONE only, PART_CFG is 0 and every default and fail-safe action is zero. After a fresh program the PCP map gives green to every PCP, and the key mix runs again with a command stream.
      - Reset with MAC keys and MAC commands, RSVD_COUNT in the first cycle, PCP map reset
+     - Reset requirements
+   * - t_udf_match
+     - 1601
+     - Each profile has UDF rules on chunk 0 alone, chunk 1 alone and both chunks, on exact values, random bit masks, a zero mask and zero values, in the banks and in the TCAM, beside plain rules on the same addresses and a plain rule of higher priority. Hits, keys one masked bit off, keys whose chunk is absent (a short window, or no L4 header for an L4 anchor) and windows cut exactly at a chunk's last byte give the linear search's result at full rate and in gaps with random ready. A rule that masks an absent chunk never matches, also where its value is 0. SETUP_UDF moves an IPv4 chunk to the L4 header, disables an IPv6 chunk and moves a MAC chunk to offset 63, where it is never present, while keys flow, and UDF_CFG follows the model. Profile 3 gets BAD_ARG and changes no chunk.
+     - Both anchors, window counts below, at and above 64, profile 3 keys, SETUP_UDF under traffic, a disabled chunk
+     - UDF extraction and match
+   * - t_udf_v6
+     - 1602
+     - IPv6 pairs on chunk 0 alone, chunk 1 alone and both, 32 rules that each mask one of the 32 UDF bits, and two TCAM pairs give the linear search's result for hits and for keys that differ in one bit. One flipped value or mask bit in either half of a pair is corrected, with the event at that half's slot, and repaired. Two flipped bits (two value bits, two mask bits, or one with a check bit) give the fail-safe action with the error flag for a key that matches the pair as stored, and pass over the pair for a key that matched it before. Results, error flags and ECC registers follow the model.
+     - Chunk 0 in the first half, chunk 1 in the second, every mask bit, corrected and uncorrectable UDF bits in each half
+     - DR-26
+   * - t_udf_place
+     - 1603
+     - Partitions gather chunk 0, the destination with both present bits, the IPv6 source with a chunk 0 bit and a present bit, and MAC chunk 1. UDF rules wildcarded on none, one and two gathered UDF or present bits take 1, 2 and 4 copies, and three wildcards send a rule to the TCAM. A chain of UDF residents makes a new copy move four deep, and the ninth rule on one full bucket pair spills to the TCAM. Delete and modify action of replicated, moved and spilled rules run under full-rate keys, and the counters, the colors of a policed UDF rule and the raw reads of every slot, TCAM entry, directory entry and link follow the model.
+     - Replication over UDF and present bits, four moves, spill, delete, modify action, counters and policer
+     - UDF placement
+   * - t_udf_upsets
+     - 1604
+     - One and two flipped UDF bits of an IPv4 slot, a MAC slot (value and both mask fields) and each half of an IPv6 pair give the model's result, error flag and ECC events for hits of the rule as installed and as stored, and the slot reads back as stored. Raw writes of a value bit, a mask bit and a present value and mask bit in the UDF fields of IPv4, MAC and IPv6 TCAM entries change the match as the model predicts, with no ECC event, and are written back.
+     - UDF bits of every slot kind, TCAM UDF value, mask and present bits
+     - ECC of UDF bits, TCAM raw writes
+   * - t_udf_reset
+     - 1605
+     - UDF keys of every profile run at full rate with random ready while SETUP_UDF, UDF inserts, a delete, a modify action and a read-and-clear are queued, and a reset drops them with the outputs quiet. A UDF_CFG read in the first cycle after the release gives the reset value, and a key offered in that cycle waits through the initialization and misses. Every UDF_CFG reads as reset, and keys that hit UDF rules on the chunks of before the reset no longer do after the rules are inserted again. With the chunks set up again, keys run against SETUP_UDF and modify actions.
+     - Reset with UDF keys and commands, UDF_CFG and a key in the first cycle after the release
      - Reset requirements
 
 The reference model's own self-test (``model_selftest``) runs first in

@@ -110,6 +110,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ecc_fix_during_walk:960 t_ecc_pair_error_on_match:961 t_ecc_fix_bank_merge:962 t_ecc_hard_burst:963 \
   t_mac_pcp_color:1201 t_mac_reserved_kinds:1202 t_mac_defaults:1203 t_mac_ecc_fields:1204 \
   t_mac_part_profile:1205 t_mac_reset:1206 t_mac_reserved_counts:1207 t_mac_reserved_clear:1208 \
+  t_udf_match:1601 t_udf_v6:1602 t_udf_place:1603 t_udf_upsets:1604 t_udf_reset:1605 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # In make test the second simulator runs the reset tests and a set of the others that reaches every
@@ -117,7 +118,8 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
 # reach, and make sim runs every test there. dv/coverage/sim_ci_set.py computes the set as a cover
 # weighted by each test's time there (--keep "$(SIM_RESET_TESTS)" --skip "$(SIM_SLOW_TESTS)").
 SIM_SLOW_TESTS ?= t_throughput t_random t_place_churn t_fill_acl_1 t_fill_acl_2 t_fill_acl_3
-SIM_RESET_TESTS ?= t_reset t_place_reset t_ecc_init_random t_ecc_reset_traffic t_counters t_policer t_mac_reset
+SIM_RESET_TESTS ?= t_reset t_place_reset t_ecc_init_random t_ecc_reset_traffic t_counters t_policer t_mac_reset \
+  t_udf_reset
 SIM_CI_TESTS ?= $(SIM_RESET_TESTS) t_action_corrected t_action_uncorrectable t_apb t_checker_tie \
   t_cmd_bound_other t_counter_corrected t_counter_saturation t_counter_uncorrectable \
   t_delete_slot_uncorrectable t_dir_corrected t_dir_upset_check_cleanup t_dir_upset_delete_walks \
