@@ -55,6 +55,8 @@ module fa_place_search
 
   state_e                                                                  state_q;
   phase_e                                                                  phase_q;
+  logic                                                                    idle_q;
+  logic           [      MaxMoves-1:0]                                     wait_level_q;
   logic           [        LevelW-1:0]                                     level_q;
   logic           [      NumCands-1:0]                                     look_todo_q;
   logic                                                                    done_q;
@@ -104,6 +106,10 @@ module fa_place_search
   logic           [      NumCands-1:0]                                     todo_left;
   logic           [        LevelW-1:0]                                     pop_level;
   logic           [      NumCands-1:0]                                     pop_todo;
+  logic                                                                    start_load;
+  logic                                                                    take_move;
+  logic           [      MaxMoves-1:0]                                     move_load;
+  logic                                                                    moves_load;
 
   // Room and residents of one bucket
   function automatic logic has_room(logic [SlotsPerBucket-1:0] free, logic pair);
@@ -222,11 +228,12 @@ module fa_place_search
     if (!rst_ni) begin
       state_q       <= SR_IDLE;
       phase_q       <= PH_LOOK;
+      idle_q        <= 1'b1;
+      wait_level_q  <= '0;
       level_q       <= FirstLevel;
       look_todo_q   <= '0;
       done_q        <= 1'b0;
       found_q       <= 1'b0;
-      path_q        <= '0;
       bucket_a_q    <= '0;
       bucket_b_q    <= '0;
       top_todo_q    <= '0;
@@ -248,22 +255,20 @@ module fa_place_search
       case (state_q)
         SR_IDLE: begin
           if (start_i) begin
-            bucket_a_q        <= bucket_a_i;
-            bucket_b_q        <= bucket_b_i;
-            level_q           <= FirstLevel;
-            phase_q           <= PH_LOOK;
-            look_todo_q       <= start_cand;
-            top_todo_q        <= start_cand;
-            top_pair_q        <= start_pair;
-            top_alt_q         <= start_alt;
-            path_q            <= '0;
-            path_q.first_side <= start_take_b;
-            path_q.bucket[0]  <= start_take_b ? bucket_b_i : bucket_a_i;
+            bucket_a_q  <= bucket_a_i;
+            bucket_b_q  <= bucket_b_i;
+            level_q     <= FirstLevel;
+            phase_q     <= PH_LOOK;
+            look_todo_q <= start_cand;
+            top_todo_q  <= start_cand;
+            top_pair_q  <= start_pair;
+            top_alt_q   <= start_alt;
             if (start_room != '0 || start_cand == '0) begin
               done_q  <= 1'b1;
               found_q <= start_room != '0;
             end else begin
               state_q <= SR_PICK;
+              idle_q  <= 1'b0;
             end
           end
         end
@@ -278,33 +283,23 @@ module fa_place_search
           state_q    <= SR_ISSUE;
         end
 
-        SR_ISSUE: state_q <= SR_WAIT;
+        SR_ISSUE: begin
+          for (int m = 0; m < MaxMoves; m++) begin
+            wait_level_q[m] <= level_q == LevelW'(m + 1);
+          end
+          state_q <= SR_WAIT;
+        end
 
         SR_WAIT: begin
           if (sum_valid_i) begin
-            // Take the candidate as the move of this level when it ends or extends the path
-            if (phase_q == PH_DESCEND || eval_room) begin
-              for (int m = 0; m < MaxMoves; m++) begin
-                if (level_q == LevelW'(m + 1)) begin
-                  path_q.slot[m]     <= cur_idx_q[SlotIdxW-1:0];
-                  path_q.pair[m]     <= cur_pair_q;
-                  path_q.rule[m]     <= cur_rule_q;
-                  path_q.bucket[m+1] <= cur_alt_q;
-                end
-              end
-              if (level_q == FirstLevel) begin
-                path_q.first_side <= cur_side_q;
-                path_q.bucket[0]  <= cur_own_q;
-              end
-            end
-
+            wait_level_q <= '0;
             if (phase_q == PH_LOOK) begin
               look_todo_q <= look_todo_q & ~cur_bit;
               if (eval_room) begin
-                path_q.moves <= level_q;
-                done_q       <= 1'b1;
-                found_q      <= 1'b1;
-                state_q      <= SR_IDLE;
+                done_q  <= 1'b1;
+                found_q <= 1'b1;
+                state_q <= SR_IDLE;
+                idle_q  <= 1'b1;
               end else if ((look_todo_q & ~cur_bit) != '0) begin
                 state_q <= SR_PICK;
               end else if (level_q != LastLevel) begin
@@ -351,6 +346,7 @@ module fa_place_search
             done_q  <= 1'b1;
             found_q <= 1'b0;
             state_q <= SR_IDLE;
+            idle_q  <= 1'b1;
           end else begin
             level_q <= pop_level;
             phase_q <= PH_DESCEND;
@@ -358,8 +354,49 @@ module fa_place_search
           end
         end
 
-        default: state_q <= SR_IDLE;
+        default: begin
+          state_q      <= SR_IDLE;
+          idle_q       <= 1'b1;
+          wait_level_q <= '0;
+        end
       endcase
+    end
+  end
+
+  // Path load enables, one per move
+  // Take them from idle_q and wait_level_q, which are kept beside state_q, because a decode of
+  // state_q that reached all 108 path bits missed setup at 575 MHz.
+  assign start_load = start_i && idle_q;
+  assign take_move = sum_valid_i && (phase_q == PH_DESCEND || eval_room);
+  assign moves_load = start_load ||
+      (wait_level_q != '0 && sum_valid_i && phase_q == PH_LOOK && eval_room);
+
+  always_comb begin
+    for (int m = 0; m < MaxMoves; m++) begin
+      move_load[m] = start_load || (wait_level_q[m] && take_move);
+    end
+  end
+
+  // Clear the path at the start, and take each candidate that ends or extends it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_q <= '0;
+    end else begin
+      if (move_load[0]) begin
+        path_q.first_side <= wait_level_q[0] ? cur_side_q : start_take_b;
+        path_q.bucket[0]  <= wait_level_q[0] ? cur_own_q : (start_take_b ? bucket_b_i : bucket_a_i);
+      end
+      for (int m = 0; m < MaxMoves; m++) begin
+        if (move_load[m]) begin
+          path_q.slot[m]     <= wait_level_q[m] ? cur_idx_q[SlotIdxW-1:0] : '0;
+          path_q.pair[m]     <= wait_level_q[m] && cur_pair_q;
+          path_q.rule[m]     <= wait_level_q[m] ? cur_rule_q : '0;
+          path_q.bucket[m+1] <= wait_level_q[m] ? cur_alt_q : '0;
+        end
+      end
+      if (moves_load) begin
+        path_q.moves <= wait_level_q != '0 ? level_q : '0;
+      end
     end
   end
 
@@ -423,6 +460,10 @@ module fa_place_search
 `endif
 
   `FA_ASSERT(StartWhenIdle, start_i |-> state_q == SR_IDLE, clk_i, rst_ni)
+  `FA_ASSERT(IdleFlagMatches, idle_q == (state_q == SR_IDLE), clk_i, rst_ni)
+  `FA_ASSERT(WaitLevelMatches,
+             wait_level_q == (state_q == SR_WAIT ? MaxMoves'(1) << (level_q - 1'b1) : '0), clk_i,
+             rst_ni)
   `FA_ASSERT(PickHasCandidate, state_q == SR_PICK |-> pick_todo != '0, clk_i, rst_ni)
   `FA_ASSERT(LookWithinLevel,
              state_q != SR_IDLE && phase_q == PH_LOOK |-> (look_todo_q & ~level_todo) == '0, clk_i,
