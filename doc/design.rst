@@ -1154,10 +1154,14 @@ Path      For each move the slot, pair bit and rule number, the 5 buckets   108
 ========= ================================================================= ======
 
 With the look mask, the candidate being read and the state, the search holds
-about 390 flops. Synthesis of the placer with both units and the summary
-(``make synth-fa_slot_placer``) gives 2,623 µm² of standard cells, 2,681 flops
-and a worst setup slack of 118.8 ps with an ideal clock at the slow corner and
-575 MHz.
+about 395 flops. The state is decoded once into two registers that change in
+the same cycles as ``state_q``: ``idle_q``, which is set while the search is
+idle, and ``wait_level_q``, which has one bit per level and marks the level
+whose read is in flight. The path is loaded only through these two, so no
+decode of ``state_q`` reaches its 108 bits. Synthesis of the placer with both
+units and the summary (``make synth-fa_slot_placer``) gives 2,628 µm² of
+standard cells, 2,686 flops and a worst setup slack of 125.7 ps with an ideal
+clock at the slow corner and 575 MHz.
 
 A level is worked in two phases. In the look phase the search takes the
 candidates in order. For each one it reads the candidate's own bucket and its
@@ -1876,11 +1880,20 @@ Register                                  Module                 Path it cuts
                                                                  register of ``fa_cmd_exec``
 ``first_was_used_q``,                     ``fa_tcam_space``      Read of the used bitmap into the TCAM_OCC
 ``second_was_used_q``                                            adder
+``idle_q``, ``wait_level_q``              ``fa_place_search``    Decode of the search state into the load
+                                                                 enables of the 108 path bits
 ========================================= ====================== ===============================================
 
 The policer loop keeps its registers. P11 forms both candidate sums from the
 held operands and picks one after the adders, as described in section "Loop
 stage", which takes the outcome registers off the front of the adders.
+
+``idle_q`` and ``wait_level_q`` copy the search state rather than delay it, so a
+search takes the same cycles as before. Without them, ``make synth`` timed the
+decode of ``state_q`` into the path through two nets of about 90 pins, and 53
+path bits missed setup by up to 64.8 ps with an ideal clock. With them, the
+path bits have +618.5 ps and the worst endpoint of the search is
+``deep_side_q``, at +102.4 ps.
 
 
 Results

@@ -154,7 +154,16 @@ runs unchanged.
 ## Measured results
 
 Every figure below was measured on this release's RTL, except where the row
-says otherwise.
+says otherwise. The search's path took registered load enables after the other
+runs, a change that keeps the search's ports the same in every cycle. On the
+changed RTL, `make synth`, `make synth-fa_slot_placer`, the layout and
+equivalence of `fa_slot_placer`, the proofs and simulator runs of the search,
+the placer and the move unit, `make lint`, `make elab`, `make gate`, the
+four-state run, `t_throughput`, `t_latency`, `t_random` and every test that
+places or moves a copy were run again. The tests and proofs gave the same
+figures as before, and the rows of synthesis and of the layout of
+`fa_slot_placer` give the new ones. The coverage figures, the mutant table, the
+fill tests and the CI run below were not run again on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -166,9 +175,9 @@ says otherwise.
 | Insert time on a table at 70% (no target) | none | mean 278.7 and worst 1,590 cycles at 57% load, mean 914.8 and worst 6,168 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL, see Known issues for the MAC sets | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 76,384.9 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | -64.8 ps with an ideal clock before repair, which misses the target, in the relocation search (`state_q` to `path_q`, 53 negative endpoints), see Known issues. By the layout estimate the slack is +63.0 ps | `make synth` |
-| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +123.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +66.2 ps by the layout estimate | `make synth` |
+| Standard-cell area without macros | at most 4 x TCAM area | 76,335.0 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +39.9 ps with an ideal clock before repair, in the counter (`c1_req_q` to `c2_status_q`), and +52.0 ps by the layout estimate, in the slot decode stage. The relocation search, whose path bits had -64.8 ps on 53 endpoints before the path took registered load enables, has +102.4 ps at worst | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +141.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +51.7 ps by the layout estimate | `make synth` |
 | Line and branch coverage | 90% | 98.1% of lines (5,220 of 5,322) and 98.4% of branches (1,413 of 1,436) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
 | Cover points hit | every `FA_COVER` point | all 167 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
@@ -215,7 +224,8 @@ step, then coverage, and then the proofs on three cores beside the mutants on
 the others. It prints each step's time as it ends and a table of all step times
 with the total at the end. The run below was measured on a clean clone with an
 empty HOME, on a machine of eight cores, with `env HOME=$(mktemp -d) bash
-.ci/run`, on the RTL of this release. Layouts and other tests ran on the
+.ci/run`, on the RTL of this release before the search's registered path
+load enables. Layouts and other tests ran on the
 machine at the same time (load average 8 to 13), so the times are upper
 figures. The test step printed `230 passed, 0 failed`, and the run ended with
 `ci: 234 passed, 1 failed`, the failure being mutant M099 under the test it
@@ -324,7 +334,7 @@ seconds.
 | fa_rule_dir | full | 29,487 | 12 | 2,896 | 110,209 | +356.5 | +18.4 | +531.0 | +17.3 | +969.7 / +49.4 | +1,070.9 / +34.9 | 0 | 0 | equal | 175 | pass |
 | fa_range_planner | full | 4,862 | 0 | 571 | 2,025 | +401.0 | +44.6 | +802.0 | +27.4 | +1,029.6 / +44.6 | +1,107.8 / +38.4 | 0 | 0 | equal | 41 | pass |
 | fa_copy_gen | full | 9,716 | 0 | 911 | 7,225 | +145.3 | +27.4 | +404.4 | +24.6 | +1,042.6 / +27.4 | +1,112.1 / +26.5 | 0 | 0 | equal | 62 | pass |
-| fa_slot_placer | full | 44,732 | 0 | 4,143 | 122,500 | +316.0 | +26.4 | +734.0 | +23.9 | +732.7 / +63.0 | +966.4 / +41.4 | 0 | 0 | equal | 268 | pass |
+| fa_slot_placer | full | 45,313 | 0 | 4,227 | 122,500 | +229.9 | +31.9 | +658.5 | +23.6 | +494.5 / +31.9 | +847.2 / +26.4 | 0 | 0 | equal | 235 | pass |
 | fa_fix_queue | full | 3,506 | 0 | 463 | 1,120 | +445.5 | +15.6 | +825.3 | +20.9 | +1,007.5 / +70.0 | +1,101.1 / +50.2 | 0 | 0 | equal | 32 | pass |
 | fa_fix_seq | full | 30,297 | 0 | 2,516 | 99,225 | +93.2 | +36.0 | +380.2 | +21.8 | +1,095.8 / +37.9 | +1,137.0 / +31.7 | 0 | 0 | equal | 198 | pass |
 | fa_host_if | full | 18,896 | 2 | 2,541 | 11,620 | +230.1 | +13.9 | +546.8 | +16.4 | +772.6 / +64.9 | +975.2 / +50.8 | 0 | 0 | equal | 110 | pass |
@@ -372,20 +382,6 @@ RTL before the MAC-key profile and not run again).
 
 Layout and sign-off:
 
-- `make synth` misses the setup target with an ideal clock before repair, at
-  -64.8 ps, and meets it by the layout estimate, at +63.0 ps. On the RTL of the
-  MAC-key profile the ideal-clock figure first came out at -122.1 ps, with 15
-  negative endpoints in the counter's C3 packet add behind the forwarding flag
-  `c2_same2_q` and 3 in the fix queue's entry update from `fence_q`. Both were
-  fixed in the RTL (the low-half adds, the packet word decode and the fence
-  state now have registered selects of their own), and those paths now have
-  +96.1 ps and +84.9 ps. The worst endpoint then moved to the relocation
-  search, which the MAC-key profile did not change: `state_q` to `path_q` in
-  `fa_place_search`, 53 endpoints down to -64.8 ps, through two nets of about
-  90 pins that synthesis leaves unbuffered for the layout. This is the spread
-  between runs that `tools/README.rst` describes (section "Repeatability"), and
-  the search's own layout in `fa_slot_placer` meets WC setup with +316.0 ps. A
-  second attempt, splitting the search's state decode, has not been made.
 - `fa_lookup_back` has 45,471 cells after synthesis at its smallest sizes, past
   40,000, because the policer's logic (about 15,000 cells) does not shrink with
   the number of meters. It lays out clean, with about 340 s of flow time.
