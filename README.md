@@ -159,11 +159,11 @@ runs, a change that keeps the search's ports the same in every cycle. On the
 changed RTL, `make synth`, `make synth-fa_slot_placer`, the layout and
 equivalence of `fa_slot_placer`, the proofs and simulator runs of the search,
 the placer and the move unit, `make lint`, `make elab`, `make gate`, the
-four-state run, `t_throughput`, `t_latency`, `t_random` and every test that
-places or moves a copy were run again. The tests and proofs gave the same
-figures as before, and the rows of synthesis and of the layout of
-`fa_slot_placer` give the new ones. The coverage figures, the mutant table, the
-fill tests and the CI run below were not run again on it.
+four-state run, `t_throughput`, `t_latency`, `t_random`, the three ACL fill
+tests and every test that places or moves a copy were run again. The tests and
+proofs gave the same figures as before, and the rows of synthesis and of the
+layout of `fa_slot_placer` give the new ones. The coverage figures, the mutant
+table, the other fill sets and the CI run below were not run again on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
