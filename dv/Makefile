@@ -139,7 +139,7 @@ KNOWN_FAILURES ?=
 RUN_TESTS := bash $(DV_DIR)/run_tests.sh -j $(JOBS) -t $(TEST_TIMEOUT) -k "$(KNOWN_FAILURES)"
 
 .PHONY: build test coverage sim sim-build gate gate-build gate-reset gate-inputs clean mutant-build \
-  mutant-run selftest fill four-state FORCE
+  mutant-run selftest fill FORCE
 
 build: $(BUILD)/fa_tb
 
@@ -302,25 +302,35 @@ $(eval $(call unit_testbench,unit-policer,policer,$(UNIT_POLICER_SEED),))
 $(foreach size,$(UNIT_COUNTER_SIZES),$(eval $(call unit_testbench,unit-counter-$(size),counter,$(or $(UNIT_COUNTER_SEED_$(size)),$(error no seed for unit-counter-$(size))),NumPairs=$(size))))
 $(foreach size,$(UNIT_POLICER_SIZES),$(eval $(call unit_testbench,unit-policer-$(size),policer,$(UNIT_POLICER_REDUCED_SEED),NumMeters=$(size))))
 
-# Four-state run of the RTL from unknown state into traffic. It fails on a missing simulator, an
-# assertion, an unknown control output or a run that stops before its end.
+# Four-state runs of the RTL from unknown state into traffic: tb_four_state covers every
+# profile and opcode, tb_four_state_engine the update engine, errors and their repair,
+# backpressure and a reset in mid-traffic. Each fails on a missing simulator, an assertion, an
+# unknown control output or a run that stops before its end.
 FOUR_STATE_BUILD := $(ROOT)/build/fourstate
-FOUR_STATE_LOG := $(FOUR_STATE_BUILD)/tb_four_state.log
-FOUR_STATE_RUNS := four-state
+FOUR_STATE_RUNS := four-state four-state-engine
 
-four-state:
+# Run one four-state testbench: target and top module
+define four_state_run
+.PHONY: $(1)
+$(1):
 	@mkdir -p $(FOUR_STATE_BUILD)
 	@command -v $(firstword $(FOUR_STATE_SIM_RUN)) > /dev/null 2>&1 \
-	  || { echo "FAIL four-state (the simulator is not installed)"; exit 1; }
-	@echo "Running tb_four_state on the RTL in four states"
-	@$(FOUR_STATE_SIM_RUN) --top tb_four_state -F $(RTL_DIR)/fa_acl.f -F $(RTL_DIR)/fa_macros_sim.f \
-	  $(DV_DIR)/fourstate/tb_four_state.sv > $(FOUR_STATE_LOG) 2>&1; status=$$?; \
-	  grep -E "^(ERROR|Reset|STATUS|SCRUB_STATUS|PASS|FAIL)|assertion .* failed" $(FOUR_STATE_LOG) | head -n 30; \
-	  if [ $$status -ne 0 ] || grep -q "assertion .* failed" $(FOUR_STATE_LOG); then \
-	    echo "FAIL four-state (exit $$status, see $(FOUR_STATE_LOG))"; exit 1; \
+	  || { echo "FAIL $(1) (the simulator is not installed)"; exit 1; }
+	@echo "Running $(2) on the RTL in four states"
+	@$(FOUR_STATE_SIM_RUN) --top $(2) -I$(DV_DIR)/fourstate -F $(RTL_DIR)/fa_acl.f \
+	  -F $(RTL_DIR)/fa_macros_sim.f $(DV_DIR)/fourstate/$(2).sv > $(FOUR_STATE_BUILD)/$(2).log 2>&1; \
+	  status=$$$$?; \
+	  grep -E "^(ERROR|Reset|STATUS|SCRUB_STATUS|WALK_STATUS|Phase|PASS|FAIL)|assertion .* failed" \
+	    $(FOUR_STATE_BUILD)/$(2).log | head -n 40; \
+	  if [ $$$$status -ne 0 ] || grep -q "assertion .* failed" $(FOUR_STATE_BUILD)/$(2).log; then \
+	    echo "FAIL $(1) (exit $$$$status, see $(FOUR_STATE_BUILD)/$(2).log)"; exit 1; \
 	  fi; \
-	  grep -q "^PASS tb_four_state" $(FOUR_STATE_LOG) \
-	    || { echo "FAIL four-state (the run did not reach its end, see $(FOUR_STATE_LOG))"; exit 1; }
+	  grep -q "^PASS $(2) " $(FOUR_STATE_BUILD)/$(2).log \
+	    || { echo "FAIL $(1) (the run did not reach its end, see $(FOUR_STATE_BUILD)/$(2).log)"; exit 1; }
+endef
+
+$(eval $(call four_state_run,four-state,tb_four_state))
+$(eval $(call four_state_run,four-state-engine,tb_four_state_engine))
 
 # Build and run one test on a mutated copy of the design. A top-level test builds the harness,
 # and unit-counter or unit-policer builds only that unit testbench at the chip's size.
