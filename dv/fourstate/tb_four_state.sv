@@ -33,6 +33,28 @@ module tb_four_state;
   localparam logic [12:0] SpareSlot = {3'd7, 8'd5, 2'd1};
   localparam logic [6:0] SpareEntry = 7'd100;
 
+  // Fill the arguments of a MAC insert: exact addresses, EtherType, VLAN and ingress port, and PCP
+  // bit 2 set. The words and bits that a MAC insert ignores are all ones.
+  task automatic mac_insert_args(input logic [12:0] rule, input logic [10:0] action,
+                                 input logic [47:0] source, input logic [47:0] destination);
+    clear_args();
+    arg[0]  = {1'b0, 1'b1, 3'd0, action, 3'd0, rule};
+    arg[1]  = source[31:0];
+    arg[2]  = {16'hFFFF, source[47:32]};
+    arg[3]  = '1;
+    arg[4]  = '1;
+    arg[5]  = destination[31:0];
+    arg[6]  = {16'hFFFF, destination[47:32]};
+    arg[7]  = '1;
+    arg[8]  = '1;
+    arg[9]  = {7'd0, 1'b1, 8'hFF, 8'd48, 8'd48};
+    arg[10] = {EtherTypeMac, EtherTypeMac};
+    arg[11] = 32'hFFFF_0000;
+    arg[12] = {8'd0, 8'hFF, 2'd0, 3'b111, 3'b100, 2'd0, 3'b111, 3'b100};
+    arg[13] = {2'd0, 2'd0, 6'h3F, 6'd12, 2'b11, 1'b0, 1'b0, 12'd300};
+    arg[14] = {2'd0, 14'h3FFF, 16'd0};
+  endtask
+
   // Check the control outputs on every falling edge from the assertion of the reset on. Inputs
   // change on rising edges only, so a handshake seen here completes on the next rising edge.
   always @(negedge clk) begin
