@@ -28,6 +28,7 @@ module tb_four_state_engine;
 
   // ECC sources
   localparam logic [2:0] SourceSlot = 3'd0;
+  localparam logic [2:0] SourceAction = 3'd1;
   localparam logic [2:0] SourceCounter = 3'd2;
   localparam logic [2:0] SourceScrubSlot = 3'd3;
   localparam logic [2:0] SourceScrubAction = 3'd4;
@@ -980,6 +981,25 @@ module tb_four_state_engine;
                      cpl_data[2], cpl_flags, check_directory));
     end
     expect_directory("r1 after the walk", r1, 1'b0, slot_address(1, BucketB1, 0), '0, '0);
+
+    // A corrected action word gives the rule's action and is repaired
+    $display("Phase: lookup of a corrected action word (cycle %0d)", cycle);
+    apb_write(EccStatusAddr, EccClear);
+    plant_action(ActionChain, action_chain, 7'h01, FlagsCorrected, check_action);
+    $display("Key on the corrected action word from cycle %0d", cycle);
+    send_key("r1 on a corrected action word", key_of(r1), hit_of(r1));
+    hits[r1]++;
+    wait_results();
+    repeat (FixCycles) @(posedge clk);
+    cor_count++;
+    expect_ecc("a corrected action word", unc_count, cor_count,
+               {19'd0, SourceAction, 10'b01_0000_0000} | {27'd0, SourceDirectory, 2'b00}, 0,
+               13'(ActionChain));
+    clear_args();
+    arg[0] = 32'(ActionChain);
+    run_command("READ_ACTION repaired", OpReadAction, StatusDone);
+    expect_data("READ_ACTION repaired", '{32'(action_chain), 32'(check_action), 32'd0, 32'd0},
+                FlagsClean);
 
     // Reset with keys at full rate, an insert running, two commands queued and a read in its
     // access phase
