@@ -15,7 +15,7 @@ From ``dv/`` you run the whole suite with ``make test``. It builds the
 top-level testbench twice, once with Verilator and once with the second
 simulator's Verilator-compatible front end, and then runs the reference model's
 self-test, the counter and policer units' own testbenches at every size in
-`Unit testbenches`_, the `Four-state run`_ of the RTL, every test below on its
+`Unit testbenches`_, the two runs of the RTL in `Four-state run`_, every test below on its
 own seed on Verilator, and the tests
 of ``SIM_CI_TESTS`` in ``dv/Makefile`` on the second simulator. These are the
 reset tests (``t_reset``, ``t_place_reset``, ``t_ecc_init_random``,
@@ -1122,28 +1122,48 @@ Four-state run
 --------------
 
 The C++ harness runs in two states on both simulators, so ``make test`` also
-runs the SystemVerilog testbench ``dv/fourstate/tb_four_state.sv`` on the RTL in
-four states on the second simulator (target ``four-state``, log in
-``build/fourstate``). Every flop and RAM bit starts unknown, and ``key_i`` and
-the APB address, write data and strobes are driven unknown whenever they are
-not in use. In a valid key every field that its profile does not use is
-unknown: the EtherType and PCP of IPv4 and IPv6 keys, address bits 127:32 of
-IPv4 keys, the address bits above 47, ports, protocol, DSCP, TCP flags and
-fragment bits of MAC keys, and every field but the profile of a key of profile
-3. Every assertion of the RTL runs, the ``FA_ASSERT_KNOWN`` checks and
-the known-value checks of each unit's requests among them. The target fails on
-a failed assertion, on an exit status other than 0, on a missing simulator and
-when the log has no closing ``PASS`` line. The run takes about 13,000 cycles and
-about 14 s on one thread. The testbench does the following, and every expected value is worked out
-from the specification:
+runs two SystemVerilog testbenches on the RTL in four states on the second
+simulator. ``dv/fourstate/tb_four_state.sv`` (target ``four-state``) covers
+every key profile and every opcode, and ``dv/fourstate/tb_four_state_engine.sv``
+(target ``four-state-engine``) covers the update engine, errors and their
+repair, result backpressure and a reset in mid-traffic. Both include
+``dv/fourstate/four_state_bench.svh``, which holds the APB and command tasks,
+the key builders and the instance of ``fa_acl_top``, and each writes its log to
+``build/fourstate``. You run one alone with ``make -C dv four-state`` or
+``make -C dv four-state-engine``.
 
-* It asserts ``rst_ni`` for four cycles and fails when ``key_ready_o``,
-  ``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o`` or ``irq_o`` is
-  unknown in any cycle from then on, when an output is not low or 0 in reset,
-  when ``apb_prdata_o`` is unknown in the access phase of a read, or when
-  ``result_o`` is unknown while ``result_valid_o`` is high.
-* It reads ID, waits for STATUS.INIT_BUSY to clear and checks
-  IRQ_STATUS.INIT_DONE.
+Every flop and RAM bit starts unknown, and ``key_i`` and the APB address, write
+data and strobes are driven unknown whenever they are not in use. In a valid
+key every field that its profile does not use is unknown: the EtherType and
+PCP of IPv4 and IPv6 keys, address bits 127:32 of IPv4 keys, the address bits
+above 47, ports, protocol, DSCP, TCP flags and fragment bits of MAC keys, and
+every field but the profile of a key of profile 3. Every assertion of the RTL
+runs, the ``FA_ASSERT_KNOWN`` checks and the known-value checks of each unit's
+requests among them. Each testbench fails when ``key_ready_o``,
+``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o`` or ``irq_o`` is unknown
+in any cycle from the first assertion of ``rst_ni`` on, when an output is not
+low or 0 in reset, when ``apb_prdata_o`` is unknown in the access phase of a
+read, or when ``result_o`` is unknown while ``result_valid_o`` is high. A target
+fails on a failed assertion, on an exit status other than 0, on a missing
+simulator and when the log has no closing ``PASS`` line. Every expected value
+is worked out from the specification.
+
+========================= ========================== ======== ============
+Target                    Testbench                  Cycles   Run time
+========================= ========================== ======== ============
+``four-state``            ``tb_four_state``          12,986   about 5 s
+``four-state-engine``     ``tb_four_state_engine``   40,151   about 15 s
+========================= ========================== ======== ============
+
+Run times are for one thread, with the build of the simulator included.
+
+Profiles and opcodes
+~~~~~~~~~~~~~~~~~~~~
+
+``tb_four_state`` does the following:
+
+* It asserts ``rst_ni`` for four cycles, reads ID, waits for STATUS.INIT_BUSY
+  to clear and checks IRQ_STATUS.INIT_DONE.
 * It runs every opcode from 0x00 to 0x18 and the unknown opcode 0x3F, and
   checks the opcode, tag and status of each completion. The reads return the
   action written, the full buckets of a new policer (Tc = CBS·2\ :sup:`24`, Tp =
@@ -1180,6 +1200,103 @@ from the specification:
 
 Keys are written through the fields of ``fa_key_t`` and the profile values of
 ``fa_pkg``, so the testbench follows a change of the key layout.
+
+Update engine
+~~~~~~~~~~~~~
+
+``tb_four_state_engine`` uses partition 0 alone, gathering IPv4 destination
+address bits 15:0, and rules with exact addresses, so that each rule has one
+copy. The testbench computes h0 and h1 as the specification gives them and
+checks them against its table of values. Multiplying by ``x + 1`` in the field
+of the hash is a bijection, so for each bucket A of bank 0 and B of bank 1
+exactly one gathered value has h0 = A and h1 = B: its low byte *l* solves
+``xtime(l) ^ l = A ^ B`` and its high byte is ``l ^ A``. The testbench gives each
+rule the gathered value of the bucket pair it needs in destination bits 15:0
+and its rule number in bits 28:16.
+
+On every result it takes, the testbench checks the order and value, that the
+result was held while ``result_valid_o`` was high and ``result_ready_i`` low,
+and that it was valid 21 cycles after its key's handshake when every earlier
+result had been taken by then, and never earlier. In every cycle ``key_ready_o``
+must be low while 25 keys are outstanding, and a key must not be accepted
+before CTRL.ENABLE is written after a reset. The run does the following:
+
+* *Relocation.* Eight rules fill the sink pair (buckets 0x30 and 0x31), and 24
+  rules then build a chain from its far end, each rule landing in the bucket
+  with room or the lower load as the placement rules give. The chain holds r1
+  in bucket 0x20 of bank 0 with its other bucket 0x22, r2 in 0x22 with 0x23, r3
+  in 0x23 with 0x24 and r4 in 0x24 with 0x25, and every other resident of those
+  buckets has its other bucket full or on the search path. Each insert
+  completes with DONE, and RAW_SLOT_READ of word 2 finds its copy at the slot
+  that the placement rules give, valid, of kind 0 and with the other bucket in
+  ``alt_bucket``. A new rule on buckets 0x20 and 0x21, which are both full, then
+  has one path, r4 to bucket 0x25, r3 to 0x24, r2 to 0x23 and r1 to 0x22, four
+  moves deep. Keys on r1 to r4 and on fillers run at full rate while it is
+  placed, and each gives its rule's result. Key cycles lost to guard slots are
+  at least 64 cycles apart, and GUARD_COUNT grows by their number. After the
+  insert the five copies are at the slots the search gives, each moved copy
+  with the bucket it left in ``alt_bucket``, each directory entry's ``head``
+  names the new slot, BANK_OCC reads 16 for banks 0 and 1, and keys on all five
+  rules hit.
+* *TCAM spill.* A ninth rule on the sink pair, whose residents all have their
+  other bucket on the path, goes to TCAM entry 0. TCAM_OCC reads 1, the
+  directory entry's ``head`` names the entry, and a key hits the rule.
+* *Range checkers.* A rule with source ports 1 to 65534 (30 prefixes, above a
+  RANGE_LIMIT of 8) and frame lengths 64 to 1518 takes checkers 0 and 1, which
+  RAW_RANGE_READ returns with their bounds, field and a count of 1. The
+  directory entry names both, and the slot's ``range_req`` is 3. Keys with
+  source port 0 or 65535 or a 63-byte frame miss, keys at 65534 and 1518 bytes
+  hit, and READ_CNT returns 2 packets and 1,582 bytes. DELETE writes both
+  checkers off.
+* *Backpressure.* 400 keys are offered at full rate while ``result_ready_i`` is
+  low for stretches of 1 to 90 cycles. No operation waits, so ``key_ready_o``
+  must be high exactly when fewer than 25 keys are outstanding, and at least
+  one key must wait on the credits. READ_CNT of three rules then returns their
+  hits and 64 bytes for each.
+* *Lookup errors.* A flipped check bit in the slot of a live rule, planted by a
+  raw-mode RAW_SLOT_WRITE, gives the rule's result, one corrected event of
+  source slot with the slot's address, and a repair within 200 cycles, after
+  which RAW_SLOT_READ returns the original check bits with no flag. Two
+  flipped check bits in a filler's slot give the IPv4 fail-safe action with
+  the error flag, one uncorrectable event of source slot, no count, and no
+  change to a key of another rule in the same bucket.
+* *Scrubber.* One flipped bit is planted in a slot (``alt_bucket`` bit 0 of a
+  filler in bucket 0x23), and one flipped bit and two flipped bits each in an
+  action word (0x50 and 0x60) and a counter pair (rules 0x70 and 0x71). These
+  are written encoded first, so that the stored check bits are known. The
+  uncorrectable slot of the lookup errors stays in bucket 0x20.
+  One pass adds three events to each of COR_COUNT and UNC_COUNT, records the
+  slots of buckets 0x23 and 0x20 as the first of each class with MORE set,
+  leaves the single errors clean with their original check bits and the
+  double ones uncorrectable, and rewrites the uncorrectable pair with its
+  error flag, so that READ_CNT returns it with UNCORRECTABLE. The second pass
+  reads action words and counter pairs 256 to 511, so it adds no corrected
+  event and one uncorrectable event for the slot.
+* *Walk.* One flipped bit and two flipped bits are planted in link words 2 and
+  7 and in directory entries r1 (an installed rule) and 5 (free). The walk runs
+  past entry 96 and adds two events to each count, with link 2 recorded first
+  as corrected and directory entry 5 as uncorrectable, both with MORE. The
+  single errors then read clean with their original check bits, r1's entry
+  still names its copy, and the double ones are stored as written.
+* *Corrected action word.* A flipped check bit in the action word of r1, planted
+  by a raw-mode WRITE_ACTION, gives r1's result with its action, one corrected
+  event of source action with the action index, and a repair within 200 cycles,
+  after which READ_ACTION returns the original check bits with no flag.
+* *Reset in mid-traffic.* With keys at full rate, an insert running
+  (STATUS.ENGINE_BUSY), two commands queued and a read in its access phase,
+  ``rst_ni`` is asserted a quarter period after a clock edge, held for four
+  cycles and released a quarter period after an edge, with a key and a read
+  of CTRL already offered. The read's access phase is held with
+  ``apb_pready_o`` low on the first edge that samples ``rst_ni`` high and
+  completes on the second, in the first cycle after the reset ends, with 0. A
+  read of STATUS back to back returns 0x00000001. The key is not accepted
+  until the initialization has ended and CTRL.ENABLE is written, and then
+  misses with the all-zero IPv4 default. No result of a key accepted before the
+  reset appears and no completion of the lost commands is posted: CPL_HEAD,
+  CMD_COUNT, IRQ_STATUS, ECC_STATUS, UNC_COUNT, COR_COUNT, GUARD_COUNT,
+  TCAM_OCC, SCRUB_STATUS, WALK_STATUS, PART_CFG[0] and every BANK_OCC read their
+  reset values, RANGE_LIMIT reads 8, and the directory entries of the new rule
+  and of the lost insert are free, with the new rule's counter pair at 0.
 
 Figures measured
 ----------------
