@@ -16,8 +16,9 @@ This release has every feature of the specification, with SECDED codes,
 scrubbing and repair on every table, counter, directory and link word, and a
 third key profile for rules on Ethernet headers. Every unit is laid out with
 all nets routed, no router DRC violation and no negative slack at either
-corner, and every routed netlist is proved equal to its RTL. No test is a known
-failure and no data-corruption case or hang is known. What is not yet checked
+corner, and every routed netlist is proved equal to its RTL. One test fails,
+the four-state run of the update engine, on assertions of the fix queue, and no
+data-corruption case or hang is known. What is not yet checked
 or built, and the targets that are missed, are listed under Known issues.
 
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
@@ -179,7 +180,7 @@ says otherwise.
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 77 rows (three draws, the second over the lines of the ECC change and the third, M096 to M107, over the lines of the MAC-key profile; M014 was taken out because its line is gone and M097 because it does not build): 74 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100 and M107 survived the MAC test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`). In the CI run below the whole table ran in one `make mutants`, with M099 still naming its drawn test, under which it survived; with `t_place_v6_moves` it was run on its own and killed | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models | `make gate` |
-| Four-state run of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in 14 s on one thread | `make test` (four-state) |
+| Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 5 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 40,151 cycles, with 152 commands and 3,214 results as the specification gives them (a relocation four moves deep under keys at full rate, a TCAM spill, two range checkers, 400 keys under result backpressure, single and double errors repaired or reported by lookups, the scrubber and the walk, and a reset in mid-traffic), in about 15 s on one thread, but the fix queue's assertions `FlyForwarded` and `HardForwarded` fail once a corrected action word is posted for repair, which misses the target, see Known issues | `make test` (four-state, four-state-engine) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on this release's RTL, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units on this release's RTL | `make equiv-UNIT` |
@@ -192,7 +193,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, the four-state run of the RTL, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, the two four-state runs of the RTL, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
@@ -483,15 +484,37 @@ Tests and specification:
 - The C++ harness runs in two states on both simulators, the second through
   its Verilator-compatible front end, so the `FA_ASSERT_KNOWN` checks and the
   known-value checks of the units' requests cannot fire in the top-level tests,
-  the unit testbenches or `make sim`. In `make test` only the four-state run
-  (`four-state`, `dv/fourstate/tb_four_state.sv`) runs the RTL in four states,
-  from reset into directed traffic of the IPv4, IPv6 and MAC key profiles and
-  the reserved profile 3, every command opcode,
-  a read-and-clear and a scrub pass. Beyond `make test`, the netlist reset of
-  `make gate` (not in CI) and the simulator runs of the formal testbenches also
-  run in four states. Relocation, TCAM placement, range checkers in use, errors and their
-  repair, the directory and link walk, result backpressure and resets in
-  mid-traffic still run in two states only, so an unknown value that only they
-  reach would not be seen.
+  the unit testbenches or `make sim`. In `make test` two runs take the RTL
+  from reset in four states. `four-state` (`dv/fourstate/tb_four_state.sv`)
+  sends directed traffic of the IPv4, IPv6 and MAC key profiles and the
+  reserved profile 3, runs every command opcode, a read-and-clear and a scrub
+  pass. `four-state-engine` (`dv/fourstate/tb_four_state_engine.sv`) drives
+  the update engine in partition 0 with IPv4 rules: inserts that fill buckets
+  and relocate copies along a path of four moves with keys at full rate, a
+  spill to the TCAM, two range checkers taken and released, 400 keys under
+  result backpressure, a single and a double error planted by raw-mode writes
+  in a slot, an action word, a counter pair, a directory entry and a link word
+  and found by lookups, the scrubber and the directory and link walk, and a
+  reset in mid-traffic with a register read and a key in the first cycle after
+  it. Beyond `make test`, the netlist reset of `make gate` (not in CI) and the
+  simulator runs of the formal testbenches also run in four states. Still in
+  two states only are relocation of IPv6 and MAC copies, searches that fail at
+  their bound or backtrack, abandoned paths, replicated copies of wildcarded
+  rules, shared and exhausted range checkers (NO_RANGE), TABLE_FULL, errors met
+  by the engine in a command (status ECC, clean-up and roll-back), hard errors,
+  a full fix queue, repairs and walk steps that contend with commands for the
+  engine's turns, policers under backpressure and counters at saturation, so an
+  unknown value that only they reach would not be seen.
+- `four-state-engine` fails. When a corrected action word is posted for repair,
+  by a scrub read or by a lookup that reads it, the fix queue's assertions
+  `FlyForwarded` and `HardForwarded` (`rtl/fa_fix_queue.sv`) fail in four
+  states. After the scrub read of action word 0x50 each fails once, within 40
+  cycles of the read. After the lookup, `FlyForwarded` fails in 15 cycles
+  from the 14th after the key's handshake, and `FenceForwarded` and
+  `HardForwarded` then fail in every cycle for about 320 cycles. Repairs of
+  slots do not make them fail. The repair itself is made: the word reads back
+  clean with its original check bits, and the ECC counts and records are as
+  the specification gives them. The C++ harness, which runs in two states,
+  does not report these assertions.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
