@@ -21,6 +21,9 @@ module tb_four_state_engine;
   localparam int unsigned WalkCycles = 20000;
   localparam int unsigned FixCycles = 200;
 
+  localparam logic [3:0] StatusNoRange = 4'd4;
+  localparam logic [3:0] StatusEcc = 4'd7;
+
   // Completion flags
   localparam logic [3:0] FlagsClean = 4'b0000;
   localparam logic [3:0] FlagsUncorrectable = 4'b0100;
@@ -31,7 +34,6 @@ module tb_four_state_engine;
   localparam logic [2:0] SourceAction = 3'd1;
   localparam logic [2:0] SourceCounter = 3'd2;
   localparam logic [2:0] SourceScrubSlot = 3'd3;
-  localparam logic [2:0] SourceScrubAction = 3'd4;
   localparam logic [2:0] SourceDirectory = 3'd5;
   localparam logic [2:0] SourceLink = 3'd6;
 
@@ -49,6 +51,8 @@ module tb_four_state_engine;
   localparam logic [7:0] RangeB = 8'h41;
   localparam logic [7:0] LateA = 8'h48;
   localparam logic [7:0] LateB = 8'h49;
+  localparam logic [7:0] CheckerA = 8'h60;
+  localparam logic [7:0] CheckerB = 8'h80;
 
   localparam logic [31:0] Source = 32'h0A01_0203;
   localparam logic [13:0] Frame = 14'd64;
@@ -61,7 +65,7 @@ module tb_four_state_engine;
   localparam logic [10:0] ActionSingle = 11'h050;
   localparam logic [10:0] ActionDouble = 11'h060;
   localparam logic [12:0] CounterSingle = 13'h070;
-  localparam logic [12:0] CounterDouble = 13'h071;
+  localparam logic [12:0] CounterDouble = 13'h008;
   localparam logic [12:0] DirDouble = 13'd5;
   localparam logic [12:0] LinkSingle = 13'd2;
   localparam logic [12:0] LinkDouble = 13'd7;
@@ -569,6 +573,7 @@ module tb_four_state_engine;
     logic [12:0] rule_tcam;
     logic [12:0] rule_range;
     logic [12:0] rule_late;
+    logic [12:0] rule_checker[18];
     logic [12:0] traffic[$];
     logic [31:0] value;
     logic [31:0] low;
@@ -817,6 +822,47 @@ module tb_four_state_engine;
              result_of(default_v4, 1'b0, '0, COLOR_NONE));
     wait_results();
 
+    // Sixteen rules with frame length ranges of their own take every checker, a seventeenth
+    // gets NO_RANGE and changes nothing, and a rule with the first rule's range shares its checker
+    $display("Phase: use up the range checkers (cycle %0d)", cycle);
+    for (int i = 0; i < 18; i++) begin
+      rule_checker[i] = next_rule;
+      next_rule++;
+      rule_dst[rule_checker[i]]    = {3'd0, rule_checker[i],
+                                      gathered_for(CheckerA + 8'(i), CheckerB + 8'(i))};
+      rule_action[rule_checker[i]] = action_range;
+      hits[rule_checker[i]]        = 0;
+      insert_args(rule_checker[i], ActionRange, PROFILE_IPV4, 128'(Source),
+                  128'(rule_dst[rule_checker[i]]), 8'd32);
+      arg[14] = i < 17 ? {2'd0, 14'(200 + i), 2'd0, 14'(60 - i)} : {2'd0, 14'd200, 2'd0, 14'd60};
+      run_command($sformatf("INSERT frame range %0d", i), OpInsert, i == 16 ? StatusNoRange :
+                  StatusDone);
+    end
+    clear_args();
+    arg[0] = 32'(rule_checker[16]);
+    run_command("RAW_DIR_READ after NO_RANGE", OpRawDirRead, StatusDone);
+    expect_data("RAW_DIR_READ after NO_RANGE", '{32'd0, 32'd0, 32'd0, 32'd0}, FlagsClean);
+    for (int i = 0; i < 16; i++) begin
+      clear_args();
+      arg[0] = 32'(i);
+      run_command($sformatf("RAW_RANGE_READ %0d", i), OpRawRangeRead, StatusDone);
+      expect_data($sformatf("RAW_RANGE_READ %0d", i), '{{16'(200 + i), 16'(60 - i)},
+                  {2'd0, 14'(i == 0 ? 2 : 1), 14'd0, 2'd3}, 32'd0, 32'd0}, FlagsClean);
+    end
+    expect_directory("rule sharing checker 0", rule_checker[17], 1'b0,
+                     slot_address(0, CheckerA + 8'd17, 0), {1'b1, 4'd0}, '0);
+    expect_register("BANK_OCC[0]", BankOccAddr, 32'd33);
+    key_value = key_of(rule_checker[17]);
+    key_value.frame_len = 14'd60;
+    send_key("rule sharing checker 0", key_value, hit_of(rule_checker[17]));
+    key_value.frame_len = 14'd59;
+    send_key("rule sharing checker 0, frame of 59 bytes", key_value,
+             result_of(default_v4, 1'b0, '0, COLOR_NONE));
+    key_value = key_of(rule_checker[15]);
+    key_value.frame_len = 14'd215;
+    send_key("rule on checker 15", key_value, hit_of(rule_checker[15]));
+    wait_results();
+
     // Keys at full rate with results taken in bursts. No operation waits, so key_ready_o must
     // follow the credits exactly.
     $display("Phase: result backpressure with keys at full rate (cycle %0d)", cycle);
@@ -895,13 +941,15 @@ module tb_four_state_engine;
     plant_counter(CounterDouble, 32'd7, 32'd700, 8'h00, 8'h03, check_unused, check_unused);
     expect_ecc("planting", 1, 1, 0, 0, 0);
 
-    // Pass 1: the slot, action word and counter pair of each error class, in scrub order
+    // Pass 1 reads the words of each class in pointer order. The uncorrectable pair of rule 8
+    // is read 24 scrub reads before bucket 0x20, more than its event can lag behind in the
+    // counter's stream, so it is recorded first.
     scrub_until(1);
     unc_count = 1 + 3;
     cor_count = 1 + 3;
     expect_ecc("scrub pass 1", unc_count, cor_count,
-               {19'd0, SourceScrubSlot, 2'b11, 8'd0} | {27'd0, SourceScrubSlot, 2'b11},
-               slot_address(0, BucketA0, 1), slot_address(0, BucketA2, 1));
+               {19'd0, SourceScrubSlot, 2'b11, 8'd0} | {27'd0, SourceCounter, 2'b11},
+               CounterDouble, slot_address(0, BucketA2, 1));
     read_slot_top(slot_address(0, BucketA2, 1), low, high);
     if (high !== clean_fill || cpl_flags !== FlagsClean) begin
       fail($sformatf("scrubbed slot reads %h flags %b, expected %h", high, cpl_flags, clean_fill));
@@ -1000,6 +1048,39 @@ module tb_four_state_engine;
     run_command("READ_ACTION repaired", OpReadAction, StatusDone);
     expect_data("READ_ACTION repaired", '{32'(action_chain), 32'(check_action), 32'd0, 32'd0},
                 FlagsClean);
+
+    // A delete meets the uncorrectable slot, reports it and still removes the rule. Commands
+    // on a rule whose directory entry is uncorrectable change nothing.
+    $display("Phase: errors met by commands (cycle %0d)", cycle);
+    apb_read(BankOccAddr, occupied);
+    clear_args();
+    arg[0] = 32'(fill_a0[0]);
+    run_command("DELETE over an uncorrectable slot", OpDelete, StatusEcc);
+    expect_data("DELETE over an uncorrectable slot", '{{14'd0, 2'd0, 3'd0,
+                slot_address(0, BucketA0, 1)}, 32'd0, 32'd0, 32'd0}, FlagsClean);
+    expect_register("BANK_OCC[0]", BankOccAddr, occupied - 1);
+    read_slot_top(slot_address(0, BucketA0, 1), low, high);
+    if (low !== '0 || high !== '0 || cpl_flags !== FlagsClean) begin
+      fail($sformatf("deleted uncorrectable slot reads %h %h flags %b", high, low, cpl_flags));
+    end
+    send_key("deleted filler", key_of(fill_a0[0]), result_of(default_v4, 1'b0, '0, COLOR_NONE));
+    wait_results();
+    clear_args();
+    arg[0] = 32'(DirDouble);
+    run_command("DELETE of an uncorrectable directory entry", OpDelete, StatusEcc);
+    expect_data("DELETE of an uncorrectable directory entry", '{{14'd0, 2'd1, 3'd0, DirDouble},
+                32'd0, 32'd0, 32'd0}, FlagsClean);
+    arg[0] = {5'd0, ActionFill, 3'd0, DirDouble};
+    run_command("MODIFY_ACTION of an uncorrectable directory entry", OpModifyAction, StatusEcc);
+    arg[0] = {5'd0, ActionFill, 3'd0, r1};
+    run_command("MODIFY_ACTION of a walked entry", OpModifyAction, StatusDone);
+    rule_action[r1] = action_fill;
+    send_key("r1 after MODIFY_ACTION", key_of(r1), hit_of(r1));
+    hits[r1]++;
+    wait_results();
+    expect_ecc("errors met by commands", unc_count, cor_count,
+               {19'd0, SourceAction, 10'b01_0000_0000} | {27'd0, SourceDirectory, 2'b00}, 0,
+               13'(ActionChain));
 
     // Reset with keys at full rate, an insert running, two commands queued and a read in its
     // access phase
