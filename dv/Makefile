@@ -320,8 +320,10 @@ $(1):
 	@$(FOUR_STATE_SIM_RUN) --top $(2) -I$(DV_DIR)/fourstate -F $(RTL_DIR)/fa_acl.f \
 	  -F $(RTL_DIR)/fa_macros_sim.f $(DV_DIR)/fourstate/$(2).sv > $(FOUR_STATE_BUILD)/$(2).log 2>&1; \
 	  status=$$$$?; \
-	  grep -E "^(ERROR|Reset|STATUS|SCRUB_STATUS|WALK_STATUS|Phase|PASS|FAIL)|assertion .* failed" \
+	  grep -E "^(ERROR cycle|Reset|STATUS|SCRUB_STATUS|WALK_STATUS|Phase|PASS|FAIL)" \
 	    $(FOUR_STATE_BUILD)/$(2).log | head -n 40; \
+	  grep -o "[^ ]*: assertion .* failed" $(FOUR_STATE_BUILD)/$(2).log | sort | uniq -c \
+	    | sed "s/^ *\([0-9]*\) \(.*\)/\2 (\1 times)/"; \
 	  if [ $$$$status -ne 0 ] || grep -q "assertion .* failed" $(FOUR_STATE_BUILD)/$(2).log; then \
 	    echo "FAIL $(1) (exit $$$$status, see $(FOUR_STATE_BUILD)/$(2).log)"; exit 1; \
 	  fi; \
