@@ -1152,10 +1152,11 @@ is worked out from the specification.
 Target                    Testbench                  Cycles   Run time
 ========================= ========================== ======== ============
 ``four-state``            ``tb_four_state``          12,986   about 5 s
-``four-state-engine``     ``tb_four_state_engine``   40,151   about 15 s
+``four-state-engine``     ``tb_four_state_engine``   46,293   about 15 s
 ========================= ========================== ======== ============
 
-Run times are for one thread, with the build of the simulator included.
+Run times are for one thread, with the build of the simulator included. On a
+machine under load they took up to twice as long.
 
 Profiles and opcodes
 ~~~~~~~~~~~~~~~~~~~~
@@ -1248,6 +1249,12 @@ before CTRL.ENABLE is written after a reset. The run does the following:
   source port 0 or 65535 or a 63-byte frame miss, keys at 65534 and 1518 bytes
   hit, and READ_CNT returns 2 packets and 1,582 bytes. DELETE writes both
   checkers off.
+* *Checker exhaustion.* Sixteen rules with frame length ranges of their own
+  (60 - *i* to 200 + *i*) take checkers 0 to 15 with a count of 1 each. A
+  seventeenth gets NO_RANGE and leaves its directory entry free, and an
+  eighteenth with the range of the first shares checker 0, whose count becomes
+  2. BANK_OCC of bank 0 reads 33, and keys at the edges of the shared range
+  hit or miss.
 * *Backpressure.* 400 keys are offered at full rate while ``result_ready_i`` is
   low for stretches of 1 to 90 cycles. No operation waits, so ``key_ready_o``
   must be high exactly when fewer than 25 keys are outstanding, and at least
@@ -1262,11 +1269,13 @@ before CTRL.ENABLE is written after a reset. The run does the following:
   change to a key of another rule in the same bucket.
 * *Scrubber.* One flipped bit is planted in a slot (``alt_bucket`` bit 0 of a
   filler in bucket 0x23), and one flipped bit and two flipped bits each in an
-  action word (0x50 and 0x60) and a counter pair (rules 0x70 and 0x71). These
+  action word (0x50 and 0x60) and a counter pair (rules 0x70 and 8). These
   are written encoded first, so that the stored check bits are known. The
   uncorrectable slot of the lookup errors stays in bucket 0x20.
   One pass adds three events to each of COR_COUNT and UNC_COUNT, records the
-  slots of buckets 0x23 and 0x20 as the first of each class with MORE set,
+  slot of bucket 0x23 as the first corrected event and the pair of rule 8 as the
+  first uncorrectable one (the pair is read 24 scrub reads before bucket 0x20,
+  more than its event can lag behind in the counter's stream), with MORE set,
   leaves the single errors clean with their original check bits and the
   double ones uncorrectable, and rewrites the uncorrectable pair with its
   error flag, so that READ_CNT returns it with UNCORRECTABLE. The second pass
@@ -1282,6 +1291,13 @@ before CTRL.ENABLE is written after a reset. The run does the following:
   by a raw-mode WRITE_ACTION, gives r1's result with its action, one corrected
   event of source action with the action index, and a repair within 200 cycles,
   after which READ_ACTION returns the original check bits with no flag.
+* *Errors met by commands.* DELETE of the rule whose slot is uncorrectable
+  completes with ECC, kind SLOT and the slot's address, clears the slot to all
+  zeros and lowers BANK_OCC by one, and a key of the rule then misses. DELETE
+  and MODIFY_ACTION of rule 5, whose directory entry is uncorrectable, complete
+  with ECC, kind DIRECTORY. MODIFY_ACTION of r1, whose entry the walk repaired,
+  completes with DONE and keys of r1 take the new action. None of these records
+  an ECC event.
 * *Reset in mid-traffic.* With keys at full rate, an insert running
   (STATUS.ENGINE_BUSY), two commands queued and a read in its access phase,
   ``rst_ni`` is asserted a quarter period after a clock edge, held for four
