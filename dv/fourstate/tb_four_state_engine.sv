@@ -51,10 +51,17 @@ module tb_four_state_engine;
   localparam logic [7:0] RangeB = 8'h41;
   localparam logic [7:0] LateA = 8'h48;
   localparam logic [7:0] LateB = 8'h49;
+  localparam logic [7:0] PairA = 8'h90;
+  localparam logic [7:0] PairB = 8'h91;
+  localparam logic [7:0] PairC = 8'h92;
+  localparam logic [7:0] PairSinkA = 8'h98;
+  localparam logic [7:0] PairSinkB = 8'h99;
   localparam logic [7:0] CheckerA = 8'h60;
   localparam logic [7:0] CheckerB = 8'h80;
 
   localparam logic [31:0] Source = 32'h0A01_0203;
+  localparam logic [111:0] SourceV6 = 112'h2001_0DB8_0000_0000_0000_0000_0000;
+  localparam logic [111:0] DestinationV6 = 112'h2001_0DB8_FFFF_0000_0000_0000_0000;
   localparam logic [13:0] Frame = 14'd64;
   localparam logic [12:0] FirstRule = 13'd32;
   localparam logic [10:0] ActionChain = 11'd21;
@@ -73,6 +80,8 @@ module tb_four_state_engine;
 
   // Rules installed, by rule number
   logic        [31:0] rule_dst          [int];
+  logic       [127:0] rule_source_v6    [int];
+  logic       [127:0] rule_dst_v6       [int];
   fa_action_t         rule_action       [int];
   int unsigned        hits              [int];
   logic        [12:0] next_rule;
@@ -128,6 +137,9 @@ module tb_four_state_engine;
   endfunction
 
   function automatic fa_key_t key_of(input logic [12:0] rule);
+    if (rule_source_v6.exists(rule)) begin
+      return ipv6_key(rule_source_v6[rule], rule_dst_v6[rule], Frame);
+    end
     return ipv4_key(Source, rule_dst[rule], Frame);
   endfunction
 
@@ -310,6 +322,23 @@ module tb_four_state_engine;
     expect_slot(name, slot_address(bank, bucket, slot), rule, bank[0] ? bucket_a : bucket_b);
   endtask
 
+  // Insert an IPv6 rule of partition 1 whose copy has buckets a and b, and check the pair it
+  // takes
+  task automatic insert_pair(input string name, input logic [7:0] bucket_a,
+                             input logic [7:0] bucket_b, input int unsigned bank,
+                             input logic [7:0] bucket, input int unsigned slot,
+                             output logic [12:0] rule);
+    rule = next_rule;
+    next_rule++;
+    rule_source_v6[rule] = {SourceV6, gathered_for(bucket_a, bucket_b)};
+    rule_dst_v6[rule]    = {DestinationV6, 3'd0, rule};
+    rule_action[rule]    = action_chain;
+    hits[rule]           = 0;
+    insert_args(rule, ActionChain, PROFILE_IPV6, rule_source_v6[rule], rule_dst_v6[rule], 8'd128);
+    run_command($sformatf("INSERT %s rule %0d", name, rule), OpInsert, StatusDone);
+    expect_pair(name, slot_address(bank, bucket, slot), rule, bank[0] ? bucket_a : bucket_b);
+  endtask
+
   // Read word 2 of a slot: state, kind, rule, action, alternate bucket and check bits
   task automatic read_slot_top(input logic [12:0] address, output logic [31:0] low,
                                output logic [31:0] high);
@@ -333,12 +362,31 @@ module tb_four_state_engine;
     end
   endtask
 
-  // Directory entry of a rule with one copy and no checkers
+  // Both halves of an IPv6 copy, valid, with one rule number and alternate bucket
+  task automatic expect_pair(input string name, input logic [12:0] address,
+                             input logic [12:0] rule, input logic [7:0] alternate);
+    logic [31:0] low;
+    logic [31:0] high;
+    for (int half = 0; half < 2; half++) begin
+      read_slot_top(address + 13'(half), low, high);
+      if (low[28:16] !== rule || high[9:8] !== SLOT_VALID ||
+          high[11:10] !== (half == 0 ? KIND_IPV6_FIRST : KIND_IPV6_SECOND) ||
+          high[19:12] !== alternate || cpl_flags !== FlagsClean) begin
+        fail($sformatf({"%s: slot %h holds rule %0d, state %0d, kind %0d, alternate %h, ",
+                        "flags %b, expected half %0d of rule %0d with alternate %h"}, name,
+                       address + 13'(half), low[28:16], high[9:8], high[11:10], high[19:12],
+                       cpl_flags, half, rule, alternate));
+      end
+    end
+  endtask
+
+  // Directory entry of a rule with one copy
   task automatic expect_directory(input string name, input logic [12:0] rule, input logic is_tcam,
                                   input logic [12:0] head, input logic [4:0] len_range,
                                   input logic [4:0] sport_range);
     logic [38:0] entry;
-    entry = {7'd1, len_range, 5'd0, sport_range, is_tcam, head, 2'd0, 1'b1};
+    entry = {7'd1, len_range, 5'd0, sport_range, is_tcam, head,
+             rule_source_v6.exists(rule) ? PROFILE_IPV6 : PROFILE_IPV4, 1'b1};
     clear_args();
     arg[0] = 32'(rule);
     run_command($sformatf("RAW_DIR_READ %s", name), OpRawDirRead, StatusDone);
@@ -574,6 +622,10 @@ module tb_four_state_engine;
     logic [12:0] rule_range;
     logic [12:0] rule_late;
     logic [12:0] rule_checker[18];
+    logic [12:0] pair_sink[4];
+    logic [12:0] pair_fill[3];
+    logic [12:0] pair_resident;
+    logic [12:0] pair_new;
     logic [12:0] traffic[$];
     logic [31:0] value;
     logic [31:0] low;
@@ -746,6 +798,55 @@ module tb_four_state_engine;
     end
     send_key("new rule", key_of(rule_new), hit_of(rule_new));
     hits[rule_new]++;
+    wait_results();
+
+    // Partition 1 gathers IPv6 source address bits 15:0. With buckets 0x90 and 0x91 full, the
+    // first resident of 0x90 has room in its other bucket, so the new pair takes one move.
+    $display("Phase: move an IPv6 pair with keys at full rate (cycle %0d)", cycle);
+    clear_args();
+    arg[0] = {22'd0, 1'b1, 1'b1, 6'd0, 2'd1};
+    for (int k = 0; k < 8; k++) begin
+      arg[1+k] = {7'd0, 9'(2 * k + 1), 7'd0, 9'(2 * k)};
+    end
+    run_command("SETUP_PARTITION IPv6", OpSetupPartition, StatusDone);
+    for (int i = 0; i < 4; i++) begin
+      insert_pair("IPv6 sink", PairSinkA, PairSinkB, 2 + i % 2, i % 2 ? PairSinkB : PairSinkA,
+                  2 * (i / 2), pair_sink[i]);
+    end
+    insert_pair("IPv6 resident", PairA, PairC, 2, PairA, 0, pair_resident);
+    insert_pair("IPv6 fill A", PairA, PairSinkB, 2, PairA, 2, pair_fill[0]);
+    insert_pair("IPv6 fill B", PairSinkA, PairB, 3, PairB, 0, pair_fill[1]);
+    insert_pair("IPv6 fill B", PairSinkA, PairB, 3, PairB, 2, pair_fill[2]);
+
+    pair_new = next_rule;
+    next_rule++;
+    rule_source_v6[pair_new] = {SourceV6, gathered_for(PairA, PairB)};
+    rule_dst_v6[pair_new]    = {DestinationV6, 3'd0, pair_new};
+    rule_action[pair_new]    = action_chain;
+    hits[pair_new]           = 0;
+    traffic = '{pair_resident, pair_fill[0], pair_fill[1], pair_sink[2], r1};
+    stop_stream = 1'b0;
+    fork
+      stream_keys(traffic, 0);
+      begin
+        insert_args(pair_new, ActionChain, PROFILE_IPV6, rule_source_v6[pair_new],
+                    rule_dst_v6[pair_new], 8'd128);
+        run_command("INSERT IPv6 one move", OpInsert, StatusDone);
+        stop_stream = 1'b1;
+      end
+    join
+    wait_results();
+    expect_pair("IPv6 resident moved", slot_address(3, PairC, 0), pair_resident, PairA);
+    expect_pair("new IPv6 rule", slot_address(2, PairA, 0), pair_new, PairB);
+    expect_pair("IPv6 fill A kept", slot_address(2, PairA, 2), pair_fill[0], PairSinkB);
+    expect_directory("IPv6 resident", pair_resident, 1'b0, slot_address(3, PairC, 0), '0, '0);
+    expect_directory("new IPv6 rule", pair_new, 1'b0, slot_address(2, PairA, 0), '0, '0);
+    expect_register("BANK_OCC[2]", BankOccAddr + 12'd8, 32'd8);
+    expect_register("BANK_OCC[3]", BankOccAddr + 12'd12, 32'd10);
+    send_key("new IPv6 rule", key_of(pair_new), hit_of(pair_new));
+    hits[pair_new]++;
+    send_key("moved IPv6 rule", key_of(pair_resident), hit_of(pair_resident));
+    hits[pair_resident]++;
     wait_results();
 
     // A ninth rule on the sink pair: every resident there has its other bucket on the path
