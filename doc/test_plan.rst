@@ -1152,7 +1152,7 @@ is worked out from the specification.
 Target                    Testbench                  Cycles   Run time
 ========================= ========================== ======== ============
 ``four-state``            ``tb_four_state``          12,986   about 5 s
-``four-state-engine``     ``tb_four_state_engine``   46,293   about 15 s
+``four-state-engine``     ``tb_four_state_engine``   51,058   about 16 s
 ========================= ========================== ======== ============
 
 Run times are for one thread, with the build of the simulator included. On a
@@ -1205,9 +1205,9 @@ Keys are written through the fields of ``fa_key_t`` and the profile values of
 Update engine
 ~~~~~~~~~~~~~
 
-``tb_four_state_engine`` uses partition 0 alone, gathering IPv4 destination
-address bits 15:0, and rules with exact addresses, so that each rule has one
-copy. The testbench computes h0 and h1 as the specification gives them and
+``tb_four_state_engine`` uses partition 0, gathering IPv4 destination address
+bits 15:0, and partition 1, gathering IPv6 source address bits 15:0, with rules
+of exact addresses, so that each rule has one copy. The testbench computes h0 and h1 as the specification gives them and
 checks them against its table of values. Multiplying by ``x + 1`` in the field
 of the hash is a bijection, so for each bucket A of bank 0 and B of bank 1
 exactly one gathered value has h0 = A and h1 = B: its low byte *l* solves
@@ -1239,6 +1239,15 @@ before CTRL.ENABLE is written after a reset. The run does the following:
   with the bucket it left in ``alt_bucket``, each directory entry's ``head``
   names the new slot, BANK_OCC reads 16 for banks 0 and 1, and keys on all five
   rules hit.
+* *IPv6 pair move.* Four IPv6 rules fill the sink pair of partition 1 (buckets
+  0x98 and 0x99), a resident on buckets 0x90 and 0x92 takes slots 0 and 1 of
+  bucket 0x90 in bank 2, and fillers close the rest of 0x90 and bucket 0x91 in
+  bank 3. A new IPv6 rule on 0x90 and 0x91 then moves the resident whole to
+  slots 0 and 1 of bucket 0x92 and takes its place, while keys on the resident,
+  the fillers and r1 run at full rate. Each half of both pairs is checked by
+  RAW_SLOT_READ (kinds 1 and 2, one rule number, the other bucket), the
+  directory heads follow, BANK_OCC reads 8 and 10 for banks 2 and 3, and keys
+  on both rules hit.
 * *TCAM spill.* A ninth rule on the sink pair, whose residents all have their
   other bucket on the path, goes to TCAM entry 0. TCAM_OCC reads 1, the
   directory entry's ``head`` names the entry, and a key hits the rule.
