@@ -13,14 +13,17 @@ module tb_four_state_engine;
   localparam logic [11:0] RangeLimitAddr = 12'h00C;
   localparam logic [11:0] WalkStatusAddr = 12'h158;
   localparam logic [11:0] PartCfgAddr = 12'h060;
+  localparam logic [11:0] HardAddrAddr = 12'h070;
   localparam logic [31:0] CtrlWalk = 32'h4;
   localparam logic [31:0] EccClear = 32'h0000_0101;
   localparam int unsigned CorrectedIrqBit = 5;
   localparam int unsigned UncorrectableIrqBit = 1;
+  localparam int unsigned HardErrorIrqBit = 6;
   localparam int unsigned EngineBusyBit = 1;
   localparam int unsigned WalkCycles = 20000;
   localparam int unsigned FixCycles = 200;
 
+  localparam logic [3:0] StatusTableFull = 4'd3;
   localparam logic [3:0] StatusNoRange = 4'd4;
   localparam logic [3:0] StatusEcc = 4'd7;
 
@@ -106,6 +109,7 @@ module tb_four_state_engine;
   int unsigned        last_lost;
   int unsigned        lost_cycles;
   bit                 stop_stream;
+  int unsigned        hard_count;
 
   // Hash functions and gathered values of a bucket pair
   function automatic logic [7:0] xtime(input logic [7:0] value);
@@ -421,11 +425,12 @@ module tb_four_state_engine;
     if (status[8]) begin
       expect_register("COR_ADDR", CorAddrAddr, 32'(cor_address));
     end
-    expect_register("HARD_COUNT", HardCountAddr, '0);
+    expect_register("HARD_COUNT", HardCountAddr, hard_count);
     expect_register("FIX_DROPS", FixDropsAddr, '0);
     apb_read(IrqStatusAddr, value);
     if (value[UncorrectableIrqBit] !== (unc_count != 0) ||
-        value[CorrectedIrqBit] !== (cor_count != 0)) begin
+        value[CorrectedIrqBit] !== (cor_count != 0) ||
+        value[HardErrorIrqBit] !== (hard_count != 0)) begin
       fail($sformatf("%s: IRQ_STATUS reads %h", name, value));
     end
   endtask
@@ -626,6 +631,7 @@ module tb_four_state_engine;
     logic [12:0] pair_fill[3];
     logic [12:0] pair_resident;
     logic [12:0] pair_new;
+    logic [12:0] rule_spilled;
     logic [12:0] traffic[$];
     logic [31:0] value;
     logic [31:0] low;
@@ -1131,6 +1137,36 @@ module tb_four_state_engine;
     end
     expect_directory("r1 after the walk", r1, 1'b0, slot_address(1, BucketB1, 0), '0, '0);
 
+    // Scrubbing is off, so no pass ends and the repaired bucket stays listed. A second upset
+    // of the same slot is then recorded as a hard error and left unrepaired.
+    $display("Phase: hard error (cycle %0d)", cycle);
+    apb_write(EccStatusAddr, EccClear);
+    plant_slot(slot_address(0, BucketA2, 0), 32'h0040_0000, FlagsCorrected, clean_new);
+    send_key("r2 on a corrected slot", key_of(r2), hit_of(r2));
+    hits[r2]++;
+    wait_results();
+    repeat (FixCycles) @(posedge clk);
+    read_slot_top(slot_address(0, BucketA2, 0), low, high);
+    if (high !== clean_new || cpl_flags !== FlagsClean) begin
+      fail($sformatf("slot of r2 reads %h flags %b after its repair", high, cpl_flags));
+    end
+    plant_slot(slot_address(0, BucketA2, 0), 32'h0040_0000, FlagsCorrected, clean_new);
+    send_key("r2 on a slot upset again", key_of(r2), hit_of(r2));
+    hits[r2]++;
+    wait_results();
+    repeat (FixCycles) @(posedge clk);
+    cor_count += 2;
+    hard_count = 1;
+    expect_ecc("a hard error", unc_count, cor_count,
+               {19'd0, SourceSlot, 2'b11, 8'd0} | {27'd0, SourceDirectory, 2'b00}, 0,
+               slot_address(0, BucketA2, 0));
+    expect_register("HARD_ADDR", HardAddrAddr, {8'd0, 8'b0000_0001, 8'd0, BucketA2});
+    read_slot_top(slot_address(0, BucketA2, 0), low, high);
+    if (high !== (clean_new ^ 32'h0040_0000) || cpl_flags !== FlagsCorrected) begin
+      fail($sformatf("slot of r2 reads %h flags %b after a hard error, expected it unrepaired",
+                     high, cpl_flags));
+    end
+
     // A corrected action word gives the rule's action and is repaired
     $display("Phase: lookup of a corrected action word (cycle %0d)", cycle);
     apb_write(EccStatusAddr, EccClear);
@@ -1182,6 +1218,34 @@ module tb_four_state_engine;
     expect_ecc("errors met by commands", unc_count, cor_count,
                {19'd0, SourceAction, 10'b01_0000_0000} | {27'd0, SourceDirectory, 2'b00}, 0,
                13'(ActionChain));
+
+    // Rules on the sink pair spill to TCAM entries 1 to 127, and the next one gets TABLE_FULL
+    // and changes nothing
+    $display("Phase: fill the TCAM (cycle %0d)", cycle);
+    for (int i = 1; i <= NumTcamEntries; i++) begin
+      rule_spilled = next_rule;
+      next_rule++;
+      rule_dst[rule_spilled]    = {3'd0, rule_spilled, gathered_for(SinkA, SinkB)};
+      rule_action[rule_spilled] = action_fill;
+      hits[rule_spilled]        = 0;
+      insert_args(rule_spilled, ActionFill, PROFILE_IPV4, 128'(Source),
+                  128'(rule_dst[rule_spilled]), 8'd32);
+      run_command($sformatf("INSERT spill %0d", i), OpInsert,
+                  i < NumTcamEntries ? StatusDone : StatusTableFull);
+      if (i == NumTcamEntries - 1) begin
+        expect_directory("last spilled rule", rule_spilled, 1'b1, 13'(i), '0, '0);
+        send_key("last spilled rule", key_of(rule_spilled), hit_of(rule_spilled));
+      end
+    end
+    expect_register("TCAM_OCC", TcamOccAddr, NumTcamEntries);
+    clear_args();
+    arg[0] = 32'(rule_spilled);
+    run_command("RAW_DIR_READ after TABLE_FULL", OpRawDirRead, StatusDone);
+    expect_data("RAW_DIR_READ after TABLE_FULL", '{32'd0, 32'd0, 32'd0, 32'd0}, FlagsClean);
+    send_key("rule refused with TABLE_FULL", key_of(rule_spilled),
+             result_of(default_v4, 1'b0, '0, COLOR_NONE));
+    send_key("first spilled rule", key_of(rule_tcam), hit_of(rule_tcam));
+    wait_results();
 
     // Reset with keys at full rate, an insert running, two commands queued and a read in its
     // access phase
