@@ -1152,7 +1152,7 @@ is worked out from the specification.
 Target                    Testbench                  Cycles   Run time
 ========================= ========================== ======== ============
 ``four-state``            ``tb_four_state``          12,986   about 5 s
-``four-state-engine``     ``tb_four_state_engine``   51,058   about 16 s
+``four-state-engine``     ``tb_four_state_engine``   82,245   about 30 s
 ========================= ========================== ======== ============
 
 Run times are for one thread, with the build of the simulator included. On a
@@ -1296,6 +1296,12 @@ before CTRL.ENABLE is written after a reset. The run does the following:
   as corrected and directory entry 5 as uncorrectable, both with MORE. The
   single errors then read clean with their original check bits, r1's entry
   still names its copy, and the double ones are stored as written.
+* *Hard error.* With scrubbing off no pass ends, so a repaired bucket stays
+  listed. A flipped check bit in r2's slot is met by a key, recorded and
+  repaired, and the same flip planted again and met by a second key is
+  recorded as a hard error: HARD_COUNT reads 1, HARD_ADDR names bucket 0x23
+  with bank 0, IRQ_STATUS.HARD_ERROR is set, both lookups are counted in
+  COR_COUNT, and the slot is left corrected.
 * *Corrected action word.* A flipped check bit in the action word of r1, planted
   by a raw-mode WRITE_ACTION, gives r1's result with its action, one corrected
   event of source action with the action index, and a repair within 200 cycles,
@@ -1307,6 +1313,11 @@ before CTRL.ENABLE is written after a reset. The run does the following:
   with ECC, kind DIRECTORY. MODIFY_ACTION of r1, whose entry the walk repaired,
   completes with DONE and keys of r1 take the new action. None of these records
   an ECC event.
+* *TCAM fill.* 127 more rules on the sink pair spill to TCAM entries 1 to 127
+  in order, the last with its directory ``head`` at entry 127. The next rule
+  gets TABLE_FULL and leaves its directory entry free, TCAM_OCC reads 128, and
+  keys on the first and last spilled rules hit while a key of the refused rule
+  misses.
 * *Reset in mid-traffic.* With keys at full rate, an insert running
   (STATUS.ENGINE_BUSY), two commands queued and a read in its access phase,
   ``rst_ni`` is asserted a quarter period after a clock edge, held for four
