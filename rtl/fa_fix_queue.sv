@@ -497,8 +497,8 @@ module fa_fix_queue
   always_comb begin
     for (int i = 0; i < NumEntries; i++) begin
       hard_seen_wrong[i] = hard_valid_q[i] &&
-          (bucket_seen.hard[i] != (hard_q[i].key == bucket_post.key) ||
-           action_seen.hard[i] != (hard_q[i].key == action_post.key));
+          (bucket_in_q.valid && bucket_seen.hard[i] != (hard_q[i].key == bucket_post.key) ||
+           action_in_q.valid && action_seen.hard[i] != (hard_q[i].key == action_post.key));
     end
   end
 
@@ -549,11 +549,11 @@ module fa_fix_queue
   `FA_ASSERT(EmptyDuringInit, init_busy_i |-> count_q == '0 && !active_q, clk_i, rst_ni)
   `FA_ASSERT(
       FlyForwarded,
-      fly_valid |-> bucket_seen.active == (fly_addr.key == bucket_post.key) && action_seen.active == (fly_addr.key == action_post.key),
+      fly_valid |-> (!bucket_in_q.valid || bucket_seen.active == (fly_addr.key == bucket_post.key)) && (!action_in_q.valid || action_seen.active == (fly_addr.key == action_post.key)),
       clk_i, rst_ni)
   `FA_ASSERT(
       FenceForwarded,
-      fence_q != '0 |-> bucket_seen.fence == (fence_addr_q.key == bucket_post.key) && action_seen.fence == (fence_addr_q.key == action_post.key),
+      fence_q != '0 |-> (!bucket_in_q.valid || bucket_seen.fence == (fence_addr_q.key == bucket_post.key)) && (!action_in_q.valid || action_seen.fence == (fence_addr_q.key == action_post.key)),
       clk_i, rst_ni)
   `FA_ASSERT(FenceClosedUnseen, fence_q == '0 |-> !bucket_seen.fence && !action_seen.fence, clk_i,
              rst_ni)
