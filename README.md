@@ -16,9 +16,8 @@ This release has every feature of the specification, with SECDED codes,
 scrubbing and repair on every table, counter, directory and link word, and a
 third key profile for rules on Ethernet headers. Every unit is laid out with
 all nets routed, no router DRC violation and no negative slack at either
-corner, and every routed netlist is proved equal to its RTL. One test fails,
-the four-state run of the update engine, on assertions of the fix queue, and no
-data-corruption case or hang is known. What is not yet checked
+corner, and every routed netlist is proved equal to its RTL. No test is a known
+failure and no data-corruption case or hang is known. What is not yet checked
 or built, and the targets that are missed, are listed under Known issues.
 
 The block is written in SystemVerilog (`rtl/`) with a C++ reference model, rule
@@ -180,7 +179,7 @@ says otherwise.
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 77 rows (three draws, the second over the lines of the ECC change and the third, M096 to M107, over the lines of the MAC-key profile; M014 was taken out because its line is gone and M097 because it does not build): 74 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100 and M107 survived the MAC test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`). In the CI run below the whole table ran in one `make mutants`, with M099 still naming its drawn test, under which it survived; with `t_place_v6_moves` it was run on its own and killed | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models | `make gate` |
-| Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 5 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 82,245 cycles, with 365 commands and 4,115 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), in about 30 s on one thread, but the fix queue's assertions `FlyForwarded` and `HardForwarded` fail once a corrected action word is posted for repair, which misses the target, see Known issues | `make test` (four-state, four-state-engine) |
+| Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 5 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 82,245 cycles, with 365 commands and 4,115 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 30 s on one thread | `make test` (four-state, four-state-engine) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on this release's RTL, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units on this release's RTL | `make equiv-UNIT` |
@@ -505,18 +504,5 @@ Tests and specification:
   (clean-up and roll-back) and in link words, a full fix queue, repairs and walk steps that contend with commands for the engine's
   turns, policers under backpressure and counters at saturation, so an unknown
   value that only they reach would not be seen.
-- `four-state-engine` fails. When a corrected action word is posted for repair,
-  by a scrub read or by a lookup that reads it, the fix queue's assertions
-  `FlyForwarded` and `HardForwarded` (`rtl/fa_fix_queue.sv`) fail in four
-  states. After the scrub read of action word 0x50 each fails once, within 40
-  cycles of the read. After the lookup, `FlyForwarded` fails in the 15 cycles
-  from the 14th after the key's handshake, `FenceForwarded` in the 8 cycles
-  after them, and `HardForwarded` in nearly every cycle from then on (from
-  cycle 42,546 to 73,529 of the run, shortly before its reset). Without the
-  hard error recorded before it, the same lookup left `HardForwarded` failing
-  for about 900 cycles. Repairs of slots do not make them fail. The
-  repair itself is made: the word reads back clean with its original check
-  bits, and the ECC counts and records are as the specification gives them.
-  The C++ harness, which runs in two states, does not report these assertions.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
