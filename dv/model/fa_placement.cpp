@@ -20,6 +20,7 @@ constexpr unsigned kGroupBudgets[] = {1, 3, 10};
 constexpr unsigned kRangeLimits[] = {1, 2, 4, 8};
 constexpr unsigned kSpareCheckers = 4;
 constexpr unsigned kBankSlots = kNumBuckets * kSlotsPerBucket;
+constexpr unsigned kNoAddressGroup = 2;
 
 // Rule image over the gather space, one bit of care per position
 struct Ternary {
@@ -221,7 +222,8 @@ struct PlanRule {
 // third wildcard among the chosen bits cannot use the partition, so it leaves the blocks, and the
 // rules dropped beyond the budget count against the weight. Without that term the search buys
 // small blocks by dropping rules.
-std::array<uint16_t, kGatherBits> select_for_rules(const std::vector<const PlanRule*>& rules, size_t budget) {
+std::array<uint16_t, kGatherBits> select_for_rules(const std::vector<const PlanRule*>& rules, size_t budget,
+                                                    size_t wild_share = kMaxWildShare) {
   std::array<uint16_t, kGatherBits> chosen{};
   std::vector<bool> taken(kGatherSpaceW, false);
   size_t count = rules.size();
@@ -248,7 +250,7 @@ std::array<uint16_t, kGatherBits> select_for_rules(const std::vector<const PlanR
       }
     }
     if (!seen[0] && !seen[1]) continue;
-    if (static_cast<size_t>(std::count(column.begin(), column.end(), 0)) * 100 > count * kMaxWildShare) continue;
+    if (static_cast<size_t>(std::count(column.begin(), column.end(), 0)) * 100 > count * wild_share) continue;
     candidates.push_back(p);
     columns.push_back(std::move(column));
     constant.push_back(!wild && !(seen[0] && seen[1]));
@@ -378,6 +380,14 @@ PlanRule plan_rule(const Rule& rule, unsigned range_limit) {
     }
   }
   return plan;
+}
+
+// A group is the rules whose prefix length of one address field reaches a bound, or the rules
+// that name no address at all. The latter can only be gathered on the common lane (EtherType,
+// VLAN, PCP, ingress port and the like), which no group of address lengths ever selects.
+bool in_group(const PlanRule& rule, const std::array<unsigned, 2>& group) {
+  if (group[0] == kNoAddressGroup) return rule.lengths[0] == 0 && rule.lengths[1] == 0;
+  return rule.lengths[group[0]] >= group[1];
 }
 
 bool eligible(const std::vector<Ternary>& images, const std::array<uint16_t, kGatherBits>& pos, unsigned& copies) {
@@ -514,6 +524,7 @@ std::array<PartCfg, kNumPartitions> plan_partitions(const std::vector<Rule>& rul
       for (const auto& entry : lengths)
         if (entry.first > 0 && entry.second * 100 >= profile_rules) groups.push_back({field, entry.first});
     }
+    groups.push_back({kNoAddressGroup, 0});
 
     std::vector<std::array<uint16_t, kGatherBits>> seen;
     std::vector<const PlanRule*> members;
@@ -521,13 +532,17 @@ std::array<PartCfg, kNumPartitions> plan_partitions(const std::vector<Rule>& rul
       members.clear();
       size_t images = 0;
       for (const PlanRule& rule : plan)
-        if (rule.profile == profile && rule.lengths[group[0]] >= group[1]) {
+        if (rule.profile == profile && in_group(rule, group)) {
           members.push_back(&rule);
           images += rule.images.size();
         }
       if (members.size() * kMinGroupShare < profile_rules) continue;
+
+      // Let the rules without an address take any field that some of them name, because each of
+      // VLAN, PCP and ingress port is left open by most of them
+      size_t wild_share = group[0] == kNoAddressGroup ? 100 : kMaxWildShare;
       for (unsigned share : kGroupBudgets) {
-        std::array<uint16_t, kGatherBits> pos = select_for_rules(members, images * share / 100);
+        std::array<uint16_t, kGatherBits> pos = select_for_rules(members, images * share / 100, wild_share);
         std::array<uint16_t, kGatherBits> sorted = pos;
         std::sort(sorted.begin(), sorted.end());
         if (std::find(seen.begin(), seen.end(), sorted) != seen.end()) continue;
