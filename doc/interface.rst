@@ -1089,8 +1089,10 @@ read has met it. A request that names a listed address (for a
 bucket, the same bucket index and a listed bank) is not queued. The first such
 request records a *hard error*: HARD_COUNT is incremented, HARD_ADDR is written
 and IRQ_STATUS.HARD_ERROR is set. Further requests for that address are dropped
-without a record until the pass ends. When scrubbing is disabled, no pass ends
-and the list is kept. When eight addresses are listed, further repairs are made
+without a record until the pass ends. A lookup can meet a listed bucket and a
+listed action word at once. The bucket is then recorded first and the action
+word second, so HARD_COUNT grows by two and HARD_ADDR is left holding the
+action word. When scrubbing is disabled, no pass ends and the list is kept. When eight addresses are listed, further repairs are made
 but not listed.
 
 The engine gives its turns in a fixed rotation to the command queue, the fix
@@ -1858,6 +1860,7 @@ A counter event in the same cycle as a lookup or walk event     Lookup first, th
 A repair request for a word that a command is changing          The engine runs one command or one repair at a time. The repair reads the word after the command and writes it only when it is still corrected.
 A repair request while the fix queue holds eight entries        The request is dropped and counted in FIX_DROPS. The next scrub pass finds the word again.
 A stuck bit under a hot flow                                    The first repeat after a repair in one scrub pass records a hard error. Later requests in that pass are dropped.
+Hard errors in a bucket and an action word met by one lookup    Both are recorded, the bucket first. HARD_COUNT grows by two and HARD_ADDR holds the action word.
 A command while the completion queue is full                    The command waits and passes its turn, and repairs and the walk go on.
 An ECC_STATUS clear in the cycle of a new event                 The clear acts first, and the event is recorded as the new first one.
 An IRQ_STATUS clear in the cycle that sets the bit              The bit stays set.

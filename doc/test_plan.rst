@@ -995,6 +995,11 @@ if the word were clean.
      - One key finds a corrected slot and a corrected action word, and both are fixed. Both are planted again by raw writes, and the next key in the same scrub pass records two hard errors, which HARD_COUNT, HARD_ADDR and the other registers give as the model does.
      - TwoHardErrors, HardErrorRecordedC, HardActionRecordedC
      - Repair
+   * - t_ecc_hard_order
+     - 964
+     - With only IRQ_ENABLE.HARD_ERROR set, an IPv4 rule in partition 0 and then an IPv6 rule in partition 1 each have a corrected slot and a corrected action word repaired by one key, with no hard error and ``irq_o`` low. Both are planted again, and one key meets both hard errors. HARD_COUNT grows by two and HARD_ADDR holds the action word, as the model records the bucket first. IRQ_STATUS.HARD_ERROR and ``irq_o`` follow the model and fall after a W1C clear, and a third key records nothing more.
+     - TwoHardErrors, HardActionRecordedC
+     - Repair, order of two hard errors
    * - t_ecc_drop_pair
      - 818
      - Twenty-four corrected slots, the last twelve also with corrected action words, are hit back to back at full rate. Every bucket left unfixed was a dropped post, the rest of FIX_DROPS is action posts, and both kinds are dropped. After the action words are rewritten, the registers and the buckets equal the model.

@@ -186,6 +186,71 @@ TB_TEST(t_ecc_hard_pair, 817) {
             model.hard_count() - hard);
 }
 
+namespace {
+
+// Compare IRQ_STATUS.HARD_ERROR and irq_o with the model, then clear the bit on both
+void checkHardIrq(Env& env, const char* what) {
+  fa::Model& model = env.reference.current();
+  bool expected = (model.irq_events() & fa::kIrqEventHardError) != 0;
+  bool seen = (env.apb.read(reg::kIrqStatus) & reg::kIrqHardError) != 0;
+  env.tick(2);
+  bool line = env.dut().irq_o;
+  env.progress("%s: IRQ_STATUS.HARD_ERROR %u, irq_o %u, model %u", what, seen, line, expected);
+  env.check(seen == expected, "%s: IRQ_STATUS.HARD_ERROR is %u, expected %u", what, seen, expected);
+  env.check(line == expected, "%s: irq_o is %u with only HARD_ERROR enabled, expected %u", what, line, expected);
+  env.apb.write(reg::kIrqStatus, reg::kIrqHardError);
+  model.clear_irq_events(fa::kIrqEventHardError);
+}
+
+}  // namespace
+
+TB_TEST(t_ecc_hard_order, 964) {
+  ecc::setUp(env);
+  env.apb.write(reg::kIrqStatus, reg::kIrqAll);
+  env.apb.write(reg::kIrqEnable, reg::kIrqHardError);
+  fa::Model& model = env.reference.current();
+
+  // Run an IPv4 rule in partition 0 and an IPv6 rule in partition 1, so that the bucket of the
+  // second names other banks than the first
+  std::vector<fa::Rule> rules = {ecc::ipv4At(750, 33, 0x4c21), ecc::ipv6At(751, 34, 0x17e5)};
+  for (const fa::Rule& rule : rules) {
+    unsigned address = ecc::insertAt(env, rule);
+    fa::Key key = place::hitsOf(env, rule, 1).front();
+    env.progress("rule %u at slot 0x%04x, action %u", rule.number, address, rule.action);
+
+    // Repair a corrected slot and action word by one key
+    ecc::flipSlotBits(env, address, {ecc::coveredSlotBit(env.rng())});
+    ecc::flipActionBits(env, rule.action, {env.rng().below(fa::kActionWordW)});
+    uint32_t hard = model.hard_count();
+    fa::Outcome first = ecc::sendChecked(env, key, "key that repairs");
+    env.check(first.posts.bucket_valid && first.posts.action_valid, "the first key posts no bucket and action fix");
+    env.check(model.hard_count() == hard, "the model records a hard error for the first key");
+    checkHardIrq(env, "after the repairs");
+
+    // Plant both again, so that one lookup meets two hard errors
+    ecc::flipSlotBits(env, address, {ecc::coveredSlotBit(env.rng())});
+    ecc::flipActionBits(env, rule.action, {env.rng().below(fa::kActionWordW)});
+    ecc::sendChecked(env, key, "key on two hard errors");
+    uint32_t count = env.apb.read(reg::kHardCount);
+    uint32_t last = env.apb.read(reg::kHardAddr);
+    env.progress("HARD_COUNT %u (model %u), HARD_ADDR 0x%08x (model 0x%08x)", count, model.hard_count(), last,
+                 model.hard_addr());
+
+    // The bucket is recorded first, so the action word is the one left in HARD_ADDR
+    env.check(model.hard_count() == hard + 2, "the model counts %u hard errors for one lookup, expected 2",
+              model.hard_count() - hard);
+    env.check(model.hard_addr() >> 31 && (model.hard_addr() & 0x7ff) == rule.action,
+              "the model leaves HARD_ADDR 0x%08x, not action word %u", model.hard_addr(), rule.action);
+    checkHardIrq(env, "after the hard errors");
+
+    // Send the key once more, which is dropped without a record
+    ecc::sendChecked(env, key, "key after the hard errors");
+    checkHardIrq(env, "after a repeat");
+    place::readBucket(env, ecc::bankOf(address), ecc::bucketOf(address));
+  }
+  env.apb.write(reg::kIrqEnable, 0);
+}
+
 TB_TEST(t_ecc_drop_pair, 818) {
   ecc::setUp(env);
   std::vector<fa::Rule> rules = spreadRules(740, 24, 20, 1);
