@@ -47,40 +47,6 @@ void writeRange(Env& env, unsigned checker, unsigned field, uint16_t low, uint16
   runDone(env, fa::cmd_raw_range_write(checker, config));
 }
 
-fa::Rule macRule(unsigned number, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen) {
-  fa::Rule rule;
-  rule.number = number;
-  rule.action = action;
-  rule.profile = fa::kMac;
-  rule.src = fa::Word128{src & fa::kMacMask, 0};
-  rule.dst = fa::Word128{dst & fa::kMacMask, 0};
-  rule.src_len = srcLen;
-  rule.dst_len = dstLen;
-  return rule;
-}
-
-fa::Rule macRule(unsigned number, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen,
-                 uint16_t ethertypeLow, uint16_t ethertypeHigh) {
-  fa::Rule rule = macRule(number, action, src, srcLen, dst, dstLen);
-  rule.sport_low = ethertypeLow;
-  rule.sport_high = ethertypeHigh;
-  return rule;
-}
-
-fa::Key macKey(uint64_t src, uint64_t dst, uint16_t ethertype, unsigned pcp, unsigned vlan, unsigned inPort,
-               unsigned frameLen) {
-  fa::Key key;
-  key.profile = fa::kMac;
-  key.src = fa::Word128{src & fa::kMacMask, 0};
-  key.dst = fa::Word128{dst & fa::kMacMask, 0};
-  key.ethertype = ethertype;
-  key.pcp = uint8_t(pcp & 7);
-  key.vlan = uint16_t(vlan & 0xfff);
-  key.in_port = uint8_t(inPort & 0x3f);
-  key.frame_len = uint16_t(frameLen & 0x3fff);
-  return key;
-}
-
 void insertRule(Env& env, const fa::Rule& rule) { runDone(env, fa::cmd_insert(rule)); }
 
 unsigned insertStatus(Env& env, const fa::Rule& rule) { return env.host.run(fa::cmd_insert(rule)).status; }
@@ -92,8 +58,6 @@ void writeDefaults(Env& env, const fa::ActionSet& actions) {
   }
 }
 
-void writePcpColor(Env& env, unsigned pcp, unsigned color) { runDone(env, fa::cmd_write_pcp_color(pcp, color)); }
-
 void setupPartitionStatus(Env& env, unsigned partition, unsigned profile, const Positions& positions,
                           unsigned status) {
   fa::PartCfg config;
@@ -103,39 +67,6 @@ void setupPartitionStatus(Env& env, unsigned partition, unsigned profile, const 
   fa::Completion completion = env.host.run(fa::cmd_setup_partition(partition, config));
   env.check(completion.status == status, "SETUP_PARTITION of profile %u completed with %s, expected %s", profile,
             fa::status_name(completion.status), fa::status_name(status));
-}
-
-Positions macPositions(unsigned dstBits, unsigned srcBits) {
-  Positions positions{};
-  unsigned next = 0;
-  for (unsigned i = 0; i < dstBits && next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacDst + 47 - i);
-  for (unsigned i = 0; i < srcBits && next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacSrc + 47 - i);
-  for (unsigned i = 0; next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacDst + 47 - dstBits - i);
-  return positions;
-}
-
-fa::Slot macSlot(unsigned rule, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen) {
-  fa::Slot slot;
-  slot.kind = fa::kKindMac;
-  slot.state = fa::kValid;
-  slot.rule = rule;
-  slot.action = action;
-  slot.addr = fa::mac_lane(src, dst);
-  slot.addr_len_a = srcLen;
-  slot.addr_len_b = dstLen;
-  return slot;
-}
-
-fa::TcamEntry macEntry(unsigned rule, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst,
-                       unsigned dstLen) {
-  fa::TcamEntry entry;
-  entry.kind = fa::kKindMac;
-  entry.state = fa::kValid;
-  entry.rule = rule;
-  entry.action = action;
-  entry.lane_mask = fa::mac_lane(fa::mac_prefix_mask(srcLen), fa::mac_prefix_mask(dstLen));
-  entry.lane_value = fa::mac_lane(src, dst) & entry.lane_mask;
-  return entry;
 }
 
 fa::Slot ipv4Slot(unsigned rule, unsigned action, uint32_t src, unsigned srcLen, uint32_t dst,

@@ -39,38 +39,19 @@ void writeAction(Env& env, unsigned index, const fa::Action& action, unsigned up
 void writeDefault(Env& env, unsigned profile, bool failSafe, const fa::Action& action);
 void writeRange(Env& env, unsigned checker, unsigned field, uint16_t low, uint16_t high);
 
-// MAC profile. A MAC rule is held in the fields of an IPv4 rule: src and dst carry the addresses
-// in their low 48 bits with lengths 0 to 48, sport_low and sport_high the EtherType range, and
-// dscp and dscp_mask the PCP and its mask in bits 2:0. The destination port range stays 0 to
-// 65535, the protocol any, and the TCP flag and fragment masks 0.
-fa::Rule macRule(unsigned number, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen);
-fa::Rule macRule(unsigned number, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen,
-                 uint16_t ethertypeLow, uint16_t ethertypeHigh);
-fa::Key macKey(uint64_t src, uint64_t dst, uint16_t ethertype, unsigned pcp = 0, unsigned vlan = 0,
-               unsigned inPort = 0, unsigned frameLen = 64);
 // The insert of any rule, which must complete with DONE, or its status
 void insertRule(Env& env, const fa::Rule& rule);
 unsigned insertStatus(Env& env, const fa::Rule& rule);
 // Default and fail-safe actions of all three profiles
 void writeDefaults(Env& env, const fa::ActionSet& actions);
-// PCP-to-color map entry (WRITE_DSCP_COLOR with ARG0 bit 16)
-void writePcpColor(Env& env, unsigned pcp, unsigned color);
 // Partition set-up of any profile, 0 to 3, with the status it must complete with
 void setupPartitionStatus(Env& env, unsigned partition, unsigned profile, const Positions& positions,
                           unsigned status);
-// Gather positions of a MAC partition: the given destination and source MAC bits, top first
-Positions macPositions(unsigned dstBits, unsigned srcBits);
-
 // Slot images
 fa::Slot ipv4Slot(unsigned rule, unsigned action, uint32_t src, unsigned srcLen, uint32_t dst,
                   unsigned dstLen);
 fa::Slot ipv6Half(unsigned rule, unsigned action, bool second, const fa::Word128& address,
                   unsigned length);
-fa::Slot macSlot(unsigned rule, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst, unsigned dstLen);
-// TCAM entry of a MAC rule over its addresses only (common lane any)
-fa::TcamEntry macEntry(unsigned rule, unsigned action, uint64_t src, unsigned srcLen, uint64_t dst,
-                       unsigned dstLen);
-
 // Raw slot write, word 2 (state) last; returns the slot address. With upset bits, word 2 is
 // stored in raw mode with that many check bits inverted.
 unsigned writeSlot(Env& env, unsigned bank, unsigned bucket, unsigned slot, const fa::Slot& image,

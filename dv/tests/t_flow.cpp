@@ -7,7 +7,7 @@
 #include "Vfa_acl_top.h"
 #include "common.h"
 #include "fa_plan.h"
-#include "mac_rules.h"
+#include "mac.h"
 
 namespace tb {
 namespace {
@@ -49,8 +49,8 @@ std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rul
     fa::Key key;
     if (++*turn % 3 == 0 && !macRules.empty()) {
       key = macRng->below(10) < 7
-                ? macrules::hit(*macRng, macRules[macRng->below(uint32_t(macRules.size()))])
-                : macrules::randomKey(*macRng);
+                ? mac::macHit(*macRng, macRules[macRng->below(uint32_t(macRules.size()))])
+                : mac::randomMacKey(*macRng);
     } else {
       key = generator->draw(rules, 0.7);
     }
@@ -65,8 +65,8 @@ std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rul
 std::vector<fa::Rule> loadMacRules(Env& env, unsigned most) {
   Rng& rng = env.rng();
   unsigned count = std::min(most, (fa::kNumTcamEntries - env.reference.current().tcam_occupancy()) / 2);
-  runDone(env, fa::cmd_write_default(fa::kMac, false, macrules::defaultAction()));
-  runDone(env, fa::cmd_write_default(fa::kMac, true, macrules::failSafeAction()));
+  runDone(env, fa::cmd_write_default(fa::kMac, false, mac::defaultAction(fa::kMac)));
+  runDone(env, fa::cmd_write_default(fa::kMac, true, mac::failSafeAction(fa::kMac)));
   std::vector<fa::Rule> rules;
   std::vector<bool> used(fa::kNumRules, false);
   for (const auto& entry : env.reference.current().installed_rules()) used[entry.first] = true;
@@ -74,8 +74,8 @@ std::vector<fa::Rule> loadMacRules(Env& env, unsigned most) {
   for (unsigned i = 0; i < count; ++i) {
     while (used[number]) --number;
     used[number] = true;
-    uint64_t dst = rng.next() & macrules::kMacMask;
-    fa::Rule rule = macrules::rule(number, 1 + rng.below(63), rng.next() & macrules::kMacMask,
+    uint64_t dst = rng.next() & mac::kMacMask;
+    fa::Rule rule = mac::macRule(number, 1 + rng.below(63), rng.next() & mac::kMacMask,
                               i % 4 == 0 ? 24 : 0, dst, i % 4 == 1 ? 24 : 48);
     if (i % 3 == 0) rule.sport_low = rule.sport_high = i % 2 ? 0x0800 : 0x88cc;
     if (i % 5 == 0) {

@@ -52,7 +52,7 @@ Maps writeMaps(Env& env) {
   const unsigned pcpColors[8] = {0, fa::kYellow, fa::kRed, fa::kGreen, fa::kRed, fa::kYellow, 0, fa::kRed};
   for (unsigned pcp = 0; pcp < 8; ++pcp) {
     maps.pcp[pcp] = pcpColors[pcp];
-    commands.push_back(mac::writePcpColor(pcp, pcpColors[pcp]));
+    commands.push_back(mac::writePcpColorRaw(pcp, pcpColors[pcp]));
   }
   waitResults(env);
   loadCommands(env, commands);
@@ -186,7 +186,7 @@ TB_TEST(t_mac_pcp_color, 1201) {
   env.results.keepResults(true);
   startKeys(env, keys, mac::spaced(3));
   env.tick(200);
-  env.host.push(mac::writePcpColor(pcp, newColor));
+  env.host.push(mac::writePcpColorRaw(pcp, newColor));
   uint64_t pushCycle = env.host.lastPushCycle();
   env.host.drain();
   uint64_t doneCycle = env.cycle();
@@ -241,7 +241,7 @@ TB_TEST(t_mac_pcp_color, 1201) {
       if (rng.below(3) == 0) {
         env.host.push(fa::cmd_write_dscp_color(rng.below(64), rng.below(4)));
       } else {
-        env.host.push(mac::writePcpColor(rng.below(8), rng.below(4)));
+        env.host.push(mac::writePcpColorRaw(rng.below(8), rng.below(4)));
       }
       ++writes;
     }

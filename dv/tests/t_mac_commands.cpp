@@ -5,7 +5,7 @@
 #include <memory>
 #include <string>
 
-#include "mac_rules.h"
+#include "mac.h"
 #include "place.h"
 
 namespace tb {
@@ -83,14 +83,14 @@ void expectRefused(Env& env, const fa::Command& command, unsigned expected, cons
 
 TB_TEST(t_mac_bad_arg, 1407) {
   env.startUp();
-  macrules::writeActions(env);
+  mac::writeActions(env);
   setupPartition(env, 0, fa::kMac, positionsFrom(kPosMacDst));
   setupPartition(env, 1, fa::kIpv4, positionsFrom(kPosLane0));
   setupPartition(env, 2, fa::kIpv6, positionsFrom(64));
   Rng& rng = env.rng();
 
   // Installed rules of every profile, with a shared checker
-  fa::Rule installedMac = macrules::rule(801, 11, 0, 0, 0x00005e00aa02ull, 48);
+  fa::Rule installedMac = mac::macRule(801, 11, 0, 0, 0x00005e00aa02ull, 48);
   installedMac.sport_low = 1;
   installedMac.sport_high = 0xfffe;
   fa::Rule installedIpv4 = place::ipv4Rule(802, 12, 0x0a800001, 32);
@@ -103,7 +103,7 @@ TB_TEST(t_mac_bad_arg, 1407) {
   }
 
   // The MAC rule that the refused commands carry, and the slots it would take
-  fa::Rule base = macrules::rule(800, 10, 0x0000aabbccddull, 40, 0x00005e00aa01ull, 48);
+  fa::Rule base = mac::macRule(800, 10, 0x0000aabbccddull, 40, 0x00005e00aa01ull, 48);
   base.sport_low = 0x0800;
   base.sport_high = 0x0806;
   base.dscp = 5;
@@ -119,7 +119,7 @@ TB_TEST(t_mac_bad_arg, 1407) {
   std::vector<fa::Command> reads = snapshotReads({800, 801, 802, 803, 810, 811}, slots);
   std::vector<fa::Key> missKeys;
   for (unsigned i = 0; i < 16; ++i) {
-    missKeys.push_back(macrules::randomKey(rng));
+    missKeys.push_back(mac::randomMacKey(rng));
     missKeys.push_back(randomKey(rng, fa::kIpv4));
     missKeys.push_back(randomKey(rng, fa::kIpv6));
   }
@@ -213,7 +213,7 @@ TB_TEST(t_mac_bad_arg, 1407) {
 
   // Bits that a MAC rule ignores: PCP bits 5:3 and mask bits 13:11, and the values of the
   // protocol, TCP flags and fragment bits
-  fa::Rule ignored = macrules::rule(814, 17, 0x0000aabbccddull, 40, 0x00005e00aa03ull, 48);
+  fa::Rule ignored = mac::macRule(814, 17, 0x0000aabbccddull, 40, 0x00005e00aa03ull, 48);
   ignored.dscp = 5;
   ignored.dscp_mask = 3;
   fa::Command ignoredCommand = fa::cmd_insert(ignored);
@@ -223,14 +223,14 @@ TB_TEST(t_mac_bad_arg, 1407) {
   accepted = env.host.run(ignoredCommand);
   env.check(accepted.status == fa::kDone, "MAC insert with ignored bits completed with %s",
             fa::status_name(accepted.status));
-  for (unsigned rule : {801u, 802u, 803u, 810u, 811u, 814u}) macrules::readRuleWithLinks(env, rule);
+  for (unsigned rule : {801u, 802u, 803u, 810u, 811u, 814u}) mac::readRuleWithLinks(env, rule);
   env.host.checkOccupancy("after the argument checks");
 
   // Keys on every installed rule at full rate
   std::vector<fa::Rule> rules = {installedMac, installedIpv4, installedIpv6, legalIpv4, legalIpv6, ignored};
-  std::vector<fa::Key> keys = macrules::keysFor(rng, rules, 12, 8);
+  std::vector<fa::Key> keys = mac::keysFor(rng, rules, 12, 8);
   keys.insert(keys.end(), missKeys.begin(), missKeys.end());
-  macrules::shuffle(rng, keys);
+  mac::shuffle(rng, keys);
   KeyTraffic fullRate;
   fullRate.mode = KeyMode::kFull;
   sendKeys(env, keys, fullRate);
@@ -288,7 +288,7 @@ std::vector<fa::Rule> mixedPool(Rng& rng, unsigned ipv4Count, unsigned ipv6Count
                                 unsigned macCount) {
   std::vector<unsigned> numbers(fa::kNumRules - 1);
   for (unsigned i = 0; i < numbers.size(); ++i) numbers[i] = i + 1;
-  macrules::shuffle(rng, numbers);
+  mac::shuffle(rng, numbers);
   std::vector<fa::Rule> pool;
   unsigned next = 0;
   for (unsigned i = 0; i < ipv4Count; ++i) {
@@ -316,11 +316,11 @@ std::vector<fa::Rule> mixedPool(Rng& rng, unsigned ipv4Count, unsigned ipv6Count
     pool.push_back(rule);
   }
   for (unsigned i = 0; i < macCount; ++i) {
-    uint64_t dst = rng.next() & macrules::kMacMask;
-    uint64_t src = rng.next() & macrules::kMacMask;
+    uint64_t dst = rng.next() & mac::kMacMask;
+    uint64_t src = rng.next() & mac::kMacMask;
     unsigned dstLen = pick(rng, {48, 48, 48, 24, 47, 0});
     unsigned srcLen = dstLen == 0 ? pick(rng, {48, 24}) : pick(rng, {0, 0, 48, 24});
-    fa::Rule rule = macrules::rule(numbers[next++], 1 + rng.below(63), src, srcLen, dst, dstLen);
+    fa::Rule rule = mac::macRule(numbers[next++], 1 + rng.below(63), src, srcLen, dst, dstLen);
     drawRanges(rng, rule, true);
     if (rng.below(3) == 0) {
       rule.dscp = uint8_t(rng.below(8));
@@ -391,7 +391,7 @@ void mixedStream(Env& env, MixedTable& table, unsigned depth) {
 
 TB_TEST(t_mac_mixed, 1408) {
   env.startUp();
-  macrules::writeActions(env);
+  mac::writeActions(env);
   setupPartition(env, 0, fa::kIpv4, positionsFrom(kPosLane0));
   setupPartition(env, 1, fa::kIpv6, positionsFrom(64));
   setupPartition(env, 2, fa::kMac, positionsFrom(kPosMacDst));
@@ -400,7 +400,7 @@ TB_TEST(t_mac_mixed, 1408) {
 
   // Install half of a pool of all three profiles with no key in flight
   std::vector<fa::Rule> pool = mixedPool(rng, 160, 60, 180);
-  macrules::shuffle(rng, pool);
+  mac::shuffle(rng, pool);
   MixedTable table;
   env.reference.setSnapshots(false);
   for (size_t i = 0; i < pool.size(); ++i) {
@@ -418,15 +418,15 @@ TB_TEST(t_mac_mixed, 1408) {
   env.reference.setSnapshots(true);
   env.host.checkOccupancy("half of the pool inserted");
   for (unsigned profile = 0; profile < 3; ++profile) {
-    env.progress("%s: %zu rules installed, %zu waiting", macrules::profileName(profile),
+    env.progress("%s: %zu rules installed, %zu waiting", mac::profileName(profile),
                  table.installed[profile].size(), table.waiting[profile].size());
   }
   env.progress("%u TCAM entries in use", env.reference.current().tcam_occupancy());
 
   // Keys around every rule of the pool and random keys of every profile
-  auto keys = std::make_shared<std::vector<fa::Key>>(macrules::keysFor(rng, pool, 10, 8));
+  auto keys = std::make_shared<std::vector<fa::Key>>(mac::keysFor(rng, pool, 10, 8));
   for (unsigned i = 0; i < 1500; ++i) {
-    keys->push_back(i % 3 == 2 ? macrules::randomKey(rng) : randomKey(rng, i % 3));
+    keys->push_back(i % 3 == 2 ? mac::randomMacKey(rng) : randomKey(rng, i % 3));
   }
   auto picker = std::make_shared<Rng>(env.seed() * 31 + 7);
   env.keys.setSource([keys, picker]() { return (*keys)[picker->below(uint32_t(keys->size()))]; });
@@ -475,11 +475,11 @@ TB_TEST(t_mac_mixed, 1408) {
   for (unsigned profile = 0; profile < 3; ++profile) {
     const ProfileTally& item = table.tally[profile];
     env.progress("%s: %u inserts (%u done), %u deletes, %u modify actions, %u of %u results hit",
-                 macrules::profileName(profile), item.inserts, item.inserted, item.deletes,
+                 mac::profileName(profile), item.inserts, item.inserted, item.deletes,
                  item.modifies, hits[profile], results[profile]);
     env.check(item.inserted > 0 && item.deletes > 0 && item.modifies > 0 && hits[profile] > 0,
               "scenario: the %s stream lacked inserts, deletes, modify actions or hits",
-              macrules::profileName(profile));
+              mac::profileName(profile));
   }
   env.check(env.results.mismatches() == 0, "%llu results outside the before-or-after window",
             (unsigned long long)env.results.mismatches());
@@ -487,7 +487,7 @@ TB_TEST(t_mac_mixed, 1408) {
   // Read back a sample of the installed rules
   env.host.checkOccupancy("after the stream");
   for (const auto& installed : table.installed) {
-    for (size_t i = 0; i < installed.size(); i += 9) macrules::readRuleWithLinks(env, installed[i].number);
+    for (size_t i = 0; i < installed.size(); i += 9) mac::readRuleWithLinks(env, installed[i].number);
   }
 }
 

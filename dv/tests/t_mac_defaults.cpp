@@ -5,11 +5,6 @@
 namespace tb {
 namespace {
 
-const char* profileName(unsigned profile) {
-  static const char* names[] = {"IPv4", "IPv6", "MAC", "reserved"};
-  return names[profile & 3];
-}
-
 struct Table {
   std::array<fa::Action, 3> defaults{};
   std::array<fa::Action, 3> failSafes{};
@@ -70,7 +65,7 @@ void checkCases(Env& env, const Table& table, const std::vector<fa::Rule>& rules
   unsigned wrong = 0;
   for (size_t i = 0; i < taken.size() && i < list.size(); ++i) {
     if (taken[i].result != list[i].expected && ++wrong <= 6) {
-      env.fail("%s: %s %s key gave %s, expected %s", what, profileName(list[i].key.profile), list[i].kind,
+      env.fail("%s: %s %s key gave %s, expected %s", what, mac::profileName(list[i].key.profile), list[i].kind,
                resultText(taken[i].result).c_str(), resultText(list[i].expected).c_str());
     }
   }
@@ -96,7 +91,7 @@ TB_TEST(t_mac_defaults, 1203) {
     ecc::flipSlotBits(env, address, {fa::kSlotCheckLsb + 2, fa::kSlotCheckLsb + 7});
     env.check(env.reference.current().slot_status_at(address) == fa::kEccUncorrectable,
               "the model does not hold slot 0x%04x of rule %u as uncorrectable", address, rule.number);
-    env.progress("rule %u (%s) in slot 0x%04x with two check bits flipped", rule.number, profileName(rule.profile),
+    env.progress("rule %u (%s) in slot 0x%04x with two check bits flipped", rule.number, mac::profileName(rule.profile),
                  address);
   }
 
@@ -124,7 +119,7 @@ TB_TEST(t_mac_defaults, 1203) {
       runDone(env, command);
       (failSafe ? table.failSafes : table.defaults)[profile] = next;
       char what[96];
-      std::snprintf(what, sizeof what, "WRITE_DEFAULT ARG0 = 0x%x (%s %s)", command.args[0], profileName(profile),
+      std::snprintf(what, sizeof what, "WRITE_DEFAULT ARG0 = 0x%x (%s %s)", command.args[0], mac::profileName(profile),
                     failSafe ? "fail-safe" : "default");
       checkCases(env, table, rules, what);
     }

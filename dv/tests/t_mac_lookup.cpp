@@ -4,7 +4,7 @@
 #include <cstdio>
 #include <string>
 
-#include "mac_rules.h"
+#include "mac.h"
 #include "place.h"
 
 namespace tb {
@@ -30,19 +30,19 @@ Where whereOf(const fa::Model& model, unsigned rule) {
 // Insert one rule with no key in flight and report where it went
 fa::InsertTrace insertLogged(Env& env, const fa::Rule& rule) {
   fa::InsertTrace trace = place::insert(env, rule);
-  env.progress("%s rule %u: %s", macrules::profileName(rule.profile), rule.number,
+  env.progress("%s rule %u: %s", mac::profileName(rule.profile), rule.number,
                place::traceText(trace).c_str());
   env.check(trace.status == fa::kDone, "scenario: rule %u should be inserted", rule.number);
   return trace;
 }
 
-uint64_t randomMac(Rng& rng) { return rng.next() & macrules::kMacMask; }
+uint64_t randomMac(Rng& rng) { return rng.next() & mac::kMacMask; }
 
 }  // namespace
 
 TB_TEST(t_mac_match, 1401) {
   env.startUp();
-  macrules::writeActions(env);
+  mac::writeActions(env);
   setupPartition(env, 0, fa::kMac, positionsFrom(kPosMacDst));
   setupPartition(env, 1, fa::kMac, positionsFrom(kPosMacSrc));
   // Partition 2 gathers twelve EtherType bits and four VLAN bits, so rules of any VLAN leave it
@@ -58,7 +58,7 @@ TB_TEST(t_mac_match, 1401) {
   const uint64_t sharedLow = 0x5e17;
   for (unsigned i = 0; i < 10; ++i) {
     uint64_t dst = (uint64_t(0x0200 + i) << 32) | (rng.next() & 0xffff0000u) | sharedLow;
-    fa::Rule rule = macrules::rule(100 + i, 1 + i, randomMac(rng), 0, dst, 48);
+    fa::Rule rule = mac::macRule(100 + i, 1 + i, randomMac(rng), 0, dst, 48);
     switch (i % 5) {
       case 0:
         rule.sport_low = rule.sport_high = 0x0800;
@@ -102,7 +102,7 @@ TB_TEST(t_mac_match, 1401) {
   });
   unsigned number = 1000;
   for (const auto& lengthPair : pairs) {
-    fa::Rule rule = macrules::rule(number, 1 + number % 63, randomMac(rng), lengthPair.first,
+    fa::Rule rule = mac::macRule(number, 1 + number % 63, randomMac(rng), lengthPair.first,
                               randomMac(rng), lengthPair.second);
     if (lengthPair.first == 0 && lengthPair.second == 0) {
       rule.sport_low = rule.sport_high = 0x88cc;
@@ -129,7 +129,7 @@ TB_TEST(t_mac_match, 1401) {
   };
   number = 2000;
   for (const Ethertype& type : ethertypes) {
-    fa::Rule rule = macrules::rule(number, 1 + number % 63, randomMac(rng), type.srcLen, randomMac(rng),
+    fa::Rule rule = mac::macRule(number, 1 + number % 63, randomMac(rng), type.srcLen, randomMac(rng),
                               type.dstLen);
     rule.sport_low = type.low;
     rule.sport_high = type.high;
@@ -170,15 +170,15 @@ TB_TEST(t_mac_match, 1401) {
 
   // Keys: hits, near misses and bounds of every rule, the lanes of the IPv4 rules in MAC keys,
   // and random keys of every profile
-  std::vector<fa::Key> keys = macrules::keysFor(rng, rules, 8, 6);
+  std::vector<fa::Key> keys = mac::keysFor(rng, rules, 8, 6);
   for (const fa::Rule& rule : rules) {
     if (rule.profile != fa::kMac) continue;
-    std::vector<fa::Key> bounds = macrules::boundaryKeys(rng, rule);
+    std::vector<fa::Key> bounds = mac::boundaryKeys(rng, rule);
     keys.insert(keys.end(), bounds.begin(), bounds.end());
   }
   for (unsigned i = 0; i < 3; ++i) {
     for (unsigned k = 0; k < 8; ++k) {
-      fa::Key key = macrules::hit(rng, rules[i]);
+      fa::Key key = mac::macHit(rng, rules[i]);
       fa::Key ipv4Key = key;
       ipv4Key.profile = fa::kIpv4;
       keys.push_back(ipv4Key);
@@ -187,12 +187,12 @@ TB_TEST(t_mac_match, 1401) {
       keys.push_back(ipv6Key);
     }
   }
-  for (unsigned i = 0; i < 1500; ++i) keys.push_back(macrules::randomKey(rng));
+  for (unsigned i = 0; i < 1500; ++i) keys.push_back(mac::randomMacKey(rng));
   for (unsigned i = 0; i < 300; ++i) keys.push_back(randomKey(rng, rng.below(2)));
-  macrules::shuffle(rng, keys);
+  mac::shuffle(rng, keys);
 
   // The placed tables give the linear search's result
-  fa::ActionSet actions = macrules::actionSet();
+  fa::ActionSet actions = mac::actionSet();
   crossCheck(env, rules, actions, keys);
 
   // Tally the winners by where their copies sit
@@ -253,8 +253,8 @@ unsigned raceReadClear(Env& env, unsigned target, const std::vector<fa::Rule>& r
   std::vector<fa::Key> keys;
   uint64_t expectedHits = 0;
   for (unsigned i = 0; i < count; ++i) {
-    fa::Key key = rng.below(10) < 6 ? macrules::hit(rng, *targetRule)
-                                    : macrules::hitAny(rng, rules[rng.below(uint32_t(rules.size()))]);
+    fa::Key key = rng.below(10) < 6 ? mac::macHit(rng, *targetRule)
+                                    : mac::hitAny(rng, rules[rng.below(uint32_t(rules.size()))]);
     if (rng.below(8) == 0) key.frame_len = rng.below(2) ? 16383 : 0;
     keys.push_back(key);
     fa::Model::Winner winner = model.linear_winner(key);
@@ -330,7 +330,7 @@ unsigned raceReadClear(Env& env, unsigned target, const std::vector<fa::Rule>& r
 
 TB_TEST(t_mac_counters, 1402) {
   env.startUp();
-  macrules::writeActions(env);
+  mac::writeActions(env);
   setupPartition(env, 0, fa::kMac, positionsFrom(kPosMacDst));
   setupPartition(env, 1, fa::kIpv4, positionsFrom(kPosLane0));
 
@@ -338,10 +338,10 @@ TB_TEST(t_mac_counters, 1402) {
   const unsigned bankRule = 300;
   const unsigned tcamRule = 1310;
   std::vector<fa::Rule> rules;
-  rules.push_back(macrules::rule(bankRule, 3, 0, 0, 0x00005e0053a1ull, 48));
-  rules.push_back(macrules::rule(bankRule ^ 1u, 4, 0, 0, 0x00005e0053a2ull, 48));
-  rules.push_back(macrules::rule(bankRule ^ 4096u, 5, 0, 0, 0x00005e0053a3ull, 48));
-  fa::Rule tcam = macrules::rule(tcamRule, 6, 0x0a0b0c000000ull, 24, 0x3c0000000000ull, 6);
+  rules.push_back(mac::macRule(bankRule, 3, 0, 0, 0x00005e0053a1ull, 48));
+  rules.push_back(mac::macRule(bankRule ^ 1u, 4, 0, 0, 0x00005e0053a2ull, 48));
+  rules.push_back(mac::macRule(bankRule ^ 4096u, 5, 0, 0, 0x00005e0053a3ull, 48));
+  fa::Rule tcam = mac::macRule(tcamRule, 6, 0x0a0b0c000000ull, 24, 0x3c0000000000ull, 6);
   tcam.sport_low = tcam.sport_high = 0x88b5;
   rules.push_back(tcam);
   rules.push_back(place::ipv4Rule(tcamRule ^ 1u, 7, 0x0a000001, 32));

@@ -11,17 +11,12 @@ constexpr unsigned kOldRule = 20;
 constexpr unsigned kMacSlotRule = 10;
 constexpr unsigned kPairRule = 30;
 
-const char* profileName(unsigned profile) {
-  static const char* names[] = {"IPv4", "IPv6", "MAC", "reserved"};
-  return names[profile & 3];
-}
-
 // PART_CFG holds the enable in bit 0 and the profile in bits 2:1
 void expectPartCfg(Env& env, bool enable, unsigned profile, const char* what) {
   uint32_t seen = env.apb.read(reg::kPartCfg + 4 * kPartition);
   uint32_t expected = uint32_t{enable} | (profile & 1) << 1 | (profile >> 1 & 1) << 2;
   env.check(seen == expected, "%s: PART_CFG[%u] is 0x%08x, expected 0x%08x (%s)", what, kPartition, seen, expected,
-            profileName(profile));
+            mac::profileName(profile));
   env.check(env.reference.current().part_cfg_register(kPartition) == expected,
             "%s: the model's PART_CFG[%u] is 0x%08x, expected 0x%08x", what, kPartition,
             env.reference.current().part_cfg_register(kPartition), expected);
@@ -63,7 +58,7 @@ void sendProbes(Env& env, const std::vector<Probe>& probes, const char* what) {
     expected.hit = probe.hit;
     expected.rule = probe.hit ? probe.rule : 0;
     if (taken[i].result != expected && ++wrong <= 5) {
-      env.fail("%s: %s key %s gave %s, expected %s", what, profileName(probe.profile), keyText(taken[i].key).c_str(),
+      env.fail("%s: %s key %s gave %s, expected %s", what, mac::profileName(probe.profile), keyText(taken[i].key).c_str(),
                resultText(taken[i].result).c_str(), resultText(expected).c_str());
     }
   }

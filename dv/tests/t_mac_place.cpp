@@ -3,7 +3,7 @@
 #include <algorithm>
 
 #include "chain.h"
-#include "mac_rules.h"
+#include "mac.h"
 #include "place.h"
 
 namespace tb {
@@ -24,7 +24,7 @@ fa::Rule withEthertype(fa::Rule rule, uint16_t low, uint16_t high) {
 
 std::vector<fa::Key> keysOf(Env& env, const std::vector<fa::Rule>& rules, unsigned hits,
                             unsigned misses = 2) {
-  return macrules::keysFor(env.rng(), rules, hits, misses);
+  return mac::keysFor(env.rng(), rules, hits, misses);
 }
 
 // Insert with the key pool running: the rule's own keys join the pool first
@@ -36,12 +36,12 @@ struct Step {
   fa::InsertTrace operator()(const fa::Rule& rule, const char* what) {
     std::vector<fa::Key> some = keysOf(env, {rule}, 6, 3);
     if (rule.profile == fa::kMac) {
-      std::vector<fa::Key> bounds = macrules::boundaryKeys(env.rng(), rule);
+      std::vector<fa::Key> bounds = mac::boundaryKeys(env.rng(), rule);
       some.insert(some.end(), bounds.begin(), bounds.end());
     }
     keys.add(some);
     fa::InsertTrace trace = place::insert(env, rule);
-    env.progress("%s rule %u (%s): %s", macrules::profileName(rule.profile), rule.number, what,
+    env.progress("%s rule %u (%s): %s", mac::profileName(rule.profile), rule.number, what,
                  traceText(trace).c_str());
     numbers.push_back(rule.number);
     return trace;
@@ -68,7 +68,7 @@ fa::InsertTrace trial(const fa::Model& model, const fa::Rule& rule) {
 
 void startMac(Env& env) {
   env.startUp();
-  macrules::writeActions(env);
+  mac::writeActions(env);
   setupPartition(env, 0, fa::kMac, positionsFrom(kPosMacDst));
 }
 
@@ -83,24 +83,24 @@ TB_TEST(t_mac_place_ranges, 1403) {
   const uint64_t host = 0x0000c0ffee00ull;
 
   // Expand an EtherType range into prefixes, one copy for each
-  fa::Rule rule = withEthertype(macrules::rule(400, 11, 0, 0, host | 1, 48), 0x0800, 0x0806);
+  fa::Rule rule = withEthertype(mac::macRule(400, 11, 0, 0, host | 1, 48), 0x0800, 0x0806);
   fa::InsertTrace trace = step(rule, "EtherType 0x0800-0x0806");
   env.check(trace.status == fa::kDone && trace.combinations == 3 && trace.copies == 3 &&
                 trace.checkers.empty(),
             "scenario: 0x0800-0x0806 should give three prefixes and three copies");
-  rule = withEthertype(macrules::rule(401, 12, 0, 0, host | 2, 48), 0x0600, 0xffff);
+  rule = withEthertype(mac::macRule(401, 12, 0, 0, host | 2, 48), 0x0600, 0xffff);
   trace = step(rule, "EtherType 0x0600-0xffff at limit 8");
   env.check(trace.status == fa::kDone && trace.combinations == 6 && trace.checkers.empty(),
             "scenario: 0x0600-0xffff at limit 8 should give six prefixes");
 
   // Move the EtherType to a checker above RANGE_LIMIT
   setRangeLimit(env, 4);
-  rule = withEthertype(macrules::rule(402, 13, 0, 0, host | 3, 48), 0x0600, 0xffff);
+  rule = withEthertype(mac::macRule(402, 13, 0, 0, host | 3, 48), 0x0600, 0xffff);
   trace = step(rule, "EtherType 0x0600-0xffff at limit 4");
   env.check(trace.status == fa::kDone && trace.combinations == 1 && trace.checkers.size() == 1,
             "scenario: 0x0600-0xffff at limit 4 should take a checker");
   setRangeLimit(env, 8);
-  rule = withEthertype(macrules::rule(403, 14, 0, 0, host | 4, 48), 1, 0xfffe);
+  rule = withEthertype(mac::macRule(403, 14, 0, 0, host | 4, 48), 1, 0xfffe);
   trace = step(rule, "EtherType 1-65534");
   env.check(trace.status == fa::kDone && trace.combinations == 1 && trace.checkers.size() == 1,
             "scenario: 1-65534 should take a checker");
@@ -114,7 +114,7 @@ TB_TEST(t_mac_place_ranges, 1403) {
   fa::Rule ipv4 = place::ipv4Rule(410, 20, 0x0a700001, 32);
   ipv4.sport_low = low;
   ipv4.sport_high = high;
-  fa::Rule macRule = withEthertype(macrules::rule(411, 21, 0, 0, host | 5, 48), low, high);
+  fa::Rule macRule = withEthertype(mac::macRule(411, 21, 0, 0, host | 5, 48), low, high);
   fa::Rule ipv6 = place::ipv6Rule(412, 22, word128(0x20010db800000000ull, 1), 128);
   ipv6.sport_low = low;
   ipv6.sport_high = high;
@@ -160,7 +160,7 @@ TB_TEST(t_mac_place_ranges, 1403) {
 
 TB_TEST(t_mac_place_wildcards, 1404) {
   env.startUp();
-  macrules::writeActions(env);
+  mac::writeActions(env);
 
   // Partition 0 gathers 14 destination bits and the two low EtherType bits, partition 1 13
   // source bits and the three PCP bits
@@ -175,7 +175,7 @@ TB_TEST(t_mac_place_wildcards, 1404) {
   keys.start(KeyMode::kFull);
   Step step{env, keys, {}};
   Rng& rng = env.rng();
-  auto mac48 = [&rng]() { return rng.next() & macrules::kMacMask; };
+  auto mac48 = [&rng]() { return rng.next() & mac::kMacMask; };
 
   struct Case {
     const char* what;
@@ -208,7 +208,7 @@ TB_TEST(t_mac_place_wildcards, 1404) {
   };
   unsigned number = 500;
   for (const Case& item : cases) {
-    fa::Rule rule = macrules::rule(number, 1 + number % 63, mac48(), item.srcLen, mac48(), item.dstLen);
+    fa::Rule rule = mac::macRule(number, 1 + number % 63, mac48(), item.srcLen, mac48(), item.dstLen);
     rule = withEthertype(rule, item.low, item.high);
     rule.dscp = uint8_t(rng.below(8));
     rule.dscp_mask = uint8_t(item.pcpMask);
@@ -221,7 +221,7 @@ TB_TEST(t_mac_place_wildcards, 1404) {
     ++number;
   }
   place::checkTables(env, "MAC wildcards", step.numbers);
-  for (unsigned rule : step.numbers) macrules::readRuleWithLinks(env, rule);
+  for (unsigned rule : step.numbers) mac::readRuleWithLinks(env, rule);
   keys.stop();
 }
 
@@ -263,11 +263,11 @@ TB_TEST(t_mac_place_moves, 1405) {
   numbers.push_back(incoming.number);
   place::checkTables(env, "after four MAC moves", numbers);
   readChain(env, 0);
-  for (unsigned rule : movers) macrules::readRuleWithLinks(env, rule);
+  for (unsigned rule : movers) mac::readRuleWithLinks(env, rule);
 
   // Spill the next rule of the full pair to the TCAM
   fa::Rule spill = layout.rule(11, fullA, fullB, 34);
-  spill.src = macrules::address(0x0000aabbcc00ull);
+  spill.src = mac::macWord(0x0000aabbcc00ull);
   spill.src_len = 40;
   expected = trial(env.reference.current(), spill);
   env.check(expected.status == fa::kDone && expected.where == fa::InsertWhere::kTcam &&
@@ -277,13 +277,13 @@ TB_TEST(t_mac_place_moves, 1405) {
   trace = place::insert(env, spill);
   env.progress("rule %u: %s", spill.number, traceText(trace).c_str());
   numbers.push_back(spill.number);
-  macrules::readRuleWithLinks(env, spill.number);
+  mac::readRuleWithLinks(env, spill.number);
 
   // Fill the TCAM with MAC rules that no partition takes
   keys.start(KeyMode::kGaps);
   unsigned free = fa::kNumTcamEntries - env.reference.current().tcam_occupancy();
   for (unsigned i = 0; i < free; ++i) {
-    fa::Rule filler = macrules::rule(5000 + i, 1 + i % 63, 0, 0, uint64_t(0x1000 + i) << 32, 20);
+    fa::Rule filler = mac::macRule(5000 + i, 1 + i % 63, 0, 0, uint64_t(0x1000 + i) << 32, 20);
     while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
     env.host.push(fa::cmd_insert(filler));
   }
@@ -333,10 +333,10 @@ TB_TEST(t_mac_delete_modify, 1406) {
 
   // Rules of several copies in the banks and in the TCAM, and one IPv4 rule
   std::vector<fa::Rule> rules = {
-      withEthertype(macrules::rule(600, 1, 0, 0, 0x00163e000001ull, 48), 0x0800, 0x0806),
-      macrules::rule(601, 2, 0x00163e001000ull, 46, 0, 0),
-      withEthertype(macrules::rule(602, 3, 0x00163e002000ull, 24, 0x00163e002000ull, 24), 0x88a8, 0x88b5),
-      macrules::rule(603, 4, 0, 0, 0x00163e000004ull, 48),
+      withEthertype(mac::macRule(600, 1, 0, 0, 0x00163e000001ull, 48), 0x0800, 0x0806),
+      mac::macRule(601, 2, 0x00163e001000ull, 46, 0, 0),
+      withEthertype(mac::macRule(602, 3, 0x00163e002000ull, 24, 0x00163e002000ull, 24), 0x88a8, 0x88b5),
+      mac::macRule(603, 4, 0, 0, 0x00163e000004ull, 48),
       place::ipv4Rule(604, 5, 0x0a600004, 32),
   };
   rules[1].dscp = 6;
@@ -352,14 +352,14 @@ TB_TEST(t_mac_delete_modify, 1406) {
   env.check(!env.reference.current().copies_of(602).empty() &&
                 env.reference.current().copies_of(602)[0].tcam,
             "scenario: rule 602 should sit in the TCAM");
-  for (unsigned rule : step.numbers) macrules::readRuleWithLinks(env, rule);
+  for (unsigned rule : step.numbers) mac::readRuleWithLinks(env, rule);
 
   // Modify the action of every rule while keys hit them
   unsigned index = 40;
   for (unsigned rule : step.numbers) {
     env.check(place::modify(env, rule, index) == fa::kDone,
               "modify action of rule %u did not complete with DONE", rule);
-    macrules::readRuleWithLinks(env, rule);
+    mac::readRuleWithLinks(env, rule);
     ++index;
   }
 
@@ -384,8 +384,8 @@ TB_TEST(t_mac_delete_modify, 1406) {
 
   // Insert them again, as the model places them now
   for (const fa::Rule& rule : {rules[0], rules[2]}) step(rule, "again");
-  macrules::readRuleWithLinks(env, 600);
-  macrules::readRuleWithLinks(env, 602);
+  mac::readRuleWithLinks(env, 600);
+  mac::readRuleWithLinks(env, 602);
 
   // A MAC copy rewritten as kind 0 and an IPv4 copy rewritten as kind 3 are not copies of their
   // rules, so delete and modify action stop at them
@@ -409,7 +409,7 @@ TB_TEST(t_mac_delete_modify, 1406) {
               "rule %u with a copy of the wrong kind: modify action %s, delete %s, expected ECC "
               "with kind MISMATCH",
               rule, fa::status_name(modified.status), fa::status_name(deleted.status));
-    macrules::readRuleWithLinks(env, rule);
+    mac::readRuleWithLinks(env, rule);
   }
   keys.stop();
   place::checkTables(env, "delete and modify action", step.numbers);

@@ -9,11 +9,6 @@ namespace {
 constexpr unsigned kGathered = 0x4d2c;
 constexpr unsigned kProfiles = 4;
 
-const char* profileName(unsigned profile) {
-  static const char* names[] = {"IPv4", "IPv6", "MAC", "reserved"};
-  return names[profile & 3];
-}
-
 // Rule numbers of the slots of one bucket: the kind that the partition's profile matches has the
 // highest, so a slot of another kind that matched would win
 struct BucketRules {
@@ -56,7 +51,7 @@ unsigned fillBuckets(Env& env, unsigned partition) {
   pushSlot(env, fa::slot_address(bank + 1, odd, 2), mac::wildcardSlot(fa::kKindIpv6First, second.pair, second.pair));
   pushSlot(env, fa::slot_address(bank + 1, odd, 3), mac::wildcardSlot(fa::kKindIpv6Second, second.pair, second.pair));
   env.host.drain();
-  env.progress("partition %u (%s): buckets %u and %u hold slots of every kind", partition, profileName(profile),
+  env.progress("partition %u (%s): buckets %u and %u hold slots of every kind", partition, mac::profileName(profile),
                even, odd);
   return profile == fa::kIpv4 ? first.ipv4 : profile == fa::kIpv6 ? first.pair : first.mac;
 }
@@ -79,7 +74,7 @@ unsigned fillTcam(Env& env, unsigned target) {
   for (unsigned entry = 0; entry < 6; ++entry) {
     writeTcam(env, entry, mac::wildcardEntry(kinds[entry], numbers[entry], numbers[entry]));
   }
-  env.progress("TCAM entries 0 to 5 hold every kind, the %s kinds on the higher rules", profileName(target));
+  env.progress("TCAM entries 0 to 5 hold every kind, the %s kinds on the higher rules", mac::profileName(target));
   return 8;
 }
 
@@ -117,7 +112,7 @@ void expectWinners(Env& env, const std::vector<TakenResult>& taken, const std::a
       }
     } else if (probing || !gatheredOnly) {
       if ((!item.result.hit || item.result.rule != winners[profile]) && ++wrong <= 5) {
-        env.fail("%s: %s key %s gave %s, expected a hit on rule %u", what, profileName(profile),
+        env.fail("%s: %s key %s gave %s, expected a hit on rule %u", what, mac::profileName(profile),
                  keyText(item.key).c_str(), resultText(item.result).c_str(), winners[profile]);
       }
     }
@@ -213,7 +208,7 @@ TB_TEST(t_mac_reserved_kinds, 1202) {
     for (const TakenResult& item : taken) {
       if (item.key.profile == target || item.key.profile == fa::kReserved) targeted.push_back(item);
     }
-    expectWinners(env, targeted, tcamWinners, false, profileName(target));
+    expectWinners(env, targeted, tcamWinners, false, mac::profileName(target));
   }
   place::readBucket(env, 2 * mac::kPartMac, probedBucket(env.reference.current(), mac::kPartMac, 0,
                                                          mac::keyGathering(env.rng(), fa::kMac, kGathered)));

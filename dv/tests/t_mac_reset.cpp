@@ -77,7 +77,7 @@ std::vector<fa::Command> macCommands(Env& env) {
   }
   commands.push_back(fa::cmd_delete(103));
   commands.push_back(fa::cmd_modify_action(104, 60));
-  commands.push_back(mac::writePcpColor(rng.below(8), fa::kRed));
+  commands.push_back(mac::writePcpColorRaw(rng.below(8), fa::kRed));
   commands.push_back(mac::writeDefaultRaw(fa::kMac, true, action(true, 61)));
   commands.push_back(mac::setupPartitionRaw(3, true, fa::kMac, positionsFrom(48)));
   commands.push_back(fa::cmd_read_counter(100, true));
@@ -101,7 +101,7 @@ TB_TEST(t_mac_reset, 1206) {
   mac::setUp(env);
   std::vector<fa::Rule> rules = ruleSet();
   install(env, rules);
-  for (unsigned pcp = 0; pcp < 8; ++pcp) runDone(env, mac::writePcpColor(pcp, 1 + pcp % 3));
+  for (unsigned pcp = 0; pcp < 8; ++pcp) runDone(env, mac::writePcpColorRaw(pcp, 1 + pcp % 3));
   env.progress("%zu rules installed, PCP map written", rules.size());
 
   // Reset in the middle of MAC and IP keys, backpressure and queued MAC commands

@@ -2,12 +2,14 @@
 
 #include "mac.h"
 
+#include <algorithm>
+
 namespace tb {
 namespace mac {
 
 fa::Word128 macWord(uint64_t address) { return fa::Word128{address & kMacMask, 0}; }
 
-fa::Command writePcpColor(unsigned pcp, unsigned color) {
+fa::Command writePcpColorRaw(unsigned pcp, unsigned color) {
   fa::Command command;
   command.opcode = fa::kOpWriteDscpColor;
   command.args[0] = (pcp & 7) | (color & 3) << 8 | kPcpMapSelect;
@@ -43,6 +45,22 @@ fa::Rule macRule(unsigned number, unsigned actionIndex, uint64_t dst, unsigned d
   return rule;
 }
 
+fa::Rule macRule(unsigned number, unsigned actionIndex, uint64_t src, unsigned srcLen, uint64_t dst,
+                 unsigned dstLen) {
+  fa::Rule rule = macRule(number, actionIndex, dst, dstLen);
+  rule.src = macWord(src);
+  rule.src_len = srcLen;
+  return rule;
+}
+
+fa::Rule macRule(unsigned number, unsigned actionIndex, uint64_t src, unsigned srcLen, uint64_t dst,
+                 unsigned dstLen, uint16_t ethertypeLow, uint16_t ethertypeHigh) {
+  fa::Rule rule = macRule(number, actionIndex, src, srcLen, dst, dstLen);
+  rule.sport_low = ethertypeLow;
+  rule.sport_high = ethertypeHigh;
+  return rule;
+}
+
 fa::Rule macAt(unsigned number, unsigned actionIndex, unsigned gathered) {
   return macRule(number, actionIndex, 0x02005e000000ull | (gathered & 0xffff));
 }
@@ -63,10 +81,27 @@ unsigned masked(Rng& rng, unsigned value, unsigned mask, unsigned width) {
 
 }  // namespace
 
-fa::Key randomMacKey(Rng& rng) {
-  fa::Key key = randomKey(rng, fa::kIpv6);
+fa::Key macKey(uint64_t src, uint64_t dst, uint16_t ethertype, unsigned pcp, unsigned vlan, unsigned inPort,
+               unsigned frameLen) {
+  fa::Key key;
   key.profile = fa::kMac;
-  key.ethertype = uint16_t(rng.next());
+  key.src = macWord(src);
+  key.dst = macWord(dst);
+  key.ethertype = ethertype;
+  key.pcp = uint8_t(pcp & 7);
+  key.vlan = uint16_t(vlan & 0xfff);
+  key.in_port = uint8_t(inPort & 0x3f);
+  key.frame_len = uint16_t(frameLen & 0x3fff);
+  return key;
+}
+
+fa::Key randomMacKey(Rng& rng) {
+  fa::Key key = randomKey(rng, fa::kIpv4);
+  key.profile = fa::kMac;
+  key.src = fa::Word128{rng.next(), rng.next()};
+  key.dst = fa::Word128{rng.next(), rng.next()};
+  static const uint16_t common[] = {0x0800, 0x86dd, 0x0806, 0x8100, 0x88a8, 0x88cc, 0x8847, 0x22f0};
+  key.ethertype = rng.below(2) ? common[rng.below(8)] : uint16_t(rng.next());
   key.pcp = uint8_t(rng.below(8));
   return key;
 }
@@ -126,13 +161,30 @@ fa::TcamEntry wildcardEntry(unsigned kind, unsigned rule, unsigned actionIndex) 
 fa::Slot macSlot(unsigned rule, unsigned actionIndex, uint64_t src, unsigned srcLen, uint64_t dst,
                  unsigned dstLen) {
   fa::Slot slot = wildcardSlot(fa::kKindMac, rule, actionIndex);
-  src &= kMacMask;
-  dst &= kMacMask;
-  slot.addr = fa::Word128{dst | src << 48, src >> 16};
+  slot.addr = fa::mac_lane(src, dst);
   slot.addr_len_a = srcLen;
   slot.addr_len_b = dstLen;
   return slot;
 }
+
+fa::TcamEntry macEntry(unsigned rule, unsigned actionIndex, uint64_t src, unsigned srcLen, uint64_t dst,
+                       unsigned dstLen) {
+  fa::TcamEntry entry = wildcardEntry(fa::kKindMac, rule, actionIndex);
+  entry.lane_mask = fa::mac_lane(fa::mac_prefix_mask(srcLen), fa::mac_prefix_mask(dstLen));
+  entry.lane_value = fa::mac_lane(src, dst) & entry.lane_mask;
+  return entry;
+}
+
+Positions macPositions(unsigned dstBits, unsigned srcBits) {
+  Positions positions{};
+  unsigned next = 0;
+  for (unsigned i = 0; i < dstBits && next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacDst + 47 - i);
+  for (unsigned i = 0; i < srcBits && next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacSrc + 47 - i);
+  for (unsigned i = 0; next < positions.size(); ++i) positions[next++] = uint16_t(kPosMacDst + 47 - dstBits - i);
+  return positions;
+}
+
+void writePcpColor(Env& env, unsigned pcp, unsigned color) { runDone(env, fa::cmd_write_pcp_color(pcp, color)); }
 
 fa::Action defaultAction(unsigned profile) {
   fa::Action result = action(profile == fa::kIpv6, profile == fa::kIpv6 ? 50 : 0, 11 + profile);
@@ -216,6 +268,151 @@ KeyTraffic spaced(unsigned distance) {
   traffic.gapMin = distance - 1;
   traffic.gapMax = distance - 1;
   return traffic;
+}
+
+fa::Key near(Rng& rng, const fa::Rule& rule) {
+  fa::Key key = macHit(rng, rule);
+  switch (rng.below(8)) {
+    case 0:
+      key.src.lo ^= uint64_t{1} << rng.below(48);
+      break;
+    case 1:
+      key.dst.lo ^= uint64_t{1} << rng.below(48);
+      break;
+    case 2:
+      key.ethertype ^= uint16_t(1u << rng.below(16));
+      break;
+    case 3:
+      key.pcp ^= uint8_t(1u << rng.below(3));
+      break;
+    case 4:
+      key.vlan ^= uint16_t(1u << rng.below(12));
+      break;
+    case 5:
+      key.in_port ^= uint8_t(1u << rng.below(6));
+      break;
+    case 6:
+      key.frame_len = uint16_t(rng.below(2) ? rule.frame_len_high + 1 : rule.frame_len_low - 1) & 0x3fff;
+      break;
+    default:
+      // Change only fields that a MAC key ignores
+      key.sport = uint16_t(rng.next());
+      key.dport = uint16_t(rng.next());
+      key.proto = uint8_t(rng.next());
+      key.dscp = uint8_t(rng.below(64));
+      key.src.hi = rng.next();
+      key.dst.lo ^= uint64_t(rng.below(0xffff) + 1) << 48;
+      break;
+  }
+  return key;
+}
+
+fa::Key hitAny(Rng& rng, const fa::Rule& rule) {
+  if (rule.profile == fa::kMac) return macHit(rng, rule);
+  fa::Key key = keyForRule(rng, rule);
+  key.ethertype = uint16_t(rng.next());
+  key.pcp = uint8_t(rng.below(8));
+  return key;
+}
+
+fa::Key nearAny(Rng& rng, const fa::Rule& rule) {
+  if (rule.profile == fa::kMac) return near(rng, rule);
+  return perturb(rng, hitAny(rng, rule));
+}
+
+std::vector<fa::Key> keysFor(Rng& rng, const std::vector<fa::Rule>& rules, unsigned hits,
+                             unsigned misses) {
+  std::vector<fa::Key> keys;
+  for (const fa::Rule& rule : rules) {
+    for (unsigned i = 0; i < hits; ++i) keys.push_back(hitAny(rng, rule));
+    for (unsigned i = 0; i < misses; ++i) keys.push_back(nearAny(rng, rule));
+  }
+  return keys;
+}
+
+std::vector<fa::Key> boundaryKeys(Rng& rng, const fa::Rule& rule) {
+  std::vector<fa::Key> keys;
+  const fa::Key base = macHit(rng, rule);
+  keys.push_back(base);
+
+  // Lowest compared and highest ignored bit of each address prefix
+  struct Field {
+    fa::Word128 fa::Key::*member;
+    unsigned length;
+  };
+  for (const Field& field : {Field{&fa::Key::src, rule.src_len}, Field{&fa::Key::dst, rule.dst_len}}) {
+    unsigned length = std::min(field.length, 48u);
+    for (unsigned bit : {48 - length, 47 - length}) {
+      if (bit >= 48) continue;
+      fa::Key key = base;
+      (key.*field.member).lo ^= uint64_t{1} << bit;
+      keys.push_back(key);
+    }
+  }
+
+  // Each bound of the EtherType and frame length ranges, inside and outside
+  for (int delta : {-1, 0}) {
+    fa::Key key = base;
+    if (int(rule.sport_low) + delta >= 0) {
+      key.ethertype = uint16_t(rule.sport_low + delta);
+      keys.push_back(key);
+    }
+    key = base;
+    if (int(rule.sport_high) - delta <= 0xffff) {
+      key.ethertype = uint16_t(rule.sport_high - delta);
+      keys.push_back(key);
+    }
+    key = base;
+    if (int(rule.frame_len_low) + delta >= 0) {
+      key.frame_len = uint16_t(rule.frame_len_low + delta);
+      keys.push_back(key);
+    }
+    key = base;
+    if (int(rule.frame_len_high) - delta <= 0x3fff) {
+      key.frame_len = uint16_t(rule.frame_len_high - delta);
+      keys.push_back(key);
+    }
+  }
+
+  // Each PCP and ingress port bit, and the VLAN
+  for (unsigned bit = 0; bit < 3; ++bit) {
+    fa::Key key = base;
+    key.pcp ^= uint8_t(1u << bit);
+    keys.push_back(key);
+  }
+  for (unsigned bit = 0; bit < 6; ++bit) {
+    fa::Key key = base;
+    key.in_port ^= uint8_t(1u << bit);
+    keys.push_back(key);
+  }
+  fa::Key key = base;
+  key.vlan ^= uint16_t(1u << rng.below(12));
+  keys.push_back(key);
+  return keys;
+}
+
+void readRuleWithLinks(Env& env, unsigned rule) {
+  place::readRule(env, rule);
+  const fa::Model& model = env.reference.current();
+  std::vector<fa::CopyAddr> copies = model.copies_of(rule);
+  for (const fa::CopyAddr& copy : copies) {
+    while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
+    env.host.push(fa::cmd_raw_link_read(copy.addr, copy.tcam));
+  }
+  env.host.drain();
+}
+
+const char* profileName(unsigned profile) {
+  switch (profile) {
+    case fa::kIpv4:
+      return "IPv4";
+    case fa::kIpv6:
+      return "IPv6";
+    case fa::kMac:
+      return "MAC";
+    default:
+      return "reserved";
+  }
 }
 
 uint32_t reservedCount(Env& env) { return env.apb.read(kRsvdCount); }
