@@ -75,6 +75,7 @@ void Env::tick(unsigned count) {
     context_->timeInc(1);
     dut_->eval();
     ++cycle_;
+    if (cycleWatch_ && dut_->rst_ni) cycleWatch_(cycle_);
 
     if (context_->gotError()) {
       context_->gotError(false);

@@ -4,6 +4,7 @@
 
 #include <cstdarg>
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <random>
 #include <stdexcept>
@@ -58,6 +59,9 @@ class Env {
   Rng& rng() { return rng_; }
 
   void tick(unsigned count = 1);
+  // Called after each rising edge with the number of the cycle that begins, for checks that
+  // must see every cycle while a test waits on an APB transfer
+  void setCycleWatch(std::function<void(uint64_t)> watch) { cycleWatch_ = std::move(watch); }
   const ApbSample& apbSample() const { return apbSample_; }
 
   // Hold rst_ni low for some cycles, then release it
@@ -102,6 +106,7 @@ class Env {
   ApbSample apbSample_;
   unsigned failures_ = 0;
   std::string coverageFile_;
+  std::function<void(uint64_t)> cycleWatch_;
 };
 
 }  // namespace tb

@@ -406,4 +406,132 @@ TB_TEST(t_mac_reserved_clear, 1208) {
   env.finish();
 }
 
+// Cycles seen at every rising edge: key handshakes, the rise of irq_o and of result_valid_o
+struct EntryWatch {
+  std::vector<uint64_t> accepts;
+  uint64_t irqRise = 0;
+  uint64_t validRise = 0;
+  bool irq = false;
+  bool valid = false;
+};
+
+// RSVD_COUNT read back to back, with the access cycle of each read
+struct CountRead {
+  uint64_t cycle;
+  uint32_t count;
+};
+
+TB_TEST(t_mac_reserved_entry, 1209) {
+  mac::setUp(env);
+  Rng& rng = env.rng();
+  env.apb.write(reg::kIrqEnable, mac::kIrqReservedKey);
+  mac::clearReservedIrq(env);
+  uint32_t base = env.reference.current().rsvd_count();
+  env.check(mac::reservedCount(env) == base, "RSVD_COUNT differs from the model before the keys");
+
+  // Watch every cycle, also while an APB transfer runs
+  EntryWatch watch;
+  uint64_t accepted = env.keys.accepted();
+  env.setCycleWatch([&](uint64_t cycle) {
+    while (env.keys.accepted() > accepted) {
+      ++accepted;
+      watch.accepts.push_back(cycle - 1);
+    }
+    bool irq = env.dut().irq_o;
+    bool valid = env.dut().result_valid_o;
+    if (irq && !watch.irq && watch.irqRise == 0) watch.irqRise = cycle;
+    if (valid && !watch.valid && watch.validRise == 0) watch.validRise = cycle;
+    watch.irq = irq;
+    watch.valid = valid;
+  });
+
+  // Hold every result in the FIFO, and send one reserved key a round behind 0 to 2 other keys
+  env.results.forceReady(0);
+  const unsigned rounds = 7;
+  unsigned reserved = 0;
+  unsigned held = 0;
+  int64_t delay = -1;
+  for (unsigned round = 0; round < rounds; ++round) {
+    std::vector<fa::Key> keys;
+    unsigned others = round == 0 ? 0 : rng.below(3);
+    for (unsigned i = 0; i < others; ++i)
+      keys.push_back(rng.below(2) ? mac::randomMacKey(rng) : randomKey(rng, fa::kIpv4));
+    keys.push_back(mac::reservedKey(rng));
+    watch.accepts.clear();
+    watch.irqRise = 0;
+    watch.validRise = 0;
+    startKeys(env, keys, mac::fullRate());
+
+    // Read RSVD_COUNT back to back until the key is well past the FIFO entry
+    std::vector<CountRead> reads;
+    uint64_t start = env.cycle();
+    while (env.cycle() < start + 2 * kLatency) {
+      ApbResponse response = env.apb.transfer(false, mac::kRsvdCount, 0);
+      reads.push_back({response.cycle, response.data});
+    }
+    env.check(watch.accepts.size() == keys.size(), "round %u: %zu of %zu keys accepted", round,
+              watch.accepts.size(), keys.size());
+    if (watch.accepts.size() != keys.size()) break;
+    uint64_t accept = watch.accepts.back();
+    held += unsigned(keys.size());
+    ++reserved;
+
+    // The event comes at the same distance from the handshake whatever the FIFO holds
+    env.check(watch.irqRise != 0, "round %u: irq_o did not rise with %u results held", round, held);
+    if (watch.irqRise == 0) continue;
+    int64_t distance = int64_t(watch.irqRise - accept);
+    env.progress("round %u: reserved key accepted in cycle %llu behind %u other keys, %u results held, "
+                 "irq_o rose %lld cycles later",
+                 round, (unsigned long long)accept, others, held, (long long)distance);
+    if (delay < 0) delay = distance;
+    env.check(distance == delay, "round %u: irq_o rose %lld cycles after the handshake, %lld in round 0", round,
+              (long long)distance, (long long)delay);
+
+    // With the FIFO empty the result shows at the latency. IRQ_STATUS is set in the cycle of the
+    // entry, at the latest then, and irq_o follows one cycle after the register.
+    if (round == 0) {
+      env.check(watch.validRise == accept + kLatency, "result_valid_o rose %llu cycles after the handshake",
+                (unsigned long long)(watch.validRise - accept));
+      env.check(watch.irqRise <= watch.validRise + 2, "irq_o rose %llu cycles after result_valid_o",
+                (unsigned long long)(watch.irqRise - watch.validRise));
+    }
+
+    // RSVD_COUNT steps once, by one, within a cycle of IRQ_STATUS, whose change irq_o shows a
+    // cycle later. The read data may be taken in the setup or the access phase.
+    uint32_t before = base + reserved - 1;
+    uint64_t first = 0;
+    for (const CountRead& read : reads) {
+      bool stepped = read.count == before + 1;
+      env.check(stepped || read.count == before, "round %u: RSVD_COUNT read %u in cycle %llu, expected %u or %u", round,
+                read.count, (unsigned long long)read.cycle, before, before + 1);
+      if (stepped && first == 0) first = read.cycle;
+      env.check(!first || stepped, "round %u: RSVD_COUNT went back in cycle %llu", round,
+                (unsigned long long)read.cycle);
+      env.check(read.cycle + 2 > watch.irqRise || !stepped, "round %u: RSVD_COUNT stepped in cycle %llu, "
+                "irq_o rose in cycle %llu", round, (unsigned long long)read.cycle,
+                (unsigned long long)watch.irqRise);
+    }
+    env.check(first != 0 && first <= watch.irqRise + 1, "round %u: RSVD_COUNT stepped in cycle %llu, irq_o rose in "
+              "cycle %llu", round, (unsigned long long)first, (unsigned long long)watch.irqRise);
+    env.check(env.results.outstanding() == held, "round %u: a held result was taken", round);
+
+    // Clear the bit for the next round, with the results still held
+    mac::clearReservedIrq(env);
+    env.tick(2);
+    env.check(!env.dut().irq_o, "round %u: irq_o high after the clear", round);
+  }
+
+  // Take the results and compare with the model, which counts a reserved key at its result
+  env.setCycleWatch(nullptr);
+  env.results.forceReady(-1);
+  waitResults(env);
+  env.progress("%u reserved keys among %u results held, RSVD_COUNT %u", reserved, held, mac::reservedCount(env));
+
+  // The harness's model counts a reserved key when its result is taken, which here is after the
+  // last clear, so drop the event that it set then. Every entry came before that clear.
+  env.reference.current().clear_irq_events(fa::kIrqEventReservedKey);
+  env.host.checkReserved("after the results are taken");
+  env.finish();
+}
+
 }  // namespace tb
