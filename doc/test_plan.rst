@@ -1035,6 +1035,11 @@ if the word were clean.
      - Profile 3 keys run at full rate, so a reserved key's result enters the FIFO in every cycle, while IRQ_STATUS.RESERVED_KEY is cleared by W1C 24 times. Every read after a clear finds the bit set, RSVD_COUNT grows by exactly the 800 keys sent, and a clear after the keys have stopped leaves the bit 0.
      - A W1C clear meeting the reserved-key event in one cycle
      - Reserved profile, IRQ_STATUS clear against a set
+   * - t_mac_reserved_entry
+     - 1209
+     - With ``result_ready_i`` held low and only IRQ_ENABLE.RESERVED_KEY set, seven reserved keys are sent one at a time, each behind 0 to 2 IPv4 or MAC keys, so that up to 14 results wait in the FIFO. A watch of every clock cycle finds the handshake of each reserved key and the rise of ``irq_o``, and RSVD_COUNT is read back to back meanwhile. Every reserved key raises ``irq_o`` the same number of cycles after its handshake, whatever the FIFO holds, and with the FIFO empty at most two cycles after ``result_valid_o`` rises. RSVD_COUNT steps once, by one, within one cycle of IRQ_STATUS.RESERVED_KEY, and no held result is taken. After a W1C clear ``irq_o`` falls, and once the results are taken RSVD_COUNT equals the model.
+     - RSVD_COUNT and RESERVED_KEY while results are held, at a fixed distance from the handshake
+     - Reserved profile, FIFO entry
    * - t_mac_defaults
      - 1203
      - An IPv4, an IPv6 and a MAC rule each hold two flipped check bits in their bank copy. WRITE_DEFAULT of profile 3 (ARG0 5 and 7) and INSERT of profile 3 (ARG0 bits 31:30 set) complete with BAD_ARG. Each of the six default and fail-safe actions is then written with its own ARG0 encoding (bits 0, 1 and 2), and after each write a miss and an error (a hit on the planted slot) of every profile and a profile 3 key must give exactly the actions written so far, so a write that lands in another profile's register shows. ``t_default`` and ``t_fields`` cover the unchanged IPv4 and IPv6 encodings.
@@ -1277,11 +1282,15 @@ Software plans the table before it inserts, as the model's planner does
   one copy where its prefixes cost one copy each.
 * Rules are grouped by a lower bound on the prefix length of one address field,
   which projects their field-length combinations as in "Improving Packet
-  Classification by Projected Tuple Pruning" (section 3). Sequential forward
+  Classification by Projected Tuple Pruning" (section 3). The rules that name
+  no address at all form one more group of each profile. Sequential forward
   selection, as in "DBS: A Bit-level Heuristic Packet Classification Algorithm
   for High Speed Network" (section 3.2), gives each group candidate mask vectors
   that minimize its largest block while it keeps its rules within two
-  wildcards.
+  wildcards. For the group without an address the selection may take any
+  position that one of its rules holds exact, so that it can reach the
+  EtherType, VLAN, PCP and ingress port bits, which most of these rules leave
+  open.
 * The partitions of each profile take the candidates with which the model's own
   placement fits the most rules of the list before the first refused insert.
   Each partition is chosen in turn against the others until no change helps.
@@ -1364,9 +1373,15 @@ points. The planner therefore maximizes the rules that fit, not the slots in
 use.
 
 The MAC and mixed sets fill far less, because one MAC rule in ten has no
-address prefix at all and is exact only in its EtherType, VLAN or PCP. The
-planner groups rules by address prefix lengths only, so no candidate mask
-vector gathers those fields, and such rules fill the TCAM early.
+address prefix at all and is exact only in its EtherType, VLAN, PCP or ingress
+port, and such rules fill the TCAM early. The planner offers a partition for
+these rules, but with seed 1 of both sets the joint choice takes none of its
+candidates, so the figures above are unchanged. Such a partition takes the
+place of one that gathers address bits and holds few rules. Most rules without
+an address name one of the nine EtherTypes of the generator or nothing that a
+partition can gather, and rules that agree in every gathered bit share one
+bucket pair of eight slots. It also draws MAC rules with an address whose
+copies tie, because the engine then takes the less occupied partition.
 
 Formal proofs
 -------------

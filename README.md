@@ -165,7 +165,7 @@ says otherwise.
 | Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
 | Insert time on a table at 70% (no target) | none | mean 278.7 and worst 1,590 cycles at 57% load, mean 914.8 and worst 6,168 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
-| Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL, see Known issues for the MAC sets | `make -C dv fill` |
+| Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 76,384.9 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | -64.8 ps with an ideal clock before repair, which misses the target, in the relocation search (`state_q` to `path_q`, 53 negative endpoints), see Known issues. By the layout estimate the slack is +63.0 ps | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +123.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +66.2 ps by the layout estimate | `make synth` |
@@ -453,18 +453,26 @@ Proofs:
 Tests and specification:
 
 - The MAC set fills 26.9% and the mixed set 34.6% of the slots before the first
-  refused insert (no target). The model's partition planner groups rules by the
-  prefix lengths of their addresses, so the MAC rules that name no address
-  (about one in ten) are gathered by no partition and fill the TCAM early. The
-  hardware places what it is given; a planner that also gathers EtherType, VLAN
-  or PCP bits for such rules is not written.
+  refused insert (no target, `make -C dv fill`). About one MAC rule in ten
+  names no address and fills the TCAM early. The model's partition planner
+  gives such rules a group of their own, whose mask vectors gather the
+  EtherType, VLAN, PCP and ingress port bits that they name, but with seed 1
+  of both sets the joint choice of the four partitions takes none of them,
+  because such a partition holds fewer rules than the one on address bits
+  that it would replace (see the test plan, section "Table fill"). The
+  hardware places what it is given.
 - `t_throughput` carries MAC keys in a third of its traffic, but its 16 MAC
   rules sit in the TCAM and its update stream has no MAC command. MAC commands
   under full load are run by `t_mac_mixed`, where about 55 of 175 commands land
   in the full-rate phase because commands then get only guard slots.
-- RSVD_COUNT is not driven to its saturation at 0xFFFFFFFF (2^32 keys), and the
-  tests compare RSVD_COUNT and IRQ_STATUS.RESERVED_KEY after the results are
-  taken, not in the cycle in which a reserved key's result enters the FIFO.
+- RSVD_COUNT is not driven to its saturation at 0xFFFFFFFF (2^32 keys).
+  `t_mac_reserved_entry` checks RSVD_COUNT and IRQ_STATUS.RESERVED_KEY while
+  the reserved keys' results wait in the FIFO, at one distance from each
+  handshake whatever the FIFO holds. The specification does not give the cycle
+  of a result's entry into the FIFO as a count from the handshake, nor in which
+  phase of an APB read the data is taken, so the test allows one cycle between
+  RSVD_COUNT and IRQ_STATUS and checks `irq_o` only to within two cycles of
+  `result_valid_o` with the FIFO empty.
 - A partition's profile can change only while its banks are empty, so no test
   can see a profile change in the middle of traffic that hits the partition.
 
