@@ -60,42 +60,6 @@ std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rul
   return counts;
 }
 
-// MAC rules that the ACL table's partitions do not take, so they sit in the TCAM. They take at
-// most half of the free entries, so that the update stream still finds room to spill.
-std::vector<fa::Rule> loadMacRules(Env& env, unsigned most) {
-  Rng& rng = env.rng();
-  unsigned count = std::min(most, (fa::kNumTcamEntries - env.reference.current().tcam_occupancy()) / 2);
-  runDone(env, fa::cmd_write_default(fa::kMac, false, mac::defaultAction(fa::kMac)));
-  runDone(env, fa::cmd_write_default(fa::kMac, true, mac::failSafeAction(fa::kMac)));
-  std::vector<fa::Rule> rules;
-  std::vector<bool> used(fa::kNumRules, false);
-  for (const auto& entry : env.reference.current().installed_rules()) used[entry.first] = true;
-  unsigned number = fa::kNumRules - 1;
-  for (unsigned i = 0; i < count; ++i) {
-    while (used[number]) --number;
-    used[number] = true;
-    uint64_t dst = rng.next() & mac::kMacMask;
-    fa::Rule rule = mac::macRule(number, 1 + rng.below(63), rng.next() & mac::kMacMask,
-                              i % 4 == 0 ? 24 : 0, dst, i % 4 == 1 ? 24 : 48);
-    if (i % 3 == 0) rule.sport_low = rule.sport_high = i % 2 ? 0x0800 : 0x88cc;
-    if (i % 5 == 0) {
-      rule.dscp = uint8_t(i % 8);
-      rule.dscp_mask = 7;
-    }
-    if (i % 2 == 0) {
-      rule.vlan_any = false;
-      rule.vlan = uint16_t(i);
-    }
-    fa::Completion completion = env.host.run(fa::cmd_insert(rule));
-    if (completion.status == fa::kDone) rules.push_back(rule);
-  }
-  env.host.checkOccupancy("MAC rules loaded");
-  env.progress("%zu of %u MAC rules inserted, %u TCAM entries in use", rules.size(), count,
-               env.reference.current().tcam_occupancy());
-  env.check(!rules.empty(), "scenario: no MAC rule could be inserted");
-  return rules;
-}
-
 // Report the keys drawn in a phase and start the next count
 void reportProfiles(Env& env, const char* phase, ProfileCounts& counts) {
   env.progress("%s: keys drawn by profile: IPv4 %llu, IPv6 %llu, MAC %llu", phase,
@@ -121,23 +85,62 @@ unsigned slotsInUse(const fa::Model& model) {
   return slots;
 }
 
-// An ACL set planned for the whole table, with the rules installed and those still out
+// An ACL set with MAC rules among it, planned for the whole table, with the rules installed and
+// those still out
 struct UpdateTable {
   fa::RuleSet set;
   fa::TablePlan plan;
+  std::vector<fa::Rule> ipRules;
+  std::vector<fa::Rule> macRules;
   std::vector<fa::Rule> installed;
   std::vector<fa::Rule> waiting;
   std::vector<unsigned> actionIndices;
 };
 
-// Program the plan and insert the set in order until the share of the slots is in use
+// MAC rule on an exact destination, so that a partition that gathers destination bits takes it
+// in one copy, with a source OUI, an EtherType, a PCP or a VLAN now and then
+fa::Rule macRuleOf(Rng& rng, const fa::Rule& replaced, unsigned index) {
+  uint64_t dst = rng.next() & mac::kMacMask;
+  fa::Rule rule = mac::macRule(replaced.number, replaced.action, rng.next() & mac::kMacMask,
+                                 index % 4 == 0 ? 24 : 0, dst, 48);
+  if (index % 3 == 0) rule.sport_low = rule.sport_high = index % 2 ? 0x0800 : 0x88cc;
+  if (index % 5 == 0) {
+    rule.dscp = uint8_t(index % 8);
+    rule.dscp_mask = 7;
+  }
+  if (index % 2 == 0) {
+    rule.vlan_any = false;
+    rule.vlan = uint16_t(index & 0xfff);
+  }
+  return rule;
+}
+
+// Program the plan and insert the set in order until the share of the slots is in use. Every
+// third rule of the ACL set is replaced by a MAC rule with its number and action, and the
+// planner gives the MAC rules partitions of their own by their share of the slots.
 UpdateTable loadByInsert(Env& env, uint64_t seed, double share) {
   UpdateTable table;
   fa::GenOptions options;
   options.count = fa::kNumRules;
   options.seed = seed;
   table.set = fa::generate_rules(options);
+  Rng macRng(seed + 1);
+  for (size_t i = 0; i < table.set.rules.size(); ++i) {
+    fa::Rule& rule = table.set.rules[i];
+    if (i % 3 == 2) {
+      rule = macRuleOf(macRng, rule, unsigned(i / 3));
+      table.macRules.push_back(rule);
+    } else {
+      table.ipRules.push_back(rule);
+    }
+  }
+  table.set.actions.default_action[fa::kMac] = mac::defaultAction(fa::kMac);
+  table.set.actions.fail_safe[fa::kMac] = mac::failSafeAction(fa::kMac);
   table.plan = fa::plan_table(table.set.rules);
+  for (unsigned p = 0; p < fa::kNumPartitions; ++p) {
+    const fa::PartCfg& part = table.plan.parts[p];
+    env.progress("partition %u: %s, profile %u", p, part.enable ? "enabled" : "off", part.profile);
+  }
   table.actionIndices = actionsOf(table.set.rules);
   env.apb.write(reg::kRangeLimit, table.plan.range_limit);
   for (unsigned p = 0; p < fa::kNumPartitions; ++p) {
@@ -148,7 +151,7 @@ UpdateTable loadByInsert(Env& env, uint64_t seed, double share) {
     while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
     env.host.push(fa::cmd_write_action(index, actions.table[index]));
   }
-  for (unsigned profile : {0u, 1u}) {
+  for (unsigned profile : {0u, 1u, 2u}) {
     env.host.push(fa::cmd_write_default(profile, false, actions.default_action[profile]));
     env.host.push(fa::cmd_write_default(profile, true, actions.fail_safe[profile]));
   }
@@ -169,13 +172,26 @@ UpdateTable loadByInsert(Env& env, uint64_t seed, double share) {
     } else {
       table.waiting.push_back(rule);
     }
+    if ((table.installed.size() + table.waiting.size()) % 1000 == 0) {
+      env.progress("%zu inserts pushed, %u slots in use", table.installed.size() + table.waiting.size(),
+                   slotsInUse(env.reference.current()));
+    }
   }
   env.host.drain();
   env.reference.setSnapshots(true);
   env.host.checkOccupancy("table loaded by INSERT");
-  env.progress("loaded %zu rules by INSERT: %u slots in use, %u TCAM entries, %zu rules waiting",
-               table.installed.size(), slotsInUse(env.reference.current()),
+  unsigned macInstalled = 0;
+  unsigned macSlots = 0;
+  for (const fa::Rule& rule : table.installed) macInstalled += rule.profile == fa::kMac;
+  for (unsigned p = 0; p < fa::kNumPartitions; ++p) {
+    if (table.plan.parts[p].enable && table.plan.parts[p].profile == fa::kMac)
+      macSlots += env.reference.current().bank_occupancy(2 * p) + env.reference.current().bank_occupancy(2 * p + 1);
+  }
+  env.progress("loaded %zu rules by INSERT (%u MAC): %u slots in use (%u in MAC partitions), %u TCAM entries, "
+               "%zu rules waiting",
+               table.installed.size(), macInstalled, slotsInUse(env.reference.current()), macSlots,
                env.reference.current().tcam_occupancy(), table.waiting.size());
+  env.check(macSlots > 0, "scenario: no MAC rule was placed in the banks");
   return table;
 }
 
@@ -187,6 +203,9 @@ struct UpdateStats {
   unsigned deletes = 0;
   unsigned modifies = 0;
   unsigned readClears = 0;
+  unsigned macInserts = 0;
+  unsigned macDeletes = 0;
+  unsigned macModifies = 0;
 };
 
 // Insert, delete, modify action and read-and-clear at random while keys remain to be sent,
@@ -209,6 +228,7 @@ UpdateStats updateStream(Env& env, UpdateTable& table, double share) {
       env.host.push(fa::cmd_insert(rule));
       const fa::InsertTrace& trace = env.reference.current().last_insert();
       ++stats.inserts;
+      stats.macInserts += rule.profile == fa::kMac;
       stats.moves += trace.total_moves;
       stats.relocating += trace.total_moves > 0;
       if (trace.status == fa::kDone) {
@@ -227,11 +247,13 @@ UpdateStats updateStream(Env& env, UpdateTable& table, double share) {
       table.installed.pop_back();
       table.waiting.push_back(rule);
       ++stats.deletes;
+      stats.macDeletes += rule.profile == fa::kMac;
     } else if (draw < 85 && !table.installed.empty()) {
       const fa::Rule& rule = table.installed[rng.below(uint32_t(table.installed.size()))];
       unsigned index = table.actionIndices[rng.below(uint32_t(table.actionIndices.size()))];
       env.host.push(fa::cmd_modify_action(rule.number, index));
       ++stats.modifies;
+      stats.macModifies += rule.profile == fa::kMac;
     } else if (!table.installed.empty()) {
       // Keys flow, so the harness compares the status and leaves the counts alone
       const fa::Rule& rule = table.installed[rng.below(uint32_t(table.installed.size()))];
@@ -246,12 +268,14 @@ UpdateStats updateStream(Env& env, UpdateTable& table, double share) {
 
 void reportUpdates(Env& env, const char* phase, const UpdateStats& stats) {
   env.progress("%s: %u inserts (%u relocating with %u moves, %u refused), %u deletes, %u modify "
-               "actions, %u read-and-clears",
+               "actions, %u read-and-clears, of which MAC %u inserts, %u deletes, %u modify actions",
                phase, stats.inserts, stats.relocating, stats.moves, stats.refused, stats.deletes,
-               stats.modifies, stats.readClears);
+               stats.modifies, stats.readClears, stats.macInserts, stats.macDeletes, stats.macModifies);
   env.check(stats.relocating > 0 && stats.deletes > 0 && stats.modifies > 0 && stats.readClears > 0,
             "%s: the stream lacked relocating inserts, deletes, modify actions or read-and-clears",
             phase);
+  env.check(stats.macInserts > 0 && stats.macDeletes > 0 && stats.macModifies > 0,
+            "%s: the stream lacked MAC inserts, deletes or modify actions", phase);
 }
 
 
@@ -375,8 +399,7 @@ TB_TEST(t_throughput, 112) {
   const uint64_t keys = 100000;
   env.startUp();
   UpdateTable table = loadByInsert(env, 12, kLoadShare);
-  std::vector<fa::Rule> macRules = loadMacRules(env, 32);
-  std::shared_ptr<ProfileCounts> profiles = drawMixedKeys(env, table.set.rules, macRules, 1212);
+  std::shared_ptr<ProfileCounts> profiles = drawMixedKeys(env, table.ipRules, table.macRules, 1212);
   env.results.setStrictLatency(true);
   KeyTraffic full;
   full.mode = KeyMode::kFull;
