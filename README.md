@@ -158,12 +158,12 @@ says otherwise.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,940 IPv4, 7,727 IPv6 and 33,333 MAC) | `make test` (t_throughput) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,200 of 101,200 offered cycles lost (1 in 84.3), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT (with 16 MAC rules in the TCAM), with 214 commands (relocating inserts, deletes, modify actions and read-and-clears) and a third of the keys MAC keys | `make test` (t_throughput) |
-| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,253 commands | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | 21 for every one of 462,418 results | `make test` (t_latency, t_throughput) |
+| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,969 IPv4, 7,698 IPv6 and 33,333 MAC) | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,218 of 101,218 offered cycles lost (1 in 83.1), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT with every third rule a MAC rule (4,445 rules, 1,481 of them MAC rules in the banks of a MAC partition, 50 TCAM entries), with 218 commands (relocating inserts, deletes, modify actions and read-and-clears, among them 21 MAC inserts, 23 MAC deletes and 14 MAC modify actions) and a third of the keys MAC keys | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,418 commands (149 MAC inserts, 160 MAC deletes and 96 MAC modify actions among them) | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Latency | fixed, at most 24 | 21 for every one of 458,696 results (12,000 of `t_latency` and 446,696 of `t_throughput`) | `make test` (t_latency, t_throughput, each run alone after `make -C dv build`) |
 | Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
-| Insert time on a table at 70% (no target) | none | mean 278.7 and worst 1,590 cycles at 57% load, mean 914.8 and worst 6,168 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
+| Insert time on a table at 70% (no target) | none | mean 223.2 and worst 538 cycles at 57% load, mean 814.8 and worst 4,078 cycles at full load, over 100 inserts each | `make test` (t_throughput, run alone after `make -C dv build`) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 76,384.9 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
@@ -461,10 +461,6 @@ Tests and specification:
   because such a partition holds fewer rules than the one on address bits
   that it would replace (see the test plan, section "Table fill"). The
   hardware places what it is given.
-- `t_throughput` carries MAC keys in a third of its traffic, but its 16 MAC
-  rules sit in the TCAM and its update stream has no MAC command. MAC commands
-  under full load are run by `t_mac_mixed`, where about 55 of 175 commands land
-  in the full-rate phase because commands then get only guard slots.
 - RSVD_COUNT is not driven to its saturation at 0xFFFFFFFF (2^32 keys).
   `t_mac_reserved_entry` checks RSVD_COUNT and IRQ_STATUS.RESERVED_KEY while
   the reserved keys' results wait in the FIFO, at one distance from each
