@@ -168,14 +168,14 @@ table, the other fill sets and the CI run below were not run again on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,940 IPv4, 7,727 IPv6 and 33,333 MAC) | `make test` (t_throughput) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,200 of 101,200 offered cycles lost (1 in 84.3), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT (with 16 MAC rules in the TCAM), with 214 commands (relocating inserts, deletes, modify actions and read-and-clears) and a third of the keys MAC keys | `make test` (t_throughput) |
-| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,253 commands | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | 21 for every one of 462,418 results | `make test` (t_latency, t_throughput) |
+| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,969 IPv4, 7,698 IPv6 and 33,333 MAC) | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,218 of 101,218 offered cycles lost (1 in 83.1), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT with every third rule a MAC rule (4,445 rules, 1,481 of them MAC rules in the banks of a MAC partition, 50 TCAM entries), with 218 commands (relocating inserts, deletes, modify actions and read-and-clears, among them 21 MAC inserts, 23 MAC deletes and 14 MAC modify actions) and a third of the keys MAC keys | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,418 commands (149 MAC inserts, 160 MAC deletes and 96 MAC modify actions among them) | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Latency | fixed, at most 24 | 21 for every one of 458,696 results (12,000 of `t_latency` and 446,696 of `t_throughput`) | `make test` (t_latency, t_throughput, each run alone after `make -C dv build`) |
 | Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
-| Insert time on a table at 70% (no target) | none | mean 278.7 and worst 1,590 cycles at 57% load, mean 914.8 and worst 6,168 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
+| Insert time on a table at 70% (no target) | none | mean 223.2 and worst 538 cycles at 57% load, mean 814.8 and worst 4,078 cycles at full load, over 100 inserts each | `make test` (t_throughput, run alone after `make -C dv build`) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
-| Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL, see Known issues for the MAC sets | `make -C dv fill` |
+| Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 76,335.0 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | +39.9 ps with an ideal clock before repair, in the counter (`c1_req_q` to `c2_status_q`), and +52.0 ps by the layout estimate, in the slot decode stage. The relocation search, whose path bits had -64.8 ps on 53 endpoints before the path took registered load enables, has +102.4 ps at worst | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +141.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +51.7 ps by the layout estimate | `make synth` |
@@ -450,18 +450,22 @@ Proofs:
 Tests and specification:
 
 - The MAC set fills 26.9% and the mixed set 34.6% of the slots before the first
-  refused insert (no target). The model's partition planner groups rules by the
-  prefix lengths of their addresses, so the MAC rules that name no address
-  (about one in ten) are gathered by no partition and fill the TCAM early. The
-  hardware places what it is given; a planner that also gathers EtherType, VLAN
-  or PCP bits for such rules is not written.
-- `t_throughput` carries MAC keys in a third of its traffic, but its 16 MAC
-  rules sit in the TCAM and its update stream has no MAC command. MAC commands
-  under full load are run by `t_mac_mixed`, where about 55 of 175 commands land
-  in the full-rate phase because commands then get only guard slots.
-- RSVD_COUNT is not driven to its saturation at 0xFFFFFFFF (2^32 keys), and the
-  tests compare RSVD_COUNT and IRQ_STATUS.RESERVED_KEY after the results are
-  taken, not in the cycle in which a reserved key's result enters the FIFO.
+  refused insert (no target, `make -C dv fill`). About one MAC rule in ten
+  names no address and fills the TCAM early. The model's partition planner
+  gives such rules a group of their own, whose mask vectors gather the
+  EtherType, VLAN, PCP and ingress port bits that they name, but with seed 1
+  of both sets the joint choice of the four partitions takes none of them,
+  because such a partition holds fewer rules than the one on address bits
+  that it would replace (see the test plan, section "Table fill"). The
+  hardware places what it is given.
+- RSVD_COUNT is not driven to its saturation at 0xFFFFFFFF (2^32 keys).
+  `t_mac_reserved_entry` checks RSVD_COUNT and IRQ_STATUS.RESERVED_KEY while
+  the reserved keys' results wait in the FIFO, at one distance from each
+  handshake whatever the FIFO holds. The specification does not give the cycle
+  of a result's entry into the FIFO as a count from the handshake, nor in which
+  phase of an APB read the data is taken, so the test allows one cycle between
+  RSVD_COUNT and IRQ_STATUS and checks `irq_o` only to within two cycles of
+  `result_valid_o` with the FIFO empty.
 - A partition's profile can change only while its banks are empty, so no test
   can see a profile change in the middle of traffic that hits the partition.
 
