@@ -128,12 +128,16 @@ TB_TEST(t_ecc_fix_race, 806) {
     }
 
     // Post fixes of those buckets by hits while the command runs
-    uint32_t corrected = env.apb.read(reg::kCorCount);
+    // Keep the keys running until one has met a corrected slot, since the pool's order is random
+    uint32_t before = env.apb.read(reg::kCorCount);
+    uint32_t corrected = 0;
     pool.set(hitsOfAll(env, rules, 8));
     pool.start(KeyMode::kFull);
-    env.tick(2 * kLatency);
+    for (unsigned wait = 0; wait < 50 && corrected == 0; ++wait) {
+      env.tick(2 * kLatency);
+      corrected = env.apb.read(reg::kCorCount) - before;
+    }
     const char* name = phase == 0 ? "insert with a move" : phase == 1 ? "delete" : "modify action";
-    corrected = env.apb.read(reg::kCorCount) - corrected;
     env.progress("%s pushed after %u corrected events", name, corrected);
     env.check(corrected > 0, "%s: no key found a corrected slot before the push", name);
     if (phase == 0) {

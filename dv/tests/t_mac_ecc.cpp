@@ -14,11 +14,11 @@ struct Field {
 // Every covered field of a MAC slot, with the address split into its parts
 const std::vector<Field>& macFields() {
   static const std::vector<Field> fields = {
-      {"destination MAC", 0, 48},   {"source MAC", 48, 48},         {"address bits 127:96", 96, 32},
+      {"destination MAC", 0, 48},   {"source MAC", 48, 48},         {"UDF value", 96, 32},
       {"source length", 128, 8},    {"destination length", 136, 6}, {"EtherType", 142, 16},
-      {"EtherType length", 158, 5}, {"dport", 163, 16},             {"dport_len", 179, 5},
+      {"EtherType length", 158, 5}, {"UDF mask 15:0", 163, 16},             {"dport_len", 179, 5},
       {"proto", 184, 8},            {"proto_any", 192, 1},          {"PCP", 193, 6},
-      {"PCP mask", 199, 6},         {"tcp_flags", 205, 8},          {"tcp_flags_mask", 213, 8},
+      {"PCP mask", 199, 6},         {"UDF mask 23:16", 205, 8},     {"UDF mask 31:24", 213, 8},
       {"in_port", 221, 6},          {"in_port_mask", 227, 6},       {"frag", 233, 2},
       {"frag_mask", 235, 2},        {"vlan", 237, 12},              {"vlan_any", 249, 1},
       {"range bits", 256, 16},      {"rule", ecc::kSlotRuleLow, 13}, {"action", 285, 11},
@@ -148,8 +148,10 @@ TB_TEST(t_mac_ecc_fields, 1204) {
     env.check(env.reference.current().slot_status_at(address) == fa::kEccUncorrectable,
               "%s: the model does not hold bits %u and %u as uncorrectable", field.name, bit, other);
 
-    // A slot whose state or kind changed matches no MAC key and is found only by the scrubber
-    bool stillMatches = field.low != ecc::kSlotStateLow && field.low != 298;
+    // A slot whose state or kind changed matches no MAC key and is found only by the scrubber. So
+    // does a slot whose UDF mask gained a bit, because the keys here carry no chunk.
+    bool udfMask = field.low == 163 || field.low == 205 || field.low == 213;
+    bool stillMatches = field.low != ecc::kSlotStateLow && field.low != 298 && !udfMask;
     fa::Key key = storedMatch(env, rules[0], planted);
     fa::Outcome outcome = ecc::sendChecked(env, key, field.name);
     if (stillMatches) {
