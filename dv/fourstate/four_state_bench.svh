@@ -6,7 +6,7 @@
   localparam int unsigned CommandCycles = 20000;
   localparam int unsigned DrainCycles = 200;
   localparam int unsigned ScrubCycles = 2000;
-  localparam int unsigned NumArgs = 15;
+  localparam int unsigned NumArgs = CmdArgs;
 
   // Registers
   localparam logic [11:0] IdAddr = 12'h000;
@@ -28,6 +28,7 @@
   localparam logic [11:0] CplDataAddr = 12'h144;
   localparam logic [11:0] CplPopAddr = 12'h154;
   localparam logic [11:0] RsvdCountAddr = 12'h15C;
+  localparam logic [11:0] ArgHighAddr = 12'h160;
 
   localparam logic [31:0] IdValue = 32'h4641_0100;
   localparam logic [31:0] CtrlEnable = 32'h1;
@@ -93,6 +94,8 @@
   int unsigned               cycle;
   int unsigned               completions;
   int unsigned               results_seen;
+  int unsigned               push_cycle;
+  int unsigned               done_cycle;
   bit                        in_reset;
   bit                        checking;
   logic       [        31:0] arg                               [NumArgs];
@@ -196,6 +199,14 @@
     end
   endtask
 
+  // ARG0 to ARG14 sit at 0x104 and ARG15 and ARG16 at 0x160
+  function automatic logic [11:0] arg_address(input int unsigned index);
+    if (index < CmdArgsLow) begin
+      return ArgAddr + 12'(4 * index);
+    end
+    return ArgHighAddr + 12'(4 * (index - CmdArgsLow));
+  endfunction
+
   task automatic clear_args();
     for (int i = 0; i < NumArgs; i++) begin
       arg[i] = '0;
@@ -210,8 +221,10 @@
 
     tag++;
     for (int i = 0; i < NumArgs; i++) begin
-      apb_write(ArgAddr + 12'(4 * i), arg[i]);
+      apb_write(arg_address(i), arg[i]);
     end
+    push_cycle = cycle;
+    done_cycle = '1;
     apb_write(CmdAddr, {16'h0, tag, opcode});
 
     waited = 0;
@@ -223,6 +236,7 @@
       fail($sformatf("%s: no completion after %0d cycles", name, waited));
       return;
     end
+    done_cycle = cycle;
 
     for (int i = 0; i < 4; i++) begin
       apb_read(CplDataAddr + 12'(4 * i), cpl_data[i]);
@@ -232,6 +246,11 @@
 
     cpl_status = head[19:16];
     cpl_flags  = head[23:20];
+    for (int i = 0; i < 4; i++) begin
+      if ($isunknown(cpl_data[i])) begin
+        fail($sformatf("%s: CPL_DATA[%0d] reads %h", name, i, cpl_data[i]));
+      end
+    end
     if ($isunknown(head) || head[7:0] !== opcode || head[15:8] !== tag) begin
       fail($sformatf("%s: completion head %h for opcode %h and tag %h", name, head, opcode, tag));
     end
@@ -281,6 +300,19 @@
     end
   endtask
 
+  // Bucket hash functions of a gathered value
+  function automatic logic [7:0] xtime(input logic [7:0] value);
+    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1D : 8'h00);
+  endfunction
+
+  function automatic logic [7:0] hash0(input logic [15:0] gathered);
+    return gathered[7:0] ^ gathered[15:8];
+  endfunction
+
+  function automatic logic [7:0] hash1(input logic [15:0] gathered);
+    return xtime(gathered[7:0]) ^ gathered[15:8];
+  endfunction
+
   // Result of an action as the result forming table gives it
   function automatic fa_result_t result_of(input fa_action_t action, input logic hit,
                                            input logic [12:0] rule, input fa_color_e color);
@@ -301,6 +333,33 @@
     return value;
   endfunction
 
+  // Fill the window fields: bytes below window_len known, the rest unknown, and l4_offset
+  // unknown while l4_valid is 0
+  function automatic fa_key_t with_window(input fa_key_t value, input logic [6:0] window_len,
+                                          input logic l4_valid, input logic [5:0] l4_offset,
+                                          input logic [UdfWindowBytes-1:0][7:0] bytes);
+    value.window_len = window_len;
+    value.l4_valid   = l4_valid;
+    value.l4_offset  = l4_valid ? l4_offset : 'x;
+    for (int i = 0; i < UdfWindowBytes; i++) begin
+      value.window[i] = i < window_len ? bytes[i] : 8'bx;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [UdfWindowBytes-1:0][7:0] byte_pattern(input logic [7:0] seed);
+    logic [UdfWindowBytes-1:0][7:0] bytes;
+    for (int i = 0; i < UdfWindowBytes; i++) begin
+      bytes[i] = seed + 8'(37 * i);
+    end
+    return bytes;
+  endfunction
+
+  // Window of a frame behind a 14-byte Ethernet header, at most 64 bytes
+  function automatic logic [6:0] frame_window_len(input logic [13:0] frame_len);
+    return frame_len >= 14'd78 ? 7'd64 : frame_len >= 14'd14 ? 7'(frame_len - 14'd14) : 7'd0;
+  endfunction
+
   // Build keys with every field that the profile does not use left unknown
   function automatic fa_key_t ipv4_key(input logic [31:0] source, input logic [31:0] destination,
                                        input logic [13:0] frame_len);
@@ -318,7 +377,7 @@
     value.in_port        = 6'd3;
     value.frag           = '0;
     value.frame_len      = frame_len;
-    return value;
+    return with_window(value, frame_window_len(frame_len), 1'b1, 6'd20, byte_pattern(8'h45));
   endfunction
 
   function automatic fa_key_t ipv6_key(input logic [127:0] source, input logic [127:0] destination,
@@ -337,7 +396,7 @@
     value.in_port   = 6'd9;
     value.frag      = '0;
     value.frame_len = frame_len;
-    return value;
+    return with_window(value, frame_window_len(frame_len), 1'b1, 6'd40, byte_pattern(8'h60));
   endfunction
 
   function automatic fa_key_t mac_key(input logic [47:0] source, input logic [47:0] destination,
@@ -353,7 +412,7 @@
     value.vlan           = 12'd300;
     value.in_port        = 6'd12;
     value.frame_len      = frame_len;
-    return value;
+    return with_window(value, frame_window_len(frame_len), 1'b0, 'x, byte_pattern(8'h81));
   endfunction
 
   function automatic fa_key_t reserved_key();

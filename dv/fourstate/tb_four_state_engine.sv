@@ -111,19 +111,6 @@ module tb_four_state_engine;
   bit                 stop_stream;
   int unsigned        hard_count;
 
-  // Hash functions and gathered values of a bucket pair
-  function automatic logic [7:0] xtime(input logic [7:0] value);
-    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1D : 8'h00);
-  endfunction
-
-  function automatic logic [7:0] hash0(input logic [15:0] gathered);
-    return gathered[7:0] ^ gathered[15:8];
-  endfunction
-
-  function automatic logic [7:0] hash1(input logic [15:0] gathered);
-    return xtime(gathered[7:0]) ^ gathered[15:8];
-  endfunction
-
   // Multiplying by x + 1 is a bijection of the field, so exactly one low byte fits each pair
   function automatic logic [15:0] gathered_for(input logic [7:0] bucket_a,
                                                input logic [7:0] bucket_b);
@@ -1262,7 +1249,7 @@ module tb_four_state_engine;
     insert_args(rule_late, ActionChain, PROFILE_IPV4, 128'(Source), 128'(rule_dst[rule_late]),
                 8'd32);
     for (int i = 0; i < NumArgs; i++) begin
-      apb_write(ArgAddr + 12'(4 * i), arg[i]);
+      apb_write(arg_address(i), arg[i]);
     end
     apb_write(CmdAddr, {16'h0, 8'hA1, OpInsert});
     apb_write(CmdAddr, {16'h0, 8'hA2, OpNop});
