@@ -308,10 +308,11 @@ $(foreach size,$(UNIT_POLICER_SIZES),$(eval $(call unit_testbench,unit-policer-$
 
 # Four-state runs of the RTL from unknown state into traffic: tb_four_state covers every
 # profile and opcode, tb_four_state_engine the update engine, errors and their repair,
-# backpressure and a reset in mid-traffic. Each fails on a missing simulator, an assertion, an
-# unknown control output or a run that stops before its end.
+# backpressure and a reset in mid-traffic, and tb_four_state_udf the user-defined fields. Each
+# fails on a missing simulator, an assertion, an unknown control output or a run that stops
+# before its end.
 FOUR_STATE_BUILD := $(ROOT)/build/fourstate
-FOUR_STATE_RUNS := four-state four-state-engine
+FOUR_STATE_RUNS := four-state four-state-engine four-state-udf
 
 # Run one four-state testbench: target and top module
 define four_state_run
@@ -337,6 +338,7 @@ endef
 
 $(eval $(call four_state_run,four-state,tb_four_state))
 $(eval $(call four_state_run,four-state-engine,tb_four_state_engine))
+$(eval $(call four_state_run,four-state-udf,tb_four_state_udf))
 
 # Build and run one test on a mutated copy of the design. A top-level test builds the harness,
 # and unit-counter or unit-policer builds only that unit testbench at the chip's size.
