@@ -181,6 +181,18 @@ module tb_four_state_udf;
                        bytes);
   endfunction
 
+  // IPv4 key with L3 bytes 4 and 5 set as well
+  function automatic fa_key_t v4_key_at4(input logic [15:0] l3_word, input logic [15:0] l3_word4,
+                                         input logic [15:0] l4_port, input logic [6:0] window_len);
+    fa_key_t value;
+    value = v4_key(DestV4, l3_word, l4_port, window_len, 1'b1);
+    if (window_len > 5) begin
+      value.window[4] = l3_word4[15:8];
+      value.window[5] = l3_word4[7:0];
+    end
+    return value;
+  endfunction
+
   // IPv6 key: L4 source port at L4 bytes 0 and 1, and window bytes 62 and 63
   function automatic fa_key_t v6_key(input logic [15:0] l4_port, input logic [15:0] tail,
                                      input logic [6:0] window_len, input logic l4_valid);
@@ -412,6 +424,34 @@ module tb_four_state_udf;
     end
     key_valid <= 1'b0;
     key       <= 'x;
+  endtask
+
+  // Run one SETUP_UDF while keys of the list flow, and check that the keys saw both settings
+  task automatic setup_udf_in_flow(input string name, input fa_profile_e profile,
+                                   input int unsigned chunk, input fa_udf_cfg_set_t setting,
+                                   input fa_key_t keys[$], input string names[$]);
+    udf_after        = setting;
+    push_before_flow = push_cycle;
+    flowing          = 1'b1;
+    switched         = 1'b0;
+    taken_before     = 0;
+    taken_after      = 0;
+    fork
+      stream_keys(keys, names);
+      begin
+        repeat (30) @(posedge clk);
+        setup_udf(name, profile, chunk, setting[profile][chunk], StatusDone);
+        flowing = 1'b0;
+      end
+    join
+    wait_results();
+    $display("Flow of %s: %0d keys took the old chunks and %0d the new ones", name, taken_before,
+             taken_after);
+    if (taken_before == 0 || taken_after == 0) begin
+      fail($sformatf("%s: the keys did not see both chunk settings", name));
+    end
+    udf_before = udf_after;
+    expect_udf_cfg(udf_after);
   endtask
 
   task automatic expect_counter(input string name, input logic [12:0] rule);
@@ -715,33 +755,14 @@ module tb_four_state_udf;
 
     // Move IPv6 chunk 1 to byte 62 while IPv6 and IPv4 keys flow at full rate
     $display("Phase: SETUP_UDF while keys flow (cycle %0d)", cycle);
-    flow_keys = '{v6_key(16'h0035, 16'hC0DE, 7'd64, 1'b1), v4_key(DestV4, 16'h4500, 16'h0050,
-                                                                   7'd50, 1'b1),
-                  v6_key(16'h0035, 16'hC0DE, 7'd100, 1'b1), v6_key(16'h0035, 16'hC0DE, 7'd63,
-                                                                   1'b1)};
+    flow_keys = '{v6_key(16'h0035, 16'hC0DE, 7'd64, 1'b1),
+                  v4_key(DestV4, 16'h4500, 16'h0050, 7'd50, 1'b1),
+                  v6_key(16'h0035, 16'hC0DE, 7'd100, 1'b1),
+                  v6_key(16'h0035, 16'hC0DE, 7'd63, 1'b1)};
     flow_names = '{"IPv6 flow, window of 64", "IPv4 flow", "IPv6 flow, window of 100",
                    "IPv6 flow, window of 63"};
     setting[PROFILE_IPV6][1] = udf_config(1'b1, UDF_ANCHOR_L3, 6'd62);
-    udf_after = setting;
-    push_before_flow = push_cycle;
-    flowing = 1'b1;
-    switched = 1'b0;
-    fork
-      stream_keys(flow_keys, flow_names);
-      begin
-        repeat (30) @(posedge clk);
-        setup_udf("IPv6 chunk 1 to byte 62", PROFILE_IPV6, 1, setting[PROFILE_IPV6][1],
-                  StatusDone);
-        flowing = 1'b0;
-      end
-    join
-    wait_results();
-    $display("Flow: %0d keys took the old chunks and %0d the new ones", taken_before, taken_after);
-    if (taken_before == 0 || taken_after == 0) begin
-      fail("the keys did not see both chunk configurations");
-    end
-    udf_before = udf_after;
-    expect_udf_cfg(udf_after);
+    setup_udf_in_flow("IPv6 chunk 1 to byte 62", PROFILE_IPV6, 1, setting, flow_keys, flow_names);
 
     // IPv6 keys on the new chunk 1
     $display("Phase: IPv6 keys on the new chunk (cycle %0d)", cycle);
@@ -768,6 +789,22 @@ module tb_four_state_udf;
                                                           1'b1));
     send_udf_key("MAC chunk 0 with chunk 1 enabled", mac_udf_key(DestMac, 16'h1234, 16'h4700,
                                                                  7'd64, 1'b1));
+    wait_results();
+
+    // Move IPv4 chunk 0 to L3 byte 4 while IPv4 keys flow. Partition 0 gathers the chunk, so
+    // the keys behind the operation probe other buckets and leave the banked rule for the TCAM one.
+    $display("Phase: SETUP_UDF on gathered chunks while keys flow (cycle %0d)", cycle);
+    flow_keys = '{v4_key_at4(16'h4500, 16'h4600, 16'h0050, 7'd50),
+                  v4_key_at4(16'h4500, 16'h4500, 16'h0050, 7'd50),
+                  v6_key(16'h0035, 16'hC0DE, 7'd64, 1'b1)};
+    flow_names = '{"IPv4 flow, byte 4 differs", "IPv4 flow, byte 4 equal", "IPv6 flow"};
+    setting[PROFILE_IPV4][0] = udf_config(1'b1, UDF_ANCHOR_L3, 6'd4);
+    setup_udf_in_flow("IPv4 chunk 0 to byte 4", PROFILE_IPV4, 0, setting, flow_keys, flow_names);
+    send_udf_key("IPv4 chunk 0 at byte 4", v4_key_at4(16'h4600, 16'h4500, 16'h0050, 7'd64));
+    send_udf_key("IPv4 chunk 0 at byte 4, window of 5",
+                 v4_key_at4(16'h4500, 16'h4500, 16'h0050, 7'd5));
+    send_udf_key("IPv4 chunk 0 at byte 4 differs",
+                 v4_key_at4(16'h4500, 16'h4600, 16'h0050, 7'd64));
     wait_results();
 
     // Counters of the UDF rules and occupancy
