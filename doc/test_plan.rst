@@ -1158,41 +1158,53 @@ Four-state run
 --------------
 
 The C++ harness runs in two states on both simulators, so ``make test`` also
-runs two SystemVerilog testbenches on the RTL in four states on the second
+runs three SystemVerilog testbenches on the RTL in four states on the second
 simulator. ``dv/fourstate/tb_four_state.sv`` (target ``four-state``) covers
-every key profile and every opcode, and ``dv/fourstate/tb_four_state_engine.sv``
+every key profile and every opcode, ``dv/fourstate/tb_four_state_engine.sv``
 (target ``four-state-engine``) covers the update engine, errors and their
-repair, result backpressure and a reset in mid-traffic. Both include
-``dv/fourstate/four_state_bench.svh``, which holds the APB and command tasks,
-the key builders and the instance of ``fa_acl_top``, and each writes its log to
-``build/fourstate``. You run one alone with ``make -C dv four-state`` or
-``make -C dv four-state-engine``.
+repair, result backpressure and a reset in mid-traffic, and
+``dv/fourstate/tb_four_state_udf.sv`` (target ``four-state-udf``) covers the
+user-defined fields. All three include ``dv/fourstate/four_state_bench.svh``,
+which holds the APB and command tasks, the key builders and the instance of
+``fa_acl_top``, and each writes its log to ``build/fourstate``. You run one
+alone with ``make -C dv four-state``, ``make -C dv four-state-engine`` or
+``make -C dv four-state-udf``.
 
 Every flop and RAM bit starts unknown, and ``key_i`` and the APB address, write
 data and strobes are driven unknown whenever they are not in use. In a valid
 key every field that its profile does not use is unknown: the EtherType and
 PCP of IPv4 and IPv6 keys, address bits 127:32 of IPv4 keys, the address bits
 above 47, ports, protocol, DSCP, TCP flags and fragment bits of MAC keys, and
-every field but the profile of a key of profile 3. Every assertion of the RTL
-runs, the ``FA_ASSERT_KNOWN`` checks and the known-value checks of each unit's
-requests among them. Each testbench fails when ``key_ready_o``,
-``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o`` or ``irq_o`` is unknown
-in any cycle from the first assertion of ``rst_ni`` on, when an output is not
-low or 0 in reset, when ``apb_prdata_o`` is unknown in the access phase of a
-read, or when ``result_o`` is unknown while ``result_valid_o`` is high. A target
-fails on a failed assertion, on an exit status other than 0, on a missing
-simulator and when the log has no closing ``PASS`` line. Every expected value
-is worked out from the specification.
+every field but the profile of a key of profile 3. Every key of the other
+profiles drives ``window_len`` and ``l4_valid``, and ``l4_offset`` only while
+``l4_valid`` is 1. The window bytes below ``window_len`` are known and the
+bytes from ``window_len`` on are unknown. The key builders take ``window_len``
+from the frame length less a 14-byte Ethernet header, at most 64, with the L4
+header at byte 20 of IPv4 keys and byte 40 of IPv6 keys and none in MAC keys,
+and ``tb_four_state_udf`` sets the window of each key itself. Every command
+writes all 17 argument words, ARG15 and ARG16 included.
+
+Every assertion of the RTL runs, the ``FA_ASSERT_KNOWN`` checks and the
+known-value checks of each unit's requests among them. Each testbench fails
+when ``key_ready_o``, ``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o``
+or ``irq_o`` is unknown in any cycle from the first assertion of ``rst_ni`` on,
+when an output is not low or 0 in reset, when ``apb_prdata_o`` is unknown in
+the access phase of a read, when ``result_o`` is unknown while
+``result_valid_o`` is high, or when a completion's head or data reads unknown.
+A target fails on a failed assertion, on an exit status other than 0, on a
+missing simulator and when the log has no closing ``PASS`` line. Every
+expected value is worked out from the specification.
 
 ========================= ========================== ======== ============
 Target                    Testbench                  Cycles   Run time
 ========================= ========================== ======== ============
-``four-state``            ``tb_four_state``          12,986   about 5 s
-``four-state-engine``     ``tb_four_state_engine``   82,245   about 30 s
+``four-state``            ``tb_four_state``          13,268   about 2 s
+``four-state-engine``     ``tb_four_state_engine``   84,441   about 11 s
+``four-state-udf``        ``tb_four_state_udf``      14,174   about 3 s
 ========================= ========================== ======== ============
 
-Run times are for one thread, with the build of the simulator included. On a
-machine under load they took up to twice as long.
+Run times are for one thread, each run alone, with the build of the simulator
+included. On a machine under load they took up to three times as long.
 
 Profiles and opcodes
 ~~~~~~~~~~~~~~~~~~~~
@@ -1369,6 +1381,62 @@ before CTRL.ENABLE is written after a reset. The run does the following:
   TCAM_OCC, SCRUB_STATUS, WALK_STATUS, PART_CFG[0] and every BANK_OCC read their
   reset values, RANGE_LIMIT reads 8, and the directory entries of the new rule
   and of the lost insert are free, with the new rule's counter pair at 0.
+
+User-defined fields
+~~~~~~~~~~~~~~~~~~~
+
+``tb_four_state_udf`` computes each key's chunks from the chunk settings as
+the specification gives them and each result as the linear search over the
+rules it has installed, all with exact addresses. It reads every UDF_CFG
+register after reset, after the set-up and after each later SETUP_UDF. The run
+does the following:
+
+* Two keys before any set-up find every chunk disabled and take the defaults.
+* Partition 0 (IPv4) gathers UDF positions 346 to 352, 362 to 368, 378 and
+  379, which are bits 6:0 of both chunks and both present bits. Partition 1
+  gathers IPv6 source address bits 15:0 and partition 2 MAC destination
+  address bits 15:0.
+* The chunks are set up as follows, and SETUP_UDF of profile 3 gets BAD_ARG.
+
+  ======== ===== ======== ====== ========================================
+  Profile  Chunk Anchor   Offset Note
+  ======== ===== ======== ====== ========================================
+  IPv4     0     L3       0
+  IPv4     1     L4       2      L4 destination port
+  IPv6     0     L4       0      L4 source port
+  IPv6     1     L3       63     Never present, moved to 62 under keys
+  MAC      0     L3       6
+  MAC      1     L4       63     Disabled, enabled later at L4 offset 0
+  ======== ===== ======== ====== ========================================
+
+* The rules are inserted with ARG0 bit 29, ARG15 and ARG16. Rule 40 (IPv4,
+  both chunks exact) takes one slot in bank 0, rule 41 (IPv4, mask 0xFF00 on
+  chunk 1 only) has too many wildcards for partition 0 and takes TCAM entry 0,
+  rule 45 (IPv4, with a UDF in ARG15 and ARG16 but bit 29 clear) has no UDF and
+  takes entry 1, rule 50 (IPv6, both chunks exact) takes a slot pair in bank
+  2, and rules 60 (MAC, mask 0xFFF0 on chunk 0) and 61 (MAC, mask 0x00FF on
+  chunk 1) take slots in bank 4. An insert with a value bit outside its mask
+  gets BAD_ARG.
+* RAW_SLOT_READ returns the three words of the slots of rules 40, 50 (both
+  halves) and 60 as the slot format and the contents table give them, with
+  the UDF in its kind's bits and only the check bits left unchecked.
+  RAW_TCAM_READ returns words 0 to 4 of entry 0, with ``udf_mask[33:14]`` in
+  word 4, and word 4 of entry 1 as 0.
+* IPv4, IPv6 and MAC keys hit, miss because a chunk differs, pass a differing
+  chunk under the mask, and miss because a chunk is absent: windows of 0 and
+  1 bytes, a window one byte short of a chunk's last byte and one that just
+  holds it, no L4 header for an L4 anchor, a disabled chunk and a chunk at
+  offset 63. Windows of 64, 100 and 127 bytes are taken as 64.
+* Two SETUP_UDF commands run while keys flow at full rate. The first moves
+  IPv6 chunk 1 from offset 63 to 62, which turns misses of rule 50 into hits.
+  The second moves IPv4 chunk 0, which partition 0 gathers, from byte 0 to
+  byte 4, which moves keys from rule 40 in the banks to rule 41 in the TCAM.
+  A key accepted before the CMD write must take the old result and a key
+  accepted after the completion is read the new one. Between the two, each key
+  may take either, but no key takes the old result after one took the new one,
+  and both must be seen.
+* READ_CNT of each hit rule returns its hits and bytes, TCAM_OCC reads 2 and
+  BANK_OCC reads 1, 2 and 2 for banks 0, 2 and 4 and 0 for the others.
 
 Figures measured
 ----------------
