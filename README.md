@@ -189,7 +189,7 @@ table, the other fill sets and the CI run below were not run again on it.
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 77 rows (three draws, the second over the lines of the ECC change and the third, M096 to M107, over the lines of the MAC-key profile; M014 was taken out because its line is gone and M097 because it does not build): 74 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100 and M107 survived the MAC test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`). In the CI run below the whole table ran in one `make mutants`, with M099 still naming its drawn test, under which it survived; with `t_place_v6_moves` it was run on its own and killed | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models | `make gate` |
-| Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 5 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 82,245 cycles, with 365 commands and 4,115 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 30 s on one thread | `make test` (four-state, four-state-engine) |
+| Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 13,268 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields and window bytes past `window_len` are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 2 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 84,441 cycles, with 365 commands and 4,133 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 11 s on one thread. `tb_four_state_udf`: all control outputs known in every one of 14,174 cycles, with 53 commands and 462 results as the specification gives them (chunks of every profile on both anchors at offsets 0 to 63, one disabled, UDF rules of IPv4, IPv6 and MAC in the banks, one partition gathering UDF and present bits, and in the TCAM, raw slot and TCAM words read back, keys whose chunks match, differ or are absent with windows of 0 to 127 bytes, and two SETUP_UDF commands under keys at full rate), and no assertion failed, in about 3 s on one thread | `make test` (four-state, four-state-engine, four-state-udf) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on this release's RTL, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units on this release's RTL | `make equiv-UNIT` |
@@ -202,7 +202,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, the two four-state runs of the RTL, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, the three four-state runs of the RTL, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
@@ -483,27 +483,37 @@ Tests and specification:
   candidates remain at its level.
 - The C++ harness runs in two states on both simulators, the second through
   its Verilator-compatible front end, so the `FA_ASSERT_KNOWN` checks and the
-  known-value checks of the units' requests cannot fire in the top-level tests,
-  the unit testbenches or `make sim`. In `make test` two runs take the RTL
-  from reset in four states. `four-state` (`dv/fourstate/tb_four_state.sv`)
-  sends directed traffic of the IPv4, IPv6 and MAC key profiles and the
-  reserved profile 3, runs every command opcode, a read-and-clear and a scrub
-  pass. `four-state-engine` (`dv/fourstate/tb_four_state_engine.sv`) drives
-  the update engine with IPv4 and IPv6 rules: inserts that fill buckets and
+  known-value checks of the units' requests cannot fire in the top-level
+  tests, the unit testbenches or `make sim`. In `make test` three runs take
+  the RTL from reset in four states, with every key's window bytes from
+  `window_len` on and its `l4_offset` without an L4 header unknown.
+  `four-state` (`dv/fourstate/tb_four_state.sv`) sends directed traffic of the
+  IPv4, IPv6 and MAC key profiles and the reserved profile 3, runs every
+  command opcode up to 0x18, a read-and-clear and a scrub pass.
+  `four-state-engine` (`dv/fourstate/tb_four_state_engine.sv`) drives the
+  update engine with IPv4 and IPv6 rules: inserts that fill buckets and
   relocate IPv4 copies along a path of four moves and an IPv6 pair by one move
-  with keys at full rate, spills to the TCAM until TABLE_FULL, range checkers taken, released, shared and used up
-  (NO_RANGE), 400 keys under result backpressure, a single and a double error
-  planted by raw-mode writes in a slot, an action word, a counter pair, a
-  directory entry and a link word and found by lookups, the scrubber and the
-  directory and link walk, a hard error, DELETE and MODIFY_ACTION meeting an
-  uncorrectable slot or directory entry, and a reset in mid-traffic with a register read and
-  a key in the first cycle after it. Beyond `make test`, the netlist reset of
-  `make gate` (not in CI) and the simulator runs of the formal testbenches
-  also run in four states. Still in two states only are relocation of MAC
-  copies, searches that fail at their bound or backtrack, abandoned paths,
-  replicated copies of wildcarded rules, errors met by inserts and moves
-  (clean-up and roll-back) and in link words, a full fix queue, repairs and walk steps that contend with commands for the engine's
-  turns, policers under backpressure and counters at saturation, so an unknown
-  value that only they reach would not be seen.
+  with keys at full rate, spills to the TCAM until TABLE_FULL, range checkers
+  taken, released, shared and used up (NO_RANGE), 400 keys under result
+  backpressure, a single and a double error planted by raw-mode writes in a
+  slot, an action word, a counter pair, a directory entry and a link word and
+  found by lookups, the scrubber and the directory and link walk, a hard
+  error, DELETE and MODIFY_ACTION meeting an uncorrectable slot or directory
+  entry, and a reset in mid-traffic with a register read and a key in the
+  first cycle after it. `four-state-udf` (`dv/fourstate/tb_four_state_udf.sv`)
+  sets up UDF chunks of the three profiles on both anchors, inserts IPv4, IPv6
+  and MAC UDF rules into the banks, one partition gathering UDF and present
+  bits, and into the TCAM, reads their raw slot and TCAM words, sends keys
+  whose chunks match, differ or are absent, and runs two SETUP_UDF commands
+  under keys at full rate (`make -C dv four-state-udf` runs it alone). Beyond
+  `make test`, the netlist reset of `make gate` (not in CI) and the simulator
+  runs of the formal testbenches also run in four states. Still in two states
+  only are relocation of MAC copies and of UDF copies, replicated UDF copies,
+  errors in UDF bits, UDF rules under a reset, searches that fail at their
+  bound or backtrack, abandoned paths, replicated copies of wildcarded rules,
+  errors met by inserts and moves (clean-up and roll-back) and in link words,
+  a full fix queue, repairs and walk steps that contend with commands for the
+  engine's turns, policers under backpressure and counters at saturation, so
+  an unknown value that only they reach would not be seen.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
