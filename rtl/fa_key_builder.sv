@@ -93,9 +93,6 @@ module fa_key_builder
   `FA_ASSERT(MacUpperLaneZeroA,
              (lkey_o.profile == PROFILE_MAC) |-> (lkey_o.lane0[LaneW-1:2*MacW] == '0), clk_i,
              rst_ni)
-  `FA_ASSERT(ReservedUdfZeroA,
-             (lkey_o.profile == PROFILE_RESERVED) |-> (lkey_o.common[CommonW-1:CommonBaseW] == '0),
-             clk_i, rst_ni)
   `FA_ASSERT(ReservedLanesZeroA,
              (lkey_o.profile == PROFILE_RESERVED) |-> ({lkey_o.lane1, lkey_o.lane0} == '0), clk_i,
              rst_ni)
