@@ -1916,9 +1916,13 @@ over about 128 inputs per check bit, compares it with 302 data columns and 10
 unit columns and ends in the outcome register ``s4_status_q`` of the slot. The
 correction itself is one XOR per data bit behind the column match and ends in
 the registered slot. ``make synth-fa_lookup_front``
-gives this stage a worst setup slack of +2.4 ps with an ideal clock and +36.1 ps
+gives this stage a worst setup slack of -79.0 ps with an ideal clock and +50.4 ps
 by the layout estimate, at the slow corner and 575 MHz, on the path from the
-outputs of a bank macro to ``s4_status_q``.
+outputs of a bank macro to ``s4_status_q``. Each syndrome bit drives about 90
+column matches, and synthesis leaves the buffering of such nets to the layout,
+so the ideal-clock figure of this stage moves by over 100 ps between seeds
+(``SYNTH_SEED`` 1 and 2 give -155.4 ps and +29.7 ps). The layout of the front
+end meets setup with +367.6 ps at the slow corner.
 
 Chunk extraction
 ~~~~~~~~~~~~~~~~
@@ -1928,9 +1932,15 @@ adders through the decode that also drives the lane selects, and ``make
 synth-fa_lookup_front`` missed the ideal clock by 114 ps on the path into the
 chunk bits of the S2 key register. With the placement at the handshake (see
 `User-defined fields`_), the same run gives the byte select in S1 a slack of
-+741 ps, the range compare +609 ps, and the placement +302 ps on its path from
++742 ps, the range compare +541 ps, and the placement +342 ps on its path from
 ``key_i``, which starts behind the 520 ps input delay. The extraction therefore
 takes no stage of its own, and the latency stays 21 cycles.
+
+The range checker and UDF writes are decoded from the granted operation
+(``op_ready_o`` and ``op_i``) rather than from the S1 select. The scrub read's
+grant drives every bucket bit of the S1 operation, and at ``Banks=2`` the
+checker write enables behind it missed the ideal clock by up to 27 ps. Decoded
+from the port, the write enables have +151 ps at full size.
 
 Update paths
 ~~~~~~~~~~~~
