@@ -528,10 +528,12 @@ module fa_lookup_front
   `FA_ASSERT(UdfWriteInS1A,
              s1_udf_write == ((s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_UDF_WRITE)), clk_i,
              rst_ni)
-  `FA_ASSERT(
-      ReservedKeyNoUdfA,
-      (s1_kind == SLOT_IS_KEY) && (s1_key.profile == PROFILE_RESERVED) |-> (s1_lkey.common[CommonW-1:CommonBaseW] == '0),
-      clk_i, rst_ni)
+  logic s1_reserved_key;
+
+  assign s1_reserved_key = (s1_kind == SLOT_IS_KEY) && (s1_key.profile == PROFILE_RESERVED);
+
+  `FA_ASSERT(ReservedKeyNoUdfA, s1_reserved_key |-> (s1_lkey.common[CommonW-1:CommonBaseW] == '0),
+             clk_i, rst_ni)
   `FA_ASSERT(UdfPresentRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf_present == s1_udf_present_ref),
              clk_i, rst_ni)
   `FA_ASSERT(UdfChunkRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf == s1_udf_ref), clk_i, rst_ni)
