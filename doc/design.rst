@@ -296,8 +296,8 @@ operation in S1 in the cycle of the handshake writes it before the key gets
 there. The unit therefore places each chunk under all three profiles'
 configurations and under the write data at once, and the key's profile and a
 write that hits the key's profile and chunk select the result last. The
-profile comes from ``key_i`` and the write enable from the arbiter's S1
-select, so both arrive late, and neither passes through an adder.
+profile comes from ``key_i`` and the write enable from the arbiter's grant,
+so both arrive late, and neither passes through an adder.
 
 The window bytes are paired with their next byte in 63 pairs. A chunk cannot
 start at byte 63, because its second byte would lie outside the window, so
@@ -321,7 +321,8 @@ kind ahead of the S4 registers, so the UDF adds one register per slot
 lies inside the frame data and never starts at byte 63, that a write never
 names profile 3 and that a key of profile 3 has no chunk. In simulation it
 also asserts that a key whose bytes of frame data are known gets known chunks,
-which the four-state run checks with unknown bytes past ``window_len``.
+so a four-state run that leaves the bytes past ``window_len`` unknown checks
+that none of them reaches a chunk.
 ``fa_lookup_front`` extracts every S1 key's chunks again from the
 configuration register and the key register and asserts that both agree,
 which checks the forwarding of a write. ``fa_slot_compare`` asserts that a
