@@ -1919,11 +1919,11 @@ correction itself is one XOR per data bit behind the column match and ends in
 the registered slot. ``make synth-fa_lookup_front``
 gives this stage a worst setup slack of -79.0 ps with an ideal clock and +50.4 ps
 by the layout estimate, at the slow corner and 575 MHz, on the path from the
-outputs of a bank macro to ``s4_status_q``. Each syndrome bit drives about 90
-column matches, and synthesis leaves the buffering of such nets to the layout,
-so the ideal-clock figure of this stage moves by over 100 ps between seeds
+outputs of a bank macro to ``s4_status_q``. The syndrome bits drive nets of 70
+to 90 pins, and synthesis leaves the buffering of such nets to the layout, so
+the ideal-clock figure of this stage moves by over 100 ps between seeds
 (``SYNTH_SEED`` 1 and 2 give -155.4 ps and +29.7 ps). The layout of the front
-end meets setup with +367.6 ps at the slow corner.
+end at ``Banks=2`` meets setup with +367.6 ps at the slow corner.
 
 Chunk extraction
 ~~~~~~~~~~~~~~~~
