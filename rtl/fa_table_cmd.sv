@@ -127,8 +127,7 @@ module fa_table_cmd
     IMG_BANK,
     IMG_DECODED,
     IMG_SLOT,
-    IMG_TCAM,
-    IMG_TCAM_MERGE
+    IMG_TCAM
   } image_load_e;
 
   function automatic logic table_opcode(fa_opcode_e opcode);
@@ -224,7 +223,7 @@ module fa_table_cmd
   fa_action_word_t                      cmd_action_word;
   fa_range_cfg_t                        cmd_range_cfg;
   logic            [       BucketW-1:0] tcam_words;
-  logic            [       BucketW-1:0] tcam_merged;
+  logic            [       BucketW-1:0] tcam_image;
   logic            [     TcamWords-1:0] tcam_mask;
   logic            [    WordFieldW-1:0] tcam_other_word;
   logic                                 tcam_word_bad;
@@ -358,10 +357,13 @@ module fa_table_cmd
   assign tcam_other_word = (cmd_q.arg0.word == TcamHighWord) ? LastTcamWord : TcamHighWord;
   assign tcam_write_word = tcam_merge ? TcamHighWord : cmd_q.arg0.word;
 
+  // Select the merge on the data side, so that the image load keeps its six choices
   always_comb begin
-    tcam_merged = tcam_words;
-    for (int h = 0; h < 2; h++) begin
-      tcam_merged[h*TcamRawW+int'(tcam_other_word)*WordW+:WordW] = tcam_rdata_i;
+    tcam_image = tcam_words;
+    if (tcam_merge) begin
+      for (int h = 0; h < 2; h++) begin
+        tcam_image[h*TcamRawW+int'(tcam_other_word)*WordW+:WordW] = tcam_rdata_i;
+      end
     end
   end
 
@@ -507,23 +509,30 @@ module fa_table_cmd
 
       // Return an action word as stored, with its check bits in data1
       ST_WAIT_READ: begin
-        if (cmd_q.opcode == OPC_READ_ACTION && action_rd_valid_i) begin
-          image_load = IMG_LOW;
-          image_low[ActionW-1:0] = action_rdata_i.action;
-          image_low[ApbDataW+:ActionCheckW] = action_rdata_i.ecc;
-          unc_flag_d = action_status_i == ECC_UNCORRECTABLE;
-          cor_flag_d = action_status_i == ECC_CORRECTED;
-          data_en_d = 1'b1;
-          state_d = ST_DONE;
-        end else if (cmd_q.opcode == OPC_RAW_TCAM_READ && tcam_rd_valid_i) begin
-          image_load = IMG_LOW;
-          image_low  = LowW'(tcam_rdata_i);
-          data_en_d  = 1'b1;
-          state_d    = ST_DONE;
-        end else if (cmd_q.opcode == OPC_RAW_TCAM_WRITE && tcam_rd_valid_i) begin
-          image_load = IMG_TCAM_MERGE;
-          op_kind_d  = OP_TCAM_WRITE;
-          state_d    = ST_ISSUE;
+        // Select by the opcode alone, so that no return valid waits on another
+        if (cmd_q.opcode == OPC_READ_ACTION) begin
+          if (action_rd_valid_i) begin
+            image_load = IMG_LOW;
+            image_low[ActionW-1:0] = action_rdata_i.action;
+            image_low[ApbDataW+:ActionCheckW] = action_rdata_i.ecc;
+            unc_flag_d = action_status_i == ECC_UNCORRECTABLE;
+            cor_flag_d = action_status_i == ECC_CORRECTED;
+            data_en_d = 1'b1;
+            state_d = ST_DONE;
+          end
+        end else if (cmd_q.opcode == OPC_RAW_TCAM_READ) begin
+          if (tcam_rd_valid_i) begin
+            image_load = IMG_LOW;
+            image_low  = LowW'(tcam_rdata_i);
+            data_en_d  = 1'b1;
+            state_d    = ST_DONE;
+          end
+        end else if (cmd_q.opcode == OPC_RAW_TCAM_WRITE) begin
+          if (tcam_rd_valid_i) begin
+            image_load = IMG_TCAM;
+            op_kind_d  = OP_TCAM_WRITE;
+            state_d    = ST_ISSUE;
+          end
         end else if (cmd_q.opcode inside {OPC_RAW_SLOT_READ, OPC_RAW_SLOT_WRITE}) begin
           // Take the stored bucket for a read or a raw write, the corrected one for an encoded
           // write. The corrected bucket and the statuses come one cycle after the stored one.
@@ -654,13 +663,12 @@ module fa_table_cmd
 
     image_d = image_q;
     case (image_load)
-      IMG_LOW:        image_d[LowW-1:0] = image_low;
-      IMG_BANK:       image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
-      IMG_DECODED:    image_d = bank_dec_rdata_i[cmd_q.arg0.addr.bank];
-      IMG_SLOT:       image_d = patched_bucket;
-      IMG_TCAM:       image_d = tcam_words;
-      IMG_TCAM_MERGE: image_d = tcam_merged;
-      default:        ;
+      IMG_LOW:     image_d[LowW-1:0] = image_low;
+      IMG_BANK:    image_d = bank_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_DECODED: image_d = bank_dec_rdata_i[cmd_q.arg0.addr.bank];
+      IMG_SLOT:    image_d = patched_bucket;
+      IMG_TCAM:    image_d = tcam_image;
+      default:     ;
     endcase
   end
 
