@@ -1783,7 +1783,8 @@ so it only shortens a command, and the bounds above stay as they are.
 DELETE and MODIFY_ACTION read the entry, walk 127 copies twice (254
 operations to check, 381 to write), release up to three checkers and write the
 entry. Of the other commands, RAW_SLOT_WRITE issues the most operations, a
-bucket read and its write. The counter and policer reads return within the
+bucket read and its write, and so does a RAW_TCAM_WRITE of word 3 or 4, a word
+read and the write of both words. The counter and policer reads return within the
 4,096 cycles, and so do the directory and link commands, which issue a single
 directory request.
 
