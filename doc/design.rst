@@ -66,6 +66,7 @@ Module                   Instantiated in       Function                         
 ``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S5                                      ``rtl/fa_lookup_front.sv``
 ``fa_slot_arbiter``      ``fa_lookup_front``   Key handshake, credits, guard, S1 selection          ``rtl/fa_slot_arbiter.sv``
 ``fa_range_check``       ``fa_lookup_front``   16 range checkers                                    ``rtl/fa_range_check.sv``
+``fa_udf_extract``       ``fa_lookup_front``   UDF chunk configurations and extraction              ``rtl/fa_udf_extract.sv``
 ``fa_key_builder``       ``fa_lookup_front``   Address lanes and common lane                        ``rtl/fa_key_builder.sv``
 ``fa_partition_index``   ``fa_lookup_front``   Partition set-up, gather and bucket hash             ``rtl/fa_partition_index.sv``
 ``fa_rule_bank``         ``fa_lookup_front``   One bank of 256 buckets, eight instances             ``rtl/fa_rule_bank.sv``
@@ -153,6 +154,8 @@ Stage   Units                            Work
 ======= ================================ =====================================================================
 S1      ``fa_slot_arbiter``              Selects the item for S1
 S1      ``fa_range_check``               Compares the selected field of each checker with its bounds
+S1      ``fa_udf_extract``               Selects the two byte pairs of the key's UDF chunks, placed at the
+                                         key's handshake (see `User-defined fields`_)
 S1      ``fa_key_builder``               Places the addresses in lanes 0 and 1, fills the common lane and
                                          selects the ports that the range checkers compare
 S2      ``fa_partition_index``           Gathers 16 bits per partition and hashes them to two bucket indices
@@ -164,8 +167,8 @@ S3      ``fa_lookup_front``              Returns the stored buckets to the engin
 S3      ``fa_tcam``                      Compares all 128 entries of the key's kinds, UDF chunks included, and
                                          pairs IPv6 entries on the even entry
 S4      ``fa_slot_compare``              Gates on state and kind, compares address (IPv4, IPv6 or MAC mode),
-                                         ports and small fields of the corrected slot, and registers these
-                                         partial results
+                                         ports, small fields and UDF chunks of the corrected slot, and
+                                         registers these partial results
 S4      ``fa_lookup_front``              Returns the decoded buckets to the engine
 S4      ``fa_tcam``                      Takes the minimum of each group of four entries
 S5      ``fa_slot_compare``              Combines the partial results
@@ -276,6 +279,61 @@ that meets an uncorrectable action word, a MAC match in an even slot, in an odd
 slot and in the TCAM, a key of profile 3 in S4, a result of profile 3 and a
 write of each of the six default and fail-safe registers.
 
+User-defined fields
+~~~~~~~~~~~~~~~~~~~
+
+``fa_udf_extract`` holds the six chunk configurations (``fa_udf_cfg_set_t``,
+two chunks for each of the IPv4, IPv6 and MAC profiles), which reset to zero
+and are written by ``OP_UDF_WRITE`` at the end of S1. The extraction is split
+over two cycles so that S1 holds only a byte select. At the key's handshake
+the unit places each chunk of the incoming key: it adds the anchor to the
+offset in seven bits, checks the anchor and both bytes against ``l4_valid``
+and ``window_len`` (clamped to 64), and registers the present bit and the
+six-bit position beside the arbiter's key register. In S1 it selects the byte
+pair at that position from the window in the key register, and the present
+bit clears the pair of an absent chunk.
+
+The placement must use the configuration that the key meets in S1, and an
+operation in S1 in the cycle of the handshake writes it before the key gets
+there. The unit therefore places each chunk under all three profiles'
+configurations and under the write data at once, and the key's profile and a
+write that hits the key's profile and chunk select the result last. The
+profile comes from ``key_i`` and the write enable from the arbiter's S1
+select, so both arrive late, and neither passes through an adder.
+
+The window bytes are paired with their next byte in 63 pairs. A chunk cannot
+start at byte 63, because its second byte would lie outside the window, so
+the 64th pair of the select is zero. Only the present bit lets a pair through,
+so the window bytes past ``window_len`` never reach the common lane, even when
+they are unknown. The key builder copies both chunks and their present bits
+into ``common[123:90]`` for keys of every profile, and a key of profile 3 gets
+zeros because the extraction holds no configuration for it.
+``fa_partition_index`` gathers from the 380-bit gather space, padded with
+zeros to the 512 positions that a 9-bit position names.
+
+``fa_slot_compare`` takes the UDF value and mask of a slot by its kind
+(``slot_udf_value`` and ``slot_udf_mask`` of ``fa_pkg``) and compares them
+with ``{udf1, udf0}`` in S4, beside the address compare, and it requires the
+present bit of each chunk whose half of the mask is not zero. The field
+compares that the kind gives up to the UDF bits are passed by a decode of the
+kind ahead of the S4 registers, so the UDF adds one register per slot
+(``udf_ok_q``) and one term to the S5 match.
+
+``fa_udf_extract`` asserts that an absent chunk is zero, that a present chunk
+lies inside the frame data and never starts at byte 63, that a write never
+names profile 3 and that a key of profile 3 has no chunk. In simulation it
+also asserts that a key whose bytes of frame data are known gets known chunks,
+which the four-state run checks with unknown bytes past ``window_len``.
+``fa_lookup_front`` extracts every S1 key's chunks again from the
+configuration register and the key register and asserts that both agree,
+which checks the forwarding of a write. ``fa_slot_compare`` asserts that a
+match has every present bit that its mask requires, and
+``fa_partition_index`` asserts that a partition write gathers only positions
+below 380. The cover points count a chunk at each anchor, a chunk past the
+frame data, an L4 chunk without its L4 header, a chunk on the last byte pair,
+a write forwarded to a key at its handshake, a match of a rule with a UDF
+mask, and a miss on an absent chunk.
+
 Operations and where they write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -286,6 +344,8 @@ data to the update engine at a fixed stage.
 Operation            Source                 Stage    Unit                      Data used
 ==================== ====================== ======== ========================= =================================
 ``OP_RANGE_WRITE``   RAW_RANGE_WRITE        S1       ``fa_range_check``        ``fa_range_cfg_t`` (34 bits)
+``OP_UDF_WRITE``     SETUP_UDF              S1       ``fa_udf_extract``        ``fa_udf_cfg_t`` (8 bits) in
+                                                                               ``word_mask``
 ``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (147 bits)
 ``OP_BANK_WRITE``    RAW_SLOT_WRITE,        S2       ``fa_rule_bank``          Whole bucket (1,280 bits),
                      placement, fixes                                          encoded by the operation port
@@ -321,9 +381,8 @@ operation (``fa_cnt_op_e``) of ``OP_COUNTER`` with the raw flag in bit 3, the
 policer operation (``fa_pol_op_e``) of ``OP_POLICER``, and the pre-color of
 ``OP_DSCP_MAP`` in bits 1:0 with bit 2 set for the PCP map. The ``index`` of
 ``OP_DSCP_MAP`` is the DSCP or PCP value, and that of ``OP_DEFAULT_WRITE`` is
-ARG0[2:0] of WRITE_DEFAULT. ``OP_UDF_WRITE`` names the chunk in ``index``, the
-profile in bits 2:1 and the chunk in bit 0, and carries its configuration in
-``word_mask``. The index of ``OP_SCRUB``
+ARG0[2:0] of WRITE_DEFAULT. The ``index`` of ``OP_UDF_WRITE`` names the
+profile in bits 2:1 and the chunk in bit 0. The index of ``OP_SCRUB``
 is the counter pointer of the scrubber, and the action word and the bucket are
 its low 11 and 8 bits. The rule directory, the copy links, the range checker
 reference counts and the occupancy counts are not read by lookups, so the
@@ -1035,9 +1094,14 @@ of the writing command can be read.
 Insert
 ~~~~~~
 
-At the pop ``fa_rule_seq`` decodes the 15 argument words into ``fa_rule_t``
+At the pop ``fa_rule_seq`` decodes the 17 argument words into ``fa_rule_t``
 (``rule_o``) and captures RANGE_LIMIT, and both stay unchanged until the
 completion. The planner and the copy generator read them there.
+
+The UDF value and mask are taken from ARG15 and ARG16 only when the UDF-valid
+bit (ARG0 bit 29) is set, and are 0 otherwise, because the argument registers
+keep the words of an earlier insert. The check of step 1 refuses a value bit
+outside the mask together with the other BAD_ARG cases.
 
 A MAC rule is decoded into the form of an IPv4 rule, so the planner and the
 copy generator need no MAC path of their own. Its addresses take bits 47:0 of
@@ -1056,17 +1120,35 @@ from the decoded rule as for IPv4, so the EtherType prefix sits on the
 generator ranks only the partitions of the rule's profile, as for the other
 profiles. A MAC copy is one slot of kind 3, the IPv4 slot with the two 48-bit
 addresses and their lengths in ``addr``, ``addr_len_a`` and ``addr_len_b``, and
-a MAC TCAM entry is the IPv4 entry with kind 3 and the 48-bit lane masks. It checks the
-arguments, reads the directory entry and, when the entry is free and not
-uncorrectable, starts ``fa_insert_seq``, which runs the remaining steps and returns
-the status and the error of the insert. The steps follow the interface
-specification ("Rule insertion").
+a MAC TCAM entry is the IPv4 entry with kind 3 and the 48-bit lane masks.
+
+``fa_rule_image`` also lays the UDF over positions 346 to 379. A UDF bit is
+exact with the rule's bit where its mask bit is 1, and the present bit of a
+chunk is exact 1 when any of the chunk's 16 mask bits is 1. All other UDF
+positions are wildcards, so ranking and replication count them like any other
+bit. The copy generator reads the image one gather position per cycle, 16
+cycles per partition, whatever the width of the gather space. The UDF therefore
+adds no cycle to ranking or copy generation, which stay inside the 4,096 cycles
+that `Completion bounds`_ allows for the steps without operations. The slots are formed without the UDF and then take it with
+``slot_with_udf`` of ``fa_pkg``, which places it by kind in the bits that the
+interface specification gives ("Slot format"). An IPv6 first half takes chunk
+0 and the second half chunk 1. A TCAM entry takes the UDF part of the common
+image in ``udf_value`` and ``udf_mask``, with the present bits set in both. The
+common image of an IPv6 rule is split between the two entries of the pair, with
+chunk 0 and its present bit in the even entry and chunk 1 and its present bit
+in the odd one.
+
+``fa_rule_seq`` checks the arguments, reads the directory entry and, when the
+entry is free and not uncorrectable, starts ``fa_insert_seq``, which runs the
+remaining steps and returns the status and the error of the insert. The steps
+follow the interface specification ("Rule insertion").
 
 ==== ============================================================== =========================
 Step Work                                                           Ends with
 ==== ============================================================== =========================
-1    Check the profile, prefix lengths, range bounds and, for MAC,  BAD_ARG
-     the IP-only fields of the held rule
+1    Check the profile, prefix lengths, range bounds, the UDF value BAD_ARG
+     against its mask and, for MAC, the IP-only fields of the held
+     rule
 2    Directory READ of the rule number                              ECC (DIRECTORY),
                                                                     RULE_EXISTS
 3    Planner plan                                                   NO_RANGE
@@ -1444,7 +1526,9 @@ and writes it whole, or is a TCAM write of the walker. Nothing else writes a
 bank while a command runs, so the bucket that the placer writes is the one the
 walker has just checked. For a TCAM pair the walker writes both entries in one
 operation (``word_mask`` 0x44 or 0xFF), so the two halves of an IPv6 rule
-change in the same cycle.
+change in the same cycle. Bit 3 of an entry's word mask writes its words 3 and 4
+together, so an all-zero write (0x0F or 0xFF) clears the UDF fields with the
+rest of the entry, and a patch of word 2 (0x04 or 0x44) leaves them as stored.
 
 Directory and links
 ~~~~~~~~~~~~~~~~~~~
@@ -1805,7 +1889,12 @@ acceptance, that the write data holds through the settle window, and that every
 bank write names one bank. It asserts that each popped command ends in exactly
 one completion from one sequencer, posted only when no operation is pending.
 ``fa_rule_seq`` asserts one completion per command, a write walk only after a
-check walk that passed and nothing after a walk that stopped. ``fa_copy_walk``
+check walk that passed and nothing after a walk that stopped. It also asserts
+that an insert without the UDF-valid bit holds a UDF value and mask of 0 and that
+no insert starts with a UDF value bit outside its mask. ``fa_rule_image`` and
+``fa_copy_gen`` assert that every copy and TCAM entry that the sequencer takes
+carries the rule's UDF value and mask, with the value inside the mask and each
+present bit equal in value and mask. ``fa_copy_walk``
 asserts that a check or verify walk never writes, that nothing is written after
 a LINK or MISMATCH error, that a walk visits no more copies than the entry's
 ``copies``, that a walk that was not stopped has visited exactly ``copies``
@@ -1815,8 +1904,10 @@ that the copies placed in a partition match ``part_copies`` and belong to the
 ranked partition, that a placer move never meets its done, that ECC always
 carries an error, that an insert that found its own entry failing ends without
 releasing a checker or writing the entry, that a walk that does not start ends
-the insert in the same way, and that a placer stopped at such a move reports
-its copy as not placed. ``fa_rule_dir`` asserts that an uncorrectable entry or
+the insert in the same way, that a placer stopped at such a move reports
+its copy as not placed, and that every TCAM copy is written whole and pending.
+The walker checks that a TCAM clear writes the whole entry or pair and that a
+patch writes only word 2. ``fa_rule_dir`` asserts that an uncorrectable entry or
 link word is never written over, that a failing moved link is copied as read and
 followed no further, and that no walk starts from a failing entry.
 ``fa_cmd_exec`` asserts that at most one of its units is busy and that the port
@@ -1891,9 +1982,21 @@ over about 128 inputs per check bit, compares it with 302 data columns and 10
 unit columns and ends in the outcome register ``s4_status_q`` of the slot. The
 correction itself is one XOR per data bit behind the column match and ends in
 the registered slot. ``make synth-fa_lookup_front``
-gives this stage a worst setup slack of +34.1 ps with an ideal clock and +73 ps
+gives this stage a worst setup slack of +2.4 ps with an ideal clock and +36.1 ps
 by the layout estimate, at the slow corner and 575 MHz, on the path from the
 outputs of a bank macro to ``s4_status_q``.
+
+Chunk extraction
+~~~~~~~~~~~~~~~~
+
+With the whole UDF extraction in S1, the key's profile reached the chunk
+adders through the decode that also drives the lane selects, and ``make
+synth-fa_lookup_front`` missed the ideal clock by 114 ps on the path into the
+chunk bits of the S2 key register. With the placement at the handshake (see
+`User-defined fields`_), the same run gives the byte select in S1 a slack of
++741 ps, the range compare +609 ps, and the placement +302 ps on its path from
+``key_i``, which starts behind the 520 ps input delay. The extraction therefore
+takes no stage of its own, and the latency stays 21 cycles.
 
 Update paths
 ~~~~~~~~~~~~

@@ -18,6 +18,7 @@ using Positions = std::array<uint16_t, fa::kGatherBits>;
 // Gather positions of the address lane and the source port
 constexpr uint16_t kPosLane0 = 0;
 constexpr uint16_t kPosSport = 256;
+constexpr uint16_t kPosUdf0 = 346;
 
 // Gather positions of a MAC key's fields
 constexpr uint16_t kPosMacDst = 0;
@@ -103,6 +104,10 @@ void waitResults(Env& env, uint64_t cycleLimit = 200000);
 // Random keys near the rules of a model state
 fa::Key randomKey(Rng& rng, unsigned profile);
 fa::Key keyForRule(Rng& rng, const fa::Rule& rule);
+// The same with the window bytes that meet the rule's UDF under the configuration, where a window can
+fa::Key keyForRule(Rng& rng, const fa::Rule& rule, const fa::UdfConfig& udf);
+// Random window bytes, count and L4 offset
+void randomWindow(Rng& rng, fa::Key& key);
 fa::Key perturb(Rng& rng, fa::Key key);
 
 // Load a list of commands with occasional polling, then drain
