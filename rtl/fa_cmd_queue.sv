@@ -49,9 +49,9 @@ module fa_cmd_queue
   assign ram_addr = push_i ? wr_ptr_q[PtrW-1:0] : rd_ptr_q[PtrW-1:0];
 
   // Keep ARG15 and ARG16 in a RAM of their own
-  // The opcode, the tag and ARG0 to ARG14 fill two macro columns exactly. The two later words
-  // would need a third column, and as 16 x 64 bits they are held in flops instead. Both RAMs
-  // share every access, so the queue behaves as one memory.
+  // The opcode, the tag and ARG0 to ARG14 fit two macro columns. The two later words would need a
+  // third column, and as 16 x 64 bits the wrapper holds them in flops instead. Both RAMs share
+  // every access, so the queue behaves as one memory.
   fa_ram_sp #(
       .Depth(CmdQueueDepth),
       .Width(LowW)
