@@ -15,7 +15,7 @@ From ``dv/`` you run the whole suite with ``make test``. It builds the
 top-level testbench twice, once with Verilator and once with the second
 simulator's Verilator-compatible front end, and then runs the reference model's
 self-test, the counter and policer units' own testbenches at every size in
-`Unit testbenches`_, the `Four-state run`_ of the RTL, every test below on its
+`Unit testbenches`_, the two runs of the RTL in `Four-state run`_, every test below on its
 own seed on Verilator, and the tests
 of ``SIM_CI_TESTS`` in ``dv/Makefile`` on the second simulator. These are the
 reset tests (``t_reset``, ``t_place_reset``, ``t_ecc_init_random``,
@@ -313,8 +313,8 @@ if the word were clean.
      - Latency target
    * - t_throughput
      - 112
-     - An ACL set of 8,192 rules is planned as in `Table fill`_ and inserted in list order until 70 % of the slots are in use, and up to 32 MAC rules go to the TCAM, taking at most half of its free entries. Every third key is a MAC key, and the others are the generator's IPv4 and IPv6 keys. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 21 cycles after its key.
-     - Full load, full load with updates, 57 % load with updates, keys of all three profiles, inserts that relocate, read-and-clear while keys flow, timed inserts at 57 % and full load
+     - An ACL set of 8,192 rules, in which every third rule is replaced by a MAC rule on an exact destination with its number and action, is planned as in `Table fill`_, which gives the MAC rules a partition of their own, and inserted in list order until 70 % of the slots are in use. Every third key is a MAC key, most of them hits of the MAC rules, and the others are the generator's IPv4 and IPv6 keys. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears of all three profiles that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Each phase must have MAC inserts, deletes and modify actions. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 21 cycles after its key.
+     - Full load, full load with updates, 57 % load with updates, keys, rules in the banks and commands of all three profiles, inserts that relocate, read-and-clear while keys flow, timed inserts at 57 % and full load
      - Throughput and latency targets with updates, insert time
    * - t_guard
      - 113
@@ -996,6 +996,11 @@ if the word were clean.
      - One key finds a corrected slot and a corrected action word, and both are fixed. Both are planted again by raw writes, and the next key in the same scrub pass records two hard errors, which HARD_COUNT, HARD_ADDR and the other registers give as the model does.
      - TwoHardErrors, HardErrorRecordedC, HardActionRecordedC
      - Repair
+   * - t_ecc_hard_order
+     - 964
+     - With only IRQ_ENABLE.HARD_ERROR set, an IPv4 rule in partition 0 and then an IPv6 rule in partition 1 each have a corrected slot and a corrected action word repaired by one key, with no hard error and ``irq_o`` low. Both are planted again, and one key meets both hard errors. HARD_COUNT grows by two and HARD_ADDR holds the action word, as the model records the bucket first. IRQ_STATUS.HARD_ERROR and ``irq_o`` follow the model and fall after a W1C clear, and a third key records nothing more.
+     - TwoHardErrors, HardActionRecordedC
+     - Repair, order of two hard errors
    * - t_ecc_drop_pair
      - 818
      - Twenty-four corrected slots, the last twelve also with corrected action words, are hit back to back at full rate. Every bucket left unfixed was a dropped post, the rest of FIX_DROPS is action posts, and both kinds are dropped. After the action words are rewritten, the registers and the buckets equal the model.
@@ -1031,6 +1036,11 @@ if the word were clean.
      - Profile 3 keys run at full rate, so a reserved key's result enters the FIFO in every cycle, while IRQ_STATUS.RESERVED_KEY is cleared by W1C 24 times. Every read after a clear finds the bit set, RSVD_COUNT grows by exactly the 800 keys sent, and a clear after the keys have stopped leaves the bit 0.
      - A W1C clear meeting the reserved-key event in one cycle
      - Reserved profile, IRQ_STATUS clear against a set
+   * - t_mac_reserved_entry
+     - 1209
+     - With ``result_ready_i`` held low and only IRQ_ENABLE.RESERVED_KEY set, seven reserved keys are sent one at a time, each behind 0 to 2 IPv4 or MAC keys, so that up to 14 results wait in the FIFO. A watch of every clock cycle finds the handshake of each reserved key and the rise of ``irq_o``, and RSVD_COUNT is read back to back meanwhile. Every reserved key raises ``irq_o`` the same number of cycles after its handshake, whatever the FIFO holds, and with the FIFO empty at most two cycles after ``result_valid_o`` rises. RSVD_COUNT steps once, by one, within one cycle of IRQ_STATUS.RESERVED_KEY, and no held result is taken. After a W1C clear ``irq_o`` falls, and once the results are taken RSVD_COUNT equals the model.
+     - RSVD_COUNT and RESERVED_KEY while results are held, at a fixed distance from the handshake
+     - Reserved profile, FIFO entry
    * - t_mac_defaults
      - 1203
      - An IPv4, an IPv6 and a MAC rule each hold two flipped check bits in their bank copy. WRITE_DEFAULT of profile 3 (ARG0 5 and 7) and INSERT of profile 3 (ARG0 bits 31:30 set) complete with BAD_ARG. Each of the six default and fail-safe actions is then written with its own ARG0 encoding (bits 0, 1 and 2), and after each write a miss and an error (a hit on the planted slot) of every profile and a profile 3 key must give exactly the actions written so far, so a write that lands in another profile's register shows. ``t_default`` and ``t_fields`` cover the unchanged IPv4 and IPv6 encodings.
@@ -1148,28 +1158,49 @@ Four-state run
 --------------
 
 The C++ harness runs in two states on both simulators, so ``make test`` also
-runs the SystemVerilog testbench ``dv/fourstate/tb_four_state.sv`` on the RTL in
-four states on the second simulator (target ``four-state``, log in
-``build/fourstate``). Every flop and RAM bit starts unknown, and ``key_i`` and
-the APB address, write data and strobes are driven unknown whenever they are
-not in use. In a valid key every field that its profile does not use is
-unknown: the EtherType and PCP of IPv4 and IPv6 keys, address bits 127:32 of
-IPv4 keys, the address bits above 47, ports, protocol, DSCP, TCP flags and
-fragment bits of MAC keys, and every field but the profile of a key of profile
-3. Every assertion of the RTL runs, the ``FA_ASSERT_KNOWN`` checks and
-the known-value checks of each unit's requests among them. The target fails on
-a failed assertion, on an exit status other than 0, on a missing simulator and
-when the log has no closing ``PASS`` line. The run takes about 13,000 cycles and
-about 14 s on one thread. The testbench does the following, and every expected value is worked out
-from the specification:
+runs two SystemVerilog testbenches on the RTL in four states on the second
+simulator. ``dv/fourstate/tb_four_state.sv`` (target ``four-state``) covers
+every key profile and every opcode, and ``dv/fourstate/tb_four_state_engine.sv``
+(target ``four-state-engine``) covers the update engine, errors and their
+repair, result backpressure and a reset in mid-traffic. Both include
+``dv/fourstate/four_state_bench.svh``, which holds the APB and command tasks,
+the key builders and the instance of ``fa_acl_top``, and each writes its log to
+``build/fourstate``. You run one alone with ``make -C dv four-state`` or
+``make -C dv four-state-engine``.
 
-* It asserts ``rst_ni`` for four cycles and fails when ``key_ready_o``,
-  ``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o`` or ``irq_o`` is
-  unknown in any cycle from then on, when an output is not low or 0 in reset,
-  when ``apb_prdata_o`` is unknown in the access phase of a read, or when
-  ``result_o`` is unknown while ``result_valid_o`` is high.
-* It reads ID, waits for STATUS.INIT_BUSY to clear and checks
-  IRQ_STATUS.INIT_DONE.
+Every flop and RAM bit starts unknown, and ``key_i`` and the APB address, write
+data and strobes are driven unknown whenever they are not in use. In a valid
+key every field that its profile does not use is unknown: the EtherType and
+PCP of IPv4 and IPv6 keys, address bits 127:32 of IPv4 keys, the address bits
+above 47, ports, protocol, DSCP, TCP flags and fragment bits of MAC keys, and
+every field but the profile of a key of profile 3. Every assertion of the RTL
+runs, the ``FA_ASSERT_KNOWN`` checks and the known-value checks of each unit's
+requests among them. Each testbench fails when ``key_ready_o``,
+``result_valid_o``, ``apb_pready_o``, ``apb_pslverr_o`` or ``irq_o`` is unknown
+in any cycle from the first assertion of ``rst_ni`` on, when an output is not
+low or 0 in reset, when ``apb_prdata_o`` is unknown in the access phase of a
+read, or when ``result_o`` is unknown while ``result_valid_o`` is high. A target
+fails on a failed assertion, on an exit status other than 0, on a missing
+simulator and when the log has no closing ``PASS`` line. Every expected value
+is worked out from the specification.
+
+========================= ========================== ======== ============
+Target                    Testbench                  Cycles   Run time
+========================= ========================== ======== ============
+``four-state``            ``tb_four_state``          12,986   about 5 s
+``four-state-engine``     ``tb_four_state_engine``   82,245   about 30 s
+========================= ========================== ======== ============
+
+Run times are for one thread, with the build of the simulator included. On a
+machine under load they took up to twice as long.
+
+Profiles and opcodes
+~~~~~~~~~~~~~~~~~~~~
+
+``tb_four_state`` does the following:
+
+* It asserts ``rst_ni`` for four cycles, reads ID, waits for STATUS.INIT_BUSY
+  to clear and checks IRQ_STATUS.INIT_DONE.
 * It runs every opcode from 0x00 to 0x18 and the unknown opcode 0x3F, and
   checks the opcode, tag and status of each completion. The reads return the
   action written, the full buckets of a new policer (Tc = CBS·2\ :sup:`24`, Tp =
@@ -1207,6 +1238,138 @@ from the specification:
 Keys are written through the fields of ``fa_key_t`` and the profile values of
 ``fa_pkg``, so the testbench follows a change of the key layout.
 
+Update engine
+~~~~~~~~~~~~~
+
+``tb_four_state_engine`` uses partition 0, gathering IPv4 destination address
+bits 15:0, and partition 1, gathering IPv6 source address bits 15:0, with rules
+of exact addresses, so that each rule has one copy. The testbench computes h0 and h1 as the specification gives them and
+checks them against its table of values. Multiplying by ``x + 1`` in the field
+of the hash is a bijection, so for each bucket A of bank 0 and B of bank 1
+exactly one gathered value has h0 = A and h1 = B: its low byte *l* solves
+``xtime(l) ^ l = A ^ B`` and its high byte is ``l ^ A``. The testbench gives each
+rule the gathered value of the bucket pair it needs in destination bits 15:0
+and its rule number in bits 28:16.
+
+On every result it takes, the testbench checks the order and value, that the
+result was held while ``result_valid_o`` was high and ``result_ready_i`` low,
+and that it was valid 21 cycles after its key's handshake when every earlier
+result had been taken by then, and never earlier. In every cycle ``key_ready_o``
+must be low while 25 keys are outstanding, and a key must not be accepted
+before CTRL.ENABLE is written after a reset. The run does the following:
+
+* *Relocation.* Eight rules fill the sink pair (buckets 0x30 and 0x31), and 24
+  rules then build a chain from its far end, each rule landing in the bucket
+  with room or the lower load as the placement rules give. The chain holds r1
+  in bucket 0x20 of bank 0 with its other bucket 0x22, r2 in 0x22 with 0x23, r3
+  in 0x23 with 0x24 and r4 in 0x24 with 0x25, and every other resident of those
+  buckets has its other bucket full or on the search path. Each insert
+  completes with DONE, and RAW_SLOT_READ of word 2 finds its copy at the slot
+  that the placement rules give, valid, of kind 0 and with the other bucket in
+  ``alt_bucket``. A new rule on buckets 0x20 and 0x21, which are both full, then
+  has one path, r4 to bucket 0x25, r3 to 0x24, r2 to 0x23 and r1 to 0x22, four
+  moves deep. Keys on r1 to r4 and on fillers run at full rate while it is
+  placed, and each gives its rule's result. Key cycles lost to guard slots are
+  at least 64 cycles apart, and GUARD_COUNT grows by their number. After the
+  insert the five copies are at the slots the search gives, each moved copy
+  with the bucket it left in ``alt_bucket``, each directory entry's ``head``
+  names the new slot, BANK_OCC reads 16 for banks 0 and 1, and keys on all five
+  rules hit.
+* *IPv6 pair move.* Four IPv6 rules fill the sink pair of partition 1 (buckets
+  0x98 and 0x99), a resident on buckets 0x90 and 0x92 takes slots 0 and 1 of
+  bucket 0x90 in bank 2, and fillers close the rest of 0x90 and bucket 0x91 in
+  bank 3. A new IPv6 rule on 0x90 and 0x91 then moves the resident whole to
+  slots 0 and 1 of bucket 0x92 and takes its place, while keys on the resident,
+  the fillers and r1 run at full rate. Each half of both pairs is checked by
+  RAW_SLOT_READ (kinds 1 and 2, one rule number, the other bucket), the
+  directory heads follow, BANK_OCC reads 8 and 10 for banks 2 and 3, and keys
+  on both rules hit.
+* *TCAM spill.* A ninth rule on the sink pair, whose residents all have their
+  other bucket on the path, goes to TCAM entry 0. TCAM_OCC reads 1, the
+  directory entry's ``head`` names the entry, and a key hits the rule.
+* *Range checkers.* A rule with source ports 1 to 65534 (30 prefixes, above a
+  RANGE_LIMIT of 8) and frame lengths 64 to 1518 takes checkers 0 and 1, which
+  RAW_RANGE_READ returns with their bounds, field and a count of 1. The
+  directory entry names both, and the slot's ``range_req`` is 3. Keys with
+  source port 0 or 65535 or a 63-byte frame miss, keys at 65534 and 1518 bytes
+  hit, and READ_CNT returns 2 packets and 1,582 bytes. DELETE writes both
+  checkers off.
+* *Checker exhaustion.* Sixteen rules with frame length ranges of their own
+  (60 - *i* to 200 + *i*) take checkers 0 to 15 with a count of 1 each. A
+  seventeenth gets NO_RANGE and leaves its directory entry free, and an
+  eighteenth with the range of the first shares checker 0, whose count becomes
+  2. BANK_OCC of bank 0 reads 33, and keys at the edges of the shared range
+  hit or miss.
+* *Backpressure.* 400 keys are offered at full rate while ``result_ready_i`` is
+  low for stretches of 1 to 90 cycles. No operation waits, so ``key_ready_o``
+  must be high exactly when fewer than 25 keys are outstanding, and at least
+  one key must wait on the credits. READ_CNT of three rules then returns their
+  hits and 64 bytes for each.
+* *Lookup errors.* A flipped check bit in the slot of a live rule, planted by a
+  raw-mode RAW_SLOT_WRITE, gives the rule's result, one corrected event of
+  source slot with the slot's address, and a repair within 200 cycles, after
+  which RAW_SLOT_READ returns the original check bits with no flag. Two
+  flipped check bits in a filler's slot give the IPv4 fail-safe action with
+  the error flag, one uncorrectable event of source slot, no count, and no
+  change to a key of another rule in the same bucket.
+* *Scrubber.* One flipped bit is planted in a slot (``alt_bucket`` bit 0 of a
+  filler in bucket 0x23), and one flipped bit and two flipped bits each in an
+  action word (0x50 and 0x60) and a counter pair (rules 0x70 and 8). These
+  are written encoded first, so that the stored check bits are known. The
+  uncorrectable slot of the lookup errors stays in bucket 0x20.
+  One pass adds three events to each of COR_COUNT and UNC_COUNT, records the
+  slot of bucket 0x23 as the first corrected event and the pair of rule 8 as the
+  first uncorrectable one (the pair is read 24 scrub reads before bucket 0x20,
+  more than its event can lag behind in the counter's stream), with MORE set,
+  leaves the single errors clean with their original check bits and the
+  double ones uncorrectable, and rewrites the uncorrectable pair with its
+  error flag, so that READ_CNT returns it with UNCORRECTABLE. The second pass
+  reads action words and counter pairs 256 to 511, so it adds no corrected
+  event and one uncorrectable event for the slot.
+* *Walk.* One flipped bit and two flipped bits are planted in link words 2 and
+  7 and in directory entries r1 (an installed rule) and 5 (free). The walk runs
+  past entry 96 and adds two events to each count, with link 2 recorded first
+  as corrected and directory entry 5 as uncorrectable, both with MORE. The
+  single errors then read clean with their original check bits, r1's entry
+  still names its copy, and the double ones are stored as written.
+* *Hard error.* With scrubbing off no pass ends, so a repaired bucket stays
+  listed. A flipped check bit in r2's slot is met by a key, recorded and
+  repaired, and the same flip planted again and met by a second key is
+  recorded as a hard error: HARD_COUNT reads 1, HARD_ADDR names bucket 0x23
+  with bank 0, IRQ_STATUS.HARD_ERROR is set, both lookups are counted in
+  COR_COUNT, and the slot is left corrected.
+* *Corrected action word.* A flipped check bit in the action word of r1, planted
+  by a raw-mode WRITE_ACTION, gives r1's result with its action, one corrected
+  event of source action with the action index, and a repair within 200 cycles,
+  after which READ_ACTION returns the original check bits with no flag.
+* *Errors met by commands.* DELETE of the rule whose slot is uncorrectable
+  completes with ECC, kind SLOT and the slot's address, clears the slot to all
+  zeros and lowers BANK_OCC by one, and a key of the rule then misses. DELETE
+  and MODIFY_ACTION of rule 5, whose directory entry is uncorrectable, complete
+  with ECC, kind DIRECTORY. MODIFY_ACTION of r1, whose entry the walk repaired,
+  completes with DONE and keys of r1 take the new action. None of these records
+  an ECC event.
+* *TCAM fill.* 127 more rules on the sink pair spill to TCAM entries 1 to 127
+  in order, the last with its directory ``head`` at entry 127. The next rule
+  gets TABLE_FULL and leaves its directory entry free, TCAM_OCC reads 128, and
+  keys on the first and last spilled rules hit while a key of the refused rule
+  misses.
+* *Reset in mid-traffic.* With keys at full rate, an insert running
+  (STATUS.ENGINE_BUSY), two commands queued and a read in its access phase,
+  ``rst_ni`` is asserted a quarter period after a clock edge, held for four
+  cycles and released a quarter period after an edge, with a key and a read
+  of CTRL already offered. The read's access phase is held with
+  ``apb_pready_o`` low on the first edge that samples ``rst_ni`` high and
+  completes on the second, in the first cycle after the reset ends, with 0. A
+  read of STATUS back to back returns 0x00000001. The key is not accepted
+  until the initialization has ended and CTRL.ENABLE is written, and then
+  misses with the all-zero IPv4 default. No result of a key accepted before the
+  reset appears and no completion of the lost commands is posted: CPL_HEAD,
+  CMD_COUNT, IRQ_STATUS, ECC_STATUS, UNC_COUNT, COR_COUNT, GUARD_COUNT,
+  TCAM_OCC, SCRUB_STATUS, WALK_STATUS, PART_CFG[0] and every BANK_OCC read their
+  reset values, RANGE_LIMIT reads 8, and the directory entries of the new rule
+  and of the lost insert are free, with the new rule's counter pair at 0.
+
 Figures measured
 ----------------
 
@@ -1217,14 +1380,15 @@ slots and closest spacing of lost cycles under the update stream, the number of
 waiting keys at 57 % load, the commands of each kind with the inserts that
 relocated copies, the mean and worst insert time at 57 % and at full load, and
 the latency histogram. The requirements set no target for the insert time.
-With the depth-first search in the RTL, ``t_throughput`` in ``make test``
-measured these insert times on the table at 70 %:
+With the depth-first search in the RTL and MAC rules in a partition of their
+own, ``t_throughput`` (seed 112, run alone from ``build/harness/fa_tb`` after
+``make -C dv build``) measured these insert times on the table at 70 %:
 
 ========== =============== ===============
 Key load   Mean (cycles)   Worst (cycles)
 ========== =============== ===============
-57 %       234.6           581
-100 %      838.1           5,478
+57 %       223.2           538
+100 %      814.8           4,078
 ========== =============== ===============
 
 At full load the engine gets only the guard slot, one cycle in 64, so an insert
@@ -1298,11 +1462,15 @@ Software plans the table before it inserts, as the model's planner does
   one copy where its prefixes cost one copy each.
 * Rules are grouped by a lower bound on the prefix length of one address field,
   which projects their field-length combinations as in "Improving Packet
-  Classification by Projected Tuple Pruning" (section 3). Sequential forward
+  Classification by Projected Tuple Pruning" (section 3). The rules that name
+  no address at all form one more group of each profile. Sequential forward
   selection, as in "DBS: A Bit-level Heuristic Packet Classification Algorithm
   for High Speed Network" (section 3.2), gives each group candidate mask vectors
   that minimize its largest block while it keeps its rules within two
-  wildcards.
+  wildcards. For the group without an address the selection may take any
+  position that one of its rules holds exact, so that it can reach the
+  EtherType, VLAN, PCP and ingress port bits, which most of these rules leave
+  open.
 * The partitions of each profile take the candidates with which the model's own
   placement fits the most rules of the list before the first refused insert.
   Each partition is chosen in turn against the others until no change helps.
@@ -1385,9 +1553,15 @@ points. The planner therefore maximizes the rules that fit, not the slots in
 use.
 
 The MAC and mixed sets fill far less, because one MAC rule in ten has no
-address prefix at all and is exact only in its EtherType, VLAN or PCP. The
-planner groups rules by address prefix lengths only, so no candidate mask
-vector gathers those fields, and such rules fill the TCAM early.
+address prefix at all and is exact only in its EtherType, VLAN, PCP or ingress
+port, and such rules fill the TCAM early. The planner offers a partition for
+these rules, but with seed 1 of both sets the joint choice takes none of its
+candidates, so the figures above are unchanged. Such a partition takes the
+place of one that gathers address bits and holds few rules. Most rules without
+an address name one of the nine EtherTypes of the generator or nothing that a
+partition can gather, and rules that agree in every gathered bit share one
+bucket pair of eight slots. It also draws MAC rules with an address whose
+copies tie, because the engine then takes the less occupied partition.
 
 Formal proofs
 -------------
