@@ -1749,7 +1749,10 @@ the mask at 0.
 A TCAM entry carries the same parts in value and mask form: ``lane_value`` and
 ``lane_mask`` hold the slot's address and the top bits given by its lengths
 (for IPv4, source length on bits 63:32 and destination length on bits 31:0, for
-MAC on bits 95:48 and 47:0),
+MAC on bits 95:48 and 47:0). The UDF bits that an IPv4 or MAC slot keeps in
+``addr[127:64]`` or ``addr[127:96]`` are not part of the address, so
+``lane_value`` is ``{64'b0, src, dst}`` for IPv4 and ``{32'b0, src, dst}`` for
+MAC, with the bits outside the prefixes at 0.
 ``common_value`` and ``common_mask`` hold the ports with their prefix masks, the
 protocol with mask 0xFF unless any, DSCP, TCP flags, ingress port and fragment
 bits with their masks, the VLAN with mask 0xFFF unless any, and in

@@ -359,17 +359,21 @@ module fa_rule_image
   logic slot_udf_outside;
   logic [UdfW-1:0] slot_udf_mask_union;
   logic entry_present_exact;
+  logic entry_values_inside;
 
-  assign slot_udf_outside = ((slot_udf_value(
-      first_slot_o
-  ) & ~slot_udf_mask(
-      first_slot_o
-  )) | (slot_udf_value(
-      second_slot_o
-  ) & ~slot_udf_mask(
-      second_slot_o
-  ))) != '0;
+  always_comb begin
+    slot_udf_outside = (slot_udf_value(first_slot_o) & ~slot_udf_mask(first_slot_o)) != '0;
+    slot_udf_outside |= (slot_udf_value(second_slot_o) & ~slot_udf_mask(second_slot_o)) != '0;
+  end
+
   assign slot_udf_mask_union = slot_udf_mask(first_slot_o) | slot_udf_mask(second_slot_o);
+  assign entry_values_inside =
+      ((first_entry_o.lane_value & ~first_entry_o.lane_mask) |
+       (second_entry_o.lane_value & ~second_entry_o.lane_mask)) == '0 &&
+      ((first_entry_o.common_value & ~first_entry_o.common_mask) |
+       (second_entry_o.common_value & ~second_entry_o.common_mask)) == '0 &&
+      ((first_entry_o.udf_value & ~first_entry_o.udf_mask) |
+       (second_entry_o.udf_value & ~second_entry_o.udf_mask)) == '0;
   assign entry_present_exact =
       first_entry_o.udf_value[UdfW+:UdfChunks] == first_entry_o.udf_mask[UdfW+:UdfChunks] &&
       second_entry_o.udf_value[UdfW+:UdfChunks] == second_entry_o.udf_mask[UdfW+:UdfChunks];
@@ -383,10 +387,7 @@ module fa_rule_image
       SlotValueInsideMasks,
       slots_used_i && first_slot_o.kind != KIND_IPV6_FIRST |-> (first_slot_o.dscp & ~first_slot_o.dscp_mask) == '0,
       clk_i, rst_ni)
-  `FA_ASSERT(
-      EntryValueInsideMasks,
-      entries_used_i |-> ((first_entry_o.common_value & ~first_entry_o.common_mask) == '0) && ((first_entry_o.udf_value & ~first_entry_o.udf_mask) == '0) && ((second_entry_o.udf_value & ~second_entry_o.udf_mask) == '0) && ((second_entry_o.lane_value & ~second_entry_o.lane_mask) == '0),
-      clk_i, rst_ni)
+  `FA_ASSERT(EntryValueInsideMasks, entries_used_i |-> entry_values_inside, clk_i, rst_ni)
   `FA_ASSERT(SlotUdfInsideMask, slots_used_i |-> !slot_udf_outside, clk_i, rst_ni)
   `FA_ASSERT(SlotUdfOfRule, slots_used_i |-> slot_udf_mask_union == rule_i.udf_mask, clk_i, rst_ni)
   `FA_ASSERT(EntryPresentBitsExact, entries_used_i |-> entry_present_exact, clk_i, rst_ni)
