@@ -371,11 +371,11 @@ else
 	[ $$status -eq 0 ] && grep -q "^PASS $(TEST)" $(MUTANT_WORK)/$(TEST).log
 endif
 
-# Table fill: the model's figures for every set, then the fill test of the firewall and
-# IP-chain sets. The ACL sets run in the test list.
+# Table fill: the model's figures for every set, then the fill tests of the sets without a
+# target. The ACL sets run in the test list.
 FILL_SEEDS ?= 1 2 3
-FILL_MODEL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:$(seed)) firewall:1 ipchain:1 mac:1 mixed:1
-FILL_RUNS := firewall:t_fill_firewall:1 ipchain:t_fill_ipchain:1 mac:t_fill_mac:1 mixed:t_fill_mixed:1
+FILL_MODEL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:$(seed)) firewall:1 ipchain:1 mac:1 mixed:1 udf:1
+FILL_RUNS := firewall:t_fill_firewall:1 ipchain:t_fill_ipchain:1 mac:t_fill_mac:1 mixed:t_fill_mixed:1 udf:t_fill_udf:1
 
 $(BUILD)/fa_fill: $(ROOT)/dv/gen/fa_fill_main.cpp $(MODEL_SRCS) $(TB_HDRS)
 	@mkdir -p $(BUILD)

@@ -18,7 +18,7 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: fa_fill [--style acl|firewall|ipchain|mac|mixed] [--seed S]... [--count N] [--ipv6 SHARE]\n"
+               "usage: fa_fill [--style acl|firewall|ipchain|mac|mixed|udf] [--seed S]... [--count N] [--ipv6 SHARE]\n"
                "               [--range-limit N]\n"
                "A range limit of 0, the default, lets the plan choose it.\n");
 }
@@ -34,6 +34,8 @@ bool parse_style(const std::string& text, RuleStyle& style) {
     style = RuleStyle::kMac;
   } else if (text == "mixed") {
     style = RuleStyle::kMixed;
+  } else if (text == "udf") {
+    style = RuleStyle::kUdf;
   } else {
     return false;
   }

@@ -105,6 +105,10 @@ class Builder {
   Rule firewall_rule(unsigned profile);
   Rule chain_rule(unsigned profile);
   Rule mac_rule();
+  void udf_pools();
+  void udf_config(RuleSet& set) const;
+  Rule udf_rule(unsigned draw);
+  void udf_mask(Rule& rule, uint32_t value, uint32_t exact, const std::vector<uint32_t>& masks);
   void mac_address(Word128& address, unsigned& len, const std::vector<std::pair<unsigned, unsigned>>& lens,
                    bool destination);
   Action random_action();
@@ -117,7 +121,20 @@ class Builder {
   std::vector<uint64_t> ouis_;
   std::vector<uint64_t> hosts_mac_;
   std::vector<uint16_t> vlans_;
+  std::vector<uint32_t> vnis_;
+  std::vector<uint32_t> gre_keys_;
+  std::vector<uint32_t> labels_;
 };
+
+// UDF chunks: the VXLAN VNI sits 12 bytes behind the UDP header, the GRE key 4 bytes behind a GRE
+// header without checksum, and an MPLS label stack entry at the L3 start of a MAC key with the
+// first bytes of the inner IPv4 header behind it
+constexpr unsigned kVxlanVniOffset = 12;
+constexpr unsigned kGreKeyOffset = 4;
+constexpr unsigned kInnerHeaderOffset = 4;
+constexpr uint16_t kVxlanPort = 4789;
+constexpr uint8_t kProtoGre = 47;
+constexpr uint16_t kEthertypeMpls = 0x8847;
 
 Action Builder::random_action() {
   Action action;
@@ -238,6 +255,68 @@ Rule Builder::chain_rule(unsigned profile) {
   return rule;
 }
 
+// Tunnel identifiers, drawn after the MAC pools
+void Builder::udf_pools() {
+  for (unsigned i = 0; i < 256; ++i) vnis_.push_back(static_cast<uint32_t>(bits(24)));
+  for (unsigned i = 0; i < 128; ++i) gre_keys_.push_back(static_cast<uint32_t>(bits(32)));
+  for (unsigned i = 0; i < 128; ++i) labels_.push_back(16 + static_cast<uint32_t>(bits(20) % ((1u << 20) - 16)));
+}
+
+void Builder::udf_config(RuleSet& set) const {
+  set.udf[kIpv4][0] = {true, kAnchorL4, kVxlanVniOffset};
+  set.udf[kIpv4][1] = {true, kAnchorL4, kVxlanVniOffset + 2};
+  set.udf[kIpv6][0] = {true, kAnchorL4, kGreKeyOffset};
+  set.udf[kIpv6][1] = {true, kAnchorL4, kGreKeyOffset + 2};
+  set.udf[kMac][0] = {true, kAnchorL3, 0};
+  set.udf[kMac][1] = {true, kAnchorL3, kInnerHeaderOffset};
+}
+
+// Take one of the masks, most often the exact one, and keep the value bits inside it
+void Builder::udf_mask(Rule& rule, uint32_t value, uint32_t exact, const std::vector<uint32_t>& masks) {
+  rule.udf_valid = true;
+  rule.udf_mask = chance(0.6) ? exact : masks[pick(static_cast<unsigned>(masks.size()))];
+  rule.udf_value = value & rule.udf_mask;
+}
+
+// A VXLAN rule between tunnel endpoints, a GRE rule on its key or an MPLS rule on its label
+Rule Builder::udf_rule(unsigned draw) {
+  Rule rule;
+  if (draw < 50) {
+    rule = acl_rule(kIpv4);
+    rule.proto_any = false;
+    rule.proto = 17;
+    rule.sport_low = 0;
+    rule.sport_high = 0xFFFF;
+    rule.dport_low = rule.dport_high = kVxlanPort;
+    uint32_t vni = vnis_[pick(static_cast<unsigned>(vnis_.size()))];
+
+    // {chunk 1, chunk 0} is {VNI[7:0], reserved byte, VNI[23:8]}
+    uint32_t value = (vni & 0xFF) << 24 | vni >> 8;
+    udf_mask(rule, value, 0xFF00FFFF, {0xF000FFFF, 0x0000FFFF, 0x0000FF00, 0});
+    return rule;
+  }
+  if (draw < 75) {
+    rule = acl_rule(kIpv6);
+    rule.proto_any = false;
+    rule.proto = kProtoGre;
+    rule.sport_low = rule.dport_low = 0;
+    rule.sport_high = rule.dport_high = 0xFFFF;
+    uint32_t key = gre_keys_[pick(static_cast<unsigned>(gre_keys_.size()))];
+    uint32_t value = (key & 0xFFFF) << 16 | key >> 16;
+    udf_mask(rule, value, 0xFFFFFFFF, {0xFF00FFFF, 0x0000FFFF, 0xFFFF0000});
+    return rule;
+  }
+  rule = mac_rule();
+  rule.sport_low = rule.sport_high = kEthertypeMpls;
+  uint32_t label = labels_[pick(static_cast<unsigned>(labels_.size()))];
+
+  // Chunk 0 holds label bits 19:4, chunk 1 the inner version, header length and TOS
+  uint32_t inner = chance(0.7) ? 0x4500 : 0x4500 | (pick(64) << 2);
+  uint32_t value = inner << 16 | label >> 4;
+  udf_mask(rule, value, 0xF000FFFF, {0xFFFCFFFF, 0x0000FFFF, 0xF0000000, 0x0000FFF0});
+  return rule;
+}
+
 // Exact hosts from a pool that shares OUIs, OUI prefixes (/24), a few multicast destinations
 void Builder::mac_address(Word128& address, unsigned& len, const std::vector<std::pair<unsigned, unsigned>>& lens,
                           bool destination) {
@@ -301,11 +380,24 @@ RuleSet Builder::build() {
   std::sort(numbers.begin(), numbers.end());
 
   // Firewall lists end in a few deny-all rules
-  bool mac_style = options_.style == RuleStyle::kMac || options_.style == RuleStyle::kMixed;
+  bool udf_style = options_.style == RuleStyle::kUdf;
+  bool mac_style = options_.style == RuleStyle::kMac || options_.style == RuleStyle::kMixed || udf_style;
   if (mac_style) mac_pools();
+  if (udf_style) {
+    udf_pools();
+    udf_config(set);
+  }
   unsigned tails = options_.style == RuleStyle::kFirewall ? std::min(count, 1 + count / 1000) : 0;
   for (unsigned i = 0; i < count; ++i) {
     Rule rule;
+    if (udf_style) {
+      double draw = unit(rng_);
+      rule = draw < options_.udf_share ? udf_rule(pick(100)) : acl_rule(chance(options_.ipv6_share) ? kIpv6 : kIpv4);
+      rule.number = numbers[i];
+      rule.action = pick(num_actions);
+      set.rules.push_back(rule);
+      continue;
+    }
     if (mac_style) {
       double draw = unit(rng_);
       bool mac = options_.style == RuleStyle::kMac || draw < options_.mac_share;
@@ -358,6 +450,7 @@ const char* style_name(RuleStyle style) {
     case RuleStyle::kIpChain: return "ipchain";
     case RuleStyle::kMac: return "mac";
     case RuleStyle::kMixed: return "mixed";
+    case RuleStyle::kUdf: return "udf";
   }
   return "unknown";
 }
@@ -402,7 +495,18 @@ Key KeyGenerator::random(unsigned profile) {
   key.in_port = static_cast<uint8_t>(bits(6));
   key.frag = static_cast<uint8_t>(bits(2));
   key.frame_len = static_cast<uint16_t>(rng_() % 4 ? between(64, 1518) : bits(14));
+  if (windows_) random_window(key);
   return key;
+}
+
+// An IPv4 header of 20 bytes or with options, an IPv6 header of 40 bytes, and no L4 header for a
+// MAC key, a non-first fragment or now and then an unknown protocol. Short frames cut the window.
+void KeyGenerator::random_window(Key& key) {
+  for (uint8_t& byte : key.window) byte = static_cast<uint8_t>(bits(8));
+  unsigned draw = static_cast<unsigned>(rng_() % 16);
+  key.window_len = draw == 0 ? static_cast<unsigned>(rng_() % 64) : draw == 1 ? between(65, 127) : kWindowBytes;
+  key.l4_valid = key.profile < kMac && rng_() % 8 != 0;
+  key.l4_offset = key.profile == kIpv6 ? 40 : rng_() % 4 ? 20 : between(24, 60) & ~3u;
 }
 
 Key KeyGenerator::hit(const Rule& rule) {
@@ -446,6 +550,7 @@ Key KeyGenerator::hit(const Rule& rule) {
     key.ethertype = static_cast<uint16_t>(in_range(rule.sport_low, rule.sport_high));
     key.pcp = static_cast<uint8_t>(((rule.dscp & rule.dscp_mask) | (key.pcp & ~rule.dscp_mask)) & 7);
   }
+  if (windows_) place_udf(key, rule, udf_);
   return key;
 }
 
@@ -464,6 +569,7 @@ Key KeyGenerator::near(const Rule& rule) {
   if (rule.in_port_mask) fields.push_back(8);
   if (rule.frag_mask) fields.push_back(9);
   if (rule.frame_len_low != 0 || rule.frame_len_high < 16383) fields.push_back(10);
+  if (windows_ && rule_udf_mask(rule) != 0) fields.push_back(11);
   if (fields.empty()) return key;
 
   unsigned width = rule.profile == kIpv4 ? 32 : rule.profile == kMac ? 48 : 128;
@@ -503,9 +609,24 @@ Key KeyGenerator::near(const Rule& rule) {
     case 7: key.vlan = static_cast<uint16_t>(rule.vlan ^ (1u << (rng_() % 12))); break;
     case 8: key.in_port = static_cast<uint8_t>(flip_masked(key.in_port, rule.in_port_mask & 0x3F)); break;
     case 9: key.frag = static_cast<uint8_t>(flip_masked(key.frag, rule.frag_mask & 0x3)); break;
-    default:
+    case 10:
       key.frame_len = static_cast<uint16_t>(outside(rule.frame_len_low, rule.frame_len_high, 16383));
       break;
+    default: {
+      // Flip one masked bit of a chunk, or cut the window one byte short of it
+      unsigned profile = rule.profile & 3;
+      uint32_t mask = rule_udf_mask(rule);
+      unsigned chunk = (mask & 0xFFFF) && ((mask >> 16) == 0 || rng_() % 2) ? 0 : 1;
+      unsigned pos = udf_position(key, udf_[profile][chunk]);
+      if (rng_() % 4 == 0) {
+        key.window_len = pos + 1;
+        break;
+      }
+      unsigned bit = flip_masked(0, (mask >> (16 * chunk)) & 0xFFFF);
+      unsigned index = __builtin_ctz(bit);
+      key.window[pos + (index < 8 ? 1 : 0)] ^= static_cast<uint8_t>(1u << (index % 8));
+      break;
+    }
   }
   return key;
 }

@@ -13,7 +13,7 @@ namespace {
 
 void usage() {
   std::fprintf(stderr,
-               "usage: fa_rulegen [--style acl|firewall|ipchain|mac|mixed] [--count N] [--seed S] [--ipv6 SHARE]\n"
+               "usage: fa_rulegen [--style acl|firewall|ipchain|mac|mixed|udf] [--count N] [--seed S] [--ipv6 SHARE]\n"
                "                  [--len-share SHARE] [--actions N] [--fill] [--quiet]\n");
 }
 
@@ -44,6 +44,7 @@ void print_rule(const Rule& rule) {
               rule.dport_high, proto.c_str(), rule.dscp, rule.dscp_mask, rule.tcp_flags, rule.tcp_flags_mask,
               vlan.c_str(), rule.in_port, rule.in_port_mask, rule.frag, rule.frag_mask, rule.frame_len_low,
               rule.frame_len_high);
+  if (rule.udf_valid) std::printf("  udf %08x/%08x\n", rule.udf_value, rule.udf_mask);
 }
 
 }  // namespace
@@ -69,6 +70,8 @@ int main(int argc, char** argv) {
         options.style = RuleStyle::kMac;
       } else if (style == "mixed") {
         options.style = RuleStyle::kMixed;
+      } else if (style == "udf") {
+        options.style = RuleStyle::kUdf;
       } else {
         usage();
         return 2;
@@ -106,6 +109,14 @@ int main(int argc, char** argv) {
                 options.ipv6_share, options.frame_len_share, options.num_actions);
     std::printf("# rule action profile src dst sport dport proto dscp/mask flags/mask vlan in_port/mask frag/mask "
                 "frame_len\n");
+    for (unsigned p = 0; p < kNumProfiles; ++p) {
+      for (unsigned c = 0; c < kUdfChunks; ++c) {
+        const UdfChunkCfg& cfg = set.udf[p][c];
+        if (cfg.enable)
+          std::printf("# udf %s chunk %u at %s + %u\n", p == kMac ? "mac" : p ? "v6" : "v4", c,
+                      cfg.anchor == kAnchorL4 ? "L4" : "L3", cfg.offset);
+      }
+    }
     for (const Rule& rule : set.rules) print_rule(rule);
   }
 

@@ -246,7 +246,9 @@ std::array<uint16_t, kGatherBits> select_for_rules(const std::vector<const PlanR
   std::vector<unsigned> candidates;
   std::vector<std::vector<uint8_t>> columns;
   std::vector<bool> constant;
-  for (unsigned p = 0; p < kRangeHitBase; ++p) {
+  for (unsigned p = 0; p < kGatherSpaceW; ++p) {
+    // Skip the range hits, which only the engine chooses
+    if (p >= kRangeHitBase && p < kRangeHitBase + kNumRanges) continue;
     bool seen[2] = {false, false};
     bool wild = false;
     std::vector<uint8_t> column(count);

@@ -2152,6 +2152,13 @@ void test_checker_tie() {
 }
 
 // Random insert, delete and modify against the rule list
+// Program the chunks that a generated set is written for
+void setup_chunks(Model& model, const UdfConfig& udf) {
+  for (unsigned p = 0; p < kNumProfiles; ++p)
+    for (unsigned c = 0; c < kUdfChunks; ++c)
+      if (udf[p][c].enable) check(run(model, cmd_setup_udf(p, c, udf[p][c])).status == kDone, "SETUP_UDF of the set");
+}
+
 void test_engine_stream(RuleStyle style, uint64_t seed, unsigned commands) {
   GenOptions options;
   options.style = style;
@@ -2164,8 +2171,10 @@ void test_engine_stream(RuleStyle style, uint64_t seed, unsigned commands) {
   Model model;
   for (unsigned p = 0; p < kNumPartitions; ++p) run(model, cmd_setup_partition(p, parts[p]));
   for (unsigned i = 0; i < kNumActions; ++i) run(model, cmd_write_action(i, set.actions.table[i]));
+  setup_chunks(model, set.udf);
 
   std::mt19937_64 rng(seed);
+  unsigned chunk_changes = 0;
   unsigned statuses[8] = {};
   unsigned copy_faults = 0;
   unsigned differences = 0;
@@ -2184,10 +2193,26 @@ void test_engine_stream(RuleStyle style, uint64_t seed, unsigned commands) {
       completion = run(model, cmd_modify_action(rule.number, static_cast<unsigned>(rng() % 64)));
     }
     ++statuses[completion.status & 7];
+
+    // Move a chunk now and then in a UDF stream; the tables must still equal the rule list
+    if (style == RuleStyle::kUdf && rng() % 16 == 0) {
+      unsigned profile = static_cast<unsigned>(rng() % kNumProfiles);
+      unsigned chunk = static_cast<unsigned>(rng() % kUdfChunks);
+      UdfChunkCfg cfg = rng() % 2 ? set.udf[profile][chunk]
+                                  : UdfChunkCfg{rng() % 4 != 0, static_cast<unsigned>(rng() % 2),
+                                                static_cast<unsigned>(rng() % 64)};
+      chunk_changes += run(model, cmd_setup_udf(profile, chunk, cfg)).status == kDone;
+    }
     if (i % 500 == 0) {
       copy_faults += model.check_copies(first.empty() ? &first : nullptr);
       differences += model.check_rules(400, seed + i, first.empty() ? &first : nullptr);
     }
+  }
+
+  // Put back the set's own chunks and compare once more
+  if (style == RuleStyle::kUdf) {
+    setup_chunks(model, set.udf);
+    differences += model.check_rules(2000, seed, first.empty() ? &first : nullptr);
   }
 
   // Count slots in use against the copies
@@ -2208,6 +2233,7 @@ void test_engine_stream(RuleStyle style, uint64_t seed, unsigned commands) {
   check(differences == 0, name + ": slot-level lookup equals the linear search");
   check(slots == occupancy, name + ": BANK_OCC equals the slots of the copy lists");
   check(statuses[kDone] > commands / 4 && statuses[kRuleNotFound] > 0 && moves > 0, name + ": the stream did work");
+  if (style == RuleStyle::kUdf) check(chunk_changes > 0, name + ": chunks moved during the stream");
 
   // The checks can fail: a freed entry and a changed action are both noticed
   Model broken = model;
@@ -2226,6 +2252,7 @@ void test_engine_stream(RuleStyle style, uint64_t seed, unsigned commands) {
     run(changed, cmd_raw_slot_write(copy.addr, 2, slot_raw_word(encode_slot(slot.pack()), 2)));
   }
   KeyGenerator generator(seed);
+  if (style == RuleStyle::kUdf) generator.set_udf(model.udf_config());
   const Rule& target = model.installed_rules().at(victim);
   unsigned noticed = 0;
   for (unsigned i = 0; i < 2000; ++i) {
@@ -2280,6 +2307,7 @@ void test_fill(RuleStyle style, uint64_t seed) {
   std::array<PartCfg, kNumPartitions> parts = plan_partitions(set.rules);
   Model model;
   for (unsigned p = 0; p < kNumPartitions; ++p) run(model, cmd_setup_partition(p, parts[p]));
+  setup_chunks(model, set.udf);
 
   auto start = std::chrono::steady_clock::now();
   unsigned done = 0;
@@ -2319,6 +2347,7 @@ void test_placement(RuleStyle style, unsigned count, uint64_t seed, double ipv6_
   Placement placement = place_rules(set.rules, parts, set.actions);
 
   Model model;
+  setup_chunks(model, set.udf);
   unsigned refused = 0;
   for (const Command& command : placement.commands)
     if (model.execute(command).status != kDone) ++refused;
@@ -2334,11 +2363,12 @@ void test_placement(RuleStyle style, unsigned count, uint64_t seed, double ipv6_
 
   // Compare lookups with the linear search
   KeyGenerator generator(seed * 7919 + 1);
+  if (style == RuleStyle::kUdf) generator.set_udf(set.udf);
   unsigned mismatches = 0;
   unsigned hits = 0;
   for (unsigned i = 0; i < keys; ++i) {
     Key key = generator.draw(placed, 0.6, 0.3);
-    Result expected = linear_search(placed, key, set.actions);
+    Result expected = linear_search(placed, key, set.actions, set.udf);
     Result got = model.lookup(key).result;
     hits += expected.hit;
     if (got != expected) {
@@ -3974,11 +4004,13 @@ int main(int argc, char** argv) {
   test_engine_stream(RuleStyle::kIpChain, 3, 12000);
   test_engine_stream(RuleStyle::kMac, 4, 12000);
   test_engine_stream(RuleStyle::kMixed, 5, 12000);
+  test_engine_stream(RuleStyle::kUdf, 6, 12000);
   std::printf("engine fill\n");
   test_fill(RuleStyle::kAcl, 1);
   test_fill(RuleStyle::kFirewall, 1);
   test_fill(RuleStyle::kMac, 1);
   test_fill(RuleStyle::kMixed, 1);
+  test_fill(RuleStyle::kUdf, 1);
 
   std::printf("placement against linear search\n");
   test_tcam_only(5);
@@ -3987,6 +4019,8 @@ int main(int argc, char** argv) {
     for (uint64_t seed : {1ull, 2ull, 3ull}) test_placement(style, 2000, seed, 0.15, keys / 4);
     test_placement(style, 8192, 11, 0.1, keys);
   }
+  test_placement(RuleStyle::kUdf, 2000, 1, 0.1, keys / 4);
+  test_placement(RuleStyle::kUdf, 8192, 11, 0.1, keys);
 
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

@@ -76,12 +76,23 @@ void fill(Env& env, fa::RuleStyle style, uint64_t setSeed) {
   for (unsigned p = 0; p < fa::kNumPartitions; ++p) {
     if (plan.parts[p].enable) runDone(env, fa::cmd_setup_partition(p, plan.parts[p]));
   }
+
+  // Configure the chunks that a UDF set is written for
+  for (unsigned p = 0; p < fa::kNumProfiles; ++p) {
+    for (unsigned c = 0; c < fa::kUdfChunks; ++c) {
+      const fa::UdfChunkCfg& cfg = set.udf[p][c];
+      if (!cfg.enable) continue;
+      env.progress("UDF chunk %u of %s at %s + %u", c, fa::profile_label(p), cfg.anchor ? "L4" : "L3", cfg.offset);
+      runDone(env, fa::cmd_setup_udf(p, c, cfg));
+    }
+  }
   const fa::ActionSet& actions = set.actions;
   for (unsigned index : actionsOf(set.rules)) {
     while (env.reference.pushed() - env.reference.popped() >= kQueueDepth / 2) env.host.poll();
     env.host.push(fa::cmd_write_action(index, actions.table[index]));
   }
-  bool mac = style == fa::RuleStyle::kMac || style == fa::RuleStyle::kMixed;
+  bool udf = style == fa::RuleStyle::kUdf;
+  bool mac = style == fa::RuleStyle::kMac || style == fa::RuleStyle::kMixed || udf;
   for (unsigned profile = 0; profile < (mac ? fa::kNumProfiles : 2u); ++profile) {
     env.host.push(fa::cmd_write_default(profile, false, actions.default_action[profile]));
     env.host.push(fa::cmd_write_default(profile, true, actions.fail_safe[profile]));
@@ -133,6 +144,7 @@ void fill(Env& env, fa::RuleStyle style, uint64_t setSeed) {
   auto generator = std::make_shared<fa::KeyGenerator>(env.seed() * 7 + 1);
   auto source = std::make_shared<std::vector<fa::Rule>>(std::move(installed));
   if (mac) generator->set_profiles(4);
+  if (udf) generator->set_udf(set.udf);
   env.keys.setSource([generator, source]() { return generator->draw(*source, 0.7); });
   KeyTraffic traffic;
   traffic.mode = KeyMode::kFull;
@@ -170,5 +182,8 @@ TB_TEST(t_fill_ipchain, 1) { fill(env, fa::RuleStyle::kIpChain, env.seed()); }
 TB_TEST(t_fill_mac, 1) { fill(env, fa::RuleStyle::kMac, env.seed()); }
 
 TB_TEST(t_fill_mixed, 1) { fill(env, fa::RuleStyle::kMixed, env.seed()); }
+
+// The UDF set too, keyed with windows that a parser fills
+TB_TEST(t_fill_udf, 1) { fill(env, fa::RuleStyle::kUdf, env.seed()); }
 
 }  // namespace tb
