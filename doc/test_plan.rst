@@ -327,9 +327,9 @@ if the word were clean.
      - DR-7, reset requirements
    * - t_apb
      - 115
-     - Reset values and access types of the register map, PSLVERR cases, the interrupt, full queues and overflow, back-to-back pushes while the engine pops, and configuration and occupancy readback.
+     - Reset values and access types of the register map, PSLVERR cases, the interrupt, full queues and overflow, back-to-back pushes while the engine pops, and configuration and occupancy readback. ARG15 and ARG16 sit at 0x160 and 0x164 and take byte strobes without touching ARG14, UDF_CFG reads 0 after reset and the configuration of each SETUP_UDF after it, and 0x168, 0x16C and 0x188 are unmapped. The offsets, opcode and field masks of the register header equal those of the register map.
      - RO write, unmapped access, PSTRB, RANGE_LIMIT bounds, both queues full, push on a full queue, W1C, irq_o
-     - DR-13, register map
+     - DR-13, DR-28, register map
    * - t_random
      - 116
      - ACL, firewall and IP-chain sets from the generator, partitioned by sequential forward selection and placed by software, give the linear search result for random and targeted keys. After the keys the counters of about 40 rules are read back.
@@ -1050,6 +1050,26 @@ if the word were clean.
      - MAC rules with prefixes, EtherType ranges, PCP masks and VLANs, and IPv4 rules, are hit at full rate with random backpressure by MAC, IPv4 and profile 3 keys while MAC inserts, a delete, a modify action, a PCP map write, a MAC default write, a MAC partition set-up and a read-and-clear are queued. A reset drops all of them with the outputs quiet. RSVD_COUNT reads 0 in the first cycle after the release, and after the initialization IRQ_STATUS holds INIT_DONE only, PART_CFG is 0 and every default and fail-safe action is zero. After a fresh program the PCP map gives green to every PCP, and the key mix runs again with a command stream.
      - Reset with MAC keys and MAC commands, RSVD_COUNT in the first cycle, PCP map reset
      - Reset requirements
+   * - t_udf_extract
+     - 1501
+     - Each chunk of each profile is configured in turn for 17 cases: anchor L3 at offsets 0, 10, 61, 62 and 63, anchor L4 at offsets 0, 8 and 63, a chunk whose last byte is the last byte of the count and one a byte short, counts 0, 1, 65, 100 and 127, an L4 anchor with ``l4_valid`` 0, L4 offsets 62 and 63 and a disabled chunk. The profile's partition gathers the chunk, and three rules are inserted per case: exact on the chunk at the case's position (a slot), the same with three open bits (the TCAM, above or below it) and exact on 0x0000, which no window byte pair gives. The case's key, its count one either way, its L4 flag inverted, its bytes past the count zeroed and keys of the other profiles must equal the linear search under the configuration. Profile 3 keys take no chunk with every chunk enabled.
+     - Every extraction boundary on each profile and chunk, slot and TCAM compare of the chunk, absent chunk against a zero value
+     - User-defined fields
+   * - t_udf_setup
+     - 1502
+     - A UDF set of 600 rules with its own chunks is inserted through the engine. 40,000 keys at full rate, a third of them hits and near misses of its rules, meet a command stream in which three commands in eight are SETUP_UDF (the set's chunk or any chunk, profile 3 among them) and the rest are inserts, deletes and random commands. Every result must equal the model before or after each command, and UDF_CFG must read back each configuration after its completion.
+     - SETUP_UDF at full rate and between engine commands, BAD_ARG of profile 3 under traffic
+     - SETUP_UDF, requests that meet
+   * - t_udf_args
+     - 1503
+     - A UDF insert leaves its value and mask in ARG15 and ARG16. An insert that then writes only ARG0 to ARG14 must take no UDF, so keys with the chunk, with another chunk value and without the chunk all hit it ahead of a later permit, and its raw copies carry UDF bits 0. Value bits outside the mask (bits 0, 7, 15, 16, 24 and 31 alone, on a free and on an installed rule number), a UDF insert on profile 3 and SETUP_UDF of profile 3 complete with BAD_ARG and change no occupancy, directory entry, UDF_CFG or lookup. With bit 29 clear, an ARG15 that is not inside ARG16 is no fault.
+     - Stale ARG15 and ARG16, BAD_ARG before RULE_EXISTS, UDF-valid bit clear
+     - DR-27
+   * - t_udf_raw_tcam
+     - 1504
+     - An IPv4 entry with a UDF on both chunks and their present bits is written by raw words 0, 1, 3 and 4 and then 2. It stays out of TCAM_OCC and matches no key until word 2 is written, and then matches. Words 0 to 4 read back as the model holds them, word 4 keeps data bits 19:0 only, and words 5 to 7 are refused by both raw commands with the entry unchanged. An IPv6 pair with chunk 0 in the even and chunk 1 in the odd entry is written odd entry first and matches only once the even entry's word 2 is written.
+     - Raw write order with the UDF words, fifth TCAM word, word field past the entry
+     - DR-29
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
@@ -1240,9 +1260,9 @@ sets (seeds 1, 2 and 3) run in ``make test`` as ``t_fill_acl_1``, ``t_fill_acl_2
 and ``t_fill_acl_3``, which take two to three minutes each. ``make fill`` in
 ``dv/`` runs the model's fill tool (``build/harness/fa_fill``, source
 ``dv/gen/fa_fill_main.cpp``) on the three ACL sets and on one firewall and one
-IP-chain set (seed 1), a MAC and a mixed set (seed 1), and then the top-level
-tests ``t_fill_firewall``, ``t_fill_ipchain``, ``t_fill_mac`` and
-``t_fill_mixed``, which have no target.
+IP-chain set (seed 1), a MAC, a mixed and a UDF set (seed 1), and then the
+top-level tests ``t_fill_firewall``, ``t_fill_ipchain``, ``t_fill_mac``,
+``t_fill_mixed`` and ``t_fill_udf``, which have no target.
 
 In the ACL style 90 % of the rules are IPv4. Source prefixes are /32, /28,
 /24, /16 or /0 and destination prefixes /32, /24, /20, /16 or /8, below 48
@@ -1263,6 +1283,21 @@ port in 15 %. The mixed style draws MAC rules (40 %), IPv6 rules (10 %) and
 IPv4 rules, the IP rules in the ACL style. The keys of ``t_fill_mac`` and
 ``t_fill_mixed`` include random keys of all four profiles, and RSVD_COUNT and
 IRQ_STATUS.RESERVED_KEY are compared with the model at the end.
+
+The UDF style mixes plain ACL rules (40 %) with rules on tunnel identifiers and
+fields behind a header. Half of those are IPv4 rules on UDP port 4789 between
+tunnel endpoints with a VXLAN VNI from a pool of 256, the chunks taken 12 and
+14 bytes behind the L4 header. A quarter are IPv6 rules on protocol 47 with a
+GRE key from a pool of 128, the chunks taken 4 and 6 bytes behind the L4
+header. The rest are MAC rules on EtherType 0x8847 with an MPLS label from a
+pool of 128 in the chunk at the L3 start and the first bytes of the inner IPv4
+header in the chunk 4 bytes behind it. Most of the rules compare their field
+exactly, and the others take a bit mask that leaves low bits, one chunk or the
+whole UDF open. ``t_fill_udf`` programs the set's chunks with SETUP_UDF, and
+its keys carry windows as a parser fills them (an L4 header at 20 bytes or
+further behind options for IPv4, at 40 for IPv6, none for MAC keys, and now
+and then no L4 header or a short frame). The planner treats the 34 UDF gather
+positions like any other.
 
 Software plans the table before it inserts, as the model's planner does
 (``plan_table`` in ``dv/model/fa_placement.cpp``):
@@ -1348,6 +1383,12 @@ search of the interface specification.
      - 2,837 (34.6 %)
      - 128
      - 81 fit no partition, 45 met full bucket pairs
+   * - UDF, seed 1
+     - 1
+     - 2,943
+     - 4,457 (54.4 %)
+     - 128
+     - 85 fit no partition, 11 met full bucket pairs
 
 Every first refusal is TABLE_FULL with the TCAM full. All three ACL sets meet
 the target of 75 %, seed 3 by the smallest margin. Most of its TCAM holds rules

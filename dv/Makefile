@@ -110,6 +110,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_ecc_fix_during_walk:960 t_ecc_pair_error_on_match:961 t_ecc_fix_bank_merge:962 t_ecc_hard_burst:963 \
   t_mac_pcp_color:1201 t_mac_reserved_kinds:1202 t_mac_defaults:1203 t_mac_ecc_fields:1204 \
   t_mac_part_profile:1205 t_mac_reset:1206 t_mac_reserved_counts:1207 t_mac_reserved_clear:1208 \
+  t_udf_extract:1501 t_udf_setup:1502 t_udf_args:1503 t_udf_raw_tcam:1504 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
 # In make test the second simulator runs the reset tests and a set of the others that reaches every

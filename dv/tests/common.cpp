@@ -490,7 +490,7 @@ void crossCheck(Env& env, const std::vector<fa::Rule>& rules, const fa::ActionSe
   unsigned differences = 0;
   for (const fa::Key& key : keys) {
     fa::Result placed = model.lookup(key).result;
-    fa::Result linear = fa::linear_search(rules, key, actions);
+    fa::Result linear = fa::linear_search(rules, key, actions, model.udf_config());
     if (placed != linear && ++differences <= 5) {
       env.fail("placed tables give %s, linear search %s, key %s", resultText(placed).c_str(),
                resultText(linear).c_str(), keyText(key).c_str());
@@ -558,7 +558,7 @@ fa::Command randomCommand(Env& env, const std::vector<unsigned>& actionIndices) 
       return fa::cmd_raw_slot_write(address, word, fa::slot_raw_word(bits, word));
     }
     case 6:
-      return fa::cmd_raw_tcam_read(rng.below(128), rng.below(4));
+      return fa::cmd_raw_tcam_read(rng.below(128), rng.below(fa::kTcamWords));
     case 7:
       return fa::cmd_raw_range_read(rng.below(16));
     default:

@@ -138,7 +138,10 @@ TB_TEST(t_apb, 115) {
   for (unsigned i = 0; i < 8; ++i) resets.push_back({uint16_t(reg::kBankOcc + 4 * i), 0});
   for (unsigned i = 0; i < 4; ++i) resets.push_back({uint16_t(reg::kPartCfg + 4 * i), 0});
   for (unsigned i = 0; i < 32; ++i) resets.push_back({uint16_t(reg::kPartPos + 4 * i), 0});
-  for (unsigned i = 0; i < 15; ++i) resets.push_back({uint16_t(reg::kArg + 4 * i), 0});
+  for (unsigned i = 0; i < fa::kCmdArgs; ++i) resets.push_back({reg::argOffset(i), 0});
+  for (unsigned p = 0; p < fa::kNumProfiles; ++p) {
+    for (unsigned c = 0; c < fa::kUdfChunks; ++c) resets.push_back({reg::udfCfgOffset(p, c), 0});
+  }
   for (unsigned i = 0; i < 4; ++i) resets.push_back({uint16_t(reg::kCplData + 4 * i), 0});
   for (const RegisterValue& item : resets) {
     uint32_t value = env.apb.read(item.address);
@@ -155,7 +158,7 @@ TB_TEST(t_apb, 115) {
                                reg::kCplHead,      reg::kCplData + 8, reg::kCorAddr,
                                reg::kCorCount,     reg::kHardAddr,    reg::kHardCount,
                                reg::kFixDrops,     reg::kScrubPos,    reg::kWalkStatus,
-                               reg::kRsvdCount};
+                               reg::kRsvdCount,    reg::kUdfCfg,      reg::kUdfCfg + 0x14};
   for (uint16_t address : readOnly) {
     uint32_t before = env.apb.read(address);
     env.apb.writeError(address, 0xffffffff);
@@ -163,7 +166,7 @@ TB_TEST(t_apb, 115) {
   }
 
   // Unmapped offsets
-  const uint16_t unmapped[] = {0x160, 0x164, 0x1fc, 0x200, 0x7fc, 0xffc};
+  const uint16_t unmapped[] = {0x168, 0x16c, 0x188, 0x18c, 0x1fc, 0x200, 0x7fc, 0xffc};
   for (uint16_t address : unmapped) {
     ApbResponse response = env.apb.readError(address);
     env.check(response.data == 0, "unmapped read of 0x%03x returned 0x%08x", address,
@@ -175,6 +178,13 @@ TB_TEST(t_apb, 115) {
   env.apb.write(reg::kArg + 28, 0x11223344);
   env.apb.write(reg::kArg + 28, 0xaabbccdd, 0x5);
   env.check(env.apb.read(reg::kArg + 28) == 0x11bb33dd, "PSTRB 0101 on ARG7");
+  env.apb.write(reg::kArgHigh, 0x11223344);
+  env.apb.write(reg::kArgHigh, 0xaabbccdd, 0xa);
+  env.check(env.apb.read(reg::kArgHigh) == 0xaa22cc44, "PSTRB 1010 on ARG15");
+  env.apb.write(reg::kArgHigh + 4, 0x89abcdef);
+  env.check(env.apb.read(reg::kArgHigh + 4) == 0x89abcdef, "ARG16 write");
+  env.check(env.apb.read(reg::kArg + 4 * 14) == 0, "ARG14 untouched by ARG15 and ARG16");
+  env.host.forgetArgs();
   env.apb.write(reg::kCtrl, 0x3, 0x0);
   env.check(env.apb.read(reg::kCtrl) == 0, "CTRL written with no byte strobe");
   env.apb.write(reg::kIrqEnable, 0xffffffff);
@@ -264,6 +274,18 @@ TB_TEST(t_apb, 115) {
               "BANK_OCC[%u]", bank);
   }
   env.check(env.apb.read(reg::kTcamOcc) == model.tcam_occupancy(), "TCAM_OCC");
+
+  // UDF_CFG of each chunk, read back after its SETUP_UDF
+  for (unsigned p = 0; p < fa::kNumProfiles; ++p) {
+    for (unsigned c = 0; c < fa::kUdfChunks; ++c) {
+      fa::UdfChunkCfg chunk{(p + c) % 2 == 0, c, 17 * p + 23 * c + 1};
+      runDone(env, fa::cmd_setup_udf(p, c, chunk));
+      uint32_t seen = env.apb.read(reg::udfCfgOffset(p, c));
+      uint32_t expected = uint32_t(chunk.offset) << 8 | chunk.anchor << 1 | unsigned(chunk.enable);
+      env.check(seen == expected && seen == model.udf_cfg_register(p, c), "UDF_CFG[%u][%u] reads 0x%08x, expected 0x%08x",
+                p, c, seen, expected);
+    }
+  }
   env.check(env.apb.read(reg::kCmdCount) == env.reference.popped(),
             "CMD_COUNT %u, %llu completions", env.apb.read(reg::kCmdCount),
             (unsigned long long)env.reference.popped());
