@@ -326,22 +326,22 @@ Slot Slot::unpack(const SlotBits& bits) {
 // UDF bits of a slot by kind
 
 uint32_t slot_udf_value(const Slot& slot) {
-  SlotBits bits = slot.pack();
   switch (slot.kind) {
-    case kKindIpv4: return static_cast<uint32_t>(bits.get(64, 32));
-    case kKindMac: return static_cast<uint32_t>(bits.get(96, 32));
-    case kKindIpv6First: return static_cast<uint32_t>(bits.get(193, 16));
-    default: return static_cast<uint32_t>(bits.get(142, 16)) << 16;
+    case kKindIpv4: return static_cast<uint32_t>(slot.addr.hi);
+    case kKindMac: return static_cast<uint32_t>(slot.addr.hi >> 32);
+    case kKindIpv6First:
+      return (slot.dscp & 0x3F) | (slot.dscp_mask & 0x3F) << 6 | (slot.tcp_flags & 0xF) << 12;
+    default: return (slot.sport & 0xFFFF) << 16;
   }
 }
 
 uint32_t slot_udf_mask(const Slot& slot) {
-  SlotBits bits = slot.pack();
   switch (slot.kind) {
-    case kKindIpv4: return static_cast<uint32_t>(bits.get(96, 32));
-    case kKindMac: return static_cast<uint32_t>(bits.get(163, 16) | bits.get(205, 16) << 16);
-    case kKindIpv6First: return static_cast<uint32_t>(bits.get(209, 16));
-    default: return static_cast<uint32_t>(bits.get(158, 16)) << 16;
+    case kKindIpv4: return static_cast<uint32_t>(slot.addr.hi >> 32);
+    case kKindMac: return (slot.dport & 0xFFFF) | ((slot.tcp_flags & 0xFF) | (slot.tcp_flags_mask & 0xFF) << 8) << 16;
+    case kKindIpv6First:
+      return ((slot.tcp_flags >> 4) & 0xF) | (slot.tcp_flags_mask & 0xFF) << 4 | (slot.in_port & 0xF) << 12;
+    default: return ((slot.sport_len & 0x1F) | (slot.dport & 0x7FF) << 5) << 16;
   }
 }
 

@@ -3808,6 +3808,38 @@ void test_udf_contents() {
   check(second.get(142, 16) == 0xBEEF && second.get(158, 16) == 0xFFFF, "IPv6 second half chunk 1");
   check(second.get(193, 6) == 0x2A && second.get(199, 6) == 0x3F, "IPv6 second half keeps its DSCP");
 
+  // Read the UDF of random slots of every kind back from its bit positions
+  std::mt19937_64 rng(17);
+  unsigned agree = 0;
+  for (unsigned i = 0; i < 400; ++i) {
+    SlotBits random_bits;
+    for (auto& word : random_bits.word) word = static_cast<uint32_t>(rng());
+    random_bits.put(298, 2, i % 4);
+    Slot random_slot = Slot::unpack(random_bits);
+    uint32_t value = 0;
+    uint32_t mask = 0;
+    switch (i % 4) {
+      case kKindIpv4:
+        value = static_cast<uint32_t>(random_bits.get(64, 32));
+        mask = static_cast<uint32_t>(random_bits.get(96, 32));
+        break;
+      case kKindIpv6First:
+        value = static_cast<uint32_t>(random_bits.get(193, 16));
+        mask = static_cast<uint32_t>(random_bits.get(209, 16));
+        break;
+      case kKindIpv6Second:
+        value = static_cast<uint32_t>(random_bits.get(142, 16)) << 16;
+        mask = static_cast<uint32_t>(random_bits.get(158, 16)) << 16;
+        break;
+      default:
+        value = static_cast<uint32_t>(random_bits.get(96, 32));
+        mask = static_cast<uint32_t>(random_bits.get(163, 16) | random_bits.get(205, 16) << 16);
+        break;
+    }
+    agree += slot_udf_value(random_slot) == value && slot_udf_mask(random_slot) == mask;
+  }
+  check(agree == 400, "UDF value and mask of 400 random slots read from their bits");
+
   // Spill the same rules to the TCAM: {present, udf1, udf0} value at 497:464 and mask at 531:498
   Model spill;
   check(run(spill, cmd_insert(udf_rule(20, kIpv4, 0x12340078, 0xFFFF00FF))).status == kDone, "IPv4 UDF to TCAM");

@@ -352,6 +352,7 @@ TB_TEST(t_udf_args, 1503) {
               keyText(taken.key).c_str(), taken.result.rule, taken.result.hit);
   }
   checkLinear(env, list, "stale ARG15 and ARG16");
+  env.progress("%zu keys with and without the chunk hit the plain rule", keys.size());
 
   // Values outside the mask are refused, each bit alone, on a free and an installed number
   uint32_t occupancy[fa::kNumBanks + 1];
@@ -388,6 +389,7 @@ TB_TEST(t_udf_args, 1503) {
   for (unsigned number : {20u, 70u, 71u}) env.host.run(fa::cmd_raw_dir_read(number));
   checkUdfRegisters(env, "after the refused commands");
   sendChecked(env, list, keys, "after the refused commands");
+  env.progress("15 refused commands changed nothing");
 
   // With bit 29 clear, value bits outside the mask in ARG15 and ARG16 are no fault
   env.apb.write(reg::argOffset(15), 0xFFFFFFFF);
@@ -412,6 +414,7 @@ TB_TEST(t_udf_args, 1503) {
     chunkKeys.push_back(key);
   }
   sendChecked(env, list, chunkKeys, "UDF insert after a plain one");
+  env.progress("a UDF insert after stale registers takes its own words");
 }
 
 TB_TEST(t_udf_raw_tcam, 1504) {
