@@ -16,6 +16,12 @@ void Host::writeArgs(const fa::Command& command) {
   }
 }
 
+void Host::writeArg(unsigned index, uint32_t value) {
+  env_.apb.write(reg::argOffset(index), value);
+  args_[index] = value;
+  argKnown_[index] = true;
+}
+
 bool Host::push(fa::Command command, bool expectFull) {
   return pushCommand(command, expectFull, false);
 }
@@ -36,6 +42,10 @@ bool Host::unorderedDone(uint64_t number, fa::Completion* completion) const {
 bool Host::pushCommand(fa::Command command, bool expectFull, bool unordered) {
   command.tag = unsigned(sequence_ & 0xff);
   writeArgs(command);
+
+  // Hand the model the words that CMD copies, stale ARG15 and ARG16 included
+  for (unsigned i = 0; i < fa::kCmdArgs; ++i)
+    if (argKnown_[i]) command.args[i] = args_[i];
 
   // Push through CMD
   uint32_t cmdWord = (command.opcode & 0xff) | ((command.tag & 0xff) << 8);

@@ -110,6 +110,8 @@ class Host {
   // Write the ARG registers of a command without pushing it. ARG15 and ARG16 are written only
   // for a command that uses them, so a test can leave stale values there.
   void writeArgs(const fa::Command& command);
+  // Write one ARG register and remember its value
+  void writeArg(unsigned index, uint32_t value);
   // Push one command; false when the queue refused it with PSLVERR
   bool push(fa::Command command, bool expectFull = false);
   // Push a counter command while keys flow. The model does not compare its counts and

@@ -345,13 +345,12 @@ TB_TEST(t_udf_args, 1503) {
     without.window_len = 1;
     keys.push_back(without);
   }
-  env.results.keepResults(true);
-  sendKeys(env, keys, mac::fullRate());
-  for (const TakenResult& taken : env.results.taken()) {
-    env.check(taken.result.hit && taken.result.rule == 20, "key %s hit rule %u (hit %u), expected the plain rule 20",
-              keyText(taken.key).c_str(), taken.result.rule, taken.result.hit);
+  unsigned plainHits = 0;
+  for (const fa::Key& key : keys) {
+    plainHits += fa::linear_search(list.rules, key, mac::actionSet(), env.reference.current().udf_config()).rule == 20;
   }
-  checkLinear(env, list, "stale ARG15 and ARG16");
+  env.check(plainHits == keys.size(), "the rule list gives rule 20 for %u of %zu keys", plainHits, keys.size());
+  sendChecked(env, list, keys, "stale ARG15 and ARG16");
   env.progress("%zu keys with and without the chunk hit the plain rule", keys.size());
 
   // Values outside the mask are refused, each bit alone, on a free and an installed number
@@ -392,8 +391,8 @@ TB_TEST(t_udf_args, 1503) {
   env.progress("15 refused commands changed nothing");
 
   // With bit 29 clear, value bits outside the mask in ARG15 and ARG16 are no fault
-  env.apb.write(reg::argOffset(15), 0xFFFFFFFF);
-  env.apb.write(reg::argOffset(16), 0);
+  env.host.writeArg(15, 0xFFFFFFFF);
+  env.host.writeArg(16, 0);
   fa::Rule plain;
   plain.number = 50;
   plain.action = 4;
@@ -401,7 +400,6 @@ TB_TEST(t_udf_args, 1503) {
   env.host.readBackRule(50);
 
   // The UDF insert after it writes its own words again
-  env.host.forgetArgs();
   list.insert(env, udfRule(10, 5, fa::kIpv4, 0x12340000, 0xFFFF0000));
   std::vector<fa::Key> chunkKeys;
   for (unsigned i = 0; i < 8; ++i) {
