@@ -203,7 +203,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 | `make synth` | full-size synthesis at the slow corner, report in `build/synth/` |
 | `make pnr` | layout of each unit at the WC and BC corners, some at reduced sizes, outside CI (see Layout) |
 | `make equiv` | equivalence of each routed unit with its RTL, after `make pnr`, outside CI |
-| `make -C dv fill` | the model's fill tool on the three ACL sets and one firewall, one IP-chain, one MAC and one mixed set, and the fill tests of the firewall, IP-chain, MAC and mixed sets (minutes per set) |
+| `make -C dv fill` | the model's fill tool on the three ACL sets and one firewall, one IP-chain, one MAC, one mixed and one UDF set, and the fill tests of the firewall, IP-chain, MAC, mixed and UDF sets (minutes per set) |
 | `bash .ci/run` | what CI runs: lint, test, elab, coverage, formal and mutants |
 
 One test runs alone as `build/harness/fa_tb --test t_random --seed 116`.
