@@ -1057,7 +1057,7 @@ if the word were clean.
      - User-defined fields
    * - t_udf_setup
      - 1502
-     - A UDF set of 600 rules with its own chunks is inserted through the engine. 40,000 keys at full rate, a third of them hits and near misses of its rules, meet a command stream in which three commands in eight are SETUP_UDF (the set's chunk or any chunk, profile 3 among them) and the rest are inserts, deletes and random commands. Every result must equal the model before or after each command, and UDF_CFG must read back each configuration after its completion.
+     - A UDF set of 600 rules with its own chunks is inserted through the engine. 40,000 keys at full rate, nine in ten of them hits and near misses of its rules, meet a command stream in which three commands in eight are SETUP_UDF (the set's chunk or any chunk, profile 3 among them) and the rest are inserts, deletes and random commands. Every result must equal the model before or after each command, and UDF_CFG must read back each configuration after its completion.
      - SETUP_UDF at full rate and between engine commands, BAD_ARG of profile 3 under traffic
      - SETUP_UDF, requests that meet
    * - t_udf_args

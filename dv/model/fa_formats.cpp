@@ -421,7 +421,7 @@ TcamEntry TcamEntry::unpack(const TcamBits& bits) {
   return entry;
 }
 
-// Word 4 holds bits 531:512 in its bits 19:0; the Bits accessors stop at bit 531
+// Word 4 holds bits 531:512 in its bits 19:0, because the Bits accessors stop at bit 531
 Word128 tcam_raw_word(const TcamBits& bits, unsigned word) {
   if (word >= kTcamWords) return {};
   return bits.get128(128 * word);
