@@ -684,12 +684,13 @@ bool Model::place_in_tcam(InsertJob& job) {
     TcamEntry second = first;
 
     // Fill the lane parts
+    // Keep the slot's UDF bits in addr[127:64] out of the lane value
     if (rule.profile == kMac) {
       first.lane_mask = mac_lane(mac_prefix_mask(rule.src_len), mac_prefix_mask(rule.dst_len));
-      first.lane_value = slot.addr;
+      first.lane_value = slot.addr & first.lane_mask;
     } else if (!pair) {
       first.lane_mask.lo = uint64_t{top_mask32(rule.src_len)} << 32 | top_mask32(rule.dst_len);
-      first.lane_value = slot.addr;
+      first.lane_value = slot.addr & first.lane_mask;
     } else {
       first.lane_mask = Word128::top_mask(128, rule.src_len);
       first.lane_value = slot.addr;

@@ -3854,6 +3854,17 @@ void test_udf_contents() {
   check(spill.tcam(3).get(464, 34) == 0x2'BEEF'0000ull && spill.tcam(3).get(498, 34) == 0x2'FFFF'0000ull,
         "odd entry holds chunk 1");
   check(spill.tcam(0).get(370, 2) == kValid && spill.tcam(2).get(370, 2) == kValid, "TCAM entries valid");
+  check(spill.tcam(0).get128(0) == Word128() && spill.tcam(0).get128(128) == Word128(),
+        "IPv4 UDF entry keeps its lane value and mask at 0 outside the prefixes");
+  Rule mac_spill = mac_rule;
+  mac_spill.number = 22;
+  check(run(spill, cmd_insert(mac_spill)).status == kDone, "MAC UDF rule to the TCAM");
+  const TcamBits& mac_entry = spill.tcam(4);
+  check(mac_entry.get(0, 48) == 0xAABBCCDD && mac_entry.get(48, 64) == 0 && mac_entry.get(112, 16) == 0 &&
+            mac_entry.get(128, 48) == 0xFFFFFFFFFFFF && mac_entry.get(176, 64) == 0 && mac_entry.get(240, 16) == 0,
+        "MAC UDF entry lane: destination only, bits 127:96 at 0");
+  check(mac_entry.get(464, 34) == 0x3'0A0B'1200ull && mac_entry.get(498, 34) == 0x3'0F0F'FF00ull,
+        "MAC TCAM entry UDF value and mask");
   Completion word3 = run(spill, cmd_raw_tcam_read(0, 3));
   Completion word4 = run(spill, cmd_raw_tcam_read(0, 4));
   check(word3.data[2] == 0x00780000 && word3.data[3] == (0xFFu << 18 | 0x3u << 16 | 0x1234u),

@@ -162,6 +162,7 @@ void extractSweep(Env& env, RuleList& list, unsigned profile, unsigned chunk) {
     list.insert(env, udfRule(kRuleZero, 3, profile, 0, 0xFFFFu << shift));
     list.insert(env, udfRule(kRuleExact, 4, profile, value, 0xFFFFu << shift));
     list.insert(env, udfRule(openRule, 5, profile, value, 0xFFF8u << shift));
+    for (unsigned rule : {kRuleExact, openRule}) env.host.readBackRule(rule);
 
     // Send the case's key with its neighbours: the count one either way, the L4 flag
     // inverted, and keys of the other profiles
@@ -314,6 +315,7 @@ TB_TEST(t_udf_args, 1503) {
   const uint32_t value = 0x00005A5A;
   const uint32_t mask = 0x0000FFFF;
   list.insert(env, udfRule(40, 2, fa::kIpv4, value, mask));
+  env.host.readBackRule(40);
   env.check(env.apb.read(reg::argOffset(15)) == value && env.apb.read(reg::argOffset(16)) == mask,
             "ARG15 and ARG16 hold the UDF insert's words");
 
@@ -401,6 +403,7 @@ TB_TEST(t_udf_args, 1503) {
 
   // The UDF insert after it writes its own words again
   list.insert(env, udfRule(10, 5, fa::kIpv4, 0x12340000, 0xFFFF0000));
+  env.host.readBackRule(10);
   std::vector<fa::Key> chunkKeys;
   for (unsigned i = 0; i < 8; ++i) {
     fa::Key key = randomKey(rng, fa::kIpv4);
