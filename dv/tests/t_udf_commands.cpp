@@ -237,9 +237,21 @@ TB_TEST(t_udf_setup, 1502) {
   // Install a UDF set through the engine with its own chunks
   GeneratedSet generated = generateSet(env, fa::RuleStyle::kUdf, 600, env.seed());
   const fa::RuleSet& set = generated.set;
+  unsigned udfPositions = 0;
   for (unsigned p = 0; p < fa::kNumPartitions; ++p) {
-    if (generated.parts[p].enable) runDone(env, fa::cmd_setup_partition(p, generated.parts[p]));
+    const fa::PartCfg& part = generated.parts[p];
+    if (!part.enable) continue;
+    runDone(env, fa::cmd_setup_partition(p, part));
+    std::string text;
+    for (uint16_t position : part.pos) {
+      text += " " + std::to_string(position);
+      udfPositions += position >= 346;
+    }
+    env.progress("partition %u: %s%s", p, fa::profile_label(part.profile), text.c_str());
   }
+
+  // The plan must gather some UDF bits, so that SETUP_UDF also moves keys between buckets
+  env.check(udfPositions > 0, "no partition gathers a UDF position");
   for (unsigned p = 0; p < fa::kNumProfiles; ++p) {
     for (unsigned c = 0; c < fa::kUdfChunks; ++c) runDone(env, fa::cmd_setup_udf(p, c, set.udf[p][c]));
   }
