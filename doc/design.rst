@@ -66,6 +66,7 @@ Module                   Instantiated in       Function                         
 ``fa_lookup_front``      ``fa_acl_top``        Stages S1 to S5                                      ``rtl/fa_lookup_front.sv``
 ``fa_slot_arbiter``      ``fa_lookup_front``   Key handshake, credits, guard, S1 selection          ``rtl/fa_slot_arbiter.sv``
 ``fa_range_check``       ``fa_lookup_front``   16 range checkers                                    ``rtl/fa_range_check.sv``
+``fa_udf_extract``       ``fa_lookup_front``   UDF chunk configurations and extraction              ``rtl/fa_udf_extract.sv``
 ``fa_key_builder``       ``fa_lookup_front``   Address lanes and common lane                        ``rtl/fa_key_builder.sv``
 ``fa_partition_index``   ``fa_lookup_front``   Partition set-up, gather and bucket hash             ``rtl/fa_partition_index.sv``
 ``fa_rule_bank``         ``fa_lookup_front``   One bank of 256 buckets, eight instances             ``rtl/fa_rule_bank.sv``
@@ -153,6 +154,8 @@ Stage   Units                            Work
 ======= ================================ =====================================================================
 S1      ``fa_slot_arbiter``              Selects the item for S1
 S1      ``fa_range_check``               Compares the selected field of each checker with its bounds
+S1      ``fa_udf_extract``               Selects the two byte pairs of the key's UDF chunks, placed at the
+                                         key's handshake (see `User-defined fields`_)
 S1      ``fa_key_builder``               Places the addresses in lanes 0 and 1, fills the common lane and
                                          selects the ports that the range checkers compare
 S2      ``fa_partition_index``           Gathers 16 bits per partition and hashes them to two bucket indices
@@ -161,11 +164,11 @@ S2      ``fa_rule_bank``                 Drives the macro address for a probe, a
                                          or an init step
 S3      ``fa_lookup_front``              Returns the stored buckets to the engine, decodes all 32 slots on the
                                          macro outputs and registers the corrected slots and their outcomes
-S3      ``fa_tcam``                      Compares all 128 entries of the key's kinds and pairs IPv6 entries on
-                                         the even entry
+S3      ``fa_tcam``                      Compares all 128 entries of the key's kinds, UDF chunks included, and
+                                         pairs IPv6 entries on the even entry
 S4      ``fa_slot_compare``              Gates on state and kind, compares address (IPv4, IPv6 or MAC mode),
-                                         ports and small fields of the corrected slot, and registers these
-                                         partial results
+                                         ports, small fields and UDF chunks of the corrected slot, and
+                                         registers these partial results
 S4      ``fa_lookup_front``              Returns the decoded buckets to the engine
 S4      ``fa_tcam``                      Takes the minimum of each group of four entries
 S5      ``fa_slot_compare``              Combines the partial results
@@ -258,6 +261,8 @@ are known, that an IPv6 key leaves no candidate on an odd slot and that a scrub
 read leaves no candidate at all. It and ``fa_slot_compare`` and ``fa_tcam``
 also assert the kind rules: a key of profile 3 has no candidate and no slot
 outcome, a MAC key matches only kind 3, and an IP key never matches kind 3.
+``fa_tcam`` also asserts that the UDF chunks of every key in S3 are known and
+that a raw read names one of the five words of an entry.
 ``fa_merge`` asserts that a MORE bit is set
 only with its class, that the bank mask of the bucket post is set exactly with
 a corrected event and that a lookup posts at most one bank. ``fa_action_table``
@@ -274,6 +279,61 @@ that meets an uncorrectable action word, a MAC match in an even slot, in an odd
 slot and in the TCAM, a key of profile 3 in S4, a result of profile 3 and a
 write of each of the six default and fail-safe registers.
 
+User-defined fields
+~~~~~~~~~~~~~~~~~~~
+
+``fa_udf_extract`` holds the six chunk configurations (``fa_udf_cfg_set_t``,
+two chunks for each of the IPv4, IPv6 and MAC profiles), which reset to zero
+and are written by ``OP_UDF_WRITE`` at the end of S1. The extraction is split
+over two cycles so that S1 holds only a byte select. At the key's handshake
+the unit places each chunk of the incoming key: it adds the anchor to the
+offset in seven bits, checks the anchor and both bytes against ``l4_valid``
+and ``window_len`` (clamped to 64), and registers the present bit and the
+six-bit position beside the arbiter's key register. In S1 it selects the byte
+pair at that position from the window in the key register, and the present
+bit clears the pair of an absent chunk.
+
+The placement must use the configuration that the key meets in S1, and an
+operation in S1 in the cycle of the handshake writes it before the key gets
+there. The unit therefore places each chunk under all three profiles'
+configurations and under the write data at once, and the key's profile and a
+write that hits the key's profile and chunk select the result last. The
+profile comes from ``key_i`` and the write enable from the arbiter's S1
+select, so both arrive late, and neither passes through an adder.
+
+The window bytes are paired with their next byte in 63 pairs. A chunk cannot
+start at byte 63, because its second byte would lie outside the window, so
+the 64th pair of the select is zero. Only the present bit lets a pair through,
+so the window bytes past ``window_len`` never reach the common lane, even when
+they are unknown. The key builder copies both chunks and their present bits
+into ``common[123:90]`` for keys of every profile, and a key of profile 3 gets
+zeros because the extraction holds no configuration for it.
+``fa_partition_index`` gathers from the 380-bit gather space, padded with
+zeros to the 512 positions that a 9-bit position names.
+
+``fa_slot_compare`` takes the UDF value and mask of a slot by its kind
+(``slot_udf_value`` and ``slot_udf_mask`` of ``fa_pkg``) and compares them
+with ``{udf1, udf0}`` in S4, beside the address compare, and it requires the
+present bit of each chunk whose half of the mask is not zero. The field
+compares that the kind gives up to the UDF bits are passed by a decode of the
+kind ahead of the S4 registers, so the UDF adds one register per slot
+(``udf_ok_q``) and one term to the S5 match.
+
+``fa_udf_extract`` asserts that an absent chunk is zero, that a present chunk
+lies inside the frame data and never starts at byte 63, that a write never
+names profile 3 and that a key of profile 3 has no chunk. In simulation it
+also asserts that a key whose bytes of frame data are known gets known chunks,
+which the four-state run checks with unknown bytes past ``window_len``.
+``fa_lookup_front`` extracts every S1 key's chunks again from the
+configuration register and the key register and asserts that both agree,
+which checks the forwarding of a write. ``fa_slot_compare`` asserts that a
+match has every present bit that its mask requires, and
+``fa_partition_index`` asserts that a partition write gathers only positions
+below 380. The cover points count a chunk at each anchor, a chunk past the
+frame data, an L4 chunk without its L4 header, a chunk on the last byte pair,
+a write forwarded to a key at its handshake, a match of a rule with a UDF
+mask, and a miss on an absent chunk.
+
 Operations and where they write
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -284,6 +344,8 @@ data to the update engine at a fixed stage.
 Operation            Source                 Stage    Unit                      Data used
 ==================== ====================== ======== ========================= =================================
 ``OP_RANGE_WRITE``   RAW_RANGE_WRITE        S1       ``fa_range_check``        ``fa_range_cfg_t`` (34 bits)
+``OP_UDF_WRITE``     SETUP_UDF              S1       ``fa_udf_extract``        ``fa_udf_cfg_t`` (8 bits) in
+                                                                               ``word_mask``
 ``OP_PART_WRITE``    SETUP_PARTITION        S2       ``fa_partition_index``    ``fa_part_cfg_t`` (147 bits)
 ``OP_BANK_WRITE``    RAW_SLOT_WRITE,        S2       ``fa_rule_bank``          Whole bucket (1,280 bits),
                      placement, fixes                                          encoded by the operation port
@@ -292,7 +354,7 @@ Operation            Source                 Stage    Unit                      D
 ``OP_SCRUB``         Scrubber               S2, S7,  All eight banks, action   Events and fix posts formed in
                                             S9       table, counters           S8, counter pair repaired in S9
                                                                                to S14
-``OP_TCAM_WRITE``    RAW_TCAM_WRITE         S3       ``fa_tcam``               Two entry images (1,024 bits)
+``OP_TCAM_WRITE``    RAW_TCAM_WRITE         S3       ``fa_tcam``               Two entry images (1,280 bits)
 ``OP_TCAM_READ``     RAW_TCAM_READ          S3       ``fa_tcam``               Data returns in S4
 ``OP_ACTION_WRITE``  WRITE_ACTION, fixes    S7       ``fa_action_table``       Stored action word (38 bits)
 ``OP_ACTION_READ``   READ_ACTION, fixes     S7       ``fa_action_table``       Stored and decoded word return in
@@ -306,6 +368,7 @@ Operation            Source                 Stage    Unit                      D
 ``OP_POLICER``       READ_POLICER,          S9-S20   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
                      WRITE_POLICER                                             taken in S10, data returns in S20
 ``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color and map in ``word_mask``
+``OP_UDF_WRITE``     SETUP_UDF              S1       ``fa_lookup_front``       ``fa_udf_cfg_t`` in ``word_mask``
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
                                             S7, S9   action table, counters,
                                                      policers
@@ -318,7 +381,8 @@ operation (``fa_cnt_op_e``) of ``OP_COUNTER`` with the raw flag in bit 3, the
 policer operation (``fa_pol_op_e``) of ``OP_POLICER``, and the pre-color of
 ``OP_DSCP_MAP`` in bits 1:0 with bit 2 set for the PCP map. The ``index`` of
 ``OP_DSCP_MAP`` is the DSCP or PCP value, and that of ``OP_DEFAULT_WRITE`` is
-ARG0[2:0] of WRITE_DEFAULT. The index of ``OP_SCRUB``
+ARG0[2:0] of WRITE_DEFAULT. The ``index`` of ``OP_UDF_WRITE`` names the
+profile in bits 2:1 and the chunk in bit 0. The index of ``OP_SCRUB``
 is the counter pointer of the scrubber, and the action word and the bucket are
 its low 11 and 8 bits. The rule directory, the copy links, the range checker
 reference counts and the occupancy counts are not read by lookups, so the
@@ -376,9 +440,10 @@ Policer setup        1,024 x 113   ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x6
 Policer last update  1,024 x 64    ``fa_ram_1r1w``     8 ``fakeregfile_128x64``
 Policer tokens       1,024 x 96    ``fa_ram_1r1w``     8 x 2 ``fakeregfile_128x64``
 Command queue        16 x 496      ``fa_ram_sp``       2 ``fakeram7_64x256`` side by side
+Command ARG15, ARG16 16 x 64       ``fa_ram_sp``       None (flops)
 Completion queue     16 x 152      None (flops)        None
 Result FIFO          25 x 37       None (flops)        None
-Overflow TCAM        128 x 464     None (flops)        None
+Overflow TCAM        128 x 532     None (flops)        None
 ==================== ============= =================== ==========================================
 
 The directory entry has 39 data bits and 7 check bits, which do not fit one
@@ -413,10 +478,15 @@ Field           Bits   Use
 ``bucket``      8 x 8  Bucket index for each bank
 ``index``       13     Rule number, action index, TCAM entry, checker, partition, default select,
                        scrub index or init step
-``word_mask``   8      TCAM words to write or read, bits 3:0 for the entry and 7:4 for the next
-                       one, or the counter operation (``fa_cnt_op_e``) and raw flag of
-                       ``OP_COUNTER``
+``word_mask``   8      TCAM words, the counter operation (``fa_cnt_op_e``) and raw flag of
+                       ``OP_COUNTER``, or the chunk configuration of ``OP_UDF_WRITE``
 =============== ====== ============================================================================
+
+A TCAM read names its one word in bits 4:0 of ``word_mask``. A TCAM write names
+four word groups of the entry at ``index`` in bits 3:0 and of the entry after it
+in bits 7:4, and group 3 writes words 3 and 4 together. A whole entry is
+therefore 0x0F, a pair 0xFF and the state words of a pair 0x44, as they were
+with four-word entries.
 
 Write data does not travel with the operation. The engine drives it on one
 sideband bus (``op_wdata_o``, 1,280 bits), and each unit takes its bits from
@@ -484,15 +554,24 @@ other event bits. ``reserved_key_i`` increments RSVD_COUNT, which stops at
 0xFFFFFFFF, and sets IRQ_STATUS.RESERVED_KEY in the cycle in which the key's
 result enters the result FIFO. It is taken without a register of its own,
 because it comes straight from a flop of the delay line. RSVD_COUNT is read
-through the group of the completion words, beside WALK_STATUS. CTRL.WALK_EN reaches the engine only once the initialization
+through the group of the completion words, beside WALK_STATUS. ARG15 and ARG16
+sit apart from the other argument words (0x160 and 0x164), because the words
+after ARG14 belong to the completion queue, and the argument decode covers ARG0
+to ARG14 alone. UDF_CFG shows ``udf_cfg_i``, the chunk configurations as the
+lookup front end holds them, so a read sees a SETUP_UDF from the cycle in which
+its operation lands in S1. CTRL.WALK_EN reaches the engine only once the initialization
 has ended.
 
 Command queue
 ~~~~~~~~~~~~~
 
-A write to CMD pushes the opcode, the tag and a copy of the 15 ARG registers
-(496 bits) into ``fa_cmd_queue``. The queue keeps its entries in a single-port
-RAM and presents the oldest one to the engine from a head register. The head
+A write to CMD pushes the opcode, the tag and a copy of the 17 ARG registers
+(560 bits) into ``fa_cmd_queue``. The queue keeps its entries in single-port
+RAM and presents the oldest one to the engine from a head register. The opcode,
+the tag and ARG0 to ARG14 (496 bits) fill two macro columns, and ARG15 and ARG16
+are kept in a second ``fa_ram_sp`` of 16 x 64 bits, which the wrapper builds
+from flops. Both RAMs take every push and every refill read together, so they
+act as one memory. The head
 register is refilled by a RAM read when it is empty. A push always takes the
 RAM port, and a refill that meets a push waits for the next cycle without
 one. The count behind CMDQ_COUNT and CMDQ_FULL includes the head
@@ -1015,9 +1094,14 @@ of the writing command can be read.
 Insert
 ~~~~~~
 
-At the pop ``fa_rule_seq`` decodes the 15 argument words into ``fa_rule_t``
+At the pop ``fa_rule_seq`` decodes the 17 argument words into ``fa_rule_t``
 (``rule_o``) and captures RANGE_LIMIT, and both stay unchanged until the
 completion. The planner and the copy generator read them there.
+
+The UDF value and mask are taken from ARG15 and ARG16 only when the UDF-valid
+bit (ARG0 bit 29) is set, and are 0 otherwise, because the argument registers
+keep the words of an earlier insert. The check of step 1 refuses a value bit
+outside the mask together with the other BAD_ARG cases.
 
 A MAC rule is decoded into the form of an IPv4 rule, so the planner and the
 copy generator need no MAC path of their own. Its addresses take bits 47:0 of
@@ -1036,17 +1120,35 @@ from the decoded rule as for IPv4, so the EtherType prefix sits on the
 generator ranks only the partitions of the rule's profile, as for the other
 profiles. A MAC copy is one slot of kind 3, the IPv4 slot with the two 48-bit
 addresses and their lengths in ``addr``, ``addr_len_a`` and ``addr_len_b``, and
-a MAC TCAM entry is the IPv4 entry with kind 3 and the 48-bit lane masks. It checks the
-arguments, reads the directory entry and, when the entry is free and not
-uncorrectable, starts ``fa_insert_seq``, which runs the remaining steps and returns
-the status and the error of the insert. The steps follow the interface
-specification ("Rule insertion").
+a MAC TCAM entry is the IPv4 entry with kind 3 and the 48-bit lane masks.
+
+``fa_rule_image`` also lays the UDF over positions 346 to 379. A UDF bit is
+exact with the rule's bit where its mask bit is 1, and the present bit of a
+chunk is exact 1 when any of the chunk's 16 mask bits is 1. All other UDF
+positions are wildcards, so ranking and replication count them like any other
+bit. The copy generator reads the image one gather position per cycle, 16
+cycles per partition, whatever the width of the gather space. The UDF therefore
+adds no cycle to ranking or copy generation, which stay inside the 4,096 cycles
+that `Completion bounds`_ allows for the steps without operations. The slots are formed without the UDF and then take it with
+``slot_with_udf`` of ``fa_pkg``, which places it by kind in the bits that the
+interface specification gives ("Slot format"). An IPv6 first half takes chunk
+0 and the second half chunk 1. A TCAM entry takes the UDF part of the common
+image in ``udf_value`` and ``udf_mask``, with the present bits set in both. The
+common image of an IPv6 rule is split between the two entries of the pair, with
+chunk 0 and its present bit in the even entry and chunk 1 and its present bit
+in the odd one.
+
+``fa_rule_seq`` checks the arguments, reads the directory entry and, when the
+entry is free and not uncorrectable, starts ``fa_insert_seq``, which runs the
+remaining steps and returns the status and the error of the insert. The steps
+follow the interface specification ("Rule insertion").
 
 ==== ============================================================== =========================
 Step Work                                                           Ends with
 ==== ============================================================== =========================
-1    Check the profile, prefix lengths, range bounds and, for MAC,  BAD_ARG
-     the IP-only fields of the held rule
+1    Check the profile, prefix lengths, range bounds, the UDF value BAD_ARG
+     against its mask and, for MAC, the IP-only fields of the held
+     rule
 2    Directory READ of the rule number                              ECC (DIRECTORY),
                                                                     RULE_EXISTS
 3    Planner plan                                                   NO_RANGE
@@ -1424,7 +1526,9 @@ and writes it whole, or is a TCAM write of the walker. Nothing else writes a
 bank while a command runs, so the bucket that the placer writes is the one the
 walker has just checked. For a TCAM pair the walker writes both entries in one
 operation (``word_mask`` 0x44 or 0xFF), so the two halves of an IPv6 rule
-change in the same cycle.
+change in the same cycle. Bit 3 of an entry's word mask writes its words 3 and 4
+together, so an all-zero write (0x0F or 0xFF) clears the UDF fields with the
+rest of the entry, and a patch of word 2 (0x04 or 0x44) leaves them as stored.
 
 Directory and links
 ~~~~~~~~~~~~~~~~~~~
@@ -1550,13 +1654,24 @@ WRITE_DSCP_COLOR sends ``OP_DSCP_MAP`` with the DSCP value in ``index`` and the
 pre-color in ``word_mask``. With ARG0 bit 16 set it sends ARG0[2:0] as the
 PCP value and sets bit 2 of ``word_mask``, which selects the PCP map.
 
+RAW_TCAM_READ and RAW_TCAM_WRITE take the word from ARG0 bits 18:16 and
+complete with BAD_ARG for words 5 to 7. The TCAM writes words 3 and 4 under one
+enable, so a raw write of either word is a TCAM read of the other one followed
+by a write of both, with the word read placed beside the given one in the image
+register. Nothing else writes the TCAM in between, because the engine runs one
+command at a time. The raw slot commands read only bits 17:16 of the word field.
+
+SETUP_UDF completes with BAD_ARG, without an operation, for profile 3.
+Otherwise it sends one ``OP_UDF_WRITE`` and completes once the operation has
+been accepted, which is the cycle in which it enters S1.
+
 RAW_RANGE_WRITE sends the checker configuration and, when the write is
 accepted, sets the checker's reference count in the planner. RAW_RANGE_READ
 returns that count next to the configuration read from ``fa_range_check``.
 SETUP_PARTITION takes the profile from ARG0 bits 10 and 9 and completes with
-BAD_ARG for profile 3 or a position above 345. It then checks PART_NOT_EMPTY
-against BANK_OCC, which also refuses a change of profile alone while the
-partition holds a slot. WRITE_DEFAULT completes with BAD_ARG, without an
+BAD_ARG for profile 3 or a position above 379, the last of the gather space. It
+then checks PART_NOT_EMPTY against BANK_OCC, which also refuses a change of
+profile alone while the partition holds a slot. WRITE_DEFAULT completes with BAD_ARG, without an
 operation, when ARG0 bits 2 and 0 are both set (profile 3). RAW_DIR_WRITE takes
 entry bits 38:32 from ARG2[6:0], and RAW_DIR_READ returns them in data1[6:0].
 
@@ -1773,7 +1888,12 @@ acceptance, that the write data holds through the settle window, and that every
 bank write names one bank. It asserts that each popped command ends in exactly
 one completion from one sequencer, posted only when no operation is pending.
 ``fa_rule_seq`` asserts one completion per command, a write walk only after a
-check walk that passed and nothing after a walk that stopped. ``fa_copy_walk``
+check walk that passed and nothing after a walk that stopped. It also asserts
+that an insert without the UDF-valid bit holds a UDF value and mask of 0 and that
+no insert starts with a UDF value bit outside its mask. ``fa_rule_image`` and
+``fa_copy_gen`` assert that every copy and TCAM entry that the sequencer takes
+carries the rule's UDF value and mask, with the value inside the mask and each
+present bit equal in value and mask. ``fa_copy_walk``
 asserts that a check or verify walk never writes, that nothing is written after
 a LINK or MISMATCH error, that a walk visits no more copies than the entry's
 ``copies``, that a walk that was not stopped has visited exactly ``copies``
@@ -1783,14 +1903,20 @@ that the copies placed in a partition match ``part_copies`` and belong to the
 ranked partition, that a placer move never meets its done, that ECC always
 carries an error, that an insert that found its own entry failing ends without
 releasing a checker or writing the entry, that a walk that does not start ends
-the insert in the same way, and that a placer stopped at such a move reports
-its copy as not placed. ``fa_rule_dir`` asserts that an uncorrectable entry or
+the insert in the same way, that a placer stopped at such a move reports
+its copy as not placed, and that every TCAM copy is written whole and pending.
+The walker checks that a TCAM clear writes the whole entry or pair and that a
+patch writes only word 2. ``fa_rule_dir`` asserts that an uncorrectable entry or
 link word is never written over, that a failing moved link is copied as read and
 followed no further, and that no walk starts from a failing entry.
 ``fa_cmd_exec`` asserts that at most one of its units is busy and that the port
 and the completion follow the unit that received the command. ``fa_tcam_space``
 checks TCAM_OCC against its bitmap and that every reported free entry and pair
-is free.
+is free. ``fa_table_cmd`` asserts that no operation names profile 3 or a TCAM
+word past 4, that a merged raw write reads the other word of words 3 and 4 and
+writes group 3, and that SETUP_UDF completes with DONE exactly when its
+operation has been accepted. ``fa_op_port`` asserts that a UDF write comes from
+the executor and names one of the six chunks of profiles 0 to 2.
 
 ``fa_op_port`` asserts that at most one command, fix or walk step is given a
 turn in a cycle, that fixes and walk steps run only between commands and never
@@ -1855,9 +1981,21 @@ over about 128 inputs per check bit, compares it with 302 data columns and 10
 unit columns and ends in the outcome register ``s4_status_q`` of the slot. The
 correction itself is one XOR per data bit behind the column match and ends in
 the registered slot. ``make synth-fa_lookup_front``
-gives this stage a worst setup slack of +34.1 ps with an ideal clock and +73 ps
+gives this stage a worst setup slack of +2.4 ps with an ideal clock and +36.1 ps
 by the layout estimate, at the slow corner and 575 MHz, on the path from the
 outputs of a bank macro to ``s4_status_q``.
+
+Chunk extraction
+~~~~~~~~~~~~~~~~
+
+With the whole UDF extraction in S1, the key's profile reached the chunk
+adders through the decode that also drives the lane selects, and ``make
+synth-fa_lookup_front`` missed the ideal clock by 114 ps on the path into the
+chunk bits of the S2 key register. With the placement at the handshake (see
+`User-defined fields`_), the same run gives the byte select in S1 a slack of
++741 ps, the range compare +609 ps, and the placement +302 ps on its path from
+``key_i``, which starts behind the 520 ps input delay. The extraction therefore
+takes no stage of its own, and the latency stays 21 cycles.
 
 Update paths
 ~~~~~~~~~~~~

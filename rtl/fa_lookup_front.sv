@@ -6,32 +6,33 @@ module fa_lookup_front
     parameter  int unsigned Banks = NumBanks,
     localparam int unsigned Slots = Banks * SlotsPerBucket
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  logic                                enable_i,
-    input  logic                                key_valid_i,
-    output logic                                key_ready_o,
-    input  fa_key_t                             key_i,
-    input  logic                                result_pop_i,
-    input  logic                                op_valid_i,
-    input  fa_op_t                              op_i,
-    output logic                                op_ready_o,
-    input  logic           [       BucketW-1:0] op_wdata_i,
-    input  logic                                scrub_valid_i,
-    input  logic           [         RuleW-1:0] scrub_index_i,
-    output logic                                scrub_ready_o,
-    output logic                                guard_taken_o,
-    output fa_range_cfg_t                       range_cfg_o      [    NumRanges],
-    output fa_part_cfg_t                        part_cfg_o       [NumPartitions],
-    output logic                                bank_rd_valid_o,
-    output logic           [       BucketW-1:0] bank_rdata_o     [        Banks],
-    output logic                                bank_dec_valid_o,
-    output logic           [       BucketW-1:0] bank_dec_rdata_o [        Banks],
-    output fa_ecc_status_e [SlotsPerBucket-1:0] bank_dec_status_o[        Banks],
-    output fa_pipe_t                            s3_pipe_o,
-    output fa_cand_t                            slot_cand_o      [        Slots],
-    output logic                                slot_cor_o       [        Slots],
-    output logic                                slot_unc_o       [        Slots]
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 enable_i,
+    input  logic                                 key_valid_i,
+    output logic                                 key_ready_o,
+    input  fa_key_t                              key_i,
+    input  logic                                 result_pop_i,
+    input  logic                                 op_valid_i,
+    input  fa_op_t                               op_i,
+    output logic                                 op_ready_o,
+    input  logic            [       BucketW-1:0] op_wdata_i,
+    input  logic                                 scrub_valid_i,
+    input  logic            [         RuleW-1:0] scrub_index_i,
+    output logic                                 scrub_ready_o,
+    output logic                                 guard_taken_o,
+    output fa_range_cfg_t                        range_cfg_o      [    NumRanges],
+    output fa_part_cfg_t                         part_cfg_o       [NumPartitions],
+    output fa_udf_cfg_set_t                      udf_cfg_o,
+    output logic                                 bank_rd_valid_o,
+    output logic            [       BucketW-1:0] bank_rdata_o     [        Banks],
+    output logic                                 bank_dec_valid_o,
+    output logic            [       BucketW-1:0] bank_dec_rdata_o [        Banks],
+    output fa_ecc_status_e  [SlotsPerBucket-1:0] bank_dec_status_o[        Banks],
+    output fa_pipe_t                             s3_pipe_o,
+    output fa_cand_t                             slot_cand_o      [        Slots],
+    output logic                                 slot_cor_o       [        Slots],
+    output logic                                 slot_unc_o       [        Slots]
 );
 
   `include "fa_assert.svh"
@@ -47,6 +48,10 @@ module fa_lookup_front
   // Odd and even slots of the S5 flag vectors
   localparam logic [Slots-1:0] OddSlots = {(Slots / 2) {2'b10}};
 
+  // Chunk and profile of an OP_UDF_WRITE in its index
+  localparam int unsigned UdfChunkBit = 0;
+  localparam int unsigned UdfProfileLsb = 1;
+
   // S1 signals
   fa_stage_kind_e s1_kind;
   fa_op_t s1_op;
@@ -57,6 +62,9 @@ module fa_lookup_front
   logic [PortW-1:0] s1_range_sport;
   logic [PortW-1:0] s1_range_dport;
   logic s1_range_write;
+  logic s1_udf_write;
+  logic [UdfChunks-1:0][UdfChunkW-1:0] s1_udf;
+  logic [UdfChunks-1:0] s1_udf_present;
 
   // S2 signals
   fa_stage_kind_e s2_kind_q;
@@ -142,13 +150,16 @@ module fa_lookup_front
     end
   end
 
-  assign s1_range_write = (s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_RANGE_WRITE);
+  // Decode the S1 writes from the engine's port rather than from the S1 select. Only a granted
+  // operation writes, and the scrub read's select drives every bucket bit of the S1 operation,
+  // which slowed the checker write enables.
+  assign s1_range_write = op_ready_o && (op_i.kind == OP_RANGE_WRITE);
 
   fa_range_check u_range_check (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .write_i    (s1_range_write),
-      .index_i    (s1_op.index[RangeIdxW-1:0]),
+      .index_i    (op_i.index[RangeIdxW-1:0]),
       .cfg_i      (op_wdata_i[$bits(fa_range_cfg_t)-1:0]),
       .sport_i    (s1_range_sport),
       .dport_i    (s1_range_dport),
@@ -157,15 +168,44 @@ module fa_lookup_front
       .cfg_o      (range_cfg_o)
   );
 
+  // Check that the chunk configuration fits the operation's word_mask
+  if ($bits(fa_udf_cfg_t) > $bits(op_i.word_mask)) begin : g_bad_udf_carrier
+    $error("fa_lookup_front: fa_udf_cfg_t does not fit word_mask");
+  end
+
+  // Extract the UDF chunks of the key's profile beside the range checkers
+  assign s1_udf_write = op_ready_o && (op_i.kind == OP_UDF_WRITE);
+
+  fa_udf_extract u_udf_extract (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .write_i         (s1_udf_write),
+      .write_profile_i (fa_profile_e'(op_i.index[UdfProfileLsb+:$bits(fa_profile_e)])),
+      .write_chunk_i   (op_i.index[UdfChunkBit]),
+      .cfg_i           (op_i.word_mask[$bits(fa_udf_cfg_t)-1:0]),
+      .key_accept_i    (key_valid_i && key_ready_o),
+      .key_profile_i   (key_i.profile),
+      .key_window_len_i(key_i.window_len),
+      .key_l4_offset_i (key_i.l4_offset),
+      .key_l4_valid_i  (key_i.l4_valid),
+      .s1_key_valid_i  (s1_kind == SLOT_IS_KEY),
+      .s1_window_i     (s1_key.window),
+      .present_o       (s1_udf_present),
+      .chunk_o         (s1_udf),
+      .cfg_o           (udf_cfg_o)
+  );
+
   fa_key_builder u_key_builder (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .key_i      (s1_key),
-      .mac_key_i  (s1_mac_key_q),
-      .range_hit_i(s1_range_hit),
-      .sport_o    (s1_range_sport),
-      .dport_o    (s1_range_dport),
-      .lkey_o     (s1_lkey)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .key_i        (s1_key),
+      .mac_key_i    (s1_mac_key_q),
+      .range_hit_i  (s1_range_hit),
+      .udf_i        (s1_udf),
+      .udf_present_i(s1_udf_present),
+      .sport_o      (s1_range_sport),
+      .dport_o      (s1_range_dport),
+      .lkey_o       (s1_lkey)
   );
 
   // Advance S1 to S2
@@ -459,6 +499,55 @@ module fa_lookup_front
 
   // MAC keys in S1 and S5, and reserved keys in S4
 `ifndef SYNTHESIS
+  // Extract the chunks of the S1 key again from the configuration that it meets there, to check
+  // the placement that the extraction makes at the handshake
+  fa_udf_cfg_t s1_udf_cfg[UdfChunks];
+  logic [UdfChunks-1:0] s1_udf_anchor_ok;
+  logic [UdfChunks-1:0] s1_udf_fits;
+  logic [UdfChunks-1:0] s1_udf_present_ref;
+  logic [UdfChunks-1:0][UdfChunkW-1:0] s1_udf_ref;
+
+  always_comb begin
+    for (int c = 0; c < UdfChunks; c++) begin
+      int unsigned limit;
+      int unsigned pos;
+      s1_udf_cfg[c] = (s1_key.profile == PROFILE_RESERVED) ? '0 : udf_cfg_o[s1_key.profile][c];
+      limit = (32'(s1_key.window_len) > UdfWindowBytes) ? UdfWindowBytes : 32'(s1_key.window_len);
+      pos = 32'(s1_udf_cfg[c].offset)
+          + ((s1_udf_cfg[c].anchor == UDF_ANCHOR_L4) ? 32'(s1_key.l4_offset) : 0);
+      s1_udf_anchor_ok[c] = (s1_udf_cfg[c].anchor == UDF_ANCHOR_L3) || s1_key.l4_valid;
+      s1_udf_fits[c] = pos + 2 <= limit;
+      s1_udf_present_ref[c] = s1_udf_cfg[c].enable && s1_udf_anchor_ok[c] && s1_udf_fits[c];
+      s1_udf_ref[c] = s1_udf_present_ref[c] ? {s1_key.window[pos], s1_key.window[pos+1]} : '0;
+    end
+  end
+
+  `FA_ASSERT(RangeWriteInS1A,
+             s1_range_write == ((s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_RANGE_WRITE)), clk_i,
+             rst_ni)
+  `FA_ASSERT(UdfWriteInS1A,
+             s1_udf_write == ((s1_kind == SLOT_IS_OP) && (s1_op.kind == OP_UDF_WRITE)), clk_i,
+             rst_ni)
+  `FA_ASSERT(UdfPresentRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf_present == s1_udf_present_ref),
+             clk_i, rst_ni)
+  `FA_ASSERT(UdfChunkRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf == s1_udf_ref), clk_i, rst_ni)
+
+  // Chunks at each anchor, past the frame data and without their L4 header
+  for (genvar c = 0; c < UdfChunks; c++) begin : g_udf_cover
+    logic s1_udf_key;
+
+    assign s1_udf_key = (s1_kind == SLOT_IS_KEY) && s1_udf_cfg[c].enable;
+
+    `FA_COVER(UdfL3ChunkC,
+              s1_udf_key && s1_udf_present[c] && (s1_udf_cfg[c].anchor == UDF_ANCHOR_L3), clk_i,
+              rst_ni)
+    `FA_COVER(UdfL4ChunkC,
+              s1_udf_key && s1_udf_present[c] && (s1_udf_cfg[c].anchor == UDF_ANCHOR_L4), clk_i,
+              rst_ni)
+    `FA_COVER(UdfShortFrameC, s1_udf_key && s1_udf_anchor_ok[c] && !s1_udf_fits[c], clk_i, rst_ni)
+    `FA_COVER(UdfNoL4HeaderC, s1_udf_key && !s1_udf_anchor_ok[c], clk_i, rst_ni)
+  end
+
   logic s1_mac_key;
 
   assign s1_mac_key = (s1_kind == SLOT_IS_KEY) && (s1_key.profile == PROFILE_MAC);
