@@ -37,7 +37,7 @@ MODEL_SRCS := $(filter-out $(shell grep -l "int main" $(MODEL_CPPS) /dev/null),$
 TB_SRCS := $(wildcard $(ROOT)/dv/harness/*.cpp $(ROOT)/dv/tests/*.cpp) $(MODEL_SRCS)
 TB_HDRS := $(wildcard $(ROOT)/dv/harness/*.h $(ROOT)/dv/tests/*.h) \
            $(wildcard $(ROOT)/dv/model/*.h $(ROOT)/dv/gen/*.h)
-TB_INCS := -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/gen
+TB_INCS := -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/include
 
 # Random initial values are drawn at run time from the test seed
 # Compile the run-once code (coverage setup, initial values) at -O0 and keep the files ungrouped,

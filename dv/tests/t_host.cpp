@@ -2,6 +2,7 @@
 
 #include "Vfa_acl_top.h"
 #include "common.h"
+#include "fa_acl_regs.h"
 
 namespace tb {
 namespace {
@@ -173,6 +174,39 @@ TB_TEST(t_apb, 115) {
               response.data);
     env.apb.writeError(address, 0x12345678);
   }
+
+  // Compare the register header with the register map
+  struct HeaderValue {
+    const char* name;
+    uint32_t header;
+    uint32_t map;
+  };
+  std::vector<HeaderValue> header = {{"FA_ACL_RSVD_COUNT", FA_ACL_RSVD_COUNT, reg::kRsvdCount},
+                                     {"FA_ACL_NUM_ARGS", FA_ACL_NUM_ARGS, fa::kCmdArgs},
+                                     {"FA_ACL_MAX_POSITION", FA_ACL_MAX_POSITION, fa::kGatherSpaceW - 1},
+                                     {"FA_ACL_OPC_SETUP_UDF", FA_ACL_OPC_SETUP_UDF, fa::kOpSetupUdf},
+                                     {"FA_ACL_UDF_CFG_ENABLE_MASK", FA_ACL_UDF_CFG_ENABLE_MASK, 0x00000001},
+                                     {"FA_ACL_UDF_CFG_ANCHOR_MASK", FA_ACL_UDF_CFG_ANCHOR_MASK, 0x00000002},
+                                     {"FA_ACL_UDF_CFG_OFFSET_MASK", FA_ACL_UDF_CFG_OFFSET_MASK, 0x00003F00},
+                                     {"FA_ACL_INS_UDF_VALID_MASK", FA_ACL_INS_UDF_VALID_MASK, 0x20000000},
+                                     {"FA_ACL_INS_ARG_UDF_VALUE", FA_ACL_INS_ARG_UDF_VALUE, 15},
+                                     {"FA_ACL_INS_ARG_UDF_MASK", FA_ACL_INS_ARG_UDF_MASK, 16},
+                                     {"FA_ACL_SETUP_UDF_PROFILE_MASK", FA_ACL_SETUP_UDF_PROFILE_MASK, 0x00000003},
+                                     {"FA_ACL_SETUP_UDF_CHUNK_MASK", FA_ACL_SETUP_UDF_CHUNK_MASK, 0x00000010},
+                                     {"FA_ACL_SETUP_UDF_ENABLE_MASK", FA_ACL_SETUP_UDF_ENABLE_MASK, 0x00000100},
+                                     {"FA_ACL_SETUP_UDF_ANCHOR_MASK", FA_ACL_SETUP_UDF_ANCHOR_MASK, 0x00000200},
+                                     {"FA_ACL_SETUP_UDF_OFFSET_MASK", FA_ACL_SETUP_UDF_OFFSET_MASK, 0x003F0000},
+                                     {"FA_ACL_RAW_TCAM_WORD_MASK", FA_ACL_RAW_TCAM_WORD_MASK, 0x00070000}};
+  for (unsigned i = 0; i < fa::kCmdArgs; ++i) header.push_back({"FA_ACL_ARG(i)", FA_ACL_ARG(i), reg::argOffset(i)});
+  for (unsigned p = 0; p < fa::kNumProfiles; ++p) {
+    for (unsigned c = 0; c < fa::kUdfChunks; ++c)
+      header.push_back({"FA_ACL_UDF_CFG(p, c)", FA_ACL_UDF_CFG(p, c), reg::udfCfgOffset(p, c)});
+  }
+  for (const HeaderValue& item : header) {
+    env.check(item.header == item.map, "%s is 0x%08x in the register header, 0x%08x in the register map", item.name,
+              item.header, item.map);
+  }
+  env.progress("%zu register header values checked", header.size());
 
   // Byte strobes, ignored bits and RANGE_LIMIT bounds
   env.apb.write(reg::kArg + 28, 0x11223344);
