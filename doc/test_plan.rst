@@ -643,7 +643,7 @@ if the word were clean.
      - Directory ECC (corrected)
    * - t_unknown_opcode
      - 510
-     - Ten opcodes that the specification does not define (0x18, 0x19, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
+     - Ten opcodes that the specification does not define (0x1A, 0x1B, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
      - ``UnknownOpcode``, opcodes with the low bits of defined ones, arguments ignored
      - Commands (unknown opcode)
    * - t_move_bad_entry

@@ -28,7 +28,7 @@ TB_TEST(t_unknown_opcode, 510) {
   // Give each unknown opcode the arguments of a delete, an insert or a raw write, so that
   // a decoder that looks at the low opcode bits alone would change the tables
   std::vector<fa::Command> unknown;
-  for (unsigned opcode : {0x19u, 0x1Au, 0x1Fu, 0x20u, 0x42u, 0x7Fu, 0x80u, 0x81u, 0x82u, 0xFFu}) {
+  for (unsigned opcode : {0x1Au, 0x1Bu, 0x1Fu, 0x20u, 0x42u, 0x7Fu, 0x80u, 0x81u, 0x82u, 0xFFu}) {
     fa::Command command = fa::cmd_insert(place::ipv4Rule(30, 23, 0xc0a81250, 32));
     if (opcode & 1) command = fa::cmd_delete(first.number);
     if (opcode == 0x82) command = fa::cmd_raw_dir_write(second.number, 0);
