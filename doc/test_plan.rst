@@ -1099,6 +1099,11 @@ if the word were clean.
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
+Its UDF cases check chunk extraction at every boundary of the count, the
+anchors and the offsets, each profile and chunk, the slot and TCAM bits of the
+UDF by kind, the forced compares, the rule image over the UDF positions, and
+every BAD_ARG case of SETUP_UDF, the insert and the raw TCAM words, with the
+expected values worked out by hand from the specification.
 
 Unit testbenches
 ----------------
@@ -1518,6 +1523,9 @@ several errors in one walk is checked only in the model's self-test.
 
 The cover point ``CplBackpressure`` of the update engine counts a command that
 waits on a full completion queue, which ``t_cpl_backpressure`` brings about.
+
+The top-level tests drive the window bytes from ``window_len`` on with random
+values, never with unknown values, because the simulator has two states.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the
