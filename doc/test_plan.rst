@@ -328,9 +328,9 @@ if the word were clean.
      - DR-7, reset requirements
    * - t_apb
      - 115
-     - Reset values and access types of the register map, PSLVERR cases, the interrupt, full queues and overflow, back-to-back pushes while the engine pops, and configuration and occupancy readback.
+     - Reset values and access types of the register map, PSLVERR cases, the interrupt, full queues and overflow, back-to-back pushes while the engine pops, and configuration and occupancy readback. ARG15 and ARG16 sit at 0x160 and 0x164 and take byte strobes without touching ARG14, UDF_CFG reads 0 after reset and the configuration of each SETUP_UDF after it, and 0x168, 0x16C and 0x188 are unmapped. The offsets, opcode and field masks of the register header equal those of the register map.
      - RO write, unmapped access, PSTRB, RANGE_LIMIT bounds, both queues full, push on a full queue, W1C, irq_o
-     - DR-13, register map
+     - DR-13, DR-28, register map
    * - t_random
      - 116
      - ACL, firewall and IP-chain sets from the generator, partitioned by sequential forward selection and placed by software, give the linear search result for random and targeted keys. After the keys the counters of about 40 rules are read back.
@@ -643,7 +643,7 @@ if the word were clean.
      - Directory ECC (corrected)
    * - t_unknown_opcode
      - 510
-     - Ten opcodes that the specification does not define (0x18, 0x19, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
+     - Ten opcodes that the specification does not define (0x1A, 0x1B, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
      - ``UnknownOpcode``, opcodes with the low bits of defined ones, arguments ignored
      - Commands (unknown opcode)
    * - t_move_bad_entry
@@ -1061,6 +1061,26 @@ if the word were clean.
      - MAC rules with prefixes, EtherType ranges, PCP masks and VLANs, and IPv4 rules, are hit at full rate with random backpressure by MAC, IPv4 and profile 3 keys while MAC inserts, a delete, a modify action, a PCP map write, a MAC default write, a MAC partition set-up and a read-and-clear are queued. A reset drops all of them with the outputs quiet. RSVD_COUNT reads 0 in the first cycle after the release, and after the initialization IRQ_STATUS holds INIT_DONE only, PART_CFG is 0 and every default and fail-safe action is zero. After a fresh program the PCP map gives green to every PCP, and the key mix runs again with a command stream.
      - Reset with MAC keys and MAC commands, RSVD_COUNT in the first cycle, PCP map reset
      - Reset requirements
+   * - t_udf_extract
+     - 1501
+     - Each chunk of each profile is configured in turn for 17 cases: anchor L3 at offsets 0, 10, 61, 62 and 63, anchor L4 at offsets 0, 8 and 63, a chunk whose last byte is the last byte of the count and one a byte short, counts 0, 1, 65, 100 and 127, an L4 anchor with ``l4_valid`` 0, L4 offsets 62 and 63 and a disabled chunk. The profile's partition gathers the chunk, and three rules are inserted per case: exact on the chunk at the case's position (a slot), the same with three open bits (the TCAM, above or below it) and exact on 0x0000, which no window byte pair gives. The case's key, its count one either way, its L4 flag inverted, its bytes past the count zeroed and keys of the other profiles must equal the linear search under the configuration. Profile 3 keys take no chunk with every chunk enabled.
+     - Every extraction boundary on each profile and chunk, slot and TCAM compare of the chunk, absent chunk against a zero value
+     - User-defined fields
+   * - t_udf_setup
+     - 1502
+     - A UDF set of 600 rules with its own chunks is inserted through the engine. 40,000 keys at full rate, nine in ten of them hits and near misses of its rules, meet a command stream in which three commands in eight are SETUP_UDF (the set's chunk or any chunk, profile 3 among them) and the rest are inserts, deletes and random commands. Every result must equal the model before or after each command, and UDF_CFG must read back each configuration after its completion.
+     - SETUP_UDF at full rate and between engine commands, BAD_ARG of profile 3 under traffic
+     - SETUP_UDF, requests that meet
+   * - t_udf_args
+     - 1503
+     - A UDF insert leaves its value and mask in ARG15 and ARG16. An insert that then writes only ARG0 to ARG14 must take no UDF, so keys with the chunk, with another chunk value and without the chunk all hit it ahead of a later permit, and its raw copies carry UDF bits 0. Value bits outside the mask (bits 0, 7, 15, 16, 24 and 31 alone, on a free and on an installed rule number), a UDF insert on profile 3 and SETUP_UDF of profile 3 complete with BAD_ARG and change no occupancy, directory entry, UDF_CFG or lookup. With bit 29 clear, an ARG15 that is not inside ARG16 is no fault.
+     - Stale ARG15 and ARG16, BAD_ARG before RULE_EXISTS, UDF-valid bit clear
+     - DR-27
+   * - t_udf_raw_tcam
+     - 1504
+     - An IPv4 entry with a UDF on both chunks and their present bits is written by raw words 0, 1, 3 and 4 and then 2. It stays out of TCAM_OCC and matches no key until word 2 is written, and then matches. Words 0 to 4 read back as the model holds them, word 4 keeps data bits 19:0 only, and words 5 to 7 are refused by both raw commands with the entry unchanged. An IPv6 pair with chunk 0 in the even and chunk 1 in the odd entry is written odd entry first and matches only once the even entry's word 2 is written.
+     - Raw write order with the UDF words, fifth TCAM word, word field past the entry
+     - DR-29
    * - t_udf_match
      - 1601
      - Each profile has UDF rules on chunk 0 alone, chunk 1 alone and both chunks, on exact values, random bit masks, a zero mask and zero values, in the banks and in the TCAM, beside plain rules on the same addresses and a plain rule of higher priority. Hits, keys one masked bit off, keys whose chunk is absent (a short window, or no L4 header for an L4 anchor) and windows cut exactly at a chunk's last byte give the linear search's result at full rate and in gaps with random ready. A rule that masks an absent chunk never matches, also where its value is 0. SETUP_UDF moves an IPv4 chunk to the L4 header, disables an IPv6 chunk and moves a MAC chunk to offset 63, where it is never present, while keys flow, and UDF_CFG follows the model. Profile 3 gets BAD_ARG and changes no chunk.
@@ -1089,6 +1109,11 @@ if the word were clean.
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
+Its UDF cases check chunk extraction at every boundary of the count, the
+anchors and the offsets, each profile and chunk, the slot and TCAM bits of the
+UDF by kind, the forced compares, the rule image over the UDF positions, and
+every BAD_ARG case of SETUP_UDF, the insert and the raw TCAM words, with the
+expected values worked out by hand from the specification.
 
 Unit testbenches
 ----------------
@@ -1498,9 +1523,9 @@ sets (seeds 1, 2 and 3) run in ``make test`` as ``t_fill_acl_1``, ``t_fill_acl_2
 and ``t_fill_acl_3``, which take two to three minutes each. ``make fill`` in
 ``dv/`` runs the model's fill tool (``build/harness/fa_fill``, source
 ``dv/gen/fa_fill_main.cpp``) on the three ACL sets and on one firewall and one
-IP-chain set (seed 1), a MAC and a mixed set (seed 1), and then the top-level
-tests ``t_fill_firewall``, ``t_fill_ipchain``, ``t_fill_mac`` and
-``t_fill_mixed``, which have no target.
+IP-chain set (seed 1), a MAC, a mixed and a UDF set (seed 1), and then the
+top-level tests ``t_fill_firewall``, ``t_fill_ipchain``, ``t_fill_mac``,
+``t_fill_mixed`` and ``t_fill_udf``, which have no target.
 
 In the ACL style 90 % of the rules are IPv4. Source prefixes are /32, /28,
 /24, /16 or /0 and destination prefixes /32, /24, /20, /16 or /8, below 48
@@ -1521,6 +1546,21 @@ port in 15 %. The mixed style draws MAC rules (40 %), IPv6 rules (10 %) and
 IPv4 rules, the IP rules in the ACL style. The keys of ``t_fill_mac`` and
 ``t_fill_mixed`` include random keys of all four profiles, and RSVD_COUNT and
 IRQ_STATUS.RESERVED_KEY are compared with the model at the end.
+
+The UDF style mixes plain ACL rules (40 %) with rules on tunnel identifiers and
+fields behind a header. Half of those are IPv4 rules on UDP port 4789 between
+tunnel endpoints with a VXLAN VNI from a pool of 256, the chunks taken 12 and
+14 bytes behind the L4 header. A quarter are IPv6 rules on protocol 47 with a
+GRE key from a pool of 128, the chunks taken 4 and 6 bytes behind the L4
+header. The rest are MAC rules on EtherType 0x8847 with an MPLS label from a
+pool of 128 in the chunk at the L3 start and the first bytes of the inner IPv4
+header in the chunk 4 bytes behind it. Most of the rules compare their field
+exactly, and the others take a bit mask that leaves low bits, one chunk or the
+whole UDF open. ``t_fill_udf`` programs the set's chunks with SETUP_UDF, and
+its keys carry windows as a parser fills them (an L4 header at 20 bytes or
+further behind options for IPv4, at 40 for IPv6, none for MAC keys, and now
+and then no L4 header or a short frame). The planner treats the 34 UDF gather
+positions like any other.
 
 Software plans the table before it inserts, as the model's planner does
 (``plan_table`` in ``dv/model/fa_placement.cpp``):
@@ -1610,6 +1650,12 @@ search of the interface specification.
      - 2,837 (34.6 %)
      - 128
      - 81 fit no partition, 45 met full bucket pairs
+   * - UDF, seed 1
+     - 1
+     - 2,943
+     - 4,457 (54.4 %)
+     - 128
+     - 85 fit no partition, 11 met full bucket pairs
 
 Every first refusal is TABLE_FULL with the TCAM full. All three ACL sets meet
 the target of 75 %, seed 3 by the smallest margin. Most of its TCAM holds rules
@@ -1719,6 +1765,9 @@ several errors in one walk is checked only in the model's self-test.
 
 The cover point ``CplBackpressure`` of the update engine counts a command that
 waits on a full completion queue, which ``t_cpl_backpressure`` brings about.
+
+The top-level tests drive the window bytes from ``window_len`` on with random
+values, never with unknown values, because the simulator has two states.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the

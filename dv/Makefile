@@ -37,7 +37,7 @@ MODEL_SRCS := $(filter-out $(shell grep -l "int main" $(MODEL_CPPS) /dev/null),$
 TB_SRCS := $(wildcard $(ROOT)/dv/harness/*.cpp $(ROOT)/dv/tests/*.cpp) $(MODEL_SRCS)
 TB_HDRS := $(wildcard $(ROOT)/dv/harness/*.h $(ROOT)/dv/tests/*.h) \
            $(wildcard $(ROOT)/dv/model/*.h $(ROOT)/dv/gen/*.h)
-TB_INCS := -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/gen
+TB_INCS := -I$(ROOT)/dv/harness -I$(ROOT)/dv/tests -I$(ROOT)/dv/model -I$(ROOT)/dv/gen -I$(ROOT)/include
 
 # Random initial values are drawn at run time from the test seed
 # Compile the run-once code (coverage setup, initial values) at -O0 and keep the files ungrouped,
@@ -112,6 +112,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_mac_pcp_color:1201 t_mac_reserved_kinds:1202 t_mac_defaults:1203 t_mac_ecc_fields:1204 \
   t_mac_part_profile:1205 t_mac_reset:1206 t_mac_reserved_counts:1207 t_mac_reserved_clear:1208 \
   t_mac_reserved_entry:1209 \
+  t_udf_extract:1501 t_udf_setup:1502 t_udf_args:1503 t_udf_raw_tcam:1504 \
   t_udf_match:1601 t_udf_v6:1602 t_udf_place:1603 t_udf_upsets:1604 t_udf_reset:1605 \
   t_fill_acl_1:1 t_fill_acl_2:2 t_fill_acl_3:3
 
@@ -389,11 +390,11 @@ else
 	[ $$status -eq 0 ] && grep -q "^PASS $(TEST)" $(MUTANT_WORK)/$(TEST).log
 endif
 
-# Table fill: the model's figures for every set, then the fill test of the firewall and
-# IP-chain sets. The ACL sets run in the test list.
+# Table fill: the model's figures for every set, then the fill tests of the sets without a
+# target. The ACL sets run in the test list.
 FILL_SEEDS ?= 1 2 3
-FILL_MODEL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:$(seed)) firewall:1 ipchain:1 mac:1 mixed:1
-FILL_RUNS := firewall:t_fill_firewall:1 ipchain:t_fill_ipchain:1 mac:t_fill_mac:1 mixed:t_fill_mixed:1
+FILL_MODEL_RUNS := $(foreach seed,$(FILL_SEEDS),acl:$(seed)) firewall:1 ipchain:1 mac:1 mixed:1 udf:1
+FILL_RUNS := firewall:t_fill_firewall:1 ipchain:t_fill_ipchain:1 mac:t_fill_mac:1 mixed:t_fill_mixed:1 udf:t_fill_udf:1
 
 $(BUILD)/fa_fill: $(ROOT)/dv/gen/fa_fill_main.cpp $(MODEL_SRCS) $(TB_HDRS)
 	@mkdir -p $(BUILD)
