@@ -1068,7 +1068,7 @@ if the word were clean.
      - UDF placement
    * - t_udf_upsets
      - 1604
-     - One and two flipped UDF bits of an IPv4 slot, a MAC slot (value and both mask fields) and each half of an IPv6 pair give the model's result, error flag and ECC events for hits of the rule as installed and as stored, and the slot reads back as stored. Raw writes of a value bit, a mask bit and a present value and mask bit in the UDF fields of IPv4, MAC and IPv6 TCAM entries change the match as the model predicts, with no ECC event, and are written back.
+     - One and two flipped UDF bits of an IPv4 slot, a MAC slot (value and both mask fields) and each half of an IPv6 pair give the model's result, error flag and ECC events for hits of the rule as installed and as stored, and the slot reads back as stored. Raw writes of a value bit, a mask bit, a present value bit, and a whole chunk mask with its present mask bit in the UDF fields of IPv4, MAC and IPv6 TCAM entries change the match as the model predicts, with no ECC event, and are written back.
      - UDF bits of every slot kind, TCAM UDF value, mask and present bits
      - ECC of UDF bits, TCAM raw writes
    * - t_udf_reset

@@ -19,8 +19,7 @@ struct Target {
 
 struct Flip {
   const char* name;
-  unsigned bit;
-  bool changes;
+  std::vector<unsigned> bits;
 };
 
 fa::Rule anyAddress(fa::Rule rule) {
@@ -138,14 +137,15 @@ TB_TEST(t_udf_upsets, 1604) {
     const unsigned low = entry.chunks == kChunk1 ? 16 : 0;
     const unsigned high = entry.chunks == kChunk0 ? 16 : 32;
     const unsigned chunkIndex = low / 16 + rng.below((high - low) / 16);
-    // A present bit left out of the mask changes only keys without the chunk whose masked bits are 0
-    const std::vector<Flip> flips = {{"value bit", udf::kTcamUdfValue + rng.range(low, high - 1), true},
-                                     {"mask bit", udf::kTcamUdfMask + rng.range(low, high - 1), true},
-                                     {"present value", udf::kTcamUdfValue + 32 + chunkIndex, true},
-                                     {"present mask", udf::kTcamUdfMask + 32 + chunkIndex, false}};
+    // Clear the mask of a whole chunk with its present bit, so that the entry no longer looks at it
+    std::vector<Flip> flips = {{"value bit", {udf::kTcamUdfValue + rng.range(low, high - 1)}},
+                               {"mask bit", {udf::kTcamUdfMask + rng.range(low, high - 1)}},
+                               {"present value", {udf::kTcamUdfValue + 32 + chunkIndex}},
+                               {"chunk mask and present mask", {udf::kTcamUdfMask + 32 + chunkIndex}}};
+    for (unsigned bit = 0; bit < 16; ++bit) flips.back().bits.push_back(udf::kTcamUdfMask + 16 * chunkIndex + bit);
     for (const Flip& flip : flips) {
       fa::Model before = env.reference.current();
-      udf::flipTcamBits(env, entry.address, {flip.bit});
+      udf::flipTcamBits(env, entry.address, flip.bits);
       fa::Rule stored = entryUdf(rule, env.reference.current().tcam(entry.address), entry.chunks);
       std::vector<fa::Key> keys = entryKeys(rng, rule, stored, config);
       unsigned changed = 0;
@@ -154,11 +154,10 @@ TB_TEST(t_udf_upsets, 1604) {
       }
       sendKeys(env, keys, mac::fullRate());
       env.host.checkEcc(env.reference.current(), entry.name);
-      env.progress("%s, %s (entry bit %u): %u of %zu keys change their result", entry.name, flip.name, flip.bit,
-                   changed, keys.size());
-      env.check(changed > 0 || !flip.changes, "scenario: the %s of the %s should change some result", flip.name,
-                entry.name);
-      udf::flipTcamBits(env, entry.address, {flip.bit});
+      env.progress("%s, %s (entry bit %u): %u of %zu keys change their result", entry.name, flip.name,
+                   flip.bits.front(), changed, keys.size());
+      env.check(changed > 0, "scenario: the %s of the %s should change some result", flip.name, entry.name);
+      udf::flipTcamBits(env, entry.address, flip.bits);
       env.check(env.reference.current().tcam(entry.address) == clean, "%s: the entry was not restored", entry.name);
     }
     for (unsigned word = 0; word < fa::kTcamWords; ++word) env.host.run(fa::cmd_raw_tcam_read(entry.address, word));
