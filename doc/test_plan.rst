@@ -1063,7 +1063,7 @@ if the word were clean.
      - DR-26
    * - t_udf_place
      - 1603
-     - Partitions gather chunk 0, the destination with both present bits, the IPv6 source with a chunk 0 bit and a present bit, and MAC chunk 1. UDF rules wildcarded on none, one and two gathered UDF or present bits take 1, 2 and 4 copies, and three wildcards send a rule to the TCAM. A chain of UDF residents makes a new copy move four deep, and the ninth rule on one full bucket pair spills to the TCAM. Delete and modify action of replicated, moved and spilled rules run under full-rate keys, and the counters, the colors of a policed UDF rule and the raw reads of every slot, TCAM entry, directory entry and link follow the model.
+     - Partitions gather chunk 0, the destination with both present bits, the IPv6 source with a chunk 0 bit and a present bit, and MAC chunk 1. UDF rules wildcarded on none, one and two gathered UDF or present bits take 1, 2 and 4 copies, and three wildcards send a rule to the TCAM. A chain of UDF residents makes a new copy move four deep. SETUP_UDF then moves the chunk that a partition gathers while keys flow, and of nine rules inserted after it on one chunk value, the ninth finds their bucket pair full and spills to the TCAM. Delete and modify action of replicated, moved and spilled rules run under full-rate keys, and the counters, the colors of a policed UDF rule and the raw reads of every slot, TCAM entry, directory entry and link follow the model.
      - Replication over UDF and present bits, four moves, spill, delete, modify action, counters and policer
      - UDF placement
    * - t_udf_upsets

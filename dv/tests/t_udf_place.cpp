@@ -171,6 +171,11 @@ TB_TEST(t_udf_place, 1603) {
   }
   place::checkTables(env, "replicated", numbersOf(installed));
 
+  // Move the chunk that partition 0 gathers while keys flow, so later keys hash on the new bytes
+  udf::setChunk(env, fa::kIpv4, 0, udf::chunk(fa::kAnchorL4, 6));
+  udf::poolKeys(env, pool, installed, 2);
+  env.tick(200);
+
   // Fill an empty bucket pair with eight rules on one chunk 0 value, so the ninth spills
   unsigned first = 100;
   while (!bucketEmpty(env.reference.current(), 0, first) || !bucketEmpty(env.reference.current(), 1, first + 1)) ++first;
