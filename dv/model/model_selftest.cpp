@@ -3808,6 +3808,38 @@ void test_udf_contents() {
   check(second.get(142, 16) == 0xBEEF && second.get(158, 16) == 0xFFFF, "IPv6 second half chunk 1");
   check(second.get(193, 6) == 0x2A && second.get(199, 6) == 0x3F, "IPv6 second half keeps its DSCP");
 
+  // Read the UDF of random slots of every kind back from its bit positions
+  std::mt19937_64 rng(17);
+  unsigned agree = 0;
+  for (unsigned i = 0; i < 400; ++i) {
+    SlotBits random_bits;
+    for (auto& word : random_bits.word) word = static_cast<uint32_t>(rng());
+    random_bits.put(298, 2, i % 4);
+    Slot random_slot = Slot::unpack(random_bits);
+    uint32_t value = 0;
+    uint32_t mask = 0;
+    switch (i % 4) {
+      case kKindIpv4:
+        value = static_cast<uint32_t>(random_bits.get(64, 32));
+        mask = static_cast<uint32_t>(random_bits.get(96, 32));
+        break;
+      case kKindIpv6First:
+        value = static_cast<uint32_t>(random_bits.get(193, 16));
+        mask = static_cast<uint32_t>(random_bits.get(209, 16));
+        break;
+      case kKindIpv6Second:
+        value = static_cast<uint32_t>(random_bits.get(142, 16)) << 16;
+        mask = static_cast<uint32_t>(random_bits.get(158, 16)) << 16;
+        break;
+      default:
+        value = static_cast<uint32_t>(random_bits.get(96, 32));
+        mask = static_cast<uint32_t>(random_bits.get(163, 16) | random_bits.get(205, 16) << 16);
+        break;
+    }
+    agree += slot_udf_value(random_slot) == value && slot_udf_mask(random_slot) == mask;
+  }
+  check(agree == 400, "UDF value and mask of 400 random slots read from their bits");
+
   // Spill the same rules to the TCAM: {present, udf1, udf0} value at 497:464 and mask at 531:498
   Model spill;
   check(run(spill, cmd_insert(udf_rule(20, kIpv4, 0x12340078, 0xFFFF00FF))).status == kDone, "IPv4 UDF to TCAM");
@@ -3822,6 +3854,17 @@ void test_udf_contents() {
   check(spill.tcam(3).get(464, 34) == 0x2'BEEF'0000ull && spill.tcam(3).get(498, 34) == 0x2'FFFF'0000ull,
         "odd entry holds chunk 1");
   check(spill.tcam(0).get(370, 2) == kValid && spill.tcam(2).get(370, 2) == kValid, "TCAM entries valid");
+  check(spill.tcam(0).get128(0) == Word128() && spill.tcam(0).get128(128) == Word128(),
+        "IPv4 UDF entry keeps its lane value and mask at 0 outside the prefixes");
+  Rule mac_spill = mac_rule;
+  mac_spill.number = 22;
+  check(run(spill, cmd_insert(mac_spill)).status == kDone, "MAC UDF rule to the TCAM");
+  const TcamBits& mac_entry = spill.tcam(4);
+  check(mac_entry.get(0, 48) == 0xAABBCCDD && mac_entry.get(48, 64) == 0 && mac_entry.get(112, 16) == 0 &&
+            mac_entry.get(128, 48) == 0xFFFFFFFFFFFF && mac_entry.get(176, 64) == 0 && mac_entry.get(240, 16) == 0,
+        "MAC UDF entry lane: destination only, bits 127:96 at 0");
+  check(mac_entry.get(464, 34) == 0x3'0A0B'1200ull && mac_entry.get(498, 34) == 0x3'0F0F'FF00ull,
+        "MAC TCAM entry UDF value and mask");
   Completion word3 = run(spill, cmd_raw_tcam_read(0, 3));
   Completion word4 = run(spill, cmd_raw_tcam_read(0, 4));
   check(word3.data[2] == 0x00780000 && word3.data[3] == (0xFFu << 18 | 0x3u << 16 | 0x1234u),
