@@ -155,21 +155,30 @@ runs unchanged.
 ## Measured results
 
 Every figure below was measured on this release's RTL, except where the row
-says otherwise.
+says otherwise. The search's path took registered load enables after the other
+runs, a change that keeps the search's ports the same in every cycle. On the
+changed RTL, `make synth`, `make synth-fa_slot_placer`, the layout and
+equivalence of `fa_slot_placer`, the proofs and simulator runs of the search,
+the placer and the move unit, `make lint`, `make elab`, `make gate`, the
+four-state run, `t_throughput`, `t_latency`, `t_random`, the three ACL fill
+tests and every test that places or moves a copy were run again. The tests and
+proofs gave the same figures as before, and the rows of synthesis and of the
+layout of `fa_slot_placer` give the new ones. The coverage figures, the mutant
+table, the other fill sets and the CI run below were not run again on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,940 IPv4, 7,727 IPv6 and 33,333 MAC) | `make test` (t_throughput) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,200 of 101,200 offered cycles lost (1 in 84.3), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT (with 16 MAC rules in the TCAM), with 214 commands (relocating inserts, deletes, modify actions and read-and-clears) and a third of the keys MAC keys | `make test` (t_throughput) |
-| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,253 commands | `make test` (t_throughput) |
-| Latency | fixed, at most 24 | 21 for every one of 462,418 results | `make test` (t_latency, t_throughput) |
+| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,969 IPv4, 7,698 IPv6 and 33,333 MAC) | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,218 of 101,218 offered cycles lost (1 in 83.1), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT with every third rule a MAC rule (4,445 rules, 1,481 of them MAC rules in the banks of a MAC partition, 50 TCAM entries), with 218 commands (relocating inserts, deletes, modify actions and read-and-clears, among them 21 MAC inserts, 23 MAC deletes and 14 MAC modify actions) and a third of the keys MAC keys | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,418 commands (149 MAC inserts, 160 MAC deletes and 96 MAC modify actions among them) | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Latency | fixed, at most 24 | 21 for every one of 458,696 results (12,000 of `t_latency` and 446,696 of `t_throughput`) | `make test` (t_latency, t_throughput, each run alone after `make -C dv build`) |
 | Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
-| Insert time on a table at 70% (no target) | none | mean 278.7 and worst 1,590 cycles at 57% load, mean 914.8 and worst 6,168 cycles at full load, over 100 inserts each | `make test` (t_throughput) |
+| Insert time on a table at 70% (no target) | none | mean 223.2 and worst 538 cycles at 57% load, mean 814.8 and worst 4,078 cycles at full load, over 100 inserts each | `make test` (t_throughput, run alone after `make -C dv build`) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 76,384.9 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | -64.8 ps with an ideal clock before repair, which misses the target, in the relocation search (`state_q` to `path_q`, 53 negative endpoints), see Known issues. By the layout estimate the slack is +63.0 ps | `make synth` |
-| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +123.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +66.2 ps by the layout estimate | `make synth` |
+| Standard-cell area without macros | at most 4 x TCAM area | 76,335.0 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +39.9 ps with an ideal clock before repair, in the counter (`c1_req_q` to `c2_status_q`), and +52.0 ps by the layout estimate, in the slot decode stage. The relocation search, whose path bits had -64.8 ps on 53 endpoints before the path took registered load enables, has +102.4 ps at worst | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +141.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +51.7 ps by the layout estimate | `make synth` |
 | Line and branch coverage | 90% | 98.1% of lines (5,220 of 5,322) and 98.4% of branches (1,413 of 1,436) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
 | Cover points hit | every `FA_COVER` point | all 167 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
@@ -180,7 +189,7 @@ says otherwise.
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 77 rows (three draws, the second over the lines of the ECC change and the third, M096 to M107, over the lines of the MAC-key profile; M014 was taken out because its line is gone and M097 because it does not build): 74 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100 and M107 survived the MAC test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`). In the CI run below the whole table ran in one `make mutants`, with M099 still naming its drawn test, under which it survived; with `t_place_v6_moves` it was run on its own and killed | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models | `make gate` |
-| Four-state run of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in 14 s on one thread | `make test` (four-state) |
+| Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 12,986 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 5 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 82,245 cycles, with 365 commands and 4,115 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 30 s on one thread | `make test` (four-state, four-state-engine) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on this release's RTL, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units on this release's RTL | `make equiv-UNIT` |
@@ -193,7 +202,7 @@ listed in `tools/README.rst`, which also says which tool runs each step.
 
 | Command | What it does |
 |---|---|
-| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, the four-state run of the RTL, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
+| `make test` | the test command: builds the testbench with coverage counters and for the second simulator, runs the model self-test, the counter and policer testbenches at the chip's size and at every reduced size of the layouts, the two four-state runs of the RTL, every top-level test (the three ACL fill tests among them), and on the second simulator the tests of `SIM_CI_TESTS` (see below), up to `JOBS` at a time with the longest first, and prints `N passed, M failed`. A test of `KNOWN_FAILURES` is reported as a known failure and not counted |
 | `make coverage` | merges the coverage data of the last `make test` and fails below 90% of lines or branches, on a cover point not hit or on a test of the test plan that did not pass (exclusions with reasons in `dv/coverage/exclusions.tsv`), report in `build/harness/coverage.txt` |
 | `make sim` | every top-level test on the second simulator |
 | `make gate` | synthesizes the design if the netlist is missing or older than the RTL, runs `t_smoke` on the netlist with the ASAP7 cell models and the macro models, and resets the netlist from unknown state in four states, failing on any unknown control output |
@@ -216,7 +225,8 @@ step, then coverage, and then the proofs on three cores beside the mutants on
 the others. It prints each step's time as it ends and a table of all step times
 with the total at the end. The run below was measured on a clean clone with an
 empty HOME, on a machine of eight cores, with `env HOME=$(mktemp -d) bash
-.ci/run`, on the RTL of this release. Layouts and other tests ran on the
+.ci/run`, on the RTL of this release before the search's registered path
+load enables. Layouts and other tests ran on the
 machine at the same time (load average 8 to 13), so the times are upper
 figures. The test step printed `230 passed, 0 failed`, and the run ended with
 `ci: 234 passed, 1 failed`, the failure being mutant M099 under the test it
@@ -325,7 +335,7 @@ seconds.
 | fa_rule_dir | full | 29,487 | 12 | 2,896 | 110,209 | +356.5 | +18.4 | +531.0 | +17.3 | +969.7 / +49.4 | +1,070.9 / +34.9 | 0 | 0 | equal | 175 | pass |
 | fa_range_planner | full | 4,862 | 0 | 571 | 2,025 | +401.0 | +44.6 | +802.0 | +27.4 | +1,029.6 / +44.6 | +1,107.8 / +38.4 | 0 | 0 | equal | 41 | pass |
 | fa_copy_gen | full | 9,716 | 0 | 911 | 7,225 | +145.3 | +27.4 | +404.4 | +24.6 | +1,042.6 / +27.4 | +1,112.1 / +26.5 | 0 | 0 | equal | 62 | pass |
-| fa_slot_placer | full | 44,732 | 0 | 4,143 | 122,500 | +316.0 | +26.4 | +734.0 | +23.9 | +732.7 / +63.0 | +966.4 / +41.4 | 0 | 0 | equal | 268 | pass |
+| fa_slot_placer | full | 45,313 | 0 | 4,227 | 122,500 | +229.9 | +31.9 | +658.5 | +23.6 | +494.5 / +31.9 | +847.2 / +26.4 | 0 | 0 | equal | 235 | pass |
 | fa_fix_queue | full | 3,506 | 0 | 463 | 1,120 | +445.5 | +15.6 | +825.3 | +20.9 | +1,007.5 / +70.0 | +1,101.1 / +50.2 | 0 | 0 | equal | 32 | pass |
 | fa_fix_seq | full | 30,297 | 0 | 2,516 | 99,225 | +93.2 | +36.0 | +380.2 | +21.8 | +1,095.8 / +37.9 | +1,137.0 / +31.7 | 0 | 0 | equal | 198 | pass |
 | fa_host_if | full | 18,896 | 2 | 2,541 | 11,620 | +230.1 | +13.9 | +546.8 | +16.4 | +772.6 / +64.9 | +975.2 / +50.8 | 0 | 0 | equal | 110 | pass |
@@ -373,20 +383,6 @@ RTL before the MAC-key profile and not run again).
 
 Layout and sign-off:
 
-- `make synth` misses the setup target with an ideal clock before repair, at
-  -64.8 ps, and meets it by the layout estimate, at +63.0 ps. On the RTL of the
-  MAC-key profile the ideal-clock figure first came out at -122.1 ps, with 15
-  negative endpoints in the counter's C3 packet add behind the forwarding flag
-  `c2_same2_q` and 3 in the fix queue's entry update from `fence_q`. Both were
-  fixed in the RTL (the low-half adds, the packet word decode and the fence
-  state now have registered selects of their own), and those paths now have
-  +96.1 ps and +84.9 ps. The worst endpoint then moved to the relocation
-  search, which the MAC-key profile did not change: `state_q` to `path_q` in
-  `fa_place_search`, 53 endpoints down to -64.8 ps, through two nets of about
-  90 pins that synthesis leaves unbuffered for the layout. This is the spread
-  between runs that `tools/README.rst` describes (section "Repeatability"), and
-  the search's own layout in `fa_slot_placer` meets WC setup with +316.0 ps. A
-  second attempt, splitting the search's state decode, has not been made.
 - `fa_lookup_back` has 45,471 cells after synthesis at its smallest sizes, past
   40,000, because the policer's logic (about 15,000 cells) does not shrink with
   the number of meters. It lays out clean, with about 340 s of flow time.
@@ -462,10 +458,6 @@ Tests and specification:
   because such a partition holds fewer rules than the one on address bits
   that it would replace (see the test plan, section "Table fill"). The
   hardware places what it is given.
-- `t_throughput` carries MAC keys in a third of its traffic, but its 16 MAC
-  rules sit in the TCAM and its update stream has no MAC command. MAC commands
-  under full load are run by `t_mac_mixed`, where about 55 of 175 commands land
-  in the full-rate phase because commands then get only guard slots.
 - RSVD_COUNT is not driven to its saturation at 0xFFFFFFFF (2^32 keys).
   `t_mac_reserved_entry` checks RSVD_COUNT and IRQ_STATUS.RESERVED_KEY while
   the reserved keys' results wait in the FIFO, at one distance from each
@@ -492,15 +484,26 @@ Tests and specification:
 - The C++ harness runs in two states on both simulators, the second through
   its Verilator-compatible front end, so the `FA_ASSERT_KNOWN` checks and the
   known-value checks of the units' requests cannot fire in the top-level tests,
-  the unit testbenches or `make sim`. In `make test` only the four-state run
-  (`four-state`, `dv/fourstate/tb_four_state.sv`) runs the RTL in four states,
-  from reset into directed traffic of the IPv4, IPv6 and MAC key profiles and
-  the reserved profile 3, every command opcode,
-  a read-and-clear and a scrub pass. Beyond `make test`, the netlist reset of
-  `make gate` (not in CI) and the simulator runs of the formal testbenches also
-  run in four states. Relocation, TCAM placement, range checkers in use, errors and their
-  repair, the directory and link walk, result backpressure and resets in
-  mid-traffic still run in two states only, so an unknown value that only they
-  reach would not be seen.
+  the unit testbenches or `make sim`. In `make test` two runs take the RTL
+  from reset in four states. `four-state` (`dv/fourstate/tb_four_state.sv`)
+  sends directed traffic of the IPv4, IPv6 and MAC key profiles and the
+  reserved profile 3, runs every command opcode, a read-and-clear and a scrub
+  pass. `four-state-engine` (`dv/fourstate/tb_four_state_engine.sv`) drives
+  the update engine with IPv4 and IPv6 rules: inserts that fill buckets and
+  relocate IPv4 copies along a path of four moves and an IPv6 pair by one move
+  with keys at full rate, spills to the TCAM until TABLE_FULL, range checkers taken, released, shared and used up
+  (NO_RANGE), 400 keys under result backpressure, a single and a double error
+  planted by raw-mode writes in a slot, an action word, a counter pair, a
+  directory entry and a link word and found by lookups, the scrubber and the
+  directory and link walk, a hard error, DELETE and MODIFY_ACTION meeting an
+  uncorrectable slot or directory entry, and a reset in mid-traffic with a register read and
+  a key in the first cycle after it. Beyond `make test`, the netlist reset of
+  `make gate` (not in CI) and the simulator runs of the formal testbenches
+  also run in four states. Still in two states only are relocation of MAC
+  copies, searches that fail at their bound or backtrack, abandoned paths,
+  replicated copies of wildcarded rules, errors met by inserts and moves
+  (clean-up and roll-back) and in link words, a full fix queue, repairs and walk steps that contend with commands for the engine's
+  turns, policers under backpressure and counters at saturation, so an unknown
+  value that only they reach would not be seen.
 - The policer case of an idle time beyond the full-fill time (about 2^32 cycles)
   is checked only in the policer's own testbench, which presets the timestamp.
