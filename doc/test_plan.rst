@@ -643,7 +643,7 @@ if the word were clean.
      - Directory ECC (corrected)
    * - t_unknown_opcode
      - 510
-     - Ten opcodes that the specification does not define (0x18, 0x19, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
+     - Ten opcodes that the specification does not define (0x1A, 0x1B, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
      - ``UnknownOpcode``, opcodes with the low bits of defined ones, arguments ignored
      - Commands (unknown opcode)
    * - t_move_bad_entry
@@ -1109,6 +1109,11 @@ if the word were clean.
 
 The reference model's own self-test (``model_selftest``) runs first in
 ``make test``. It checks that lookups over placed tables equal the linear search.
+Its UDF cases check chunk extraction at every boundary of the count, the
+anchors and the offsets, each profile and chunk, the slot and TCAM bits of the
+UDF by kind, the forced compares, the rule image over the UDF positions, and
+every BAD_ARG case of SETUP_UDF, the insert and the raw TCAM words, with the
+expected values worked out by hand from the specification.
 
 Unit testbenches
 ----------------
@@ -1692,6 +1697,9 @@ several errors in one walk is checked only in the model's self-test.
 
 The cover point ``CplBackpressure`` of the update engine counts a command that
 waits on a full completion queue, which ``t_cpl_backpressure`` brings about.
+
+The top-level tests drive the window bytes from ``window_len`` on with random
+values, never with unknown values, because the simulator has two states.
 
 DR-5 needs a policer left idle for longer than its full-fill time at the lowest
 rate, which is about 2\ :sup:`32` cycles. That is too long to simulate at the
