@@ -313,8 +313,8 @@ if the word were clean.
      - Latency target
    * - t_throughput
      - 112
-     - An ACL set of 8,192 rules, in which every third rule is replaced by a MAC rule on an exact destination with its number and action, is planned as in `Table fill`_, which gives the MAC rules a partition of their own, and inserted in list order until 70 % of the slots are in use. Every third key is a MAC key, most of them hits of the MAC rules, and the others are the generator's IPv4 and IPv6 keys. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears of all three profiles that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Each phase must have MAC inserts, deletes and modify actions. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 21 cycles after its key.
-     - Full load, full load with updates, 57 % load with updates, keys, rules in the banks and commands of all three profiles, inserts that relocate, read-and-clear while keys flow, timed inserts at 57 % and full load
+     - An ACL set of 8,192 rules, in which every third rule is replaced by a MAC rule on an exact destination with its number and action, is planned as in `Table fill`_, which gives the MAC rules a partition of their own, and inserted in list order until 70 % of the slots are in use. Every fifth rule, of either kind, has a UDF on chunk 0, chunk 1 or both, exact or on a bit mask, over chunks of both anchors that are set up before the load. Every third key is a MAC key, most of them hits of the MAC rules, and the others are the generator's IPv4 and IPv6 keys. Every key carries random window bytes, window count and L4 offset, and hits of UDF rules carry the rule's chunks. Over 100,000 keys each: one key per cycle without commands, only guard slots lost (at most one in 64) under a stream of inserts, deletes, modify actions and read-and-clears of all three profiles that holds the table near 70 %, and no waiting key at 57 % load under the same stream. Each phase must have MAC inserts, deletes and modify actions, and inserts, deletes and modify actions of UDF rules. Then one hundred inserts of waiting rules are timed at 57 % load and one hundred at full load, one insert in flight at a time, while untimed deletes hold the table near 70 %. The time runs from the cycle of the push to the cycle before ``irq_o`` rises with IRQ_ENABLE.CPL set. No key waits at 57 % here either. Every result comes exactly 21 cycles after its key.
+     - Full load, full load with updates, 57 % load with updates, keys, rules in the banks and commands of all three profiles, UDF rules and key windows, inserts that relocate, read-and-clear while keys flow, timed inserts at 57 % and full load
      - Throughput and latency targets with updates, insert time
    * - t_guard
      - 113
@@ -1405,15 +1405,16 @@ slots and closest spacing of lost cycles under the update stream, the number of
 waiting keys at 57 % load, the commands of each kind with the inserts that
 relocated copies, the mean and worst insert time at 57 % and at full load, and
 the latency histogram. The requirements set no target for the insert time.
-With the depth-first search in the RTL and MAC rules in a partition of their
-own, ``t_throughput`` (seed 112, run alone from ``build/harness/fa_tb`` after
-``make -C dv build``) measured these insert times on the table at 70 %:
+With the depth-first search in the RTL, MAC rules in a partition of their own
+and a UDF on every fifth rule, ``t_throughput`` (seed 112, run alone from
+``build/harness/fa_tb`` after ``make -C dv build``) measured these insert times
+on the table at 70 %:
 
 ========== =============== ===============
 Key load   Mean (cycles)   Worst (cycles)
 ========== =============== ===============
-57 %       223.2           538
-100 %      814.8           4,078
+57 %       240.6           697
+100 %      765.3           2,002
 ========== =============== ===============
 
 At full load the engine gets only the guard slot, one cycle in 64, so an insert

@@ -8,6 +8,7 @@
 #include "common.h"
 #include "fa_plan.h"
 #include "mac.h"
+#include "udf.h"
 
 namespace tb {
 namespace {
@@ -36,21 +37,23 @@ void drawKeys(Env& env, const std::vector<fa::Rule>& rules, uint64_t seed) {
 }
 
 // Keys of all three profiles: every third key is a MAC key, most of them hits of the MAC rules,
-// and the others come from the generator's IPv4 and IPv6 draw. The counts are kept by profile.
+// and the others come from the generator's IPv4 and IPv6 draw. Every key carries a window, and the
+// hits of UDF rules carry their chunks. The counts are kept by profile.
 using ProfileCounts = std::array<uint64_t, 3>;
 
 std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rule>& rules,
                                              const std::vector<fa::Rule>& macRules, uint64_t seed) {
+  const fa::UdfConfig config = env.reference.current().udf_config();
   auto generator = std::make_shared<fa::KeyGenerator>(seed);
+  generator->set_udf(config);
   auto macRng = std::make_shared<Rng>(seed + 1);
   auto counts = std::make_shared<ProfileCounts>();
   auto turn = std::make_shared<unsigned>(0);
-  env.keys.setSource([generator, macRng, counts, turn, &rules, &macRules]() {
+  env.keys.setSource([generator, macRng, counts, turn, config, &rules, &macRules]() {
     fa::Key key;
     if (++*turn % 3 == 0 && !macRules.empty()) {
-      key = macRng->below(10) < 7
-                ? mac::macHit(*macRng, macRules[macRng->below(uint32_t(macRules.size()))])
-                : mac::randomMacKey(*macRng);
+      const fa::Rule& rule = macRules[macRng->below(uint32_t(macRules.size()))];
+      key = macRng->below(10) < 7 ? udf::hit(*macRng, rule, config) : udf::windowKey(*macRng, fa::kMac);
     } else {
       key = generator->draw(rules, 0.7);
     }
@@ -58,6 +61,22 @@ std::shared_ptr<ProfileCounts> drawMixedKeys(Env& env, const std::vector<fa::Rul
     return key;
   });
   return counts;
+}
+
+// Chunks of every profile, on both anchors
+void setUpChunks(Env& env) {
+  udf::setChunk(env, fa::kIpv4, 0, udf::chunk(fa::kAnchorL4, 8));
+  udf::setChunk(env, fa::kIpv4, 1, udf::chunk(fa::kAnchorL4, 12));
+  udf::setChunk(env, fa::kIpv6, 0, udf::chunk(fa::kAnchorL3, 0));
+  udf::setChunk(env, fa::kIpv6, 1, udf::chunk(fa::kAnchorL4, 2));
+  udf::setChunk(env, fa::kMac, 0, udf::chunk(fa::kAnchorL3, 2));
+  udf::setChunk(env, fa::kMac, 1, udf::chunk(fa::kAnchorL3, 20));
+}
+
+// UDF on chunk 0, chunk 1 or both, exact or on a bit mask
+fa::Rule withRandomUdf(Rng& rng, const fa::Rule& rule) {
+  static const uint32_t kMasks[] = {0x0000ffffu, 0xffff0000u, 0xffffffffu, 0x00ff0ff0u, 0xf00f0000u};
+  return udf::withUdf(rule, uint32_t(rng.next()), kMasks[rng.below(5)]);
 }
 
 // Report the keys drawn in a phase and start the next count
@@ -117,7 +136,8 @@ fa::Rule macRuleOf(Rng& rng, const fa::Rule& replaced, unsigned index) {
 
 // Program the plan and insert the set in order until the share of the slots is in use. Every
 // third rule of the ACL set is replaced by a MAC rule with its number and action, and the
-// planner gives the MAC rules partitions of their own by their share of the slots.
+// planner gives the MAC rules partitions of their own by their share of the slots. Every fifth
+// rule, of either kind, takes a UDF.
 UpdateTable loadByInsert(Env& env, uint64_t seed, double share) {
   UpdateTable table;
   fa::GenOptions options;
@@ -125,10 +145,12 @@ UpdateTable loadByInsert(Env& env, uint64_t seed, double share) {
   options.seed = seed;
   table.set = fa::generate_rules(options);
   Rng macRng(seed + 1);
+  Rng udfRng(seed + 2);
   for (size_t i = 0; i < table.set.rules.size(); ++i) {
     fa::Rule& rule = table.set.rules[i];
-    if (i % 3 == 2) {
-      rule = macRuleOf(macRng, rule, unsigned(i / 3));
+    if (i % 3 == 2) rule = macRuleOf(macRng, rule, unsigned(i / 3));
+    if (i % 5 == 0) rule = withRandomUdf(udfRng, rule);
+    if (rule.profile == fa::kMac) {
       table.macRules.push_back(rule);
     } else {
       table.ipRules.push_back(rule);
@@ -206,6 +228,9 @@ struct UpdateStats {
   unsigned macInserts = 0;
   unsigned macDeletes = 0;
   unsigned macModifies = 0;
+  unsigned udfInserts = 0;
+  unsigned udfDeletes = 0;
+  unsigned udfModifies = 0;
 };
 
 // Insert, delete, modify action and read-and-clear at random while keys remain to be sent,
@@ -229,6 +254,7 @@ UpdateStats updateStream(Env& env, UpdateTable& table, double share) {
       const fa::InsertTrace& trace = env.reference.current().last_insert();
       ++stats.inserts;
       stats.macInserts += rule.profile == fa::kMac;
+      stats.udfInserts += rule.udf_valid;
       stats.moves += trace.total_moves;
       stats.relocating += trace.total_moves > 0;
       if (trace.status == fa::kDone) {
@@ -248,12 +274,14 @@ UpdateStats updateStream(Env& env, UpdateTable& table, double share) {
       table.waiting.push_back(rule);
       ++stats.deletes;
       stats.macDeletes += rule.profile == fa::kMac;
+      stats.udfDeletes += rule.udf_valid;
     } else if (draw < 85 && !table.installed.empty()) {
       const fa::Rule& rule = table.installed[rng.below(uint32_t(table.installed.size()))];
       unsigned index = table.actionIndices[rng.below(uint32_t(table.actionIndices.size()))];
       env.host.push(fa::cmd_modify_action(rule.number, index));
       ++stats.modifies;
       stats.macModifies += rule.profile == fa::kMac;
+      stats.udfModifies += rule.udf_valid;
     } else if (!table.installed.empty()) {
       // Keys flow, so the harness compares the status and leaves the counts alone
       const fa::Rule& rule = table.installed[rng.below(uint32_t(table.installed.size()))];
@@ -276,6 +304,10 @@ void reportUpdates(Env& env, const char* phase, const UpdateStats& stats) {
             phase);
   env.check(stats.macInserts > 0 && stats.macDeletes > 0 && stats.macModifies > 0,
             "%s: the stream lacked MAC inserts, deletes or modify actions", phase);
+  env.progress("%s: UDF rules in %u inserts, %u deletes and %u modify actions", phase, stats.udfInserts,
+               stats.udfDeletes, stats.udfModifies);
+  env.check(stats.udfInserts > 0 && stats.udfDeletes > 0 && stats.udfModifies > 0,
+            "%s: the stream lacked inserts, deletes or modify actions of UDF rules", phase);
 }
 
 
@@ -398,6 +430,7 @@ TB_TEST(t_latency, 111) {
 TB_TEST(t_throughput, 112) {
   const uint64_t keys = 100000;
   env.startUp();
+  setUpChunks(env);
   UpdateTable table = loadByInsert(env, 12, kLoadShare);
   std::shared_ptr<ProfileCounts> profiles = drawMixedKeys(env, table.ipRules, table.macRules, 1212);
   env.results.setStrictLatency(true);

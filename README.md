@@ -168,12 +168,12 @@ table, the other fill sets and the CI run below were not run again on it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,969 IPv4, 7,698 IPv6 and 33,333 MAC) | `make test` (t_throughput, run alone after `make -C dv build`) |
-| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,218 of 101,218 offered cycles lost (1 in 83.1), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT with every third rule a MAC rule (4,445 rules, 1,481 of them MAC rules in the banks of a MAC partition, 50 TCAM entries), with 218 commands (relocating inserts, deletes, modify actions and read-and-clears, among them 21 MAC inserts, 23 MAC deletes and 14 MAC modify actions) and a third of the keys MAC keys | `make test` (t_throughput, run alone after `make -C dv build`) |
-| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,418 commands (149 MAC inserts, 160 MAC deletes and 96 MAC modify actions among them) | `make test` (t_throughput, run alone after `make -C dv build`) |
-| Latency | fixed, at most 24 | 21 for every one of 458,696 results (12,000 of `t_latency` and 446,696 of `t_throughput`) | `make test` (t_latency, t_throughput, each run alone after `make -C dv build`) |
+| Keys per cycle at full load, no commands | 1 | 1.0000 over 100,000 keys (58,879 IPv4, 7,788 IPv6 and 33,333 MAC) | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Keys per cycle at full load with rule updates | only guard slots lost, at most 1 in 64 | 1,218 of 101,218 offered cycles lost (1 in 83.1), every one a guard slot and no two closer than 74 cycles, on a table loaded to 70% by INSERT with every third rule a MAC rule and every fifth rule a UDF rule (4,445 rules, 1,481 of them MAC rules in the banks of a MAC partition, 50 TCAM entries), with 218 commands (relocating inserts, deletes, modify actions and read-and-clears, among them 21 MAC inserts, 23 MAC deletes and 14 MAC modify actions, and 17 inserts, 15 deletes and 10 modify actions of UDF rules), a third of the keys MAC keys and every key with a random window | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Key wait cycles at 57% load with rule updates | 0 | 0 over 100,000 arrivals of all three profiles with 1,451 commands (139 MAC inserts, 154 MAC deletes and 88 MAC modify actions, and 95 inserts, 95 deletes and 64 modify actions of UDF rules among them) | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Latency | fixed, at most 24 | 21 for every one of 456,625 results (12,000 of `t_latency` and 444,625 of `t_throughput`) | `make test` (t_latency, t_throughput, each run alone after `make -C dv build`) |
 | Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
-| Insert time on a table at 70% (no target) | none | mean 223.2 and worst 538 cycles at 57% load, mean 814.8 and worst 4,078 cycles at full load, over 100 inserts each | `make test` (t_throughput, run alone after `make -C dv build`) |
+| Insert time on a table at 70% (no target) | none | mean 240.6 and worst 697 cycles at 57% load, mean 765.3 and worst 2,002 cycles at full load, over 100 inserts each | `make test` (t_throughput, run alone after `make -C dv build`) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 76,335.0 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
