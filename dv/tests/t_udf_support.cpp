@@ -214,12 +214,6 @@ void poolKeys(Env& env, place::KeyPool& pool, const std::vector<fa::Rule>& rules
   pool.add(keys);
 }
 
-unsigned probedBucket(const fa::Model& model, unsigned partition, unsigned half, const fa::Key& key) {
-  fa::LookupKey lookupKey = fa::build_lookup_key(key, model.ranges(), model.udf_config());
-  unsigned gathered = fa::gather(lookupKey.gather_space, model.partition(partition).pos);
-  return half ? fa::hash_h1(gathered) : fa::hash_h0(gathered);
-}
-
 unsigned valueBit(unsigned kind, unsigned bit) {
   switch (kind) {
     case fa::kKindIpv4: return 64 + bit;

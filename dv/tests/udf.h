@@ -58,9 +58,6 @@ void sendChecked(Env& env, const std::vector<fa::Key>& keys, const KeyTraffic& t
 // Rules whose keys the pool draws: hits of the rules and random keys of their profiles
 void poolKeys(Env& env, place::KeyPool& pool, const std::vector<fa::Rule>& rules, unsigned perRule);
 
-// Bucket that a key probes in bank 2p + half, with the model's chunk configuration
-unsigned probedBucket(const fa::Model& model, unsigned partition, unsigned half, const fa::Key& key);
-
 // Slot bits of the UDF value and mask of each kind, {chunk 1, chunk 0} bit by bit
 unsigned valueBit(unsigned kind, unsigned bit);
 unsigned maskBit(unsigned kind, unsigned bit);
