@@ -368,7 +368,6 @@ Operation            Source                 Stage    Unit                      D
 ``OP_POLICER``       READ_POLICER,          S9-S20   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
                      WRITE_POLICER                                             taken in S10, data returns in S20
 ``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color and map in ``word_mask``
-``OP_UDF_WRITE``     SETUP_UDF              S1       ``fa_lookup_front``       ``fa_udf_cfg_t`` in ``word_mask``
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
                                             S7, S9   action table, counters,
                                                      policers
