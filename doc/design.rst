@@ -567,7 +567,7 @@ Command queue
 A write to CMD pushes the opcode, the tag and a copy of the 17 ARG registers
 (560 bits) into ``fa_cmd_queue``. The queue keeps its entries in single-port
 RAM and presents the oldest one to the engine from a head register. The opcode,
-the tag and ARG0 to ARG14 (496 bits) fill two macro columns, and ARG15 and ARG16
+the tag and ARG0 to ARG14 (496 bits) fit two macro columns, and ARG15 and ARG16
 are kept in a second ``fa_ram_sp`` of 16 x 64 bits, which the wrapper builds
 from flops. Both RAMs take every push and every refill read together, so they
 act as one memory. The head
