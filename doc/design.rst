@@ -369,7 +369,6 @@ Operation            Source                 Stage    Unit                      D
 ``OP_POLICER``       READ_POLICER,          S9-S20   ``fa_policer``            ``fa_pol_cfg_t`` (113 bits),
                      WRITE_POLICER                                             taken in S10, data returns in S20
 ``OP_DSCP_MAP``      WRITE_DSCP_COLOR       S9       ``fa_policer``            Pre-color and map in ``word_mask``
-``OP_UDF_WRITE``     SETUP_UDF              S1       ``fa_lookup_front``       ``fa_udf_cfg_t`` in ``word_mask``
 ``OP_INIT``          Init walker            S2, S3,  Banks, TCAM,              None, zeros are written
                                             S7, S9   action table, counters,
                                                      policers
@@ -569,7 +568,7 @@ Command queue
 A write to CMD pushes the opcode, the tag and a copy of the 17 ARG registers
 (560 bits) into ``fa_cmd_queue``. The queue keeps its entries in single-port
 RAM and presents the oldest one to the engine from a head register. The opcode,
-the tag and ARG0 to ARG14 (496 bits) fill two macro columns, and ARG15 and ARG16
+the tag and ARG0 to ARG14 (496 bits) fit two macro columns, and ARG15 and ARG16
 are kept in a second ``fa_ram_sp`` of 16 x 64 bits, which the wrapper builds
 from flops. Both RAMs take every push and every refill read together, so they
 act as one memory. The head
