@@ -697,21 +697,21 @@ module fa_copy_gen
       MacEntryFields,
       tcam_next_i && rule_i.profile == PROFILE_MAC |-> first_entry.kind == KIND_MAC && second_entry == '0 && first_entry.lane_mask[LaneW-1:2*MacW] == '0 && entry_care.dport == '0 && entry_care.proto == '0 && entry_care.tcp_flags == '0 && entry_care.frag == '0 && entry_care.dscp[DscpW-1:PcpW] == '0,
       clk_i, rst_ni)
-  // Check the UDF of every copy and entry as the sequencer takes them
+  // Check the UDF while each copy or entry is offered, because no next request follows the last
   `FA_ASSERT(
       CopyUdfOfRule,
-      copy_next_i |-> copy_udf_mask == rule_i.udf_mask && copy_udf_value == (rule_i.udf_value & rule_i.udf_mask),
+      copy_valid_o |-> copy_udf_mask == rule_i.udf_mask && copy_udf_value == (rule_i.udf_value & rule_i.udf_mask),
       clk_i, rst_ni)
   `FA_ASSERT(
       EntryUdfOfRule,
-      tcam_next_i |-> entry_udf_mask == rule_i.udf_mask && entry_udf_value == (rule_i.udf_value & rule_i.udf_mask),
+      tcam_valid_o |-> entry_udf_mask == rule_i.udf_mask && entry_udf_value == (rule_i.udf_value & rule_i.udf_mask),
       clk_i, rst_ni)
-  `FA_ASSERT(EntryPresentOfMask, tcam_next_i |-> entry_present == udf_chunks_used, clk_i, rst_ni)
+  `FA_ASSERT(EntryPresentOfMask, tcam_valid_o |-> entry_present == udf_chunks_used, clk_i, rst_ni)
   `FA_COVER(CopyOfTwoWildcards, copy_valid_o && (weight_q == WeightW'(MaxWildcards)), clk_i, rst_ni)
   `FA_COVER(PartitionDropped, part_drop_i && part_valid_o, clk_i, rst_ni)
-  `FA_COVER(UdfCopyTaken, copy_next_i && rule_i.udf_mask != '0, clk_i, rst_ni)
-  `FA_COVER(UdfPairTaken, copy_next_i && copy_o.pair && udf_chunks_used == '1, clk_i, rst_ni)
-  `FA_COVER(UdfEntryTaken, tcam_next_i && rule_i.udf_mask != '0, clk_i, rst_ni)
+  `FA_COVER(UdfCopyOffered, copy_valid_o && rule_i.udf_mask != '0, clk_i, rst_ni)
+  `FA_COVER(UdfPairOffered, copy_valid_o && copy_o.pair && udf_chunks_used == '1, clk_i, rst_ni)
+  `FA_COVER(UdfEntryOffered, tcam_valid_o && rule_i.udf_mask != '0, clk_i, rst_ni)
   `FA_COVER(SeveralCombinations, tcam_last_o && (combos_q > CopyCountW'(1)), clk_i, rst_ni)
 
 endmodule
