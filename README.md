@@ -175,7 +175,7 @@ table, the other fill sets and the CI run below were not run again on it.
 | Results and credits at the new latency | 21 cycles, 25 credits | all 2,800 results at 21 cycles, and exactly 25 keys outstanding with `result_ready_i` low | `make test` (t_ecc_latency) |
 | Insert time on a table at 70% (no target) | none | mean 223.2 and worst 538 cycles at 57% load, mean 814.8 and worst 4,078 cycles at full load, over 100 inserts each | `make test` (t_throughput, run alone after `make -C dv build`) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
-| Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
+| Fill, firewall, IP-chain, MAC, mixed and UDF sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), 54.4% (UDF seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
 | Standard-cell area without macros | at most 4 x TCAM area | 76,335.0 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | +39.9 ps with an ideal clock before repair, in the counter (`c1_req_q` to `c2_status_q`), and +52.0 ps by the layout estimate, in the slot decode stage. The relocation search, whose path bits had -64.8 ps on 53 endpoints before the path took registered load enables, has +102.4 ps at worst | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +141.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +51.7 ps by the layout estimate | `make synth` |
