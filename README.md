@@ -176,9 +176,9 @@ table, the other fill sets and the CI run below were not run again on it.
 | Insert time on a table at 70% (no target) | none | mean 240.6 and worst 697 cycles at 57% load, mean 765.3 and worst 2,002 cycles at full load, over 100 inserts each | `make test` (t_throughput, run alone after `make -C dv build`) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall, IP-chain, MAC and mixed sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 76,335.0 um2, 1.98 x the TCAM's 38,506.0 um2 | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | +39.9 ps with an ideal clock before repair, in the counter (`c1_req_q` to `c2_status_q`), and +52.0 ps by the layout estimate, in the slot decode stage. The relocation search, whose path bits had -64.8 ps on 53 endpoints before the path took registered load enables, has +102.4 ps at worst | `make synth` |
-| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +141.5 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers, and +51.7 ps by the layout estimate | `make synth` |
+| Standard-cell area without macros | at most 4 x TCAM area | 84,213.8 um2, 1.91 x the TCAM's 44,065.9 um2. The macros are 40 `fakeram7_256x256` (rule banks), 13 `fakeram7_2048x39`, 2 `fakeram7_64x256` (command queue, as before) and 232 `fakeregfile_128x64`, and the command queue's ARG15 and ARG16 words are flops | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +36.3 ps with an ideal clock before repair, in the counter (`c1_req_q` to `c2_status_q`), and +54 ps by the layout estimate, in the operation port (`owner_q` to `port_wdata_q`). Through the UDF logic, with an ideal clock: +57.1 ps in the TCAM compare (`s3_lkey_q` to `hit_q`), +79.5 ps into the command queue's argument flops (`apb_penable_i` to `mem_q`), +102.1 ps in the chunk positions (`key_i` to `present_q`), +736.6 ps in the S1 chunk select and +406.0 ps in the S1 range compare (to `s2_lkey_q`), and +282.0 ps in the S4 slot compare (`s4_slot_q` to `addr_ok_q`, +432.6 ps to `udf_ok_q`). The relocation search has +226.7 ps at worst | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +127.3 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers (`s4_status_q`), and +63.1 ps by the layout estimate | `make synth` |
 | Line and branch coverage | 90% | 98.1% of lines (5,220 of 5,322) and 98.4% of branches (1,413 of 1,436) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
 | Cover points hit | every `FA_COVER` point | all 167 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered: key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
