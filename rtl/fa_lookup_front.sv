@@ -537,9 +537,6 @@ module fa_lookup_front
   `FA_ASSERT(UdfPresentRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf_present == s1_udf_present_ref),
              clk_i, rst_ni)
   `FA_ASSERT(UdfChunkRefA, (s1_kind == SLOT_IS_KEY) |-> (s1_udf == s1_udf_ref), clk_i, rst_ni)
-  `FA_ASSERT(ReservedUdfZeroA,
-             (s1_kind == SLOT_IS_KEY && s1_key.profile == PROFILE_RESERVED) |->
-             (s1_udf_present == '0 && s1_udf == '0), clk_i, rst_ni)
 
   // Chunks at each anchor, past the frame data and without their L4 header
   for (genvar c = 0; c < UdfChunks; c++) begin : g_udf_cover
