@@ -937,7 +937,8 @@ further in `Rule insertion`_, counters in `Counters`_ and policers in
 
 * INSERT gets BAD_ARG in the cases listed in `Checks`_. It gets RULE_EXISTS when the rule number
   is installed, and then NO_RANGE, TABLE_FULL or ECC from placement. Address
-  bits below a prefix and value bits outside a mask are ignored.
+  bits below a prefix and value bits outside a mask are ignored, apart from the
+  UDF value, whose bits outside the UDF mask give BAD_ARG.
 * DELETE clears all copies of the rule, including an uncorrectable copy, and
   releases its directory entry and range checkers. The counter pair is left as
   it is. It first checks every copy and writes nothing when a check fails (see
