@@ -10,11 +10,15 @@ Every table write travels down the lookup pipeline and lands at the stage where
 lookups read that table, so each result sees the tables either before or after
 any command. Every table and counter word carries a SECDED code. A single
 flipped bit is corrected on every read and repaired in place, and two flipped
-bits give the fail-safe action with the error flag.
+bits give the fail-safe action with the error flag. Rules can also match two
+16-bit user-defined fields (UDFs) that the block takes from the first 64 bytes
+of the packet behind the L3 header, such as a VXLAN network identifier or a GRE
+key.
 
 This release has every feature of the specification, with SECDED codes,
-scrubbing and repair on every table, counter, directory and link word, and a
-third key profile for rules on Ethernet headers. Every unit is laid out with
+scrubbing and repair on every table, counter, directory and link word, a
+third key profile for rules on Ethernet headers, and user-defined fields taken
+from packet bytes. Every unit is laid out with
 all nets routed, no router DRC violation and no negative slack at either
 corner, and every routed netlist is proved equal to its RTL. No test is a known
 failure and no data-corruption case or hang is known. What is not yet checked
@@ -73,6 +77,19 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   frame length range. A MAC key is laid onto the same key lanes as an IP key, so
   MAC rules share the banks, partitions, range checkers, relocation and the
   overflow TCAM with IP rules, take one slot each, and never match an IP key.
+- User-defined fields. The key port carries a 64-byte window of the packet from
+  the first byte of the L3 header (after the EtherType for a MAC key), the
+  number of bytes in it that hold frame data, and the offset of the L4 header.
+  Each profile has two 16-bit chunks, each enabled with an anchor (L3 start or
+  L4 header) and a byte offset by SETUP_UDF at any time. A chunk that lies past
+  the frame data, or behind an L4 header that the key does not have, is absent.
+  A rule names a 32-bit value and bit mask over the two chunks, and a chunk
+  that the mask names must be present. The chunks and their present bits are 34
+  more gather positions, so partitions can hash on them, and UDF rules are
+  replicated, relocated and spilled like any other. The value and mask sit in
+  slot bits that each kind leaves unused, inside the slot code, so a UDF rule
+  still takes one slot (two for IPv6, one chunk in each half) and the bank
+  macros are unchanged.
 - A reserved profile 3. Such a key matches nothing, takes the IPv4 fail-safe
   action with the error flag, is never counted or metered, and is counted in
   RSVD_COUNT with an interrupt event of its own.
@@ -123,7 +140,7 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
 - All host commands of the specification: insert, delete, modify action, set up
   partition, write and read action, write default and fail-safe action, read
   counter, read-and-clear counter, read and write policer, write DSCP-to-color
-  map, and raw read and write of slot words, TCAM words, range checkers,
+  map, set up UDF chunk, and raw read and write of slot words, TCAM words, range checkers,
   directory entries, copy link words and counter pairs. The writes of slot
   words, action words, directory entries, link words and counter pairs take an
   encoded mode, in which the block computes the check bits, and a raw mode, in
@@ -151,6 +168,16 @@ destination MAC at positions 0 to 47, the source at 48 to 95, the EtherType at
 2, and the PCP-to-color map with WRITE_DSCP_COLOR ARG0 bit 16. Every IPv4 and
 IPv6 encoding keeps its meaning, so software that knows only those profiles
 runs unchanged.
+
+To match packet bytes that the parser does not decode, give each chunk you need
+an anchor and an offset with SETUP_UDF, and read the setting back from UDF_CFG.
+Then insert rules with INSERT ARG0 bit 29 set, the UDF value in ARG15 and its
+mask in ARG16 (chunk 1 in bits 31:16, chunk 0 in bits 15:0). With bit 29 clear
+the rule has no UDF, whatever ARG15 and ARG16 hold, so software that writes only
+ARG0 to ARG14 installs no stale UDF. A partition can gather the chunks at
+positions 346 to 377 and their present bits at 378 and 379. A change of a chunk
+is taken by every key behind it, and installed rules keep their values, so you
+should set the chunks up before you insert rules on them.
 
 ## Measured results
 
