@@ -157,14 +157,20 @@ runs unchanged.
 Every figure below was measured on this release's RTL, except where the row
 says otherwise. The search's path took registered load enables after the other
 runs, a change that keeps the search's ports the same in every cycle. On the
-changed RTL, `make synth`, `make synth-fa_slot_placer`, the layout and
-equivalence of `fa_slot_placer`, the proofs and simulator runs of the search,
-the placer and the move unit, `make lint`, `make elab`, `make gate`, the
-four-state run, `t_throughput`, `t_latency`, `t_random`, the three ACL fill
-tests and every test that places or moves a copy were run again. The tests and
-proofs gave the same figures as before, and the rows of synthesis and of the
-layout of `fa_slot_placer` give the new ones. The coverage figures, the mutant
-table, the other fill sets and the CI run below were not run again on it.
+changed RTL, the proofs and simulator runs of the search, the placer and the
+move unit, `make lint`, `make elab`, the four-state run, `t_throughput`,
+`t_latency`, `t_random`, the three ACL fill tests and every test that places or
+moves a copy were run again, and they gave the same figures as before. The
+coverage figures, the mutant table, the other fill sets and the CI run below
+were not run again on it.
+
+`make synth`, `make gate` and the layout and equivalence of the eleven units
+that changed with the user-defined fields were run on the final RTL (commit
+15a493c). Three of the layouts ran on earlier commits, whose RTL differs from
+the final one only in assertions of `fa_copy_gen` (see Layout results), and
+`make synth` gave the same figures on the earlier RTL as on the final one. The
+layouts of the other eight units were not run again, because their synthesized
+logic did not change.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -188,11 +194,11 @@ table, the other fill sets and the CI run below were not run again on it.
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 77 rows (three draws, the second over the lines of the ECC change and the third, M096 to M107, over the lines of the MAC-key profile; M014 was taken out because its line is gone and M097 because it does not build): 74 killed, 1 proved equivalent (M093), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100 and M107 survived the MAC test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`). In the CI run below the whole table ran in one `make mutants`, with M099 still naming its drawn test, under which it survived; with `t_place_v6_moves` it was run on its own and killed | `make mutants` (in `bash .ci/run`) |
-| Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,217 cycles) passes on the full-size netlist with the ASAP7 cell models | `make gate` |
+| Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,212 cycles) passes on the full-size netlist of the final RTL with the ASAP7 cell models | `make gate` |
 | Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 13,268 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields and window bytes past `window_len` are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 2 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 84,441 cycles, with 365 commands and 4,133 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 11 s on one thread. `tb_four_state_udf`: all control outputs known in every one of 14,174 cycles, with 53 commands and 462 results as the specification gives them (chunks of every profile on both anchors at offsets 0 to 63, one disabled, UDF rules of IPv4, IPv6 and MAC in the banks, one partition gathering UDF and present bits, and in the TCAM, raw slot and TCAM words read back, keys whose chunks match, differ or are absent with windows of 0 to 127 bytes, and two SETUP_UDF commands under keys at full rate), and no assertion failed, in about 3 s on one thread | `make test` (four-state, four-state-engine, four-state-udf) |
-| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles | `make gate` |
-| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on this release's RTL, see Layout results | `make pnr-UNIT` |
-| Routed netlist equal to the RTL | every unit | equal for all 19 units on this release's RTL | `make equiv-UNIT` |
+| Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles of the same netlist | `make gate` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, the eleven units that changed with the user-defined fields on this release's RTL and the other eight on the RTL before them, see Layout results | `make pnr-UNIT` |
+| Routed netlist equal to the RTL | every unit | equal for all 19 units, the eleven changed units on this release's RTL, in 3 to 105 s each | `make equiv-UNIT` |
 
 ## Using the repository
 
@@ -313,41 +319,53 @@ checker finds the two equal, and an unfinished proof is a failure.
 ### Layout results
 
 Measured by `make pnr-UNIT PNR_CORES=2` and `make equiv-UNIT PNR_CORES=2`, two
-units at a time, every unit on the RTL of this release. Other jobs shared the
-machine, so the flow times are upper figures. Cells are the standard cells of
-the layout, with port buffers, taps, tie cells and hold cells and without
-fillers. Slacks are in ps, and flow time is the sum of the flow's own steps in
-seconds.
+units at a time. The eleven units whose RTL or package types changed with the
+user-defined fields (`fa_lookup_front`, `fa_lookup_back`, `fa_tcam`,
+`fa_op_port`, `fa_cmd_exec`, `fa_rule_seq`, `fa_range_planner`, `fa_copy_gen`,
+`fa_slot_placer`, `fa_fix_queue` and `fa_host_if`) were laid out on this
+release's RTL. `fa_cmd_exec` and `fa_lookup_front` ran on commit dde25b6 and
+`fa_lookup_back` on 1aff1e2, whose RTL differs from the final one only in
+assertions and cover points of `fa_copy_gen`, which none of the three contains.
+The other eight units were not laid out again, because their RTL did not change
+and the package types that they use kept their widths and codes (the operation
+kind only gained code 15, `OP_UDF_WRITE`, which they do not decode), so their
+synthesized logic is the same. Their rows were measured on the RTL before the
+user-defined fields. Other jobs shared the machine, so the flow times are upper
+figures. Cells are the standard cells of the layout, with port buffers, taps,
+tie cells and hold cells and without fillers. Slacks are in ps, and flow time is
+the sum of the flow's own steps in seconds.
 
 | Unit | Size | Cells | Macros | Cell area um2 | Die um2 | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal | DRC | Unrouted | Equivalence | Flow s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fa_lookup_front | `Banks=2` | 60,658 | 10 | 6,593 | 68,090 | +345.7 | +22.1 | +505.7 | +13.7 | +432.0 / +111.9 | +808.4 / +67.9 | 0 | 0 | equal | 652 | pass |
-| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 64,778 | 30 | 8,061 | 63,254 | +292.7 | +21.4 | +590.9 | +7.8 | +630.5 / +107.2 | +910.4 / +61.2 | 0 | 0 | equal | 292 | pass |
-| fa_tcam | `NumEntries=16` | 38,007 | 0 | 5,203 | 10,420 | +342.8 | +68.4 | +768.5 | +21.4 | +961.6 / +74.6 | +1,064.7 / +48.5 | 0 | 0 | equal | 228 | pass |
+| fa_lookup_front | `Banks=2` | 65,728 | 10 | 7,421 | 69,516 | +367.6 | +17.1 | +528.9 | +5.9 | +498.0 / +149.3 | +781.6 / +102.3 | 0 | 0 | equal | 471 | pass |
+| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 65,989 | 30 | 8,251 | 63,859 | +320.3 | +23.1 | +582.5 | +11.7 | +493.0 / +140.0 | +851.1 / +73.8 | 0 | 0 | equal | 667 | pass |
+| fa_tcam | `NumEntries=16` | 43,447 | 0 | 5,957 | 11,815 | +424.9 | +39.5 | +802.8 | +21.7 | +904.3 / +39.5 | +1,034.9 / +32.3 | 0 | 0 | equal | 306 | pass |
 | fa_merge | full | 5,179 | 0 | 553 | 1,173 | +114.3 | +23.0 | +395.5 | +27.8 | +1,045.3 / +23.0 | +1,107.5 / +27.8 | 0 | 0 | equal | 49 | pass |
 | fa_action_table | full | 5,236 | 1 | 369 | 19,266 | +351.4 | +14.8 | +667.4 | +18.5 | +1,046.3 / +71.2 | +1,115.7 / +48.9 | 0 | 0 | equal | 38 | pass |
 | fa_result_fifo | full | 3,836 | 0 | 526 | 1,259 | +626.0 | +41.8 | +913.3 | +31.7 | +1,114.5 / +41.8 | +1,148.7 / +35.3 | 0 | 0 | equal | 36 | pass |
 | fa_counter | `NumPairs=2048` | 23,544 | 48 | 2,337 | 52,405 | +156.2 | +26.5 | +726.5 | +12.7 | +758.7 / +76.1 | +975.4 / +55.5 | 0 | 0 | equal | 253 | pass |
 | fa_policer | full | 21,883 | 40 | 2,940 | 28,841 | +281.2 | +28.6 | +774.9 | +10.1 | +781.2 / +98.3 | +984.3 / +64.9 | 0 | 0 | equal | 259 | pass |
-| fa_op_port | full | 24,391 | 0 | 2,414 | 50,625 | +202.7 | +20.8 | +440.4 | +15.2 | +663.5 / +243.9 | +924.5 / +139.9 | 0 | 0 | equal | 135 | pass |
-| fa_cmd_exec | full | 67,604 | 0 | 6,088 | 119,025 | +76.7 | +34.4 | +547.4 | +23.3 | +274.7 / +81.8 | +737.2 / +51.1 | 0 | 0 | equal | 771 | pass |
-| fa_rule_seq | full | 33,731 | 0 | 2,397 | 193,600 | +188.2 | +24.5 | +430.8 | +21.2 | +919.1 / +31.8 | +1,043.2 / +28.5 | 0 | 0 | equal | 204 | pass |
+| fa_op_port | full | 23,833 | 0 | 2,370 | 50,625 | +242.1 | +25.6 | +462.1 | +14.4 | +982.0 / +25.6 | +1,080.1 / +27.7 | 0 | 0 | equal | 94 | pass |
+| fa_cmd_exec | full | 66,327 | 0 | 6,007 | 119,025 | +67.4 | +26.4 | +536.3 | +23.8 | +349.8 / +67.1 | +751.5 / +53.3 | 0 | 0 | equal | 488 | pass |
+| fa_rule_seq | full | 36,796 | 0 | 2,742 | 193,600 | +216.4 | +24.2 | +441.4 | +19.5 | +806.5 / +33.9 | +982.1 / +26.9 | 0 | 0 | equal | 177 | pass |
 | fa_rule_dir | full | 29,487 | 12 | 2,896 | 110,209 | +356.5 | +18.4 | +531.0 | +17.3 | +969.7 / +49.4 | +1,070.9 / +34.9 | 0 | 0 | equal | 175 | pass |
-| fa_range_planner | full | 4,862 | 0 | 571 | 2,025 | +401.0 | +44.6 | +802.0 | +27.4 | +1,029.6 / +44.6 | +1,107.8 / +38.4 | 0 | 0 | equal | 41 | pass |
-| fa_copy_gen | full | 9,716 | 0 | 911 | 7,225 | +145.3 | +27.4 | +404.4 | +24.6 | +1,042.6 / +27.4 | +1,112.1 / +26.5 | 0 | 0 | equal | 62 | pass |
-| fa_slot_placer | full | 45,313 | 0 | 4,227 | 122,500 | +229.9 | +31.9 | +658.5 | +23.6 | +494.5 / +31.9 | +847.2 / +26.4 | 0 | 0 | equal | 235 | pass |
-| fa_fix_queue | full | 3,506 | 0 | 463 | 1,120 | +445.5 | +15.6 | +825.3 | +20.9 | +1,007.5 / +70.0 | +1,101.1 / +50.2 | 0 | 0 | equal | 32 | pass |
+| fa_range_planner | full | 4,831 | 0 | 570 | 2,025 | +423.4 | +46.9 | +810.7 | +27.8 | +951.8 / +46.9 | +1,075.2 / +40.2 | 0 | 0 | equal | 37 | pass |
+| fa_copy_gen | full | 10,151 | 0 | 949 | 7,225 | +164.3 | +39.8 | +421.6 | +25.1 | +1,040.3 / +40.2 | +1,112.6 / +34.0 | 0 | 0 | equal | 52 | pass |
+| fa_slot_placer | full | 45,313 | 0 | 4,227 | 122,500 | +229.9 | +31.9 | +658.5 | +23.6 | +494.5 / +31.9 | +847.2 / +26.4 | 0 | 0 | equal | 210 | pass |
+| fa_fix_queue | full | 3,506 | 0 | 463 | 1,120 | +445.5 | +15.6 | +825.3 | +20.9 | +1,007.5 / +70.0 | +1,101.1 / +50.2 | 0 | 0 | equal | 31 | pass |
 | fa_fix_seq | full | 30,297 | 0 | 2,516 | 99,225 | +93.2 | +36.0 | +380.2 | +21.8 | +1,095.8 / +37.9 | +1,137.0 / +31.7 | 0 | 0 | equal | 198 | pass |
-| fa_host_if | full | 18,896 | 2 | 2,541 | 11,620 | +230.1 | +13.9 | +546.8 | +16.4 | +772.6 / +64.9 | +975.2 / +50.8 | 0 | 0 | equal | 110 | pass |
+| fa_host_if | full | 23,515 | 2 | 3,217 | 12,931 | +307.9 | +24.9 | +517.5 | +18.7 | +496.5 / +146.7 | +843.8 / +91.4 | 0 | 0 | equal | 90 | pass |
 | fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 22 | pass |
 
-Every unit is under 40,000 cells after synthesis but `fa_lookup_back`, which has
-45,471 at its smallest sizes (the policer about 15,000 of them, whose logic does
-not shrink with the number of meters). `fa_lookup_front` has 36,144 at
-`Banks=2`, with 8 of the 32 slot decoders. The cell counts above
+Every unit is under 40,000 cells after synthesis but `fa_lookup_back` and
+`fa_lookup_front`. `fa_lookup_back` has 46,884 at its smallest sizes (the
+policer about 15,000 of them, whose logic does not shrink with the number of
+meters). `fa_lookup_front` has 41,060 at `Banks=2`, with 8 of the 32 slot
+decoders, which is its smallest size because banks come in pairs, one pair per
+partition. The cell counts above
 are larger than after synthesis because of the port buffers, taps and tie
 cells, and `fa_cmd_exec`, `fa_fix_seq`, `fa_rule_seq` and `fa_slot_placer`
-carry over 10,000 port bits each. `fa_cmd_exec` (24,202 port bits) and
+carry over 10,000 port bits each. `fa_cmd_exec` (24,268 port bits) and
 `fa_fix_seq` (21,998) place their pins on two layers each way (M4 and M6, M5 and
 M7). On a 685 um die with pins on M4 and M5 only, `fa_cmd_exec` missed WC setup
 by 734 ps on the wire from `bank_dec_valid_i` across the die. `fa_rule_seq` and
@@ -383,9 +401,13 @@ RTL before the MAC-key profile and not run again).
 
 Layout and sign-off:
 
-- `fa_lookup_back` has 45,471 cells after synthesis at its smallest sizes, past
+- `fa_lookup_back` has 46,884 cells after synthesis at its smallest sizes, past
   40,000, because the policer's logic (about 15,000 cells) does not shrink with
-  the number of meters. It lays out clean, with about 340 s of flow time.
+  the number of meters. It lays out clean, with about 670 s of flow time.
+- `fa_lookup_front` has 41,060 cells after synthesis at `Banks=2`, past 40,000,
+  since the chunk extraction and the wider common lane came in. It cannot be
+  reduced further, because one partition needs its two banks. It lays out
+  clean, with about 470 s of flow time.
 - The reduced layouts keep every path of a unit, but not the length of the wires
   that fan out to all the copies of a repeated part: the S4 key lane and
   corrected slots to the 32 slot compares, the TCAM key and write data to 128
