@@ -351,6 +351,22 @@ if [ -f "$equivalents" ]; then
   done < "$equivalents"
 fi
 
+# Prove one survivor equal to the design. A top of the form proof:FILE.sby names a miter proof
+# in dv/formal for a mutant whose change only shows in its unit's context, which the
+# equivalence checker cannot see; any other top goes to equiv.sh.
+prove_equivalent() {
+  local ident=$1 file=$2 top=$3 proof
+  if [[ $top == proof:* ]]; then
+    proof=${top#proof:}
+    [ -f "$root/dv/formal/$proof" ] || { echo "no proof $proof" > "$out/$ident/equiv.log"; return 1; }
+    (cd "$root/dv/formal" && timeout 600 sby -f -d "$out/$ident/proof" "$proof") > "$out/$ident/equiv.log" 2>&1 \
+      && grep -q "^PASS" "$out/$ident/proof/status"
+    return
+  fi
+  bash "$root/dv/mutants/equiv.sh" "$root/rtl" "$root/$file" "$out/$ident/$file" "$top" \
+    "$out/$ident/equiv" > "$out/$ident/equiv.log" 2>&1
+}
+
 killed=0
 survived=0
 proven=0
@@ -368,8 +384,7 @@ while IFS=$'\t' read -r ident file line old new kind test waived; do
         waived_count=$((waived_count + 1))
         log "$ident survived, waived"
       elif [ -n "${equivalent_top[$ident]:-}" ]; then
-        if bash "$root/dv/mutants/equiv.sh" "$root/rtl" "$root/$file" "$out/$ident/$file" \
-          "${equivalent_top[$ident]}" "$out/$ident/equiv" > "$out/$ident/equiv.log" 2>&1; then
+        if prove_equivalent "$ident" "$file" "${equivalent_top[$ident]}"; then
           proven=$((proven + 1))
           log "$ident survived, proven equivalent to the design"
         else
