@@ -477,6 +477,14 @@ Proofs:
   exhausted search and four moves, and a roll-back of a rule spilled to the
   TCAM) is not built by any test, because TCAM entries carry no code, so no
   bank upset can reach the second check of such a rule.
+- M116 widens the load enable of the chunk extraction's placement registers
+  from the key handshake to any cycle in which the key port is valid or ready.
+  No test can see it, because S1 reads those registers only in the cycle after a
+  handshake. The equivalence checker compares the registers by name and cannot
+  prove it, so it is proved by a miter of two extractors in their context
+  (`dv/formal/udf_accept.sby`, k-induction), which takes S1's grant of the key
+  accepted in the previous cycle from the key flow proof. That proof is not
+  eqy's.
 - M012 and M015 are the two waived mutants, with their reasons in
   `dv/mutants/waived.tsv`. eqy gave no answer on them within 600 s.
 - M093 changes a flag that only a cover point reads, in simulation-only code,
@@ -517,6 +525,18 @@ Tests and specification:
   `result_valid_o` with the FIFO empty.
 - A partition's profile can change only while its banks are empty, so no test
   can see a profile change in the middle of traffic that hits the partition.
+- The UDF set fills 54.4% of the slots before the first refused insert (no
+  target, `make -C dv fill`). The planner never gives an IPv4 partition the bits
+  of the VXLAN network identifier, because the plain rules of the set, which
+  are most of it, leave those bits open.
+- The C++ harness drives the window bytes past `window_len` with random known
+  values. Only the four-state runs drive them unknown.
+- The test helper `probedBucket()` builds a key's gathered bits without the
+  chunk configuration, so it gives the wrong bucket for a partition that
+  gathers UDF positions. No test uses it with such a partition.
+- An L3-anchored chunk at offset 63 can never be present, because its second
+  byte would be byte 64 of the window. SETUP_UDF accepts the setting, as the
+  specification allows.
 
 - An upset of three or more cells that turns a word into another codeword is
   not seen by the decoder, as with any SECDED code. `t_cleanup_mismatch` plants
