@@ -123,6 +123,9 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
 SIM_SLOW_TESTS ?= t_throughput t_random t_place_churn t_fill_acl_1 t_fill_acl_2 t_fill_acl_3
 SIM_RESET_TESTS ?= t_reset t_place_reset t_ecc_init_random t_ecc_reset_traffic t_counters t_policer t_mac_reset \
   t_udf_reset
+# The set above was computed before the user-defined fields. These UDF tests were added to it by
+# hand, the shortest ones there, and the set was not computed again.
+SIM_UDF_TESTS ?= t_udf_args t_udf_raw_tcam t_udf_match t_udf_v6 t_udf_upsets
 SIM_CI_TESTS ?= $(SIM_RESET_TESTS) t_action_corrected t_action_uncorrectable t_apb t_checker_tie \
   t_cmd_bound_other t_counter_corrected t_counter_saturation t_counter_uncorrectable \
   t_delete_slot_uncorrectable t_dir_corrected t_dir_upset_check_cleanup t_dir_upset_delete_walks \
@@ -134,7 +137,8 @@ SIM_CI_TESTS ?= $(SIM_RESET_TESTS) t_action_corrected t_action_uncorrectable t_a
   t_move_own_entry_upset t_place_backtrack t_place_five_moves t_place_modify_uncorrectable \
   t_place_range_limit t_place_ranges t_place_status t_place_v6_moves t_place_v6_ports \
   t_place_wildcards t_slot_uncorrectable t_upset_delete_passes_corrected t_upset_insert_link \
-  t_upset_move_next_link_corrected t_upset_next_move_chain_corrected t_upset_next_move_resident
+  t_upset_move_next_link_corrected t_upset_next_move_chain_corrected t_upset_next_move_resident \
+  $(SIM_UDF_TESTS)
 SIM_TESTS_IN_TEST ?= $(filter $(addsuffix :%,$(SIM_CI_TESTS)),$(TESTS))
 
 SELFTEST_SRC := $(wildcard $(ROOT)/dv/model/model_selftest.cpp)
