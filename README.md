@@ -277,12 +277,13 @@ The test step builds the two harnesses in under two minutes and then starts
 the longest runs first, so the three ACL fill tests, which took 305 to 628 s
 each with coverage counters, run beside all the others. In
 `make test` the second simulator runs the tests of `SIM_CI_TESTS` in
-`dv/Makefile`. These are the reset tests and a set of the others that together
-reach every line, branch and cover point that the Verilator tests reach, apart
-from seven points that only the six slowest tests (`SIM_SLOW_TESTS`) reach (see
-Known issues). `dv/coverage/sim_ci_set.py` computes the set from the coverage
-data of a run and the second simulator's times. `make sim` runs every test on
-the second simulator.
+`dv/Makefile`. These are the reset tests, a set of the others that together
+reached every line, branch and cover point that the Verilator tests reached on
+the RTL before the user-defined fields, apart from seven points that only the
+six slowest tests (`SIM_SLOW_TESTS`) reach, and the five shorter UDF tests
+(`SIM_UDF_TESTS`, see Known issues). `dv/coverage/sim_ci_set.py` computes the
+set from the coverage data of a run and the second simulator's times. `make
+sim` runs every test on the second simulator.
 
 The mutant step builds the unchanged design once. Each row is applied to a copy
 of `rtl/` and built with one set of C++ files per module, so only the files of
@@ -543,6 +544,13 @@ Tests and specification:
   one (a rule number bit and the check bits of its column), which makes a
   pending copy into a clean copy of another rule, and the insert's check finds
   it by the rule number.
+- The second simulator's set in `make test` was computed before the
+  user-defined fields, and the UDF tests `t_udf_args`, `t_udf_raw_tcam`,
+  `t_udf_match`, `t_udf_v6` and `t_udf_upsets` were added to it by hand, with
+  `t_udf_reset` among the reset tests. The set was not computed again, so it is
+  not known whether it reaches every point of the UDF logic that the Verilator
+  tests reach. `t_udf_extract` and `t_udf_setup`, which take 226 s and 273 s on
+  the second simulator, and `t_udf_place` run there only in `make sim`.
 - `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
   on the second simulator only in `make sim`, because they take far longer
   there than the other tests. Two cases of the RTL are reached only by them,
