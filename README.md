@@ -220,7 +220,7 @@ logic did not change.
 | Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 4 to 5 of 9 runs per test, a relocation path was abandoned at its first move in 3 of 17 runs (bucket turned full) and 2 of 9 (resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 8 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean | `make test` (t_upset_*, t_dir_upset_*) |
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 88 rows (four draws: the second over the lines of the ECC change, the third, M096 to M107, over the lines of the MAC-key profile, and the fourth, M108 to M119, over the lines of the user-defined fields; M014 and M117 were taken out, the first because its line is gone and the second because it does not build, and M097 because it does not build): 84 killed, 2 proved equivalent (M093, M116), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100, M107 and M111 survived the test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`, `t_ecc_action`) | `make mutants` (in `bash .ci/run`) |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 88 rows (four draws: the second over the lines of the ECC change, the third, M096 to M107, over the lines of the MAC-key profile, and the fourth, M108 to M119, over the lines of the user-defined fields; M014 was taken out because its line is gone, and M097 and M117 because they do not build): 84 killed, 2 proved equivalent (M093, M116), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100, M107 and M111 survived the test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`, `t_ecc_action`) | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,212 cycles) passes on the full-size netlist of the final RTL with the ASAP7 cell models | `make gate` |
 | Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 13,268 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields and window bytes past `window_len` are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 2 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 84,441 cycles, with 365 commands and 4,133 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 11 s on one thread. `tb_four_state_udf`: all control outputs known in every one of 14,174 cycles, with 53 commands and 462 results as the specification gives them (chunks of every profile on both anchors at offsets 0 to 63, one disabled, UDF rules of IPv4, IPv6 and MAC in the banks, one partition gathering UDF and present bits, and in the TCAM, raw slot and TCAM words read back, keys whose chunks match, differ or are absent with windows of 0 to 127 bytes, and two SETUP_UDF commands under keys at full rate), and no assertion failed, in about 3 s on one thread | `make test` (four-state, four-state-engine, four-state-udf) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles of the same netlist | `make gate` |
