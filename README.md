@@ -212,8 +212,8 @@ logic did not change.
 | Standard-cell area without macros | at most 4 x TCAM area | 84,213.8 um2, 1.91 x the TCAM's 44,065.9 um2. The macros are 40 `fakeram7_256x256` (rule banks), 13 `fakeram7_2048x39`, 2 `fakeram7_64x256` (command queue, as before) and 232 `fakeregfile_128x64`, and the command queue's ARG15 and ARG16 words are flops | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | +36.3 ps with an ideal clock before repair, in the counter (`c1_req_q` to `c2_status_q`), and +54 ps by the layout estimate, in the operation port (`owner_q` to `port_wdata_q`). Through the UDF logic, with an ideal clock: +57.1 ps in the TCAM compare (`s3_lkey_q` to `hit_q`), +79.5 ps into the command queue's argument flops (`apb_penable_i` to `mem_q`), +102.1 ps in the chunk positions (`key_i` to `present_q`), +736.6 ps in the S1 chunk select and +406.0 ps in the S1 range compare (to `s2_lkey_q`), and +282.0 ps in the S4 slot compare (`s4_slot_q` to `addr_ok_q`, +432.6 ps to `udf_ok_q`). The relocation search has +226.7 ps at worst | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +127.3 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers (`s4_status_q`), and +63.1 ps by the layout estimate | `make synth` |
-| Line and branch coverage | 90% | 98.1% of lines (5,220 of 5,322) and 98.4% of branches (1,413 of 1,436) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
-| Cover points hit | every `FA_COVER` point | all 167 in the same run | `make coverage` (in `bash .ci/run`) |
+| Line and branch coverage | 90% | 98.0% of lines (5,410 of 5,523) and 98.5% of branches (1,481 of 1,504) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
+| Cover points hit | every `FA_COVER` point | all 187 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered on the RTL with user-defined fields (74 jobs with the simulator runs, 797 s with two at a time): key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
 | Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
