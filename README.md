@@ -181,23 +181,17 @@ should set the chunks up before you insert rules on them.
 
 ## Measured results
 
-Every figure below was measured on this release's RTL, except where the row
-says otherwise. The search's path took registered load enables after the other
-runs, a change that keeps the search's ports the same in every cycle. On the
-changed RTL, the proofs and simulator runs of the search, the placer and the
-move unit, `make lint`, `make elab`, the four-state run, `t_throughput`,
-`t_latency`, `t_random`, the three ACL fill tests and every test that places or
-moves a copy were run again, and they gave the same figures as before. The
-coverage figures, the mutant table, the other fill sets and the CI run below
-were not run again on it.
-
+Every figure below was measured on this release's RTL. The tests, coverage,
+proofs and mutants are those of the CI run below, on the final commit.
 `make synth`, `make gate` and the layout and equivalence of the eleven units
-that changed with the user-defined fields were run on the final RTL (commit
-15a493c). Three of the layouts ran on earlier commits, whose RTL differs from
-the final one only in assertions of `fa_copy_gen` (see Layout results), and
-`make synth` gave the same figures on the earlier RTL as on the final one. The
-layouts of the other eight units were not run again, because their synthesized
-logic did not change.
+that changed with the user-defined fields ran on commits whose RTL differs from
+the final one only in assertions (see Layout results). The layouts of the other
+eight units were not run again, because their synthesized logic did not
+change. The rows of `t_throughput` come from a run of that test alone on a
+commit whose RTL also differs from the final one only in assertions. In the
+RTL, the MAC and mixed sets were filled before the user-defined fields were
+added and the UDF set after, and the firewall and IP-chain sets were not filled
+again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
