@@ -1318,15 +1318,8 @@ worst case becomes 859 × 64 = 54,976 cycles (95.6 µs) per copy. These figures
 are computed from the bound. A full search occurs only when every bucket
 reached is full and no alternate four moves deep has room.
 
-The insert times measured by ``t_throughput`` in ``make test`` (seed 112,
-table at 70 % of the slots, 100 inserts each, one in flight) are:
-
-============== ============ ============= ====================
-Key load       Mean         Worst         Inserts relocating
-============== ============ ============= ====================
-57 %           234.6 cycles 581 cycles    22, with 31 moves
-Full           838.1 cycles 5,478 cycles  20, with 22 moves
-============== ============ ============= ====================
+The insert times that ``t_throughput`` measures on a table at 70 % of the
+slots are given in the test plan, with the test.
 
 
 Execution
