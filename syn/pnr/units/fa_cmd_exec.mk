@@ -1,4 +1,4 @@
-# Size the die for the 24,202 port bits with pins on two layers each way, at the
+# Size the die for the 24,268 port bits with pins on two layers each way, at the
 # default pin spacing of two tracks. On M4 and M5 alone the die had to be 685 um
 # wide, and the read valid that loads the held bucket images crossed it in 1.9 ns
 # of buffers, missing setup at WC by 734 ps.
