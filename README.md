@@ -252,24 +252,26 @@ step, then coverage, and then the proofs on three cores beside the mutants on
 the others. It prints each step's time as it ends and a table of all step times
 with the total at the end. The run below was measured on a clean clone with an
 empty HOME, on a machine of eight cores, with `env HOME=$(mktemp -d) bash
-.ci/run`, on the RTL of this release before the search's registered path
-load enables. Layouts and other tests ran on the
-machine at the same time (load average 8 to 13), so the times are upper
-figures. The test step printed `230 passed, 0 failed`, and the run ended with
-`ci: 234 passed, 1 failed`, the failure being mutant M099 under the test it
-was drawn with (see Mutants above).
+.ci/run`, on the RTL of this release, while layouts and other tests ran on the
+machine at the same time (load average 5 to 9), so the times are upper
+figures. It installed ccache, which the machine lacked. The test step printed
+`249 passed, 0 failed`, and the run ended with `ci: 253 passed, 1 failed`. The
+failure was the mutant step, in which five rows of earlier draws (M001, M020,
+M066, M069 and M100) found their lines gone: each statement had moved, and a
+line of the same text elsewhere in its file hid the move. The rows now name the
+lines where their statements sit, and the five were killed by their tests in a
+run of those rows alone.
 
 | Step | Time | Runs beside |
 |---|---|---|
-| install and tool check | 0 s (nothing was missing) | |
-| test | 1,482 s (24m42s) | lint (39 s), elab (2 s) |
-| coverage | 7 s | |
-| mutants | 872 s (14m32s) | formal (336 s, 74 jobs) |
-| total | 2,361 s (39m21s) | |
+| install and tool check | 8 s | |
+| test | 1,229 s (20m29s) | lint (47 s), elab (3 s) |
+| coverage | 6 s | |
+| mutants | 812 s (13m32s) | formal (325 s, 74 jobs) |
+| total | 2,055 s (34m15s) | |
 
-The test step builds the two harnesses in under two minutes and then starts
-the longest runs first, so the three ACL fill tests, which took 305 to 628 s
-each with coverage counters, run beside all the others. In
+The test step builds the two harnesses and then starts the longest runs first,
+so the three ACL fill tests run beside all the others. In
 `make test` the second simulator runs the tests of `SIM_CI_TESTS` in
 `dv/Makefile`. These are the reset tests, a set of the others that together
 reached every line, branch and cover point that the Verilator tests reached on
