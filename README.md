@@ -182,7 +182,8 @@ should set the chunks up before you insert rules on them.
 ## Measured results
 
 Every figure below was measured on this release's RTL. The tests, coverage,
-proofs and mutants are those of the CI run below, on the final commit.
+proofs and mutants are those of the CI run below, on the final RTL, with five
+mutant rows run again on their own after their line numbers were corrected.
 `make synth`, `make gate` and the layout and equivalence of the eleven units
 that changed with the user-defined fields ran on commits whose RTL differs from
 the final one only in assertions (see Layout results). The layouts of the other
