@@ -11,8 +11,9 @@
 # gather, hash, bank access, decode and compare of one partition are those of
 # every partition. What shrinks is the fan-out of the S2 to S4 key registers,
 # the operation and the write data, to a quarter, and the die, to 10 macros of
-# 40. The full size is about three times past 40,000 cells, and this size stays
-# under it.
+# 40. The full size is about three times past 40,000 cells. This size has about
+# 41,000 after synthesis with the UDF extraction and compares, and it is the
+# smallest that the bank count allows.
 PNR_PARAMS_fa_lookup_front = Banks=2
 
 # Four groups of four entries feed one candidate tree, as each of the four trees
