@@ -574,8 +574,9 @@ Reads have no side effects.
   effect.
 * A write to a read-only register gives PSLVERR and has no effect.
 * A read of a write-only register returns 0 without error.
-* Read-write registers honour the byte strobes. Writes to CMD and CPL_POP act
-  whatever the strobes are.
+* Read-write and write-1-to-clear registers honour the byte strobes. Writes to
+  CMD and CPL_POP act whatever the strobes are.
+* A read returns the register as it stood in the setup phase of the transfer.
 * Reserved bits read as 0 and ignore writes.
 * ``apb_pprot_i`` is ignored.
 
@@ -1034,7 +1035,8 @@ entries above L cover the cycle in which a result waits for ``result_ready_i``,
 the registered ``key_ready_o`` and the credit's return path, so a key stream
 with results taken at once never loses a cycle to credits. Results are never reordered or dropped. The key is registered at the
 handshake and always occupies S1 in the next cycle, so no operation can come
-between a key's acceptance and its lookup.
+between a key's acceptance and its lookup. ``result_valid_o`` is high in every
+cycle in which the result FIFO holds a result.
 
 Credits
 ~~~~~~~
@@ -1516,8 +1518,8 @@ Range expansion and checkers
 Each port range is expanded into its minimal set of prefixes, in ascending
 order of value. For example 0 to 65535 is one prefix of length 0, 1024 to 65535
 is 6 prefixes and 1 to 65534 is 30. The EtherType range of a MAC rule is
-expanded and moved to a checker as a source port range, and its destination
-port range is 0 to 65535. Let *S* and *D* be the source and
+expanded and takes the place of the source port range in the rules below, and
+its destination port range is 0 to 65535. Let *S* and *D* be the source and
 destination prefix counts, and *R* the value of RANGE_LIMIT when the command
 starts.
 
