@@ -1702,15 +1702,23 @@ changes no result, and the copy counts as not placed (see `Partitions and
 copies`_).
 
 When a copy moves, its rule's copy list follows it. The moved copy's link word
-is carried to its new address, its neighbours' links and, when it is the head,
-the directory entry's ``head`` are pointed at the new address. A link word or
-directory entry that is uncorrectable is left as it is and not written. When the
-moved copy's own link word is uncorrectable, it is copied to the new address bit
-for bit, with its stored check bits, and nothing else of the list is written: the neighbours and
-``head`` still name the old address. The move is still made, and the rule's
-list then fails the checks of the next delete or modify action of the rule,
-which reports it. Errors met in other rules' words during a relocation are not
-reported by the insert that relocates.
+is carried to its new address. When that word is correctable, the copies that
+it names as previous and next are read, and each of them whose own link word is
+correctable and points back at the old address (the previous copy as its next,
+the next copy as its previous) is pointed at the new address, with that valid
+bit set. A neighbour that does not point back is not written, because it no
+longer belongs to the moved copy's list (a slot that a freed or moved copy left
+behind, or another rule's copy). The list is followed in this way whatever the
+directory entry holds. The entry's ``head`` is the copy that it names, and it
+is pointed at the new address only when the entry is correctable, installed
+with copies, and its ``head`` names the old bank address. An uncorrectable
+entry is left as it is. When the moved copy's own link word is uncorrectable,
+it is copied to the new address bit for bit, with its stored check bits, and
+nothing else of the list is written, so the neighbours and ``head`` still name
+the old address. The move is still made, and the rule's list then fails the
+checks of the next delete or modify action of the rule, which reports it. Errors met
+in other rules' words during a relocation are not reported by the insert that
+relocates.
 
 Slot and TCAM contents
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1972,7 +1980,7 @@ states, and the first one sees the reset values in the register map.
 After the release the initialization walk writes all tables to their empty
 state: 256 all-zero buckets in each bank, 2,048 all-zero action words, 8,192
 free directory entries, 8,192 all-zero slot link words, 128 all-zero TCAM
-entries, 8,192 zero counter pairs and 1,024 zero policers. Every word written is
+entries and their 128 all-zero link words, 8,192 zero counter pairs and 1,024 zero policers. Every word written is
 a clean codeword. The range checkers, partitions, UDF chunk configurations, default and
 fail-safe actions, the DSCP map and the PCP map are reset directly. The walk takes about 8,200 cycles.
 STATUS.INIT_BUSY is 1 until it ends, and then IRQ_STATUS.INIT_DONE is set.
