@@ -517,10 +517,9 @@ Tests and specification:
   `t_mac_reserved_entry` checks RSVD_COUNT and IRQ_STATUS.RESERVED_KEY while
   the reserved keys' results wait in the FIFO, at one distance from each
   handshake whatever the FIFO holds. The specification does not give the cycle
-  of a result's entry into the FIFO as a count from the handshake, nor in which
-  phase of an APB read the data is taken, so the test allows one cycle between
-  RSVD_COUNT and IRQ_STATUS and checks `irq_o` only to within two cycles of
-  `result_valid_o` with the FIFO empty.
+  of a result's entry into the FIFO as a count from the handshake, so the test
+  allows one cycle between RSVD_COUNT and IRQ_STATUS and checks `irq_o` only to
+  within two cycles of `result_valid_o` with the FIFO empty.
 - A partition's profile can change only while its banks are empty, so no test
   can see a profile change in the middle of traffic that hits the partition.
 - The UDF set fills 54.4% of the slots before the first refused insert (no
