@@ -1702,23 +1702,27 @@ changes no result, and the copy counts as not placed (see `Partitions and
 copies`_).
 
 When a copy moves, its rule's copy list follows it. The moved copy's link word
-is carried to its new address. When that word is correctable, the copies that
-it names as previous and next are read, and each of them whose own link word is
-correctable and points back at the old address (the previous copy as its next,
-the next copy as its previous) is pointed at the new address, with that valid
-bit set. A neighbour that does not point back is not written, because it no
-longer belongs to the moved copy's list (a slot that a freed or moved copy left
-behind, or another rule's copy). The list is followed in this way whatever the
-directory entry holds. The entry's ``head`` is the copy that it names, and it
-is pointed at the new address only when the entry is correctable, installed
-with copies, and its ``head`` names the old bank address. An uncorrectable
-entry is left as it is. When the moved copy's own link word is uncorrectable,
-it is copied to the new address bit for bit, with its stored check bits, and
-nothing else of the list is written, so the neighbours and ``head`` still name
-the old address. The move is still made, and the rule's list then fails the
-checks of the next delete or modify action of the rule, which reports it. Errors met
-in other rules' words during a relocation are not reported by the insert that
-relocates.
+is carried to its new address. When that word is not uncorrectable, each copy
+that it names in a field whose valid bit is 1 is read as a neighbour. A
+neighbour points back when its link word is not uncorrectable and it names the
+old address in the other direction with that field's valid bit 1 (the previous
+copy in ``next``, the next copy in ``prev``). Such a neighbour is written as
+corrected with that address field set to the new address, so its valid bit
+stays 1 and nothing else of it changes. A neighbour that does not point back is
+not written, because it no longer belongs to the moved copy's list. The list is
+followed in this way whatever the directory entry holds. The rule's first copy
+is the one that the entry's ``head`` names, whatever the copies' ``prev_valid``
+bits say. ``head`` is set to the new address when the moved copy's link word
+and the entry are not uncorrectable, the entry is installed with at least one
+copy, and its ``head`` names the old address in the banks. An uncorrectable
+entry is left as it is, so its ``head`` may still name the old address, and
+software that rewrites the entry must take ``head`` from the links. When the
+moved copy's own link word is uncorrectable, it is copied to the new address
+bit for bit, with its stored check bits, and nothing else of the list is
+written, so the neighbours and ``head`` still name the old address. The move is
+still made, and the rule's list then fails the checks of the next delete or
+modify action of the rule, which reports it. Errors met in other rules' words
+during a relocation are not reported by the insert that relocates.
 
 Slot and TCAM contents
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1925,7 +1929,8 @@ taken, and clears it when it fails. A copy's address is its slot
 address, or the even slot of an IPv6 pair, and for a TCAM copy its entry number
 (the even entry of a pair) in the low 7 bits. Each placed copy is put at the
 head of the list, so after an insert ``head`` is the copy placed last. When a
-copy moves, the list and ``head`` follow it. After the initialization all
+copy moves, the list and ``head`` follow it unless the moved copy's link word
+is uncorrectable (see `Placing a copy`_). After the initialization all
 entries are 0 (free, a clean codeword), and a freed entry is written 0.
 
 The copies of a rule form a doubly linked list. Each slot address and each TCAM
