@@ -87,8 +87,8 @@ bool Model::link_known(const CopyAddr& copy) const {
   return copy.tcam ? tcam_link_known_[copy.addr & 0x7F] : slot_link_known_[copy.addr & 0x1FFF];
 }
 
-// A slot's link word keeps whatever was written last, zero after the initialization. A TCAM
-// entry's link has no initial value.
+// A slot's or TCAM entry's link word keeps whatever was written last, zero after the
+// initialization
 bool Model::link_readable(const CopyAddr& copy) const { return link_known(copy); }
 
 void Model::store_link(const CopyAddr& copy, uint64_t bits, bool known) {

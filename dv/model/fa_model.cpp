@@ -104,11 +104,11 @@ void Model::reset() {
   rsvd_count_ = 0;
   directory_.assign(kNumRules, 0);
 
-  // The initialization writes every slot link word to zero, a codeword
+  // The initialization writes every slot and TCAM link word to zero, a codeword
   slot_links_.assign(kNumBanks * kNumBuckets * kSlotsPerBucket, 0);
   slot_link_known_.assign(slot_links_.size(), 1);
   tcam_links_.fill(0);
-  tcam_link_known_.fill(0);
+  tcam_link_known_.fill(1);
   walk_error_ = EngineError();
   counters_.assign(kNumRules, CounterWords());
   policers_.assign(kNumPolicers, Policer());

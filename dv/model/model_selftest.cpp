@@ -1819,7 +1819,9 @@ void test_links() {
   Completion empty_link = run(model, cmd_raw_link_read(slot_address(5, 9, 1), false));
   check(!empty_link.unpredictable && empty_link.data[0] == 0 && empty_link.data[1] == 0,
         "link word of an empty slot reads 0 after the initialization");
-  check(run(model, cmd_raw_link_read(5, true)).unpredictable, "a TCAM entry's link is undefined until written");
+  Completion empty_entry = run(model, cmd_raw_link_read(5, true));
+  check(!empty_entry.unpredictable && empty_entry.data[0] == 0 && empty_entry.data[1] == 0,
+        "link word of a TCAM entry reads 0 after the initialization");
 
   // Raw directory write and read with a flipped parity
   uint64_t saved = model.directory(20);
