@@ -666,6 +666,11 @@ if the word were clean.
      - As ``t_move_own_entry_upset`` with one check bit of the entry upset. The move and the insert complete with DONE.
      - Corrected entry during a move of the rule's own copy
      - Relocation (corrected)
+   * - t_tcam_link_init
+     - 515
+     - The block powers up from flops and macros drawn from the seed, and a TCAM link read pushed in the first cycle after the release waits for the initialization. Then the link words of all 128 TCAM entries, and of every 64th slot, the marked slots and 16 slots at random, read 0 with neither flag, as the model gives. RAW_LINK_WRITE marks six TCAM entries (entry 5 with 0x00ABCDEF) and four slots, and an IPv4 and an IPv6 rule of two TCAM copies each link their entries. The block is reset with keys at full rate and an insert and TCAM link writes and reads queued. A read of entry 5 pushed in the first cycle after the release and the same reads as after power-up return 0, and an insert into the cleared TCAM links its entries again.
+     - TCAM and slot link words after power-up and after a reset in traffic, link read pushed during the initialization
+     - Reset and initialization, raw commands
    * - t_upset_delete_passes
      - 601
      - Eight runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (ECC, kind MISMATCH, nothing written) and one between the passes (ECC, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 5 of 8 runs did.
