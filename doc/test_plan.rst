@@ -1243,6 +1243,9 @@ Profiles and opcodes
 
 * It asserts ``rst_ni`` for four cycles, reads ID, waits for STATUS.INIT_BUSY
   to clear and checks IRQ_STATUS.INIT_DONE.
+* It reads the link words of TCAM entries 0, 1, 5, 63, 64, 126 and 127 with
+  RAW_LINK_READ. Each must return a link of 0, check bits 0 and neither flag,
+  although the flops that hold them start unknown.
 * It runs every opcode from 0x00 to 0x18 and the unknown opcode 0x3F, and
   checks the opcode, tag and status of each completion. The reads return the
   action written, the full buckets of a new policer (Tc = CBS·2\ :sup:`24`, Tp =

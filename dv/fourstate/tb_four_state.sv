@@ -33,6 +33,9 @@ module tb_four_state;
   localparam logic [12:0] SpareSlot = {3'd7, 8'd5, 2'd1};
   localparam logic [6:0] SpareEntry = 7'd100;
 
+  // TCAM entries whose link words are read after the initialization
+  localparam logic [6:0] LinkEntries[7] = '{7'd0, 7'd1, 7'd5, 7'd63, 7'd64, 7'd126, 7'd127};
+
   // Fill the arguments of a MAC insert: exact addresses, EtherType, VLAN and ingress port, and PCP
   // bit 2 set. The words and bits that a MAC insert ignores are all ones.
   task automatic mac_insert_args(input logic [12:0] rule, input logic [10:0] action,
@@ -172,6 +175,19 @@ module tb_four_state;
     end
     expect_register("RSVD_COUNT", RsvdCountAddr, '0);
     apb_write(CtrlAddr, CtrlEnable);
+
+    // Read TCAM link words, which start unknown and must read 0 with no flag
+    $display("Reading TCAM link words");
+    foreach (LinkEntries[i]) begin
+      clear_args();
+      arg[0] = {16'd0, 1'b1, 8'd0, LinkEntries[i]};
+      run_command($sformatf("RAW_LINK_READ TCAM entry %0d", LinkEntries[i]), OpRawLinkRead,
+                  StatusDone);
+      if (cpl_data[0] !== '0 || cpl_data[1] !== '0 || cpl_flags !== 4'b0000) begin
+        fail($sformatf("TCAM entry %0d link reads %h %h flags %b, expected 0", LinkEntries[i],
+                       cpl_data[1], cpl_data[0], cpl_flags));
+      end
+    end
 
     // Plain commands
     $display("Running commands");
