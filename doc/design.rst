@@ -1566,11 +1566,15 @@ when it is not uncorrectable. A MOVE reads the entry and the moved copy's link
 word and writes that word to the new slot. When the word is uncorrectable, it
 is copied bit for bit with its stored check bits, nothing else of the list is
 written, and the placer's move goes on. Otherwise the word is written encoded
-from its corrected data, the neighbours that are not uncorrectable are pointed
-at the new slot, and ``head`` follows when the entry is not uncorrectable. Both
-PREPEND and MOVE report in ``entry_ok_o`` whether the entry is usable.
-Neighbours are followed only for an installed entry with a bank list, because a
-freed copy leaves its stale link behind.
+from its corrected data, and the previous and next copies that it names are
+read in turn. Each of them is pointed at the new slot, with that valid bit set,
+only when its own link word is not uncorrectable and still names the old slot
+(``next`` of the previous copy, ``prev`` of the next copy). The neighbours are
+followed whatever the entry holds, because this check keeps a stale link, such
+as one left by a freed or moved copy, from writing into another rule's list.
+``head`` follows only when the entry is not uncorrectable, is installed with
+copies and names the old slot as a bank copy. Both PREPEND and MOVE report in
+``entry_ok_o`` whether the entry is usable.
 
 Table, raw, counter and policer commands
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1684,7 +1688,8 @@ zero setup and zero tokens, and the step's time as last update, which no
 request can tell from zero because both rates are zero. The second walk writes a
 free entry into each of the 8,192 directory words and a zero into each of the
 8,192 link words, one address per cycle, through the init port of
-``fa_rule_dir``. Zero words are codewords of every code, so the cleared tables
+``fa_rule_dir``. Its first 128 steps also clear the 128 TCAM links, which are
+flops without a reset. Zero words are codewords of every code, so the cleared tables
 decode as clean. The walker is busy until both walks have ended,
 which takes 8,192 cycles. The last counter clears are still in the pipeline
 then, and every key and operation that follows them sees the cleared pairs.
@@ -1906,7 +1911,8 @@ its copy as not placed, and that every TCAM copy is written whole and pending.
 The walker checks that a TCAM clear writes the whole entry or pair and that a
 patch writes only word 2. ``fa_rule_dir`` asserts that an uncorrectable entry or
 link word is never written over, that a failing moved link is copied as read and
-followed no further, and that no walk starts from a failing entry.
+followed no further, that a move writes only a neighbour that its link names and
+that names the old slot back, and that no walk starts from a failing entry.
 ``fa_cmd_exec`` asserts that at most one of its units is busy and that the port
 and the completion follow the unit that received the command. ``fa_tcam_space``
 checks TCAM_OCC against its bitmap and that every reported free entry and pair

@@ -101,6 +101,8 @@ module fa_rule_dir
   logic                            entry_ok;
   logic                            moved_link_ok;
   logic                            neighbour_ok;
+  logic                            points_back;
+  logic                            neighbour_write;
   logic                            list_linked;
   logic                            bank_list;
   logic                            move_is_head;
@@ -172,6 +174,12 @@ module fa_rule_dir
   assign entry_ok = entry_status_q != ECC_UNCORRECTABLE;
   assign moved_link_ok = moved_status_q != ECC_UNCORRECTABLE;
   assign neighbour_ok = neighbour_status_q != ECC_UNCORRECTABLE;
+
+  // A neighbour of a moved copy is written only while its link still names the old place
+  assign points_back = (patch_q == PATCH_NEXT) ?
+      neighbour_link_q.next_valid && (neighbour_link_q.next == from_q) :
+      neighbour_link_q.prev_valid && (neighbour_link_q.prev == from_q);
+  assign neighbour_write = neighbour_ok && (op_q != DIR_OP_MOVE || points_back);
 
   // Entries after a prepend and a move
   assign list_linked = entry_q.copies != '0;
@@ -308,15 +316,17 @@ module fa_rule_dir
         end
 
         // Carry the link to the new place, then patch the predecessor and the successor
+        // The neighbours are followed whatever the entry holds, since the check that they point
+        // back keeps the patch inside the moved copy's own list.
         ST_MOVE: begin
           if (walk_valid_q && !walk_addr_q.is_tcam && (walk_addr_q.addr == from_q)) begin
             walk_addr_q <= addr_q;
           end
-          if (bank_list && moved_link_ok && moved_link_q.prev_valid) begin
+          if (moved_link_ok && moved_link_q.prev_valid) begin
             neighbour_addr_q <= moved_link_q.prev;
             patch_q          <= PATCH_NEXT;
             state_q          <= ST_NEIGHBOUR_READ;
-          end else if (bank_list && moved_link_ok && moved_link_q.next_valid) begin
+          end else if (moved_link_ok && moved_link_q.next_valid) begin
             neighbour_addr_q <= moved_link_q.next;
             patch_q          <= PATCH_PREV;
             state_q          <= ST_NEIGHBOUR_READ;
@@ -400,7 +410,11 @@ module fa_rule_dir
   end
 
   // TCAM copies never move
+  // The TCAM links have no reset and are cleared by the first 128 steps of the initialization.
   always_ff @(posedge clk_i) begin
+    if (init_we_i && init_addr_i < RuleW'(NumTcamEntries)) begin
+      tcam_link_q[init_addr_i[TcamIdxW-1:0]] <= '0;
+    end
     if (state_q == ST_PREPEND && addr_q.is_tcam) begin
       tcam_link_q[addr_q.addr[TcamIdxW-1:0]] <= new_link;
       if (list_linked && entry_q.head.is_tcam) begin
@@ -509,7 +523,7 @@ module fa_rule_dir
         end
         ST_NEIGHBOUR_READ: link_req = 1'b1;
         ST_NEIGHBOUR_WRITE: begin
-          link_req = neighbour_ok;
+          link_req = neighbour_write;
           link_we  = 1'b1;
         end
         ST_LINK_READ: begin
@@ -616,9 +630,11 @@ module fa_rule_dir
   `FA_ASSERT(ListOneKindA,
              state_q == ST_PREPEND && list_linked |-> entry_q.head.is_tcam == addr_q.is_tcam,
              clk_i, rst_ni)
+
+  // A move writes only a neighbour that its link names and that names the old place back
   `FA_ASSERT(
-      MoveNotOntoNeighbourA,
-      state_q == ST_MOVE && bank_list && moved_link_ok |-> !(moved_link_q.prev_valid && moved_link_q.prev == addr_q.addr) && !(moved_link_q.next_valid && moved_link_q.next == addr_q.addr),
+      MovePatchesOwnNeighbourA,
+      link_req && state_q == ST_NEIGHBOUR_WRITE && op_q == DIR_OP_MOVE |-> moved_link_ok && (patch_q == PATCH_NEXT ? moved_link_q.prev_valid && moved_link_q.prev == neighbour_addr_q && neighbour_link_q.next_valid && neighbour_link_q.next == from_q : moved_link_q.next_valid && moved_link_q.next == neighbour_addr_q && neighbour_link_q.prev_valid && neighbour_link_q.prev == from_q),
       clk_i, rst_ni)
 
   // Copy walk is bounded by the copy count
@@ -670,6 +686,12 @@ module fa_rule_dir
   `FA_COVER(MoveOverFixedLinkC, state_q == ST_MOVE && moved_status_q == ECC_CORRECTED, clk_i,
             rst_ni)
   `FA_COVER(MoveOverBadEntryC, state_q == ST_MOVE && move_is_head && !entry_ok, clk_i, rst_ni)
+  `FA_COVER(MoveSkipsStaleNeighbourC,
+            state_q == ST_NEIGHBOUR_WRITE && op_q == DIR_OP_MOVE && neighbour_ok && !points_back,
+            clk_i, rst_ni)
+  `FA_COVER(MoveFollowsPastBadEntryC,
+            link_req && state_q == ST_NEIGHBOUR_WRITE && op_q == DIR_OP_MOVE && !entry_ok, clk_i,
+            rst_ni)
   `FA_COVER(PrependOverFixedEntryC, state_q == ST_PREPEND && entry_status_q == ECC_CORRECTED,
             clk_i, rst_ni)
   `FA_COVER(PatchFixedNeighbourC,
