@@ -225,9 +225,10 @@ void Model::link_new_copy(unsigned rule, const CopyAddr& copy) {
   }
 }
 
-// Point the list at a copy's new place. A failing word is left as it is, and a failing moved
-// word is carried bit for bit but stops every other list write, since its neighbours cannot be
-// trusted.
+// Point the list at a copy's new place. A failing moved word is carried bit for bit but stops
+// every other list write, since its neighbours cannot be trusted. A neighbour is written only
+// when its own good link still points back at the old address, so a stale pointer never reaches
+// a slot that has since joined another list.
 void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to) {
   for (CopyAddr& copy : copy_lists_[rule & 0x1FFF]) {
     if (copy != from) continue;
@@ -235,7 +236,7 @@ void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to)
     break;
   }
 
-  // An uncorrectable moved word is copied with its stored check bits, a good one re-encoded
+  // Carry the moved word, a failing one with its stored check bits and a good one re-encoded
   unsigned moved_status = kEccClean;
   uint32_t moved = link_data(from, &moved_status);
   if (uncorrectable(moved_status)) {
@@ -246,39 +247,41 @@ void Model::follow_move(unsigned rule, const CopyAddr& from, const CopyAddr& to)
   store_link(to, link_word(moved), link_known(from));
   if (!link_known(from)) return;
 
+  // Patch the neighbours whatever the directory entry holds
   Link carried = Link::unpack(moved);
-  if (carried.prev_valid) {
-    CopyAddr prev{false, carried.prev};
+  auto patch = [&](unsigned address, bool previous) {
+    CopyAddr neighbour{false, address};
     unsigned status = kEccClean;
-    uint32_t word = link_data(prev, &status);
-    if (link_known(prev) && !uncorrectable(status)) {
-      Link neighbour = Link::unpack(word);
-      neighbour.next = to.addr;
-      store_link(prev, link_word(neighbour.pack()));
-    } else {
+    uint32_t word = link_data(neighbour, &status);
+    Link found = Link::unpack(word);
+    bool back = previous ? found.next_valid && found.next == from.addr : found.prev_valid && found.prev == from.addr;
+    if (!link_known(neighbour) || uncorrectable(status) || !back) {
       engine_only_ = false;
+      return;
     }
-  } else {
-    uint64_t word = directory_[rule & 0x1FFF];
-    DirEntry entry = DirEntry::unpack(directory_entry(rule));
-    if (!uncorrectable(dir_status(word)) && entry.used) {
-      entry.head = to.encode();
-      store_directory(rule, entry);
+    if (previous) {
+      found.next_valid = true;
+      found.next = to.addr;
     } else {
-      engine_only_ = false;
+      found.prev_valid = true;
+      found.prev = to.addr;
     }
-  }
-  if (carried.next_valid) {
-    CopyAddr next{false, carried.next};
-    unsigned status = kEccClean;
-    uint32_t word = link_data(next, &status);
-    if (link_known(next) && !uncorrectable(status)) {
-      Link neighbour = Link::unpack(word);
-      neighbour.prev = to.addr;
-      store_link(next, link_word(neighbour.pack()));
-    } else {
-      engine_only_ = false;
-    }
+    store_link(neighbour, link_word(found.pack()));
+  };
+  if (carried.prev_valid) patch(carried.prev, true);
+  if (carried.next_valid) patch(carried.next, false);
+
+  // Point the head only from a good, installed entry that names the old slot
+  uint64_t word = directory_[rule & 0x1FFF];
+  DirEntry entry = DirEntry::unpack(directory_entry(rule));
+  bool names_old = entry.head == from.encode();
+  if (uncorrectable(dir_status(word))) {
+    engine_only_ = false;
+  } else if (entry.used && entry.copies > 0 && names_old) {
+    entry.head = to.encode();
+    store_directory(rule, entry);
+  } else if (!carried.prev_valid) {
+    engine_only_ = false;
   }
 }
 
