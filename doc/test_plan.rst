@@ -656,6 +656,21 @@ if the word were clean.
      - As ``t_move_bad_entry`` with one flipped check bit in the mover's entry. The move rewrites the entry whole, and MODIFY_ACTION and DELETE of the mover complete with DONE.
      - Corrected entry during a move, both commands done
      - Relocation (corrected)
+   * - t_move_entry_unc_links
+     - 513
+     - A rule with two bank copies has its directory entry rewritten in raw mode with its own check bits and two bits inverted, in four runs: bits 0 and 1 (``used`` reads 0), bits 16 and 17 (the head's ``is_tcam`` reads 1), two bits of the head address and two check bits. The model finds the layout in which an insert moves the rule's head copy, and the insert is made while keys hit both rules in every cycle. The tail's link then names the new slot as its previous copy, the moved link is carried, and the entry reads back exactly as written. DELETE and MODIFY_ACTION complete with ECC, kind DIRECTORY, and after the entry is rewritten encoded with the new head both complete with DONE.
+     - Neighbours followed through an uncorrectable entry, whatever its stored ``used`` and ``is_tcam``
+     - Placing a copy (list follows a move)
+   * - t_move_stale_neighbour
+     - 514
+     - The tail of rule A (two bank copies) gets an uncorrectable link word in raw mode. The insert of rule B moves that tail and puts B's copy in its old slot, so A's head still names that slot as next. The insert of rule C then moves A's head. B's link word must read as before the move, B's MODIFY_ACTION and DELETE and C's MODIFY_ACTION complete with DONE, and DELETE of A completes with ECC, kind MISMATCH at B's old slot. The layout is found with the model, and keys hit all three rules in every cycle.
+     - Stale neighbour pointer into another rule's list, neighbour that does not point back
+     - Placing a copy (list follows a move)
+   * - t_move_stale_own_list
+     - 515
+     - The head of rule A (two bank copies) gets an uncorrectable link word in raw mode. Rule B of two copies is inserted: its first copy moves A's head and takes its old slot, and its second copy moves A's tail, whose previous copy still names that slot. The insert completes with DONE, B's two link words form its list, no pending copy is left, and MODIFY_ACTION and DELETE of B complete with DONE. The layout is found with the model, and keys hit both rules in every cycle.
+     - Stale neighbour pointer into the list of the rule being inserted
+     - Placing a copy (list follows a move)
    * - t_move_own_entry_upset
      - 512
      - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 39 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with ECC, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
