@@ -656,6 +656,21 @@ if the word were clean.
      - As ``t_move_bad_entry`` with one flipped check bit in the mover's entry. The move rewrites the entry whole, and MODIFY_ACTION and DELETE of the mover complete with DONE.
      - Corrected entry during a move, both commands done
      - Relocation (corrected)
+   * - t_move_entry_unc_links
+     - 513
+     - A rule with two bank copies has its directory entry rewritten in raw mode with its own check bits and two bits inverted, in four runs: bits 0 and 1 (``used`` reads 0), bits 16 and 17 (the head's ``is_tcam`` reads 1), two bits of the head address and two check bits. The model finds the layout in which an insert moves the rule's head copy, and the insert is made while keys hit both rules in every cycle. The tail's link then names the new slot as its previous copy, the moved link is carried, and the entry reads back exactly as written. DELETE and MODIFY_ACTION complete with ECC, kind DIRECTORY, and after the entry is rewritten encoded with the new head both complete with DONE.
+     - Neighbours followed through an uncorrectable entry, whatever its stored ``used`` and ``is_tcam``
+     - Placing a copy (list follows a move)
+   * - t_move_stale_neighbour
+     - 514
+     - The tail of rule A (two bank copies) gets an uncorrectable link word in raw mode. The insert of rule B moves that tail and puts B's copy in its old slot, so A's head still names that slot as next. The insert of rule C then moves A's head. B's link word must read as before the move, B's MODIFY_ACTION and DELETE and C's MODIFY_ACTION complete with DONE, and DELETE of A completes with ECC, kind MISMATCH at B's old slot. The layout is found with the model, and keys hit all three rules in every cycle.
+     - Stale neighbour pointer into another rule's list, neighbour that does not point back
+     - Placing a copy (list follows a move)
+   * - t_move_stale_own_list
+     - 515
+     - The head of rule A (two bank copies) gets an uncorrectable link word in raw mode. Rule B of two copies is inserted: its first copy moves A's head and takes its old slot, and its second copy moves A's tail, whose previous copy still names that slot. The insert completes with DONE, B's two link words form its list, no pending copy is left, and MODIFY_ACTION and DELETE of B complete with DONE. The layout is found with the model, and keys hit both rules in every cycle.
+     - Stale neighbour pointer into the list of the rule being inserted
+     - Placing a copy (list follows a move)
    * - t_move_own_entry_upset
      - 512
      - Partition 0 gathers destination bits 0 and 1 as bits 0 and 8, so two copies of a four-copy rule share one bucket of bank 0. The third copy can only be placed by moving the second, which is the head of the list. As soon as the entry counts the second copy, bit 39 is inverted in the directory macro. The move is made, the third copy is not put in, and the insert completes with ECC, kind DIRECTORY. The entry, the two pending copies, the moved link word and the checker count stay. DELETE and INSERT are then refused, and after raw writes clear the entry, the copies and the checker, the rule is inserted again.
@@ -666,6 +681,11 @@ if the word were clean.
      - As ``t_move_own_entry_upset`` with one check bit of the entry upset. The move and the insert complete with DONE.
      - Corrected entry during a move of the rule's own copy
      - Relocation (corrected)
+   * - t_tcam_link_init
+     - 515
+     - The block powers up from flops and macros drawn from the seed, and a TCAM link read pushed in the first cycle after the release waits for the initialization. Then the link words of all 128 TCAM entries, and of every 64th slot, the marked slots and 16 slots at random, read 0 with neither flag, as the model gives. RAW_LINK_WRITE marks six TCAM entries (entry 5 with 0x00ABCDEF) and four slots, and an IPv4 and an IPv6 rule of two TCAM copies each link their entries. The block is reset with keys at full rate and an insert and TCAM link writes and reads queued. A read of entry 5 pushed in the first cycle after the release and the same reads as after power-up return 0, and an insert into the cleared TCAM links its entries again.
+     - TCAM and slot link words after power-up and after a reset in traffic, link read pushed during the initialization
+     - Reset and initialization, raw commands
    * - t_upset_delete_passes
      - 601
      - Eight runs each insert a fresh rule of four copies in four buckets and delete it while keys hit it at full rate. Run 0 has no upset and measures the cycles from the push to the write of the oldest copy, the last in list order. The other runs invert the low state bit of that copy in the bank macro at offsets spread over that time, unless its write has landed. The model gives three outcomes: no upset met (DONE), an upset before the check pass (ECC, kind MISMATCH, nothing written) and one between the passes (ECC, kind MISMATCH, the three copies ahead cleared, the entry kept). The macros name the outcome, and the completion, the occupancy, the entry and every copy must then equal that outcome of the model. Keys that the upset would change are left out, so every result is also checked. The test fails when no upset lands between the passes. On seed 601, 5 of 8 runs did.
@@ -1238,6 +1258,9 @@ Profiles and opcodes
 
 * It asserts ``rst_ni`` for four cycles, reads ID, waits for STATUS.INIT_BUSY
   to clear and checks IRQ_STATUS.INIT_DONE.
+* It reads the link words of TCAM entries 0, 1, 5, 63, 64, 126 and 127 with
+  RAW_LINK_READ. Each must return a link of 0, check bits 0 and neither flag,
+  although the flops that hold them start unknown.
 * It runs every opcode from 0x00 to 0x18 and the unknown opcode 0x3F, and
   checks the opcode, tag and status of each completion. The reads return the
   action written, the full buckets of a new policer (Tc = CBS·2\ :sup:`24`, Tp =
