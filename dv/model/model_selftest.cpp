@@ -2098,6 +2098,91 @@ void test_clean_up() {
         "good link: carried to the new slot, head follows, delete DONE");
 }
 
+// A move writes a neighbour only when its good link points back at the old slot, whatever the
+// entry holds, and the head only from a good entry that names the old slot
+void test_move_neighbours() {
+  std::printf("neighbours and head of a moved copy\n");
+  unsigned old_address = slot_address(0, 10, 0);
+  unsigned new_address = slot_address(1, 41, 0);
+  unsigned previous = slot_address(2, 5, 1);
+  unsigned next = slot_address(2, 6, 2);
+  auto layout = []() {
+    Model model;
+    run(model, cmd_setup_partition(0, partition_of(kIpv4, span(0, 16))));
+    fill_bucket(model, 1, 40);
+    fill_bucket(model, 1, 20);
+    run(model, cmd_insert(host_at(40, gathered_for(10, 41))));
+    for (unsigned i = 0; i < 3; ++i) run(model, cmd_insert(host_at(41 + i, gathered_for(10, 40))));
+    return model;
+  };
+  auto linked = [](bool next_valid, unsigned next_address, bool prev_valid, unsigned prev_address) {
+    Link link;
+    link.next_valid = next_valid;
+    link.next = next_address;
+    link.prev_valid = prev_valid;
+    link.prev = prev_address;
+    return link.pack();
+  };
+  auto moved = [&](Model& model) {
+    run(model, cmd_insert(host_at(50, gathered_for(10, 20))));
+    return model.last_insert().moves.size() == 1 && model.last_insert().moves[0].from == old_address &&
+           model.last_insert().moves[0].to == new_address;
+  };
+
+  // Both neighbours point back: both follow, the head follows since the entry names the old slot
+  Model both = layout();
+  run(both, cmd_raw_link_write(old_address, false, linked(true, next, true, previous)));
+  run(both, cmd_raw_link_write(previous, false, linked(true, old_address, false, 0)));
+  run(both, cmd_raw_link_write(next, false, linked(false, 0, true, old_address)));
+  check(moved(both) && both.link_data({false, previous}) == linked(true, new_address, false, 0) &&
+            both.link_data({false, next}) == linked(false, 0, true, new_address) &&
+            DirEntry::unpack(both.directory(40)).head == new_address,
+        "neighbours that point back are pointed at the new slot, and the head follows");
+
+  // A neighbour that names another copy, or the old slot with its valid bit clear, is left
+  Model stale = layout();
+  uint32_t previous_word = linked(false, old_address, true, 0x123);
+  uint32_t next_word = linked(true, 0x456, true, 0x321);
+  run(stale, cmd_raw_link_write(old_address, false, linked(true, next, true, previous)));
+  run(stale, cmd_raw_link_write(previous, false, previous_word));
+  run(stale, cmd_raw_link_write(next, false, next_word));
+  check(moved(stale) && stale.link_data({false, previous}) == previous_word &&
+            stale.link_data({false, next}) == next_word,
+        "neighbours that do not point back are not written");
+
+  // A failing neighbour is left as stored
+  Model failing = layout();
+  run(failing, cmd_raw_link_write(old_address, false, linked(true, next, false, 0)));
+  run(failing, bad_link(next, linked(false, 0, true, old_address)));
+  uint64_t failing_word = failing.link({false, next});
+  check(moved(failing) && failing.link({false, next}) == failing_word, "a failing neighbour is not written");
+
+  // An uncorrectable entry with used read as 0 still lets the neighbours follow and is left
+  Model entry = layout();
+  run(entry, cmd_raw_link_write(old_address, false, linked(true, next, false, 0)));
+  run(entry, cmd_raw_link_write(next, false, linked(false, 0, true, old_address)));
+  uint64_t stored = entry.directory(40) ^ 3;
+  run(entry, cmd_raw_dir_write(40, stored & ((uint64_t{1} << kDirEntryW) - 1), true,
+                               static_cast<unsigned>(stored >> kDirEntryW)));
+  check(moved(entry) && entry.link_data({false, next}) == linked(false, 0, true, new_address) &&
+            entry.directory(40) == stored,
+        "failing entry: the next copy follows, the entry stays as written");
+
+  // The head follows the entry, not the moved link's prev_valid
+  Model elsewhere = layout();
+  DirEntry other = DirEntry::unpack(elsewhere.directory_entry(40));
+  other.head = previous;
+  run(elsewhere, cmd_raw_dir_write(40, other.pack()));
+  check(moved(elsewhere) && DirEntry::unpack(elsewhere.directory(40)).head == previous,
+        "an entry whose head names another slot is not written");
+  Model unused = layout();
+  DirEntry freed = DirEntry::unpack(unused.directory_entry(40));
+  freed.copies = 0;
+  run(unused, cmd_raw_dir_write(40, freed.pack()));
+  check(moved(unused) && DirEntry::unpack(unused.directory(40)).head == old_address,
+        "an entry with no copies is not written");
+}
+
 // The destination range takes a checker when the source range cannot get one on a tie
 void test_checker_tie() {
   std::printf("checker tie\n");
@@ -4026,6 +4111,7 @@ int main(int argc, char** argv) {
   test_walk_upsets();
   test_retry_upset();
   test_clean_up();
+  test_move_neighbours();
   test_checker_tie();
   test_engine_debug_check();
   test_corrected_fields();
