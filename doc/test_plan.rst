@@ -1228,7 +1228,7 @@ expected value is worked out from the specification.
 ========================= ========================== ======== ============
 Target                    Testbench                  Cycles   Run time
 ========================= ========================== ======== ============
-``four-state``            ``tb_four_state``          13,268   about 2 s
+``four-state``            ``tb_four_state``          13,835   about 2 s
 ``four-state-engine``     ``tb_four_state_engine``   84,441   about 11 s
 ``four-state-udf``        ``tb_four_state_udf``      14,174   about 3 s
 ========================= ========================== ======== ============
