@@ -3,7 +3,9 @@
 # Times in ps and loads in fF, the units of the ASAP7 cell libraries
 set clock_period   1739.0
 set input_max      520.0
-set input_min      40.0
+# Hold between units is timed only by these budgets, so the minimum input delay
+# is what a driving unit holds its outputs to (hold_margin less output_min).
+set input_min      25.0
 set output_max     520.0
 set output_min     -15.0
 set setup_margin   40.0

@@ -23,6 +23,9 @@ export MACRO_PLACE_HALO = 2 2
 # Settings of one unit, where it has its own
 -include $(LAYOUT_DIR)/units/$(DESIGN_NAME).mk
 
+# Repair hold with 10 ps in hand, because detailed routing comes after the last repair
+export HOLD_SLACK_MARGIN ?= 10
+
 # Floorplan
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
