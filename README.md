@@ -204,9 +204,9 @@ again.
 | Insert time on a table at 70% (no target) | none | mean 240.6 and worst 697 cycles at 57% load, mean 765.3 and worst 2,002 cycles at full load, over 100 inserts each | `make test` (t_throughput, run alone after `make -C dv build`) |
 | Fill before the first refused insert, ACL sets | 75% of 8,192 slots | 88.5%, 84.7% and 77.1% for seeds 1, 2 and 3, equal in the model and the RTL | `make test` (t_fill_acl_1 to t_fill_acl_3) |
 | Fill, firewall, IP-chain, MAC, mixed and UDF sets (no target) | none | 34.5% (firewall seed 1), 90.4% (IP-chain seed 1), 26.9% (MAC seed 1), 34.6% (mixed IPv4, IPv6 and MAC seed 1), 54.4% (UDF seed 1), equal in the model and the RTL. The MAC and mixed sets were measured again with the planner's group for rules without an address and did not change, see Known issues | `make -C dv fill` |
-| Standard-cell area without macros | at most 4 x TCAM area | 84,213.8 um2, 1.91 x the TCAM's 44,065.9 um2. The macros are 40 `fakeram7_256x256` (rule banks), 13 `fakeram7_2048x39`, 2 `fakeram7_64x256` (command queue, as before) and 232 `fakeregfile_128x64`, and the command queue's ARG15 and ARG16 words are flops | `make synth` |
-| Setup slack at the slow corner, synthesis | no negative slack | +36.3 ps with an ideal clock before repair, in the counter (`c1_req_q` to `c2_status_q`), and +54 ps by the layout estimate, in the operation port (`owner_q` to `port_wdata_q`). Through the UDF logic, with an ideal clock: +57.1 ps in the TCAM compare (`s3_lkey_q` to `hit_q`), +79.5 ps into the command queue's argument flops (`apb_penable_i` to `mem_q`), +102.1 ps in the chunk positions (`key_i` to `present_q`), +736.6 ps in the S1 chunk select and +406.0 ps in the S1 range compare (to `s2_lkey_q`), and +282.0 ps in the S4 slot compare (`s4_slot_q` to `addr_ok_q`, +432.6 ps to `udf_ok_q`). The relocation search has +226.7 ps at worst | `make synth` |
-| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +127.3 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers (`s4_status_q`), and +63.1 ps by the layout estimate | `make synth` |
+| Standard-cell area without macros | at most 4 x TCAM area | 84,372.8 um2, 1.91 x the TCAM's 44,065.9 um2. The macros are 40 `fakeram7_256x256` (rule banks), 13 `fakeram7_2048x39`, 2 `fakeram7_64x256` (command queue) and 232 `fakeregfile_128x64`, and the command queue's ARG15 and ARG16 words are flops | `make synth` |
+| Setup slack at the slow corner, synthesis | no negative slack | +55.0 ps with an ideal clock before repair, in the counter (`c2_same1_q` to `c3_lo_bytes_q`), and +57 ps by the layout estimate, also in the counter (`c1_req_q` to `c2_status_q`). Through the UDF logic, with an ideal clock: +76.6 ps into the TCAM entries (`s3_op_q` to `high_q`) and +106.5 ps in the TCAM compare (`s3_lkey_q` to `hit_q`), +362.2 ps into the command queue's argument flops (`apb_penable_i` to `mem_q`), +101.2 ps in the chunk positions (`key_i` to `present_q`), +788.2 ps from the chunk positions and +409.7 ps from the S1 key registers into `s2_lkey_q`, and +320.1 ps in the S4 slot compare (`s4_slot_q` to `addr_ok_q`, +398.0 ps to `udf_ok_q`). The relocation search has +265.4 ps at worst | `make synth` |
+| Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +179.2 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers (`s4_status_q`), and +66.3 ps by the layout estimate | `make synth` |
 | Line and branch coverage | 90% | 98.0% of lines (5,410 of 5,523) and 98.5% of branches (1,481 of 1,504) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
 | Cover points hit | every `FA_COVER` point | all 187 in the same run | `make coverage` (in `bash .ci/run`) |
 | Formal proofs | every default job proved | all 69 default jobs proved or covered on the RTL with user-defined fields (74 jobs with the simulator runs, 797 s with two at a time): key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
@@ -216,11 +216,11 @@ again.
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 88 rows (four draws: the second over the lines of the ECC change, the third, M096 to M107, over the lines of the MAC-key profile, and the fourth, M108 to M119, over the lines of the user-defined fields; M014 was taken out because its line is gone, and M097 and M117 because they do not build): 84 killed, 2 proved equivalent (M093, M116), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100, M107 and M111 survived the test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`, `t_ecc_action`) | `make mutants` (in `bash .ci/run`) |
-| Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,212 cycles) passes on the full-size netlist of the final RTL with the ASAP7 cell models | `make gate` |
+| Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,212 cycles) passes on the full-size netlist of the final RTL (commit 96eccca) with the ASAP7 cell models | `make gate` |
 | Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 13,268 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields and window bytes past `window_len` are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 2 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 84,441 cycles, with 365 commands and 4,133 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 11 s on one thread. `tb_four_state_udf`: all control outputs known in every one of 14,174 cycles, with 53 commands and 462 results as the specification gives them (chunks of every profile on both anchors at offsets 0 to 63, one disabled, UDF rules of IPv4, IPv6 and MAC in the banks, one partition gathering UDF and present bits, and in the TCAM, raw slot and TCAM words read back, keys whose chunks match, differ or are absent with windows of 0 to 127 bytes, and two SETUP_UDF commands under keys at full rate), and no assertion failed, in about 3 s on one thread | `make test` (four-state, four-state-engine, four-state-udf) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles of the same netlist | `make gate` |
-| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass, the eleven units that changed with the user-defined fields on this release's RTL and the other eight on the RTL before them, see Layout results | `make pnr-UNIT` |
-| Routed netlist equal to the RTL | every unit | equal for all 19 units, the eleven changed units on this release's RTL, in 3 to 105 s each | `make equiv-UNIT` |
+| Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on the final RTL and constraints at their first run, with hold slack of +8.3 ps or more at every unit, see Layout results | `make pnr-UNIT` |
+| Routed netlist equal to the RTL | every unit | equal for all 19 units on the final RTL, in 1 to 46 s each | `make equiv-UNIT` |
 
 ## Using the repository
 
@@ -309,6 +309,18 @@ own tree, so no input needs hold padding as long as the tree. The report
 `6_ports.rpt` of a unit shows the worst input hold path and output setup path
 of each corner with the clock path of the reference pin.
 
+Every input, the reset included, has a maximum delay of 520 ps and a minimum
+delay of 25 ps. Every output has a maximum delay of 520 ps and a minimum delay
+of -15 ps. The clock carries 40 ps of setup and 10 ps of hold uncertainty. An
+output that meets hold therefore changes no earlier than 25 ps after the clock
+(10 ps less -15 ps), which is exactly the minimum input delay that a receiving
+unit assumes. Where both reference pins see the same clock arrival, the hold
+slack of a path between two units is the driver's output hold slack plus the
+receiver's input hold slack plus the delay of the wire between them, so it is
+met wherever both units meet hold at their ports. Hold is repaired with 10 ps
+in hand (`HOLD_SLACK_MARGIN`), because detailed routing comes after the last
+repair, and with 20 ps in `fa_rule_seq` and `fa_cmd_exec`.
+
 Before placement only data pins are timed, because the reset nets are not yet
 buffered. From placement on, the reset input of every unit, which comes from
 the synchronizer and is released on the clock edge, is timed for recovery and
@@ -343,44 +355,39 @@ checker finds the two equal, and an unfinished proof is a failure.
 
 ### Layout results
 
-Measured by `make pnr-UNIT PNR_CORES=2` and `make equiv-UNIT PNR_CORES=2`, two
-units at a time. The eleven units whose RTL or package types changed with the
-user-defined fields (`fa_lookup_front`, `fa_lookup_back`, `fa_tcam`,
-`fa_op_port`, `fa_cmd_exec`, `fa_rule_seq`, `fa_range_planner`, `fa_copy_gen`,
-`fa_slot_placer`, `fa_fix_queue` and `fa_host_if`) were laid out on this
-release's RTL. `fa_cmd_exec` and `fa_lookup_front` ran on commit dde25b6 and
-`fa_lookup_back` on 1aff1e2, whose RTL differs from the final one only in
-assertions and cover points of `fa_copy_gen`, which none of the three contains.
-The other eight units were not laid out again, because their RTL did not change
-and the package types that they use kept their widths and codes (the operation
-kind only gained code 15, `OP_UDF_WRITE`, which they do not decode), so their
-synthesized logic is the same. Their rows were measured on the RTL before the
-user-defined fields. Other jobs shared the machine, so the flow times are upper
-figures. Cells are the standard cells of the layout, with port buffers, taps,
-tie cells and hold cells and without fillers. Slacks are in ps, and flow time is
-the sum of the flow's own steps in seconds.
+Measured by `make pnr-UNIT PNR_CORES=2` and `make equiv-UNIT PNR_CORES=2`, up
+to three layouts and two equivalence checks at a time. All 19 units ran on the
+same RTL and constraints. `fa_lookup_front`, `fa_lookup_back`, `fa_tcam`,
+`fa_counter`, `fa_policer`, `fa_cmd_exec`, `fa_rule_seq` and `fa_slot_placer`
+were laid out on commit 9cffea1 and the other eleven on 96eccca, whose RTL
+differs from 9cffea1 only in `rtl/fa_rule_dir.sv`, and of the units laid out
+only `fa_rule_dir` contains that module. Every unit passed at its first run.
+Other jobs shared the machine, so the flow times are upper figures. Cells are
+the standard cells of the layout, with port buffers, taps, tie cells and hold
+cells and without fillers. Slacks are in ps, and flow time is the sum of the
+flow's own steps in seconds. The hold columns are the worst of hold and removal.
 
 | Unit | Size | Cells | Macros | Cell area um2 | Die um2 | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal | DRC | Unrouted | Equivalence | Flow s | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| fa_lookup_front | `Banks=2` | 65,728 | 10 | 7,421 | 69,516 | +367.6 | +17.1 | +528.9 | +5.9 | +498.0 / +149.3 | +781.6 / +102.3 | 0 | 0 | equal | 471 | pass |
-| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 65,989 | 30 | 8,251 | 63,859 | +320.3 | +23.1 | +582.5 | +11.7 | +493.0 / +140.0 | +851.1 / +73.8 | 0 | 0 | equal | 667 | pass |
-| fa_tcam | `NumEntries=16` | 43,447 | 0 | 5,957 | 11,815 | +424.9 | +39.5 | +802.8 | +21.7 | +904.3 / +39.5 | +1,034.9 / +32.3 | 0 | 0 | equal | 306 | pass |
-| fa_merge | full | 5,179 | 0 | 553 | 1,173 | +114.3 | +23.0 | +395.5 | +27.8 | +1,045.3 / +23.0 | +1,107.5 / +27.8 | 0 | 0 | equal | 49 | pass |
-| fa_action_table | full | 5,236 | 1 | 369 | 19,266 | +351.4 | +14.8 | +667.4 | +18.5 | +1,046.3 / +71.2 | +1,115.7 / +48.9 | 0 | 0 | equal | 38 | pass |
-| fa_result_fifo | full | 3,836 | 0 | 526 | 1,259 | +626.0 | +41.8 | +913.3 | +31.7 | +1,114.5 / +41.8 | +1,148.7 / +35.3 | 0 | 0 | equal | 36 | pass |
-| fa_counter | `NumPairs=2048` | 23,544 | 48 | 2,337 | 52,405 | +156.2 | +26.5 | +726.5 | +12.7 | +758.7 / +76.1 | +975.4 / +55.5 | 0 | 0 | equal | 253 | pass |
-| fa_policer | full | 21,883 | 40 | 2,940 | 28,841 | +281.2 | +28.6 | +774.9 | +10.1 | +781.2 / +98.3 | +984.3 / +64.9 | 0 | 0 | equal | 259 | pass |
-| fa_op_port | full | 23,833 | 0 | 2,370 | 50,625 | +242.1 | +25.6 | +462.1 | +14.4 | +982.0 / +25.6 | +1,080.1 / +27.7 | 0 | 0 | equal | 94 | pass |
-| fa_cmd_exec | full | 66,327 | 0 | 6,007 | 119,025 | +67.4 | +26.4 | +536.3 | +23.8 | +349.8 / +67.1 | +751.5 / +53.3 | 0 | 0 | equal | 488 | pass |
-| fa_rule_seq | full | 36,796 | 0 | 2,742 | 193,600 | +216.4 | +24.2 | +441.4 | +19.5 | +806.5 / +33.9 | +982.1 / +26.9 | 0 | 0 | equal | 177 | pass |
-| fa_rule_dir | full | 29,487 | 12 | 2,896 | 110,209 | +356.5 | +18.4 | +531.0 | +17.3 | +969.7 / +49.4 | +1,070.9 / +34.9 | 0 | 0 | equal | 175 | pass |
-| fa_range_planner | full | 4,831 | 0 | 570 | 2,025 | +423.4 | +46.9 | +810.7 | +27.8 | +951.8 / +46.9 | +1,075.2 / +40.2 | 0 | 0 | equal | 37 | pass |
-| fa_copy_gen | full | 10,151 | 0 | 949 | 7,225 | +164.3 | +39.8 | +421.6 | +25.1 | +1,040.3 / +40.2 | +1,112.6 / +34.0 | 0 | 0 | equal | 52 | pass |
-| fa_slot_placer | full | 45,313 | 0 | 4,227 | 122,500 | +229.9 | +31.9 | +658.5 | +23.6 | +494.5 / +31.9 | +847.2 / +26.4 | 0 | 0 | equal | 210 | pass |
-| fa_fix_queue | full | 3,506 | 0 | 463 | 1,120 | +445.5 | +15.6 | +825.3 | +20.9 | +1,007.5 / +70.0 | +1,101.1 / +50.2 | 0 | 0 | equal | 31 | pass |
-| fa_fix_seq | full | 30,297 | 0 | 2,516 | 99,225 | +93.2 | +36.0 | +380.2 | +21.8 | +1,095.8 / +37.9 | +1,137.0 / +31.7 | 0 | 0 | equal | 198 | pass |
-| fa_host_if | full | 23,515 | 2 | 3,217 | 12,931 | +307.9 | +24.9 | +517.5 | +18.7 | +496.5 / +146.7 | +843.8 / +91.4 | 0 | 0 | equal | 90 | pass |
-| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 22 | pass |
+| fa_lookup_front | `Banks=2` | 67,661 | 10 | 7,561 | 69,516 | +342.8 | +34.1 | +516.9 | +10.0 | +474.1 / +51.5 | +784.5 / +29.3 | 0 | 0 | equal | 326 | pass |
+| fa_lookup_back | `TcamEntries=4 CounterPairs=1024 NumMeters=128` | 63,806 | 30 | 8,065 | 63,859 | +241.8 | +16.8 | +582.5 | +9.8 | +432.0 / +114.2 | +821.1 / +61.7 | 0 | 0 | equal | 379 | pass |
+| fa_tcam | `NumEntries=16` | 43,382 | 0 | 5,944 | 11,815 | +414.0 | +32.3 | +790.8 | +18.6 | +984.0 / +32.3 | +1,077.1 / +18.6 | 0 | 0 | equal | 185 | pass |
+| fa_merge | full | 5,180 | 0 | 553 | 1,173 | +113.4 | +18.7 | +393.6 | +15.5 | +1,020.5 / +31.4 | +1,094.8 / +24.9 | 0 | 0 | equal | 29 | pass |
+| fa_action_table | full | 5,290 | 1 | 372 | 19,266 | +348.5 | +16.4 | +667.5 | +12.0 | +1,046.4 / +58.6 | +1,115.5 / +35.6 | 0 | 0 | equal | 20 | pass |
+| fa_result_fifo | full | 3,836 | 0 | 525 | 1,259 | +551.3 | +35.3 | +882.1 | +25.0 | +1,106.2 / +35.3 | +1,144.2 / +25.0 | 0 | 0 | equal | 18 | pass |
+| fa_counter | `NumPairs=2048` | 23,484 | 48 | 2,355 | 52,405 | +195.1 | +22.3 | +708.3 | +14.7 | +458.3 / +79.7 | +823.9 / +49.1 | 0 | 0 | equal | 226 | pass |
+| fa_policer | full | 21,903 | 40 | 2,948 | 28,841 | +296.7 | +21.5 | +748.3 | +10.5 | +801.7 / +48.2 | +988.1 / +28.1 | 0 | 0 | equal | 369 | pass |
+| fa_op_port | full | 23,854 | 0 | 2,370 | 50,625 | +265.7 | +10.5 | +470.5 | +10.5 | +983.7 / +10.5 | +1,079.5 / +12.6 | 0 | 0 | equal | 87 | pass |
+| fa_cmd_exec | full | 66,763 | 0 | 6,059 | 119,025 | +91.6 | +8.3 | +541.0 | +11.6 | +418.0 / +8.3 | +784.4 / +11.6 | 0 | 0 | equal | 450 | pass |
+| fa_rule_seq | full | 39,516 | 0 | 2,983 | 193,600 | +216.6 | +20.2 | +441.5 | +13.7 | +859.0 / +58.1 | +1,005.1 / +30.0 | 0 | 0 | equal | 202 | pass |
+| fa_rule_dir | full | 28,732 | 12 | 2,932 | 110,360 | +311.0 | +19.2 | +534.4 | +11.5 | +1,019.4 / +44.8 | +1,101.3 / +27.7 | 0 | 0 | equal | 63 | pass |
+| fa_range_planner | full | 4,839 | 0 | 570 | 2,025 | +423.1 | +31.9 | +811.4 | +21.5 | +952.9 / +31.9 | +1,076.5 / +24.9 | 0 | 0 | equal | 20 | pass |
+| fa_copy_gen | full | 10,151 | 0 | 949 | 7,225 | +170.3 | +24.8 | +425.4 | +15.1 | +1,032.8 / +32.9 | +1,108.2 / +23.3 | 0 | 0 | equal | 42 | pass |
+| fa_slot_placer | full | 46,251 | 0 | 4,270 | 122,500 | +234.4 | +29.6 | +675.3 | +14.6 | +585.0 / +44.2 | +894.2 / +25.1 | 0 | 0 | equal | 218 | pass |
+| fa_fix_queue | full | 3,515 | 0 | 464 | 1,120 | +444.9 | +20.6 | +825.4 | +17.2 | +1,009.1 / +53.9 | +1,101.5 / +34.4 | 0 | 0 | equal | 18 | pass |
+| fa_fix_seq | full | 31,066 | 0 | 2,580 | 99,225 | +93.1 | +22.9 | +380.1 | +12.9 | +1,071.7 / +46.2 | +1,124.8 / +28.2 | 0 | 0 | equal | 168 | pass |
+| fa_host_if | full | 23,576 | 2 | 3,224 | 12,931 | +301.4 | +17.3 | +518.1 | +11.3 | +739.8 / +83.9 | +961.4 / +53.8 | 0 | 0 | equal | 81 | pass |
+| fa_rst_sync | full | 248 | 0 | 8 | 900 | +1,046.5 | +58.0 | +1,119.3 | +21.5 | chip reset, untimed | chip reset, untimed | 0 | 0 | equal | 10 | pass |
 
 Every unit is under 40,000 cells after synthesis but `fa_lookup_back` and
 `fa_lookup_front`. `fa_lookup_back` has 46,884 at its smallest sizes (the
@@ -396,8 +403,22 @@ M7). On a 685 um die with pins on M4 and M5 only, `fa_cmd_exec` missed WC setup
 by 734 ps on the wire from `bank_dec_valid_i` across the die. `fa_rule_seq` and
 `fa_cmd_exec` repair hold with a 20 ps margin (`syn/pnr/units/`), because a
 pass-through from `copy_i` to `place_req_copy_o` of `fa_rule_seq` missed hold by
-2.66 ps after detailed routing without it, and an input of `fa_cmd_exec` by
-2.82 ps.
+2.66 ps after detailed routing without a margin, and an input of `fa_cmd_exec` by
+2.82 ps. The other units repair with 10 ps.
+
+Hold between units is timed only by the port budgets, so the lowest hold slack
+of a unit is what a path between units has in hand at that unit's end. Each
+unit's lowest hold slack follows, in ps and at BC unless WC is named, where
+"removal" marks the removal check of the reset: `fa_cmd_exec` +8.3 (WC,
+removal), `fa_lookup_back` +9.8, `fa_lookup_front` +10.0, `fa_policer` +10.5,
+`fa_op_port` +10.5 (WC, removal), `fa_host_if` +11.3, `fa_rule_dir` +11.5,
+`fa_action_table` +12.0, `fa_fix_seq` +12.9, `fa_rule_seq` +13.7,
+`fa_slot_placer` +14.6, `fa_counter` +14.7, `fa_copy_gen` +15.1, `fa_merge`
++15.5, `fa_fix_queue` +17.2, `fa_tcam` +18.6 (removal), `fa_range_planner`
++21.5, `fa_rst_sync` +21.5 and `fa_result_fifo` +25.0 (removal). Routing after
+the last repair takes a few picoseconds, so `fa_lookup_back` ends under its 10
+ps margin and `fa_rule_seq` and `fa_cmd_exec` under their 20 ps, all above zero.
+
 The register files of the counter, the policer and the lookup back end are
 placed by scripts of `syn/pnr/` in columns or rows with their pin edges facing
 the cells. A hook of those three units (`syn/pnr/regfile_pin_clearance.tcl`)
@@ -428,11 +449,11 @@ Layout and sign-off:
 
 - `fa_lookup_back` has 46,884 cells after synthesis at its smallest sizes, past
   40,000, because the policer's logic (about 15,000 cells) does not shrink with
-  the number of meters. It lays out clean, with about 670 s of flow time.
+  the number of meters. It lays out clean, with about 380 s of flow time.
 - `fa_lookup_front` has 41,060 cells after synthesis at `Banks=2`, past 40,000,
   since the chunk extraction and the wider common lane came in. It cannot be
   reduced further, because one partition needs its two banks. It lays out
-  clean, with about 470 s of flow time.
+  clean, with about 330 s of flow time.
 - The reduced layouts keep every path of a unit, but not the length of the wires
   that fan out to all the copies of a repeated part: the S4 key lane and
   corrected slots to the 32 slot compares, the TCAM key and write data to 128
@@ -445,8 +466,10 @@ Layout and sign-off:
   from an input straight to an output gets no credit for the common clock path,
   about 22 ps of extra hold pessimism at WC in `fa_rule_seq`.
 - The top is not laid out whole, so the wire from the reset synchronizer to each
-  unit is timed only as that unit's input delay budget (520 ps maximum, 40 ps
-  minimum).
+  unit, like every wire between units, is timed only by the port delays of its
+  two ends (520 ps maximum and 25 ps minimum at the input, 520 ps maximum and
+  -15 ps minimum at the output of `fa_rst_sync`). The clock skew between the
+  reference pins of two units is not timed.
 - The gate-level runs (`make gate`) use the synthesized netlist without timing,
   and they are not part of CI.
 
