@@ -1170,8 +1170,8 @@ Step Work                                                           Ends with
 
 While the placer carries out a relocation it reports each move before its
 done. The sequencer turns each one into a directory MOVE and acknowledges the
-move after the directory's done, so the copy lists always name the slots that
-hold the copies. The sequencer reads ``part_valid`` in the cycle after
+move after the directory's done, so the copy lists name the slots that hold
+the copies unless a moved copy's link word is uncorrectable. The sequencer reads ``part_valid`` in the cycle after
 ``part_drop`` and ``rank_done``, and ``copy_valid`` and ``tcam_valid`` in the
 cycle after each ``first`` or ``next`` request.
 
