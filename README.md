@@ -120,7 +120,9 @@ described in `doc/design.rst`. The C register header is `include/fa_acl_regs.h`.
   a hot rule cannot hold the engine.
 - Delete and modify action check every copy of a rule against the directory
   before they write, so an upset in a link never makes them write another
-  rule's copy.
+  rule's copy. A relocation points a moved copy's neighbours at its new slot
+  only where their links still name the old one, so a stale link left by an
+  upset never reaches another rule's list.
 - 8,192 saturating 64-bit packet and byte counter pairs, updated by every hit
   in pipeline order with read-and-clear in the same stream, so no hit is lost or
   counted twice.
@@ -182,17 +184,12 @@ should set the chunks up before you insert rules on them.
 ## Measured results
 
 Every figure below was measured on this release's RTL. The tests, coverage,
-proofs and mutants are those of the CI run below, on the final RTL, with five
-mutant rows run again on their own after their line numbers were corrected.
-`make synth`, `make gate` and the layout and equivalence of the eleven units
-that changed with the user-defined fields ran on commits whose RTL differs from
-the final one only in assertions (see Layout results). The layouts of the other
-eight units were not run again, because their synthesized logic did not
-change. The rows of `t_throughput` come from a run of that test alone on a
-commit whose RTL also differs from the final one only in assertions. In the
-RTL, the MAC and mixed sets were filled before the user-defined fields were
-added and the UDF set after, and the firewall and IP-chain sets were not filled
-again.
+proofs and mutants are those of the CI run below. `make synth`, `make gate`
+and the layout and equivalence of all 19 units ran on the final RTL and
+constraints (see Layout results). The rows of `t_throughput` and `t_latency`
+come from runs of those tests alone on the final RTL. In the RTL, the MAC and
+mixed sets were filled before the user-defined fields were added and the UDF
+set after, and the firewall and IP-chain sets were not filled again.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -217,7 +214,7 @@ again.
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 88 rows (four draws: the second over the lines of the ECC change, the third, M096 to M107, over the lines of the MAC-key profile, and the fourth, M108 to M119, over the lines of the user-defined fields; M014 was taken out because its line is gone, and M097 and M117 because they do not build): 84 killed, 2 proved equivalent (M093, M116), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100, M107 and M111 survived the test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`, `t_ecc_action`) | `make mutants` (in `bash .ci/run`) |
 | Synthesized netlist passes a top-level test | pass | `t_smoke` (seed 101, 9,212 cycles) passes on the full-size netlist of the final RTL (commit 96eccca) with the ASAP7 cell models | `make gate` |
-| Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 13,268 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields and window bytes past `window_len` are unknown, 47 commands and 16 results as the specification gives them and no assertion failed, in about 2 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 84,441 cycles, with 365 commands and 4,133 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 11 s on one thread. `tb_four_state_udf`: all control outputs known in every one of 14,174 cycles, with 53 commands and 462 results as the specification gives them (chunks of every profile on both anchors at offsets 0 to 63, one disabled, UDF rules of IPv4, IPv6 and MAC in the banks, one partition gathering UDF and present bits, and in the TCAM, raw slot and TCAM words read back, keys whose chunks match, differ or are absent with windows of 0 to 127 bytes, and two SETUP_UDF commands under keys at full rate), and no assertion failed, in about 3 s on one thread | `make test` (four-state, four-state-engine, four-state-udf) |
+| Four-state runs of the RTL from unknown state into traffic | every control output known after reset, no assertion fails | `tb_four_state`: all control outputs known in every one of 13,835 cycles from the assertion of `rst_ni`, with keys of the IPv4, IPv6, MAC and reserved profiles whose unused fields and window bytes past `window_len` are unknown, 54 commands (among them reads of seven TCAM link words, known and 0 after the initialization) and 16 results as the specification gives them and no assertion failed, in about 2 s on one thread. `tb_four_state_engine`: all control outputs known in every one of 84,441 cycles, with 365 commands and 4,133 results as the specification gives them (a relocation four moves deep and an IPv6 pair move under keys at full rate, a TCAM spill and a full TCAM, range checkers in use, shared and exhausted, 400 keys under result backpressure, errors met by commands, single and double errors repaired or reported by lookups, the scrubber and the walk, a hard error, and a reset in mid-traffic), and no assertion failed, in about 11 s on one thread. `tb_four_state_udf`: all control outputs known in every one of 14,174 cycles, with 53 commands and 462 results as the specification gives them (chunks of every profile on both anchors at offsets 0 to 63, one disabled, UDF rules of IPv4, IPv6 and MAC in the banks, one partition gathering UDF and present bits, and in the TCAM, raw slot and TCAM words read back, keys whose chunks match, differ or are absent with windows of 0 to 127 bytes, and two SETUP_UDF commands under keys at full rate), and no assertion failed, in about 3 s on one thread | `make test` (four-state, four-state-engine, four-state-udf) |
 | Control outputs of the netlist after a reset from unknown state | all known | all known in every cycle from the assertion of `rst_ni`, with STATUS read back and `key_ready_o` high after CTRL.ENABLE, over 8,298 cycles of the same netlist | `make gate` |
 | Layout of every unit: all nets routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | pass for every unit | all 19 units pass on the final RTL and constraints at their first run, with hold slack of +8.3 ps or more at every unit, see Layout results | `make pnr-UNIT` |
 | Routed netlist equal to the RTL | every unit | equal for all 19 units on the final RTL, in 1 to 46 s each | `make equiv-UNIT` |
@@ -558,6 +555,21 @@ Tests and specification:
   byte would be byte 64 of the window. SETUP_UDF accepts the setting, as the
   specification allows.
 
+- The specification does not give the link words that an insert writes for a
+  new copy and for the old head, nor their order. When an upset makes an
+  insert's head link uncorrectable, a move then carries it away bit for bit, and
+  a later copy of the same insert lands in the slot that the head left, the
+  insert fails with ECC, MISMATCH either way, but which slot the clean-up walk
+  clears follows the design guide's order and is not checked by a test.
+- Copies that an insert leaves behind when it stops at an ECC error stay in the
+  banks under a freed rule number until software clears them with raw writes.
+  A move keeps their links consistent with each other and never writes them
+  into another rule's list.
+- The rule that a move points `head` from the directory entry, not from the
+  moved link's `prev_valid`, is checked only by the model's self-test. No
+  top-level test builds a list in which the two disagree. `t_move_stale_neighbour`
+  lets the stale pointer land on a rule of one copy, and
+  `t_move_entry_unc_links` stops the keys before its DELETE and MODIFY_ACTION.
 - An upset of three or more cells that turns a word into another codeword is
   not seen by the decoder, as with any SECDED code. `t_cleanup_mismatch` plants
   one (a rule number bit and the check bits of its column), which makes a
