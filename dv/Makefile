@@ -123,7 +123,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
 # weighted by each test's time there (--keep "$(SIM_RESET_TESTS)" --skip "$(SIM_SLOW_TESTS)").
 SIM_SLOW_TESTS ?= t_throughput t_random t_place_churn t_fill_acl_1 t_fill_acl_2 t_fill_acl_3
 SIM_RESET_TESTS ?= t_reset t_place_reset t_ecc_init_random t_ecc_reset_traffic t_counters t_policer t_mac_reset \
-  t_udf_reset
+  t_udf_reset t_tcam_link_init
 # The set above was computed before the user-defined fields. These UDF tests were added to it by
 # hand, the shortest ones there, and the set was not computed again.
 SIM_UDF_TESTS ?= t_udf_args t_udf_raw_tcam t_udf_match t_udf_v6 t_udf_upsets

@@ -578,9 +578,11 @@ Tests and specification:
 - The second simulator's set in `make test` was computed before the
   user-defined fields, and the UDF tests `t_udf_args`, `t_udf_raw_tcam`,
   `t_udf_match`, `t_udf_v6` and `t_udf_upsets` were added to it by hand, with
-  `t_udf_reset` among the reset tests. The set was not computed again, so it is
-  not known whether it reaches every point of the UDF logic that the Verilator
-  tests reach. `t_udf_extract` and `t_udf_setup`, which take 226 s and 273 s on
+  `t_udf_reset` and `t_tcam_link_init` among the reset tests. The set was not
+  computed again, so it is not known whether it reaches every point of the UDF
+  logic and of the relocation's link check that the Verilator tests reach. The
+  relocation tests `t_move_entry_unc_links`, `t_move_stale_neighbour` and
+  `t_move_stale_own_list` run there only in `make sim`. `t_udf_extract` and `t_udf_setup`, which take 226 s and 273 s on
   the second simulator, and `t_udf_place` run there only in `make sim`.
 - `t_throughput`, `t_random`, `t_place_churn` and the three ACL fill tests run
   on the second simulator only in `make sim`, because they take far longer
