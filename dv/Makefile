@@ -80,6 +80,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_upset_delete_link:607 t_upset_modify_link:608 t_upset_insert_link:609 \
   t_upset_move_own_link:610 t_upset_move_prev_link:611 t_upset_move_next_link:612 \
   t_upset_move_head_entry:613 \
+  t_move_link_sweep:619 \
   t_cmd_bound_insert:701 t_cmd_bound_walks:702 t_cmd_bound_other:703 \
   t_dir_upset_delete_walks:711 t_dir_upset_modify_walks:712 t_dir_upset_first_check:713 \
   t_dir_upset_valid_walk:714 t_dir_upset_partition_cleanup:715 t_dir_upset_check_cleanup:716 \
