@@ -667,7 +667,7 @@ if the word were clean.
      - Stale neighbour pointer into another rule's list, neighbour that does not point back
      - Placing a copy (list follows a move)
    * - t_move_stale_own_list
-     - 515
+     - 516
      - The head of rule A (two bank copies) gets an uncorrectable link word in raw mode. Rule B of two copies is inserted: its first copy moves A's head and takes its old slot, and its second copy moves A's tail, whose previous copy still names that slot. The insert completes with DONE, B's two link words form its list, no pending copy is left, and MODIFY_ACTION and DELETE of B complete with DONE. The layout is found with the model, and keys hit both rules in every cycle.
      - Stale neighbour pointer into the list of the rule being inserted
      - Placing a copy (list follows a move)

@@ -462,7 +462,7 @@ OwnListScenario planOwnList(Env& env, place::Layout** built) {
 
 }  // namespace
 
-TB_TEST(t_move_stale_own_list, 515) {
+TB_TEST(t_move_stale_own_list, 516) {
   startBanks(env);
   place::KeyPool keys(env);
   place::Layout* layout = nullptr;
