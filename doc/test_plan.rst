@@ -816,6 +816,11 @@ if the word were clean.
      - As ``t_upset_move_head_entry`` with upsets of one bit, which the engine corrects. Every outcome that the model allows completes as without the upset, and the tables follow the model.
      - One-bit upsets at the same times
      - ECC outcomes (corrected)
+   * - t_move_link_sweep
+     - 619
+     - A seeded sweep over 64 crowded slots of partition 0 (buckets 32 to 39 of bank 0 and 40 to 47 of bank 1), filled with IPv4 rules of one, two and four copies, with keys at full rate on every rule. In each of 54 rounds the model picks the next insert among the absent rules, preferring one whose moves follow a failing word or a stale neighbour, and rules are deleted now and then. Before the insert a bit pair is inverted in raw mode in the directory entry (most pairs holding bit 0 or bit 16) or in a link word of a rule that the insert moves, or of any rule in the banks. Where a rule's list names a stale slot, a new /32 rule is sought whose insert moves that copy. After each relocating insert the link words of the old and new slots, of the neighbours named and of every copy of the moved rules, and the moved rules' entries, are read back. A rule whose stale neighbour then holds another rule's copy is modified and deleted at once. Twice along the way every rule never upset is modified, and at the end every one is modified and deleted. Each of these must complete with DONE. An upset rule is repaired once twelve are held and at the end: its failing words are rewritten encoded with what they should hold, MODIFY_ACTION completes as the model gives it, and after the entry and every link are rewritten MODIFY_ACTION and DELETE complete with DONE. Every completion, raw read, result, counter pair and occupancy must equal the model. The test fails when the sweep met no stale neighbour, no list followed through a failing entry whose stored bits read free or TCAM, or no failing moved link. On seed 619, 68 inserts made 53 moves, 28 of upset rules: 2 followed a stale neighbour (both holding another rule's copy), 8 a failing entry (all read free or TCAM) and 17 moved a failing link, and 725 commands and 238,498 results were checked in 262,000 cycles.
+     - Stale neighbour into another rule's list, failing entry read as free or TCAM, failing moved link, repair by encoded rewrites
+     - Placing a copy (list follows a move)
    * - t_cmd_bound_insert
      - 701
      - Both banks of partition 0 are filled by raw writes with valid residents whose alternates are full buckets, so that a search finds no room four moves deep. At RANGE_LIMIT 16 a rule of 16 combinations, each of four copies, fails the partition at its first copy, fails it again after the retry has put one range on a checker, and spills to four TCAM entries. Its delete follows. The same rule under another number then takes 64 copies in partition 1, which gathers destination bits 0 to 5 and the top five bits of both ports, and all 64 are rolled back after its oldest copy is upset as soon as the head turns valid. Keys run at full rate throughout, and each command's cycles from the push to ``irq_o`` (IRQ_ENABLE.CPL) must stay within its bound.

@@ -23,11 +23,13 @@ constexpr unsigned kBucket1 = 40;
 constexpr unsigned kRegionBuckets = 8;
 
 constexpr unsigned kRuleBase = 100;
-constexpr unsigned kPoolSize = 48;
-constexpr unsigned kEpisodes = 90;
-constexpr unsigned kModifyEvery = 30;
-constexpr unsigned kMaxUpsetRules = 6;
-constexpr unsigned kTrials = 16;
+constexpr unsigned kProbeBase = 300;
+constexpr unsigned kProbeLimit = 120;
+constexpr unsigned kPoolSize = 64;
+constexpr unsigned kEpisodes = 54;
+constexpr unsigned kModifyEvery = 18;
+constexpr unsigned kMaxUpsetRules = 12;
+constexpr unsigned kTrials = 40;
 constexpr uint64_t kEntryMask = (uint64_t{1} << fa::kDirEntryW) - 1;
 constexpr uint64_t kLinkMask = (uint64_t{1} << fa::kLinkW) - 1;
 
@@ -38,6 +40,9 @@ struct Figures {
   unsigned upsetRuleMoves = 0;
   unsigned ownLinkFailing = 0;
   unsigned staleNeighbour = 0;
+  unsigned staleOther = 0;
+  unsigned staleFailing = 0;
+  unsigned notBack = 0;
   unsigned failingNeighbour = 0;
   unsigned throughFailingEntry = 0;
   unsigned entryReadsFree = 0;
@@ -61,6 +66,9 @@ struct MoveView {
   bool known = false;
   bool ownFailing = false;
   bool stale = false;
+  bool staleOther = false;
+  bool staleFailing = false;
+  bool notBack = false;
   bool failingNeighbour = false;
   bool throughEntry = false;
   bool entryReadsFree = false;
@@ -82,7 +90,8 @@ int ruleAt(const fa::Model& model, unsigned address) {
 }
 
 // View of one move on the list state before it, for the previous copy and the next copy that the
-// moved copy's link names and for the rule's entry
+// moved copy's link names and for the rule's entry. A named slot that holds no copy of the rule is
+// a stale neighbour, left by a moved copy whose failing link kept the list at the old slot.
 MoveView viewMove(const fa::Model& before, const fa::Move& move) {
   MoveView view;
   view.known = true;
@@ -101,10 +110,16 @@ MoveView viewMove(const fa::Model& before, const fa::Move& move) {
     fa::Link found = fa::Link::unpack(before.link_data({false, neighbour.first}, &status));
     bool back = neighbour.second ? found.next_valid && found.next == move.from
                                  : found.prev_valid && found.prev == move.from;
-    if (failing(status)) {
-      view.failingNeighbour = true;
-    } else if (!back) {
+    const std::vector<fa::CopyAddr>& copies = before.copies_of(move.rule);
+    bool own = std::find(copies.begin(), copies.end(), fa::CopyAddr{false, neighbour.first}) != copies.end();
+    int owner = ruleAt(before, neighbour.first);
+    view.notBack = view.notBack || (!failing(status) && !back);
+    if (!own) {
       view.stale = true;
+      view.staleOther = view.staleOther || owner >= 0;
+      view.staleFailing = view.staleFailing || failing(status);
+    } else if (failing(status)) {
+      view.failingNeighbour = true;
     }
   }
   uint64_t word = before.directory(move.rule);
@@ -126,11 +141,12 @@ class Sweep {
   fa::Model& model() { return env_.reference.current(); }
   bool installed(unsigned number) { return model().installed_rules().count(number) != 0; }
   bool upset(unsigned number) const { return upsets_.count(number) != 0; }
-  const fa::Rule& rule(unsigned number) const { return pool_[number - kRuleBase]; }
+  const fa::Rule& rule(unsigned number) const { return pool_[index_.at(number)]; }
 
   void buildPool();
   bool placeable(const fa::InsertTrace& trace) const;
   int chooseInsert(fa::InsertTrace* plan);
+  int chooseProbe(fa::InsertTrace* plan);
   void insert(const fa::Rule& rule);
   std::vector<MoveView> classify(const fa::Model& before, const fa::InsertTrace& trace, unsigned inserted);
   void readBack(const std::vector<unsigned>& addresses, const std::vector<unsigned>& rules);
@@ -150,6 +166,8 @@ class Sweep {
   Rng& rng_;
   place::KeyPool keys_;
   std::vector<fa::Rule> pool_;
+  std::map<unsigned, size_t> index_;
+  unsigned probes_ = 0;
   std::map<unsigned, UpsetRecord> upsets_;
   unsigned upsetOrder_ = 0;
   Figures figures_;
@@ -163,6 +181,7 @@ void Sweep::buildPool() {
     unsigned length = draw < 4 ? 32 : draw < 15 ? 31 : 30;
     uint32_t dst = (0x0a00u + i) << 16 | gathered;
     dst &= ~((1u << (32 - length)) - 1);
+    index_[kRuleBase + i] = pool_.size();
     pool_.push_back(place::ipv4Rule(kRuleBase + i, 1 + i % 63, dst, length));
   }
   for (const fa::Rule& each : pool_) {
@@ -177,8 +196,9 @@ bool Sweep::placeable(const fa::InsertTrace& trace) const {
   return trace.status == fa::kDone && trace.where == fa::InsertWhere::kPartition && trace.max_moves <= 2;
 }
 
-// Try absent rules on copies of the model and prefer one whose moves meet an upset rule, then
-// one that moves anything
+// Try absent rules on copies of the model and prefer one whose moves meet a stale neighbour, a
+// failing entry or a failing moved link, then one that moves an upset rule, then one that moves
+// anything
 int Sweep::chooseInsert(fa::InsertTrace* plan) {
   std::vector<unsigned> absent;
   for (const fa::Rule& each : pool_) {
@@ -194,7 +214,9 @@ int Sweep::chooseInsert(fa::InsertTrace* plan) {
     if (!placeable(trace)) continue;
     int score = trace.moves.empty() ? 0 : 1;
     for (const fa::Move& move : trace.moves) {
-      if (upset(move.rule)) score = 2;
+      if (!upset(move.rule)) continue;
+      MoveView view = viewMove(model(), move);
+      score = std::max(score, view.stale ? 4 : view.throughEntry || view.ownFailing || view.failingNeighbour ? 3 : 2);
     }
     score = score * 4 + int(rng_.below(4));
     if (score > bestScore) {
@@ -204,6 +226,43 @@ int Sweep::chooseInsert(fa::InsertTrace* plan) {
     }
   }
   return best;
+}
+
+// A new /32 rule whose insert moves a copy of an upset rule whose list the move would follow
+// into a stale or failing word. A copy moves only when the two candidate buckets of the new copy
+// are full, so its bucket is tried with each bucket of the other bank.
+int Sweep::chooseProbe(fa::InsertTrace* plan) {
+  if (probes_ >= kProbeLimit) return -1;
+  std::vector<unsigned> targets;
+  for (const auto& entry : upsets_) {
+    for (const fa::CopyAddr& copy : model().copies_of(entry.first)) {
+      if (copy.tcam) continue;
+      MoveView view = viewMove(model(), {entry.first, copy.addr, 0});
+      if (view.stale || view.failingNeighbour || view.throughEntry) targets.push_back(copy.addr);
+    }
+  }
+  if (targets.empty()) return -1;
+  unsigned address = targets[rng_.below(uint32_t(targets.size()))];
+  unsigned bank = address >> 10;
+  unsigned bucket = (address >> 2) & 0xff;
+  unsigned number = kProbeBase + probes_;
+  for (unsigned other = 0; other < kRegionBuckets; ++other) {
+    unsigned gathered =
+        bank == 0 ? place::gatheredFor(bucket, kBucket1 + other) : place::gatheredFor(kBucket0 + other, bucket);
+    fa::Rule probe = place::ipv4Rule(number, 1 + number % 63, (0x0b00u + probes_) << 16 | gathered, 32);
+    fa::InsertTrace trace = upset::trial(model(), probe);
+    if (!placeable(trace)) continue;
+    bool hit = false;
+    for (const fa::Move& move : trace.moves) hit = hit || move.from == address;
+    if (!hit) continue;
+    index_[number] = pool_.size();
+    pool_.push_back(probe);
+    keys_.add(place::hitsOf(env_, probe, 2));
+    ++probes_;
+    *plan = trace;
+    return int(number);
+  }
+  return -1;
 }
 
 // Sort the moves of an insert by what the moved copy's list held just before. A move is judged
@@ -235,6 +294,9 @@ std::vector<MoveView> Sweep::classify(const fa::Model& before, const fa::InsertT
     }
     figures_.ownLinkFailing += view.ownFailing;
     figures_.staleNeighbour += view.stale;
+    figures_.staleOther += view.staleOther;
+    figures_.staleFailing += view.staleFailing;
+    figures_.notBack += view.notBack;
     figures_.failingNeighbour += view.failingNeighbour;
     figures_.throughFailingEntry += view.throughEntry;
     figures_.entryReadsFree += view.entryReadsFree;
@@ -284,7 +346,8 @@ void Sweep::insert(const fa::Rule& inserted) {
     char item[96];
     std::snprintf(item, sizeof item, "%s%u 0x%04x->0x%04x%s%s%s%s%s%s", text.empty() ? "" : ", ", move.rule,
                   move.from, move.to, upset(move.rule) ? " upset" : "", !view.known ? " unclassified" : "",
-                  view.known && view.ownFailing ? " own-link" : "", view.known && view.stale ? " stale" : "",
+                  view.known && view.ownFailing ? " own-link" : "",
+                  !view.known || !view.stale ? "" : view.staleOther ? " stale-other" : " stale",
                   view.known && view.failingNeighbour ? " failing-neighbour" : "",
                   !view.known || !view.throughEntry ? "" : view.entryReadsFree ? " entry-free" : " entry");
     text += item;
@@ -318,8 +381,8 @@ bool Sweep::plantEntry(unsigned number) {
   if (!upset(number)) upsets_[number] = {upsetOrder_++, model().directory_entry(number)};
 
   // Invert a pair that holds bit 0 (used), bit 16 (head's is_tcam) or any two bits
-  unsigned kind = rng_.below(3);
-  unsigned first = kind == 0 ? 0 : kind == 1 ? 16 : rng_.below(fa::kDirWordW);
+  unsigned kind = rng_.below(5);
+  unsigned first = kind < 2 ? 0 : kind < 4 ? 16 : rng_.below(fa::kDirWordW);
   unsigned second = first;
   while (second == first) second = rng_.below(fa::kDirWordW);
   uint64_t word = model().directory(number) ^ (uint64_t{1} << first) ^ (uint64_t{1} << second);
@@ -351,18 +414,24 @@ bool Sweep::plantLink(unsigned number, unsigned address) {
 // Upset the entry of a rule that the planned insert moves, the moved copy's own link or the
 // link of a copy beside it in the list
 void Sweep::plantTargeted(const fa::InsertTrace& plan, unsigned inserted) {
+  // Prefer a rule with a long list, whose neighbours a failing moved link leaves stale
   std::vector<fa::Move> moves;
+  std::vector<fa::Move> listed;
   for (const fa::Move& move : plan.moves) {
-    if (move.rule != inserted) moves.push_back(move);
+    if (move.rule == inserted) continue;
+    moves.push_back(move);
+    size_t copies = model().copies_of(move.rule).size();
+    for (size_t i = 1; i < copies; ++i) listed.push_back(move);
   }
   if (moves.empty()) return;
+  if (!listed.empty() && rng_.chance(0.85)) moves = listed;
   const fa::Move& move = moves[rng_.below(uint32_t(moves.size()))];
   const std::vector<fa::CopyAddr> copies = model().copies_of(move.rule);
   unsigned draw = rng_.below(10);
   bool planted = false;
   if (draw < 4) {
     planted = plantEntry(move.rule);
-  } else if (draw < 7 || copies.size() < 2) {
+  } else if (draw < 8 || copies.size() < 2) {
     planted = plantLink(move.rule, move.from);
   } else {
     std::vector<unsigned> others;
@@ -502,7 +571,8 @@ void Sweep::run() {
     if (upsets_.size() >= kMaxUpsetRules) repairOldest();
 
     // Upset a word that the next insert's moves meet, or any word of a rule in the banks
-    int number = chooseInsert(&plan);
+    int number = rng_.chance(0.5) ? chooseProbe(&plan) : -1;
+    if (number < 0) number = chooseInsert(&plan);
     if (number >= 0 && rng_.chance(0.45)) {
       plantTargeted(plan, unsigned(number));
     } else if (rng_.chance(0.2)) {
@@ -522,7 +592,7 @@ void Sweep::run() {
     }
 
     // Modify action of every rule never upset
-    if (episode % kModifyEvery == 0) {
+    if (episode % kModifyEvery == 0 && episode < kEpisodes) {
       std::string when = "after episode " + std::to_string(episode);
       std::vector<unsigned> all = installedNumbers(false);
       for (unsigned each : all) modifyClean(each, when.c_str());
@@ -544,10 +614,12 @@ void Sweep::run() {
              model().bank_occupancy(1));
 
   const Figures& f = figures_;
-  env_.progress("%u inserts, %u moves, %u of them of upset rules, %u not classified", f.inserts, f.moves,
-                f.upsetRuleMoves, f.unclassified);
-  env_.progress("moves that met a neighbour not pointing back %u, a failing neighbour %u, their own failing link %u",
-                f.staleNeighbour, f.failingNeighbour, f.ownLinkFailing);
+  env_.progress("%u inserts (%u of new rules aimed at a copy of an upset rule), %u moves, %u of them of upset rules, "
+                "%u not classified",
+                f.inserts, probes_, f.moves, f.upsetRuleMoves, f.unclassified);
+  env_.progress("moves that followed a stale neighbour %u (%u holding another rule's copy, %u a failing word), met a "
+                "neighbour not pointing back %u, a failing neighbour of their own list %u, their own failing link %u",
+                f.staleNeighbour, f.staleOther, f.staleFailing, f.notBack, f.failingNeighbour, f.ownLinkFailing);
   env_.progress("moves that followed a list through a failing entry %u, %u of them with the stored entry free or TCAM",
                 f.throughFailingEntry, f.entryReadsFree);
   env_.progress("upsets: %u entries (%u with bit 0, %u with bit 16), %u link words, %u aimed at a planned move",
@@ -559,10 +631,10 @@ void Sweep::run() {
                 f.upsetModifyDone, f.upsetModifyEcc, f.repaired, f.partialDone, f.partialEcc);
   env_.progress("%llu commands and %llu results checked", (unsigned long long)env_.reference.popped(),
                 (unsigned long long)env_.results.checked());
-  env_.check(f.staleNeighbour > 0 && f.throughFailingEntry > 0 && f.ownLinkFailing > 0,
-             "scenario: the sweep met %u stale neighbours, %u lists through a failing entry and %u failing moved "
-             "links",
-             f.staleNeighbour, f.throughFailingEntry, f.ownLinkFailing);
+  env_.check(f.staleNeighbour > 0 && f.throughFailingEntry > 0 && f.entryReadsFree > 0 && f.ownLinkFailing > 0,
+             "scenario: the sweep met %u stale neighbours, %u lists through a failing entry (%u read free or TCAM) "
+             "and %u failing moved links",
+             f.staleNeighbour, f.throughFailingEntry, f.entryReadsFree, f.ownLinkFailing);
 }
 
 }  // namespace
