@@ -230,7 +230,12 @@ raw-mode write flips check bits, or data bits that the rule's match ignores,
 and an upset through a macro backdoor flips the bit named and the next bit that
 the code covers. Each such test has a variant with the suffix ``_corrected``
 and a seed of its own, which flips one bit and expects the block to behave as
-if the word were clean.
+if the word were clean. The relocation tests ``t_move_entry_unc_links``,
+``t_move_stale_neighbour``, ``t_move_stale_own_list`` and ``t_move_link_sweep``
+have no such variant. A corrected moved link or entry is covered by
+``t_move_link_corrected`` and ``t_move_entry_corrected``, and a corrected
+neighbour by ``t_upset_move_prev_link_corrected`` and
+``t_upset_move_next_link_corrected``.
 
 .. list-table::
    :header-rows: 1
