@@ -209,7 +209,7 @@ set after, and the firewall and IP-chain sets were not filled again.
 | Formal proofs | every default job proved | all 69 default jobs proved or covered on the RTL with user-defined fields (74 jobs with the simulator runs, 797 s with two at a time): key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
 | Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
-| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 4 to 5 of 9 runs per test, a relocation path was abandoned at its first move in 3 of 17 runs (bucket turned full) and 2 of 9 (resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 8 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean . A seeded sweep of 68 inserts with keys at full rate, each after an uncorrectable link word or directory entry was planted (most directory pairs on the `used` or head `is_tcam` bit), made 53 moves on seed 619, 2 of them past a stale neighbour, 8 through an uncorrectable entry and 17 with the moved copy's own link uncorrectable. All 725 commands equalled the model, and every rule whose words were never upset was modified and deleted with DONE | `make test` (t_upset_*, t_dir_upset_*, t_move_link_sweep) |
+| Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 4 to 5 of 9 runs per test, a relocation path was abandoned at its first move in 3 of 17 runs (bucket turned full) and 2 of 9 (resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 8 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean. A seeded sweep of 68 inserts with keys at full rate, each after an uncorrectable link word or directory entry was planted (most directory pairs on the `used` or head `is_tcam` bit), made 53 moves on seed 619, 2 of them past a stale neighbour, 8 through an uncorrectable entry and 17 with the moved copy's own link uncorrectable. All 725 commands equalled the model, and every rule whose words were never upset was modified and deleted with DONE | `make test` (t_upset_*, t_dir_upset_*, t_move_link_sweep) |
 | Repair | every planted single error clean after one scrub pass, uncorrectable words kept as stored | banks, action words and counter pairs repaired by one pass with no keys, directory and link words by the walk; a stuck bit under full key load gave one hard error per pass while commands stayed in their bound and 20,000 keys took 20,000 cycles; a full fix queue dropped 3 of 12 requests, counted in FIX_DROPS, which the next pass repaired; repair and the walk went on with the completion queue full | `make test` (t_ecc_scrub_repair, t_ecc_dir_links, t_ecc_stuck_bit, t_ecc_fix_full, t_ecc_cpl_full) |
 | Reset from random RAM contents | the empty table, nothing written back by repair | word 2 (state, kind, rule number, action index and check bits) of every slot, every action word, and every fourth directory entry, link word and counter word read back as in the empty model, the occupancy counts were 0 and none of 2,000 keys matched, after a reset from random macro contents with scrubbing and the walk enabled and after a reset in mid-traffic with repairs queued | `make test` (t_ecc_init_random, t_ecc_reset_traffic) |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 88 rows (four draws: the second over the lines of the ECC change, the third, M096 to M107, over the lines of the MAC-key profile, and the fourth, M108 to M119, over the lines of the user-defined fields; M014 was taken out because its line is gone, and M097 and M117 because they do not build): 84 killed, 2 proved equivalent (M093, M116), 2 waived (M012, M015). The seven policer rows are killed by the policer's own testbench and the others by their top-level test. M099, M100, M107 and M111 survived the test drawn for their file and name the test that kills them (`t_place_v6_moves`, `t_mac_pcp_color`, `t_apb`, `t_ecc_action`) | `make mutants` (in `bash .ci/run`) |
