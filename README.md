@@ -204,9 +204,9 @@ set after, and the firewall and IP-chain sets were not filled again.
 | Standard-cell area without macros | at most 4 x TCAM area | 84,372.8 um2, 1.91 x the TCAM's 44,065.9 um2. The macros are 40 `fakeram7_256x256` (rule banks), 13 `fakeram7_2048x39`, 2 `fakeram7_64x256` (command queue) and 232 `fakeregfile_128x64`, and the command queue's ARG15 and ARG16 words are flops | `make synth` |
 | Setup slack at the slow corner, synthesis | no negative slack | +55.0 ps with an ideal clock before repair, in the counter (`c2_same1_q` to `c3_lo_bytes_q`), and +57 ps by the layout estimate, also in the counter (`c1_req_q` to `c2_status_q`). Through the UDF logic, with an ideal clock: +76.6 ps into the TCAM entries (`s3_op_q` to `high_q`) and +106.5 ps in the TCAM compare (`s3_lkey_q` to `hit_q`), +362.2 ps into the command queue's argument flops (`apb_penable_i` to `mem_q`), +101.2 ps in the chunk positions (`key_i` to `present_q`), +788.2 ps from the chunk positions and +409.7 ps from the S1 key registers into `s2_lkey_q`, and +320.1 ps in the S4 slot compare (`s4_slot_q` to `addr_ok_q`, +398.0 ps to `udf_ok_q`). The relocation search has +265.4 ps at worst | `make synth` |
 | Slack of the slot decode stage (bank macro output through the 302-bit decoder to the S4 registers) | no negative slack | +179.2 ps with an ideal clock, from a rule bank macro's clock through the decoder to the S4 outcome registers (`s4_status_q`), and +66.3 ps by the layout estimate | `make synth` |
-| Line and branch coverage | 90% | 98.0% of lines (5,410 of 5,523) and 98.5% of branches (1,481 of 1,504) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
-| Cover points hit | every `FA_COVER` point | all 187 in the same run | `make coverage` (in `bash .ci/run`) |
-| Formal proofs | every default job proved | all 69 default jobs proved or covered on the RTL with user-defined fields (74 jobs with the simulator runs, 797 s with two at a time): key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
+| Line and branch coverage | 90% | 98.0% of lines (5,415 of 5,528) and 98.5% of branches (1,485 of 1,508) of `rtl/`, without the macro models | `make coverage` (in `bash .ci/run`) |
+| Cover points hit | every `FA_COVER` point | all 189 in the same run | `make coverage` (in `bash .ci/run`) |
+| Formal proofs | every default job proved | all 69 default jobs proved or covered on this release's RTL (74 jobs with the simulator runs, 339 s with three at a time): key flow by k-induction without bound (21 cycles, 25 credits), counter bounded at 12 cycles (with raw-mode writes, scrubs and the rule that an error is recorded once under forwarding), search by PDR without bound (with the two facts of a found path that the move proof assumes: each move goes to the alternate bucket that its slot names, and a pair move names its even slot), the move unit by k-induction of depth 12 without bound for every path of up to four moves (make before break with IPv6 pairs moved whole, a live copy of every resident in every cycle, untouched slots kept and uncorrectable ones written as stored, each bucket of a path written once from a fresh read, done with the last write within the design guide's operation count), placer bounded at 12 cycles, each of the six SECDED codes (every clean word passes, every single-bit error is corrected and every double-bit error is flagged, by a proof of depth 2 per syndrome row and one per code), and covers that reach paths of none to four moves and every code's outcomes. The properties also pass in the simulator (5 runs). The unbounded counter proof and the longer placer runs are outside CI (`FORMAL_FULL=1`), see Known issues | `make formal` |
 | Command completion within its bound, at full key load | every command | bounds of the design guide (insert 24,984,338 cycles, delete and modify action 71,244, every other opcode 5,780, which include one fix and one walk step ahead of the command) are checked by an assertion in every simulation. The worst commands that the model builds took 118,951 cycles (an insert with two exhausted searches, a retry and a TCAM spill), 38,011 (a delete of 127 copies) and 147 (RAW_SLOT_WRITE), and at full key load with a stuck bit the slowest of 857 commands took 210 cycles | `make test` (t_cmd_bound_insert, t_cmd_bound_walks, t_cmd_bound_other, t_ecc_stuck_bit) |
 | Single-bit errors | the linear-search result with the error flag clear, the command completing as if clean | every field of a slot and its check bits, each half of an IPv6 pair, action words, counter pairs, directory entries and link words, met by keys, commands and the upset sweeps below, each with its corrected event | `make test` (t_ecc_*, every `_corrected` test) |
 | Upsets swept over the update engine's steps, keys at full rate | every outcome equals the model's | two-bit upsets (uncorrectable): the write pass of a delete or modify action stopped between its passes in 4 to 5 of 9 runs per test, a relocation path was abandoned at its first move in 3 of 17 runs (bucket turned full) and 2 of 9 (resident turned uncorrectable), and a roll-back that met a second upset reported MISMATCH at the copy where it stopped. The three link words and the directory entry that a move reads were upset 8 times each before the move read them. A directory entry upset reached the start of every walk over a copy list (delete and modify action 4 times at the check pass and 5 at the write pass, an insert's first check 5 times and its walk to valid 8), and each walk that found the entry failing did not start. Ten upsets landed between an insert's last read of its entry and the write of its retry, which overwrote each. The same sweeps with one-bit upsets completed every command as if clean. A seeded sweep of 68 inserts with keys at full rate, each after an uncorrectable link word or directory entry was planted (most directory pairs on the `used` or head `is_tcam` bit), made 53 moves on seed 619, 2 of them past a stale neighbour, 8 through an uncorrectable entry and 17 with the moved copy's own link uncorrectable. All 725 commands equalled the model, and every rule whose words were never upset was modified and deleted with DONE | `make test` (t_upset_*, t_dir_upset_*, t_move_link_sweep) |
@@ -250,23 +250,17 @@ step, then coverage, and then the proofs on three cores beside the mutants on
 the others. It prints each step's time as it ends and a table of all step times
 with the total at the end. The run below was measured on a clean clone with an
 empty HOME, on a machine of eight cores, with `env HOME=$(mktemp -d) bash
-.ci/run`, on the RTL of this release, while layouts and other tests ran on the
-machine at the same time (load average 5 to 9), so the times are upper
-figures. It installed ccache, which the machine lacked. The test step printed
-`249 passed, 0 failed`, and the run ended with `ci: 253 passed, 1 failed`. The
-failure was the mutant step, in which five rows of earlier draws (M001, M020,
-M066, M069 and M100) found their lines gone: each statement had moved, and a
-line of the same text elsewhere in its file hid the move. The rows now name the
-lines where their statements sit, and the five were killed by their tests in a
-run of those rows alone.
+.ci/run`, on the RTL of this release, with no other job on the machine. It
+installed ccache, which the machine lacked. The test step printed `255 passed,
+0 failed`, and the run ended with `ci: 260 passed, 0 failed`.
 
 | Step | Time | Runs beside |
 |---|---|---|
 | install and tool check | 8 s | |
-| test | 1,229 s (20m29s) | lint (47 s), elab (3 s) |
-| coverage | 6 s | |
-| mutants | 812 s (13m32s) | formal (325 s, 74 jobs) |
-| total | 2,055 s (34m15s) | |
+| test | 1,135 s (18m55s) | lint (40 s), elab (2 s) |
+| coverage | 8 s | |
+| mutants | 863 s (14m23s) | formal (340 s, 74 jobs) |
+| total | 2,014 s (33m34s) | |
 
 The test step builds the two harnesses and then starts the longest runs first,
 so the three ACL fill tests run beside all the others. In
