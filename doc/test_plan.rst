@@ -651,6 +651,11 @@ neighbour by ``t_upset_move_prev_link_corrected`` and
      - Ten opcodes that the specification does not define (0x1A, 0x1B, 0x1F, 0x20, 0x42, 0x7F, 0x80 to 0x82 and 0xFF) carry the arguments of an insert, a delete or a raw directory write, while keys hit two installed rules at full rate. Each completes with BAD_ARG, its own opcode and tag and no data, and a NOP behind it completes. Pushed back to back between raw directory reads, they still complete in order and count in CMD_COUNT. The tables are unchanged, and modify action, delete and insert of the two rules then work.
      - ``UnknownOpcode``, opcodes with the low bits of defined ones, arguments ignored
      - Commands (unknown opcode)
+   * - t_part_positions
+     - 517
+     - While keys hit rules of partition 0 at full rate, SETUP_PARTITION with one gather position at 380 or 381, at each of the 16 positions and so in both halves of every ARG word, completes with BAD_ARG, its own opcode and tag and no data, on empty partitions 1 and 3 and on occupied partition 0. So do positions 382, 383, 384, 447, 448, 511 and values drawn from the seed, several positions above 379 at once, and one position at 380 among fifteen at 379. PART_CFG and PART_POS of every partition read as before each refusal, and the rules of partition 0 still hit. Position 379 is taken: occupied partition 0 gets PART_NOT_EMPTY with it, and empty partition 2 completes with DONE and reads 379 in the field of each position in turn. Partition 2 then gathers bits 15:2 of UDF chunk 1 and both present bits (positions 364 to 379), and IPv4 rules on the chunks placed there give the model's and the linear search's results, with the tables matching the model at the end.
+     - Positions 380 to 511 at every gather bit, empty and occupied partition, position 379 taken, lookups through ``udf_present[1]``
+     - Partitions and hashing (position limit)
    * - t_move_bad_entry
      - 511
      - The layout of ``t_move_bad_link`` is built, and the mover's directory entry is rewritten with its own fields with two check bits flipped. The insert moves the mover, which is the head of its list, while keys hit it in every cycle. The copy and its link word are found at the new slot, and the entry still names the old slot with two flipped bits. DELETE and MODIFY_ACTION of the mover complete with ECC, kind DIRECTORY. After the entry is rewritten with the new head, both go through.

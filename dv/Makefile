@@ -75,7 +75,7 @@ TESTS := t_smoke:101 t_fields:102 t_ipv6:103 t_tcam_priority:104 t_default:105 \
   t_mac_place_moves:1405 t_mac_delete_modify:1406 t_mac_bad_arg:1407 t_mac_mixed:1408 \
   t_make_valid_uncorrectable:501 t_modify_pair_uncorrectable:502 t_insert_dir_upset:503 \
   t_unknown_opcode:510 t_move_bad_entry:511 t_move_own_entry_upset:512 t_tcam_link_init:515 \
-  t_move_entry_unc_links:513 t_move_stale_neighbour:514 t_move_stale_own_list:516 \
+  t_move_entry_unc_links:513 t_move_stale_neighbour:514 t_move_stale_own_list:516 t_part_positions:517 \
   t_upset_delete_passes:601 t_upset_modify_passes:602 t_upset_next_move_resident:603 \
   t_upset_next_move_full:604 t_upset_rollback_mismatch:605 t_upset_next_move_chain:606 \
   t_upset_delete_link:607 t_upset_modify_link:608 t_upset_insert_link:609 \
